@@ -1,0 +1,92 @@
+Data movement
+=============
+
+All units run on ``clk`` at 96 MHz. Four antennas at 24 Msps fill the
+datapath at one sample per clock. The structs named here are defined in
+``rtl/pkg/hm_pkg.sv``. A stream described as valid-only has no ready signal
+and its consumer must take one beat per clock.
+
+Units and their links
+---------------------
+
+============================  ==================  ===============  ===================================================
+link                          from                to               content
+============================  ==================  ===============  ===================================================
+sample stream                 hm_ingress          hm_detect,       ``hm_sample_t``, valid-only, the active antennas of one
+                                                  hm_acq           time index consecutive in ascending antenna order
+candidate                     hm_detect           hm_acq, hm_ctrl  ``hm_candidate_t`` with a one-cycle valid
+false alarm, armed            hm_detect           hm_ctrl          pulse, and a level that blocks activation
+acquisition result            hm_acq              hm_fine,         ``hm_acq_result_t`` with a one-cycle valid
+                                                  hm_ctrl
+training pairs                hm_acq              hm_fine          ``hm_pair_t``, valid-only
+fine estimate                 hm_fine             hm_ctrl          ``hm_fine_t`` with a one-cycle valid
+admitted burst                hm_ctrl             hm_fft           ``hm_burst_t`` with a one-cycle valid
+burst cut                     hm_ctrl             hm_fft, hm_chest ``hm_cut_t`` with a one-cycle valid
+                                                  hm_eq
+frame request                 hm_fft              hm_acq           ``hm_frame_req_t``, valid and ready
+frame beats                   hm_acq              hm_nco           ``hm_frame_beat_t`` valid-only, descriptor beside
+                                                                   the first beat
+derotated beats               hm_nco              hm_fft           ``hm_rot_beat_t`` valid-only, descriptor beside the
+                                                                   first beat with its ``freq`` field filled
+bins                          hm_fft              hm_chest, hm_eq  ``hm_bin_t`` valid-only, bit-reversed bin order,
+                                                                   descriptor beside the first beat with exponents
+channel read                  hm_eq               hm_chest         bank and bin in, every antenna's estimate out
+bank status, release          hm_chest / hm_eq                     per bank: valid, ready, burst, noise variances
+credit                        hm_eq               hm_fft           one-cycle pulse per freed symbol-buffer slot
+pilots                        hm_eq               hm_track         ``hm_pilot_t`` valid-only, one beat per pair
+correction                    hm_track            hm_eq            ``hm_track_corr_t`` once per data symbol
+frequency update              hm_track            hm_nco           ``hm_nco_update_t``
+records                       hm_eq               hm_demap         ``hm_eq_rec_t``, valid and ready
+LLR stream                    hm_demap            output port      AXI4-Stream, see the interface document
+configuration slots           hm_ctrl             every unit       ``hm_cfg_slots_t`` and the active slot index
+============================  ==================  ===============  ===================================================
+
+Frames
+------
+
+A frame is the N useful samples of one symbol of every antenna that the
+frame's descriptor uses. The frame scheduler in hm_fft issues a request with
+the time index of the first useful sample and the number of prefix samples
+skipped since the previous frame of the same burst. The prefix is never
+read, so a frame costs N times n_act clocks.
+
+The scheduler places every window ``HmWindowAdvance`` (4) samples early,
+inside the prefix. The linear phase that this adds across the bins is common
+to the channel-estimation and data symbols, so the channel estimate removes
+it. The advance absorbs a late coarse timing of up to two samples and the
+drift of the transmitter's sample clock over a long burst.
+
+The beats of one frame follow each other at one per clock in time order, the
+antennas of one time index consecutive. The descriptor travels beside the
+first beat of its frame through every unit. Frames of one burst pass every
+unit in symbol order.
+
+Every frame needs one of ``HmSymbolCredits`` (3) credits, taken when the
+frame starts and returned by hm_eq when the frame's symbol-buffer slot is
+free again, or when a channel-estimation frame has passed. With three
+slots, one frame can start every 3N + 43 clocks at N = 2048 and n_act = 4,
+which is faster than the symbol rate for every legal prefix.
+
+The first data frame of a burst starts only after hm_chest reports the
+burst's bank ready, which happens N clocks plus pipeline after CES2's last
+bin.
+
+Burst end
+---------
+
+A burst ends normally after its last data symbol, whose record carries the
+last flag. hm_ctrl ends a burst early with a cut (``hm_cut_t``) that names
+the last valid symbol, or says that none is valid. The scheduler then issues
+no later frame of that burst, and hm_chest and hm_eq discard any later frame
+of it already in flight. hm_eq closes the burst with a header-only abort
+record after the record of the last valid symbol.
+
+Latency
+-------
+
+At full load (n_act = 4, R = 4) a symbol period is T = 4(N + CP) clocks. The
+steady-state path from the last sample of a data symbol to its last LLR is
+the FFT output span 4N, the readout N and a pipeline allowance of 130 clocks,
+5N + 130 in all, against the bound 2T + 600 of the reconfiguration target.
+Acquisition must let the first CES1 frame be served within 2N + 20 CP + 470
+clocks of the last training sample.

@@ -1,0 +1,120 @@
+// First-word-fall-through FIFO in flops
+
+module hm_fifo #(
+    parameter  type         T          = logic,
+    parameter  int unsigned Depth      = 4,
+    localparam int unsigned CountWidth = hm_pkg::hm_clog2(Depth + 1)
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  in_valid_i,
+    output logic                  in_ready_o,
+    input  T                      in_data_i,
+    output logic                  out_valid_o,
+    input  logic                  out_ready_i,
+    output T                      out_data_o,
+    output logic [CountWidth-1:0] count_o
+);
+
+  localparam int unsigned PtrWidth = hm_pkg::hm_clog2(Depth);
+  localparam logic [CountWidth-1:0] CountFull = CountWidth'(Depth);
+  localparam logic [PtrWidth-1:0] PtrLast = PtrWidth'(Depth - 1);
+
+  T entry_q[Depth];
+  logic [PtrWidth-1:0] write_ptr_q;
+  logic [PtrWidth-1:0] read_ptr_q;
+  logic [CountWidth-1:0] count_q;
+  logic alive_q;
+  logic push;
+  logic pop;
+
+  assign push = in_valid_i && in_ready_o;
+  assign pop  = out_valid_o && out_ready_i;
+
+  // Hold ready low until the first edge after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  // Pointers and count
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      count_q     <= '0;
+    end else begin
+      if (push) begin
+        write_ptr_q <= (write_ptr_q == PtrLast) ? '0 : write_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        read_ptr_q <= (read_ptr_q == PtrLast) ? '0 : read_ptr_q + 1'b1;
+      end
+      if (push && !pop) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop && !push) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  // Storage
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      entry_q[write_ptr_q] <= in_data_i;
+    end
+  end
+
+  assign in_ready_o  = alive_q && (count_q != CountFull);
+  assign out_valid_o = (count_q != '0);
+  assign out_data_o  = entry_q[read_ptr_q];
+  assign count_o     = count_q;
+
+`ifndef SYNTHESIS
+  // Waived because disable iff and reset checks sample rst_ni at the clock
+  /* verilator lint_off SYNCASYNCNET */
+  // Parameter checks
+  initial begin
+    assert (Depth >= 1)
+    else $fatal(1, "hm_fifo: Depth must be at least 1");
+  end
+
+  // Closed while in reset
+  a_ready_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !in_ready_o);
+
+  // Occupancy
+  a_no_push_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> count_q < CountFull);
+  a_no_pop_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q != '0);
+  a_count_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountFull);
+  a_count_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == $past(
+      count_q
+  ) + CountWidth'($past(
+      push
+  )) - CountWidth'($past(
+      pop
+  )));
+
+  // Output held under backpressure
+  a_out_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_data_o
+  ));
+  a_ctrl_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      in_valid_i
+  ) && !$isunknown(
+      out_ready_i
+  ));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
