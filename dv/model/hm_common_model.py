@@ -192,5 +192,5 @@ def divide(dividend, divisor):
 
 
 def divider_cycles(width=32):
-    """Clock edges from the edge that takes start_i to the one that raises done_o."""
+    """Cycles from the cycle with start_i high to the cycle with done_o high."""
     return width + 2

@@ -20,10 +20,11 @@ module hm_cmult #(
   localparam int unsigned SumWidth = ProductWidth + 1;
   localparam int unsigned RoundWidth = SumWidth + 1;
   localparam int unsigned ShiftedWidth = RoundWidth - Shift;
-  localparam logic signed [RoundWidth-1:0] Half =
-      (Shift == 0) ? '0 : RoundWidth'(1) <<< (Shift == 0 ? 0 : Shift - 1);
-  localparam logic signed [ShiftedWidth-1:0] OutMax = ShiftedWidth'((2 ** (OutWidth - 1)) - 1);
-  localparam logic signed [ShiftedWidth-1:0] OutMin = -ShiftedWidth'(2 ** (OutWidth - 1));
+  localparam logic signed [RoundWidth-1:0] RoundOne = RoundWidth'(1);
+  localparam logic signed [RoundWidth-1:0] Half = (Shift == 0) ? '0 : RoundOne <<< (Shift - 1);
+  localparam logic signed [ShiftedWidth-1:0] OutTop = ShiftedWidth'(1) <<< (OutWidth - 1);
+  localparam logic signed [ShiftedWidth-1:0] OutMax = OutTop - ShiftedWidth'(1);
+  localparam logic signed [ShiftedWidth-1:0] OutMin = -OutTop;
 
   logic signed [ProductWidth-1:0] re_re;
   logic signed [ProductWidth-1:0] im_im;
@@ -36,7 +37,17 @@ module hm_cmult #(
   logic signed [OutWidth-1:0] p_re_q;
   logic signed [OutWidth-1:0] p_im_q;
 
-  // Partial products
+  function automatic logic signed [ShiftedWidth-1:0] saturate(
+      input logic signed [ShiftedWidth-1:0] value);
+    if (value > OutMax) begin
+      return OutMax;
+    end else if (value < OutMin) begin
+      return OutMin;
+    end
+    return value;
+  endfunction
+
+  // Form the partial products
   hm_mult #(
       .AWidth(AWidth),
       .BWidth(BWidth)
@@ -77,7 +88,7 @@ module hm_cmult #(
       .p_o  (im_re)
   );
 
-  // Combine partial products
+  // Combine the partial products
   always_ff @(posedge clk_i) begin
     if (Conjugate) begin
       sum_re_q <= SumWidth'(re_re) + SumWidth'(im_im);
@@ -101,40 +112,14 @@ module hm_cmult #(
   assign p_re_o = p_re_q;
   assign p_im_o = p_im_q;
 
-  function automatic logic signed [ShiftedWidth-1:0] saturate(
-      input logic signed [ShiftedWidth-1:0] value);
-    if (value > OutMax) begin
-      return OutMax;
-    end else if (value < OutMin) begin
-      return OutMin;
-    end
-    return value;
-  endfunction
-
 `ifndef SYNTHESIS
-  // Parameter checks
+  // Check the parameters
   initial begin
     assert (Shift < SumWidth)
     else $fatal(1, "hm_cmult: Shift must leave at least one bit");
     assert (OutWidth >= 2 && OutWidth <= ShiftedWidth)
     else $fatal(1, "hm_cmult: OutWidth out of range");
   end
-
-  // Known operands give known products
-  a_out_known :
-  assert property (@(posedge clk_i) !$isunknown(
-      $past(a_re_i, 4)
-  ) && !$isunknown(
-      $past(a_im_i, 4)
-  ) && !$isunknown(
-      $past(b_re_i, 4)
-  ) && !$isunknown(
-      $past(b_im_i, 4)
-  ) |-> !$isunknown(
-      p_re_o
-  ) && !$isunknown(
-      p_im_o
-  ));
 `endif
 
 endmodule

@@ -29,7 +29,7 @@ module hm_cordic #(
   localparam int unsigned UserWidth = $bits(T);
   localparam logic signed [IntWidth-1:0] RoundHalf = IntWidth'(1) <<< (GuardBits - 1);
 
-  // Arctangent of 2^-i in units of 2^-32 turn, round(2^32 * atan(2^-i) / (2 * pi))
+  // Arctangent of 2^-i in 2^-32 turn, round(2^32 * atan(2^-i) / (2 * pi))
   localparam logic [AngleWidth-1:0] AtanTable[MaxStages] = '{
       32'd536870912,
       32'd316933406,
@@ -73,8 +73,9 @@ module hm_cordic #(
   logic signed [OutWidth-1:0] y_out_q;
   logic signed [AngleWidth-1:0] z_out_q;
 
-  // Move the vector into the right half plane or the angle into
-  // [-1/4, 1/4) turn. A half turn is a sign change and bit 31 of the angle.
+  // Rotate by half a turn where needed, so that the vector lies in the right
+  // half plane or the angle within a quarter turn. A half turn negates x and
+  // y and flips angle bit 31.
   assign x_in = IntWidth'(x_i) <<< GuardBits;
   assign y_in = IntWidth'(y_i) <<< GuardBits;
   assign flip = Vectoring ? x_i[Width-1] : (z_i[AngleWidth-1] ^ z_i[AngleWidth-2]);
@@ -85,7 +86,7 @@ module hm_cordic #(
     z_q[0] <= {z_i[AngleWidth-1] ^ flip, z_i[AngleWidth-2:0]};
   end
 
-  // Micro-rotations, each across two registers
+  // Run the micro-rotations, each across two registers
   for (genvar i = 0; i < Stages; i++) begin : g_stage
     logic up;
     logic signed [IntWidth-1:0] x_a_q;
@@ -98,7 +99,7 @@ module hm_cordic #(
     // Turn counterclockwise for a positive angle or a negative y
     assign up = Vectoring ? y_q[i][IntWidth-1] : !z_q[i][AngleWidth-1];
 
-    // Select and negate the shifted terms
+    // Shift and negate the terms
     always_ff @(posedge clk_i) begin
       x_a_q    <= x_q[i];
       y_a_q    <= y_q[i];
@@ -108,7 +109,7 @@ module hm_cordic #(
       z_step_q <= up ? -AtanTable[i] : AtanTable[i];
     end
 
-    // Add
+    // Add the terms
     always_ff @(posedge clk_i) begin
       x_q[i+1] <= x_a_q + x_step_q;
       y_q[i+1] <= y_a_q + y_step_q;
@@ -127,7 +128,7 @@ module hm_cordic #(
   assign y_o = y_out_q;
   assign z_o = z_out_q;
 
-  // Valid and user alongside the datapath
+  // Carry valid and user beside the datapath
   hm_valid_delay #(
       .Width(1),
       .Depth(Latency)
@@ -152,9 +153,25 @@ module hm_cordic #(
   assign out_user_o = T'(user_out);
 
 `ifndef SYNTHESIS
-  // Waived because disable iff and reset checks sample rst_ni at the clock
+  // Waive the mixed use of rst_ni, which the checks sample at the clock
   /* verilator lint_off SYNCASYNCNET */
-  // Parameter checks
+
+  // Start the checks once reset is seen, because the first clock edge of a
+  // simulation can meet the random power-up state
+  bit reset_seen;
+  bit checks_off;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checks_off = !rst_ni || !reset_seen;
+
+  // Check the parameters
   initial begin
     assert (Stages >= 2 && Stages <= MaxStages)
     else $fatal(1, "hm_cordic: Stages must be 2 to %0d", MaxStages);
@@ -162,17 +179,18 @@ module hm_cordic #(
     else $fatal(1, "hm_cordic: Width must be at least 4");
   end
 
-  // Known data whenever valid
+  // verilog_format: off
+  // Check that valid data is known
   a_valid_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(out_valid_o));
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      !$isunknown(out_valid_o));
   a_in_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> !$isunknown(
-      {x_i, y_i, z_i}
-  ));
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      in_valid_i |-> !$isunknown({x_i, y_i, z_i}));
   a_out_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> !$isunknown(
-      {x_o, y_o, z_o}
-  ));
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      out_valid_o |-> !$isunknown({x_o, y_o, z_o}));
+  // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -4,7 +4,10 @@ module hm_delay #(
     parameter int unsigned Width = 1,
     parameter int unsigned Depth = 1
 ) (
+    // Unused when Depth is zero
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic             clk_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [Width-1:0] d_i,
     output logic [Width-1:0] q_o
 );
@@ -26,7 +29,7 @@ module hm_delay #(
   end
 
 `ifndef SYNTHESIS
-  // Parameter checks
+  // Check the parameters
   initial begin
     assert (Width >= 1)
     else $fatal(1, "hm_delay: Width must be at least 1");

@@ -38,7 +38,7 @@ module hm_divider #(
   assign trial = {1'b0, shifted} - {2'b00, divisor_q};
   assign fits = !trial[Width+1];
 
-  // Sequencing
+  // Count the steps of one division
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q  <= 1'b0;
@@ -57,7 +57,7 @@ module hm_divider #(
     end
   end
 
-  // Operands and partial remainder on magnitudes
+  // Load the magnitudes, then shift in one quotient bit per clock
   always_ff @(posedge clk_i) begin
     if (launch) begin
       remainder_q <= '0;
@@ -82,27 +82,50 @@ module hm_divider #(
   assign quotient_o = quotient_q;
 
 `ifndef SYNTHESIS
-  // Waived because disable iff and reset checks sample rst_ni at the clock
+  // Waive the mixed use of rst_ni, which the checks sample at the clock
   /* verilator lint_off SYNCASYNCNET */
-  // Parameter checks
+
+  // Start the checks once reset is seen, because the first clock edge of a
+  // simulation can meet the random power-up state
+  bit reset_seen;
+  bit checks_off;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checks_off = !rst_ni || !reset_seen;
+
+  // Check the parameters
   initial begin
     assert (Width >= 2)
     else $fatal(1, "hm_divider: Width must be at least 2");
   end
 
-  // Caller rules
+  // verilog_format: off
+  // Check the caller rules
   a_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o);
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      start_i |-> !busy_o);
   a_divisor_nonzero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> divisor_i != '0);
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      start_i |-> divisor_i != '0);
 
-  // One done pulse per division
+  // Check for one done pulse per division
   a_done_after_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> !busy_o && $past(busy_o));
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      done_o |-> !busy_o && $past(busy_o));
   a_done_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o);
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      done_o |=> !done_o);
   a_count_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountStart);
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      count_q <= CountStart);
+  // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -40,7 +40,7 @@ module hm_fifo #(
     end
   end
 
-  // Pointers and count
+  // Advance the pointers and the count
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q <= '0;
@@ -61,7 +61,7 @@ module hm_fifo #(
     end
   end
 
-  // Storage
+  // Store the word
   always_ff @(posedge clk_i) begin
     if (push) begin
       entry_q[write_ptr_q] <= in_data_i;
@@ -74,46 +74,58 @@ module hm_fifo #(
   assign count_o     = count_q;
 
 `ifndef SYNTHESIS
-  // Waived because disable iff and reset checks sample rst_ni at the clock
+  // Waive the mixed use of rst_ni, which the checks sample at the clock
   /* verilator lint_off SYNCASYNCNET */
-  // Parameter checks
+
+  // Start the checks once reset is seen, because the first clock edge of a
+  // simulation can meet the random power-up state
+  bit reset_seen;
+  bit checks_off;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checks_off = !rst_ni || !reset_seen;
+
+  // Check the parameters
   initial begin
     assert (Depth >= 1)
     else $fatal(1, "hm_fifo: Depth must be at least 1");
   end
 
-  // Closed while in reset
+  // verilog_format: off
+  // Check that nothing is accepted in reset
   a_ready_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !in_ready_o);
+  assert property (@(posedge clk_i) disable iff (!reset_seen)
+      !rst_ni |-> !in_ready_o);
 
-  // Occupancy
+  // Check the occupancy
   a_no_push_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> count_q < CountFull);
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      push |-> count_q < CountFull);
   a_no_pop_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q != '0);
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      pop |-> count_q != '0);
   a_count_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountFull);
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      count_q <= CountFull);
   a_count_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == $past(
-      count_q
-  ) + CountWidth'($past(
-      push
-  )) - CountWidth'($past(
-      pop
-  )));
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      count_q == $past(count_q) + CountWidth'($past(push)) - CountWidth'($past(pop)));
 
-  // Output held under backpressure
+  // Check that the output holds under backpressure
   a_out_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
-      out_data_o
-  ));
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o));
   a_ctrl_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      in_valid_i
-  ) && !$isunknown(
-      out_ready_i
-  ));
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      !$isunknown(in_valid_i) && !$isunknown(out_ready_i));
+  // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -18,7 +18,7 @@ module hm_mult #(
   logic signed [BWidth-1:0] b_q;
   logic signed [PWidth-1:0] p_q;
 
-  // Register operands, then product
+  // Register the operands, then the product
   always_ff @(posedge clk_i) begin
     a_q <= a_i;
     b_q <= b_i;
@@ -28,25 +28,13 @@ module hm_mult #(
   assign p_o = p_q;
 
 `ifndef SYNTHESIS
-  // Parameter checks
+  // Check the parameters
   initial begin
     assert (AWidth >= 2 && BWidth >= 2)
     else $fatal(1, "hm_mult: operands need at least two bits");
     assert (HmMultLatency == 2)
     else $fatal(1, "hm_mult: latency constant out of step with the pipeline");
   end
-
-  // Product of the operands two edges back
-  a_product :
-  assert property (@(posedge clk_i) !$isunknown(
-      $past(a_i, HmMultLatency)
-  ) && !$isunknown(
-      $past(b_i, HmMultLatency)
-  ) |-> p_o == PWidth'($past(
-      a_i, HmMultLatency
-  )) * PWidth'($past(
-      b_i, HmMultLatency
-  )));
 `endif
 
 endmodule

@@ -49,7 +49,7 @@ module hm_normalize #(
   assign norm_o  = norm_q;
   assign shift_o = shift_q;
 
-  // Valid and user alongside the datapath
+  // Carry valid and user beside the datapath
   hm_valid_delay #(
       .Width(1),
       .Depth(Latency)
@@ -74,21 +74,39 @@ module hm_normalize #(
   assign out_user_o = T'(user_out);
 
 `ifndef SYNTHESIS
-  // Waived because disable iff and reset checks sample rst_ni at the clock
+  // Waive the mixed use of rst_ni, which the checks sample at the clock
   /* verilator lint_off SYNCASYNCNET */
-  // Parameter checks
+
+  // Start the checks once reset is seen, because the first clock edge of a
+  // simulation can meet the random power-up state
+  bit reset_seen;
+  bit checks_off;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checks_off = !rst_ni || !reset_seen;
+
+  // Check the parameters
   initial begin
     assert (Width >= 2)
     else $fatal(1, "hm_normalize: Width must be at least 2");
   end
 
-  // Leading one at the top unless the value was zero
+  // verilog_format: off
+  // Check the leading one unless the value was zero
   a_normalized :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o && !$isunknown(
-      norm_o
-  ) |-> norm_o[Width-1] || (norm_o == '0 && 32'(shift_o) == Width));
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      out_valid_o |-> norm_o[Width-1] || (norm_o == '0 && 32'(shift_o) == Width));
   a_shift_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> 32'(shift_o) <= Width);
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      out_valid_o |-> 32'(shift_o) <= Width);
+  // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -19,15 +19,15 @@ module hm_ram_1r1w #(
   logic [Width-1:0] mem_q[Depth];
   logic [Width-1:0] rdata_q;
 
-  // Write port
+  // Write a word
   always_ff @(posedge clk_i) begin
     if (wen_i) begin
       mem_q[waddr_i] <= wdata_i;
     end
   end
 
-  // Read port. A read of the address being written in the same cycle returns
-  // the old word.
+  // Read a word. A read of the address written in the same cycle returns the
+  // old word.
   always_ff @(posedge clk_i) begin
     if (ren_i) begin
       rdata_q <= mem_q[raddr_i];
@@ -37,7 +37,7 @@ module hm_ram_1r1w #(
   assign rdata_o = rdata_q;
 
 `ifndef SYNTHESIS
-  // Parameter checks
+  // Check the parameters
   initial begin
     assert (Depth >= 2)
     else $fatal(1, "hm_ram_1r1w: Depth must be at least 2");
@@ -45,13 +45,28 @@ module hm_ram_1r1w #(
     else $fatal(1, "hm_ram_1r1w: Width must be at least 1");
   end
 
-  // Access checks
+  // Start the checks after the first clock edge, which can meet the random
+  // power-up state of the inputs
+  bit started;
+
+  initial started = 1'b0;
+
+  always @(posedge clk_i) begin
+    started <= 1'b1;
+  end
+
+  // verilog_format: off
+  // Check the accesses
   a_waddr_range :
-  assert property (@(posedge clk_i) wen_i |-> (32'(waddr_i) < Depth));
+  assert property (@(posedge clk_i) disable iff (!started)
+      wen_i |-> 32'(waddr_i) < Depth);
   a_raddr_range :
-  assert property (@(posedge clk_i) ren_i |-> (32'(raddr_i) < Depth));
+  assert property (@(posedge clk_i) disable iff (!started)
+      ren_i |-> 32'(raddr_i) < Depth);
   a_ctrl_known :
-  assert property (@(posedge clk_i) !$isunknown(wen_i) && !$isunknown(ren_i));
+  assert property (@(posedge clk_i) disable iff (!started)
+      !$isunknown(wen_i) && !$isunknown(ren_i));
+  // verilog_format: on
 `endif
 
 endmodule

@@ -31,7 +31,7 @@ module hm_ram_sp #(
   assign rdata_o = rdata_q;
 
 `ifndef SYNTHESIS
-  // Parameter checks
+  // Check the parameters
   initial begin
     assert (Depth >= 2)
     else $fatal(1, "hm_ram_sp: Depth must be at least 2");
@@ -39,11 +39,25 @@ module hm_ram_sp #(
     else $fatal(1, "hm_ram_sp: Width must be at least 1");
   end
 
-  // Access checks
+  // Start the checks after the first clock edge, which can meet the random
+  // power-up state of the inputs
+  bit started;
+
+  initial started = 1'b0;
+
+  always @(posedge clk_i) begin
+    started <= 1'b1;
+  end
+
+  // verilog_format: off
+  // Check the accesses
   a_addr_range :
-  assert property (@(posedge clk_i) en_i |-> (32'(addr_i) < Depth));
+  assert property (@(posedge clk_i) disable iff (!started)
+      en_i |-> 32'(addr_i) < Depth);
   a_ctrl_known :
-  assert property (@(posedge clk_i) !$isunknown(en_i) && (!en_i || !$isunknown(we_i)));
+  assert property (@(posedge clk_i) disable iff (!started)
+      !$isunknown(en_i) && (!en_i || !$isunknown(we_i)));
+  // verilog_format: on
 `endif
 
 endmodule

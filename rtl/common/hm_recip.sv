@@ -103,7 +103,7 @@ module hm_recip #(
   logic [Width-1:0] d_q;
   logic [EstWidth-1:0] seed_q;
   logic [EstWidth-1:0] estimate[3];
-  logic [Width-1:0] divisor[3];
+  logic [Width-1:0] divisor[2];
   logic [EstWidth-1:0] rounded;
   logic [Width:0] q_q;
 
@@ -116,14 +116,14 @@ module hm_recip #(
   assign estimate[0] = seed_q;
   assign divisor[0]  = d_q;
 
-  // Two Newton iterations, x' = x * (2 - d * x)
+  // Run two Newton iterations, x' = x * (2 - d * x)
   for (genvar k = 0; k < 2; k++) begin : g_iter
     logic signed [ProductWidth-1:0] dx;
-    logic [EstWidth-1:0] error;
+    logic [EstWidth-1:0] correction;
     logic [EstWidth-1:0] x_late;
     logic signed [SquareWidth-1:0] xe;
 
-    // d * x, truncated to the estimate fraction
+    // Multiply d by x and truncate to the estimate fraction
     hm_mult #(
         .AWidth(DWidth),
         .BWidth(MultWidth)
@@ -134,8 +134,8 @@ module hm_recip #(
         .p_o  (dx)
     );
 
-    // 2 - d * x
-    assign error = Two - EstWidth'(dx >>> Width);
+    // Subtract from 2
+    assign correction = Two - EstWidth'(dx >>> Width);
 
     hm_delay #(
         .Width(EstWidth),
@@ -146,28 +146,29 @@ module hm_recip #(
         .q_o  (x_late)
     );
 
-    // x * (2 - d * x), truncated to the estimate fraction
+    // Multiply x by the correction and truncate to the estimate fraction
     hm_mult #(
         .AWidth(MultWidth),
         .BWidth(MultWidth)
     ) u_mult_xe (
         .clk_i(clk_i),
         .a_i  ({1'b0, x_late}),
-        .b_i  ({1'b0, error}),
+        .b_i  ({1'b0, correction}),
         .p_o  (xe)
     );
 
     assign estimate[k+1] = EstWidth'(xe >>> Fraction);
-
-    hm_delay #(
-        .Width(Width),
-        .Depth(IterLatency)
-    ) u_d_delay (
-        .clk_i(clk_i),
-        .d_i  (divisor[k]),
-        .q_o  (divisor[k+1])
-    );
   end
+
+  // Align the divisor with the second iteration
+  hm_delay #(
+      .Width(Width),
+      .Depth(IterLatency)
+  ) u_divisor_delay (
+      .clk_i(clk_i),
+      .d_i  (divisor[0]),
+      .q_o  (divisor[1])
+  );
 
   // Round half up to the output fraction and saturate below 2
   assign rounded = (estimate[2] + RoundHalf) >> GuardBits;
@@ -178,7 +179,7 @@ module hm_recip #(
 
   assign q_o = q_q;
 
-  // Valid and user alongside the datapath
+  // Carry valid and user beside the datapath
   hm_valid_delay #(
       .Width(1),
       .Depth(Latency)
@@ -203,19 +204,39 @@ module hm_recip #(
   assign out_user_o = T'(user_out);
 
 `ifndef SYNTHESIS
-  // Waived because disable iff and reset checks sample rst_ni at the clock
+  // Waive the mixed use of rst_ni, which the checks sample at the clock
   /* verilator lint_off SYNCASYNCNET */
-  // Parameter checks
+
+  // Start the checks once reset is seen, because the first clock edge of a
+  // simulation can meet the random power-up state
+  bit reset_seen;
+  bit checks_off;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checks_off = !rst_ni || !reset_seen;
+
+  // Check the parameters
   initial begin
     assert (Width >= 8 && Width <= 24)
     else $fatal(1, "hm_recip: Width must be 8 to 24");
   end
 
-  // Normalized divisor in, known result out
+  // verilog_format: off
+  // Check for a normalized divisor and a known result
   a_normalized :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> d_i[Width-1]);
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      in_valid_i |-> d_i[Width-1]);
   a_out_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> !$isunknown(q_o));
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      out_valid_o |-> !$isunknown(q_o));
+  // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

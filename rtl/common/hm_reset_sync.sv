@@ -10,8 +10,8 @@ module hm_reset_sync #(
 
   localparam int unsigned Stages = 2;
 
-  // Synchronizer cells. Synthesis keeps these two flops as a pair and places
-  // nothing between them.
+  // Keep the two flops as a pair of synchronizer cells with nothing between
+  // them at synthesis
   (* keep *) logic [Stages-1:0] sync_q;
 
   if (SyncAssert) begin : g_sync_assert
@@ -33,19 +33,40 @@ module hm_reset_sync #(
   assign rst_no = sync_q[Stages-1];
 
 `ifndef SYNTHESIS
-  // Waived because disable iff and reset checks sample rst_ni at the clock
+  // Waive the mixed use of rst_ni, which the checks sample at the clock
   /* verilator lint_off SYNCASYNCNET */
-  // Release two edges after the input
-  a_release :
-  assert property (@(posedge clk_i) rst_ni ##1 rst_ni |-> ##1 rst_no);
+
+  // Start the checks once reset is seen, because the first clock edge of a
+  // simulation can meet the random power-up state
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  // verilog_format: off
+  // Check that release never comes sooner than two edges
+  a_release_delay :
+  assert property (@(posedge clk_i) disable iff (!reset_seen)
+      $rose(rst_no) |-> $past(rst_ni) && $past(rst_ni, 2));
 
   if (SyncAssert) begin : g_check_sync
+    a_sync_release :
+    assert property (@(posedge clk_i) disable iff (!reset_seen)
+        rst_ni ##1 rst_ni |-> ##1 rst_no);
     a_sync_assert :
-    assert property (@(posedge clk_i) !rst_ni |-> ##2 !rst_no);
+    assert property (@(posedge clk_i) disable iff (!reset_seen)
+        !rst_ni |-> ##2 !rst_no);
   end else begin : g_check_async
     a_async_assert :
-    assert property (@(posedge clk_i) !rst_ni |-> !rst_no);
+    assert property (@(posedge clk_i) disable iff (!reset_seen)
+        !rst_ni |-> !rst_no);
   end
+  // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -25,7 +25,7 @@ module hm_skid #(
   assign push = in_valid_i && in_ready_q;
   assign load = !out_valid_q || out_ready_i;
 
-  // Valid flags and registered ready
+  // Move the valid flags and register ready
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_ready_q   <= 1'b0;
@@ -45,7 +45,7 @@ module hm_skid #(
     end
   end
 
-  // Data registers
+  // Load the output or the skid register
   always_ff @(posedge clk_i) begin
     if (load) begin
       out_data_q <= skid_valid_q ? skid_data_q : in_data_i;
@@ -60,37 +60,56 @@ module hm_skid #(
   assign out_data_o  = out_data_q;
 
 `ifndef SYNTHESIS
-  // Waived because disable iff and reset checks sample rst_ni at the clock
+  // Waive the mixed use of rst_ni, which the checks sample at the clock
   /* verilator lint_off SYNCASYNCNET */
-  // Closed while in reset
+
+  // Start the checks once reset is seen, because the first clock edge of a
+  // simulation can meet the random power-up state
+  bit reset_seen;
+  bit checks_off;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checks_off = !rst_ni || !reset_seen;
+
+  // verilog_format: off
+  // Check that nothing is accepted in reset
   a_ready_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !in_ready_o && !out_valid_o);
+  assert property (@(posedge clk_i) disable iff (!reset_seen)
+      !rst_ni |-> !in_ready_o && !out_valid_o);
 
-  // Ready only with a free skid entry
+  // Check that ready means a free skid entry
   a_ready_skid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_ready_q |-> !skid_valid_q);
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      in_ready_q |-> !skid_valid_q);
   a_skid_behind_out :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) skid_valid_q |-> out_valid_q);
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      skid_valid_q |-> out_valid_q);
 
-  // AXI-Stream rules on the output
+  // Check the AXI4-Stream rules on the output
   a_out_valid_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       out_valid_o && !out_ready_i |=> out_valid_o);
   a_out_data_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o && !out_ready_i |=> $stable(
-      out_data_o
-  ));
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      out_valid_o && !out_ready_i |=> $stable(out_data_o));
 
-  // AXI-Stream rules on the input
+  // Check the AXI4-Stream rules on the input
   if (CheckInput) begin : g_check_input
     a_in_valid_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (checks_off)
         in_valid_i && !in_ready_o |=> in_valid_i);
     a_in_data_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i && !in_ready_o |=> $stable(
-        in_data_i
-    ));
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        in_valid_i && !in_ready_o |=> $stable(in_data_i));
   end
+  // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -33,19 +33,41 @@ module hm_valid_delay #(
   end
 
 `ifndef SYNTHESIS
-  // Waived because disable iff and reset checks sample rst_ni at the clock
+  // Waive the mixed use of rst_ni, which the checks sample at the clock
   /* verilator lint_off SYNCASYNCNET */
-  // Parameter checks
+
+  // Start the checks once reset is seen, because the first clock edge of a
+  // simulation can meet the random power-up state
+  bit reset_seen;
+  bit checks_off;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checks_off = !rst_ni || !reset_seen;
+
+  // Check the parameters
   initial begin
     assert (Width >= 1)
     else $fatal(1, "hm_valid_delay: Width must be at least 1");
   end
 
-  // Nothing leaves during reset
-  a_quiet_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> q_o == '0 || Depth == 0);
+  // verilog_format: off
+  // Check that nothing leaves during reset
+  if (Depth > 0) begin : g_check_reset
+    a_quiet_in_reset :
+    assert property (@(posedge clk_i) disable iff (!reset_seen)
+        !rst_ni |-> q_o == '0);
+  end
   a_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(q_o));
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      !$isunknown(q_o));
+  // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -1,14 +1,21 @@
-"""Clock, reset and sampling helpers shared by the common block benches."""
+"""Clock, reset and value helpers shared by the common block benches."""
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import FallingEdge, Timer
 
 CLOCK_NS = 10
 
 
-def start_clock(dut):
-    """Start the 100 MHz bench clock on clk_i."""
+async def start_clock(dut):
+    """Start the bench clock on clk_i once rst_ni has gone low.
+
+    The clock waits 1 ns so that no rising edge meets the random power-up
+    state before the reset.
+    """
+    if hasattr(dut, "rst_ni"):
+        dut.rst_ni.value = 0
+    await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
 
 
@@ -20,22 +27,11 @@ async def reset(dut, cycles=3):
     dut.rst_ni.value = 1
 
 
-async def settle(dut):
-    """Wait for the next falling edge and let the inputs driven there settle.
-
-    Returns after ReadOnly, so callers drive first and then observe what
-    the next rising edge will sample.
-    """
-    await FallingEdge(dut.clk_i)
-
-
 def signed(handle):
+    """Signed value of a vector port."""
     return handle.value.to_signed()
 
 
 def unsigned(handle):
-    return handle.value.to_unsigned()
-
-
-async def observe():
-    await ReadOnly()
+    """Unsigned value of a port of any width."""
+    return int(handle.value)
