@@ -1,0 +1,390 @@
+"""Directed tests of hm_chest against the reference of its specification."""
+
+import math
+import os
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+import chest_ref
+from hm_structs import BIN, CUT, DESC, KIND_CES1, KIND_CES2, KIND_DATA, pack_exponents, pack_slots
+
+ANTENNAS = int(os.environ.get("HM_CHEST_ANTENNAS", "4"))
+CLOCK_NS = 10
+READY_TIMEOUT = 6000
+
+
+def bitrev(value, bits):
+    return int(f"{value:0{bits}b}"[::-1], 2)
+
+
+def slot_config(fft_log2, half, span, cp=None):
+    fft_size = 1 << fft_log2
+    return {
+        "fft_log2": fft_log2,
+        "cp_len": cp if cp is not None else fft_size // 8,
+        "occ_half": half,
+        "smooth_span": span,
+        "ant_mask": (1 << ANTENNAS) - 1,
+        "sample_period": 4,
+        "track_period": 4,
+    }
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.slots = [slot_config(8, 100, 1) for _ in range(4)]
+        self.errors = 0
+
+    async def start(self):
+        dut = self.dut
+        dut.rst_ni.value = 0
+        dut.bin_valid_i.value = 0
+        dut.desc_valid_i.value = 0
+        dut.cut_valid_i.value = 0
+        dut.bank_release_i.value = 0
+        dut.ch_rd_valid_i.value = 0
+        dut.ch_rd_bank_i.value = 0
+        dut.ch_rd_bin_i.value = 0
+        dut.bin_i.value = 0
+        dut.desc_i.value = 0
+        dut.cut_i.value = 0
+        self.set_slots()
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
+        cocotb.start_soon(self.monitor())
+        await self.reset()
+
+    def set_slots(self):
+        self.dut.cfg_slots_i.value = pack_slots(self.slots)
+
+    async def reset(self, cycles=3):
+        self.dut.rst_ni.value = 0
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk_i)
+        self.dut.rst_ni.value = 1
+
+    async def monitor(self):
+        while True:
+            await FallingEdge(self.dut.clk_i)
+            if self.dut.rst_ni.value == 1 and int(self.dut.error_o.value):
+                self.errors += 1
+
+    async def frame(self, kind, burst, values, exps, use, slot=0, replay=0, stop_after=None,
+                    cut_at=None):
+        """Send one frame in bit-reversed order, the used antennas of a bin in a row."""
+        dut = self.dut
+        fft_log2 = self.slots[slot]["fft_log2"]
+        fft_size = 1 << fft_log2
+        active = [a for a in range(ANTENNAS) if (use >> a) & 1]
+        desc = DESC.pack(replay=replay, burst_id=burst, slot=slot, kind=kind, ant_use=use,
+                         exponent=pack_exponents(exps))
+        beats = [(bitrev(i, fft_log2), a) for i in range(fft_size) for a in active]
+        for index, (b, a) in enumerate(beats):
+            if stop_after is not None and index == stop_after:
+                break
+            re, im = values.get((a, b), (0, 0))
+            first = index == 0
+            dut.bin_valid_i.value = 1
+            dut.bin_i.value = BIN.pack(first=first, last=index == len(beats) - 1, bin=b,
+                                       antenna=a, re=re, im=im)
+            dut.desc_valid_i.value = int(first)
+            dut.desc_i.value = desc if first else 0
+            if cut_at is not None and index == cut_at[0]:
+                dut.cut_valid_i.value = 1
+                dut.cut_i.value = CUT.pack(replay=replay, burst_id=burst, none_valid=cut_at[1])
+            else:
+                dut.cut_valid_i.value = 0
+            await FallingEdge(dut.clk_i)
+        dut.bin_valid_i.value = 0
+        dut.desc_valid_i.value = 0
+        dut.cut_valid_i.value = 0
+
+    async def cut(self, burst, replay=0, none_valid=1):
+        self.dut.cut_valid_i.value = 1
+        self.dut.cut_i.value = CUT.pack(replay=replay, burst_id=burst, none_valid=none_valid)
+        await FallingEdge(self.dut.clk_i)
+        self.dut.cut_valid_i.value = 0
+
+    async def release(self, bank):
+        self.dut.bank_release_i.value = 1 << bank
+        await FallingEdge(self.dut.clk_i)
+        self.dut.bank_release_i.value = 0
+
+    async def wait_ready(self, bank):
+        """Wait for the bank and return the clocks since the previous frame's last beat."""
+        for clocks in range(1, READY_TIMEOUT):
+            if (int(self.dut.bank_ready_o.value) >> bank) & 1:
+                return clocks
+            await FallingEdge(self.dut.clk_i)
+        raise AssertionError(f"bank {bank} never became ready")
+
+    def noise_codes(self, bank):
+        word = int(self.dut.noise_var_o.value)
+        return [(word >> (16 * (bank * ANTENNAS + a))) & 0xFFFF for a in range(ANTENNAS)]
+
+    def exponents(self, bank):
+        word = int(self.dut.bank_exp_o.value)
+        return [(word >> (4 * (bank * ANTENNAS + a))) & 0xF for a in range(ANTENNAS)]
+
+
+async def read_all(bench, bank, fft_size):
+    """Issue reads of bins 0 .. N-1 and collect the data two clocks after each."""
+    dut = bench.dut
+    result = {}
+    for step in range(fft_size + 2):
+        if step < fft_size:
+            dut.ch_rd_valid_i.value = 1
+            dut.ch_rd_bank_i.value = bank
+            dut.ch_rd_bin_i.value = step
+        else:
+            dut.ch_rd_valid_i.value = 0
+        await FallingEdge(dut.clk_i)
+        if step >= 1:
+            b = step - 1
+            word = int(dut.ch_rd_data_o.value)
+            for a in range(ANTENNAS):
+                chunk = (word >> (32 * a)) & 0xFFFFFFFF
+                re = chunk >> 16
+                im = chunk & 0xFFFF
+                re -= (re >> 15) << 16
+                im -= (im >> 15) << 16
+                result[(a, b)] = (re, im)
+    return result
+
+
+def make_ces(rng, fft_size, half, snr_db, rotation, gains, amplitude=40000.0, exps=(0, 0),
+             taps=4):
+    """CES1 and CES2 bin values of a random multipath channel per antenna.
+
+    Returns the two value maps and the noise variance per complex bin of
+    CES1's scale.
+    """
+    ces1 = {}
+    ces2 = {}
+    sigma2 = amplitude**2 / 10 ** (snr_db / 10)
+    for a in range(ANTENNAS):
+        tap = (rng.standard_normal(taps) + 1j * rng.standard_normal(taps)) / math.sqrt(2 * taps)
+        for b in range(fft_size):
+            k = b - fft_size if b >= fft_size // 2 else b
+            channel = gains[a] * amplitude * np.sum(
+                tap * np.exp(-2j * np.pi * np.arange(taps) * k / fft_size))
+            x = chest_ref.ces_value(k, half) if chest_ref.occupied(k, half) else 0
+            noise1 = math.sqrt(sigma2 / 2) * (rng.standard_normal() + 1j * rng.standard_normal())
+            noise2 = math.sqrt(sigma2 / 2) * (rng.standard_normal() + 1j * rng.standard_normal())
+            y1 = x * channel + noise1
+            y2 = (x * channel * np.exp(1j * rotation) + noise2) / 2 ** (exps[1] - exps[0])
+            ces1[(a, b)] = clip_bin(y1)
+            ces2[(a, b)] = clip_bin(y2)
+    return ces1, ces2, sigma2
+
+
+def clip_bin(value):
+    top = (1 << 17) - 1
+    return (int(max(-top, min(top, round(value.real)))),
+            int(max(-top, min(top, round(value.imag)))))
+
+
+def check_bank(bench, bank, expect, got, label):
+    mismatches = [key for key, value in expect["estimate"].items() if got[key] != value]
+    assert not mismatches, (
+        f"{label}: {len(mismatches)} estimate mismatches, first {mismatches[0]}: "
+        f"expected {expect['estimate'][mismatches[0]]}, read {got[mismatches[0]]}")
+    codes = bench.noise_codes(bank)
+    assert codes == expect["noise"], f"{label}: noise codes {codes}, expected {expect['noise']}"
+    assert bench.exponents(bank) == expect["common"], f"{label}: exponents differ"
+
+
+async def run_burst(bench, rng, burst, span, snr_db, rotation, gains, exps=(3, 3), slot=0,
+                    use=None):
+    use = (1 << ANTENNAS) - 1 if use is None else use
+    cfg = bench.slots[slot]
+    fft_size = 1 << cfg["fft_log2"]
+    ces1, ces2, sigma2 = make_ces(rng, fft_size, cfg["occ_half"], snr_db, rotation, gains,
+                                  exps=exps)
+    expect = chest_ref.estimate(ces1, ces2, [exps[0]] * ANTENNAS, [exps[1]] * ANTENNAS, use,
+                                use, fft_size, cfg["occ_half"], span)
+    await bench.frame(KIND_CES1, burst, ces1, [exps[0]] * ANTENNAS, use, slot=slot)
+    await bench.frame(KIND_CES2, burst, ces2, [exps[1]] * ANTENNAS, use, slot=slot)
+    return expect, sigma2
+
+
+@cocotb.test()
+async def smoothing_spans(dut):
+    """Bit-exact estimate and noise codes for every span, with unequal exponents."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(11)
+    gains = [1.0, 0.5, 0.8, 0.3][:ANTENNAS]
+    for burst, span in enumerate((1, 3, 5, 7)):
+        bench.slots[0] = slot_config(8, 100, span)
+        bench.set_slots()
+        exps = (3, 4) if span == 5 else (2, 2)
+        print(f"span {span}: CES1 and CES2 of burst {burst}, exponents {exps}", flush=True)
+        expect, _ = await run_burst(bench, rng, burst, span, 25.0, 0.3, gains, exps=exps)
+        clocks = await bench.wait_ready(0)
+        print(f"span {span}: ready {clocks} clocks after the last bin", flush=True)
+        got = await read_all(bench, 0, 256)
+        check_bank(bench, 0, expect, got, f"span {span}")
+        assert int(dut.bank_burst_o.value) & 0xFF == burst
+        await bench.release(0)
+        print(f"span {span}: estimate and noise codes match", flush=True)
+
+
+@cocotb.test()
+async def noise_accuracy(dut):
+    """Noise variance within 1 dB of the truth at 30 and 10 dB with a 2% offset rotation."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(23)
+    fft_log2 = 9
+    fft_size = 1 << fft_log2
+    cp = fft_size // 4
+    half = 200
+    rotation = 2 * math.pi * 0.02 * (fft_size + cp) / fft_size
+    gains = [1.0, 0.7, 0.45, 0.9][:ANTENNAS]
+    bench.slots[1] = slot_config(fft_log2, half, 3, cp=cp)
+    bench.set_slots()
+    for burst, snr_db in ((40, 30.0), (41, 10.0)):
+        exps = (5, 5)
+        print(f"{snr_db} dB, rotation {rotation:.3f} rad: burst {burst}", flush=True)
+        expect, sigma2 = await run_burst(bench, rng, burst, 3, snr_db, rotation, gains, exps=exps,
+                                         slot=1)
+        await bench.wait_ready(0)
+        got = await read_all(bench, 0, fft_size)
+        check_bank(bench, 0, expect, got, f"{snr_db} dB")
+        truth = sigma2 / 16.0
+        for a, code in enumerate(bench.noise_codes(0)):
+            measured = chest_ref.noise_value(code)
+            error_db = 10 * math.log10(measured / truth)
+            print(f"  antenna {a}: noise {measured} against {truth:.0f}, {error_db:+.2f} dB",
+                  flush=True)
+            assert abs(error_db) < 1.0, f"antenna {a} noise off by {error_db:.2f} dB"
+        await bench.release(0)
+
+
+@cocotb.test()
+async def banks_and_cuts(dut):
+    """Allocation, no free bank, release, cuts and interleaved CES frames."""
+    bench = Bench(dut)
+    bench.slots[0] = slot_config(7, 50, 3)
+    await bench.start()
+    bench.set_slots()
+    rng = np.random.default_rng(5)
+    gains = [1.0] * ANTENNAS
+    use = (1 << ANTENNAS) - 1
+    exps = [1] * ANTENNAS
+
+    def burst_values():
+        return make_ces(rng, 128, 50, 20.0, 0.1, gains, exps=(1, 1))
+
+    # Interleave two bursts, the second pass waits for the first
+    print("interleaved CES frames of bursts 1 and 2", flush=True)
+    a1, a2, _ = burst_values()
+    b1, b2, _ = burst_values()
+    await bench.frame(KIND_CES1, 1, a1, exps, use)
+    await bench.frame(KIND_CES1, 2, b1, exps, use, replay=1)
+    assert int(dut.bank_free_o.value) == 0, "both banks taken, bank_free_o still high"
+    await bench.frame(KIND_CES2, 1, a2, exps, use)
+    await bench.frame(KIND_CES2, 2, b2, exps, use, replay=1)
+    await bench.wait_ready(0)
+    await bench.wait_ready(1)
+    expect_a = chest_ref.estimate(a1, a2, exps, exps, use, use, 128, 50, 3)
+    expect_b = chest_ref.estimate(b1, b2, exps, exps, use, use, 128, 50, 3)
+    check_bank(bench, 0, expect_a, await read_all(bench, 0, 128), "burst 1")
+    check_bank(bench, 1, expect_b, await read_all(bench, 1, 128), "burst 2")
+    assert (int(dut.bank_replay_o.value) & 3) == 2
+    assert bench.errors == 0
+
+    # A third CES1 finds no bank
+    print("CES1 with no free bank raises the error", flush=True)
+    await bench.frame(KIND_CES1, 3, a1, exps, use)
+    await FallingEdge(dut.clk_i)
+    assert bench.errors == 1, f"expected one error pulse, saw {bench.errors}"
+
+    # A data frame is ignored
+    await bench.frame(KIND_DATA, 1, a1, exps, use)
+    assert bench.errors == 1
+
+    # Release one bank, cut the other
+    print("release bank 0, cut burst 2 with no valid symbol", flush=True)
+    await bench.release(0)
+    assert int(dut.bank_valid_o.value) == 2
+    await bench.cut(2, replay=1, none_valid=0)
+    assert int(dut.bank_valid_o.value) == 2, "a cut with valid symbols freed the bank"
+    await bench.cut(2, replay=1, none_valid=1)
+    assert int(dut.bank_valid_o.value) == 0, "cut did not free the bank"
+
+    # A cut in the middle of CES2 drops the rest of the frame silently
+    print("cut in the middle of CES2, later CES2 of the cut burst dropped", flush=True)
+    await bench.frame(KIND_CES1, 4, a1, exps, use)
+    await bench.frame(KIND_CES2, 4, a2, exps, use, cut_at=(200, 1))
+    assert int(dut.bank_valid_o.value) == 0
+    await bench.frame(KIND_CES2, 4, a2, exps, use)
+    assert bench.errors == 1, "a frame of the cut burst raised the error"
+
+    # A CES2 with no bank is an error
+    await bench.frame(KIND_CES2, 9, a2, exps, use)
+    await FallingEdge(dut.clk_i)
+    assert bench.errors == 2
+
+    # The banks still work
+    print("burst 5 after the cuts", flush=True)
+    await bench.frame(KIND_CES1, 5, b1, exps, use)
+    await bench.frame(KIND_CES2, 5, b2, exps, use)
+    await bench.wait_ready(0)
+    check_bank(bench, 0, expect_b, await read_all(bench, 0, 128), "burst 5")
+
+    # Release while the other bank's pass runs
+    print("release during a pass of the other bank", flush=True)
+    await bench.frame(KIND_CES1, 6, a1, exps, use)
+    await bench.frame(KIND_CES2, 6, a2, exps, use)
+    for _ in range(90):
+        await FallingEdge(dut.clk_i)
+    await bench.release(0)
+    await bench.wait_ready(1)
+    check_bank(bench, 1, expect_a, await read_all(bench, 1, 128), "burst 6")
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset in the middle of CES2 and in a pass, then a burst from the first clock."""
+    bench = Bench(dut)
+    bench.slots[0] = slot_config(7, 40, 5)
+    await bench.start()
+    bench.set_slots()
+    rng = np.random.default_rng(77)
+    use = (1 << ANTENNAS) - 1
+    exps = [0] * ANTENNAS
+    c1, c2, _ = make_ces(rng, 128, 40, 20.0, -0.2, [1.0] * ANTENNAS, exps=(0, 0))
+    expect = chest_ref.estimate(c1, c2, exps, exps, use, use, 128, 40, 5)
+
+    print("reset in the middle of CES2", flush=True)
+    await bench.frame(KIND_CES1, 7, c1, exps, use)
+    cocotb.start_soon(bench.frame(KIND_CES2, 7, c2, exps, use, stop_after=150))
+    for _ in range(100):
+        await FallingEdge(dut.clk_i)
+    await bench.reset()
+    for _ in range(60):
+        await FallingEdge(dut.clk_i)
+    assert int(dut.bank_valid_o.value) == 0
+    assert int(dut.bank_free_o.value) == 1
+
+    print("reset in the middle of a pass", flush=True)
+    await bench.frame(KIND_CES1, 8, c1, exps, use)
+    await bench.frame(KIND_CES2, 8, c2, exps, use)
+    for _ in range(120):
+        await FallingEdge(dut.clk_i)
+    assert int(dut.bank_ready_o.value) == 0
+    await bench.reset()
+    assert int(dut.bank_valid_o.value) == 0
+
+    print("burst from the first clock after reset", flush=True)
+    await bench.frame(KIND_CES1, 9, c1, exps, use)
+    await bench.frame(KIND_CES2, 9, c2, exps, use)
+    await bench.wait_ready(0)
+    check_bank(bench, 0, expect, await read_all(bench, 0, 128), "after reset")
+    assert bench.errors == 0

@@ -1,0 +1,4 @@
+chest/hm_chest_pkg.sv
+chest/hm_phasor.sv
+chest/hm_chest_smooth.sv
+chest/hm_chest.sv

@@ -1,0 +1,621 @@
+// Derotation, averaging and smoothing pass
+
+module hm_chest_smooth
+  import hm_pkg::*;
+  import hm_chest_pkg::*;
+#(
+    parameter  hm_build_t   Build       = HmBuildLarge,
+    localparam int unsigned NumAntennas = Build.num_antennas,
+    localparam int unsigned AddrWidth   = Build.fft_max_log2,
+    localparam int unsigned RotWidth    = 16,
+    localparam int unsigned ScaleWidth  = 28
+) (
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic                                                 start_i,
+    input  logic                                                 abort_i,
+    input  logic        [  HmFftLog2Width-1:0]                   fft_log2_i,
+    input  logic        [HmHalfWidthWidth-1:0]                   occ_half_i,
+    input  logic        [                 2:0]                   smooth_span_i,
+    input  logic        [     NumAntennas-1:0]                   use_i,
+    input  logic        [     NumAntennas-1:0][  HmExpWidth-1:0] shift_first_i,
+    input  logic        [     NumAntennas-1:0][  HmExpWidth-1:0] shift_second_i,
+    input  logic signed [        RotWidth-1:0]                   rot_c_i,
+    input  logic signed [        RotWidth-1:0]                   rot_s_i,
+    input  logic        [      ScaleWidth-1:0]                   scale_i,
+    output logic                                                 rd_en_o,
+    output logic        [       AddrWidth-1:0]                   rd_addr_o,
+    input  hm_chan_t    [     NumAntennas-1:0]                   rd_first_i,
+    input  hm_chan_t    [     NumAntennas-1:0]                   rd_second_i,
+    output logic                                                 wr_en_o,
+    output logic        [       AddrWidth-1:0]                   wr_addr_o,
+    output hm_chan_t    [     NumAntennas-1:0]                   wr_data_o,
+    output logic                                                 busy_o,
+    output logic                                                 done_o,
+    output logic        [     NumAntennas-1:0][HmNoiseWidth-1:0] noise_o
+);
+
+  localparam int unsigned PosWidth = AddrWidth + 1;
+  localparam int unsigned MaxHalf = 3;
+  localparam int unsigned WindowSize = 2 * MaxHalf + 1;
+  localparam int unsigned DerotWidth = HmChanWidth + 1;
+  localparam int unsigned SumPartWidth = HmChanWidth + 2;
+  localparam int unsigned PairWidth = SumPartWidth + 1;
+  localparam int unsigned WindowWidth = SumPartWidth + 3;
+  localparam int unsigned SquareWidth = 2 * SumPartWidth;
+  localparam int unsigned EnergyWidth = 47;
+  localparam int unsigned ProductWidth = WindowWidth + RecipWidth;
+  localparam int unsigned ScaledWidth = EnergyWidth + 1 + ScaleWidth + 1;
+  localparam int unsigned VarianceWidth = ScaledWidth - ScaleWidth;
+  localparam int unsigned CountWidth = 3;
+  localparam int unsigned MantissaWidth = 11;
+  localparam int unsigned NoiseExpWidth = HmNoiseWidth - MantissaWidth;
+  localparam int unsigned LeadWidth = hm_clog2(VarianceWidth);
+  localparam int unsigned AntIdxWidth = hm_clog2(NumAntennas);
+  localparam int unsigned CmultLatency = 4;
+  localparam int unsigned MultLatency = 2;
+  localparam int unsigned Stages = 13;
+  localparam int unsigned Flush = MaxHalf;
+  localparam logic [NoiseExpWidth-1:0] NoiseExpMax = '1;
+  localparam logic [MantissaWidth-1:0] MantissaMax = '1;
+  localparam logic signed [ProductWidth:0] ProductHalf = (ProductWidth + 1)'(1) <<< 15;
+  localparam int unsigned RoundedWidth = ProductWidth - 14;
+  localparam logic signed [RoundedWidth-1:0] ChanMax = RoundedWidth'(2 ** (HmChanWidth - 1) - 1);
+  localparam logic signed [RoundedWidth-1:0] ChanMin = -RoundedWidth'(2 ** (HmChanWidth - 1));
+
+  typedef enum logic [1:0] {
+    PassIdle,
+    PassRun,
+    PassDrain,
+    PassScale
+  } pass_state_e;
+
+  // Position flags that follow the data down the pipeline
+  typedef struct packed {
+    logic exists;
+    logic occupied;
+    logic dc;
+    logic [AddrWidth-1:0] bin;
+  } tag_t;
+
+  typedef struct packed {
+    logic signed [SumPartWidth-1:0] re;
+    logic signed [SumPartWidth-1:0] im;
+  } part_t;
+
+  typedef struct packed {
+    logic signed [PairWidth-1:0] re;
+    logic signed [PairWidth-1:0] im;
+  } pair_t;
+
+  typedef struct packed {
+    logic exists;
+    logic occupied;
+    logic [AddrWidth-1:0] bin;
+    part_t [NumAntennas-1:0] value;
+  } entry_t;
+
+  pass_state_e state_q;
+  logic [PosWidth-1:0] pos_q;
+  logic [PosWidth-1:0] pos_end_q;
+  logic [AddrWidth-1:0] half_n_q;
+  logic [AddrWidth-1:0] bin_mask_q;
+  logic [HmHalfWidthWidth-1:0] occ_half_q;
+  logic [1:0] span_half_q;
+  logic [NumAntennas-1:0] use_q;
+  logic [NumAntennas-1:0][HmExpWidth-1:0] shift_first_q;
+  logic [NumAntennas-1:0][HmExpWidth-1:0] shift_second_q;
+  logic signed [RotWidth-1:0] rot_c_q;
+  logic signed [RotWidth-1:0] rot_s_q;
+  logic [ScaleWidth-1:0] scale_q;
+  logic [Stages-1:0] valid_q;
+  logic running;
+  logic scale_done;
+  logic position_real;
+  logic signed [PosWidth:0] subcarrier;
+  logic signed [PosWidth:0] occ_signed;
+  tag_t tag_read;
+
+  // Position counter
+  assign running = (state_q == PassRun);
+  assign position_real = running && (pos_q < {1'b0, bin_mask_q} + 1'b1);
+  assign subcarrier = (PosWidth + 1)'(pos_q) - (PosWidth + 1)'(half_n_q);
+  assign occ_signed = (PosWidth + 1)'(occ_half_q);
+
+  always_comb begin
+    tag_read.exists = position_real;
+    tag_read.dc = position_real && (subcarrier == '0);
+    tag_read.occupied = position_real && (subcarrier != '0) && (subcarrier <= occ_signed) &&
+        (subcarrier >= -occ_signed);
+    tag_read.bin = AddrWidth'(subcarrier) & bin_mask_q;
+  end
+
+  assign rd_en_o   = position_real;
+  assign rd_addr_o = tag_read.bin;
+
+  // Pass control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= PassIdle;
+      pos_q   <= '0;
+    end else if (abort_i) begin
+      state_q <= PassIdle;
+      pos_q   <= '0;
+    end else begin
+      case (state_q)
+        PassIdle: begin
+          if (start_i) begin
+            state_q <= PassRun;
+            pos_q   <= '0;
+          end
+        end
+        PassRun: begin
+          pos_q <= pos_q + 1'b1;
+          if (pos_q == pos_end_q) begin
+            state_q <= PassDrain;
+          end
+        end
+        PassDrain: begin
+          if (valid_q == '0) begin
+            state_q <= PassScale;
+            pos_q   <= '0;
+          end
+        end
+        PassScale: begin
+          pos_q <= pos_q + 1'b1;
+          if (scale_done) begin
+            state_q <= PassIdle;
+          end
+        end
+        default: state_q <= PassIdle;
+      endcase
+    end
+  end
+
+  // Latch the burst parameters
+  always_ff @(posedge clk_i) begin
+    if (start_i && state_q == PassIdle) begin
+      half_n_q <= AddrWidth'((PosWidth)'(1) << (fft_log2_i - 1'b1));
+      bin_mask_q <= AddrWidth'(((PosWidth)'(1) << fft_log2_i) - 1'b1);
+      pos_end_q <= PosWidth'((32'(1) << fft_log2_i) + Flush - 1);
+      occ_half_q <= occ_half_i;
+      span_half_q <= smooth_span_i[2:1];
+      use_q <= use_i;
+      shift_first_q <= shift_first_i;
+      shift_second_q <= shift_second_i;
+      rot_c_q <= rot_c_i;
+      rot_s_q <= rot_s_i;
+      scale_q <= scale_i;
+    end
+  end
+
+  // Valid chain, cleared by an abort
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (abort_i) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], running};
+    end
+  end
+
+  // Read data arrives, align to the common exponent
+  tag_t tag_q[2];
+  hm_chan_t [NumAntennas-1:0] first_aligned_q;
+  hm_chan_t [NumAntennas-1:0] second_aligned_q;
+
+  always_ff @(posedge clk_i) begin
+    tag_q[0] <= tag_read;
+    tag_q[1] <= tag_q[0];
+    for (int unsigned a = 0; a < NumAntennas; a++) begin
+      first_aligned_q[a].re  <= align_value(rd_first_i[a].re, shift_first_q[a]);
+      first_aligned_q[a].im  <= align_value(rd_first_i[a].im, shift_first_q[a]);
+      second_aligned_q[a].re <= align_value(rd_second_i[a].re, shift_second_q[a]);
+      second_aligned_q[a].im <= align_value(rd_second_i[a].im, shift_second_q[a]);
+    end
+  end
+
+  // Derotate CES2
+  tag_t tag_derot;
+  hm_chan_t [NumAntennas-1:0] first_delayed;
+  logic signed [DerotWidth-1:0] derot_re[NumAntennas];
+  logic signed [DerotWidth-1:0] derot_im[NumAntennas];
+
+  hm_delay #(
+      .Width($bits(tag_t)),
+      .Depth(CmultLatency)
+  ) u_tag_delay (
+      .clk_i(clk_i),
+      .d_i  (tag_q[1]),
+      .q_o  (tag_derot)
+  );
+
+  hm_delay #(
+      .Width($bits(first_aligned_q)),
+      .Depth(CmultLatency)
+  ) u_first_delay (
+      .clk_i(clk_i),
+      .d_i  (first_aligned_q),
+      .q_o  (first_delayed)
+  );
+
+  for (genvar a = 0; a < NumAntennas; a++) begin : g_derot
+    hm_cmult #(
+        .AWidth   (HmChanWidth),
+        .BWidth   (RotWidth),
+        .OutWidth (DerotWidth),
+        .Shift    (14),
+        .Conjugate(1'b1)
+    ) u_cmult (
+        .clk_i (clk_i),
+        .a_re_i(second_aligned_q[a].re),
+        .a_im_i(second_aligned_q[a].im),
+        .b_re_i(rot_c_q),
+        .b_im_i(rot_s_q),
+        .p_re_o(derot_re[a]),
+        .p_im_o(derot_im[a])
+    );
+  end
+
+  // Sum and difference of the two symbols
+  tag_t tag_sum_q;
+  part_t [NumAntennas-1:0] sum_q;
+  part_t [NumAntennas-1:0] diff_q;
+
+  always_ff @(posedge clk_i) begin
+    tag_sum_q <= tag_derot;
+    for (int unsigned a = 0; a < NumAntennas; a++) begin
+      sum_q[a].re  <= SumPartWidth'(first_delayed[a].re) + SumPartWidth'(derot_re[a]);
+      sum_q[a].im  <= SumPartWidth'(first_delayed[a].im) + SumPartWidth'(derot_im[a]);
+      diff_q[a].re <= SumPartWidth'(first_delayed[a].re) - SumPartWidth'(derot_re[a]);
+      diff_q[a].im <= SumPartWidth'(first_delayed[a].im) - SumPartWidth'(derot_im[a]);
+    end
+  end
+
+  // Noise energy of each antenna
+  logic [SquareWidth-1:0] square_re[NumAntennas];
+  logic [SquareWidth-1:0] square_im[NumAntennas];
+  logic [EnergyWidth-1:0] energy_q[NumAntennas];
+  // Only the occupied flag is needed after the squares
+  /* verilator lint_off UNUSEDSIGNAL */
+  tag_t tag_square;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic square_valid;
+  logic square_first;
+
+  for (genvar a = 0; a < NumAntennas; a++) begin : g_square
+    hm_mult #(
+        .AWidth(SumPartWidth),
+        .BWidth(SumPartWidth)
+    ) u_square_re (
+        .clk_i(clk_i),
+        .a_i  (diff_q[a].re),
+        .b_i  (diff_q[a].re),
+        .p_o  (square_re[a])
+    );
+
+    hm_mult #(
+        .AWidth(SumPartWidth),
+        .BWidth(SumPartWidth)
+    ) u_square_im (
+        .clk_i(clk_i),
+        .a_i  (diff_q[a].im),
+        .b_i  (diff_q[a].im),
+        .p_o  (square_im[a])
+    );
+  end
+
+  hm_delay #(
+      .Width($bits(tag_t)),
+      .Depth(MultLatency)
+  ) u_square_tag (
+      .clk_i(clk_i),
+      .d_i  (tag_sum_q),
+      .q_o  (tag_square)
+  );
+
+  assign square_valid = valid_q[8];
+  assign square_first = square_valid && !valid_q[9];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned a = 0; a < NumAntennas; a++) begin
+      if (square_first) begin
+        energy_q[a] <= '0;
+      end
+      if (square_valid && tag_square.occupied) begin
+        energy_q[a] <= (square_first ? '0 : energy_q[a]) + EnergyWidth'(square_re[a]) +
+            EnergyWidth'(square_im[a]);
+      end
+    end
+  end
+
+  // Smoothing window, DC never enters it
+  entry_t window_q  [WindowSize];
+  logic   shifted_q;
+  logic   dc_q;
+  logic   push;
+
+  assign push = valid_q[6] && !tag_sum_q.dc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shifted_q <= 1'b0;
+      dc_q <= 1'b0;
+    end else begin
+      shifted_q <= push;
+      dc_q <= valid_q[6] && tag_sum_q.dc;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i && state_q == PassIdle) begin
+      for (int unsigned i = 0; i < WindowSize; i++) begin
+        window_q[i].exists   <= 1'b0;
+        window_q[i].occupied <= 1'b0;
+      end
+    end else if (push) begin
+      window_q[0] <= '{
+          exists: tag_sum_q.exists,
+          occupied: tag_sum_q.occupied,
+          bin: tag_sum_q.bin,
+          value: sum_q
+      };
+      for (int unsigned i = 1; i < WindowSize; i++) begin
+        window_q[i] <= window_q[i-1];
+      end
+    end
+  end
+
+  // Sum the window in two steps
+  logic [WindowSize-1:0] counted;
+  // The center value is not needed, only its position
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t center;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic write_pair_q;
+  logic occupied_pair_q;
+  logic [AddrWidth-1:0] bin_pair_q;
+  logic [CountWidth-1:0] count_pair_q;
+  pair_t [NumAntennas-1:0][MaxHalf:0] pair_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WindowSize; i++) begin
+      counted[i] = window_q[i].occupied && (i <= 2 * 32'(span_half_q));
+    end
+    center = window_q[{1'b0, span_half_q}];
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_pair_q <= (shifted_q && center.exists) || dc_q;
+    occupied_pair_q <= !dc_q && center.occupied;
+    bin_pair_q <= dc_q ? '0 : center.bin;
+    count_pair_q <= CountWidth'($countones(counted));
+    for (int unsigned a = 0; a < NumAntennas; a++) begin
+      for (int unsigned p = 0; p <= MaxHalf; p++) begin
+        pair_q[a][p].re <= pair_part(counted, p, a, 1'b1);
+        pair_q[a][p].im <= pair_part(counted, p, a, 1'b0);
+      end
+    end
+  end
+
+  function automatic logic signed [PairWidth-1:0] pair_part(
+      input logic [WindowSize-1:0] mask, input int unsigned pair, input int unsigned antenna,
+      input logic real_part);
+    logic signed [PairWidth-1:0] total;
+    total = '0;
+    for (int unsigned i = 2 * pair; i < 2 * pair + 2 && i < WindowSize; i++) begin
+      if (mask[i]) begin
+        total = total + PairWidth'(real_part ? window_q[i].value[antenna].re :
+                                               window_q[i].value[antenna].im);
+      end
+    end
+    return total;
+  endfunction
+
+  // Window total and divisor
+  logic write_total_q;
+  logic occupied_total_q;
+  logic [AddrWidth-1:0] bin_total_q;
+  logic signed [WindowWidth-1:0] total_re_q[NumAntennas];
+  logic signed [WindowWidth-1:0] total_im_q[NumAntennas];
+  logic signed [RecipWidth:0] recip_q;
+
+  always_ff @(posedge clk_i) begin
+    write_total_q <= write_pair_q;
+    occupied_total_q <= occupied_pair_q;
+    bin_total_q <= bin_pair_q;
+    recip_q <= (RecipWidth + 1)'(smooth_recip(count_pair_q));
+    for (int unsigned a = 0; a < NumAntennas; a++) begin
+      total_re_q[a] <= WindowWidth'(pair_q[a][0].re) + WindowWidth'(pair_q[a][1].re) +
+          WindowWidth'(pair_q[a][2].re) + WindowWidth'(pair_q[a][3].re);
+      total_im_q[a] <= WindowWidth'(pair_q[a][0].im) + WindowWidth'(pair_q[a][1].im) +
+          WindowWidth'(pair_q[a][2].im) + WindowWidth'(pair_q[a][3].im);
+    end
+  end
+
+  // Scale by the reciprocal, round and saturate
+  logic signed [ProductWidth:0] scaled_re[NumAntennas];
+  logic signed [ProductWidth:0] scaled_im[NumAntennas];
+  logic write_scaled;
+  logic occupied_scaled;
+  logic [AddrWidth-1:0] bin_scaled;
+
+  for (genvar a = 0; a < NumAntennas; a++) begin : g_scale
+    hm_mult #(
+        .AWidth(WindowWidth),
+        .BWidth(RecipWidth + 1)
+    ) u_mult_re (
+        .clk_i(clk_i),
+        .a_i  (total_re_q[a]),
+        .b_i  (recip_q),
+        .p_o  (scaled_re[a])
+    );
+
+    hm_mult #(
+        .AWidth(WindowWidth),
+        .BWidth(RecipWidth + 1)
+    ) u_mult_im (
+        .clk_i(clk_i),
+        .a_i  (total_im_q[a]),
+        .b_i  (recip_q),
+        .p_o  (scaled_im[a])
+    );
+  end
+
+  hm_delay #(
+      .Width(2 + AddrWidth),
+      .Depth(MultLatency)
+  ) u_scaled_tag (
+      .clk_i(clk_i),
+      .d_i  ({write_total_q, occupied_total_q, bin_total_q}),
+      .q_o  ({write_scaled, occupied_scaled, bin_scaled})
+  );
+
+  logic write_q;
+  logic [AddrWidth-1:0] write_bin_q;
+  hm_chan_t [NumAntennas-1:0] write_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= write_scaled && valid_q[Stages-2] && !abort_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_bin_q <= bin_scaled;
+    for (int unsigned a = 0; a < NumAntennas; a++) begin
+      write_data_q[a].re <= (occupied_scaled && use_q[a]) ? round_chan(scaled_re[a]) : '0;
+      write_data_q[a].im <= (occupied_scaled && use_q[a]) ? round_chan(scaled_im[a]) : '0;
+    end
+  end
+
+  function automatic logic signed [HmChanWidth-1:0] round_chan(
+      input logic signed [ProductWidth:0] value);
+    logic signed [RoundedWidth-1:0] shifted;
+    shifted = RoundedWidth'((value + ProductHalf) >>> 16);
+    if (shifted > ChanMax) begin
+      return HmChanWidth'(ChanMax);
+    end else if (shifted < ChanMin) begin
+      return HmChanWidth'(ChanMin);
+    end
+    return HmChanWidth'(shifted);
+  endfunction
+
+  assign wr_en_o   = write_q;
+  assign wr_addr_o = write_bin_q;
+  assign wr_data_o = write_data_q;
+
+  // Noise variance, one antenna per clock
+  logic scale_issue;
+  logic [AntIdxWidth-1:0] scale_antenna;
+  logic signed [ScaledWidth-1:0] scaled_energy;
+  logic [MultLatency-1:0] scale_valid_q;
+  logic [AntIdxWidth-1:0] scale_antenna_q[MultLatency];
+  logic [VarianceWidth-1:0] variance;
+  logic [LeadWidth-1:0] lead;
+  logic lead_valid_q;
+  logic [AntIdxWidth-1:0] lead_antenna_q;
+  logic [VarianceWidth-1:0] variance_q;
+  logic [LeadWidth-1:0] lead_q;
+  logic [NumAntennas-1:0][HmNoiseWidth-1:0] noise_q;
+  logic done_q;
+
+  assign scale_issue = (state_q == PassScale) && (pos_q < PosWidth'(NumAntennas));
+  assign scale_antenna = AntIdxWidth'(pos_q);
+  assign scale_done = (state_q == PassScale) && lead_valid_q &&
+      (lead_antenna_q == AntIdxWidth'(NumAntennas - 1));
+
+  hm_mult #(
+      .AWidth(EnergyWidth + 1),
+      .BWidth(ScaleWidth + 1)
+  ) u_noise_mult (
+      .clk_i(clk_i),
+      .a_i  ({1'b0, energy_q[scale_antenna]}),
+      .b_i  ({1'b0, scale_q}),
+      .p_o  (scaled_energy)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scale_valid_q <= '0;
+      lead_valid_q  <= 1'b0;
+      done_q        <= 1'b0;
+    end else begin
+      scale_valid_q <= {scale_valid_q[MultLatency-2:0], scale_issue && !abort_i};
+      lead_valid_q  <= scale_valid_q[MultLatency-1] && !abort_i;
+      done_q        <= scale_done && !abort_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    scale_antenna_q[0] <= scale_antenna;
+    scale_antenna_q[1] <= scale_antenna_q[0];
+  end
+
+  // Find the leading one of the variance
+  assign variance = VarianceWidth'(scaled_energy >>> ScaleWidth);
+
+  always_comb begin
+    lead = '0;
+    for (int unsigned i = MantissaWidth; i < VarianceWidth; i++) begin
+      if (variance[i]) begin
+        lead = LeadWidth'(i - MantissaWidth + 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lead_antenna_q <= scale_antenna_q[MultLatency-1];
+    variance_q <= variance;
+    lead_q <= lead;
+  end
+
+  // Pack mantissa and exponent
+  always_ff @(posedge clk_i) begin
+    if (lead_valid_q) begin
+      if (32'(lead_q) > 32'(NoiseExpMax)) begin
+        noise_q[lead_antenna_q] <= {NoiseExpMax, MantissaMax};
+      end else begin
+        noise_q[lead_antenna_q] <= {NoiseExpWidth'(lead_q), MantissaWidth'(variance_q >> lead_q)};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned a = 0; a < NumAntennas; a++) begin
+      noise_o[a] = use_q[a] ? noise_q[a] : '0;
+    end
+  end
+
+  assign busy_o = (state_q != PassIdle);
+  assign done_o = done_q;
+
+`ifndef SYNTHESIS
+  // Waived because disable iff and reset checks sample rst_ni at the clock
+  /* verilator lint_off SYNCASYNCNET */
+  // Skip the evaluation at time zero, which sees the random power-up state
+  // before the testbench has driven the reset.
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
+
+  a_start_idle :
+  assert property (@(posedge clk_i) disable iff (checks_off) start_i |-> state_q == PassIdle);
+  a_span_legal :
+  assert property (@(posedge clk_i) disable iff (checks_off) start_i |-> smooth_span_i[0]);
+  a_write_in_range :
+  assert property (@(posedge clk_i) disable iff (checks_off) wr_en_o |-> (wr_addr_o & ~bin_mask_q)
+                   == '0);
+  a_read_in_range :
+  assert property (@(posedge clk_i) disable iff (checks_off) rd_en_o |-> (rd_addr_o & ~bin_mask_q)
+                   == '0);
+  a_done_after_scale :
+  assert property (@(posedge clk_i) disable iff (checks_off) done_o |-> $past(
+      state_q == PassScale
+  ));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
