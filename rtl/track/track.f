@@ -1,0 +1,1 @@
+track/hm_track.sv
