@@ -1,0 +1,1 @@
+demap/hm_demap.sv
