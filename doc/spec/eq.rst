@@ -1,0 +1,272 @@
+Equalizer
+=========
+
+hm_eq combines the antennas of every data frame by maximal ratio, divides
+by the combined channel gain, and stores the result in a symbol buffer that
+also undoes the FFT's bit-reversed order. Once hm_track has sent the
+correction for a symbol, the buffer is read in subcarrier order, the common
+phase and the sampling-offset ramp are removed, and every data subcarrier
+is handed to hm_demap with its reliability. The combined pilots go to
+hm_track as soon as a frame's last bin has been combined.
+
+The unit takes one bin beat per clock and never stalls its input. Output
+backpressure reaches the frame scheduler through the symbol-buffer credits.
+
+Inputs from hm_chest
+--------------------
+
+hm_chest keeps two banks. A data frame uses the bank whose ``bank_valid``
+is set and whose ``bank_burst`` and ``bank_replay`` match the frame's
+descriptor. The scheduler starts a data frame only when that bank is ready.
+
+You read the estimate with ``ch_rd_valid_o``, ``ch_rd_bank_o`` and
+``ch_rd_bin_o`` (natural bin index). Exactly 2 clocks later
+``ch_rd_data_i[a]`` holds ``{re, im}`` of H_a for every antenna a, each
+a signed 16-bit value.
+
+The estimate of antenna a in a bank comes with the block exponent
+``bank_exp_i[bank][a]`` (e_c) and the noise variance
+``noise_var_i[bank][a]``. hm_eq relies on these scales:
+
+* For a frame at the same exponent, Y_a(k) = 4 H_a(k) x(k) + noise, where
+  Y is the 18-bit bin and x the unit-energy constellation point. The
+  estimate therefore keeps the top 16 of 18 bin bits.
+* The noise variance is E|n|^2 of the noise on Y_a(k)/4 at exponent e_c, in
+  H LSBs squared. It is coded as a small float, with exponent E in bits
+  [15:11] and mantissa M in bits [10:0], so sigma_a^2 = M 2^E. A mantissa of
+  0 is taken as 1.
+
+Weights
+-------
+
+When a bank is ready, hm_eq computes 1/sigma_a^2 once for each antenna of
+that bank. The 16-bit value d = M << 5 is normalized (hm_normalize, z
+leading zeros), and the reciprocal q_w = recip(d << z) comes from hm_recip
+with Width 16, so q_w / 2^16 is in (1, 2]. Then
+
+.. math::
+
+   1/\sigma_a^2 \approx q_w \, 2^{-16-w}, \qquad w = 11 + E - z
+
+with w from 1 to 42. The weights are kept until the bank is no longer
+ready.
+
+Combining
+---------
+
+Beats of one bin (its antennas) are consecutive. Only antennas whose bit is
+set in the descriptor's ``ant_use`` contribute. For each contributing beat,
+with e_d the frame's exponent of that antenna and delta = e_d - e_c (from
+-15 to 15), all products are exact and every shift is arithmetic:
+
+#. P = Y H* (35-bit complex) and E = \|H\|^2 (31-bit).
+#. D_a = floor(E q_w / 2^(w + 4)), saturated to 2^32 - 1.
+#. Z_a = floor(P q_w / 2^s) with s = w + 6 - delta. When s is negative the
+   product is shifted left by -s instead. Both parts are saturated to
+   [-2^35, 2^35 - 1].
+#. Z = sum of Z_a (38-bit) and D = sum of D_a (34-bit) over the bin.
+
+Z and D carry 12 fraction bits. D is the post-combining SNR of the bin, and
+Z / D is the estimate of x. The combiner uses the zero-forcing form x = Z/D
+with reliability D rather than the MMSE form Z/(D + 1), because the noise
+variance of Z/D is exactly 1/D and the LLR then scales with D alone. The
+MMSE form would shrink the constellation by D/(D + 1).
+
+Division
+--------
+
+Each bin is divided by its own D through a pipelined Newton reciprocal:
+
+#. If D = 0, the result is x = 0 and the reliability is 0.
+#. z_D is the number of leading zeros of D as a 34-bit value, n = D << z_D,
+   and d = n >> 18 (16 bits, top bit set).
+#. q = recip(d), the hm_recip output for Width 16 (17 bits).
+#. Zt = floor(Z 2^z_D / 2^18), saturated to [-2^20, 2^20 - 1].
+#. x = (Zt q + 2^19) >> 20 for the real and imaginary parts, saturated to
+   16 bits. The format is Q3.12 (1.0 = 4096).
+#. The reliability is r = min(65535, floor(D / 2^8)), unsigned with 4
+   fraction bits.
+
+Symbol buffer
+-------------
+
+The buffer has 3 slots (``HmSymbolCredits``) of N_max entries, one 48-bit
+entry ``{x_re, x_im, r}`` per bin at address slot N_max + bin. Each data
+frame takes the lowest free slot when its descriptor arrives. The slots are
+read out in frame order. A slot is freed, and ``credit_o`` pulses once,
+when:
+
+* the last beat of its record has been handed to hm_demap,
+* its frame has emit = 0 and its correction has arrived,
+* its frame was discarded, its last bin has passed and any correction owed
+  for it has arrived.
+
+A channel-estimation frame returns its credit when its last bin has passed
+the input register, without taking a slot. A frame of kind close is treated
+the same way.
+
+At most three data frames are ever in the unit, because every frame holds
+a credit. A data frame that arrives with no free slot is an error, which an
+assertion reports.
+
+Pilots
+------
+
+Pair i lies on subcarriers k_i and k_i + 1, where k_i is pilot bin i of the
+frame's configuration as an 11-bit two's complement number. As the combined
+values of a frame appear, x of bin k_i mod N and of bin (k_i + 1) mod N is
+kept in a register file. Two register files alternate between frames.
+
+After the frame's last bin has been combined, the unit sends P beats, one
+per clock, pairs in ascending index. The first beat carries ``first`` and
+``pilot_desc_o`` (the frame's descriptor), the last carries ``last``. The
+values are x before any correction, in Q3.12. A frame that is discarded
+before its last bin sends no pilots. Every other data frame sends them, and
+hm_eq then expects exactly one correction for it. Corrections arrive in the
+order in which the pilots left.
+
+Readout and correction
+----------------------
+
+A slot is read out when its correction has arrived and every earlier slot
+has been read out. The readout sends a header beat, then visits k from -H
+to H in ascending order at one bin per clock, skipping DC and the 2P pilot
+subcarriers, and closes with an end mark, so a symbol costs 2H + 3 clocks
+when the output is not held.
+
+The correction carries the phasor c = (``cpe_cos``, ``cpe_sin``) in Q1.14,
+by which the unit multiplies, and ``slope``, signed, in units of 2^-18 turn
+per subcarrier. For every subcarrier k:
+
+#. c' = (c 19898 + 2^14) >> 15 per part, once per symbol. 19898 is
+   round(2^15 / K) for the gain K of a 16-stage CORDIC, so the rotation
+   below returns a phasor of magnitude 1.
+#. The angle is theta = wrap32(-(slope k) 2^14), in 2^-32 turn.
+#. The phasor p (18-bit parts) is the hm_cordic rotation of c' by theta,
+   with Width 16 and 16 stages.
+#. The output is the hm_cmult product x p with Shift 14 and 16-bit output
+   (round half up, saturate), in Q3.12.
+
+The reliability r is passed on unchanged.
+
+Records
+-------
+
+Records are ``hm_eq_rec_t`` beats on a valid and ready stream. A record is
+one header beat (``header`` = 1) and one beat per data subcarrier, with
+``last`` on the final beat. The header carries:
+
+==========  ============================================================
+field       value
+==========  ============================================================
+burst_id    descriptor burst id
+symbol      descriptor data-symbol index
+tag         tag of the frame's configuration slot
+snr         ``snr`` of the symbol's correction
+first       symbol 0
+last        descriptor ``last_symbol``
+abort       0
+fallback    descriptor ``fallback``
+ant_drop    ``ant_use`` differs from the slot's antenna mask
+==========  ============================================================
+
+Every beat also carries the slot's modulation. Records of one burst leave
+in symbol order. Records of different bursts (a replay and a live burst)
+interleave only at record boundaries.
+
+``burst_done_o`` pulses with the burst id and context when the final record
+of a burst (a record with the last flag, or an abort record) has been
+handed to hm_demap.
+
+Cuts and abort records
+----------------------
+
+A cut from hm_ctrl names a burst, its last valid data symbol, or that none
+is valid. From the cycle after the cut, every data frame of that burst, in
+either context, whose symbol is beyond the last valid one (or every data
+frame when none is valid) is discarded wherever it is: in the input, in the
+combiner or in a slot that has not started its readout. The cut is kept in
+a table of four entries until a live CES1 frame with the same burst id
+arrives. A later cut of the same burst replaces the earlier one.
+
+The burst is then closed by a header-only abort record: ``header`` and
+``last`` on one beat, abort = 1, symbol = last valid (0 when none is
+valid), and first = 1 exactly when none is valid. hm_demap maps an abort
+record with first set to the none-valid bit of the output header. The
+abort record leaves after the record of the last valid symbol, in
+whichever context carries that burst's records, or at once when none is
+valid or that record has already left. A block-mode burst cut in its live
+pass is therefore closed after its replay reaches the last valid symbol.
+
+hm_chest bank release
+---------------------
+
+``bank_release_o[b]`` pulses once per burst when the last data frame of the
+burst that holds bank b has passed the input of the combiner, or has been
+discarded. After a cut the last frame is the last valid one. The release is
+immediate when that frame has already passed or none is valid.
+
+Latency
+-------
+
+The combiner path from a bin beat at the input ports to its buffer write is
+a fixed pipeline of about 28 clocks, and the pilots of a frame follow its
+last combined bin at once. The readout path from a token to the output
+buffer is 41 clocks (ramp multiplier, 16-stage CORDIC, complex multiplier).
+These figures follow from the pipeline structure and have not yet been
+measured by a test.
+
+The readout runs ahead of the output into a 64-entry buffer, so it keeps
+one beat per clock while hm_demap takes one.
+
+Error bound
+-----------
+
+The intended bounds are: the fixed-point x before the correction within
+2 LSB of the float value Z/D of the same integer Z and D for \|x\| < 4,
+and the corrected output, with \|c\| = 1, within 4 LSB of the float product
+x c exp(-j 2 pi slope k 2^-18). The unit test checks the bit-exact
+reference only. A comparison against float has not been run yet.
+
+Ports
+-----
+
+A is ``Build.num_antennas``.
+
+======================  ===  ===========================  ==============================================
+port                    dir  width                        meaning
+======================  ===  ===========================  ==============================================
+``clk_i``               in   1                            clock
+``rst_ni``              in   1                            asynchronous reset, active low
+``cfg_slots_i``         in   ``hm_cfg_slots_t``           committed configuration slots
+``bin_valid_i``         in   1                            bin beat valid
+``bin_i``               in   ``bin_t``                    bin beat
+``desc_valid_i``        in   1                            descriptor beside the first beat
+``desc_i``              in   ``desc_t``                   frame descriptor
+``bank_valid_i``        in   2                            bank holds a burst
+``bank_ready_i``        in   2                            bank estimate complete
+``bank_burst_i``        in   2 x 8                        burst id per bank
+``bank_replay_i``       in   2                            context per bank
+``bank_exp_i``          in   2 x A x 4                    estimate exponent per bank and antenna
+``noise_var_i``         in   2 x A x 16                   noise variance per bank and antenna
+``bank_release_o``      out  2                            bank no longer needed
+``ch_rd_valid_o``       out  1                            channel read
+``ch_rd_bank_o``        out  1                            bank read
+``ch_rd_bin_o``         out  11                           natural bin index
+``ch_rd_data_i``        in   A x 32                       ``{re, im}`` per antenna, 2 clocks after
+``pilot_valid_o``       out  1                            pilot beat valid
+``pilot_o``             out  ``pilot_t``                  combined pilot pair
+``pilot_desc_valid_o``  out  1                            descriptor beside the first pilot beat
+``pilot_desc_o``        out  ``desc_t``                   descriptor of the frame
+``corr_valid_i``        in   1                            correction valid
+``corr_i``              in   ``corr_t``                   correction for the next symbol
+``cut_valid_i``         in   1                            cut valid
+``cut_i``               in   ``cut_t``                    cut
+``credit_o``            out  1                            one symbol-buffer slot freed
+``rec_valid_o``         out  1                            record beat valid
+``rec_ready_i``         in   1                            record beat ready
+``rec_o``               out  ``rec_t``                    record beat
+``burst_done_o``        out  1                            final record of a burst handed on
+``burst_done_id_o``     out  8                            its burst id
+``burst_done_replay_o`` out  1                            its context
+======================  ===  ===========================  ==============================================
