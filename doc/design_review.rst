@@ -1,0 +1,177 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and who read only the requirements and the plan. They worked concrete
+cases through it and reported the faults they could show. A second review
+of the plan added six more cases. The table keeps every finding, its
+severity, the fix now in the design (or the reason for none) and the test or
+run that covers it. Test names are pytest node names under ``dv/tests``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - Full load at N = 2048, CP = 128, W = 16. When the prefix passed
+       through the derotator at one sample per clock, the backlog left by
+       acquisition never shrank and every data symbol missed the latency
+       bound by about 150 clocks.
+     - serious
+     - The frame scheduler reads only the N useful samples of each symbol.
+       hm_nco keeps the phase continuous over the skipped prefix from the
+       time index of each frame, and the FFT drains each frame without
+       waiting for the next.
+     - not yet run: the full-load 2048-point latency test waits for all FFT
+       sizes at the top level
+   * - R2
+     - Back-to-back bursts from N = 2048 to N = 128 at full load. The old
+       burst's last frame holds the FFT output for 8,192 clocks and about 200
+       symbols of the new burst miss the latency bound.
+     - serious
+     - The FFT emits one bin per clock, so this is a physical limit. The
+       specification states the minimum gap after a burst with a larger
+       frame for which the latency target holds.
+     - not yet run: needs all FFT sizes at the top level
+   * - R3
+     - A new burst cuts in just after a symbol boundary of a full-load
+       2048-point burst. The old burst ran one more frame made of the new
+       burst's samples and delayed the new burst's CES1 past its deadline.
+     - serious
+     - The old burst ends at its last symbol boundary before the new burst's
+       start. Its later frames are discarded wherever they are, which frees
+       its channel-estimate bank at once. The abort record names the last
+       valid symbol.
+     - hm_ctrl unit test of the cut rule; top-level preemption test
+   * - R4
+     - Block burst with the replay store exactly full, then a commit to a
+       set with another geometry. No free slot ever fits a replay frame and
+       14 symbols never leave.
+     - serious
+     - A set that differs in N, CP, R or the antenna mask is not activated
+       while a replay is pending, and the validator's slot check guarantees
+       a replay slot in every symbol period.
+     - not built: block processing and replay are not in the design yet
+   * - R5
+     - Replay at one antenna and N = 128. Replay frames overtake the
+       natural-order readout of the symbol buffer and LLRs are silently
+       corrupted.
+     - serious
+     - Every frame, live or replay, starts only with a credit from hm_eq's
+       symbol buffer, so output backpressure reaches the input ring.
+     - hm_eq unit test of credits under output hold-off; replay part not
+       built
+   * - R6
+     - A commit that changes only the modulation becomes active during a
+       burst's second training copy. The detector restarted its sums and the
+       burst vanished without a record or a count.
+     - serious
+     - Activation waits while a candidate exists or the detector is armed.
+       The detector keeps its delay line and restarts its sums only when N,
+       R, the antenna mask or a detection field changes.
+     - hm_ctrl unit test of activation timing; top-level activation sweep
+   * - R7
+     - rst_n alone inside a 400-beat record. No tlast follows and the
+       decoder reads the next record as part of the cut one.
+     - serious
+     - The header beat is marked by tuser. A decoder that sees a header
+       before tlast discards the cut record. Burst ids restart at 0.
+     - top-level reset test with rst_n inside a record
+   * - R8
+     - Two percent residual offset at N = 128 and 30 dB. The rotation
+       between the two channel-estimation symbols entered the noise variance,
+       which came out 11 dB too large.
+     - serious
+     - hm_chest estimates and removes the common rotation between CES1 and
+       CES2 before averaging and differencing, and corrects the variance for
+       the lost degree of freedom.
+     - hm_chest unit test of the noise variance with an offset rotation
+   * - R9
+     - M = 2 over 60 symbols. Updates landing two or three symbols late made
+       estimation periods M + 2 symbols long.
+     - serious
+     - Each descriptor carries the frequency word its frame was derotated
+       with, so every common-phase difference is referred to its own word
+       and periods run back to back.
+     - not built: the residual-offset loop is not in the design yet
+   * - R10
+     - Two clustered pilot pairs at N = 256. The per-symbol slope error
+       gave 0.5 rad of ramp error at the band edge.
+     - serious
+     - The validator requires the pilot pairs to span at least half of the
+       occupied band. Slope tracking smooths the slope over symbols.
+     - hm_ctrl unit test of the span rule; slope tracking not built
+   * - R11
+     - A coarse start 20 samples late at N = 512 misses every symmetry centre
+       of the window.
+     - minor
+     - The detector takes its coarse start from the correlator peak and must
+       land within the window in 99.9% of bursts at target 1's conditions.
+     - target 1 test, which logs each coarse-start error against the window
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - An antenna that dies in mid-burst rejoins when idle, still dead, and
+       the join then waits for it forever, so no later burst is detected.
+     - serious
+     - Stall detection and zero substitution run at all times. A stalled
+       antenna rejoins only when the receiver is idle and its samples flow
+       again, and every antenna FIFO is flushed at the rejoin.
+     - hm_ingress unit test of a permanent stall
+   * - S2
+     - Two symbol-buffer credits allow one frame per 9,281 clocks at
+       N = 2048, CP = 128, while a symbol arrives every 8,704 clocks.
+     - serious
+     - hm_eq has three symbol-buffer slots and three credits, which allow a
+       frame every 3N + 43 clocks.
+     - hm_eq unit test of full-load throughput with the shortest prefix
+   * - S3
+     - Over 1023 symbols at 20 ppm the windows drift 45 samples into the
+       next symbol.
+     - serious
+     - Every window starts four samples inside the prefix, which absorbs
+       the allowed timing error and moderate drift. Shifting the window as
+       drift accumulates belongs to slope tracking, which is not built.
+     - partly: window advance in every top-level test; drift shifting not
+       built
+   * - S4
+     - A false candidate in mid-burst ended a good burst before acquisition
+       could reject it.
+     - serious
+     - The current burst keeps running while a new candidate is acquired.
+       It is cut only when the new burst locks.
+     - hm_ctrl unit test of preemption with and without lock
+   * - S5
+     - Steady block-mode traffic keeps a replay pending, so a set with
+       another geometry never activates.
+     - serious
+     - While an accepted set waits for a replay to drain, new bursts run in
+       successive mode with the fallback flag.
+     - not built: replay is not in the design yet
+   * - S6
+     - An asynchronous presetn edge just before a commit snapshot could
+       capture a mixture of written and reset shadow values.
+     - serious
+     - presetn is synchronized on assertion as well as release, so the
+       shadow registers clear on a clock edge. The pulse must last three
+       clocks.
+     - hm_ctrl unit test of presetn during a commit

@@ -1,0 +1,183 @@
+#!/usr/bin/env python3
+"""Draw, apply and run the deliberate test bugs of the mutant table."""
+
+import argparse
+import csv
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+
+# Fault operators, tried in this order on a drawn line
+OPERATORS = [
+    ("relational", r"<=(?!\s*\w+\s*;)", ">"),
+    ("relational", r"(?<![<>=!])>=", "<"),
+    ("equality", r"==", "!="),
+    ("equality", r"!=", "=="),
+    ("logical", r"&&", "||"),
+    ("logical", r"\|\|", "&&"),
+    ("arithmetic", r"(?<=\w)\s\+\s(?=\w)", " - "),
+    ("arithmetic", r"(?<=\w)\s-\s(?=\w)", " + "),
+    ("constant", r"1'b1", "1'b0"),
+    ("constant", r"1'b0", "1'b1"),
+    ("bitwise", r"(?<=\w)\s&\s(?=\w)", " | "),
+    ("bitwise", r"(?<=\w)\s\|\s(?=\w)", " & "),
+    ("shift", r">>>", ">>"),
+    ("invert", r"<=\s*(\w+)\s*;", r"<= ~\1;"),
+]
+
+CONTROL_WORDS = re.compile(r"state|valid|ready|credit|count|busy|pending|slot|first|last|if\s*\(")
+
+
+def unit_of(path):
+    """Return the unit folder of an RTL file."""
+    return path.relative_to(ROOT / "rtl").parts[0]
+
+
+def candidate_lines(units):
+    """List (file, line number, text, is_control) for lines a fault can hit."""
+    lines = []
+    for unit in units:
+        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+            in_assertions = False
+            for number, text in enumerate(path.read_text().splitlines(), start=1):
+                stripped = text.strip()
+                if stripped.startswith("`ifndef SYNTHESIS"):
+                    in_assertions = True
+                if in_assertions:
+                    if stripped.startswith("`endif"):
+                        in_assertions = False
+                    continue
+                if stripped.startswith("//") or not stripped:
+                    continue
+                if any(re.search(pattern, text) for _, pattern, _ in OPERATORS):
+                    lines.append((path, number, text, bool(CONTROL_WORDS.search(text))))
+    return lines
+
+
+def mutate(text, rng):
+    """Apply one operator to a line, or return None."""
+    choices = [op for op in OPERATORS if re.search(op[1], text)]
+    if not choices:
+        return None
+    kind, pattern, replacement = rng.choice(choices)
+    return kind, re.sub(pattern, replacement, text, count=1)
+
+
+def draw(count, units, tests, seed):
+    """Add `count` rows drawn with shuf, half of them on control lines."""
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = [item for item in candidate_lines(units) if (str(item[0].relative_to(ROOT)), str(item[1])) not in taken]
+    rng = random.Random(seed)
+    picked = []
+    for want_control in (True, False):
+        subset = [item for item in pool if item[3] == want_control]
+        share = count // 2 if want_control else count - count // 2
+        order = subprocess.run(
+            ["shuf", "-n", str(share)],
+            input="\n".join(str(i) for i in range(len(subset))),
+            capture_output=True, text=True, check=True).stdout.split()
+        picked += [subset[int(i)] for i in order]
+    next_id = len(rows) + 1
+    for path, number, text, control in picked:
+        result = mutate(text, rng)
+        if result is None:
+            continue
+        kind, new = result
+        unit = unit_of(path)
+        rows.append({
+            "id": f"M{next_id:02d}", "unit": unit, "kind": ("control " if control else "data ") + kind,
+            "file": str(path.relative_to(ROOT)), "line": str(number), "old": text.strip(),
+            "new": new.strip(), "test": tests.get(unit, ""), "waiver": "",
+        })
+        next_id += 1
+    write_table(rows)
+    print(f"mutants: table has {len(rows)} rows")
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(row for row in handle if not row.startswith("#")))
+
+
+def write_table(rows):
+    with TABLE.open("w", newline="") as handle:
+        handle.write("# Deliberate test bugs. Each row is applied to a copy of rtl/, never to the product.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def run_row(row, work):
+    """Apply one row to a copy of rtl/ and run its test. Return the outcome."""
+    copy = work / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    shutil.copytree(ROOT / "rtl", copy / "rtl")
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if lines[index].strip() != row["old"]:
+        return "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+    env = dict(os.environ, HM_RTL_ROOT=str(copy / "rtl"), HM_BUILD_ROOT=str(copy / "build"))
+    try:
+        result = subprocess.run(
+            [sys.executable, "-m", "pytest", "-q", "-x", *row["test"].split()],
+            cwd=ROOT, env=env, capture_output=True, text=True, timeout=900)
+    except subprocess.TimeoutExpired:
+        return "time-out (no kill)"
+    output = result.stdout + result.stderr
+    if result.returncode == 0:
+        return "survived"
+    if re.search(r"%Error|error: |Build failed|CalledProcessError", output) and "failed in" not in output:
+        return "build error (no kill)"
+    return "killed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--draw", type=int, default=0, help="rows to add")
+    parser.add_argument("--units", nargs="*", default=[])
+    parser.add_argument("--test", action="append", default=[], help="unit=pytest node")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--ci", action="store_true", help="run the rows of the enabled units")
+    args = parser.parse_args()
+
+    if args.draw:
+        draw(args.draw, args.units, dict(item.split("=", 1) for item in args.test), args.seed)
+        return 0
+
+    enabled = (ROOT / "dv" / "mutants" / "enabled.txt").read_text().split()
+    rows = [row for row in read_table() if row["unit"] in enabled]
+    if not rows:
+        print("mutants: no enabled rows")
+        return 1
+    work = ROOT / "build" / "mutants"
+    work.mkdir(parents=True, exist_ok=True)
+    failures = 0
+    for row in rows:
+        print(f"mutants: {row['id']} {row['file']}:{row['line']} ({row['kind']}) ...", flush=True)
+        outcome = run_row(row, work)
+        waived = bool(row["waiver"])
+        print(f"mutants: {row['id']} {outcome}{' (waived: ' + row['waiver'] + ')' if waived else ''}", flush=True)
+        if outcome != "killed" and not waived:
+            failures += 1
+    killed = len(rows) - failures
+    print(f"mutants: {killed} passed, {failures} failed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
