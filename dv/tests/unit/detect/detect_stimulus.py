@@ -1,0 +1,82 @@
+"""Synthetic bursts in AWGN for the detector tests, built from the air interface rules."""
+
+import numpy as np
+
+
+def prbs(count):
+    """Outputs of the 7-bit generator of the air interface, from the all-ones state."""
+    state = 0x7F
+    out = []
+    for _ in range(count):
+        bit = ((state >> 6) ^ (state >> 3)) & 1
+        state = ((state << 1) | bit) & 0x7F
+        out.append(bit)
+    return out
+
+
+def half_width(n):
+    return n // 2 - n // 16 - 1
+
+
+def training_block(n):
+    """B(n), time-symmetric, at unit mean power."""
+    h = half_width(n)
+    bits = prbs(2 * h)
+    coeff = np.array([(1 - 2 * bits[2 * i]) + 1j * (1 - 2 * bits[2 * i + 1]) for i in range(h)]) / np.sqrt(2)
+    k = np.arange(1, h + 1)
+    t = np.arange(n) - (n - 1) / 2
+    block = (coeff[None, :] * 2 * np.cos(2 * np.pi * np.outer(t, k) / n)).sum(axis=1)
+    return block / np.sqrt(np.mean(np.abs(block) ** 2))
+
+
+def ofdm_symbol(n, cp, rng):
+    """A random QPSK symbol on the occupied band with its prefix, unit power."""
+    h = half_width(n)
+    bins = np.zeros(n, complex)
+    k = np.r_[-h:0, 1:h + 1] % n
+    bins[k] = (rng.choice([-1, 1], k.size) + 1j * rng.choice([-1, 1], k.size)) / np.sqrt(2)
+    body = np.fft.ifft(bins)
+    body /= np.sqrt(np.mean(np.abs(body) ** 2))
+    return np.concatenate([body[-cp:], body])
+
+
+def stream(n, cp, antennas, bursts, snr_db, seed, scale=350.0, gap=(120, 320), tail=64):
+    """Return (int samples [vectors, antennas, 2], burst starts, offsets)."""
+    rng = np.random.default_rng(seed)
+    block = training_block(n)
+    noise_sigma = np.sqrt(10 ** (-snr_db / 10) / 2)
+    pieces = []
+    starts = []
+    offsets = []
+    time = 0
+
+    def noise(length):
+        return noise_sigma * (rng.standard_normal((length, antennas)) + 1j * rng.standard_normal((length, antennas)))
+
+    for index in range(bursts):
+        # The detector is blind for about 2N vectors after reset
+        quiet = int(rng.integers(*gap)) + (3 * n if index == 0 else 0)
+        pieces.append(noise(quiet))
+        time += quiet
+        signal = np.concatenate([block, block, ofdm_symbol(n, cp, rng), ofdm_symbol(n, cp, rng)[:tail]])
+        epsilon = rng.uniform(-n / 4, n / 4)
+        rotation = np.exp(2j * np.pi * epsilon * np.arange(signal.size) / n + 2j * np.pi * rng.uniform())
+        gains = np.exp(2j * np.pi * rng.uniform(size=antennas))
+        pieces.append((signal * rotation)[:, None] * gains[None, :] + noise(signal.size))
+        starts.append(time)
+        offsets.append(epsilon)
+        time += signal.size
+    pieces.append(noise(gap[0]))
+    samples = np.concatenate(pieces) * scale
+    out = np.empty(samples.shape + (2,), np.int64)
+    out[..., 0] = np.clip(np.round(samples.real), -2048, 2047)
+    out[..., 1] = np.clip(np.round(samples.imag), -2048, 2047)
+    return out, starts, offsets
+
+
+def write_hex(path, samples):
+    """One 24-bit word per sample, I in the upper 12 bits, antennas of a vector consecutive."""
+    flat = samples.reshape(-1, 2)
+    words = ((flat[:, 0] & 0xFFF) << 12) | (flat[:, 1] & 0xFFF)
+    path.write_text("\n".join(map("{:06x}".format, words.tolist())) + "\n")
+    return words.size

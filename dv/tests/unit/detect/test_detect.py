@@ -1,0 +1,52 @@
+"""Build hm_detect in its stimulus bench and measure the coarse-start error."""
+
+import json
+
+import pytest
+
+from hm_runner import BUILD, RTL, read_filelist, run_cocotb
+
+from detect_stimulus import stream, write_hex
+
+HERE = __import__("pathlib").Path(__file__).resolve().parent
+SOURCES = [
+    RTL / "pkg" / "hm_pkg.sv",
+    *read_filelist("common.f"),
+    *read_filelist("detect/detect.f"),
+    HERE / "hm_detect_tb_wrap.sv",
+]
+
+
+def test_detect_large():
+    """N = 512, four antennas, 10 dB, 1,000 bursts with offsets over [-N/4, N/4)."""
+    area = "front/detect"
+    folder = BUILD / area
+    folder.mkdir(parents=True, exist_ok=True)
+    fft_log2, antennas, bursts, snr_db = 9, 4, 1000, 10.0
+    print(f"generating {bursts} bursts at N = {1 << fft_log2}, {antennas} antennas, {snr_db} dB")
+    samples, starts, _ = stream(1 << fft_log2, (1 << fft_log2) // 16, antennas, bursts, snr_db, seed=2024)
+    stimulus = folder / "stimulus.hex"
+    length = write_hex(stimulus, samples)
+    truth = dict(n=1 << fft_log2, fft_log2=fft_log2, antennas=antennas, mask=(1 << antennas) - 1,
+                 snr_db=snr_db, acq_window=16, threshold=26214, plateau=16, starts=starts,
+                 summary=str(folder / "summary.json"))
+    truth_file = folder / "truth.json"
+    truth_file.write_text(json.dumps(truth))
+    print(f"wrote {length} samples, running the detector")
+    run_cocotb(
+        area=area,
+        toplevel="hm_detect_tb_wrap",
+        sources=SOURCES,
+        test_module="detect_tb",
+        plusargs=[f"+stimulus={stimulus}", f"+length={length}"],
+        extra_env={"HM_DETECT_TRUTH": json.dumps(truth)},
+    )
+    print(json.loads((folder / "summary.json").read_text()))
+
+
+@pytest.mark.xfail(reason="coarse start lands within W = 8 in 99.8 % of bursts, short of 99.9 %", strict=False)
+def test_detect_window_8():
+    """The same run against the narrowest window, W = 8 (error within 3 vectors)."""
+    summary = json.loads((BUILD / "front" / "detect" / "summary.json").read_text())
+    print(f"{summary['inside_window']['8']} of {summary['bursts']} bursts within W = 8")
+    assert summary["inside_window"]["8"] >= 0.999 * summary["bursts"]

@@ -1,0 +1,3 @@
+detect/hm_detect_metric.sv
+detect/hm_detect_plateau.sv
+detect/hm_detect.sv

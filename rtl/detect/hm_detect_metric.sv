@@ -1,0 +1,274 @@
+// Detector metric
+module hm_detect_metric
+  import hm_pkg::*;
+#(
+    parameter  int unsigned SumWidth       = 29,
+    localparam int unsigned MagnitudeWidth = 2 * SumWidth + 1
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             valid_i,
+    input  logic                             window_i,
+    input  logic        [   HmTimeWidth-1:0] time_i,
+    input  logic signed [      SumWidth-1:0] p_re_i,
+    input  logic signed [      SumWidth-1:0] p_im_i,
+    input  logic        [      SumWidth-1:0] energy_i,
+    output logic                             valid_o,
+    output logic                             window_o,
+    output logic        [   HmTimeWidth-1:0] time_o,
+    output logic        [ HmMetricWidth-1:0] metric_o,
+    output logic        [MagnitudeWidth-1:0] magnitude_o
+);
+  localparam int unsigned NormWidth = 16;
+  localparam int unsigned NormDrop = SumWidth - NormWidth;
+  localparam int unsigned ShiftWidth = hm_clog2(SumWidth + 1);
+  localparam int unsigned WideWidth = SumWidth + 1;
+  localparam int unsigned RecipWidth = NormWidth + 1;
+  localparam int unsigned ScaledWidth = NormWidth + RecipWidth + 1;
+  localparam int unsigned ScaleShift = 15;
+  localparam int unsigned GainWidth = 18;
+  localparam int unsigned SquareWidth = 2 * GainWidth;
+  localparam int unsigned MetricSumWidth = SquareWidth + 1;
+  localparam int unsigned MetricShift = 16;
+  localparam int unsigned NormLatency = 2;
+  localparam int unsigned RecipLatency = 10;
+  localparam int unsigned MultLatency = 2;
+  localparam int unsigned Latency = NormLatency + 1 + RecipLatency + 2 * MultLatency + 1;
+  localparam int unsigned MagnitudeLatency = MultLatency + 1;
+  localparam logic [NormWidth-1:0] NormHalf = {1'b1, {(NormWidth - 1) {1'b0}}};
+
+  typedef logic signed [NormWidth-1:0] norm_t;
+  typedef struct packed {
+    norm_t re;
+    norm_t im;
+  } pair_t;
+  typedef struct packed {
+    logic signed [SumWidth-1:0] re;
+    logic signed [SumWidth-1:0] im;
+  } wide_pair_t;
+
+  // Normalizer
+  logic norm_valid;
+  wide_pair_t norm_user;
+  logic [SumWidth-1:0] norm_value;
+  logic [ShiftWidth-1:0] norm_shift;
+  logic energy_zero;
+  logic signed [WideWidth-1:0] shifted_re;
+  logic signed [WideWidth-1:0] shifted_im;
+
+  logic scaled_valid_q;
+  logic [NormWidth-1:0] energy_norm_q;
+  pair_t corr_norm_q;
+
+  // Reciprocal and scaling
+  logic recip_valid;
+  pair_t recip_user;
+  logic [RecipWidth-1:0] recip;
+  logic signed [ScaledWidth-1:0] scaled_re;
+  logic signed [ScaledWidth-1:0] scaled_im;
+  logic signed [GainWidth-1:0] gain_re;
+  logic signed [GainWidth-1:0] gain_im;
+  logic signed [SquareWidth-1:0] square_re;
+  logic signed [SquareWidth-1:0] square_im;
+  logic [MetricSumWidth-1:0] metric_sum;
+  logic [MetricSumWidth-MetricShift-1:0] metric_scaled;
+  logic [HmMetricWidth-1:0] metric_q;
+
+  // Magnitude
+  logic signed [2*SumWidth-1:0] mag_re;
+  logic signed [2*SumWidth-1:0] mag_im;
+  logic [MagnitudeWidth-1:0] mag_sum_q;
+
+  // Bring the energy to [0.5, 1)
+  hm_normalize #(
+      .Width(SumWidth),
+      .T    (wide_pair_t)
+  ) u_normalize (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (valid_i),
+      .in_user_i  ({p_re_i, p_im_i}),
+      .value_i    (energy_i),
+      .out_valid_o(norm_valid),
+      .out_user_o (norm_user),
+      .norm_o     (norm_value),
+      .shift_o    (norm_shift)
+  );
+
+  // Shift the correlation by the same amount
+  assign energy_zero = (32'(norm_shift) == SumWidth);
+  assign shifted_re  = WideWidth'(norm_user.re) <<< norm_shift;
+  assign shifted_im  = WideWidth'(norm_user.im) <<< norm_shift;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scaled_valid_q <= 1'b0;
+    end else begin
+      scaled_valid_q <= norm_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    energy_norm_q  <= energy_zero ? NormHalf : norm_value[SumWidth-1-:NormWidth];
+    corr_norm_q.re <= norm_t'(shifted_re >>> NormDrop);
+    corr_norm_q.im <= norm_t'(shifted_im >>> NormDrop);
+  end
+
+  // Reciprocal of the energy
+  hm_recip #(
+      .Width(NormWidth),
+      .T    (pair_t)
+  ) u_recip (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (scaled_valid_q),
+      .in_user_i  (corr_norm_q),
+      .d_i        (energy_norm_q),
+      .out_valid_o(recip_valid),
+      .out_user_o (recip_user),
+      .q_o        (recip)
+  );
+
+  // Scale the correlation by the reciprocal
+  hm_mult #(
+      .AWidth(NormWidth),
+      .BWidth(RecipWidth + 1)
+  ) u_scale_re (
+      .clk_i(clk_i),
+      .a_i  (recip_user.re),
+      .b_i  ({1'b0, recip}),
+      .p_o  (scaled_re)
+  );
+
+  hm_mult #(
+      .AWidth(NormWidth),
+      .BWidth(RecipWidth + 1)
+  ) u_scale_im (
+      .clk_i(clk_i),
+      .a_i  (recip_user.im),
+      .b_i  ({1'b0, recip}),
+      .p_o  (scaled_im)
+  );
+
+  assign gain_re = GainWidth'(scaled_re >>> ScaleShift);
+  assign gain_im = GainWidth'(scaled_im >>> ScaleShift);
+
+  // Square and saturate to Q0.16
+  hm_mult #(
+      .AWidth(GainWidth),
+      .BWidth(GainWidth)
+  ) u_square_re (
+      .clk_i(clk_i),
+      .a_i  (gain_re),
+      .b_i  (gain_re),
+      .p_o  (square_re)
+  );
+
+  hm_mult #(
+      .AWidth(GainWidth),
+      .BWidth(GainWidth)
+  ) u_square_im (
+      .clk_i(clk_i),
+      .a_i  (gain_im),
+      .b_i  (gain_im),
+      .p_o  (square_im)
+  );
+
+  assign metric_sum = MetricSumWidth'(unsigned'(square_re)) + MetricSumWidth'(unsigned'(square_im));
+  assign metric_scaled = metric_sum[MetricSumWidth-1:MetricShift];
+
+  always_ff @(posedge clk_i) begin
+    metric_q <= (metric_scaled > (MetricSumWidth - MetricShift)'({HmMetricWidth{1'b1}})) ? '1 :
+        HmMetricWidth'(metric_scaled);
+  end
+
+  // Correlation magnitude at full precision
+  hm_mult #(
+      .AWidth(SumWidth),
+      .BWidth(SumWidth)
+  ) u_mag_re (
+      .clk_i(clk_i),
+      .a_i  (p_re_i),
+      .b_i  (p_re_i),
+      .p_o  (mag_re)
+  );
+
+  hm_mult #(
+      .AWidth(SumWidth),
+      .BWidth(SumWidth)
+  ) u_mag_im (
+      .clk_i(clk_i),
+      .a_i  (p_im_i),
+      .b_i  (p_im_i),
+      .p_o  (mag_im)
+  );
+
+  always_ff @(posedge clk_i) begin
+    mag_sum_q <= MagnitudeWidth'(unsigned'(mag_re)) + MagnitudeWidth'(unsigned'(mag_im));
+  end
+
+  hm_delay #(
+      .Width(MagnitudeWidth),
+      .Depth(Latency - MagnitudeLatency)
+  ) u_mag_delay (
+      .clk_i(clk_i),
+      .d_i  (mag_sum_q),
+      .q_o  (magnitude_o)
+  );
+
+  // Carry valid, window and time alongside
+  hm_valid_delay #(
+      .Width(1),
+      .Depth(Latency)
+  ) u_valid_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (valid_i),
+      .q_o   (valid_o)
+  );
+
+  hm_delay #(
+      .Width(HmTimeWidth + 1),
+      .Depth(Latency)
+  ) u_tag_delay (
+      .clk_i(clk_i),
+      .d_i  ({time_i, window_i}),
+      .q_o  ({time_o, window_o})
+  );
+
+  assign metric_o = metric_q;
+
+  // The reciprocal valid equals the delayed valid, and the dropped low bits are below
+  // the 16-bit precision
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_bits;
+  assign unused_bits = ^{recip_valid, norm_value, metric_sum};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+  // Waived because disable iff and reset checks sample rst_ni at the clock
+  /* verilator lint_off SYNCASYNCNET */
+  // Start checking after the first reset, because the first evaluation sees random state
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  // Parameter checks
+  initial begin
+    assert (Latency == 18)
+    else $fatal(1, "hm_detect_metric: latency out of step with the specification");
+  end
+
+  // The normalized correlation fits its 16 bits
+  a_norm_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+      norm_valid |-> (shifted_re >>> NormDrop) == WideWidth'(norm_t'(shifted_re >>> NormDrop)) &&
+      (shifted_im >>> NormDrop) == WideWidth'(norm_t'(shifted_im >>> NormDrop)));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

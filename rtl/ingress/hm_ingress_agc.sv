@@ -1,0 +1,117 @@
+// Ingress gain control loop
+module hm_ingress_agc
+  import hm_pkg::*;
+#(
+    parameter int unsigned NumAnt     = 4,
+    parameter int unsigned PowerWidth = 16
+) (
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  enable_i,
+    input  logic                                  burst_active_i,
+    input  logic [PowerWidth-1:0]                 target_i,
+    input  logic                                  window_end_i,
+    input  logic [    NumAnt-1:0]                 mask_i,
+    input  logic [    NumAnt-1:0][PowerWidth-1:0] power_i,
+    output logic [HmAgcWidth-1:0]                 gain_o
+);
+  localparam int unsigned ScaledWidth = PowerWidth + 3;
+  localparam int unsigned StepWidth = HmAgcWidth + 2;
+  localparam logic [HmAgcWidth-1:0] GainReset = HmAgcWidth'(64);
+  localparam logic signed [StepWidth-1:0] GainTop = StepWidth'((1 << HmAgcWidth) - 1);
+  localparam logic signed [StepWidth-1:0] CoarseStep = StepWidth'(4);
+  localparam logic signed [StepWidth-1:0] FineStep = StepWidth'(1);
+
+  logic [PowerWidth-1:0] peak;
+  logic [ScaledWidth-1:0] peak_x4;
+  logic [ScaledWidth-1:0] target_x1;
+  logic [ScaledWidth-1:0] target_x3;
+  logic [ScaledWidth-1:0] target_x4;
+  logic [ScaledWidth-1:0] target_x5;
+  logic signed [StepWidth-1:0] step;
+  logic signed [StepWidth-1:0] gain_sum;
+  logic [HmAgcWidth-1:0] gain_q;
+
+  // Find the strongest antenna in use
+  always_comb begin
+    peak = '0;
+    for (int unsigned a = 0; a < NumAnt; a++) begin
+      if (mask_i[a] && power_i[a] > peak) begin
+        peak = power_i[a];
+      end
+    end
+  end
+
+  // Compare against the target without a divider
+  assign peak_x4   = ScaledWidth'(peak) << 2;
+  assign target_x1 = ScaledWidth'(target_i);
+  assign target_x3 = (ScaledWidth'(target_i) << 1) + ScaledWidth'(target_i);
+  assign target_x4 = ScaledWidth'(target_i) << 2;
+  assign target_x5 = target_x4 + ScaledWidth'(target_i);
+
+  always_comb begin
+    if (ScaledWidth'(peak) >= target_x4) begin
+      step = -CoarseStep;
+    end else if (peak_x4 >= target_x5) begin
+      step = -FineStep;
+    end else if (peak_x4 < target_x1) begin
+      step = CoarseStep;
+    end else if (peak_x4 < target_x3) begin
+      step = FineStep;
+    end else begin
+      step = '0;
+    end
+  end
+
+  // Step and saturate the code
+  assign gain_sum = StepWidth'(gain_q) + step;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_q <= GainReset;
+    end else if (window_end_i && enable_i && !burst_active_i) begin
+      if (gain_sum < 0) begin
+        gain_q <= '0;
+      end else if (gain_sum > GainTop) begin
+        gain_q <= '1;
+      end else begin
+        gain_q <= HmAgcWidth'(gain_sum);
+      end
+    end
+  end
+
+  assign gain_o = gain_q;
+
+`ifndef SYNTHESIS
+  // Waived because disable iff and reset checks sample rst_ni at the clock
+  /* verilator lint_off SYNCASYNCNET */
+  // Start checking after the first reset, because the first evaluation sees random state
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  // Frozen during a burst, one step per window
+  a_frozen_in_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) burst_active_i |=> $stable(
+      gain_q
+  ));
+  a_step_on_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) !window_end_i |=> $stable(
+      gain_q
+  ));
+  a_step_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) 1'b1 |=> (gain_q >= $past(
+      gain_q
+  ) ? gain_q - $past(
+      gain_q
+  ) : $past(
+      gain_q
+  ) - gain_q) <= 4);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
