@@ -4,11 +4,12 @@ import os
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
-RTL = ROOT / "rtl"
-BUILD = ROOT / "build"
+RTL = Path(os.environ.get("HM_RTL_ROOT", ROOT / "rtl"))
+BUILD = Path(os.environ.get("HM_BUILD_ROOT", ROOT / "build"))
 
 
 def read_filelist(name):
@@ -19,6 +20,18 @@ def read_filelist(name):
         if line and not line.startswith("+") and not line.startswith("-"):
             sources.append(RTL / line)
     return sources
+
+
+def read_defines(name):
+    """Return the +define+ macros of rtl/<name> as a dict."""
+    defines = {}
+    for line in (RTL / name).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line.startswith("+define+"):
+            for item in line[len("+define+"):].split("+"):
+                key, _, value = item.partition("=")
+                defines[key] = value or 1
+    return defines
 
 
 def run_cocotb(
@@ -43,6 +56,7 @@ def run_cocotb(
     build_dir = BUILD / area
     runner = get_runner("verilator")
     threads = os.environ.get("HM_VERILATOR_JOBS", "2")
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(threads)
     runner.build(
         sources=[Path(s) for s in sources],
         includes=[RTL / "pkg"],

@@ -2,6 +2,9 @@
 
 package hm_pkg;
 
+  // Not every build or unit uses every shared constant
+  /* verilator lint_off UNUSEDPARAM */
+
   // Fixed sizes of the air interface and the largest build
   localparam int unsigned HmMaxAntennas = 4;
   localparam int unsigned HmAntIdxWidth = 2;
@@ -48,6 +51,10 @@ package hm_pkg;
 
   // Output stream
   localparam int unsigned HmOutDataWidth = HmLlrLanes * HmLlrWidth;
+
+  // Pipeline latencies of shared blocks
+  localparam int unsigned HmMultLatency = 2;
+  localparam int unsigned HmChestReadLatency = 2;
 
   // Symbol buffer credits held by hm_eq
   localparam int unsigned HmSymbolCredits = 3;
@@ -168,7 +175,7 @@ package hm_pkg;
     logic [HmSymIdxWidth-1:0] symbol;
     logic last_symbol;
     logic emit;
-    logic abort;
+    logic aborted;
     logic fallback;
     logic [HmMaxAntennas-1:0] ant_use;
     logic [HmMaxAntennas-1:0][HmExpWidth-1:0] exponent;
@@ -265,7 +272,7 @@ package hm_pkg;
   typedef struct packed {
     logic first;
     logic last;
-    logic abort;
+    logic aborted;
     logic fallback;
     logic ant_drop;
   } hm_rec_flags_t;
@@ -289,6 +296,14 @@ package hm_pkg;
     logic signed [HmEqWidth-1:0] im;
     logic [HmReliabilityWidth-1:0] reliability;
   } hm_eq_rec_t;
+
+  // Build chosen by the file list
+`ifdef HM_BUILD_SMALL
+  localparam hm_build_t HmBuildDefault = HmBuildSmall;
+`else
+  localparam hm_build_t HmBuildDefault = HmBuildLarge;
+`endif
+  /* verilator lint_on UNUSEDPARAM */
 
   // Helpers
   function automatic int unsigned hm_clog2(input int unsigned value);

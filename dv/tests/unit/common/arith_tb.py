@@ -113,6 +113,7 @@ async def complex_products(dut):
         index = cycle - CMULT_LATENCY
         if 0 <= index < len(cases):
             got = (signed(dut.p_re_o), signed(dut.p_im_o))
-            assert got == expected[index], f"case {index} {cases[index]}: got {got}, expected {expected[index]}"
+            want = expected[index]
+            assert got == want, f"case {index} {cases[index]}: got {got}, expected {want}"
     assert saturated > 0, "no case reached the output limits"
     dut._log.info("checked %d complex products, %d at the limits", len(cases), saturated)

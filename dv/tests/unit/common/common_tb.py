@@ -2,7 +2,7 @@
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 CLOCK_NS = 10
 
@@ -35,3 +35,33 @@ def signed(handle):
 def unsigned(handle):
     """Unsigned value of a port of any width."""
     return int(handle.value)
+
+
+async def check_flush(dut, latency, drive):
+    """Reset a valid pipeline with inputs in flight; none of them may come out.
+
+    drive(dut) sets the data inputs of one valid input. After the reset the
+    bench offers one input in the first cycle and expects it after latency.
+    """
+    await start_clock(dut)
+    dut.in_valid_i.value = 0
+    dut.in_user_i.value = 0
+    await reset(dut)
+    for _ in range(max(latency // 2, 1)):
+        await FallingEdge(dut.clk_i)
+        dut.in_valid_i.value = 1
+        drive(dut)
+    await FallingEdge(dut.clk_i)
+    dut.in_valid_i.value = 0
+    dut.rst_ni.value = 0
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    dut.in_valid_i.value = 1
+    drive(dut)
+    for cycle in range(latency + 4):
+        await ReadOnly()
+        valid = int(dut.out_valid_o.value)
+        assert valid == (cycle == latency), f"out_valid_o {valid} {cycle} clocks after the reset"
+        await FallingEdge(dut.clk_i)
+        dut.in_valid_i.value = 0
+    dut._log.info("inputs in flight dropped, first input after reset out after %d clocks", latency)

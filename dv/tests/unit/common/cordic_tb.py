@@ -9,7 +9,7 @@ import numpy as np
 from cocotb.triggers import FallingEdge, ReadOnly
 
 import hm_common_model as model
-from common_tb import reset, signed, start_clock, unsigned
+from common_tb import check_flush, reset, signed, start_clock, unsigned
 
 WIDTH = int(os.environ.get("HM_CORDIC_WIDTH", "18"))
 STAGES = int(os.environ.get("HM_CORDIC_STAGES", "16"))
@@ -27,12 +27,14 @@ def full_circle_cases(rng):
             angle = 2 * math.pi * step / 256
             radius = top * rng.uniform(0.2, 1.0)
             cases.append((round(radius * math.cos(angle)), round(radius * math.sin(angle)), 0))
-        for x, y in [(top, 0), (-top - 1, 0), (0, top), (0, -top - 1), (-top - 1, -top - 1), (top, top),
-                     (-top - 1, 1), (-top - 1, -1), (1, 0), (-1, 0), (0, 1), (0, -1), (-top - 1, top)]:
-            cases.append((x, y, 0))
+        low = -top - 1
+        edges = [(top, 0), (low, 0), (0, top), (0, low), (low, low), (top, top), (low, top)]
+        edges += [(low, 1), (low, -1), (1, 0), (-1, 0), (0, 1), (0, -1)]
+        cases += [(x, y, 0) for x, y in edges]
     else:
         for step in range(256):
-            cases.append((rng.randint(-top - 1, top), rng.randint(-top - 1, top), step * (TURN // 256) - TURN // 2))
+            angle = step * (TURN // 256) - TURN // 2
+            cases.append((rng.randint(-top - 1, top), rng.randint(-top - 1, top), angle))
         for z in [-(1 << 31), (1 << 31) - 1, 1 << 30, (1 << 30) - 1, -(1 << 30), -(1 << 30) - 1, 0, -1, 1]:
             cases.append((top, -top - 1, z))
             cases.append((-top - 1, -top - 1, z))
@@ -85,14 +87,14 @@ async def stream_against_model(dut):
 
     cases = full_circle_cases(rng) + random_cases(rng, 3000)
     xs, ys, zs = (np.array(column, dtype=np.int64) for column in zip(*cases))
-    want = model.cordic(xs, ys, zs if not VECTORING else zs, WIDTH, STAGES, VECTORING)
+    want = model.cordic(xs, ys, zs, WIDTH, STAGES, VECTORING)
     sent_cycle = []
     received = 0
     cycle = 0
     next_case = 0
+    # The first input goes in the first cycle after the reset
     while received < len(cases):
-        await FallingEdge(dut.clk_i)
-        valid = next_case < len(cases) and rng.random() < 0.85
+        valid = next_case < len(cases) and (next_case == 0 or rng.random() < 0.85)
         if valid:
             x, y, z = cases[next_case]
             dut.x_i.value = x
@@ -114,29 +116,17 @@ async def stream_against_model(dut):
             received += 1
         cycle += 1
         assert cycle < 4 * len(cases) + 100, "outputs stopped"
+        await FallingEdge(dut.clk_i)
     dut._log.info("%d results bit-exact and within bounds, latency %d", received, LATENCY)
 
 
 @cocotb.test()
 async def reset_flushes_pipeline(dut):
     """Inputs in flight at a reset never come out."""
-    await start_clock(dut)
-    dut.in_valid_i.value = 0
-    dut.in_user_i.value = 0
-    await reset(dut)
-    for _ in range(LATENCY // 2):
-        await FallingEdge(dut.clk_i)
-        dut.in_valid_i.value = 1
+
+    def drive(dut):
         dut.x_i.value = 1000
         dut.y_i.value = -1000
         dut.z_i.value = 0
-    await FallingEdge(dut.clk_i)
-    dut.in_valid_i.value = 0
-    dut.rst_ni.value = 0
-    await FallingEdge(dut.clk_i)
-    dut.rst_ni.value = 1
-    for _ in range(LATENCY + 4):
-        await FallingEdge(dut.clk_i)
-        await ReadOnly()
-        assert unsigned(dut.out_valid_o) == 0, "a result from before the reset came out"
-    dut._log.info("pipeline empty after reset")
+
+    await check_flush(dut, LATENCY, drive)

@@ -77,7 +77,8 @@ async def quotients(dut):
         assert clocks == CYCLES, f"{dividend} / {divisor}: done after {clocks} clocks"
         assert model.divide(dividend, divisor) == want
         negative += dividend < 0
-    dut._log.info("%d divisions right, %d with negative dividends, %d clocks each", len(pairs), negative, CYCLES)
+    dut._log.info("%d divisions right, %d with negative dividends", len(pairs), negative)
+    dut._log.info("every division took %d clocks", CYCLES)
 
 
 @cocotb.test()

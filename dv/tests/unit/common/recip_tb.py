@@ -9,7 +9,7 @@ import numpy as np
 from cocotb.triggers import FallingEdge, ReadOnly
 
 import hm_common_model as model
-from common_tb import reset, start_clock, unsigned
+from common_tb import check_flush, reset, start_clock, unsigned
 
 WIDTH = int(os.environ.get("HM_RECIP_WIDTH", "16"))
 RECIP_LATENCY = model.recip_latency()
@@ -28,9 +28,9 @@ async def stream(dut, inputs, value_port, outputs, latency, gap_rate, seed):
     results = []
     cycle = 0
     next_input = 0
+    # The first input goes in the first cycle after the reset
     while len(results) < len(inputs):
-        await FallingEdge(dut.clk_i)
-        valid = next_input < len(inputs) and rng.random() >= gap_rate
+        valid = next_input < len(inputs) and (next_input == 0 or rng.random() >= gap_rate)
         if valid:
             getattr(dut, value_port).value = int(inputs[next_input])
             dut.in_user_i.value = next_input & 1
@@ -45,6 +45,7 @@ async def stream(dut, inputs, value_port, outputs, latency, gap_rate, seed):
             results.append(tuple(unsigned(getattr(dut, port)) for port in outputs))
         cycle += 1
         assert cycle < 3 * len(inputs) + 100, "outputs stopped"
+        await FallingEdge(dut.clk_i)
     return results
 
 
@@ -83,3 +84,23 @@ async def normalize_values(dut):
         shift = WIDTH - value.bit_length()
         assert got == ((value << shift) & ((1 << WIDTH) - 1), shift), f"value {value:#x}: got {got}"
     dut._log.info("%d values normalized", len(values))
+
+
+@cocotb.test()
+async def recip_reset_in_flight(dut):
+    """Divisors in flight at a reset never come out."""
+
+    def drive(dut):
+        dut.d_i.value = 3 << (WIDTH - 2)
+
+    await check_flush(dut, RECIP_LATENCY, drive)
+
+
+@cocotb.test()
+async def normalize_reset_in_flight(dut):
+    """Values in flight at a reset never come out."""
+
+    def drive(dut):
+        dut.value_i.value = 5
+
+    await check_flush(dut, NORMALIZE_LATENCY, drive)

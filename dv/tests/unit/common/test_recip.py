@@ -15,7 +15,7 @@ def test_recip(width):
         toplevel="hm_recip",
         sources=SOURCES,
         test_module="recip_tb",
-        testcase="recip_every_divisor",
+        testcase=["recip_every_divisor", "recip_reset_in_flight"],
         parameters={"Width": width},
         extra_env={"HM_RECIP_WIDTH": str(width)},
     )
@@ -29,7 +29,7 @@ def test_normalize(width):
         toplevel="hm_normalize",
         sources=SOURCES,
         test_module="recip_tb",
-        testcase="normalize_values",
+        testcase=["normalize_values", "normalize_reset_in_flight"],
         parameters={"Width": width},
         extra_env={"HM_RECIP_WIDTH": str(width)},
     )
