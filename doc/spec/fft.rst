@@ -1,0 +1,395 @@
+FFT and frame scheduler
+=======================
+
+hm_fft has two parts. The frame scheduler decides when each symbol of a
+burst is read from the input ring and issues one frame request per symbol.
+The transform is a radix-2\ :sup:`2` single-path delay-feedback (SDF)
+pipeline that takes the derotated frame beats from hm_nco at one per clock
+and emits one bin per clock in bit-reversed order. The FFT size N = 2^n is
+chosen per frame from 128 to the build's largest (2048 in the large build,
+512 in the small one), and the n_act antennas of a frame are interleaved
+through one pipeline.
+
+Ports
+-----
+
+=========================  =====================  ===  ===========================================================
+port                       type or width          dir  meaning
+=========================  =====================  ===  ===========================================================
+``cfg_slots_i``            ``hm_cfg_slots_t``     in   committed configuration slots
+``burst_valid_i``          1                      in   burst admitted (one-cycle pulse)
+``burst_i``                ``burst_t``            in   admitted burst (``hm_burst_t``)
+``cut_valid_i``            1                      in   burst cut (one-cycle pulse)
+``cut_i``                  ``cut_t``              in   cut (``hm_cut_t``)
+``now_time_i``             24                     in   time index of the last complete vector in the input ring
+``ant_dropped_i``          4                      in   antennas that hm_ingress reports dropped
+``credit_i``               1                      in   one symbol-buffer credit returned by hm_eq
+``chest_bank_ready_i``     2                      in   per hm_chest bank: estimate ready
+``chest_bank_burst_i``     2 x 8                  in   per bank: burst id of the estimate
+``req_valid_o``            1                      out  frame request valid
+``req_ready_i``            1                      in   frame request taken by hm_acq
+``req_o``                  ``req_t``              out  frame request (``hm_frame_req_t``)
+``rot_valid_i``            1                      in   derotated beat valid
+``rot_i``                  ``rot_t``              in   derotated beat (``hm_rot_beat_t``)
+``desc_valid_i``           1                      in   descriptor valid, beside the first beat
+``desc_i``                 ``desc_t``             in   frame descriptor
+``bin_valid_o``            1                      out  bin valid
+``bin_o``                  ``bin_t``              out  bin (``hm_bin_t``)
+``desc_valid_o``           1                      out  descriptor valid, beside the first bin
+``desc_o``                 ``desc_t``             out  descriptor with ``exponent`` filled
+``idle_o``                 1                      out  no frame inside the transform
+=========================  =====================  ===  ===========================================================
+
+The streams are valid-only except the request, which is valid and ready.
+A request, once valid, is held unchanged until it is taken. After
+``rst_ni`` is released no request is raised before every condition below
+holds, and no bin leaves before a frame has entered.
+
+Frame scheduler
+---------------
+
+Bursts
+~~~~~~
+
+The scheduler keeps up to two admitted bursts in admission order. It issues
+the frames of the older burst first and starts the younger one only when
+the older has no frame left. A third admission while two bursts are alive
+is a protocol error (an assertion fires and the admission is ignored).
+
+For a burst with start s in the slot c = ``cfg_slots_i[burst.slot]``, frame
+m (m = 0 for CES1, 1 for CES2 and d + 2 for data symbol d) reads the N
+useful samples starting at
+
+.. math::
+
+   f_m = s + 2N + m (N + CP) + CP - 4 \pmod{2^{24}}
+
+which is the air interface's window moved ``HmWindowAdvance`` samples into
+the prefix. The frames of a burst are m = 0 to S + 1, in order.
+
+Frame request
+~~~~~~~~~~~~~
+
+=========================  ===============================================================
+field                      value
+=========================  ===============================================================
+``replay``                 0
+``first_sample``           f_m
+``prefix_skipped``         CP - 4 for m = 0, CP otherwise
+``fft_log2``               c.fft_log2
+``ant_mask``               c.ant_mask with the bits of ``ant_dropped_i`` cleared
+``desc.replay``            0
+``desc.burst_id``          burst id
+``desc.slot``              burst slot
+``desc.kind``              CES1 (m = 0), CES2 (m = 1), data (m >= 2)
+``desc.symbol``            m - 2 for data frames, 0 otherwise
+``desc.last_symbol``       1 for m = S + 1
+``desc.emit``              burst emit flag
+``desc.aborted``           0
+``desc.fallback``          burst fallback flag
+``desc.ant_use``           same as ``ant_mask``
+``desc.exponent``          0 (filled by the transform)
+``desc.first_time``        f_m
+``desc.freq``              burst frequency word (hm_nco replaces it)
+=========================  ===============================================================
+
+``ant_dropped_i`` is sampled when the request is formed. hm_acq must turn
+every request it takes into exactly one frame of N n_act beats into the
+transform, in request order, because the scheduler counts frames in flight
+to decide geometry changes.
+
+Start conditions
+~~~~~~~~~~~~~~~~
+
+Frame m of the oldest burst is requested when all of these hold.
+
+#. Time. With n_act the number of ones in ``ant_mask`` and R =
+   c.sample_period, let
+
+   .. math::
+
+      Q = \lfloor 256 (N - 1) / R \rfloor, \qquad
+      L = \lfloor n_{act} Q / 256 \rfloor .
+
+   The frame may start when (``now_time_i`` - f_m) mod 2^24, read as a
+   signed 24-bit number, is at least N - 1 - L. A frame reads one vector
+   per n_act clocks while vectors arrive one per R clocks, so a frame that
+   starts by this rule never reads a vector before it is complete, and its
+   last read meets the last vector as it arrives. L is never larger than
+   the exact (N - 1) n_act / R, so the rounding only delays the start. Q is
+   computed once per burst by the iterative divider, about 25 clocks after
+   admission. A frame that is already late (a backlog) starts at once.
+#. Credit. A credit is free. The scheduler holds ``HmSymbolCredits`` (3)
+   credits after reset, takes one when a request is taken and gets one back
+   with every ``credit_i`` pulse.
+#. Channel estimate. For m = 2 only, some bank b has
+   ``chest_bank_ready_i[b]`` set and ``chest_bank_burst_i[b]`` equal to the
+   burst id.
+#. Geometry. If (fft_log2, n_act) differs from that of the previous
+   request, every frame requested so far has left the transform.
+#. Cut. The frame is not beyond the burst's cut.
+
+The request is raised between 3 and 5 clocks after the cycle in which every
+condition first holds, because the conditions are evaluated through
+registers. Two requests are at least 4 clocks apart.
+
+Cuts
+~~~~
+
+A cut with ``replay`` = 0 that names an alive burst limits its frames to m
+<= ``last_valid`` + 2, or removes every frame not yet requested when
+``none_valid`` is set. A burst whose frames are all requested or removed
+leaves the scheduler. A request already raised is still completed. A cut
+for a burst that is not alive is ignored.
+
+Transform
+---------
+
+Pipeline
+~~~~~~~~
+
+The pipeline has n_max = log2 of the build's largest size physical stages,
+stage j with a delay of 2^(n_max - 1 - j) vectors, that is 2^(n_max - 1 - j)
+n_act beats. A frame of size 2^n enters at stage n_max - n and uses the
+last n stages. Each antenna's samples pass through the same arithmetic as
+if they were alone, and the antennas never mix. The descriptions below
+are for one antenna, with x(t), t = 0 .. N - 1 the 14-bit integer inputs.
+
+When n is odd, the first stage is a radix-2 stage over the whole frame:
+
+.. math::
+
+   y(i) = x(i) + x(i + N/2), \qquad
+   y(i + N/2) = T_N^{\,i}\,\bigl(x(i) - x(i + N/2)\bigr), \qquad
+   0 \le i < N/2
+
+and the rest runs on the two halves of y separately, each as a
+radix-2\ :sup:`2` transform of size N/2. When n is even, the whole frame is
+a radix-2\ :sup:`2` transform of size N.
+
+A radix-2\ :sup:`2` step on a block z of size M (M = 4, 16, 64 ...) is:
+
+.. math::
+
+   u(i) = z(i) + z(i + M/2), \quad u(i + M/2) = z(i) - z(i + M/2),
+   \quad 0 \le i < M/2
+
+.. math::
+
+   v(hM/2 + i) = u(hM/2 + i) + q_h(i), \quad
+   v(hM/2 + M/4 + i) = u(hM/2 + i) - q_h(i), \quad 0 \le i < M/4
+
+with q_0(i) = u(M/4 + i) and q_1(i) = -j u(3M/4 + i), where
+-j (a + jb) = b - ja exactly. If M > 4, each v(r M/4 + i) with r = 2h + k
+(h, k in {0, 1}) is then multiplied by T_M^{i (h + 2k)} and the step
+recurses on the four quarters of v. At M = 4 no twiddle is applied.
+
+The frame's output order is the order of this recursion, so output position
+p carries bin k = bitrev_n(p), the n-bit reversal of p. ``bin_o.bin`` gives
+k directly.
+
+Arithmetic
+~~~~~~~~~~
+
+Butterflies and the -j rotation are exact integer operations. The only
+rounding inside the pipeline is the twiddle multiply, for a value v and a
+twiddle w = w_re + j w_im:
+
+.. math::
+
+   \mathrm{re} = \lfloor (v_{re} w_{re} - v_{im} w_{im} + 2^{13}) / 2^{14}
+   \rfloor, \qquad
+   \mathrm{im} = \lfloor (v_{re} w_{im} + v_{im} w_{re} + 2^{13}) / 2^{14}
+   \rfloor
+
+T_M^e means the table twiddle W(e 2048 / M) described below. The word
+width grows by one bit per stage, from 15 bits at the first stage of the
+large build to 26 bits at its output (24 in the small build). An input
+magnitude below 2^13 sqrt(2) can grow by at most 2 per stage, so no
+intermediate value can overflow and nothing inside the pipeline saturates.
+
+Twiddle table
+~~~~~~~~~~~~~
+
+The table holds two 15-bit unsigned values for i = 0 .. 256:
+
+.. math::
+
+   c(i) = \lfloor 16384 \cos(2\pi i / 2048) + 0.5 \rfloor, \qquad
+   s(i) = \lfloor 16384 \sin(2\pi i / 2048) + 0.5 \rfloor
+
+For an index e from 0 to 2047, write e = 512 q + r with 0 <= r < 512. Let
+(C, S) = (c(r), s(r)) when r <= 256 and (C, S) = (s(512 - r), c(512 - r))
+otherwise. Then
+
+=====  ========  ========
+q      W re      W im
+=====  ========  ========
+0      C         -S
+1      -S        -C
+2      -C        S
+3      S         C
+=====  ========  ========
+
+which is the rounded value of 16384 exp(-j 2 pi e / 2048). The table is a
+generated constant file, rtl/fft/hm_fft_twiddle_rom.sv, written by the
+script rtl/fft/gen_twiddle_rom.py beside it.
+
+Block floating point
+~~~~~~~~~~~~~~~~~~~~
+
+Every antenna a of a frame gets its own exponent. Let P_a be the largest
+of \|re\| and \|im\| over the frame's beats of that antenna, and b_a the
+bit length of P_a (the smallest b with P_a < 2^b, 0 for P_a = 0). Then
+
+.. math::
+
+   e_a = \max(0,\; n + b_a - 16)
+
+With X the 26-bit pipeline output, the bin is
+
+.. math::
+
+   \mathrm{bin} = \lfloor (X + 2^{e_a - 1}) / 2^{e_a} \rfloor
+   \quad (e_a > 0), \qquad \mathrm{bin} = X \quad (e_a = 0)
+
+saturated to 18 bits. The bound \|X\| < N P_a sqrt(2) + 1 keeps the bin
+below 2^16 sqrt(2) in magnitude, so the saturation never acts.
+``desc_o.exponent[a]`` carries e_a, and the exponent of an antenna that the
+frame does not use is 0.
+
+You can read a bin as
+
+.. math::
+
+   \mathrm{bin}_a(k) \, 2^{e_a} \approx \sum_{t=0}^{N-1} x_a(t)\, e^{-j 2 \pi k t / N}
+
+the unnormalized DFT of the 14-bit derotated samples. A full-scale bin is
+2^17 2^{e_a}.
+
+Error bound
+~~~~~~~~~~~
+
+The signal-to-quantization-noise ratio, measured over all bins of a frame
+against ``numpy.fft.fft`` of the same integer input divided by 2^{e_a},
+is at least:
+
+==========================================================  ==========
+input (per antenna, every N from 128 to the largest)        SQNR
+==========================================================  ==========
+uniform random integers over the full 14-bit range          60 dB
+one complex tone of amplitude 8000 on a bin                 60 dB
+complex Gaussian, rms 1400 per component, clipped to 14 bits  55 dB
+==========================================================  ==========
+
+The output rounding dominates. The twiddle roundings add about N/9 LSB^2 of
+input-referred noise per component, which is more than 15 dB below it for
+these inputs.
+
+Timing
+~~~~~~
+
+The beats of a frame must arrive on consecutive clocks. Frames of the same
+geometry can follow each other with any gap, including none. A frame of
+another geometry must not enter until ``idle_o`` is high, which the
+scheduler ensures.
+
+The pipeline advances on every clock whether or not a beat arrives, so
+each frame drains without waiting for the next one. The first bin of a
+frame leaves
+
+.. math::
+
+   D = (N - 1)\, n_{act} + n + 6 \lfloor (n - 1)/2 \rfloor + 3
+
+clocks after its first beat (``rot_valid_i`` with ``first``), and the
+frame's bins leave on N n_act consecutive clocks, so the last bin also
+leaves D clocks after the last beat. At N = 2048 and n_act = 4, D = 8232.
+The descriptor leaves beside the first bin. ``idle_o`` is low from the
+first beat of a frame until its last bin has left.
+
+Within one output position the antennas follow in ascending order, as at
+the input.
+
+Memories
+~~~~~~~~
+
+Each stage keeps its delay line of 2^(n_max - 1 - j) x 4 words (large
+build) of twice its data width. A delay line of at most 4096 bits is held in
+flops. Larger ones of at most 1024 words use ``hm_ram_1r1w``, and the rest
+use ``hm_ram_sp`` with two words per address, read and written on
+alternate clocks.
+
+=======  ========================  =========================  =========
+stage    large build               small build                kind
+=======  ========================  =========================  =========
+0        4096 x 32 (2048 x 64)     512 x 32                   sp / 1r1w
+1        2048 x 34 (1024 x 68)     256 x 34                   sp / 1r1w
+2        1024 x 36                 128 x 36                   1r1w
+3        512 x 38                  64 x 38 (flops)            1r1w
+4        256 x 40                  flops                      1r1w
+5        128 x 42                  flops                      1r1w
+6 - 10   flops                     --                         flops
+=======  ========================  =========================  =========
+
+The large build holds about 276 kbit of delay lines and the small build
+about 33 kbit.
+
+Reset
+-----
+
+``rst_ni`` clears the scheduler (bursts, credits, frames in flight) and
+the transform's control (frame timing, exponents, descriptors). A frame
+cut by the reset never leaves, and no bin or descriptor leaves until a
+frame has entered after the release. The delay lines are not cleared,
+because their contents only reach the output after being overwritten by a
+frame.
+
+Unit testbench
+--------------
+
+The testbench in dv/tests/unit/fft/ runs on both builds with
+``pytest dv/tests/unit/fft``. It drives the transform directly and plays
+hm_acq, hm_nco, hm_chest and hm_eq around the scheduler. Every bin is
+compared bit for bit with the Python model of this section
+(``fft_model.py``), every exponent and the latency D are checked, and each
+frame of the first three input kinds is measured against NumPy.
+
+==============================  ===============================================================
+test                            what it checks
+==============================  ===============================================================
+transform_sizes_and_antennas    every N and every antenna count, uniform and tone frames, with
+                                and without gaps
+transform_gaussian_and_small    Gaussian frames for the SQNR bound, tiny frames for e_a = 0
+transform_geometry_changes      random sizes and antenna sets, back to back within a geometry
+transform_reset_mid_frame       reset inside a frame, nothing leaves afterwards, exact frames next
+sched_just_in_time              request fields, start rule, ring reads never ahead of the ring,
+                                backlog, antenna dropped in mid burst
+sched_credits                   three frames without credits, one frame per returned credit
+sched_chest_wait                first data frame waits for its burst in either bank
+sched_cut                       cut at a symbol, ``none_valid``, foreign and replay cuts ignored
+sched_two_bursts                old burst's frames first, new burst whole after a cut
+sched_geometry_wait             new geometry raised only after the old frames left
+sched_reset_mid_burst           reset in mid burst, admission in the first clock after it
+==============================  ===============================================================
+
+With ``HM_FULL=1`` the size sweep adds a Gaussian frame per size and
+antenna set, and the geometry test runs 40 frames instead of 10.
+
+The lowest SQNR measured in the large build was:
+
+=======  =========  ======  ==========
+N        uniform    tone    Gaussian
+=======  =========  ======  ==========
+128      80.0 dB    85.4    73.7
+256      77.5       85.5    72.6
+512      74.6       82.3    64.5
+1024     66.0       83.1    61.6
+2048     69.0       82.6    58.8
+=======  =========  ======  ==========
+
+Limitations
+-----------
+
+The scheduler issues live frames only. It does not yet place replay
+frames in free slots, so ``req_o.replay`` is always 0.

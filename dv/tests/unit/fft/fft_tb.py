@@ -1,0 +1,911 @@
+"""cocotb tests of hm_fft: the transform and the frame scheduler."""
+
+import os
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+
+import fft_model
+
+CLOCK_NS = 10
+SMALL = os.environ.get("HM_SMALL", "0") == "1"
+FULL = os.environ.get("HM_FULL", "0") == "1"
+MAX_LOG2 = 9 if SMALL else 11
+MAX_LANES = 2 if SMALL else 4
+SQNR_BOUND_DB = {"uniform": 60.0, "tone": 60.0, "gauss": 55.0}
+
+
+def log(message):
+    cocotb.log.info(message)
+
+
+def signed(value, bits):
+    value = int(value)
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+class Clocked:
+    """Clock, cycle counter and reset of the harness."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
+        cocotb.start_soon(self._count())
+
+    async def _count(self):
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            self.cycle += 1
+
+    async def reset(self, cycles=4):
+        self.dut.rst_ni.value = 0
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk_i)
+        self.dut.rst_ni.value = 1
+
+
+def idle_inputs(dut):
+    """Drive every input of the harness to a quiet value."""
+    for name in (
+        "link_done_i",
+        "burst_valid_i",
+        "burst_id_i",
+        "burst_slot_i",
+        "burst_start_i",
+        "burst_freq_i",
+        "burst_emit_i",
+        "burst_fallback_i",
+        "cut_valid_i",
+        "cut_replay_i",
+        "cut_burst_i",
+        "cut_last_i",
+        "cut_none_i",
+        "now_time_i",
+        "ant_dropped_i",
+        "credit_i",
+        "chest_ready_i",
+        "chest_burst_i",
+        "req_ready_i",
+        "rot_valid_i",
+        "rot_first_i",
+        "rot_last_i",
+        "rot_antenna_i",
+        "rot_re_i",
+        "rot_im_i",
+        "desc_valid_i",
+        "desc_slot_i",
+        "desc_ant_use_i",
+        "desc_burst_i",
+        "desc_symbol_i",
+    ):
+        getattr(dut, name).value = 0
+
+
+def set_slots(dut, slots):
+    """Write up to four slots given as dicts of log2, cp, period, mask, symbols."""
+    fields = (
+        ("slot_log2_i", "log2", 4),
+        ("slot_cp_i", "cp", 10),
+        ("slot_period_i", "period", 7),
+        ("slot_mask_i", "mask", 4),
+        ("slot_symbols_i", "symbols", 10),
+    )
+    for port, key, bits in fields:
+        packed = 0
+        for index, slot in enumerate(slots):
+            packed |= (slot.get(key, 0) & ((1 << bits) - 1)) << (index * bits)
+        getattr(dut, port).value = packed
+
+
+# ---------------------------------------------------------------------------
+# Transform
+# ---------------------------------------------------------------------------
+
+
+def make_samples(kind, size, rng):
+    """Return one antenna's complex integer input of the given kind."""
+    if kind == "uniform":
+        return rng.integers(-8192, 8192, size) + 1j * rng.integers(-8192, 8192, size)
+    if kind == "tone":
+        bin_index = int(rng.integers(1, size))
+        t = np.arange(size)
+        tone = 8000 * np.exp(2j * np.pi * bin_index * t / size)
+        return np.round(tone.real) + 1j * np.round(tone.imag)
+    if kind == "gauss":
+        re = np.clip(np.round(rng.normal(0, 1400, size)), -8192, 8191)
+        im = np.clip(np.round(rng.normal(0, 1400, size)), -8192, 8191)
+        return re + 1j * im
+    if kind == "small":
+        return rng.integers(-3, 4, size) + 1j * rng.integers(-3, 4, size)
+    raise ValueError(kind)
+
+
+class Frame:
+    """One transform frame with its stimulus and expected output."""
+
+    def __init__(self, tag, log2, mask, kind, rng, gap=0, slot=0):
+        self.tag = tag
+        self.log2 = log2
+        self.size = 1 << log2
+        self.mask = mask
+        self.antennas = [a for a in range(4) if mask >> a & 1]
+        self.kind = kind
+        self.gap = gap
+        self.slot = slot
+        self.samples = [make_samples(kind, self.size, rng) for _ in self.antennas]
+        self.expected, self.exponents = fft_model.fft_frame(self.samples)
+        self.start_cycle = None
+
+    @property
+    def beats(self):
+        return self.size * len(self.antennas)
+
+    @property
+    def geometry(self):
+        return (self.log2, len(self.antennas))
+
+
+class TransformBench:
+    """Drives frames into the transform and checks every bin."""
+
+    def __init__(self, dut, clocked):
+        self.dut = dut
+        self.clocked = clocked
+        self.sent = []
+        self.received = []
+        self.errors = []
+        self.sqnr = {}
+        self.slot_log2 = [7, 8, 9, MAX_LOG2]
+        self.monitor = cocotb.start_soon(self._monitor())
+
+    async def drive(self, frames):
+        dut = self.dut
+        previous = None
+        for frame in frames:
+            # Wait for an empty pipeline before a geometry change
+            if previous is not None and previous.geometry != frame.geometry:
+                while True:
+                    await RisingEdge(dut.clk_i)
+                    await ReadOnly()
+                    if int(dut.idle_o.value):
+                        break
+                await FallingEdge(dut.clk_i)
+
+            # Point the frame's slot at its size while no frame refers to it
+            if previous is None or previous.geometry != frame.geometry:
+                self.slot_log2[frame.slot] = frame.log2
+                set_slots(dut, [{"log2": value} for value in self.slot_log2])
+            for _ in range(frame.gap):
+                await FallingEdge(dut.clk_i)
+            lanes = len(frame.antennas)
+            for position in range(frame.beats):
+                vector, lane = divmod(position, lanes)
+                value = frame.samples[lane][vector]
+                first = position == 0
+                dut.rot_valid_i.value = 1
+                dut.rot_first_i.value = int(first)
+                dut.rot_last_i.value = int(position == frame.beats - 1)
+                dut.rot_antenna_i.value = frame.antennas[lane]
+                dut.rot_re_i.value = int(value.real) & 0x3FFF
+                dut.rot_im_i.value = int(value.imag) & 0x3FFF
+                dut.desc_valid_i.value = int(first)
+                if first:
+                    dut.desc_slot_i.value = frame.slot
+                    dut.desc_ant_use_i.value = frame.mask
+                    dut.desc_burst_i.value = frame.tag & 0xFF
+                    dut.desc_symbol_i.value = frame.tag & 0x3FF
+                    frame.start_cycle = self.clocked.cycle
+                    self.sent.append(frame)
+                await FallingEdge(dut.clk_i)
+            dut.rot_valid_i.value = 0
+            dut.rot_first_i.value = 0
+            dut.rot_last_i.value = 0
+            dut.desc_valid_i.value = 0
+            previous = frame
+
+    async def _monitor(self):
+        dut = self.dut
+        current = None
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if int(dut.out_desc_valid_o.value):
+                if not int(dut.bin_first_o.value):
+                    self.errors.append("descriptor without a first bin")
+                exponent_word = int(dut.out_exponent_o.value)
+                current = {
+                    "tag": int(dut.out_burst_o.value),
+                    "symbol": int(dut.out_symbol_o.value),
+                    "exponents": [(exponent_word >> (4 * a)) & 0xF for a in range(4)],
+                    "cycle": self.clocked.cycle,
+                    "beats": [],
+                }
+                self.received.append(current)
+            if int(dut.bin_valid_o.value):
+                if current is None:
+                    self.errors.append("bin before any descriptor")
+                    continue
+                current["beats"].append(
+                    (
+                        int(dut.bin_index_o.value),
+                        int(dut.bin_antenna_o.value),
+                        signed(dut.bin_re_o.value, 18),
+                        signed(dut.bin_im_o.value, 18),
+                        int(dut.bin_first_o.value),
+                        int(dut.bin_last_o.value),
+                    )
+                )
+
+    def check(self, frames):
+        """Compare every received frame with the model and NumPy."""
+        assert not self.errors, self.errors[:5]
+        assert len(self.received) == len(frames), (
+            f"{len(self.received)} frames left the transform, {len(frames)} expected"
+        )
+        for frame, got in zip(frames, self.received):
+            name = f"frame {frame.tag} N={frame.size} mask={frame.mask:04b} {frame.kind}"
+            assert got["tag"] == frame.tag & 0xFF, f"{name}: descriptor of frame {got['tag']}"
+            assert got["symbol"] == frame.tag & 0x3FF, f"{name}: descriptor symbol"
+            latency = got["cycle"] - frame.start_cycle
+            expected_latency = fft_model.latency(frame.size, len(frame.antennas))
+            assert latency == expected_latency, f"{name}: latency {latency}, expected {expected_latency}"
+            expected_exponents = [0] * 4
+            for lane, antenna in enumerate(frame.antennas):
+                expected_exponents[antenna] = frame.exponents[lane]
+            assert got["exponents"] == expected_exponents, (
+                f"{name}: exponents {got['exponents']}, expected {expected_exponents}"
+            )
+            beats = got["beats"]
+            assert len(beats) == frame.beats, f"{name}: {len(beats)} bins, expected {frame.beats}"
+            mismatches = []
+            for index, (beat, model) in enumerate(zip(beats, frame.expected)):
+                natural, lane, model_re, model_im = model
+                want = (natural, frame.antennas[lane], model_re, model_im, int(index == 0),
+                        int(index == frame.beats - 1))
+                if tuple(beat) != want:
+                    mismatches.append((index, beat, want))
+            if mismatches:
+                shown = "; ".join(f"beat {i} is {b}, model says {w}" for i, b, w in mismatches[:4])
+                raise AssertionError(f"{name}: {len(mismatches)} of {frame.beats} beats differ: {shown}")
+            self._measure(frame, beats)
+
+    def _measure(self, frame, beats):
+        if frame.kind not in SQNR_BOUND_DB:
+            return
+        lanes = len(frame.antennas)
+        for lane, antenna in enumerate(frame.antennas):
+            re = np.zeros(frame.size)
+            im = np.zeros(frame.size)
+            for bin_index, beat_antenna, value_re, value_im, _, _ in beats[lane::lanes]:
+                assert beat_antenna == antenna
+                re[bin_index] = value_re
+                im[bin_index] = value_im
+            sqnr = fft_model.sqnr_db(frame.samples[lane], re, im, frame.exponents[lane])
+            key = (frame.kind, frame.size)
+            self.sqnr[key] = min(sqnr, self.sqnr.get(key, 1e9))
+            bound = SQNR_BOUND_DB[frame.kind]
+            assert sqnr >= bound, (
+                f"frame {frame.tag} N={frame.size} {frame.kind}: SQNR {sqnr:.1f} dB below {bound} dB"
+            )
+
+    def report(self):
+        for (kind, size), value in sorted(self.sqnr.items()):
+            log(f"SQNR {kind:8s} N={size:5d}: {value:6.1f} dB (bound {SQNR_BOUND_DB[kind]} dB)")
+
+
+async def wait_drained(dut, frames_expected, bench, limit):
+    for _ in range(limit):
+        await RisingEdge(dut.clk_i)
+        if len(bench.received) == frames_expected and int(dut.idle_o.value):
+            break
+    await ClockCycles(dut.clk_i, 4)
+
+
+def sweep_sizes():
+    """Every size from 128 to the build's largest."""
+    return list(range(7, MAX_LOG2 + 1))
+
+
+async def start(dut):
+    clocked = Clocked(dut)
+    idle_inputs(dut)
+    set_slots(dut, [{"log2": s} for s in (7, 8, 9, MAX_LOG2)])
+    await clocked.reset()
+    await FallingEdge(dut.clk_i)
+    return clocked
+
+
+def slot_of(log2):
+    return log2 % 4
+
+
+@cocotb.test()
+async def transform_sizes_and_antennas(dut):
+    """Every size and antenna count, gaps and back to back, against the model."""
+    clocked = await start(dut)
+    rng = np.random.default_rng(11)
+    bench = TransformBench(dut, clocked)
+    sizes = sweep_sizes()
+    masks = [0b1, 0b11, 0b111, 0b1111][:MAX_LANES]
+    if SMALL:
+        masks = [0b1, 0b10, 0b11]
+    frames = []
+    tag = 0
+    for log2 in sizes:
+        for mask in masks:
+            kinds = ("uniform", "tone", "gauss") if FULL else ("uniform", "tone")
+            for index, kind in enumerate(kinds):
+                gap = 0 if index else int(rng.integers(1, 40))
+                frames.append(Frame(tag, log2, mask, kind, rng, gap=gap, slot=slot_of(log2)))
+                tag += 1
+    log(f"driving {len(frames)} frames, sizes {[1 << s for s in sizes]}, masks {masks}")
+    await bench.drive(frames)
+    await wait_drained(dut, len(frames), bench, 60000)
+    bench.check(frames)
+    bench.report()
+    log(f"{len(frames)} frames matched the model bit for bit")
+
+
+@cocotb.test()
+async def transform_gaussian_and_small(dut):
+    """Gaussian input for the SQNR bound and tiny input for a zero exponent."""
+    clocked = await start(dut)
+    rng = np.random.default_rng(12)
+    bench = TransformBench(dut, clocked)
+    frames = []
+    tag = 0
+    for log2 in sweep_sizes():
+        for kind in ("gauss", "small"):
+            frames.append(Frame(tag, log2, 0b1, kind, rng, gap=3, slot=slot_of(log2)))
+            tag += 1
+    log(f"driving {len(frames)} gaussian and small-signal frames")
+    await bench.drive(frames)
+    await wait_drained(dut, len(frames), bench, 40000)
+    bench.check(frames)
+    bench.report()
+
+
+@cocotb.test()
+async def transform_geometry_changes(dut):
+    """Sizes and antenna sets change between frames, each after idle."""
+    clocked = await start(dut)
+    rng = np.random.default_rng(13)
+    bench = TransformBench(dut, clocked)
+    sizes = sweep_sizes()
+    masks = [0b1, 0b11, 0b1010, 0b1101, 0b1111] if not SMALL else [0b1, 0b11, 0b10]
+    frames = []
+    for tag in range(40 if FULL else 10):
+        log2 = int(rng.choice(sizes))
+        mask = int(rng.choice(masks))
+        gap = int(rng.choice([0, 0, 5]))
+        frames.append(Frame(tag, log2, mask, "uniform", rng, gap=gap, slot=slot_of(log2)))
+        if rng.random() < 0.5:
+            frames.append(Frame(tag + 100, log2, mask, "gauss", rng, gap=0, slot=slot_of(log2)))
+    log(f"driving {len(frames)} frames with geometry changes")
+    await bench.drive(frames)
+    await wait_drained(dut, len(frames), bench, 60000)
+    bench.check(frames)
+    log("geometry changes matched the model")
+
+
+@cocotb.test()
+async def transform_reset_mid_frame(dut):
+    """A reset in the middle of traffic drops the frames in flight cleanly."""
+    clocked = await start(dut)
+    rng = np.random.default_rng(14)
+    bench = TransformBench(dut, clocked)
+    log2 = 8
+    frames = [Frame(tag, log2, 0b11 if MAX_LANES > 1 else 1, "uniform", rng, slot=1) for tag in range(2)]
+    driver = cocotb.start_soon(bench.drive(frames))
+    await ClockCycles(dut.clk_i, 300)
+    driver.cancel()
+    idle_inputs(dut)
+    log("asserting reset in the middle of the second frame")
+    await clocked.reset(3)
+    await ReadOnly()
+    assert int(dut.idle_o.value) == 1, "transform not idle after reset"
+    await FallingEdge(dut.clk_i)
+    bench.received.clear()
+    bench.errors.clear()
+    await ClockCycles(dut.clk_i, 2000)
+    assert not bench.received, "bins left the transform after reset without a frame"
+    await FallingEdge(dut.clk_i)
+    fresh = [Frame(tag, log2, 0b1, "uniform", rng, slot=1) for tag in range(10, 12)]
+    await bench.drive(fresh)
+    await wait_drained(dut, len(fresh), bench, 4000)
+    bench.check(fresh)
+    log("frames after the reset matched the model")
+
+
+# ---------------------------------------------------------------------------
+# Frame scheduler
+# ---------------------------------------------------------------------------
+
+KIND_CES1, KIND_CES2, KIND_DATA = 0, 1, 2
+WINDOW_ADVANCE = 4
+TIME_MASK = (1 << 24) - 1
+
+
+class Request:
+    """One frame request as seen at the port."""
+
+    def __init__(self, dut, raised, taken):
+        self.raised = raised
+        self.taken = taken
+        self.first = int(dut.req_first_o.value)
+        self.skip = int(dut.req_skip_o.value)
+        self.log2 = int(dut.req_log2_o.value)
+        self.mask = int(dut.req_mask_o.value)
+        self.burst = int(dut.req_burst_o.value)
+        self.slot = int(dut.req_slot_o.value)
+        self.kind = int(dut.req_kind_o.value)
+        self.symbol = int(dut.req_symbol_o.value)
+        self.last_symbol = int(dut.req_last_symbol_o.value)
+        self.emit = int(dut.req_emit_o.value)
+        self.fallback = int(dut.req_fallback_o.value)
+        self.ant_use = int(dut.req_ant_use_o.value)
+        self.first_time = int(dut.req_first_time_o.value)
+        self.freq = int(dut.req_freq_o.value)
+
+    @property
+    def lanes(self):
+        return bin(self.mask).count("1")
+
+
+class SchedBench:
+    """Plays hm_acq, hm_nco, hm_chest and hm_eq around the scheduler.
+
+    The input ring gets one vector every `period` clocks. Every request taken
+    becomes one frame of random beats into the transform, and every frame
+    that leaves the transform returns its credit after `credit_delay` clocks
+    unless credits are held.
+    """
+
+    def __init__(self, dut, clocked, period=4, time_base=0, credit_delay=20):
+        self.dut = dut
+        self.clocked = clocked
+        self.period = period
+        self.time_base = time_base
+        self.credit_delay = credit_delay
+        self.hold_credits = False
+        self.ready_probability = 1.0
+        self.rng = random.Random(5)
+        self.requests = []
+        self.frames_done = []
+        self.pending_credits = []
+        self.feed_queue = []
+        self.raised_at = None
+        self.flush = False
+        self.chest_ready = 0
+        self.chest_burst = 0
+        dut.link_done_i.value = 1
+        cocotb.start_soon(self._drive())
+        cocotb.start_soon(self._watch())
+
+    def now_time(self, cycle):
+        return (self.time_base + cycle // self.period) & TIME_MASK
+
+    def first_cycle_at(self, vector):
+        """First cycle whose now_time reaches `vector` (no wrap in tests)."""
+        return max(0, (vector - self.time_base) * self.period)
+
+    async def _drive(self):
+        dut = self.dut
+        beats = []
+        while True:
+            await FallingEdge(dut.clk_i)
+            cycle = self.clocked.cycle
+            dut.now_time_i.value = self.now_time(cycle)
+            dut.req_ready_i.value = int(self.rng.random() < self.ready_probability)
+
+            # Return credits
+            credit = 0
+            if not self.hold_credits and self.pending_credits and self.pending_credits[0] <= cycle:
+                self.pending_credits.pop(0)
+                credit = 1
+            dut.credit_i.value = credit
+
+            # Feed frames into the transform
+            if self.flush:
+                beats.clear()
+                self.feed_queue.clear()
+                self.pending_credits.clear()
+                self.flush = False
+            if not beats and self.feed_queue and self.feed_queue[0][0] <= cycle:
+                _, request = self.feed_queue.pop(0)
+                antennas = [a for a in range(4) if request.mask >> a & 1]
+                total = len(antennas) << request.log2
+                for position in range(total):
+                    beats.append((position, total, antennas[position % len(antennas)], request))
+            if beats:
+                position, total, antenna, request = beats.pop(0)
+                first = position == 0
+                dut.rot_valid_i.value = 1
+                dut.rot_first_i.value = int(first)
+                dut.rot_last_i.value = int(position == total - 1)
+                dut.rot_antenna_i.value = antenna
+                dut.rot_re_i.value = self.rng.randrange(1 << 14)
+                dut.rot_im_i.value = self.rng.randrange(1 << 14)
+                dut.desc_valid_i.value = int(first)
+                dut.desc_slot_i.value = request.slot
+                dut.desc_ant_use_i.value = request.ant_use
+                dut.desc_burst_i.value = request.burst
+                dut.desc_symbol_i.value = request.symbol
+            else:
+                dut.rot_valid_i.value = 0
+                dut.rot_first_i.value = 0
+                dut.rot_last_i.value = 0
+                dut.desc_valid_i.value = 0
+
+    async def _watch(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            cycle = self.clocked.cycle
+            if int(dut.req_valid_o.value):
+                if self.raised_at is None:
+                    self.raised_at = cycle
+                if int(dut.req_ready_i.value):
+                    request = Request(dut, self.raised_at, cycle)
+                    self.requests.append(request)
+                    self.feed_queue.append((cycle + 3, request))
+                    self.raised_at = None
+            if int(dut.bin_valid_o.value) and int(dut.bin_last_o.value):
+                self.frames_done.append(cycle)
+                self.pending_credits.append(cycle + self.credit_delay)
+
+    async def admit(self, burst_id, slot, start, freq=0x1234567, emit=1, fallback=0):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        dut.burst_valid_i.value = 1
+        dut.burst_id_i.value = burst_id
+        dut.burst_slot_i.value = slot
+        dut.burst_start_i.value = start & TIME_MASK
+        dut.burst_freq_i.value = freq
+        dut.burst_emit_i.value = emit
+        dut.burst_fallback_i.value = fallback
+        await FallingEdge(dut.clk_i)
+        dut.burst_valid_i.value = 0
+
+    async def cut(self, burst_id, last_valid=0, none_valid=0, replay=0):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        dut.cut_valid_i.value = 1
+        dut.cut_burst_i.value = burst_id
+        dut.cut_last_i.value = last_valid
+        dut.cut_none_i.value = none_valid
+        dut.cut_replay_i.value = replay
+        await FallingEdge(dut.clk_i)
+        dut.cut_valid_i.value = 0
+
+    def chest(self, bank, burst_id, ready=1):
+        self.chest_ready = (self.chest_ready & ~(1 << bank)) | (ready << bank)
+        self.chest_burst = (self.chest_burst & ~(0xFF << (8 * bank))) | (burst_id << (8 * bank))
+        self.dut.chest_ready_i.value = self.chest_ready
+        self.dut.chest_burst_i.value = self.chest_burst
+
+    async def wait_requests(self, count, limit):
+        for _ in range(limit):
+            if len(self.requests) >= count:
+                return
+            await RisingEdge(self.dut.clk_i)
+        raise AssertionError(f"only {len(self.requests)} of {count} requests after {limit} clocks")
+
+
+def frame_first(start, log2, cp, m):
+    size = 1 << log2
+    return (start + 2 * size + m * (size + cp) + cp - WINDOW_ADVANCE) & TIME_MASK
+
+
+def check_fields(request, burst_id, slot_cfg, start, m, freq=0x1234567, mask=None):
+    """Compare every request field with the rule for frame m."""
+    size_log2 = slot_cfg["log2"]
+    cp = slot_cfg["cp"]
+    symbols = slot_cfg["symbols"]
+    mask = slot_cfg["mask"] if mask is None else mask
+    first = frame_first(start, size_log2, cp, m)
+    kind = KIND_CES1 if m == 0 else KIND_CES2 if m == 1 else KIND_DATA
+    expected = {
+        "first": first,
+        "first_time": first,
+        "skip": cp - WINDOW_ADVANCE if m == 0 else cp,
+        "log2": size_log2,
+        "mask": mask,
+        "ant_use": mask,
+        "burst": burst_id,
+        "kind": kind,
+        "symbol": m - 2 if m >= 2 else 0,
+        "last_symbol": int(m == symbols + 1),
+        "freq": freq,
+        "emit": 1,
+        "fallback": 0,
+    }
+    for key, value in expected.items():
+        got = getattr(request, key)
+        assert got == value, f"burst {burst_id} frame {m}: {key} is {got}, expected {value}"
+
+
+def check_timing(bench, request, slot_cfg, strict):
+    """Check the just-in-time rule for one request.
+
+    The request must not rise before the rule holds plus the three clocks
+    of evaluation, the reads must never pass the ring's write pointer, and a
+    frame that only waited for time must rise within five clocks.
+    """
+    size = 1 << slot_cfg["log2"]
+    lead = fft_model.start_lead(size, request.lanes, bench.period)
+    threshold = request.first + size - 1 - lead
+    ready_cycle = bench.first_cycle_at(threshold)
+    assert request.raised >= ready_cycle + 3, (
+        f"frame at {request.first} raised at {request.raised}, rule holds from {ready_cycle}"
+    )
+    for vector in range(size):
+        read_cycle = request.taken + 1 + vector * request.lanes
+        assert bench.now_time(read_cycle) >= request.first + vector, (
+            f"frame at {request.first}: vector {vector} read at {read_cycle} before it arrived"
+        )
+    if strict:
+        assert request.raised <= ready_cycle + 5, (
+            f"frame at {request.first} raised at {request.raised}, rule held from {ready_cycle}"
+        )
+
+
+SCHED_SLOTS = [
+    {"log2": 8, "cp": 32, "period": 4, "mask": 0b1111, "symbols": 6},
+    {"log2": 7, "cp": 16, "period": 4, "mask": 0b0011, "symbols": 10},
+    {"log2": 9, "cp": 40, "period": 5, "mask": 0b0111, "symbols": 3},
+    {"log2": 7, "cp": 9, "period": 3, "mask": 0b0001, "symbols": 4},
+]
+
+
+def sched_slots():
+    slots = [dict(slot) for slot in SCHED_SLOTS]
+    if SMALL:
+        for slot in slots:
+            slot["mask"] &= 0b11
+            slot["log2"] = min(slot["log2"], MAX_LOG2)
+            if slot["period"] < bin(slot["mask"]).count("1"):
+                slot["period"] = 4
+    return slots
+
+
+async def sched_start(dut, **kwargs):
+    clocked = Clocked(dut)
+    idle_inputs(dut)
+    slots = sched_slots()
+    set_slots(dut, slots)
+    await clocked.reset()
+    bench = SchedBench(dut, clocked, **kwargs)
+    return clocked, bench, slots
+
+
+@cocotb.test()
+async def sched_just_in_time(dut):
+    """Frames start by the just-in-time rule, with a backlog and a drop."""
+    clocked, bench, slots = await sched_start(dut, period=4, time_base=0)
+    bench.chest(0, 3)
+    for slot_index in (0, 3):
+        slot = slots[slot_index]
+        bench.period = slot["period"]
+        bench.time_base = 0
+        bench.requests.clear()
+        start = clocked.cycle // bench.period + 40
+        burst_id = 3
+        log(f"burst in slot {slot_index}: N={1 << slot['log2']} R={slot['period']} from time {start}")
+        await bench.admit(burst_id, slot_index, start)
+        frames = slot["symbols"] + 2
+        await bench.wait_requests(frames, 200000)
+        for m, request in enumerate(bench.requests):
+            check_fields(request, burst_id, slot, start, m)
+            check_timing(bench, request, slot, strict=m not in (2,))
+        await ClockCycles(dut.clk_i, 200)
+        assert len(bench.requests) == frames, "extra request after the last symbol"
+        log(f"{frames} frames met the start rule")
+        await ClockCycles(dut.clk_i, 20000)
+
+    # Backlog: the burst started long ago, so frames follow each other
+    slot = slots[1]
+    bench.period = slot["period"]
+    bench.requests.clear()
+    start = (clocked.cycle // bench.period) - 3000
+    log("backlog burst: every frame is already late")
+    await bench.admit(4, 1, start)
+    bench.chest(1, 4)
+    await bench.wait_requests(slot["symbols"] + 2, 100000)
+    for m, request in enumerate(bench.requests):
+        check_fields(request, 4, slot, start, m)
+        check_timing(bench, request, slot, strict=False)
+    gaps = [b.raised - a.taken for a, b in zip(bench.requests, bench.requests[1:])]
+    log(f"backlog request gaps after credits: {gaps}")
+    await ClockCycles(dut.clk_i, 20000)
+
+    # Antenna dropped in mid burst
+    if MAX_LANES > 1:
+        slot = slots[0]
+        bench.period = slot["period"]
+        bench.requests.clear()
+        start = clocked.cycle // bench.period + 10
+        await bench.admit(5, 0, start)
+        bench.chest(0, 5)
+        await bench.wait_requests(3, 100000)
+        dut.ant_dropped_i.value = 0b0100
+        log("antenna 2 dropped after the third request")
+        await bench.wait_requests(slot["symbols"] + 2, 200000)
+        for m, request in enumerate(bench.requests):
+            mask = slot["mask"] if m < 3 else slot["mask"] & ~0b0100
+            check_fields(request, 5, slot, start, m, mask=mask)
+            check_timing(bench, request, slot, strict=False)
+        log("requests after the drop leave the antenna out")
+        dut.ant_dropped_i.value = 0
+
+
+@cocotb.test()
+async def sched_credits(dut):
+    """Three credits, no request without one, one request per returned credit."""
+    clocked, bench, slots = await sched_start(dut, period=4, time_base=0)
+    bench.hold_credits = True
+    slot = slots[1]
+    start = clocked.cycle // 4 - 5000
+    bench.chest(0, 9)
+    await bench.admit(9, 1, start)
+    await bench.wait_requests(3, 5000)
+    await ClockCycles(dut.clk_i, 3000)
+    assert len(bench.requests) == 3, f"{len(bench.requests)} requests with three credits"
+    log("three requests, then starved")
+    for expected in range(4, slot["symbols"] + 3):
+        await FallingEdge(dut.clk_i)
+        dut.credit_i.value = 1
+        returned = clocked.cycle
+        await FallingEdge(dut.clk_i)
+        dut.credit_i.value = 0
+        await bench.wait_requests(expected, 200)
+        delay = bench.requests[-1].raised - returned
+        assert delay <= 6, f"request {expected} raised {delay} clocks after its credit"
+        await ClockCycles(dut.clk_i, 500)
+        assert len(bench.requests) == expected, "request without a credit"
+    log("every returned credit released exactly one request")
+
+
+@cocotb.test()
+async def sched_chest_wait(dut):
+    """The first data frame waits for its burst's channel estimate."""
+    clocked, bench, slots = await sched_start(dut, period=4, time_base=0)
+    start = clocked.cycle // 4 - 5000
+    await bench.admit(21, 1, start)
+    await bench.wait_requests(2, 2000)
+    bench.chest(0, 20)
+    bench.chest(1, 21, ready=0)
+    await ClockCycles(dut.clk_i, 2000)
+    assert len(bench.requests) == 2, "data frame started without its channel estimate"
+    log("CES1 and CES2 issued, data frame waits")
+    bench.chest(1, 21)
+    waited = clocked.cycle
+    await bench.wait_requests(3, 200)
+    assert bench.requests[2].raised - waited <= 6
+    assert bench.requests[2].kind == KIND_DATA and bench.requests[2].symbol == 0
+    log("data frame issued once bank 1 held the burst")
+
+
+@cocotb.test()
+async def sched_cut(dut):
+    """A cut limits the burst; none_valid stops it; foreign cuts are ignored."""
+    clocked, bench, slots = await sched_start(dut, period=4, time_base=0)
+    slot = slots[1]
+    bench.chest(0, 30)
+    bench.chest(1, 31)
+    start = clocked.cycle // 4 + 10
+    await bench.admit(30, 1, start)
+    await bench.wait_requests(4, 20000)
+    await bench.cut(77, last_valid=0)
+    await bench.cut(30, last_valid=0, replay=1)
+    await bench.cut(30, last_valid=4)
+    await ClockCycles(dut.clk_i, 20000)
+    symbols = [r.symbol for r in bench.requests if r.kind == KIND_DATA]
+    assert symbols == [0, 1, 2, 3, 4], f"cut at 4 gave data symbols {symbols}"
+    log("cut at last_valid 4 stopped after data symbol 4")
+
+    bench.requests.clear()
+    start = clocked.cycle // 4 + 10
+    await bench.admit(31, 1, start)
+    await bench.wait_requests(1, 20000)
+    await bench.cut(31, none_valid=1)
+    await ClockCycles(dut.clk_i, 20000)
+    assert len(bench.requests) <= 2, f"{len(bench.requests)} requests after none_valid"
+    log(f"none_valid stopped the burst after {len(bench.requests)} request(s)")
+
+    bench.requests.clear()
+    start = clocked.cycle // 4 + 10
+    await bench.admit(32, 1, start)
+    bench.chest(0, 32)
+    await bench.wait_requests(slot["symbols"] + 2, 100000)
+    log("a later burst runs whole after the cuts")
+
+
+@cocotb.test()
+async def sched_two_bursts(dut):
+    """Two bursts alive: the old one's frames first, then the new one's."""
+    clocked, bench, slots = await sched_start(dut, period=4, time_base=0)
+    slot = slots[1]
+    bench.chest(0, 40)
+    bench.chest(1, 41)
+    start_old = clocked.cycle // 4 + 10
+    await bench.admit(40, 1, start_old)
+    await bench.wait_requests(3, 20000)
+    size = 1 << slot["log2"]
+    start_new = start_old + 2 * size + 6 * (size + slot["cp"])
+    await bench.admit(41, 1, start_new)
+    await bench.cut(40, last_valid=3)
+    await bench.wait_requests(6 + slot["symbols"] + 2, 200000)
+    order = [(r.burst, r.kind, r.symbol) for r in bench.requests]
+    old = [o for o in order if o[0] == 40]
+    new = [o for o in order if o[0] == 41]
+    assert order[: len(old)] == old, f"frames of the two bursts interleave: {order}"
+    assert [o[2] for o in old if o[1] == KIND_DATA] == [0, 1, 2, 3]
+    assert new[0][1] == KIND_CES1 and len(new) == slot["symbols"] + 2
+    for m, request in enumerate(r for r in bench.requests if r.burst == 41):
+        check_fields(request, 41, slot, start_new, m)
+    log(f"old burst {len(old)} frames, then new burst {len(new)} frames")
+
+
+@cocotb.test()
+async def sched_geometry_wait(dut):
+    """A request of another geometry waits until the transform is empty."""
+    clocked, bench, slots = await sched_start(dut, period=4, time_base=0)
+    bench.chest(0, 50)
+    bench.chest(1, 51)
+    start = clocked.cycle // 4 - 20000
+    await bench.admit(50, 0, start)
+    await bench.admit(51, 1, start + 100)
+    total = slots[0]["symbols"] + 2 + slots[1]["symbols"] + 2
+    await bench.wait_requests(total, 300000)
+    switch = next(i for i, r in enumerate(bench.requests) if r.burst == 51)
+    old_frames = switch
+    last_old_done = bench.frames_done[old_frames - 1]
+    raised = bench.requests[switch].raised
+    assert raised > last_old_done, (
+        f"new geometry raised at {raised}, old frame left at {last_old_done}"
+    )
+    log(f"new geometry raised {raised - last_old_done} clocks after the old frame left")
+    same = [b.raised - a.taken for a, b in zip(bench.requests[:switch], bench.requests[1:switch])]
+    log(f"same-geometry request gaps: {same}")
+
+
+@cocotb.test()
+async def sched_reset_mid_burst(dut):
+    """Reset in mid burst clears bursts and credits; a burst right after works."""
+    clocked, bench, slots = await sched_start(dut, period=4, time_base=0)
+    bench.chest(0, 60)
+    bench.chest(1, 61)
+    start = clocked.cycle // 4 - 3000
+    await bench.admit(60, 1, start)
+    await bench.wait_requests(2, 20000)
+    await ClockCycles(dut.clk_i, 100)
+    log("reset with a burst in flight, then a burst in the first clock after it")
+    bench.flush = True
+    dut.rst_ni.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk_i)
+        assert int(dut.req_valid_o.value) == 0, "request raised in reset"
+    bench.requests.clear()
+    bench.frames_done.clear()
+    bench.raised_at = None
+    dut.rst_ni.value = 1
+    dut.burst_valid_i.value = 1
+    dut.burst_id_i.value = 61
+    dut.burst_slot_i.value = 1
+    dut.burst_start_i.value = (clocked.cycle // 4 - 3000) & TIME_MASK
+    await FallingEdge(dut.clk_i)
+    dut.burst_valid_i.value = 0
+    await bench.wait_requests(slots[1]["symbols"] + 2, 100000)
+    await ClockCycles(dut.clk_i, 3000)
+    bursts = {r.burst for r in bench.requests}
+    assert bursts == {61}, f"requests of bursts {bursts} after the reset"
+    assert len(bench.requests) == slots[1]["symbols"] + 2, "frame lost or repeated after reset"
+    kinds = [r.kind for r in bench.requests[:3]]
+    assert kinds == [KIND_CES1, KIND_CES2, KIND_DATA], kinds
+    log("burst after the reset issued every frame")

@@ -1,0 +1,8 @@
+fft/hm_fft_twiddle_rom.sv
+fft/hm_fft_twiddle.sv
+fft/hm_fft_delay.sv
+fft/hm_fft_position.sv
+fft/hm_fft_stage.sv
+fft/hm_fft_core.sv
+fft/hm_fft_sched.sv
+fft/hm_fft.sv

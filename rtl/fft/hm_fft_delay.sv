@@ -1,0 +1,155 @@
+// FFT delay line
+
+module hm_fft_delay #(
+    parameter  int unsigned Width       = 32,
+    parameter  int unsigned MaxLength   = 64,
+    localparam int unsigned LengthWidth = hm_pkg::hm_clog2(MaxLength + 1)
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic [LengthWidth-1:0] length_i,
+    input  logic [      Width-1:0] in_i,
+    output logic [      Width-1:0] out_o
+);
+
+  localparam int unsigned FlopBits = 4096;
+  localparam int unsigned TwoPortDepth = 1024;
+  localparam bit UseFlops = (MaxLength * Width) <= FlopBits;
+  localparam bit UseTwoPort = !UseFlops && (MaxLength <= TwoPortDepth);
+
+  if (UseFlops) begin : g_flops
+    localparam int unsigned PointerWidth = hm_pkg::hm_clog2(MaxLength);
+
+    logic [Width-1:0] line_q[MaxLength];
+    logic [PointerWidth-1:0] pointer_q;
+    logic [PointerWidth-1:0] pointer;
+    logic wrap;
+
+    // Step the pointer through the run-time length. A pointer left beyond
+    // a shorter new length restarts at zero in the same clock, so the first
+    // word after a length change is not lost.
+    assign pointer = (LengthWidth'(pointer_q) < length_i) ? pointer_q : '0;
+    assign wrap = (LengthWidth'(pointer) + 1'b1) >= length_i;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pointer_q <= '0;
+      end else begin
+        pointer_q <= wrap ? '0 : pointer + 1'b1;
+      end
+    end
+
+    // Read the oldest word, then overwrite it
+    always_ff @(posedge clk_i) begin
+      line_q[pointer] <= in_i;
+    end
+
+    assign out_o = line_q[pointer];
+
+  end else if (UseTwoPort) begin : g_two_port
+    localparam int unsigned PointerWidth = hm_pkg::hm_clog2(MaxLength);
+
+    logic [PointerWidth-1:0] pointer_q;
+    logic [PointerWidth-1:0] pointer;
+    logic [PointerWidth-1:0] read_pointer;
+    logic wrap;
+
+    // Write at the pointer and read the word written one length ago
+    assign pointer = (LengthWidth'(pointer_q) < length_i) ? pointer_q : '0;
+    assign wrap = (LengthWidth'(pointer) + 1'b1) >= length_i;
+    assign read_pointer = wrap ? '0 : pointer + 1'b1;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pointer_q <= '0;
+      end else begin
+        pointer_q <= read_pointer;
+      end
+    end
+
+    hm_ram_1r1w #(
+        .Depth(MaxLength),
+        .Width(Width)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .wen_i  (1'b1),
+        .waddr_i(pointer),
+        .wdata_i(in_i),
+        .ren_i  (1'b1),
+        .raddr_i(read_pointer),
+        .rdata_o(out_o)
+    );
+
+  end else begin : g_single_port
+    localparam int unsigned PairDepth = MaxLength / 2;
+    localparam int unsigned PointerWidth = hm_pkg::hm_clog2(PairDepth);
+
+    logic [PointerWidth-1:0] pointer_q;
+    logic [PointerWidth-1:0] pointer;
+    logic [PointerWidth-1:0] pointer_next;
+    logic [PointerWidth-1:0] address;
+    logic phase_q;
+    logic [Width-1:0] hold_q;
+    logic [Width-1:0] upper_q;
+    logic [2*Width-1:0] read_pair;
+    logic [LengthWidth-1:0] pair_count;
+
+    // Pair two words per address; read on even and write on odd clocks
+    assign pair_count = length_i >> 1;
+    assign pointer = (LengthWidth'(pointer_q) < pair_count) ? pointer_q : '0;
+    assign pointer_next = ((LengthWidth'(pointer) + 1'b1) >= pair_count) ? '0 : pointer + 1'b1;
+    assign address = phase_q ? pointer : pointer_next;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pointer_q <= '0;
+        phase_q   <= 1'b0;
+      end else begin
+        phase_q   <= !phase_q;
+        pointer_q <= phase_q ? pointer_next : pointer;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!phase_q) begin
+        hold_q  <= in_i;
+        upper_q <= read_pair[2*Width-1:Width];
+      end
+    end
+
+    hm_ram_sp #(
+        .Depth(PairDepth),
+        .Width(2 * Width)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .en_i   (1'b1),
+        .we_i   (phase_q),
+        .addr_i (address),
+        .wdata_i({in_i, hold_q}),
+        .rdata_o(read_pair)
+    );
+
+    assign out_o = phase_q ? upper_q : read_pair[Width-1:0];
+  end
+
+`ifndef SYNTHESIS
+  // Waived because disable iff and reset checks sample rst_ni at the clock
+  /* verilator lint_off SYNCASYNCNET */
+  // Parameter checks
+  initial begin
+    assert (MaxLength >= 1)
+    else $fatal(1, "hm_fft_delay: MaxLength must be at least 1");
+  end
+
+  // Run-time length within the line
+  a_length_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      length_i >= 1 && 32'(length_i) <= MaxLength);
+  if (!UseFlops) begin : g_ram_checks
+    a_ram_length :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) length_i >= 4 && !length_i[0]);
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

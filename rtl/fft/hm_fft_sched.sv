@@ -1,0 +1,389 @@
+// FFT frame scheduler
+
+module hm_fft_sched
+  import hm_pkg::*;
+#(
+    parameter hm_build_t Build = HmBuildLarge,
+    parameter type burst_t = hm_burst_t,
+    parameter type cut_t = hm_cut_t,
+    parameter type req_t = hm_frame_req_t,
+    parameter int unsigned NumBanks = 2
+) (
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    input  hm_cfg_slots_t                                         cfg_slots_i,
+    input  logic                                                  burst_valid_i,
+    input  burst_t                                                burst_i,
+    input  logic                                                  cut_valid_i,
+    input  cut_t                                                  cut_i,
+    input  logic          [  HmTimeWidth-1:0]                     now_time_i,
+    input  logic          [HmMaxAntennas-1:0]                     ant_dropped_i,
+    input  logic                                                  credit_i,
+    input  logic          [     NumBanks-1:0]                     chest_bank_ready_i,
+    input  logic          [     NumBanks-1:0][HmBurstIdWidth-1:0] chest_bank_burst_i,
+    input  logic                                                  frame_done_i,
+    output logic                                                  req_valid_o,
+    input  logic                                                  req_ready_i,
+    output req_t                                                  req_o
+);
+
+  localparam int unsigned NumEntries = 2;
+  localparam int unsigned FrameWidth = HmSymIdxWidth + 1;
+  localparam int unsigned LaneWidth = hm_clog2(HmMaxAntennas + 1);
+  localparam int unsigned CreditWidth = hm_clog2(HmSymbolCredits + 1);
+  localparam int unsigned FlightWidth = 3;
+  localparam int unsigned QuotientWidth = 20;
+  localparam int unsigned LeadFraction = 8;
+  localparam int unsigned DividerWidth = QuotientWidth;
+  localparam logic [HmMaxAntennas-1:0] BuildAntennas =
+      HmMaxAntennas'((1 << Build.num_antennas) - 1);
+  localparam int unsigned SettleWidth = 3;
+  localparam logic [SettleWidth-1:0] SettleClocks = SettleWidth'(4);
+  localparam int unsigned ThresholdWidth = HmMaxFftLog2 + 3;
+  localparam int unsigned CesFrames = 2;
+  localparam int unsigned LeadProductWidth = QuotientWidth + LaneWidth;
+
+  typedef struct packed {
+    burst_t burst;
+    logic [FrameWidth-1:0] frames;
+    logic quotient_valid;
+    logic [QuotientWidth-1:0] quotient;
+  } entry_t;
+
+  entry_t entry_q[NumEntries];
+  logic [NumEntries-1:0] entry_valid_q;
+  logic head_q;
+  logic loaded_q;
+  logic [FrameWidth-1:0] next_frame_q;
+  logic [HmTimeWidth-1:0] next_first_q;
+  logic [SettleWidth-1:0] settle_q;
+  logic [CreditWidth-1:0] credits_q;
+  logic [FlightWidth-1:0] flight_q;
+  logic geometry_valid_q;
+  logic [HmFftLog2Width-1:0] geometry_log2_q;
+  logic [LaneWidth-1:0] geometry_lanes_q;
+  logic req_valid_q;
+  req_t req_q;
+
+  entry_t head;
+  // Only a few fields of a slot are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  hm_cfg_t head_cfg;
+  hm_cfg_t divider_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic head_ready;
+  logic head_done;
+  logic admit;
+  logic tail;
+  logic load;
+  logic take;
+  logic raise;
+  logic cut_hit;
+
+  // Evaluation pipeline
+  logic eval_valid_q;
+  logic [HmMaxAntennas-1:0] eval_ant_use_q;
+  logic [LaneWidth-1:0] eval_lanes_q;
+  logic [HmTimeWidth-1:0] eval_diff_q;
+  logic eval_ok_q;
+  logic decide_valid_q;
+  logic [HmMaxAntennas-1:0] decide_ant_use_q;
+  logic [LaneWidth-1:0] decide_lanes_q;
+  logic signed [HmTimeWidth-1:0] decide_diff_q;
+  logic signed [ThresholdWidth-1:0] decide_threshold_q;
+  logic decide_ok_q;
+  logic [HmMaxAntennas-1:0] ant_use;
+  logic [LaneWidth-1:0] lanes;
+  logic [HmMaxFftLog2:0] size;
+  logic chest_ok;
+  logic geometry_ok;
+  logic [LeadProductWidth-1:0] lead_product;
+  logic go;
+
+  // Divider for the start lead
+  logic divider_busy;
+  logic divider_done;
+  logic signed [DividerWidth-1:0] divider_quotient;
+  logic divider_start;
+  logic divider_entry;
+  logic divider_entry_q;
+  logic divider_pending_q;
+  logic signed [DividerWidth-1:0] dividend;
+  logic [HmBurstIdWidth-1:0] divider_burst_q;
+
+  function automatic logic [LaneWidth-1:0] count_ones(input logic [HmMaxAntennas-1:0] mask);
+    logic [LaneWidth-1:0] count;
+    count = '0;
+    for (int unsigned a = 0; a < HmMaxAntennas; a++) begin
+      count = count + LaneWidth'(mask[a]);
+    end
+    return count;
+  endfunction
+
+  assign head = entry_q[head_q];
+  assign head_cfg = cfg_slots_i[head.burst.slot];
+  assign size = (HmMaxFftLog2 + 1)'(1) << head_cfg.fft_log2;
+  assign head_ready = entry_valid_q[head_q] && loaded_q;
+  assign head_done = head_ready && !req_valid_q && (next_frame_q >= head.frames);
+
+  // Admit into the free entry
+  assign tail = entry_valid_q[head_q] ? !head_q : head_q;
+  assign admit = burst_valid_i && !(&entry_valid_q);
+  assign load = entry_valid_q[head_q] && !loaded_q;
+  assign take = req_valid_q && req_ready_i;
+  assign cut_hit = cut_valid_i && !cut_i.replay;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= '0;
+      head_q        <= 1'b0;
+      loaded_q      <= 1'b0;
+      next_frame_q  <= '0;
+      next_first_q  <= '0;
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        entry_q[e] <= '0;
+      end
+    end else begin
+      // Retire the head
+      if (head_done) begin
+        entry_valid_q[head_q] <= 1'b0;
+        head_q                <= !head_q;
+        loaded_q              <= 1'b0;
+      end
+
+      // Take a new burst
+      if (admit) begin
+        entry_valid_q[tail] <= 1'b1;
+        entry_q[tail].burst <= burst_i;
+        entry_q[tail].frames        <= FrameWidth'(cfg_slots_i[burst_i.slot].num_symbols) +
+            FrameWidth'(CesFrames);
+        entry_q[tail].quotient_valid <= 1'b0;
+      end
+
+      // Start the head burst at CES1
+      if (load) begin
+        loaded_q <= 1'b1;
+        next_frame_q <= '0;
+        next_first_q <= head.burst.start + HmTimeWidth'(size << 1) +
+            HmTimeWidth'(head_cfg.cp_len) - HmTimeWidth'(HmWindowAdvance);
+      end
+
+      // Step to the next frame
+      if (raise) begin
+        next_frame_q <= next_frame_q + 1'b1;
+        next_first_q <= next_first_q + HmTimeWidth'(size) + HmTimeWidth'(head_cfg.cp_len);
+      end
+
+      // Limit a cut burst
+      if (cut_hit) begin
+        for (int unsigned e = 0; e < NumEntries; e++) begin
+          if (entry_valid_q[e] && entry_q[e].burst.burst_id == cut_i.burst_id) begin
+            if (cut_i.none_valid) begin
+              entry_q[e].frames <= '0;
+            end else if (FrameWidth'(cut_i.last_valid) + FrameWidth'(CesFrames + 1) <
+                         entry_q[e].frames) begin
+              entry_q[e].frames <= FrameWidth'(cut_i.last_valid) + FrameWidth'(CesFrames + 1);
+            end
+          end
+        end
+      end
+
+      // Store the lead quotient
+      if (divider_done && entry_valid_q[divider_entry_q] &&
+          entry_q[divider_entry_q].burst.burst_id == divider_burst_q) begin
+        entry_q[divider_entry_q].quotient_valid <= 1'b1;
+        entry_q[divider_entry_q].quotient <= divider_quotient;
+      end
+    end
+  end
+
+  // Divide once per burst
+  assign divider_entry = (entry_valid_q[head_q] && !entry_q[head_q].quotient_valid) ?
+      head_q : !head_q;
+  assign divider_cfg = cfg_slots_i[entry_q[divider_entry].burst.slot];
+  assign divider_start = !divider_busy && !divider_pending_q && entry_valid_q[divider_entry] &&
+      !entry_q[divider_entry].quotient_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      divider_pending_q <= 1'b0;
+      divider_entry_q   <= 1'b0;
+      divider_burst_q   <= '0;
+    end else if (divider_start) begin
+      divider_pending_q <= 1'b1;
+      divider_entry_q   <= divider_entry;
+      divider_burst_q   <= entry_q[divider_entry].burst.burst_id;
+    end else if (divider_done) begin
+      divider_pending_q <= 1'b0;
+    end
+  end
+
+  assign dividend = DividerWidth'(((DividerWidth'(1) << divider_cfg.fft_log2) - 1'b1) <<
+                                 LeadFraction);
+
+  hm_divider #(
+      .Width(DividerWidth)
+  ) u_divider (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(divider_start),
+      .dividend_i(dividend),
+      .divisor_i(DividerWidth'(divider_cfg.sample_period)),
+      .busy_o(divider_busy),
+      .done_o(divider_done),
+      .quotient_o(divider_quotient)
+  );
+
+  // Evaluate the start conditions through registers
+  assign ant_use = head_cfg.ant_mask & ~ant_dropped_i & BuildAntennas;
+  assign lanes   = count_ones(ant_use);
+
+  always_comb begin
+    chest_ok = (next_frame_q != FrameWidth'(CesFrames));
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (chest_bank_ready_i[b] && chest_bank_burst_i[b] == head.burst.burst_id) begin
+        chest_ok = 1'b1;
+      end
+    end
+  end
+
+  assign geometry_ok = !geometry_valid_q || (flight_q == '0) ||
+      (geometry_log2_q == head_cfg.fft_log2 && geometry_lanes_q == lanes);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eval_valid_q   <= 1'b0;
+      eval_ok_q      <= 1'b0;
+      decide_valid_q <= 1'b0;
+      decide_ok_q    <= 1'b0;
+    end else begin
+      eval_valid_q <= head_ready && head.quotient_valid && !head_done;
+      eval_ok_q      <= chest_ok && geometry_ok && (credits_q != '0) && (lanes != '0) &&
+          (next_frame_q < head.frames);
+      decide_valid_q <= eval_valid_q;
+      decide_ok_q <= eval_ok_q;
+    end
+  end
+
+  // Scale the per-burst quotient by the antenna count with shifts and adds
+  assign lead_product = (eval_lanes_q[0] ? LeadProductWidth'(head.quotient) : '0) +
+      (eval_lanes_q[1] ? (LeadProductWidth'(head.quotient) << 1) : '0) +
+      (eval_lanes_q[2] ? (LeadProductWidth'(head.quotient) << 2) : '0);
+
+  always_ff @(posedge clk_i) begin
+    eval_ant_use_q <= ant_use;
+    eval_lanes_q <= lanes;
+    eval_diff_q <= now_time_i - next_first_q;
+    decide_ant_use_q <= eval_ant_use_q;
+    decide_lanes_q <= eval_lanes_q;
+    decide_diff_q <= $signed(eval_diff_q);
+    decide_threshold_q <= $signed(
+        ThresholdWidth'(size - 1'b1)
+    ) - $signed(
+        ThresholdWidth'(lead_product >> LeadFraction)
+    );
+  end
+
+  // Raise the request
+  assign go = decide_valid_q && decide_ok_q && (settle_q == '0) && !req_valid_q &&
+      (decide_diff_q >= HmTimeWidth'(decide_threshold_q));
+  assign raise = go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= SettleClocks;
+    end else if (raise || take || load || head_done || admit || cut_hit) begin
+      settle_q <= SettleClocks;
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q      <= 1'b0;
+      req_q            <= '0;
+      geometry_valid_q <= 1'b0;
+      geometry_log2_q  <= '0;
+      geometry_lanes_q <= '0;
+    end else begin
+      if (take) begin
+        req_valid_q <= 1'b0;
+      end
+      if (raise) begin
+        req_valid_q <= 1'b1;
+        req_q <= '0;
+        req_q.replay <= 1'b0;
+        req_q.first_sample <= next_first_q;
+        req_q.prefix_skipped       <= (next_frame_q == '0) ?
+            head_cfg.cp_len - HmCpWidth'(HmWindowAdvance) : head_cfg.cp_len;
+        req_q.fft_log2 <= head_cfg.fft_log2;
+        req_q.ant_mask <= decide_ant_use_q;
+        req_q.desc.replay <= 1'b0;
+        req_q.desc.burst_id <= head.burst.burst_id;
+        req_q.desc.slot <= head.burst.slot;
+        req_q.desc.kind            <= (next_frame_q == '0) ? HmFrameCes1 :
+            (next_frame_q == FrameWidth'(1)) ? HmFrameCes2 : HmFrameData;
+        req_q.desc.symbol          <= (next_frame_q >= FrameWidth'(CesFrames)) ?
+            HmSymIdxWidth'(next_frame_q - FrameWidth'(CesFrames)) : '0;
+        req_q.desc.last_symbol     <= (next_frame_q ==
+            FrameWidth'(head_cfg.num_symbols) + FrameWidth'(CesFrames - 1));
+        req_q.desc.emit <= head.burst.emit;
+        req_q.desc.fallback <= head.burst.fallback;
+        req_q.desc.ant_use <= decide_ant_use_q;
+        req_q.desc.first_time <= next_first_q;
+        req_q.desc.freq <= head.burst.freq;
+        geometry_valid_q <= 1'b1;
+        geometry_log2_q <= head_cfg.fft_log2;
+        geometry_lanes_q <= decide_lanes_q;
+      end
+    end
+  end
+
+  assign req_valid_o = req_valid_q;
+  assign req_o = req_q;
+
+  // Credits and frames in flight
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credits_q <= CreditWidth'(HmSymbolCredits);
+      flight_q  <= '0;
+    end else begin
+      credits_q <= credits_q - CreditWidth'(take) + CreditWidth'(credit_i);
+      flight_q  <= flight_q + FlightWidth'(take) - FlightWidth'(frame_done_i);
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Waived because disable iff and reset checks sample rst_ni at the clock
+  /* verilator lint_off SYNCASYNCNET */
+  // Request held until taken
+  a_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_o && !req_ready_i |=> req_valid_o && $stable(
+      req_o
+  ));
+
+  // Credits never negative or above the pool
+  a_credit_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> credits_q != '0);
+  a_credit_return :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      credit_i && !take |-> credits_q < CreditWidth'(HmSymbolCredits));
+
+  // Frames in flight never negative
+  a_flight_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_done_i |-> flight_q != '0 || take);
+
+  // At most two bursts alive
+  a_admit_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_valid_i |-> !(&entry_valid_q));
+
+  // Lead within the frame
+  a_threshold_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      decide_valid_q |-> decide_threshold_q >= 0);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
