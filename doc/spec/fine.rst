@@ -1,0 +1,168 @@
+Fine offset
+===========
+
+hm_fine refines the coarse offset of an acquired burst. It takes the pairs of
+the chosen training copy from hm_acq, measures the phase of every lag's pair
+product with a CORDIC, removes the coarse phase and fits the phase slope
+with the maximum-likelihood weights. One iterative division per burst turns
+the fit into the residual frequency word.
+
+Ports
+-----
+
+==================  ==============  ===  ==================================================
+port                width           dir  meaning
+==================  ==============  ===  ==================================================
+``cfg_slots_i``     slots           in   configuration slots
+``fine_slot_i``     2               in   slot of the burst being acquired
+``acq_valid_i``     1               in   acquisition result valid
+``acq_i``           result_t        in   result, ``coarse_offset`` m is used when locked
+``pair_valid_i``    A               in   one bit per antenna, pairs of one lag
+``pair_i``          A x pair_t      in   pairs, element a is antenna a
+``abort_i``         1               in   pulse, drop the estimate in flight
+``fine_valid_o``    1               out  one-clock pulse with an estimate
+``fine_o``          fine_t          out  frequency word, residual, in range
+==================  ==============  ===  ==================================================
+
+The pairs of one burst arrive at one lag per clock, every active antenna at
+once, as hm_acq sends them. Only N = 2^n is read from the slot.
+
+Estimator
+---------
+
+After the coarse step the offset is eps = m/2 + delta with |delta| <= 0.25
+plus noise. The pair product of lag j, combined over the antennas, is
+
+.. math::
+
+   z_j = \sum_a R_{a,j} L_{a,j}^* = \left(\sum_a |x_{a,j}|^2\right)
+   e^{j 2\pi \varepsilon (2j+1)/N} + \text{noise}
+
+Its angle, less the known coarse phase kappa_j = (m/2)(2j+1)/N turn, is
+
+.. math::
+
+   \varphi_j = \arg z_j - \kappa_j = 2\pi \delta (2j+1)/N + \nu_j
+
+In AWGN with noise variance sigma^2 per complex sample and antenna, and at
+high SNR, nu_j is zero-mean with variance sigma^2 / |z_j|. Both samples of a
+pair hold the same value of B, so each adds half of that variance, and the
+product of the two noise terms is of second order. The phases of different
+lags use disjoint samples and are independent. The log-likelihood of delta
+is then, up to a constant,
+
+.. math::
+
+   \ln p(\varphi \mid \delta) = -\sum_j \frac{|z_j|}{2\sigma^2}
+   \left(\varphi_j - \alpha (2j+1)\right)^2, \qquad \alpha = 2\pi\delta/N
+
+Setting its derivative to zero gives the weighted least-squares slope
+through the origin, which is the ML estimate and the best linear unbiased
+one:
+
+.. math::
+
+   \hat\alpha = \frac{\sum_j w_j (2j+1)\,\varphi_j}{\sum_j w_j (2j+1)^2},
+   \qquad w_j = |z_j|
+
+The weight combines the antennas by energy, since |z_j| is the sum of
+their energies at lag j. The estimate needs phi_j without wrapping, so
+|delta| (2j+1)/N < 1/2 for all j, which holds for |delta| < N / (2(N-1)).
+The tracking range is taken as |delta| <= 0.5 subcarrier.
+
+Cramer-Rao bound
+~~~~~~~~~~~~~~~~
+
+For one antenna, a block of N samples s(n) e^{j(2 pi eps n/N + theta)} in
+complex AWGN of variance sigma^2 with unknown phase theta, the Fisher
+information for omega = 2 pi eps / N is
+
+.. math::
+
+   J = \frac{2}{\sigma^2} \sum_n |s(n)|^2 (n - \bar n)^2
+
+with nbar the energy centroid. For the symmetric block the centroid is the
+centre (N-1)/2, and with the mean power P = E|s|^2 and SNR = P / sigma^2,
+
+.. math::
+
+   J = 2\,\mathrm{SNR} \cdot \frac{N (N^2 - 1)}{12}, \qquad
+   \operatorname{var}(\hat\varepsilon) \ge \left(\frac{N}{2\pi}\right)^2
+   \frac{1}{J} = \frac{3N}{2\pi^2\,\mathrm{SNR}\,(N^2-1)}
+
+n_act antennas with the same SNR add their information, which divides the
+bound by n_act. The estimator uses exactly these N samples per antenna.
+Its variance at high SNR, with w_j = |z_j| = P and
+sum_j (2j+1)^2 = (N/2)(N^2 - 1)/3, is
+
+.. math::
+
+   \operatorname{var}(\hat\delta) = \left(\frac{N}{2\pi}\right)^2
+   \frac{\sigma^2}{P \sum_j (2j+1)^2} = \frac{3N}{2\pi^2\,\mathrm{SNR}\,(N^2-1)}
+
+so it meets the bound. The neglected noise-times-noise term raises the
+variance by a factor 1 + 1/(2 SNR), 0.02 dB at 20 dB.
+
+Measured result
+~~~~~~~~~~~~~~~
+
+The unit testbench runs 300 bursts at N = 256 with four antennas, 20 dB SNR
+per antenna, pairs quantized to 10 bits as hm_acq delivers them, coarse
+offsets across the range and residuals uniform in [-0.25, 0.25]. Every
+estimate matches the bit-exact reference, and the mean-square error is
+1.475e-6 subcarrier^2 against a bound of 1.484e-6, 0.03 dB below it. That
+is inside the statistical spread of 300 trials, about 0.35 dB. The test
+passes when the error is within 2 dB of the bound.
+
+Fixed-point order
+-----------------
+
+All values are integers, angles are in units of 2^-32 turn, and ``>>>`` is
+an arithmetic shift (floor).
+
+#. z_j = sum over valid antennas of R conj(L), exact, 27-bit components.
+#. ``hm_cordic`` with Width 27, 16 stages, vectoring, z_i = 0: theta_j is its
+   z_o and g_j its x_o (29 bits, the magnitude times the CORDIC gain 1.6468).
+#. kappa_j = m (2j+1) 2^(31-n) mod 2^32. phi_j = theta_j - kappa_j, wrapped
+   to 32-bit signed.
+#. f_j = phi_j >>> 8 (24 bits) and w_j = g_j >> 8 (21 bits).
+#. u_j = w_j (2j+1), num = sum_j u_j f_j (64-bit signed) and
+   den = sum_j u_j (2j+1) (64-bit unsigned), summed over j = 0 .. N/2 - 1.
+#. When den != 0, r = trunc((num * 2^8) / den) by ``hm_divider`` with
+   Width 72, saturated to 32-bit signed. When den = 0, r = 0.
+
+The CORDIC gain and the shift of the weights cancel in the ratio. The
+angle error of a 16-stage CORDIC, below 3e-5 rad per lag, moves delta by
+less than 1e-5 subcarrier, far below the bound at every legal N.
+
+Result
+------
+
+=============  =====================================================================
+field          value
+=============  =====================================================================
+``residual``   r, the residual offset delta / N in units of 2^-32 turn per sample
+``freq``       (m 2^(31-n) + r) mod 2^32 as a signed word, round((m/2 + delta) 2^32 / N)
+``in_range``   den != 0 and \|r\| <= 2^(31-n), which is \|delta\| <= 0.5
+=============  =====================================================================
+
+An estimate with ``in_range`` low is a missing lock for hm_ctrl.
+
+Timing
+------
+
+``fine_valid_o`` follows the clock of the pair with ``last`` by 120 clocks,
+which cover the product, the CORDIC, the weighting, the accumulation and the
+72-step division. With the N/2 lags of the stream this is N/2 + 119 clocks
+from the first pair.
+
+``acq_valid_i`` with locked set starts a burst. Pairs before it, or after
+``abort_i`` until the next result, are ignored. ``abort_i`` and a new locked
+result both drop whatever is in flight, the division included, so no
+estimate of an abandoned burst leaves.
+
+Reset
+-----
+
+``rst_ni`` clears the burst state and the divider. No estimate leaves
+during reset or for a burst whose result arrived before it.

@@ -1,0 +1,10 @@
+acq/hm_acq_twiddle.sv
+acq/hm_acq_capture.sv
+acq/hm_acq_energy.sv
+acq/hm_acq_sdf_stage.sv
+acq/hm_acq_sdf.sv
+acq/hm_acq_lanes.sv
+acq/hm_acq_peak.sv
+acq/hm_acq_engine.sv
+acq/hm_acq_ring.sv
+acq/hm_acq.sv

@@ -1,0 +1,1 @@
+fine/hm_fine.sv
