@@ -20,7 +20,7 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	@for build in $(BUILDS); do \
 	  echo "lint: verilator -Wall, $$build build"; \
-	  verilator --lint-only -Wall -F rtl/hm_$$build.f --top-module hm_top || exit 1; \
+	  verilator --lint-only -Wall rtl/lint.vlt -F rtl/hm_$$build.f --top-module hm_top || exit 1; \
 	done
 
 lint-slang:

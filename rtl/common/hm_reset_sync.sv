@@ -12,7 +12,11 @@ module hm_reset_sync #(
 
   // Keep the two flops as a pair of synchronizer cells with nothing between
   // them at synthesis
+  // The output is an asynchronous reset for the logic behind it and is also
+  // sampled by that logic's assertions
+  /* verilator lint_off SYNCASYNCNET */
   (* keep *) logic [Stages-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   if (SyncAssert) begin : g_sync_assert
     // Sample the reset like data so that both edges are synchronous
