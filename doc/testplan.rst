@@ -1,0 +1,217 @@
+Test plan
+=========
+
+The top-level tests drive ``hm_top`` through the wrapper ``dv/tb/hm_tb_top.sv``
+from the specification alone. Expected values come from the NumPy model in
+``dv/model/hm_model`` or from the transmitted bits, never from the design.
+Every simulation starts from a random initial state with assertions on, on
+fixed seeds. You run the fast set with ``make test`` and the full counts with
+``HM_FULL=1``.
+
+Testbench
+---------
+
+The testbench models the transmitter, the RF and ADCs, and the decoder.
+
+=====================  ==========================================================================
+part                   what it does
+=====================  ==========================================================================
+transmitter            builds bursts from a configuration dictionary that mirrors ``hm_cfg_t``
+                       (training block, CES, pilots with their polarity, Gray QAM)
+channel                carrier offset, AWGN, the four-tap channel with delays 0, 5, 9 and 12
+                       samples, single-pole phase noise, transmitter drift after the training
+                       block, sample-clock offset, clipping, ADC quantization to 12 bits
+antenna drivers        one ``AxiStreamSource`` per antenna, one sample per R clocks with
+                       optional jitter and stalls
+LLR sink               ``AxiStreamSink`` with no, random, bursty or long hold-off backpressure
+decoder                splits the LLR stream into records on ``m_llr_tuser`` and discards a
+                       record cut by a header that arrives before ``tlast``
+scoreboard             compares every record with the bit-exact model fed with the same ADC
+                       codes (header fields and every LLR), maps each burst id to the next
+                       transmitted burst that should lock, checks tag, flags, beat count,
+                       unused lanes and hard decisions against the sent bits; at the end,
+                       every model record and every symbol of every burst left exactly once
+                       and in order
+registers              ``dv/tb/hm_regs.py`` writes and commits configurations, reads the
+                       last-burst registers and counters, and checks reset values
+watchdog               fails a test when no input or output transfer happens for a stated
+                       number of clocks (200,000 unless the test says otherwise)
+=====================  ==========================================================================
+
+The wrapper also asserts the output handshake (data stable while
+``m_llr_tready`` is low), ``m_llr_tvalid`` and every ``s_ant_tready`` low in
+``rst_n``, ``pready`` low once ``presetn`` has been low for four clocks, and
+``s_ant_tready`` low on the antennas that the build lacks.
+
+Bit-exact model
+---------------
+
+``dv/model/hm_model/receiver.py`` chains the unit models in transaction order.
+``run_stream`` takes the ADC codes of every antenna from reset, with the
+configuration activations, and returns the records (header fields and LLR
+arrays) together with each burst's values at every unit boundary: candidate,
+acquisition result, fine estimate, channel estimate and noise codes, and per
+symbol the combined points, the correction and the corrected points. The
+model is timing-free, except where the specification makes an outcome
+depend on time:
+
+* The DC update of hm_ingress stops while ``burst_active_i`` is high. The
+  model places the freeze at a fixed number of clocks after the vector that
+  raises the candidate (``HM_FREEZE_LAG``, 38 by default), because the
+  specification does not give this latency. Records depend on it to the
+  sample, because the DC state moves by up to half an LSB per sample during
+  the training block.
+* A newer candidate replaces one still in acquisition or fine estimation,
+  with the result times of the acquisition and fine specifications at the
+  configured sample period.
+* The antennas of a frame are those not dropped for clipping by the vector
+  at which the scheduler's time rule lets the frame start.
+
+The model does not follow stall substitution, activations that land inside
+a stream, or a change of antenna mask or sample period within one stream. A
+test that causes one of these turns the comparison off for its remaining
+records and says so in its log.
+
+The testbench runs the model over everything sent since the last ``rst_n``
+whenever it sends a block. When a record differs, the scoreboard names the
+unit boundary that most likely explains it (``HM_ISOLATE=1``, the default):
+it compares the header SNR, which depends only on the pilots into hm_track,
+looks at how many lanes differ and by how much, and reruns the model with
+other DC freeze lags. ``HM_BIT_EXACT=0`` turns the comparison off.
+
+Model self-tests
+----------------
+
+These run in plain pytest (``dv/tests/top/test_model.py``) in a few seconds.
+
+==========================================  ==================================================================
+test                                        check
+==========================================  ==================================================================
+test_prbs_first_outputs                     first outputs of the sequence generator, period 127
+test_training_block_symmetric               B(N-1-n) = B(n) and unit power for N = 128 to 2048
+test_constellations_gray_and_unit_energy    unit mean energy, one bit between neighbouring levels
+test_pilot_map_rules                        span, DC and overlap rules of the pilot map
+test_float_receiver_noiseless               every modulation decodes with no bit error, exact start and offset
+test_float_target1                          the float receiver meets target 1
+test_float_target2                          the float fine estimate meets target 2
+test_fft_model_against_numpy                FFT model SQNR against ``numpy.fft`` meets the FFT table
+test_nco_error_bound                        derotator model within its stated error bound
+test_nco_phase_continuous_across_update     update at the next frame start, phase continuous
+test_demap_signs_match_max_log              fixed-point LLR signs match float max-log LLRs
+test_record_decoder_resynchronizes          cut record discarded, header-only abort record kept
+test_phase_noise_and_awgn_levels            phase-noise power and SNR as requested
+test_adc_codes_and_packing                  12-bit quantization, clipping and tdata packing
+test_ingress_dc_removal_and_freeze          DC state converges, a frozen stretch keeps one correction
+test_ingress_power_and_agc                  full-scale tone power, every AGC rule and the code limits
+test_detect_metric_against_float            M16 within 1% of full scale of 4 \|P\|^2 / E^2
+test_detect_candidate_on_clean_burst        one candidate, coarse start inside the window
+test_acq_transform_against_numpy            engine transform against ``numpy.fft`` within 4 LSB
+test_acq_and_fine_on_clean_burst            exact start, nearest grid point, fine offset within
+                                            0.01 at 0, 12.25, -63.75 and both range edges
+test_chest_noise_variance_and_estimate      noise variance within 0.5 dB, CES rotation removed
+test_eq_division_error_bound                division within 2 LSB and correction within 4 LSB
+test_eq_weight_scale                        1/sigma^2 from the noise code within 0.1%
+test_track_phase_and_snr                    common phase within 1e-3 rad, SNR code within 0.1 dB
+test_receiver_end_to_end                    two bursts give exactly their records in order, and
+                                            decode without error when the DC update is held off
+==========================================  ==================================================================
+
+On the first configuration (N = 512, four antennas) the float receiver
+measured the following. The resolution of a count of n bursts with no
+failure is about 300/n percent.
+
+===============================  ========  ==========================================================
+figure                           bursts    result
+===============================  ========  ==========================================================
+target 1, missing lock           40 / 200  0 / 0
+target 1, timing beyond 2        40 / 200  0 / 0
+target 1, coarse outside window  40 / 200  0 / 0
+target 2, MSE above the CRB      120 / 600 -0.41 dB (+-1.10 dB) / 0.08 dB (+-0.49 dB)
+===============================  ========  ==========================================================
+
+Top-level tests
+---------------
+
+Each test is a cocotb test in ``dv/tests/top/top_tests.py`` run by the pytest
+node of the same name in ``dv/tests/top/test_top.py``.
+
+=================================  ===============================================================  ==============
+test                               what it checks                                                   review
+=================================  ===============================================================  ==============
+test_smoke_burst                   one 64-QAM burst at 30 dB leaves as eight whole records
+test_random_bursts_all_modulations two (six) random bursts per modulation at random offsets
+test_back_to_back                  four (eight) bursts one prefix apart leave whole and in order
+test_output_backpressure           random, bursty and long hold-off on ``m_llr_tready``             R5
+test_rst_n_mid_traffic             ``rst_n`` at a random beat inside a record, APB access and       R7
+                                   burst in the first cycle after release, burst ids restart at 0
+test_presetn_mid_traffic           ``presetn`` during a burst, records undisturbed, shadow reset,   S6
+                                   APB access in the first cycle after release
+test_random_initial_state          the smoke burst from three random initial states
+test_register_access               reset values, shadow read-back, PSLVERR on unmapped addresses
+                                   and on writes to read-only registers
+test_commit_validation             every reachable reason code with one illegal field, the old     R10
+                                   set stays and the next burst runs on it
+test_commit_one_cycle_before_burst commits swept from two blocks before the candidate to just       R6
+                                   after it, down to one cycle before; one tag per burst
+test_clipping_one_antenna          full-scale clipping on antenna 1, drop flag, no bit error
+test_stalled_antenna               antenna 2 stops for good after a burst; later bursts decode      S1
+test_training_cut_by_new_burst     a training block cut halfway by a new burst; the new burst       S4
+                                   leaves whole
+test_target1_acquisition           target 1 with 30 (200) bursts, coarse-start error logged         R11
+                                   against the window
+test_target2_fine_offset           target 2 with 40 (600) bursts, interval printed
+test_corner_offsets                offsets midway between grid points and at N/4 - 0.5
+test_small_build_smoke             the smoke burst on the small build (two antennas)
+=================================  ===============================================================  ==============
+
+Counts in parentheses are those of ``HM_FULL=1``. The window advance of four
+samples (S3) is exercised by every top-level test, because every record
+passes through it, but drift that exceeds it is not tested.
+
+Cover points
+------------
+
+The tests must reach these points, which are logged by the tests that
+reach them.
+
+* every modulation, and a burst at each end of the offset range
+* a record cut by ``rst_n`` and a header-only abort record
+* ``m_llr_tready`` held low for more than 3,000 clocks
+* an APB access in the first cycle after each reset
+* every validator reason code from 1 to 17 except 5 (FFT_SLOTS), which
+  cannot fail because PERIOD rejects R < 4 and no build has more than four
+  antennas, and 17 on the small build, where two antennas always fit
+* a commit within one cycle of a candidate
+* an antenna dropped for clipping and for a stall
+
+Not covered yet
+---------------
+
+The following are not run, and the reason is given for each.
+
+* Target 3 and the EVM comparison with the float model need pilot tracking
+  and the residual-offset loop, which are not built (R9, R10 slope part).
+* Target 4, the preemption sweep of R3 and the gap sweep of R2 need every
+  FFT size at the top level and the latency monitor, which is not written.
+* Replay store exactly full and one sample over (R4, R5 replay part, S5)
+  need the replay path, which is not built.
+* The residual-offset loop, the pilot-pair estimate and the phase slope of
+  hm_track are not built, so the model sends no frequency update and every
+  slope is 0.
+* The AGC loop runs open: the channel model applies a fixed gain and does
+  not follow ``agc_gain``.
+
+Channel profile
+---------------
+
+The four-tap channel uses the delays of "Frequency Offset Estimation With
+Fast Acquisition in OFDM System", Section IV (0, 5, 9 and 12 samples). The
+letter gives the path gains in its equation (10), which is missing from the
+copy available to the project. The project therefore uses its own choice of
+0, -5, -9 and -12 dB, an exponential profile of -1 dB per sample of delay.
+It keeps the delays of the letter and a monotonic decay, which is the usual
+shape of such a profile. Its delay spread of 12 samples fits every legal
+prefix from N = 256 up, but exceeds the shortest prefix at N = 128 (8
+samples), so multipath tests at N = 128 use a prefix of at least 16. Each tap is drawn as a
+Rayleigh gain with that mean power, and the taps are normalized to unit
+total power.

@@ -1,0 +1,1 @@
+"""Haramosh-OFDMRX transaction model and testbench signal models."""

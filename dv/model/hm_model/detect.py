@@ -1,0 +1,149 @@
+"""Bit-exact model of the hm_detect correlator, metric and plateau logic."""
+
+from dataclasses import dataclass
+
+import numpy as np
+
+import hm_common_model as common
+
+REDUCE_LIMIT = 127
+SUM_BITS = 29
+NORM_KEEP = 13
+RECIP_WIDTH = 16
+METRIC_MAX = 65535
+HOLD_VECTORS = 16
+TIME_MASK = (1 << 24) - 1
+
+
+@dataclass
+class Candidate:
+    time: int
+    coarse_start: int
+    peak_metric: int
+    peak_time: int
+
+
+def reduce(x):
+    """Eight-bit detector sample, clamp((x + 8) >>> 4)."""
+    return np.clip((np.asarray(x, dtype=np.int64) + 8) >> 4, -REDUCE_LIMIT, REDUCE_LIMIT)
+
+
+def terms(y_re, y_im, n_fft, first=0, refill=True):
+    """Per-vector terms c(t) and f(t) from vector `first` on.
+
+    With `refill` the raw delay line restarts empty at `first`, so the
+    first N vectors write zero terms.
+    """
+    q_re = np.array([reduce(r) for r in y_re])
+    q_im = np.array([reduce(i) for i in y_im])
+    count = q_re.shape[1]
+    c_re = np.zeros(count, dtype=np.int64)
+    c_im = np.zeros(count, dtype=np.int64)
+    f = np.zeros(count, dtype=np.int64)
+    begin = first + n_fft if refill else max(first, n_fft)
+    if begin < count:
+        now_re, now_im = q_re[:, begin:], q_im[:, begin:]
+        old_re, old_im = q_re[:, begin - n_fft : count - n_fft], q_im[:, begin - n_fft : count - n_fft]
+        c_re[begin:] = np.sum(old_re * now_re + old_im * now_im, axis=0)
+        c_im[begin:] = np.sum(old_im * now_re - old_re * now_im, axis=0)
+        f[begin:] = np.sum(old_re**2 + old_im**2 + now_re**2 + now_im**2, axis=0)
+    return c_re, c_im, f
+
+
+def window_sums(values, n_fft, first):
+    """Running sum over the last N vectors, cleared at vector `first`."""
+    out = np.zeros(len(values), dtype=np.int64)
+    total = np.cumsum(values[first:])
+    lagged = np.concatenate([np.zeros(n_fft, dtype=np.int64), total[:-n_fft]]) if len(total) > n_fft else np.zeros(len(total), dtype=np.int64)
+    out[first:] = total - lagged[: len(total)]
+    return out
+
+
+def metric(p_re, p_im, energy):
+    """M16 = 4 |P|^2 / E^2 in Q0.16 through the normalizer and the reciprocal."""
+    energy = np.asarray(energy, dtype=np.int64)
+    _, zeros = common.normalize(energy, SUM_BITS)
+    shift = np.minimum(zeros, SUM_BITS - 1)
+    e = (energy << shift) >> NORM_KEEP
+    p_re = (np.asarray(p_re, dtype=np.int64) << shift) >> NORM_KEEP
+    p_im = (np.asarray(p_im, dtype=np.int64) << shift) >> NORM_KEEP
+    r = common.recip(np.where(e == 0, 1 << (RECIP_WIDTH - 1), e), RECIP_WIDTH)
+    g_re = (p_re * r) >> 15
+    g_im = (p_im * r) >> 15
+    m16 = np.minimum((g_re * g_re + g_im * g_im) >> 16, METRIC_MAX)
+    return np.where(energy == 0, 0, m16)
+
+
+@dataclass
+class Correlation:
+    m16: np.ndarray
+    peak: np.ndarray
+    valid: np.ndarray
+
+
+def correlate(y_re, y_im, n_fft, restarts=((0, True),)):
+    """Metric, peak quantity and window validity for every vector.
+
+    `restarts` lists (vector, refill) pairs at which the sums restart, in
+    time order. Reset is a restart with an empty raw line at vector 0.
+    """
+    count = len(y_re[0])
+    m16 = np.zeros(count, dtype=np.int64)
+    peak = np.zeros(count, dtype=np.int64)
+    valid = np.zeros(count, dtype=bool)
+    bounds = list(restarts) + [(count, False)]
+    for (first, refill), (end, _) in zip(bounds, bounds[1:]):
+        c_re, c_im, f = terms(y_re, y_im, n_fft, first, refill)
+        p_re = window_sums(c_re, n_fft, first)
+        p_im = window_sums(c_im, n_fft, first)
+        energy = window_sums(f, n_fft, first)
+        part = slice(first, end)
+        m16[part] = metric(p_re[part], p_im[part], energy[part])
+        peak[part] = p_re[part] ** 2 + p_im[part] ** 2
+        ready = first + (2 * n_fft if refill else n_fft) - 1
+        valid[max(ready, first) : end] = True
+    return Correlation(m16, peak, valid)
+
+
+def plateau(corr, sizes, thresholds, plateau_lengths):
+    """Candidates and false alarms of the plateau logic.
+
+    `sizes`, `thresholds` and `plateau_lengths` give N, det_threshold and
+    det_plateau of the active slot at every vector. Returns (candidates,
+    false alarm vectors). A candidate's `time` is the vector whose metric
+    raised it.
+    """
+    mode, run, since, best, best_time = "idle", 0, 0, 0, 0
+    candidates, alarms = [], []
+    m16, peak, valid = corr.m16.tolist(), corr.peak.tolist(), corr.valid.tolist()
+    for t in range(len(m16)):
+        if not valid[t]:
+            mode = "idle"
+            continue
+        level = m16[t]
+        threshold = int(thresholds[t])
+        length = 4 * int(plateau_lengths[t])
+        arm = threshold >> 1
+        n_fft = int(sizes[t])
+        if mode == "idle":
+            if level >= threshold:
+                mode, run, since, best, best_time = "above", 1, 0, peak[t], t
+        elif mode == "above":
+            if level >= threshold:
+                run += 1
+                if peak[t] > best:
+                    best, best_time, since = peak[t], t, 0
+                else:
+                    since += 1
+                if run >= length and since >= HOLD_VECTORS:
+                    mode = "raised"
+                    candidates.append(Candidate(t, (best_time - (2 * n_fft - 1)) & TIME_MASK, m16[best_time], best_time))
+            elif run >= length:
+                mode = "raised"
+                candidates.append(Candidate(t, (best_time - (2 * n_fft - 1)) & TIME_MASK, m16[best_time], best_time))
+            else:
+                mode = "idle"
+                alarms.append(t)
+        elif level < arm:
+            mode = "idle"
+    return candidates, alarms

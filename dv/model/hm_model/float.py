@@ -1,0 +1,254 @@
+"""Float64 reference receiver."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import airif
+
+
+def crb(n_fft, snr_db, num_antennas=1):
+    """Cramer-Rao bound on the offset, in squared subcarrier spacings, for one block of N samples."""
+    snr = 10.0 ** (snr_db / 10.0)
+    return 3.0 * n_fft / (2.0 * np.pi**2 * snr * (n_fft**2 - 1)) / num_antennas
+
+
+# Detection
+
+
+def delay_metric(rx, n_fft):
+    """Normalized lag-N correlation |P(d)| / R(d) summed over antennas, d the window start."""
+    count = len(rx[0]) - 2 * n_fft + 1
+    corr = np.zeros(count, dtype=complex)
+    energy = np.zeros(count)
+    for x in rx:
+        product = x[n_fft:] * np.conj(x[:-n_fft])
+        power = np.abs(x[n_fft:]) ** 2
+        c = np.concatenate([[0], np.cumsum(product)])
+        e = np.concatenate([[0], np.cumsum(power)])
+        corr += c[n_fft : n_fft + count] - c[:count]
+        energy += e[n_fft : n_fft + count] - e[:count]
+    return np.abs(corr) / np.maximum(energy, 1e-30)
+
+
+def coarse_start(rx, n_fft, threshold=0.5):
+    """Start of the first window whose metric peaks above `threshold`, or None."""
+    metric = delay_metric(rx, n_fft)
+    above = np.nonzero(metric > threshold)[0]
+    if len(above) == 0:
+        return None
+    first = above[0]
+    region = metric[first : first + n_fft]
+    return int(first + np.argmax(region))
+
+
+# Acquisition
+
+
+def pair_products(rx, start, n_fft):
+    """p(i) = sum_a r(h + N/2 + i) r*(h + N/2 - 1 - i) for i = 0 .. N/2-1."""
+    half = n_fft // 2
+    i = np.arange(half)
+    total = np.zeros(half, dtype=complex)
+    for x in rx:
+        total += x[start + half + i] * np.conj(x[start + half - 1 - i])
+    return total
+
+
+def acquire(rx, coarse, n_fft, window):
+    """Best (start, grid offset, normalized peak) over W hypotheses and the half-subcarrier grid."""
+    best = (None, 0.0, -1.0)
+    for start in range(coarse - window // 2, coarse + window // 2):
+        p = pair_products(rx, start, n_fft)
+        spectrum = np.abs(np.fft.fft(p, n_fft)) ** 2
+        energy = np.sum(np.abs(p)) ** 2
+        m = int(np.argmax(spectrum))
+        peak = spectrum[m] / max(energy, 1e-30)
+        if peak > best[2]:
+            grid = (m if m < n_fft // 2 else m - n_fft) / 2.0
+            best = (start, grid, peak)
+    return best
+
+
+def fine_offset(rx, start, grid, n_fft):
+    """Lag- and energy-weighted phase slope of the pair products around the grid offset."""
+    p = pair_products(rx, start, n_fft)
+    distance = 2 * np.arange(len(p)) + 1
+    theta = np.angle(p * np.exp(-2j * np.pi * grid * distance / n_fft))
+    weight = np.abs(p) * distance
+    slope = np.sum(weight * theta) / np.sum(weight * distance)
+    return grid + slope * n_fft / (2 * np.pi)
+
+
+# Channel estimate and equalization
+
+
+def smooth(values, span):
+    """Moving average over `span` subcarriers, truncated at the band edges."""
+    if span <= 1:
+        return values
+    kernel = np.ones(span)
+    total = np.convolve(values, kernel, mode="same")
+    count = np.convolve(np.ones(len(values)), kernel, mode="same")
+    return total / count
+
+
+@dataclass
+class SymbolResult:
+    symbol: int
+    points: np.ndarray
+    reliability: np.ndarray
+    llr: np.ndarray
+    cpe: float
+    freq: float
+
+
+@dataclass
+class BurstResult:
+    start: int
+    coarse: int
+    grid: float
+    epsilon: float
+    peak: float
+    noise_var: np.ndarray = None
+    symbols: list = field(default_factory=list)
+
+
+class Receiver:
+    """Ideal receiver: same algorithms as the design, no quantization."""
+
+    def __init__(self, cfg, advance=4, track=True, use_slope=False, detect_threshold=0.5):
+        self.cfg = cfg
+        self.n_fft = airif.fft_size(cfg)
+        self.cp = cfg["cp_len"]
+        self.advance = advance
+        self.track = track
+        self.use_slope = use_slope
+        self.detect_threshold = detect_threshold
+        occ = airif.occupied(cfg)
+        self.occ = occ
+        self.bins = occ % self.n_fft
+        self.index = {k: i for i, k in enumerate(occ)}
+        self.data = np.array([self.index[k] for k in airif.data_subcarriers(cfg)])
+        pairs = airif.pilot_subcarriers(cfg)
+        self.pilot_lower = np.array([self.index[a] for a, _ in pairs])
+        self.pilot_upper = np.array([self.index[b] for _, b in pairs])
+        self.pilot_k = np.array([a + 0.5 for a, _ in pairs])
+
+    def _fft(self, rx, first, freq, phase):
+        """FFT of N derotated samples per antenna starting at `first`."""
+        t = np.arange(self.n_fft)
+        rotation = np.exp(-1j * (phase + 2 * np.pi * freq * t / self.n_fft))
+        return np.array([np.fft.fft(x[first : first + self.n_fft] * rotation)[self.bins] for x in rx])
+
+    def run(self, rx, start=None, epsilon=None):
+        """Receive the burst in `rx`; timing and offset are estimated unless given."""
+        n_fft, cp = self.n_fft, self.cp
+        coarse = coarse_start(rx, n_fft, self.detect_threshold) if start is None else start
+        if coarse is None:
+            return None
+        if start is None:
+            start, grid, peak = acquire(rx, coarse, n_fft, self.cfg["acq_window"])
+        else:
+            grid, peak = 0.0, 1.0
+        if epsilon is None:
+            epsilon = fine_offset(rx, start, grid, n_fft)
+        result = BurstResult(start=start, coarse=coarse, grid=grid, epsilon=epsilon, peak=peak)
+
+        # Derotate with a phase that is continuous across frequency updates
+        freq = epsilon
+        phase = 0.0
+        cursor = start + 2 * n_fft
+
+        def frame(symbol_start):
+            nonlocal phase, cursor
+            first = symbol_start + cp - self.advance
+            phase += 2 * np.pi * freq * (first - cursor) / n_fft
+            cursor = first
+            y = self._fft(rx, first, freq, phase)
+            return y
+
+        # Estimate the channel from both CES symbols
+        ces = airif.ces_values(self.cfg)
+        y1 = frame(start + 2 * n_fft)
+        y2 = frame(start + 2 * n_fft + (n_fft + cp))
+        rotation = np.angle(np.sum(y2 * np.conj(y1)))
+        y2 = y2 * np.exp(-1j * rotation)
+        chan = smooth_rows((y1 + y2) / 2 / ces, self.cfg["smooth_span"])
+        count = y1.shape[1]
+        noise = np.sum(np.abs(y1 - y2) ** 2, axis=1) / (2 * count) * count / (count - 1)
+        result.noise_var = noise
+
+        # Combine, track and demap every data symbol
+        weight = np.sum(np.abs(chan) ** 2 / noise[:, None], axis=0)
+        polarity = airif.pilot_polarity(self.cfg["num_symbols"])
+        period = self.cfg["track_period"]
+        estimates = []
+        previous = None
+        slopes = []
+        for d in range(self.cfg["num_symbols"]):
+            symbol_start = start + 2 * n_fft + (d + 2) * (n_fft + cp)
+            used_freq = freq
+            y = frame(symbol_start)
+            z = np.sum(np.conj(chan) * y / noise[:, None], axis=0) / weight
+            pilots = polarity[d] * (z[self.pilot_lower] - z[self.pilot_upper]) / 2
+            cpe = np.angle(np.sum(pilots))
+            z = z * np.exp(-1j * cpe)
+            if self.use_slope:
+                phases = np.angle(pilots * np.exp(-1j * cpe))
+                slopes.append(np.polyfit(self.pilot_k, phases, 1)[0])
+                if len(slopes) >= 2:
+                    fit = np.polyfit(np.arange(len(slopes)), slopes, 1)
+                    slope = np.polyval(fit, len(slopes) - 1)
+                else:
+                    slope = slopes[-1]
+                z = z * np.exp(-1j * slope * self.occ)
+            if self.track and previous is not None:
+                step = np.angle(np.exp(1j * (cpe - previous[0])))
+                estimates.append(previous[1] + step * n_fft / (2 * np.pi * (n_fft + cp)))
+                if (d + 1) % period == 0 and estimates:
+                    freq = float(np.mean(estimates))
+                    estimates = []
+            previous = (cpe, used_freq)
+            points = z[self.data]
+            rel = weight[self.data]
+            llr = max_log_llr(points, rel, self.cfg["modulation"])
+            result.symbols.append(SymbolResult(symbol=d, points=points, reliability=rel, llr=llr, cpe=cpe, freq=used_freq))
+        return result
+
+
+def smooth_rows(values, span):
+    return np.array([smooth(row, span) for row in values])
+
+
+def max_log_llr(points, reliability, modulation):
+    """Max-log LLRs per bit, positive for a zero bit, scaled by the reliability."""
+    b = airif.BITS_PER_SYMBOL[modulation]
+    if modulation == airif.BPSK:
+        return (4.0 * points.real * reliability)[:, None]
+    m = b // 2
+    amplitude, bits = airif.axis_levels(m)
+    amplitude = amplitude * airif.SCALE[modulation]
+    out = []
+    for axis in (points.real, points.imag):
+        distance = (axis[:, None] - amplitude[None, :]) ** 2
+        for j in range(m):
+            zero = np.min(np.where(bits[None, :, j] == 0, distance, np.inf), axis=1)
+            one = np.min(np.where(bits[None, :, j] == 1, distance, np.inf), axis=1)
+            out.append((one - zero) * reliability)
+    return np.stack(out, axis=1)
+
+
+def evm_db(results, burst):
+    """Mean EVM in dB of the equalized data points against the transmitted ones."""
+    error = 0.0
+    power = 0.0
+    for sym in results.symbols:
+        ref = burst.points[sym.symbol]
+        error += np.sum(np.abs(sym.points - ref) ** 2)
+        power += np.sum(np.abs(ref) ** 2)
+    return 10 * np.log10(error / power)
+
+
+def hard_bits(llr):
+    return (llr < 0).astype(np.int64).reshape(-1)

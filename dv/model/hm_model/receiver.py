@@ -1,0 +1,370 @@
+"""Transaction-level bit-exact receiver: antenna samples in, LLR records out."""
+
+from __future__ import annotations
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import acq, airif, chest, demap, detect, eq, fft, fine, ingress, nco, track
+
+TIME_MASK = (1 << 24) - 1
+ID_MASK = 255
+DEFAULT_LOCK_THRESHOLD = 0x4000
+DEFAULT_CLIP_LIMIT = 8
+PAIR_LEAD_CLOCKS = 2
+
+
+@dataclass
+class Options:
+    """Settings of the front-end registers and the timing choices of the model."""
+
+    lock_threshold: int = DEFAULT_LOCK_THRESHOLD
+    clip_limit: int = DEFAULT_CLIP_LIMIT
+    freeze_lag: int = ingress.FREEZE_LAG_CLOCKS
+    release_lag: int = ingress.RELEASE_LAG_CLOCKS
+    num_antennas: int = 4
+    enabled: bool = True
+
+
+@dataclass
+class SymbolTrace:
+    symbol: int
+    ant_use: int
+    exponents: list
+    x_re: np.ndarray
+    x_im: np.ndarray
+    reliability: np.ndarray
+    corrected_re: np.ndarray
+    corrected_im: np.ndarray
+    correction: track.Correction
+
+
+@dataclass
+class BurstTrace:
+    """Everything the model computed for one candidate, by unit boundary."""
+
+    candidate: detect.Candidate
+    cfg: dict
+    acq: acq.Result = None
+    fine: fine.Estimate = None
+    burst_id: int = None
+    start: int = None
+    freq: int = None
+    kept: int = None
+    done_vector: int = 0
+    drops: list = None
+    victim: "BurstTrace" = None
+    chest: chest.Estimate = None
+    symbols: list = field(default_factory=list)
+
+    @property
+    def admitted(self):
+        return self.burst_id is not None
+
+    def end_vector(self):
+        """Last useful vector of the last data symbol this burst keeps."""
+        n_fft, cp = airif.fft_size(self.cfg), self.cfg["cp_len"]
+        count = self.cfg["num_symbols"] if self.kept is None else self.kept
+        return self.start + 2 * n_fft + (count + 2) * (n_fft + cp) - 1
+
+
+@dataclass
+class ModelRecord:
+    header: dict
+    llr: np.ndarray
+    trace: BurstTrace = None
+
+
+@dataclass
+class Run:
+    records: list
+    bursts: list
+    false_alarms: list
+    conditioned: tuple
+
+
+def config_at(configs, vector):
+    current = configs[0][1]
+    for first, cfg in configs:
+        if first <= vector:
+            current = cfg
+    return current
+
+
+def restarts(configs):
+    """Detector restarts at every activation that changes a detection field."""
+    out = [(0, True)]
+    for (_, old), (first, new) in zip(configs, configs[1:]):
+        if old["fft_log2"] != new["fft_log2"] or old["ant_mask"] != new["ant_mask"]:
+            out.append((first, True))
+        elif any(old[k] != new[k] for k in ("sample_period", "det_threshold", "det_plateau")):
+            out.append((first, False))
+    return out
+
+
+def per_vector(configs, count, name):
+    values = np.zeros(count, dtype=np.int64)
+    for first, cfg in configs:
+        values[first:] = airif.fft_size(cfg) if name == "size" else cfg[name]
+    return values
+
+
+def symbol_end(start, cfg, symbol):
+    """Last useful vector of data symbol `symbol`, e(d) of the sequencer."""
+    n_fft, cp = airif.fft_size(cfg), cfg["cp_len"]
+    return start + 2 * n_fft + (symbol + 3) * (n_fft + cp) - 1
+
+
+def frame_first(start, cfg, m):
+    n_fft, cp = airif.fft_size(cfg), cfg["cp_len"]
+    return start + 2 * n_fft + m * (n_fft + cp) + cp - 4
+
+
+def request_vector(first, cfg):
+    """Earliest vector at which the scheduler's time rule lets a frame start."""
+    n_fft = airif.fft_size(cfg)
+    n_act = len(airif.antennas(cfg))
+    q = (256 * (n_fft - 1)) // cfg["sample_period"]
+    return first + n_fft - 1 - (n_act * q) // 256
+
+
+class Receiver:
+    """Chains the unit models in transaction order over one stream from reset."""
+
+    def __init__(self, options=None):
+        self.options = options or Options()
+
+    def front_end(self, re, im, configs):
+        """Candidates and acquisitions, iterating until the DC freeze intervals settle."""
+        opts = self.options
+        cfg0 = configs[0][1]
+        antennas = airif.antennas(cfg0)
+        if any(cfg["ant_mask"] != cfg0["ant_mask"] or cfg["sample_period"] != cfg0["sample_period"] for _, cfg in configs):
+            raise NotImplementedError("the model runs one antenna mask and sample period per stream")
+        period = cfg0["sample_period"]
+        x_re = [np.asarray(re[a], dtype=np.int64) for a in antennas]
+        x_im = [np.asarray(im[a], dtype=np.int64) for a in antennas]
+        count = len(x_re[0])
+        sizes = per_vector(configs, count, "size")
+        thresholds = per_vector(configs, count, "det_threshold")
+        plateaus = per_vector(configs, count, "det_plateau")
+
+        traces = []
+        intervals = []
+        handled = -1
+        conditioner = ingress.Conditioner(x_re, x_im, period)
+        changed = 0
+        while True:
+            y_re, y_im = conditioner.run(intervals, changed)
+            corr = self._correlate(y_re, y_im, configs, count)
+            candidates, alarms = detect.plateau(corr, sizes, thresholds, plateaus)
+            pending = [c for c in candidates if c.time > handled]
+            if not pending or not opts.enabled:
+                break
+            candidate = pending[0]
+            handled = candidate.time
+            cfg = config_at(configs, candidate.time)
+
+            # A newer candidate replaces one still in acquisition or fine estimation
+            changed_at = None
+            if traces and traces[-1].done_vector > candidate.time:
+                superseded = traces.pop()
+                if superseded.victim is not None:
+                    superseded.victim.kept = None
+                begin, _ = intervals.pop()
+                changed_at = period * (candidate.time + 1) + opts.freeze_lag
+                intervals.append((begin, changed_at))
+
+            trace = self._acquire(candidate, cfg, y_re, y_im, antennas, count)
+            traces.append(trace)
+            begin = period * (candidate.time + 1) + opts.freeze_lag
+            if trace.admitted:
+                self._preempt(traces)
+                end = period * (trace.end_vector() + 1) + opts.release_lag
+            else:
+                end = period * (trace.done_vector + 1) + opts.release_lag
+            intervals.append((begin, end))
+            changed = min(changed_at, begin) if traces and changed_at is not None else begin
+        return traces, alarms, (y_re, y_im), antennas, intervals
+
+    def _correlate(self, y_re, y_im, configs, count):
+        bounds = restarts(configs)
+        sizes = sorted({airif.fft_size(cfg) for _, cfg in configs})
+        if len(sizes) == 1:
+            return detect.correlate(y_re, y_im, sizes[0], bounds)
+        m16 = np.zeros(count, dtype=np.int64)
+        peak = np.zeros(count, dtype=np.int64)
+        valid = np.zeros(count, dtype=bool)
+        edges = [b for b, _ in bounds] + [count]
+        for (first, refill), end in zip(bounds, edges[1:]):
+            n_fft = airif.fft_size(config_at(configs, first))
+            part = detect.correlate(y_re, y_im, n_fft, [(first, refill)])
+            m16[first:end], peak[first:end], valid[first:end] = part.m16[first:end], part.peak[first:end], part.valid[first:end]
+        return detect.Correlation(m16, peak, valid)
+
+    def _acquire(self, candidate, cfg, y_re, y_im, antennas, count):
+        """Acquisition and fine estimate of one candidate; admits the burst when both pass."""
+        opts = self.options
+        trace = BurstTrace(candidate=candidate, cfg=cfg)
+        n = cfg["fft_log2"]
+        n_fft = 1 << n
+        window = cfg["acq_window"]
+        period = cfg["sample_period"]
+        c0 = candidate.coarse_start
+        v_re = np.array([acq.capture(v) for v in y_re])
+        v_im = np.array([acq.capture(v) for v in y_im])
+        newest = c0 + 2 * n_fft + window // 2 - 2
+        engine_start = max(newest + 1, candidate.time + 1)
+        result_vector = engine_start + -(-acq.engine_clocks(n, window) // period)
+        if newest >= count:
+            trace.acq = acq.Result(False, c0, 0, 0)
+            trace.done_vector = result_vector
+            return trace
+        trace.acq = acq.acquire(v_re, v_im, c0, n, window, opts.lock_threshold)
+        trace.done_vector = result_vector
+        if not trace.acq.locked:
+            return trace
+        r_re, r_im, l_re, l_im = acq.pairs(v_re, v_im, trace.acq.start, n)
+        trace.fine = fine.estimate(r_re, r_im, l_re, l_im, trace.acq.coarse_offset, n)
+        trace.done_vector = result_vector + -(-(PAIR_LEAD_CLOCKS + n_fft // 2 + fine.K_FINE) // period)
+        if trace.fine.in_range:
+            trace.start = trace.acq.start
+            trace.freq = trace.fine.freq
+            trace.burst_id = 0
+        return trace
+
+    def _preempt(self, traces):
+        """Number the new burst and cut the one it preempts."""
+        new = traces[-1]
+        admitted = [t for t in traces[:-1] if t.admitted]
+        new.burst_id = (admitted[-1].burst_id + 1) & ID_MASK if admitted else 0
+        if not admitted:
+            return
+        old = admitted[-1]
+        if old.kept is not None:
+            return
+        count = old.cfg["num_symbols"]
+        keep = 0
+        while keep < count and symbol_end(old.start, old.cfg, keep) - new.start < 0:
+            keep += 1
+        if keep < count:
+            old.kept = keep
+            new.victim = old
+
+    def run_stream(self, re, im, configs):
+        """Records of every admitted burst for ADC codes `re`, `im` (one array per build antenna).
+
+        `configs` is the configuration, or a list of (first vector, configuration)
+        activations in time order starting at vector 0.
+        """
+        if isinstance(configs, dict):
+            configs = [(0, configs)]
+        traces, alarms, conditioned, antennas, intervals = self.front_end(re, im, configs)
+        y_re, y_im = conditioned
+        records = []
+        for trace in traces:
+            if not trace.admitted:
+                continue
+            cfg = trace.cfg
+            period = cfg["sample_period"]
+            begin = trace.candidate.time + 1 + self.options.freeze_lag // period
+            trace.drops = ingress.clip_drops(
+                [re[a] for a in antennas], [im[a] for a in antennas], period, airif.fft_size(cfg) + cfg["cp_len"],
+                self.options.clip_limit, begin, trace.end_vector() + 1,
+            )
+            records.extend(self.back_end(trace, y_re, y_im, antennas))
+        return Run(records, traces, alarms, conditioned)
+
+    def frame(self, trace, m, y_re, y_im, antennas, context):
+        """Derotated FFT bins (build antennas x N, natural order), exponents and ant_use of frame m."""
+        cfg = trace.cfg
+        n_fft = airif.fft_size(cfg)
+        first = frame_first(trace.start, cfg, m)
+        request = request_vector(first, cfg)
+        use = [a for i, a in enumerate(antennas) if trace.drops[i] is None or trace.drops[i] >= request]
+        positions = [antennas.index(a) for a in use]
+        mask = sum(1 << a for a in use)
+        count = len(y_re[0])
+        vectors = np.arange(first, first + n_fft)
+        inside = vectors < count
+        beats_re = np.zeros((n_fft, len(use)), dtype=np.int64)
+        beats_im = np.zeros((n_fft, len(use)), dtype=np.int64)
+        for column, p in enumerate(positions):
+            beats_re[inside, column] = y_re[p][vectors[inside]]
+            beats_im[inside, column] = y_im[p][vectors[inside]]
+        start, freq = context.frame(m == 0, trace.burst_id, trace.freq, first)
+        d_re, d_im = nco.derotate(beats_re.reshape(-1), beats_im.reshape(-1), len(use), start, freq)
+        d_re = d_re.reshape(n_fft, len(use))
+        d_im = d_im.reshape(n_fft, len(use))
+        num = self.options.num_antennas
+        bins_re = np.zeros((num, n_fft), dtype=np.int64)
+        bins_im = np.zeros((num, n_fft), dtype=np.int64)
+        exponents = [0] * num
+        for column, a in enumerate(use):
+            x_re, x_im, order, e = fft.fft_frame(d_re[:, column], d_im[:, column])
+            bins_re[a, order] = x_re
+            bins_im[a, order] = x_im
+            exponents[a] = e
+        return bins_re, bins_im, exponents, mask
+
+    def back_end(self, trace, y_re, y_im, antennas):
+        """Records of one admitted burst, with an abort record after a cut."""
+        cfg = trace.cfg
+        n_fft = airif.fft_size(cfg)
+        num = self.options.num_antennas
+        context = nco.Context()
+        count = cfg["num_symbols"] if trace.kept is None else trace.kept
+        ces1 = self.frame(trace, 0, y_re, y_im, antennas, context)
+        ces2 = self.frame(trace, 1, y_re, y_im, antennas, context)
+        bank = chest.estimate(ces1, ces2, cfg, num)
+        trace.chest = bank
+        weights = [eq.weight(int(code)) for code in bank.noise_code]
+        data, lower, upper = eq.occupied_index(cfg)
+        bins = airif.occupied(cfg) % n_fft
+        subcarriers = airif.data_subcarriers(cfg)
+        records = []
+        for d in range(count):
+            y_bins_re, y_bins_im, exponents, mask = self.frame(trace, d + 2, y_re, y_im, antennas, context)
+            use = [a for a in range(num) if (mask >> a) & 1]
+            z_re, z_im, dd = eq.combine(
+                y_bins_re[:, bins], y_bins_im[:, bins], exponents, bank.h_re, bank.h_im, bank.exponent, weights, use
+            )
+            x_re, x_im, rel = eq.divide(z_re, z_im, dd)
+            corr = track.correction(x_re[lower], x_im[lower], x_re[upper], x_im[upper], d)
+            out_re, out_im = eq.correct(x_re[data], x_im[data], corr.cpe_cos, corr.cpe_sin, corr.slope, subcarriers)
+            llr = demap.llr(out_re, out_im, rel[data], cfg["modulation"])
+            trace.symbols.append(SymbolTrace(d, mask, exponents, x_re, x_im, rel, out_re, out_im, corr))
+            header = {
+                "burst_id": trace.burst_id,
+                "symbol": d,
+                "tag": cfg["tag"],
+                "snr": corr.snr,
+                "first": int(d == 0),
+                "last": int(d == cfg["num_symbols"] - 1),
+                "abort": 0,
+                "fallback": int(cfg["block_mode"]),
+                "ant_drop": int(mask != cfg["ant_mask"]),
+                "none_valid": 0,
+            }
+            records.append(ModelRecord(header, llr, trace))
+        if trace.kept is not None:
+            header = {
+                "burst_id": trace.burst_id,
+                "symbol": max(count - 1, 0),
+                "tag": cfg["tag"],
+                "snr": 0,
+                "first": int(count == 0),
+                "last": 1,
+                "abort": 1,
+                "fallback": int(cfg["block_mode"]),
+                "ant_drop": 0,
+                "none_valid": int(count == 0),
+            }
+            records.append(ModelRecord(header, np.zeros((0, airif.BITS_PER_SYMBOL[cfg["modulation"]]), dtype=np.int64), trace))
+        return records
+
+
+def run_stream(re, im, configs, options=None):
+    """Records (header fields and LLR arrays) for one stream of ADC codes from reset."""
+    return Receiver(options).run_stream(re, im, configs)

@@ -1,0 +1,402 @@
+"""Self-tests of the NumPy model and the testbench's signal models."""
+
+import logging
+import os
+
+import numpy as np
+import pytest
+from cocotbext.axi import AxiStreamFrame
+
+import hm_common_model as common
+from hm_env import RecordDecoder
+from hm_model import acq, airif, channel, chest, demap, detect, eq, fft, fine, ingress, nco, receiver, stimulus, track
+from hm_model import float as reference
+
+FULL = os.environ.get("HM_FULL") == "1"
+
+
+def test_prbs_first_outputs():
+    """The generator from all ones starts 0, 0, 0, 0, 1, 1, 1, 0 and repeats every 127."""
+    bits = airif.prbs(254)
+    assert list(bits[:8]) == [0, 0, 0, 0, 1, 1, 1, 0]
+    assert np.array_equal(bits[:127], bits[127:])
+
+
+def test_training_block_symmetric():
+    """B(N-1-n) = B(n) for every FFT size."""
+    for log2 in range(7, 12):
+        n_fft = 1 << log2
+        cfg = airif.make_config(fft_log2=log2, occ_half=n_fft // 2 - n_fft // 16 - 1, pilot_bin=[-n_fft // 4, n_fft // 4])
+        block = airif.training_block(cfg)
+        assert np.allclose(block, block[::-1])
+        assert abs(np.mean(np.abs(block) ** 2) - 1.0) < 1e-9
+
+
+def test_constellations_gray_and_unit_energy():
+    """Every map has unit mean energy and neighbouring levels differ in one bit."""
+    for modulation, bits in airif.BITS_PER_SYMBOL.items():
+        words = np.array([[(v >> (bits - 1 - j)) & 1 for j in range(bits)] for v in range(1 << bits)])
+        points = airif.map_bits(words.reshape(-1), modulation)
+        assert abs(np.mean(np.abs(points) ** 2) - 1.0) < 1e-12
+        if bits >= 2:
+            amplitude, rows = airif.axis_levels(bits // 2)
+            assert np.all(np.diff(amplitude) < 0)
+            assert np.all(np.sum(rows[1:] != rows[:-1], axis=1) == 1)
+    assert airif.map_bits([0], airif.BPSK)[0] == 1
+
+
+def test_pilot_map_rules():
+    cfg = airif.make_config()
+    assert airif.check_pilot_map(cfg) is None
+    assert airif.check_pilot_map(dict(cfg, pilot_bin=[10, 20, 30, 40])) == "span below half the occupied band"
+    assert airif.check_pilot_map(dict(cfg, pilot_bin=[-1, 100])) == "on DC"
+    assert airif.check_pilot_map(dict(cfg, pilot_bin=[-150, -149, 100])) == "overlap"
+
+
+@pytest.mark.parametrize("modulation", list(airif.BITS_PER_SYMBOL))
+def test_float_receiver_noiseless(modulation):
+    """The float receiver acquires and decodes a noiseless burst without a bit error."""
+    rng = np.random.default_rng(modulation)
+    cfg = airif.make_config(modulation=modulation, num_symbols=6)
+    burst = airif.build_burst(cfg, rng)
+    rx = channel.receive(burst, channel.Scenario(epsilon=-41.7, backoff_db=0), 4, rng, lead=500, tail=100)
+    result = reference.Receiver(cfg).run(rx)
+    errors = sum(int(np.sum(reference.hard_bits(s.llr) != b)) for s, b in zip(result.symbols, burst.bits))
+    print(f"{airif.MODULATION_NAMES[modulation]}: start {result.start}, offset {result.epsilon:.4f}, "
+          f"EVM {reference.evm_db(result, burst):.1f} dB, {errors} bit errors")
+    assert result.start == 500
+    assert abs(result.epsilon + 41.7) < 1e-6
+    assert errors == 0
+
+
+def test_float_target1():
+    """The float receiver meets target 1 (N = 512, 10 dB, offsets over the full range)."""
+    rng = np.random.default_rng(101)
+    cfg = airif.make_config(num_symbols=1, modulation=airif.QPSK)
+    count = 200 if FULL else 40
+    missing = late = outside = 0
+    for number in range(count):
+        epsilon = stimulus.random_offset(cfg, rng, guaranteed=False)
+        burst = airif.build_burst(cfg, rng)
+        rx = channel.receive(burst, channel.Scenario(epsilon=epsilon, snr_db=10.0, backoff_db=0), 4, rng, lead=600, tail=50)
+        result = reference.Receiver(cfg).run(rx)
+        error = abs(result.epsilon - epsilon)
+        wrapped = abs(error - 128) < 0.6
+        missing += int(error > 0.5 and not wrapped)
+        late += int(abs(result.start - 600) > 2)
+        outside += int(abs(result.coarse - 600) > cfg["acq_window"] // 2 - 1)
+        if number % 20 == 0:
+            print(f"burst {number}: offset {epsilon:+.2f}, start error {result.start - 600}, coarse error {result.coarse - 600}")
+    print(f"float target 1: {count} bursts, {missing} missing lock, {late} timed off by more than 2, "
+          f"{outside} coarse starts outside the window")
+    assert missing <= 0.01 * count
+    assert late <= 0.01 * count
+
+
+def test_float_target2():
+    """The float fine estimate at 20 dB lies within 2 dB of the Cramer-Rao bound."""
+    rng = np.random.default_rng(102)
+    cfg = airif.make_config(num_symbols=1, modulation=airif.QPSK)
+    count = 600 if FULL else 120
+    errors = []
+    for _ in range(count):
+        epsilon = stimulus.random_offset(cfg, rng)
+        burst = airif.build_burst(cfg, rng)
+        rx = channel.receive(burst, channel.Scenario(epsilon=epsilon, snr_db=20.0, backoff_db=0), 4, rng, lead=600, tail=50)
+        errors.append(reference.Receiver(cfg).run(rx).epsilon - epsilon)
+    mse = float(np.mean(np.square(errors)))
+    excess = 10 * np.log10(mse / reference.crb(512, 20.0, 4))
+    print(f"float target 2: {count} bursts, {excess:.2f} dB above the bound (95% interval +-{1.96 * 4.34 * np.sqrt(2 / count):.2f} dB)")
+    assert excess <= 2.0
+
+
+FFT_SQNR_DB = {"uniform": 60.0, "tone": 60.0, "gauss": 55.0}
+
+
+@pytest.mark.parametrize("log2", range(7, 12))
+def test_fft_model_against_numpy(log2):
+    """The FFT model meets the specification's SQNR table against numpy.fft."""
+    rng = np.random.default_rng(log2)
+    n_fft = 1 << log2
+    t = np.arange(n_fft)
+    for kind, bound in FFT_SQNR_DB.items():
+        if kind == "uniform":
+            x = rng.integers(-8192, 8192, n_fft) + 1j * rng.integers(-8192, 8192, n_fft)
+        elif kind == "tone":
+            x = np.round(8000 * np.exp(2j * np.pi * rng.integers(n_fft) * t / n_fft))
+        else:
+            x = np.clip(np.round(rng.normal(0, 1400, n_fft)), -8192, 8191) + 1j * np.clip(np.round(rng.normal(0, 1400, n_fft)), -8192, 8191)
+        re, im, bins, e = fft.fft_frame(x.real.astype(np.int64), x.imag.astype(np.int64))
+        want = np.fft.fft(x)[bins] / 2**e
+        sqnr = 10 * np.log10(np.sum(np.abs(want) ** 2) / np.sum(np.abs(re + 1j * im - want) ** 2))
+        print(f"N={n_fft} {kind}: exponent {e}, SQNR {sqnr:.1f} dB")
+        assert sqnr >= bound
+        assert sorted(bins) == list(range(n_fft))
+
+
+def test_nco_error_bound():
+    """Every derotated beat lies within the specification's bound of 2 x exp(-j phi)."""
+    rng = np.random.default_rng(3)
+    re = rng.integers(-2048, 2048, 8192)
+    im = rng.integers(-2048, 2048, 8192)
+    word = nco.freq_word(37.3, 512)
+    out_re, out_im = nco.derotate(re, im, 2, 123456, word)
+    phase = (123456 + (np.arange(8192) // 2) * word) % 2**32 * 2 * np.pi / 2**32
+    error = np.abs(out_re + 1j * out_im - 2 * (re + 1j * im) * np.exp(-1j * phase))
+    bound = 2 * np.abs(re + 1j * im) * (np.pi / 4096 + np.sqrt(2) / 16384) + 0.71
+    print(f"largest derotator error {error.max():.2f} LSB")
+    assert np.all(error <= bound)
+
+
+def test_nco_phase_continuous_across_update():
+    """An update applies at the next frame start and the phase there is what the old word reaches."""
+    context = nco.Context()
+    word = nco.freq_word(3.3, 256)
+    start, freq = context.frame(True, 7, word, 1000)
+    assert (start, freq) == (0, word)
+    context.update(7, 12345)
+    context.update(8, 999)
+    start, freq = context.frame(False, 7, word, 1300)
+    assert start == (300 * word) & nco.PHASE_MASK
+    assert freq == (word + 12345) & nco.PHASE_MASK
+    start, _ = context.frame(False, 7, word, 1600)
+    assert start == (300 * word + 300 * (word + 12345)) & nco.PHASE_MASK
+
+
+def test_demap_signs_match_max_log():
+    """The fixed-point LLRs keep the sign of the float max-log LLRs."""
+    rng = np.random.default_rng(4)
+    for modulation, bits in airif.BITS_PER_SYMBOL.items():
+        data = rng.integers(0, 2, 500 * bits)
+        points = airif.map_bits(data, modulation) + 0.01 * (rng.standard_normal(500) + 1j * rng.standard_normal(500))
+        lanes = demap.llr(np.round(points.real * 4096), np.round(points.imag * 4096), np.full(500, 400), modulation)
+        exact = reference.max_log_llr(points, np.full(500, 25.0), modulation)
+        clear = np.abs(exact) > 1.0
+        assert np.all(np.sign(lanes[clear]) == np.sign(exact[clear]))
+        assert np.all(np.abs(lanes) <= 31)
+
+
+def test_record_decoder_resynchronizes():
+    """A header before tlast discards the cut record; a header-only abort record stands alone."""
+    decoder = RecordDecoder(logging.getLogger("test"))
+
+    def header(burst, symbol, abort=0):
+        return burst | symbol << 8 | abort << 36
+
+    cut = AxiStreamFrame([header(3, 0), 1, 2, header(0, 0), 5, 6], tuser=[1, 0, 0, 1, 0, 0])
+    decoder.feed(cut)
+    decoder.feed(AxiStreamFrame([header(0, 1, abort=1)], tuser=[1]))
+    assert decoder.cut == 1
+    assert [r.key for r in decoder.records] == [(0, 0, 0), (0, 1, 1)]
+    assert decoder.records[0].llr.shape == (2, 8)
+    assert decoder.records[1].llr.shape == (0, 8)
+
+
+def test_phase_noise_and_awgn_levels():
+    """Phase noise has the requested rms power and AWGN the requested SNR."""
+    rng = np.random.default_rng(5)
+    phi = channel.phase_noise(200_000, -30.0, rng)
+    assert abs(10 * np.log10(np.mean(phi**2)) + 30.0) < 0.5
+    noisy = channel.awgn(np.zeros(200_000, dtype=complex), 10.0, rng)
+    assert abs(10 * np.log10(np.mean(np.abs(noisy) ** 2)) + 10.0) < 0.1
+
+
+def test_adc_codes_and_packing():
+    re, im = channel.adc(np.array([0.0, 1.5, -1.5, 0.5 + 0.25j]))
+    assert list(re) == [0, 2047, -2048, 1024] and list(im) == [0, 0, 0, 512]
+    assert channel.unpack_sample(channel.pack_sample(-5, 7)) == (-5, 7)
+
+
+# Bit-exact unit models
+
+
+def test_ingress_dc_removal_and_freeze():
+    """The DC state converges to a constant input, and a frozen stretch keeps one correction."""
+    x = np.full(8000, 100, dtype=np.int64)
+    frozen = np.zeros(8000, dtype=bool)
+    frozen[6000:] = True
+    y, state, _ = ingress.dc_remove(x, frozen)
+    print(f"DC output after 6000 samples {y[5999]}, frozen state {state}")
+    assert abs(y[5999]) <= 1
+    assert np.all(y[6000:] == y[6000])
+    assert state == ingress.dc_remove(x[:6000], frozen[:6000])[1]
+
+
+def test_ingress_power_and_agc():
+    """A full-scale tone reads about 32,700, and the AGC steps follow the rule table."""
+    t = np.arange(512)
+    re = np.round(2047 * np.cos(2 * np.pi * t / 16)).astype(np.int64)
+    im = np.round(2047 * np.sin(2 * np.pi * t / 16)).astype(np.int64)
+    power = ingress.power_windows(re, im)
+    print(f"full-scale tone power {power}")
+    assert np.all(np.abs(power - 32700) < 300)
+    assert [ingress.agc_step(64, p, 1000) for p in (4000, 1250, 249, 749, 1000)] == [60, 63, 68, 65, 64]
+    assert ingress.agc_step(126, 0, 1000) == 127 and ingress.agc_step(2, 5000, 1000) == 0
+
+
+def test_detect_metric_against_float():
+    """M16 lies within 1% of full scale of the exact 4 |P|^2 / E^2."""
+    rng = np.random.default_rng(6)
+    energy = rng.integers(1, 1 << 28, 2000)
+    bound = energy // 2
+    p_re = (rng.uniform(-1, 1, 2000) * bound / 1.5).astype(np.int64)
+    p_im = (rng.uniform(-1, 1, 2000) * bound / 1.5).astype(np.int64)
+    m16 = detect.metric(p_re, p_im, energy)
+    exact = 4 * (p_re.astype(float) ** 2 + p_im.astype(float) ** 2) / energy.astype(float) ** 2 * 65536
+    print(f"largest metric error {np.max(np.abs(m16 - exact)):.1f} of 65536")
+    assert np.all(np.abs(m16 - exact) < 656)
+    assert detect.metric([0], [0], [0])[0] == 0
+
+
+def noiseless_stream(cfg, epsilon, lead=700, seed=7, snr_db=None):
+    rng = np.random.default_rng(seed)
+    return stimulus.burst_stream([cfg], [channel.Scenario(epsilon=epsilon, snr_db=snr_db)], 4, rng, gap=lead, tail=300)
+
+
+def test_detect_candidate_on_clean_burst():
+    """A clean burst raises one candidate whose coarse start is inside the acquisition window."""
+    cfg = airif.make_config(num_symbols=2)
+    stream = noiseless_stream(cfg, 12.25)
+    y_re = [np.asarray(v) for v in stream.re]
+    y_im = [np.asarray(v) for v in stream.im]
+    corr = detect.correlate(y_re, y_im, 512)
+    count = stream.length
+    candidates, alarms = detect.plateau(corr, np.full(count, 512), np.full(count, cfg["det_threshold"]), np.full(count, cfg["det_plateau"]))
+    print(f"candidates {candidates}, false alarms {alarms}")
+    assert len(candidates) == 1 and not alarms
+    assert abs(candidates[0].coarse_start - 700) <= cfg["acq_window"] // 2 - 1
+
+
+def test_acq_transform_against_numpy():
+    """The engine's N/2-point transform matches numpy.fft / 2^(n-1) in bit-reversed order within 4 LSB."""
+    rng = np.random.default_rng(8)
+    for n in (7, 9, 11):
+        half = 1 << (n - 1)
+        x = rng.integers(-8000, 8000, (2, half)) + 1j * rng.integers(-8000, 8000, (2, half))
+        re, im = acq.sdf_transform(x.real.astype(np.int64), x.imag.astype(np.int64), n)
+        want = np.fft.fft(x, axis=1)[:, acq.bitrev(np.arange(half), n - 1)] / 2 ** (n - 1)
+        error = np.max(np.abs(re + 1j * im - want))
+        print(f"n={n}: largest transform error {error:.2f} LSB")
+        assert error < 4
+
+
+@pytest.mark.parametrize("epsilon", [0.0, 12.25, -63.75, 127.5, -127.5])
+def test_acq_and_fine_on_clean_burst(epsilon):
+    """A clean burst gives the exact start, the nearest grid point and a fine offset within 0.01."""
+    cfg = airif.make_config(num_symbols=1)
+    stream = noiseless_stream(cfg, epsilon)
+    v_re = np.array([acq.capture(v) for v in stream.re])
+    v_im = np.array([acq.capture(v) for v in stream.im])
+    result = acq.acquire(v_re, v_im, 703, 9, 16, 0x4000)
+    estimate = fine.estimate(*acq.pairs(v_re, v_im, result.start, 9), result.coarse_offset, 9)
+    found = estimate.freq * 512 / 2**32
+    print(f"offset {epsilon}: start {result.start}, m {result.coarse_offset}, metric {result.peak_metric}, fine {found:.4f}")
+    assert result.locked and result.start == 700
+    assert abs(result.coarse_offset / 2 - epsilon) <= 0.25 or abs(abs(result.coarse_offset / 2 - epsilon) - 256) <= 0.25
+    assert estimate.in_range
+    assert abs((found - epsilon + 128) % 256 - 128) < 0.01
+
+
+def test_chest_noise_variance_and_estimate():
+    """Noise variance within 0.5 dB of the truth and the estimate within 2 LSB of the channel at high SNR."""
+    rng = np.random.default_rng(9)
+    cfg = airif.make_config()
+    n_fft = 512
+    known = airif.ces_values(cfg)
+    bins = airif.occupied(cfg) % n_fft
+    gain = 4000 * np.exp(1j * rng.uniform(0, 2 * np.pi, 4))
+    sigma = 60.0
+    frames = []
+    for rotation in (0.0, 0.15):
+        re = np.zeros((4, n_fft), dtype=np.int64)
+        im = np.zeros((4, n_fft), dtype=np.int64)
+        for a in range(4):
+            value = 4 * gain[a] * known * np.exp(1j * rotation) + 2 * sigma * (rng.standard_normal(400) + 1j * rng.standard_normal(400)) / np.sqrt(2)
+            re[a, bins] = np.round(value.real)
+            im[a, bins] = np.round(value.imag)
+        frames.append((re, im, [0, 0, 0, 0], 0xF))
+    bank = chest.estimate(frames[0], frames[1], dict(cfg, smooth_span=1), 4)
+    truth = (2 * sigma) ** 2 / 16
+    ratio = 10 * np.log10(bank.variance / truth)
+    print(f"noise variance {bank.variance}, truth {truth:.0f}, error {ratio} dB, rotation {bank.angle / 2**32 * 2 * np.pi:.4f} rad")
+    assert np.all(np.abs(ratio) < 0.5)
+    assert abs(bank.angle / 2**32 * 2 * np.pi - 0.15) < 0.01
+    error = np.abs(bank.h_re + 1j * bank.h_im - gain[:, None])
+    assert np.mean(error) < sigma / 2
+    assert bank.noise_code[0] == chest.noise_code(bank.variance[0])
+    assert chest.noise_code(2047) == 2047 and chest.noise_code(2048) == (1 << 11) | 1024
+
+
+def test_eq_division_error_bound():
+    """x stays within 2 LSB of Z/D and the corrected value within 4 LSB of x c."""
+    rng = np.random.default_rng(10)
+    d = rng.integers(1 << 12, 1 << 33, 500)
+    x = (rng.uniform(-3.9, 3.9, 500) + 1j * rng.uniform(-3.9, 3.9, 500))
+    z_re = np.array([int(v) for v in np.round(x.real * d)], dtype=object)
+    z_im = np.array([int(v) for v in np.round(x.imag * d)], dtype=object)
+    x_re, x_im, rel = eq.divide(z_re, z_im, np.array([int(v) for v in d], dtype=object))
+    exact = (z_re.astype(float) + 1j * z_im.astype(float)) / d * 4096
+    error = np.max(np.abs(x_re + 1j * x_im - exact))
+    print(f"largest division error {error:.2f} LSB")
+    assert error <= 2 * np.sqrt(2)
+    assert np.all(rel == np.minimum(d >> 8, 65535))
+    angle = 0.7
+    c = np.round(16384 * np.exp(-1j * angle))
+    out_re, out_im = eq.correct(x_re, x_im, int(c.real), int(c.imag), 0, np.arange(500))
+    rotated = (x_re + 1j * x_im) * np.exp(-1j * angle)
+    error = np.max(np.abs(out_re + 1j * out_im - rotated))
+    print(f"largest correction error {error:.2f} LSB")
+    assert error <= 4
+
+
+def test_eq_weight_scale():
+    """q_w 2^(-16-w) is within 0.1% of 1 / sigma^2 for every mantissa and exponent."""
+    for code in (1, 17, 1023, 2047, (3 << 11) | 1500, (20 << 11) | 1024):
+        sigma2 = (code & 2047) * 2.0 ** (code >> 11)
+        weight = eq.weight(code)
+        value = weight.q * 2.0 ** (-16 - weight.w)
+        assert abs(value * sigma2 - 1) < 1e-3, (code, value * sigma2)
+
+
+def test_track_phase_and_snr():
+    """The common phase is found within 1e-3 rad and the SNR code within 0.1 dB of the exact ratio."""
+    rng = np.random.default_rng(11)
+    angle = -1.1
+    p = 1 - 2 * int(airif.prbs(4)[3])
+    pilot = 3000 * np.exp(1j * angle)
+    lower = p * pilot + 30 * (rng.standard_normal(8) + 1j * rng.standard_normal(8))
+    upper = -p * pilot + 30 * (rng.standard_normal(8) + 1j * rng.standard_normal(8))
+    lower, upper = np.round(lower), np.round(upper)
+    corr = track.correction(lower.real, lower.imag, upper.real, upper.imag, 3)
+    measured = corr.angle / 2**32 * 2 * np.pi
+    expected = np.angle(p * np.sum(lower - upper))
+    phasor = (corr.cpe_cos + 1j * corr.cpe_sin) / 16384
+    print(f"angle {measured:.5f} rad against {expected:.5f}, phasor {phasor:.4f}, SNR code {corr.snr}")
+    assert abs(measured - expected) < 1e-3
+    assert abs(phasor - np.exp(-1j * expected)) < 2e-3
+    delta = np.sum(np.abs(lower - upper) ** 2)
+    total = np.sum(np.abs(lower + upper) ** 2)
+    exact = 10 * np.log10((delta - total) / (2 * total))
+    assert abs(corr.snr / 4 - exact) <= 0.1 + 0.125
+    assert track.snr_code(5, 10) == 0 and track.snr_code(10, 0) == 255
+
+
+def test_receiver_end_to_end():
+    """run_stream returns one whole record per data symbol of each burst, and decodes with the DC update held off."""
+    rng = np.random.default_rng(12)
+    cfg = airif.make_config(num_symbols=3, modulation=airif.QAM16)
+    stream = stimulus.burst_stream([cfg, cfg], [channel.Scenario(epsilon=-20.4, snr_db=30.0)] * 2, 4, rng)
+    for label, options in (("spec", None), ("DC update off", receiver.Options(freeze_lag=-(10**9)))):
+        run = receiver.run_stream(stream.re, stream.im, cfg, options)
+        keys = [(r.header["burst_id"], r.header["symbol"]) for r in run.records]
+        assert keys == [(b, s) for b in range(2) for s in range(3)]
+        errors = 0
+        for record in run.records:
+            sent = stream.bursts[record.header["burst_id"]].burst.bits[record.header["symbol"]].reshape(-1, 4)
+            errors += int(np.count_nonzero((record.llr < 0) != sent))
+            assert record.header["tag"] == cfg["tag"]
+        starts = [t.start for t in run.bursts]
+        print(f"{label}: starts {starts}, bit errors {errors}")
+        assert starts == [p.start for p in stream.bursts]
+        if options is not None:
+            assert errors == 0

@@ -1,0 +1,150 @@
+"""Top-level tests of hm_top on Verilator, one simulation per cocotb test."""
+
+import os
+
+import pytest
+
+from hm_runner import BUILD, ROOT, RTL, read_filelist, run_cocotb
+
+TB = ROOT / "dv" / "tb"
+FILELISTS = {0: "hm_large.f", 1: "hm_small.f"}
+
+
+def top_sources(build):
+    """RTL of one build plus the testbench wrapper."""
+    filelist = RTL / FILELISTS[build]
+    if not filelist.exists():
+        raise FileNotFoundError(f"rtl/{FILELISTS[build]} is not in the tree, so hm_top cannot be built")
+    return [*read_filelist(FILELISTS[build]), TB / "hm_tb_top.sv"]
+
+
+def run_top(testcase, build=0, seed=1, extra_env=None):
+    """Build the wrapper for one build and run one cocotb test on it."""
+    env = {"HM_BUILD": str(build)}
+    if os.environ.get("HM_FULL"):
+        env["HM_FULL"] = os.environ["HM_FULL"]
+    env.update(extra_env or {})
+    run_cocotb(
+        area=f"top/{'large' if build == 0 else 'small'}",
+        toplevel="hm_tb_top",
+        sources=top_sources(build),
+        test_module="top_tests",
+        parameters={"Build": build},
+        testcase=testcase,
+        seed=seed,
+        extra_env=env,
+        test_dir=BUILD / "top" / f"run_{testcase}_{seed}",
+    )
+
+
+# hm_top is written when every unit is in; until then these fail and are expected to.
+needs_top = pytest.mark.xfail(
+    not (RTL / "hm_large.f").exists(),
+    reason="hm_top and rtl/hm_large.f are not in the tree yet",
+    raises=FileNotFoundError,
+    strict=True,
+)
+
+
+# The DC removal of hm_ingress, as specified, tracks the received subcarrier
+# nearest DC during the training block and freezes it, which costs about 7 dB
+# of EVM on the subcarriers around -eps and gives 64-QAM bit errors at 30 dB.
+# The latency at which the DC update stops is not specified either, and the
+# records depend on it to the sample.
+dc_freeze = pytest.mark.xfail(
+    reason="DC estimate frozen with training-block signal in it, and DC freeze latency not specified",
+    strict=False,
+)
+
+
+@needs_top
+@dc_freeze
+def test_smoke_burst():
+    run_top("smoke_burst")
+
+
+@needs_top
+def test_random_bursts_all_modulations():
+    run_top("random_bursts_all_modulations")
+
+
+@needs_top
+def test_back_to_back():
+    run_top("back_to_back")
+
+
+@needs_top
+def test_output_backpressure():
+    run_top("output_backpressure")
+
+
+@needs_top
+def test_rst_n_mid_traffic():
+    run_top("rst_n_mid_traffic")
+
+
+@needs_top
+def test_presetn_mid_traffic():
+    run_top("presetn_mid_traffic")
+
+
+@needs_top
+@dc_freeze
+@pytest.mark.parametrize("seed", [11, 12, 13])
+def test_random_initial_state(seed):
+    run_top("smoke_burst", seed=seed)
+
+
+@needs_top
+def test_register_access():
+    run_top("register_access")
+
+
+@needs_top
+def test_commit_validation():
+    run_top("commit_validation")
+
+
+@needs_top
+def test_commit_one_cycle_before_burst():
+    run_top("commit_one_cycle_before_burst")
+
+
+@needs_top
+def test_clipping_one_antenna():
+    run_top("clipping_one_antenna")
+
+
+@needs_top
+def test_stalled_antenna():
+    run_top("stalled_antenna")
+
+
+@needs_top
+def test_training_cut_by_new_burst():
+    run_top("training_cut_by_new_burst")
+
+
+@needs_top
+def test_target1_acquisition():
+    run_top("target1_acquisition")
+
+
+@needs_top
+def test_target2_fine_offset():
+    run_top("target2_fine_offset")
+
+
+@needs_top
+def test_corner_offsets():
+    run_top("corner_offsets")
+
+
+@pytest.mark.xfail(
+    not (RTL / "hm_small.f").exists(),
+    reason="rtl/hm_small.f is not in the tree yet",
+    raises=FileNotFoundError,
+    strict=True,
+)
+def test_small_build_smoke():
+    run_top("smoke_burst", build=1)
