@@ -1,0 +1,354 @@
+Interface
+=========
+
+The receiver is the module ``hm_top``. It takes one sample stream per
+antenna, drives the gain code of the RF AGC, delivers LLR records to the
+FEC decoder and is programmed through an APB4 slave. Everything runs on one
+clock. This document specifies what you see at these ports, and you can
+verify the block from it without reading the RTL.
+
+The parameter ``Build`` selects the build. ``hm_pkg::HmBuildLarge`` has
+four antennas, FFT sizes up to 2048 points and a replay store of 16,384
+samples. ``hm_pkg::HmBuildSmall`` has two antennas, FFT sizes up to 512
+points and a replay store of 4,096 samples. A below is the number of
+antennas of the build.
+
+Ports
+-----
+
+=================  =========  ===========  =====================================================
+port               direction  width        meaning
+=================  =========  ===========  =====================================================
+``clk``            in         1            96 MHz clock of the whole block, also the APB clock
+``rst_n``          in         1            block reset, asynchronous, active low
+``presetn``        in         1            APB reset, asynchronous, active low
+``s_ant_tvalid``   in         A            AXI4-Stream valid, one bit per antenna
+``s_ant_tready``   out        A            AXI4-Stream ready, one bit per antenna
+``s_ant_tdata``    in         A x 24       sample, I in [11:0], Q in [23:12], two's complement
+``agc_gain``       out        7            gain code to the RF AGC
+``m_llr_tvalid``   out        1            LLR stream valid
+``m_llr_tready``   in         1            LLR stream ready
+``m_llr_tdata``    out        48           header or eight 6-bit LLR lanes
+``m_llr_tuser``    out        1            1 on a header beat
+``m_llr_tlast``    out        1            1 on the last beat of a record
+``psel``           in         1            APB select
+``penable``        in         1            APB enable
+``pwrite``         in         1            APB write
+``paddr``          in         12           APB byte address
+``pwdata``         in         32           APB write data
+``pstrb``          in         4            APB write byte strobes
+``pprot``          in         3            APB protection, ignored
+``prdata``         out        32           APB read data
+``pready``         out        1            APB ready
+``pslverr``        out        1            APB error
+``irq``            out        1            interrupt, level, active high
+=================  =========  ===========  =====================================================
+
+``s_ant_tdata`` and ``s_ant_tvalid`` are packed arrays indexed by antenna.
+Every port is sampled or driven on the rising edge of ``clk``.
+
+Resets
+------
+
+``rst_n`` resets the whole block. Its assertion takes effect at once and its
+release is synchronized to ``clk``. Burst ids, counters, statistics, the
+configuration slots and the interrupt state all return to their reset
+values.
+
+``presetn`` alone resets only the APB slave, the shadow configuration, the
+interrupt enables and the interrupt status. The datapath, the committed
+configuration slots, a commit already written, the burst sequencer, the
+counters and the statistics keep running, and ``s_ant_tready``,
+``m_llr_tvalid``, ``agc_gain`` and the records are not disturbed. Both edges
+of ``presetn`` are synchronized to ``clk`` through two flops, so an
+asynchronous ``presetn`` edge can never corrupt a commit snapshot. A
+``presetn`` pulse must be at least 3 ``clk`` cycles wide to be seen, and the
+APB slave leaves reset 2 clocks after ``presetn`` rises.
+
+No port accepts a transfer while the logic behind it is in reset.
+``s_ant_tready`` and ``m_llr_tvalid`` are low while ``rst_n`` is low or its
+release is being synchronized. ``pready`` is low while either reset is in
+effect. An APB access whose setup phase falls in the first cycle after
+either reset ends completes normally.
+
+Antenna streams
+---------------
+
+Each antenna delivers complex samples at up to 24 Msps, one per transfer.
+The block takes exactly the antennas of the active configuration's antenna
+mask. A stream that stops is substituted with zeros after the stall timeout
+and the antenna leaves combining for the rest of the burst.
+
+LLR records
+-----------
+
+The receiver emits one record per data symbol. A record is a header beat
+(``m_llr_tuser`` = 1) followed by one beat per data subcarrier
+(``m_llr_tuser`` = 0) in the data-subcarrier order of the air interface,
+with ``m_llr_tlast`` on the last beat.
+
+Header beat:
+
+=========  ============  ============================================================
+bits       field         meaning
+=========  ============  ============================================================
+[7:0]      burst id      0 for the first burst admitted after ``rst_n``, then +1 per
+                         admitted burst, wrapping at 256
+[17:8]     symbol        data-symbol index, 0-based
+[25:18]    tag           configuration tag of the burst's configuration
+[33:26]    SNR           SNR estimate, unsigned, 0.25 dB per LSB, saturating
+[34]       first         first record of the burst
+[35]       last          last record of the burst
+[36]       abort         the burst ended early
+[37]       fallback      a block-mode burst ran in successive mode
+[38]       antenna drop  an antenna left combining during this burst
+[39]       none valid    no data symbol of the burst was valid (abort records only)
+[47:40]    zero
+=========  ============  ============================================================
+
+Data beat: lane j in ``m_llr_tdata[6j+5:6j]`` is the signed 6-bit LLR of bit
+j of the subcarrier's constellation point, bit 0 first. A positive LLR
+means that the bit is more likely 0. Lanes past the modulation's bit count
+are zero.
+
+A burst that ends early is closed by a header-only record (``m_llr_tlast``
+on the header beat) with abort set. Its symbol field is the last valid data
+symbol, or 0 with none valid set. After ``rst_n`` a record can be cut off
+without ``tlast``. A decoder that sees a header beat before ``tlast`` must
+discard the cut record.
+
+APB slave
+---------
+
+The slave has zero wait states. ``pready`` is high in every access phase
+outside reset. Registers are 32 bits wide at word addresses. ``pstrb``
+selects the bytes written, and a write with a byte strobe low leaves that
+byte, including its W1C and WO bits, untouched. ``pprot`` is ignored.
+
+``pslverr`` is raised in the access phase of:
+
+* a read or write of an address that is not in the register map, including
+  any address with ``paddr[1:0]`` not zero,
+* a write to a read-only register.
+
+An access that raises ``pslverr`` changes nothing. Reads return zero in
+reserved bits. A read returns the value that the register holds in the
+access phase, before any update in that cycle.
+
+Register map
+------------
+
+The access types are RO (read only), RW (read and write), WO (write only,
+reads as 0) and W1C (write 1 to clear). The column "reset" says which reset
+restores the value: ``rst_n`` alone or ``presetn`` as well.
+
+======  ===================  ======  ==========  ==================================================
+offset  register             access  reset       content
+======  ===================  ======  ==========  ==================================================
+0x000   ID                   RO      constant    identification and version
+0x004   BUILD                RO      constant    build sizes
+0x008   CTRL                 RW/WO   rst_n       enable, commit, counter clear
+0x00C   STATUS               RO      rst_n       commit, sequencer and antenna status
+0x010   IRQ_STATUS           W1C     presetn     interrupt status
+0x014   IRQ_ENABLE           RW      presetn     interrupt enables
+0x020   AGC                  RW      rst_n       AGC target, step and enable
+0x024   DROP                 RW      rst_n       stall timeout and clip limit
+0x028   BURST_TIMEOUT        RW      rst_n       burst timeout
+0x02C   REPLAY_TIMEOUT       RW      rst_n       replay timeout
+0x030   ACQ_LOCK             RW      rst_n       acquisition lock threshold
+0x040   CFG_TAG              RW      presetn     shadow: configuration tag
+0x044   CFG_FFT              RW      presetn     shadow: FFT size and prefix
+0x048   CFG_ANT              RW      presetn     shadow: sample period and antenna mask
+0x04C   CFG_BAND             RW      presetn     shadow: occupied band and pilot count
+0x050   CFG_MOD              RW      presetn     shadow: modulation and processing
+0x054   CFG_SYMBOLS          RW      presetn     shadow: data symbols per burst
+0x058   CFG_ACQ              RW      presetn     shadow: acquisition window and plateau
+0x05C   CFG_DET              RW      presetn     shadow: detection threshold
+0x080   CFG_PILOT0..15       RW      presetn     shadow: pilot pair i at 0x080 + 4i
+0x100   CNT_BURSTS           RO      rst_n       admitted bursts
+0x104   CNT_FALSE_ALARMS     RO      rst_n       false alarms
+0x108   CNT_MISSING_LOCKS    RO      rst_n       missing locks
+0x10C   CNT_ABORTS           RO      rst_n       bursts cut or aborted
+0x110   CNT_DROPPED_SYMBOLS  RO      rst_n       data symbols lost by cuts
+0x114   CNT_ANT_DROPS        RO      rst_n       antennas dropped from a burst
+0x118   CNT_OVERFLOWS        RO      rst_n       input ring overflows
+0x11C   CNT_REJECTS          RO      rst_n       rejected commits
+0x140   LB_ID                RO      rst_n       last burst: id, slot, tag
+0x144   LB_START             RO      rst_n       last burst: start time
+0x148   LB_COARSE            RO      rst_n       last burst: coarse offset
+0x14C   LB_FREQ              RO      rst_n       last burst: frequency word
+0x150   LB_RESULT            RO      rst_n       last burst: symbols, cause, flags, SNR
+======  ===================  ======  ==========  ==================================================
+
+Every counter is 32 bits wide and saturates at 2^32 - 1.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+=================  =======  ======  ===========  ==========================================================
+register           bits     access  reset value  field
+=================  =======  ======  ===========  ==========================================================
+ID                 [31:16]  RO      0x484D       block code
+ID                 [15:8]   RO      0x01         major version
+ID                 [7:0]    RO      0x00         minor version
+BUILD              [2:0]    RO      4 or 2       number of antennas
+BUILD              [7:4]    RO      11 or 9      largest fft_log2
+BUILD              [12:8]   RO      14 or 12     log2 of the replay store depth
+BUILD              [20:16]  RO      12 or 10     log2 of the input ring depth
+CTRL               [0]      RW      0            ENABLE, candidates start bursts only while set
+CTRL               [1]      WO      0            COMMIT, writing 1 commits the shadow configuration
+CTRL               [2]      WO      0            CLEAR, writing 1 clears every counter
+STATUS             [0]      RO      0            COMMIT_BUSY, a commit is being validated or waits
+STATUS             [1]      RO      0            COMMIT_WAITING, an accepted set waits for activation
+STATUS             [3:2]    RO      0            RESULT of the last commit (0 none, 1 applied, 2 rejected)
+STATUS             [8:4]    RO      0            REASON code of the last rejection, 0 otherwise
+STATUS             [13:12]  RO      0            ACTIVE_SLOT
+STATUS             [18:16]  RO      0            SEQ_STATE (0 idle, 1 acquire, 2 fine, 3 admit)
+STATUS             [19]     RO      0            STREAMING, a burst's samples are arriving
+STATUS             [23:20]  RO      0            ANT_DROPPED, live drop flag per antenna
+STATUS             [27:24]  RO      0            ANT_STALLED, live stall flag per antenna
+STATUS             [31:28]  RO      0            SLOT_HELD, one bit per slot that a burst refers to
+=================  =======  ======  ===========  ==========================================================
+
+Writing CTRL with COMMIT and ENABLE in the same write sets ENABLE in the
+same cycle as the commit snapshot.
+
+Front-end settings
+~~~~~~~~~~~~~~~~~~
+
+These registers take effect at once and are not part of a burst's
+configuration.
+
+==============  =======  ======  ===========  ==============================================================
+register        bits     access  reset value  field
+==============  =======  ======  ===========  ==============================================================
+AGC             [15:0]   RW      0x1000       TARGET, AGC target power in the power meter's units
+AGC             [19:16]  RW      1            STEP, largest gain-code change per AGC update
+AGC             [31]     RW      1            ENABLE, AGC loop runs while set
+DROP            [15:0]   RW      256          STALL_TIMEOUT in clocks
+DROP            [23:16]  RW      8            CLIP_LIMIT, clipped samples per symbol and antenna
+BURST_TIMEOUT   [23:0]   RW      65536        clocks without input before a streaming burst is cut, 0 off
+REPLAY_TIMEOUT  [23:0]   RW      65536        clocks without replay progress before a replay is aborted
+ACQ_LOCK        [15:0]   RW      0x4000       lock threshold of the normalized acquisition metric
+==============  =======  ======  ===========  ==============================================================
+
+Shadow configuration
+~~~~~~~~~~~~~~~~~~~~
+
+The shadow registers hold the next configuration. Writing them has no
+effect on the receiver until a commit. The reset values form the default
+configuration, which every slot also holds after ``rst_n``.
+
+===========  =======  ===========  ================================================================
+register     bits     reset value  field
+===========  =======  ===========  ================================================================
+CFG_TAG      [7:0]    0            tag, copied into every record header
+CFG_FFT      [3:0]    7            fft_log2, N = 2^fft_log2
+CFG_FFT      [25:16]  16           cp_len, prefix length in samples
+CFG_ANT      [6:0]    4            sample_period R, clocks per sample vector
+CFG_ANT      [11:8]   all          ant_mask, one bit per antenna (0xF or 0x3)
+CFG_BAND     [9:0]    52           occ_half H, occupied subcarriers are 1 <= \|k\| <= H
+CFG_BAND     [20:16]  4            pilot_pairs P
+CFG_MOD      [2:0]    1            modulation (0 BPSK, 1 QPSK, 2 16-QAM, 3 64-QAM, 4 256-QAM)
+CFG_MOD      [8]      0            block_mode
+CFG_MOD      [18:16]  3            smooth_span
+CFG_MOD      [27:24]  4            track_period M
+CFG_SYMBOLS  [9:0]    16           num_symbols S
+CFG_ACQ      [4:0]    16           acq_window W
+CFG_ACQ      [15:8]   32           det_plateau
+CFG_DET      [15:0]   0x4000       det_threshold
+CFG_PILOTi   [10:0]   see below    pilot_bin i, lower subcarrier of pair i, two's complement
+===========  =======  ===========  ================================================================
+
+The pilot bins reset to -43, -15, 14 and 42 for pairs 0 to 3 and to 0 for
+the others. All shadow bits that are not listed read as zero and ignore
+writes.
+
+Counters and last burst
+~~~~~~~~~~~~~~~~~~~~~~~
+
+=========  =======  ===========  ==================================================================
+register   bits     reset value  field
+=========  =======  ===========  ==================================================================
+LB_ID      [7:0]    0            burst id of the last admitted burst
+LB_ID      [9:8]    0            its configuration slot
+LB_ID      [23:16]  0            its configuration tag
+LB_ID      [31]     0            VALID, a burst has been admitted since ``rst_n``
+LB_START   [23:0]   0            burst start, time index in sample vectors
+LB_COARSE  [31:0]   0            coarse offset from acquisition, sign-extended from 12 bits
+LB_FREQ    [31:0]   0            frequency word from the fine estimate
+LB_RESULT  [9:0]    0            data symbols delivered (S, or last valid + 1 after a cut)
+LB_RESULT  [18:16]  0            CAUSE of a cut (0 none, 1 preemption, 2 overflow, 3 antennas, 4 timeout)
+LB_RESULT  [19]     0            FALLBACK
+LB_RESULT  [20]     0            ANT_DROP, an antenna dropped during the burst
+LB_RESULT  [21]     0            DONE, the burst's last record has left
+LB_RESULT  [31:24]  0            SNR of the burst's last record, 0.25 dB per LSB
+=========  =======  ===========  ==================================================================
+
+CNT_ANT_DROPS counts each antenna each time its drop flag rises.
+CNT_DROPPED_SYMBOLS adds, for every cut, the data symbols that the burst
+will not deliver. CLEAR in CTRL sets every counter to zero. A counter
+event in the same cycle as CLEAR counts on top of the zero.
+
+Configuration commit
+--------------------
+
+You program a configuration by writing the shadow registers and then
+writing 1 to CTRL.COMMIT. The commit copies the shadow into a pending set
+in the access phase of that write, and the shadow is free for new writes at
+once. The pending set is validated within 5 clocks. An illegal set is
+rejected whole with the reason code of the control unit specification, the
+active configuration stays, STATUS.RESULT becomes 2 and the IRQ bit
+COMMIT_REJECTED is set. A legal set waits (STATUS.COMMIT_WAITING) until
+the front end is idle and a configuration slot is free. It then becomes
+active, STATUS.RESULT becomes 1 and COMMIT_APPLIED is set. Every burst
+detected after that edge uses the new set. Every burst detected before it
+keeps the old set to its last record.
+
+The front end is idle when no burst candidate is in acquisition, the
+detector is not armed and the last useful sample of the previous burst has
+arrived, or that burst has been cut. A set that changes the FFT size,
+prefix, sample period or antenna mask also waits while a replay is pending.
+
+Interrupt
+---------
+
+``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. It
+follows those registers one clock later. All bits reset to 0.
+
+===  ================  ============================================================
+bit  name              set when
+===  ================  ============================================================
+0    COMMIT_APPLIED    a committed set becomes active
+1    COMMIT_REJECTED   a commit is rejected
+2    BURST_ADMITTED    a burst is admitted
+3    MISSING_LOCK      a candidate is dropped for a missing lock or a newer candidate
+4    FALSE_ALARM       the detector reports a false alarm
+5    BURST_ABORT       a burst is cut
+6    ANT_DROP          an antenna's drop flag rises
+7    OVERFLOW          the input ring overflows
+8    FALLBACK          a block-mode burst is admitted in successive mode
+9    BURST_DONE        the last record of a burst has left
+===  ================  ============================================================
+
+Colliding requests
+------------------
+
+These outcomes are fixed where two requests meet on one register or
+resource.
+
+========================================  ==========================================================
+case                                      outcome
+========================================  ==========================================================
+commit and candidate in the same cycle    the candidate wins, so that burst keeps the old set, and
+                                          the commit waits for the next idle front end
+shadow write while a commit is pending    the pending set is unchanged, the write goes to the shadow
+second commit while one is pending        rejected with reason 18 (BUSY), the pending one continues
+W1C write and new event of that bit       the event wins and the bit stays set
+read while a counter increments           the read returns the value before the increment
+CLEAR and counter event in one cycle      the counter becomes the event's increment
+``presetn`` during a commit               the commit continues, is validated and applied as usual,
+                                          while its interrupt bit is lost if it is set during reset
+two cut causes in one cycle               the first in the order preemption, overflow, antennas,
+                                          timeout names the cut
+========================================  ==========================================================

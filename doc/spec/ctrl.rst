@@ -1,0 +1,186 @@
+Control unit
+============
+
+hm_ctrl holds the register file, the shadow configuration and its
+validator, the four configuration slots, the burst sequencer, the counters
+and the interrupt. Everything it does is visible at the APB port and is
+specified in the interface document. This section gives the rules behind
+the sequencer and the slots that the other units and the models depend on.
+
+The unit has two reset domains. The block reset (``rst_n``) clears
+everything. The APB reset is ``presetn`` synchronized to ``clk`` on both
+edges and combined with the block reset. It clears only the APB slave, the
+shadow configuration, the interrupt enables and the interrupt status.
+
+Configuration slots
+-------------------
+
+There are four slots, each holding one ``hm_cfg_t``. After ``rst_n`` every
+slot holds the default configuration and slot 0 is active. The active slot
+is the one that a new candidate latches. Every unit reads a frame's
+configuration from ``cfg_slots[desc.slot]``.
+
+A slot is held while a burst refers to it. A burst refers to the slot that
+was active in the cycle of its candidate and keeps that reference until
+hm_eq reports its end (``burst_done_i``), or until the candidate is dropped
+as a false alarm, a missing lock or a superseded candidate. The reference
+count of each slot is 4 bits wide and never passes 15.
+
+A slot is free when it is not the active slot and no burst refers to it.
+When a commit is applied, the pending set is written into the lowest-numbered
+free slot, which then becomes the active slot. The contents of a slot never
+change while it is held, so a burst runs on exactly one configuration from
+its candidate to its last record. A burst whose training block straddles an
+activation cannot occur, because activation waits while the detector is
+armed and while a candidate is in progress.
+
+Validation
+----------
+
+A commit copies the shadow registers into the pending set in the cycle of
+the APB access phase. The validator is a fixed pipeline of five stages. The
+result appears in the status register on the fifth clock edge after the
+edge that ends the access phase, and the commit then either waits for
+activation or is rejected. Every rule below has its own
+reason code. When several rules fail, the lowest code is reported. N is
+``1 << fft_log2``, n_act is the number of ones in the antenna mask, H is
+the occupied half-width, P is the number of pilot pairs and k_i is pilot bin
+i as an 11-bit two's complement number. Only bins 0 to P - 1 are checked.
+
+====  ================  ==========================================================
+code  name              the set is rejected when
+====  ================  ==========================================================
+1     FFT_SIZE          fft_log2 < 7 or fft_log2 > the build's largest (11 or 9)
+2     PREFIX            cp_len < N/16 or cp_len > N/4
+3     PERIOD            sample_period < 4
+4     ANT_MASK          the mask is zero or sets an antenna the build lacks
+5     FFT_SLOTS         n_act > sample_period (cannot fail alone while R >= 4)
+6     OCC_HALF          H < 2P or H > 7N/16 - 1
+7     PILOT_COUNT       P < 1 or P > 16
+8     PILOT_RANGE       some k_i < -H, k_i + 1 > H, k_i = 0 or k_i = -1
+9     PILOT_OVERLAP     some pair of pilots has \|k_i - k_j\| < 2
+10    PILOT_SPAN        max(k_i + 1) - min(k_i) < H
+11    MODULATION        the modulation code is above 4
+12    SYMBOLS           num_symbols is 0
+13    TRACK_PERIOD      track_period < 2 or track_period > 8
+14    SMOOTH_SPAN       smooth_span is not 1, 3, 5 or 7
+15    ACQ_WINDOW        acq_window < 8, acq_window > 16 or not a multiple of 4
+16    REPLAY_FIT        block mode and (2 + S) N n_act > the replay store depth
+17    REPLAY_SLOT       block mode and 2 N n_act > (N + cp_len) sample_period
+18    BUSY              a commit is already being validated or waiting
+====  ================  ==========================================================
+
+The minimum half-width 2P keeps at least half of the occupied subcarriers
+for data. Block mode runs in successive mode with the fallback flag set until
+the replay path is integrated, but the two replay rules are checked already,
+so that software written now stays valid.
+
+Activation
+----------
+
+An accepted set is applied in the first cycle in which all of these hold:
+
+* a slot is free,
+* the sequencer is idle and ``cand_valid_i`` is low,
+* ``armed_i`` is low,
+* no burst is streaming, that is the last useful sample of the last data
+  symbol of the current burst has arrived, or the burst has been cut,
+* ``replay_pending_i`` is low, or the pending set has the same fft_log2,
+  cp_len, sample_period and ant_mask as the active one.
+
+``active_slot_o`` takes the new value on the next clock edge. In the same
+edge ``det_restart_o`` pulses for one clock if the new set differs from the
+old one in fft_log2, sample_period, ant_mask, det_threshold or det_plateau.
+
+Burst sequencer
+---------------
+
+The sequencer has a front part that follows one candidate through
+acquisition and a stream record that follows the admitted burst whose
+samples are arriving. A new candidate can therefore be acquired while the
+previous burst streams.
+
+=========  ===========================================  ===========  ============================================
+state      event                                        next state   action
+=========  ===========================================  ===========  ============================================
+IDLE       candidate, control enable set                ACQUIRE      latch the active slot, hold it
+ACQUIRE    candidate                                    ACQUIRE      drop the old candidate as a missing lock,
+                                                                     latch the active slot for the new one
+ACQUIRE    false alarm                                  IDLE         release the slot, count a false alarm
+ACQUIRE    acquisition result, not locked               IDLE         release the slot, count a missing lock
+ACQUIRE    acquisition result, locked                   FINE         keep start and coarse offset, start the
+                                                                     cut search
+FINE       candidate                                    ACQUIRE      as in ACQUIRE
+FINE       fine estimate out of range                   IDLE         release the slot, count a missing lock
+FINE       fine estimate in range, cut search done      IDLE         admit the burst
+FINE       fine estimate in range, cut search running   ADMIT
+ADMIT      cut search done                              IDLE         admit the burst
+=========  ===========================================  ===========  ============================================
+
+Within one cycle a candidate takes precedence over a false alarm and over an
+acquisition result. A fine estimate in range that meets a candidate in FINE
+admits its burst, and the sequencer goes to ACQUIRE for the new candidate
+(to ADMIT first if the cut search is still running, which drops the new
+candidate as below). A false alarm outside ACQUIRE and a result outside its state are
+counted where a counter exists and are otherwise ignored. A candidate in
+ADMIT is dropped and counted as a false alarm. ADMIT lasts at most a few
+clocks, because the cut search has at most a handful of steps and runs
+while hm_fine works.
+
+Admission pulses ``burst_valid_o`` with the next burst id, the latched
+slot, the start from the acquisition result, the frequency word from the
+fine estimate, emit = 1 and fallback = block_mode. Burst ids start at 0
+after ``rst_n`` and wrap at 256. The admitted burst becomes the stream
+record.
+
+Symbol tracking
+---------------
+
+The last useful sample of data symbol d of a burst that starts at time s is
+
+.. math::
+
+   e(d) = s + 2N + (d + 3)(N + CP) - 1
+
+in sample vectors. The stream record keeps a count c of data symbols that
+have arrived and the end time e(c). Whenever a sample with ``vector_last``
+set has a time index t with t - e(c) >= 0 in 24-bit two's complement and
+c < S, c increases by one and e(c) by N + CP, one step per clock.
+
+Burst end and cuts
+------------------
+
+A burst ends normally when hm_eq reports its last record. hm_ctrl ends it
+early with a cut (``cut_valid_o``) that names the last valid data symbol,
+or sets ``none_valid`` when there is none. A burst is cut at most once.
+These events cut the stream record, in this order of precedence within one
+cycle:
+
+#. Preemption. A new candidate locks while the record has not been cut. The
+   cut keeps every data symbol d with e(d) - s_new < 0, where s_new is the
+   new burst's start. If that is all S symbols, there is no cut.
+#. Overflow. ``overflow_i`` names a frame of the record's burst. The cut
+   keeps the data symbols before that frame, and none if the frame is a
+   channel-estimation frame.
+#. Antenna loss. Every antenna in the burst's mask is reported dropped
+   while the burst streams. The cut keeps the c symbols that have arrived.
+#. Burst timeout. No sample has arrived for BURST_TIMEOUT clocks while the
+   burst streams. The cut keeps the c symbols that have arrived. A value of
+   zero disables the timeout.
+
+The cut search for a preemption starts from (c, e(c)) when the new
+candidate locks in acquisition. In each clock it moves one symbol up while
+c < S and e(c) - s_new < 0, or one symbol down while c > 0 and
+e(c - 1) - s_new >= 0. It is done when neither applies, and the cut then
+keeps c symbols. A missing lock of the new candidate leaves the old burst
+untouched. The new burst uses the slot that was active at its own
+candidate, which may differ from the old burst's slot.
+
+The dropped-symbol counter adds S - (last_valid + 1) for each cut, or S
+when none is valid.
+
+Burst activity
+--------------
+
+``burst_active_o`` is high while the sequencer is not idle or a burst
+streams. hm_ingress uses it to freeze the AGC and to apply its drop rules.

@@ -1,0 +1,1010 @@
+"""Control unit tests on the hm_ctrl harness."""
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotbext.apb import Apb4Bus, ApbMaster
+
+import ctrl_model as model
+
+CLOCK_NS = 10
+
+# Register offsets
+ID = 0x000
+BUILD = 0x004
+CTRL = 0x008
+STATUS = 0x00C
+IRQ_STATUS = 0x010
+IRQ_ENABLE = 0x014
+AGC = 0x020
+DROP = 0x024
+BURST_TIMEOUT = 0x028
+REPLAY_TIMEOUT = 0x02C
+ACQ_LOCK = 0x030
+CNT = 0x100
+LB = 0x140
+
+# Counter indices
+CNT_BURSTS = 0
+CNT_FALSE_ALARMS = 1
+CNT_MISSING_LOCKS = 2
+CNT_ABORTS = 3
+CNT_DROPPED = 4
+CNT_ANT_DROPS = 5
+CNT_OVERFLOWS = 6
+CNT_REJECTS = 7
+
+# Interrupt bits
+IRQ_APPLIED = 1 << 0
+IRQ_REJECTED = 1 << 1
+IRQ_ADMITTED = 1 << 2
+IRQ_MISSING = 1 << 3
+IRQ_FALSE = 1 << 4
+IRQ_ABORT = 1 << 5
+IRQ_ANT_DROP = 1 << 6
+IRQ_OVERFLOW = 1 << 7
+IRQ_FALLBACK = 1 << 8
+IRQ_DONE = 1 << 9
+
+INPUTS = (
+    "psel penable pwrite paddr pwdata pstrb pprot sample_valid sample_last sample_time "
+    "cand_valid cand_start false_alarm armed acq_valid acq_locked acq_start acq_coarse "
+    "fine_valid fine_in_range fine_freq burst_done done_id done_slot done_snr overflow "
+    "overflow_id overflow_kind overflow_symbol ant_dropped ant_stalled replay_pending"
+).split()
+
+
+def current_build():
+    return model.SMALL if os.environ.get("HM_CTRL_SMALL") == "1" else model.LARGE
+
+
+class Env:
+    """Harness driver: clock, resets, APB master, sample clock and monitors."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.build = current_build()
+        self.apb = None
+        self.now = 0
+        self.samples_on = False
+        self.bursts = []
+        self.cuts = []
+        self.restarts = 0
+        self.cycle = 0
+
+    async def start(self):
+        dut = self.dut
+        for name in INPUTS:
+            getattr(dut, name).value = 0
+        dut.rst_n.value = 0
+        dut.presetn.value = 0
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        dut.presetn.value = 1
+        self.apb = ApbMaster(Apb4Bus.from_entity(dut), dut.clk)
+        self.apb.return_int = True
+        cocotb.start_soon(self._samples())
+        cocotb.start_soon(self._monitor())
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+
+    async def _samples(self):
+        """Deliver one complete sample vector per clock while enabled."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            if self.samples_on:
+                self.now += 1
+                dut.sample_valid.value = 1
+                dut.sample_last.value = 1
+                dut.sample_time.value = self.now & 0xFFFFFF
+            else:
+                dut.sample_valid.value = 0
+
+    async def _monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not dut.rst_n.value:
+                continue
+            if dut.burst_valid.value:
+                self.bursts.append(
+                    dict(
+                        id=int(dut.burst_id.value),
+                        slot=int(dut.burst_slot.value),
+                        start=int(dut.burst_start.value),
+                        freq=int(dut.burst_freq.value),
+                        emit=int(dut.burst_emit.value),
+                        fallback=int(dut.burst_fallback.value),
+                        tag=self.slot_tag(int(dut.burst_slot.value)),
+                    )
+                )
+            if dut.cut_valid.value:
+                self.cuts.append(
+                    dict(
+                        id=int(dut.cut_id.value),
+                        last_valid=int(dut.cut_last_valid.value),
+                        none_valid=int(dut.cut_none_valid.value),
+                    )
+                )
+            if dut.det_restart.value:
+                self.restarts += 1
+
+    def slot_tag(self, slot):
+        return (int(self.dut.slot_tag.value) >> (8 * slot)) & 0xFF
+
+    def active_tag(self):
+        return self.slot_tag(int(self.dut.active_slot.value))
+
+    async def clocks(self, count):
+        for _ in range(count):
+            await FallingEdge(self.dut.clk)
+
+    async def rd(self, addr, error=False):
+        return await self.apb.read(addr, error_expected=error)
+
+    async def wr(self, addr, data, strb=-1, error=False):
+        await self.apb.write(addr, data, strb=strb, error_expected=error)
+
+    async def counter(self, index):
+        return await self.rd(CNT + 4 * index)
+
+    async def program(self, cfg):
+        for addr, value in model.register_words(cfg):
+            await self.wr(addr, value)
+
+    async def commit(self, enable=1):
+        await self.wr(CTRL, 0x2 | enable)
+
+    async def wait_commit(self, limit=40):
+        """Poll STATUS until the commit is no longer being validated."""
+        for _ in range(limit):
+            status = await self.rd(STATUS)
+            if not status & 1 or status & 2:
+                return status
+        raise AssertionError("commit still validating")
+
+    async def pulse(self, **values):
+        """Drive the named inputs for exactly one clock."""
+        for name, value in values.items():
+            getattr(self.dut, name).value = value
+        await FallingEdge(self.dut.clk)
+        for name in values:
+            getattr(self.dut, name).value = 0
+
+    async def candidate(self, start):
+        await self.pulse(cand_valid=1, cand_start=start)
+
+    async def acq(self, start, locked=1, coarse=0):
+        await self.pulse(acq_valid=1, acq_locked=locked, acq_start=start, acq_coarse=coarse & 0xFFF)
+
+    async def fine(self, freq=0, in_range=1):
+        await self.pulse(fine_valid=1, fine_in_range=in_range, fine_freq=freq & 0xFFFFFFFF)
+
+    async def lock_burst(self, start, freq=0x1234, coarse=3, gap=20):
+        """Run one candidate through acquisition and fine to admission."""
+        count = len(self.bursts)
+        await self.candidate(start)
+        await self.clocks(gap)
+        await self.acq(start, coarse=coarse)
+        await self.clocks(gap)
+        await self.fine(freq)
+        await self.clocks(4)
+        assert len(self.bursts) == count + 1, "burst not admitted"
+        return self.bursts[-1]
+
+    async def done(self, burst, snr=0):
+        await self.pulse(burst_done=1, done_id=burst["id"], done_slot=burst["slot"], done_snr=snr)
+
+    async def apb_raw(self, addr, data=0, write=False, strb=0xF, during=None):
+        """One APB access driven by hand. `during` inputs are held in the access cycle.
+
+        Returns (prdata, pslverr, pready) sampled in the access phase.
+        """
+        dut = self.dut
+        dut.psel.value = 1
+        dut.penable.value = 0
+        dut.pwrite.value = int(write)
+        dut.paddr.value = addr
+        dut.pwdata.value = data
+        dut.pstrb.value = strb if write else 0
+        await FallingEdge(dut.clk)
+        dut.penable.value = 1
+        for name, value in (during or {}).items():
+            getattr(dut, name).value = value
+        await ReadOnly()
+        result = (int(dut.prdata.value), int(dut.pslverr.value), int(dut.pready.value))
+        await FallingEdge(dut.clk)
+        for name in during or {}:
+            getattr(dut, name).value = 0
+        dut.psel.value = 0
+        dut.penable.value = 0
+        dut.pwrite.value = 0
+        return result
+
+
+def log(dut, text):
+    dut._log.info(text)
+
+
+async def setup(dut):
+    env = Env(dut)
+    await env.start()
+    return env
+
+
+def reset_table(build):
+    """Reset value of every readable register, from the register header."""
+    h = model.header_defines()
+    large = build.num_antennas == 4
+    table = {
+        ID: h["HM_ID_RESET"],
+        BUILD: h["HM_BUILD_LARGE"] if large else h["HM_BUILD_SMALL"],
+        CTRL: h["HM_CTRL_RESET"],
+        STATUS: h["HM_STATUS_RESET"],
+        IRQ_STATUS: 0,
+        IRQ_ENABLE: 0,
+        AGC: h["HM_AGC_RESET"],
+        DROP: h["HM_DROP_RESET"],
+        BURST_TIMEOUT: h["HM_BURST_TIMEOUT_RESET"],
+        REPLAY_TIMEOUT: h["HM_REPLAY_TIMEOUT_RESET"],
+        ACQ_LOCK: h["HM_ACQ_LOCK_RESET"],
+        0x040: h["HM_CFG_TAG_RESET"],
+        0x044: h["HM_CFG_FFT_RESET"],
+        0x048: h["HM_CFG_ANT_RESET_LARGE"] if large else h["HM_CFG_ANT_RESET_SMALL"],
+        0x04C: h["HM_CFG_BAND_RESET"],
+        0x050: h["HM_CFG_MOD_RESET"],
+        0x054: h["HM_CFG_SYMBOLS_RESET"],
+        0x058: h["HM_CFG_ACQ_RESET"],
+        0x05C: h["HM_CFG_DET_RESET"],
+    }
+    for i in range(16):
+        table[0x080 + 4 * i] = h.get(f"HM_CFG_PILOT{i}_RESET", 0)
+    for i in range(8):
+        table[CNT + 4 * i] = 0
+    for i in range(5):
+        table[LB + 4 * i] = 0
+    # The header and the documented default configuration must agree
+    defaults = dict(model.register_words(model.default_config(build)))
+    for addr, value in defaults.items():
+        assert table[addr] == value, f"header reset of 0x{addr:03x} differs from the default set"
+    return table
+
+
+# Writable bits of each RW register
+RW_MASKS = {
+    AGC: 0x800FFFFF,
+    DROP: 0x00FFFFFF,
+    BURST_TIMEOUT: 0x00FFFFFF,
+    REPLAY_TIMEOUT: 0x00FFFFFF,
+    ACQ_LOCK: 0x0000FFFF,
+    IRQ_ENABLE: 0x3FF,
+    0x040: 0xFF,
+    0x044: 0x03FF000F,
+    0x048: 0x00000F7F,
+    0x04C: 0x001F03FF,
+    0x050: 0x0F070107,
+    0x054: 0x3FF,
+    0x058: 0xFF1F,
+    0x05C: 0xFFFF,
+}
+for _i in range(16):
+    RW_MASKS[0x080 + 4 * _i] = 0x7FF
+READ_ONLY = [ID, BUILD, STATUS] + [CNT + 4 * i for i in range(8)] + [LB + 4 * i for i in range(5)]
+
+
+@cocotb.test()
+async def test_reset_values(dut):
+    """Every register reads its reset value and the settings ports follow."""
+    env = await setup(dut)
+    table = reset_table(env.build)
+    for addr, value in sorted(table.items()):
+        got = await env.rd(addr)
+        assert got == value, f"0x{addr:03x}: read 0x{got:08x}, reset 0x{value:08x}"
+    log(dut, f"{len(table)} registers hold their reset values")
+    assert int(dut.agc_target.value) == 0x1000 and int(dut.agc_enable.value) == 1
+    assert int(dut.agc_step.value) == 1 and int(dut.stall_timeout.value) == 256
+    assert int(dut.clip_limit.value) == 8 and int(dut.acq_lock_threshold.value) == 0x4000
+    assert int(dut.replay_timeout.value) == 65536
+    assert int(dut.active_slot.value) == 0 and int(dut.irq.value) == 0
+    for slot in range(4):
+        assert env.slot_tag(slot) == 0
+
+
+@cocotb.test()
+async def test_access_types(dut):
+    """RW fields, byte strobes, read-only and unmapped addresses."""
+    env = await setup(dut)
+    rng = random.Random(11)
+    table = reset_table(env.build)
+    mirror = dict(table)
+
+    # Write random values to every RW register
+    for addr, mask in RW_MASKS.items():
+        value = rng.getrandbits(32)
+        await env.wr(addr, value)
+        mirror[addr] = value & mask
+    for addr, mask in RW_MASKS.items():
+        got = await env.rd(addr)
+        assert got == mirror[addr], f"0x{addr:03x}: 0x{got:08x} != 0x{mirror[addr]:08x}"
+    log(dut, "RW registers keep exactly their field bits")
+
+    # Write single bytes
+    for addr, mask in RW_MASKS.items():
+        strb = rng.randint(0, 15)
+        value = rng.getrandbits(32)
+        await env.wr(addr, value, strb=strb)
+        lanes = sum(0xFF << (8 * b) for b in range(4) if strb >> b & 1)
+        mirror[addr] = (mirror[addr] & ~lanes | value & lanes) & mask
+        got = await env.rd(addr)
+        assert got == mirror[addr], f"0x{addr:03x} strobe {strb:x}: 0x{got:08x}"
+    log(dut, "byte strobes select the bytes written")
+
+    # Check the settings ports against the registers
+    assert int(dut.agc_target.value) == mirror[AGC] & 0xFFFF
+    assert int(dut.agc_step.value) == mirror[AGC] >> 16 & 0xF
+    assert int(dut.agc_enable.value) == mirror[AGC] >> 31
+    assert int(dut.stall_timeout.value) == mirror[DROP] & 0xFFFF
+    assert int(dut.clip_limit.value) == mirror[DROP] >> 16 & 0xFF
+    assert int(dut.acq_lock_threshold.value) == mirror[ACQ_LOCK]
+    assert int(dut.replay_timeout.value) == mirror[REPLAY_TIMEOUT]
+
+    # Write read-only registers
+    for addr in READ_ONLY:
+        before = await env.rd(addr)
+        await env.wr(addr, rng.getrandbits(32), error=True)
+        assert await env.rd(addr) == before
+    log(dut, "writes to read-only registers raise PSLVERR and change nothing")
+
+    # Access unmapped and misaligned addresses
+    mapped = set(table)
+    holes = [a for a in range(0, 0x1000, 4) if a not in mapped]
+    for addr in rng.sample(holes, 40) + [0x001, 0x046, 0x103, 0x152, 0xFFC]:
+        await env.rd(addr, error=True)
+        await env.wr(addr, rng.getrandbits(32), error=True)
+    for addr, value in mirror.items():
+        if addr not in (STATUS,):
+            assert await env.rd(addr) == value, f"0x{addr:03x} changed by an erroneous write"
+    log(dut, "unmapped and misaligned addresses raise PSLVERR")
+
+    # Write only commit and clear bits of CTRL, which read back as zero
+    await env.wr(CTRL, 0x1)
+    assert await env.rd(CTRL) == 1
+    await env.wr(CTRL, 0x4)
+    assert await env.rd(CTRL) == 0
+    await env.wr(CTRL, 0x2, strb=0x2)
+    await env.clocks(10)
+    assert (await env.rd(STATUS)) >> 2 & 3 == 0, "commit without its byte strobe took effect"
+
+
+def rule_cases(build):
+    """One legal and one illegal set per validator rule."""
+    base = model.default_config(build)
+    cases = []
+
+    def case(reason, **fields):
+        cfg = base.copy()
+        for name, value in fields.items():
+            setattr(cfg, name, value)
+        cases.append((reason, cfg))
+
+    top = build.fft_max_log2
+    case(model.FFT_SIZE, fft_log2=6)
+    case(model.FFT_SIZE, fft_log2=top + 1, cp_len=(1 << (top + 1)) // 8)
+    case(0, fft_log2=top, cp_len=(1 << top) // 16, occ_half=(7 << top) // 16 - 1)
+    case(model.PREFIX, cp_len=7)
+    case(model.PREFIX, cp_len=33)
+    case(0, cp_len=8)
+    case(0, cp_len=32)
+    case(model.PERIOD, sample_period=3, ant_mask=1)
+    case(0, sample_period=4)
+    case(model.ANT_MASK, ant_mask=0)
+    if build.num_antennas < 4:
+        case(model.ANT_MASK, ant_mask=1 << build.num_antennas)
+    case(0, ant_mask=1 << (build.num_antennas - 1))
+    case(model.OCC_HALF, occ_half=56)
+    case(model.OCC_HALF, pilot_pairs=2, pilot_bin=[-3, 2] + [0] * 14, occ_half=3)
+    case(0, occ_half=55, pilot_bin=[-55, -15, 14, 54] + [0] * 12)
+    case(0, pilot_pairs=2, pilot_bin=[-4, 2] + [0] * 14, occ_half=4)
+    case(model.PILOT_COUNT, pilot_pairs=0)
+    case(model.PILOT_COUNT, pilot_pairs=17, occ_half=55)
+    case(0, pilot_pairs=16, pilot_bin=[-52 + 4 * i for i in range(8)] + [3 + 4 * i for i in range(8)])
+    case(model.PILOT_RANGE, pilot_bin=[-53, -15, 14, 42] + [0] * 12)
+    case(model.PILOT_RANGE, pilot_bin=[-43, -15, 14, 52] + [0] * 12)
+    case(model.PILOT_RANGE, pilot_bin=[-43, -1, 14, 42] + [0] * 12)
+    case(model.PILOT_RANGE, pilot_bin=[-43, 0, 14, 42] + [0] * 12)
+    case(0, pilot_bin=[-52, -2, 1, 51] + [0] * 12)
+    case(model.PILOT_OVERLAP, pilot_bin=[-43, -15, -14, 42] + [0] * 12)
+    case(model.PILOT_OVERLAP, pilot_bin=[42, -15, 14, 42] + [0] * 12)
+    case(0, pilot_bin=[-43, -15, -13, 42] + [0] * 12)
+    case(model.PILOT_SPAN, pilot_bin=[-20, -15, 14, 30] + [0] * 12)
+    case(0, pilot_bin=[-20, -15, 14, 31] + [0] * 12)
+    case(model.MODULATION, modulation=5)
+    case(0, modulation=4)
+    case(model.SYMBOLS, num_symbols=0)
+    case(0, num_symbols=1023)
+    case(model.TRACK_PERIOD, track_period=1)
+    case(model.TRACK_PERIOD, track_period=9)
+    case(0, track_period=2)
+    case(0, track_period=8)
+    case(model.SMOOTH_SPAN, smooth_span=4)
+    case(0, smooth_span=7)
+    case(model.ACQ_WINDOW, acq_window=4)
+    case(model.ACQ_WINDOW, acq_window=20)
+    case(model.ACQ_WINDOW, acq_window=10)
+    case(0, acq_window=8)
+    # Block mode fits, exactly full and one vector over
+    active = build.num_antennas
+    full = build.replay_depth // (128 * active) - 2
+    case(0, block_mode=1, num_symbols=full, sample_period=8)
+    case(model.REPLAY_FIT, block_mode=1, num_symbols=full + 1, sample_period=8)
+    if active == 4:
+        case(model.REPLAY_SLOT, block_mode=1, sample_period=4)
+    case(0, block_mode=1, ant_mask=1, sample_period=4, num_symbols=20)
+    return [(reason, cfg) for reason, cfg in cases]
+
+
+@cocotb.test()
+async def test_validator_rules(dut):
+    """Each rule with a legal and an illegal set, then random sets against the model."""
+    env = await setup(dut)
+    await env.wr(IRQ_ENABLE, 0x3FF)
+    rng = random.Random(5)
+    rejects = 0
+    cases = rule_cases(env.build)
+    for number in range(120):
+        cases.append((None, model.mutate(rng, model.legal_config(rng, env.build))))
+    tag = 1
+    for index, (reason, cfg) in enumerate(cases):
+        cfg.tag = tag
+        expected = model.validate(cfg, env.build)
+        if reason is not None:
+            assert expected == reason, f"case {index}: model gives {expected}, case says {reason}"
+        active_before = env.active_tag()
+        await env.program(cfg)
+        await env.commit(enable=0)
+        status = await env.wait_commit()
+        for _ in range(10):
+            if not status & 1:
+                break
+            status = await env.rd(STATUS)
+        result, code = status >> 2 & 3, status >> 4 & 0x1F
+        irq_status = await env.rd(IRQ_STATUS)
+        if expected:
+            rejects += 1
+            assert (result, code) == (2, expected), f"case {index}: result {result} code {code}, model {expected}"
+            assert env.active_tag() == active_before
+            assert irq_status & IRQ_REJECTED and dut.irq.value == 1
+        else:
+            assert (result, code) == (1, 0), f"case {index}: legal set gave result {result} code {code}"
+            assert env.active_tag() == tag
+            assert irq_status & IRQ_APPLIED
+        await env.wr(IRQ_STATUS, irq_status)
+        tag = tag % 255 + 1
+        if index % 20 == 0:
+            log(dut, f"validator case {index} of {len(cases)}: code {expected}")
+    assert await env.counter(CNT_REJECTS) == rejects
+    log(dut, f"{len(cases)} sets checked, {rejects} rejected as the model predicts")
+
+
+@cocotb.test()
+async def test_commit_snapshot_and_busy(dut):
+    """A shadow write and a second commit while a commit waits."""
+    env = await setup(dut)
+    cfg = model.default_config(env.build)
+    cfg.tag = 0x21
+    await env.program(cfg)
+    dut.armed.value = 1
+    await env.commit()
+    status = await env.wait_commit()
+    assert status & 2, "legal set should wait while the detector is armed"
+
+    # Change the shadow and commit again while the first one waits
+    await env.wr(0x040, 0x22)
+    await env.commit()
+    status = await env.rd(STATUS)
+    assert status >> 2 & 3 == 2 and status >> 4 & 0x1F == model.BUSY
+    assert status & 2, "the waiting commit must survive a busy rejection"
+    assert await env.counter(CNT_REJECTS) == 1
+    await env.clocks(20)
+    assert env.active_tag() == 0
+
+    # Release the detector, the snapshot applies
+    dut.armed.value = 0
+    await env.clocks(3)
+    assert env.active_tag() == 0x21, "the pending set is the snapshot at commit"
+    assert await env.rd(0x040) == 0x22
+    status = await env.rd(STATUS)
+    assert status & 3 == 0 and status >> 2 & 3 == 1
+    log(dut, "snapshot applied, shadow write and busy commit left it alone")
+
+
+@cocotb.test()
+async def test_activation_rules(dut):
+    """Activation blocked by armed, a candidate, a streaming burst and a replay."""
+    env = await setup(dut)
+    base = model.default_config(env.build)
+    await env.wr(CTRL, 1)
+
+    # Candidate in progress blocks
+    cfg = base.copy()
+    cfg.tag = 1
+    await env.program(cfg)
+    await env.candidate(1000)
+    await env.commit()
+    await env.clocks(30)
+    assert env.active_tag() == 0
+    await env.pulse(false_alarm=1)
+    await env.clocks(2)
+    assert env.active_tag() == 1
+    log(dut, "a candidate in acquisition held the commit back")
+
+    # Commit and candidate in the same cycle, the burst keeps the old set
+    cfg.tag = 2
+    cfg.modulation = 3
+    await env.program(cfg)
+    restarts = env.restarts
+    dut.armed.value = 1
+    await env.commit()
+    assert (await env.wait_commit()) & 2, "set should wait while armed"
+    env.samples_on = True
+    dut.armed.value = 0
+    await env.pulse(cand_valid=1, cand_start=env.now)
+    assert env.active_tag() == 1
+    burst = await env.lock_burst(env.now - 60)
+    assert burst["tag"] == 1, "the burst must keep the set active at its candidate"
+    assert env.active_tag() == 1, "a streaming burst blocks activation"
+    log(dut, "candidate won over a commit in the same cycle")
+
+    # Streaming ends when the last symbol's last sample arrives
+    end = model.symbol_end(burst["start"], 128, 16, 15)
+    while env.now < end - 2:
+        await env.clocks(1)
+    assert env.active_tag() == 1
+    await env.clocks(8)
+    assert env.active_tag() == 2
+    assert env.restarts == restarts, "a modulation change must not restart the detector"
+    log(dut, "applied once the last sample of the burst arrived")
+
+    # Replay pending blocks a geometry change but not a tag change
+    dut.replay_pending.value = 1
+    cfg.tag = 3
+    await env.program(cfg)
+    await env.commit()
+    await env.wait_commit()
+    await env.clocks(3)
+    assert env.active_tag() == 3
+    cfg.tag = 4
+    cfg.cp_len = 20
+    await env.program(cfg)
+    await env.commit()
+    await env.clocks(40)
+    assert env.active_tag() == 3
+    dut.replay_pending.value = 0
+    await env.clocks(3)
+    assert env.active_tag() == 4
+    assert env.restarts == restarts
+    log(dut, "a pending replay held back only the geometry change")
+
+    # Commit one cycle before a candidate, the burst gets the new set
+    cfg.tag = 6
+    await env.program(cfg)
+    dut.armed.value = 1
+    await env.commit()
+    await env.wait_commit()
+    dut.armed.value = 0
+    await env.clocks(1)
+    await env.pulse(cand_valid=1, cand_start=env.now)
+    assert env.active_tag() == 6
+    early = await env.lock_burst(env.now - 60)
+    assert early["tag"] == 6
+    await env.done(early)
+    while env.now < model.symbol_end(early["start"], 128, 20, 15) + 4:
+        await env.clocks(16)
+    log(dut, "a commit one cycle before the candidate reached the burst")
+
+    # A detection change restarts the detector
+    cfg.tag = 5
+    cfg.det_plateau = 40
+    await env.program(cfg)
+    await env.commit()
+    await env.wait_commit()
+    await env.clocks(3)
+    assert env.active_tag() == 5 and env.restarts == restarts + 1
+    env.samples_on = False
+    assert await env.counter(CNT_BURSTS) == 2
+
+
+@cocotb.test()
+async def test_four_slots(dut):
+    """Four bursts hold four slots and a fifth set waits for a free one."""
+    env = await setup(dut)
+    await env.wr(CTRL, 1)
+    env.samples_on = True
+    base = model.default_config(env.build)
+    base.num_symbols = 1
+    held = []
+    for tag in range(1, 5):
+        burst = await env.lock_burst(env.now)
+        held.append(burst)
+        assert burst["tag"] == tag - 1
+        cfg = base.copy()
+        cfg.tag = tag
+        await env.program(cfg)
+        await env.commit()
+        for _ in range(2000):
+            await env.clocks(16)
+            if env.active_tag() == tag or tag == 4:
+                break
+    slots = sorted(b["slot"] for b in held)
+    assert slots == [0, 1, 2, 3], f"bursts hold slots {slots}"
+    status = await env.rd(STATUS)
+    assert status >> 28 == 0xF and status & 2, "fifth set must wait with every slot held"
+    await env.clocks(200)
+    assert env.active_tag() == 3
+    log(dut, "fifth set waits while four bursts hold four slots")
+
+    # Free the oldest burst's slot
+    await env.done(held[0])
+    await env.clocks(3)
+    assert env.active_tag() == 4
+    assert int(dut.active_slot.value) == held[0]["slot"]
+    for burst in held[1:]:
+        await env.done(burst)
+    await env.clocks(2)
+    assert (await env.rd(STATUS)) >> 28 == 0
+    env.samples_on = False
+
+
+@cocotb.test()
+async def test_sequencer_paths(dut):
+    """Lock, missing lock in acquisition and in fine, false alarm and a newer candidate."""
+    env = await setup(dut)
+    await env.wr(IRQ_ENABLE, 0x3FF)
+    env.samples_on = True
+
+    # Disabled control ignores candidates
+    await env.candidate(100)
+    await env.clocks(2)
+    assert (await env.rd(STATUS)) >> 16 & 7 == 0
+    await env.wr(CTRL, 1)
+
+    # Missing lock from the acquisition metric
+    await env.candidate(200)
+    await env.clocks(2)
+    assert (await env.rd(STATUS)) >> 16 & 7 == 1 and dut.burst_active.value == 1
+    await env.acq(200, locked=0)
+    await env.clocks(2)
+    assert (await env.rd(STATUS)) >> 16 & 7 == 0 and dut.burst_active.value == 0
+
+    # Missing lock from the fine estimate
+    await env.candidate(300)
+    await env.clocks(3)
+    await env.acq(300)
+    await env.clocks(3)
+    assert (await env.rd(STATUS)) >> 16 & 7 == 2
+    await env.fine(in_range=0)
+    await env.clocks(2)
+
+    # False alarm and a newer candidate
+    await env.candidate(400)
+    await env.pulse(false_alarm=1)
+    await env.candidate(500)
+    await env.candidate(600)
+    await env.acq(600, locked=0)
+    await env.clocks(2)
+    assert not env.bursts
+    assert await env.counter(CNT_MISSING_LOCKS) == 4
+    assert await env.counter(CNT_FALSE_ALARMS) == 1
+    assert (await env.rd(STATUS)) >> 28 == 0, "dropped candidates must release their slot"
+    irq_status = await env.rd(IRQ_STATUS)
+    assert irq_status == IRQ_MISSING | IRQ_FALSE, f"irq status 0x{irq_status:x}"
+    log(dut, "missing locks and false alarms counted, no burst admitted")
+
+    # Lock and admit
+    start = env.now - 300
+    burst = await env.lock_burst(start, freq=-12345, coarse=-7)
+    assert burst == dict(id=0, slot=0, start=start, freq=(-12345) & 0xFFFFFFFF, emit=1, fallback=0, tag=0)
+    assert await env.rd(LB) == 1 << 31
+    assert await env.rd(LB + 4) == start
+    assert await env.rd(LB + 8) == (-7) & 0xFFFFFFFF
+    assert await env.rd(LB + 12) == (-12345) & 0xFFFFFFFF
+    assert await env.rd(LB + 16) == 16
+    await env.done(burst, snr=0x55)
+    await env.clocks(2)
+    assert await env.rd(LB + 16) == 16 | 1 << 21 | 0x55 << 24
+    second = await env.lock_burst(env.now - 300)
+    assert second["id"] == 1
+    await env.done(second)
+    assert await env.counter(CNT_BURSTS) == 2
+    log(dut, "locked bursts admitted with ids 0 and 1 and their statistics")
+
+    # Block-mode set falls back to successive mode
+    cfg = model.default_config(env.build)
+    cfg.tag = 0x42
+    cfg.block_mode = 1
+    cfg.num_symbols = 4
+    cfg.ant_mask = 1
+    await env.program(cfg)
+    await env.commit()
+    while env.active_tag() != 0x42:
+        await env.clocks(16)
+    fallback = await env.lock_burst(env.now - 300)
+    assert fallback["fallback"] == 1 and fallback["emit"] == 1
+    assert (await env.rd(IRQ_STATUS)) & IRQ_FALLBACK
+    await env.done(fallback)
+    env.samples_on = False
+
+
+@cocotb.test()
+async def test_preemption(dut):
+    """A new burst cuts the old one at the last symbol boundary before its start."""
+    env = await setup(dut)
+    await env.wr(CTRL, 1)
+    env.samples_on = True
+    rng = random.Random(3)
+    size, cp, symbols = 128, 16, 16
+    for trial in range(12):
+        old = await env.lock_burst(env.now - 400)
+        # Place the new start anywhere from the training block to past the burst
+        new_start = old["start"] + rng.randint(300, model.symbol_end(0, size, cp, symbols - 1) + 200)
+        if trial == 0:
+            new_start = old["start"] + model.symbol_end(0, size, cp, 4)
+        if trial == 1:
+            new_start = old["start"] + model.symbol_end(0, size, cp, 4) + 1
+        while env.now < new_start + 2 * size:
+            await env.clocks(1)
+        cuts = len(env.cuts)
+        expected = model.symbols_before(old["start"], size, cp, symbols, new_start)
+        new = await env.lock_burst(new_start)
+        await env.clocks(2)
+        if expected == symbols:
+            assert len(env.cuts) == cuts, "a burst that ended before the new start is not cut"
+        else:
+            cut = env.cuts[-1]
+            assert cut["id"] == old["id"]
+            assert cut["none_valid"] == int(expected == 0)
+            assert cut["last_valid"] == max(expected - 1, 0), f"trial {trial}: {cut} expected {expected}"
+        log(dut, f"preemption {trial}: old burst keeps {expected} symbols")
+        await env.done(old)
+        await env.done(new)
+        # Let the new burst arrive whole
+        while env.now < model.symbol_end(new["start"], size, cp, symbols - 1) + 2:
+            await env.clocks(16)
+    aborts = await env.counter(CNT_ABORTS)
+    assert aborts == len(env.cuts)
+    env.samples_on = False
+
+    # A missing lock leaves the streaming burst untouched
+    env.samples_on = True
+    old = await env.lock_burst(env.now - 300)
+    await env.clocks(500)
+    cuts = len(env.cuts)
+    await env.candidate(env.now - 200)
+    await env.acq(env.now - 200)
+    await env.clocks(10)
+    await env.fine(in_range=0)
+    await env.clocks(10)
+    assert len(env.cuts) == cuts
+    await env.done(old)
+    env.samples_on = False
+
+
+@cocotb.test()
+async def test_aborts(dut):
+    """Overflow, loss of every antenna and the burst timeout."""
+    env = await setup(dut)
+    await env.wr(CTRL, 1)
+    await env.wr(IRQ_ENABLE, 0x3FF)
+    size, cp, symbols = 128, 16, 16
+    full_mask = (1 << env.build.num_antennas) - 1
+
+    # Overflow on data symbol 5 keeps symbols 0 to 4
+    env.samples_on = True
+    burst = await env.lock_burst(env.now - 300)
+    await env.pulse(overflow=1, overflow_id=burst["id"], overflow_kind=2, overflow_symbol=5)
+    await env.clocks(2)
+    assert env.cuts[-1] == dict(id=burst["id"], last_valid=4, none_valid=0)
+    assert await env.counter(CNT_DROPPED) == 11
+    assert (await env.rd(LB + 16)) & 0x703FF == 2 << 16 | 5
+    await env.pulse(overflow=1, overflow_id=burst["id"], overflow_kind=2, overflow_symbol=7)
+    await env.clocks(2)
+    assert len(env.cuts) == 1, "a burst is cut only once"
+    await env.done(burst)
+    log(dut, "overflow cut keeps the symbols before the lost frame")
+
+    # Overflow on a channel-estimation frame keeps nothing
+    burst = await env.lock_burst(env.now - 300)
+    await env.pulse(overflow=1, overflow_id=burst["id"], overflow_kind=0, overflow_symbol=0)
+    await env.clocks(2)
+    assert env.cuts[-1] == dict(id=burst["id"], last_valid=0, none_valid=1)
+    await env.done(burst)
+
+    # Every antenna dropped keeps the symbols that have arrived
+    burst = await env.lock_burst(env.now - 300)
+    await env.clocks(800)
+    dut.ant_dropped.value = 1
+    await env.clocks(5)
+    assert len(env.cuts) == 2
+    arrived_limit = env.now
+    dut.ant_dropped.value = full_mask
+    await env.clocks(3)
+    expected = model.symbols_before(burst["start"], size, cp, symbols, arrived_limit + 1)
+    assert env.cuts[-1]["id"] == burst["id"]
+    assert env.cuts[-1]["last_valid"] == expected - 1, f"{env.cuts[-1]} expected {expected}"
+    dut.ant_dropped.value = 0
+    assert await env.counter(CNT_ANT_DROPS) == env.build.num_antennas
+    assert (await env.rd(LB + 16)) >> 20 & 1 == 1
+    await env.done(burst)
+    log(dut, "losing every antenna cut the burst after its arrived symbols")
+
+    # Timeout after the input stops
+    await env.wr(BURST_TIMEOUT, 100)
+    burst = await env.lock_burst(env.now - 300)
+    await env.clocks(600)
+    env.samples_on = False
+    stop = env.now
+    await env.clocks(95)
+    assert len(env.cuts) == 3
+    await env.clocks(10)
+    expected = model.symbols_before(burst["start"], size, cp, symbols, stop + 1)
+    assert env.cuts[-1]["last_valid"] == expected - 1 and len(env.cuts) == 4
+    assert (await env.rd(LB + 16)) >> 16 & 7 == 4
+    await env.done(burst)
+    assert await env.counter(CNT_ABORTS) == 4
+    assert await env.counter(CNT_OVERFLOWS) == 3
+    log(dut, "burst timeout cut the burst after its arrived symbols")
+
+
+@cocotb.test()
+async def test_collisions(dut):
+    """W1C against a new event, a read against an increment, clear against an event."""
+    env = await setup(dut)
+    await env.wr(CTRL, 1)
+    await env.wr(IRQ_ENABLE, IRQ_FALSE)
+    await env.pulse(false_alarm=1)
+    await env.clocks(2)
+    assert dut.irq.value == 1
+
+    # Clear the bit in the cycle of a new false alarm
+    await env.apb_raw(IRQ_STATUS, IRQ_FALSE, write=True, during=dict(false_alarm=1))
+    assert await env.rd(IRQ_STATUS) == IRQ_FALSE, "the event must win over W1C"
+    await env.apb_raw(IRQ_STATUS, IRQ_FALSE, write=True)
+    assert await env.rd(IRQ_STATUS) == 0
+    await env.clocks(2)
+    assert dut.irq.value == 0
+    log(dut, "W1C and a new event in one cycle leave the bit set")
+
+    # Read the counter in the cycle it increments
+    before = await env.counter(CNT_FALSE_ALARMS)
+    data, error, ready = await env.apb_raw(CNT + 4 * CNT_FALSE_ALARMS, during=dict(false_alarm=1))
+    assert (data, error, ready) == (before, 0, 1)
+    assert await env.counter(CNT_FALSE_ALARMS) == before + 1
+    log(dut, "a read in the cycle of an increment returns the old value")
+
+    # Clear the counters in the cycle of a new false alarm
+    await env.apb_raw(CTRL, 0x5, write=True, during=dict(false_alarm=1))
+    assert await env.counter(CNT_FALSE_ALARMS) == 1
+    assert await env.counter(CNT_REJECTS) == 0
+
+
+@cocotb.test()
+async def test_apb_reset_alone(dut):
+    """presetn in mid-operation resets only the APB side."""
+    env = await setup(dut)
+    await env.wr(CTRL, 1)
+    await env.wr(AGC, 0x80030123)
+    await env.wr(IRQ_ENABLE, 0x3FF)
+    env.samples_on = True
+    burst = await env.lock_burst(env.now - 300)
+
+    # Leave a commit waiting behind the streaming burst
+    cfg = model.default_config(env.build)
+    cfg.tag = 0x77
+    await env.program(cfg)
+    await env.commit()
+    await env.wait_commit()
+    await env.wr(0x040, 0x99)
+    counters = [await env.counter(i) for i in range(8)]
+    watched = ["active_slot", "burst_active", "agc_target", "agc_step", "stall_timeout"]
+    before = {name: int(getattr(dut, name).value) for name in watched}
+
+    # Pulse presetn for three clocks
+    dut.presetn.value = 0
+    saw_not_ready = False
+    for _ in range(6):
+        await FallingEdge(dut.clk)
+        dut.presetn.value = 0 if _ < 2 else 1
+        for name in watched:
+            assert int(getattr(dut, name).value) == before[name], f"{name} moved in presetn"
+        assert dut.cut_valid.value == 0 and dut.burst_valid.value == 0
+        saw_not_ready |= not dut.pready.value
+    assert saw_not_ready, "pready must drop while presetn is in effect"
+    await env.clocks(2)
+
+    # Check which state went back to reset
+    assert await env.rd(0x040) == 0
+    assert await env.rd(IRQ_ENABLE) == 0 and await env.rd(IRQ_STATUS) == 0
+    assert await env.rd(CTRL) == 1
+    assert await env.rd(AGC) == 0x80030123
+    for index in range(8):
+        assert await env.counter(index) == counters[index]
+    assert (await env.rd(STATUS)) & 2, "the waiting commit must survive presetn"
+    log(dut, "presetn cleared shadow and interrupts, kept datapath state")
+
+    # The waiting set applies once the burst has arrived
+    while env.now < model.symbol_end(burst["start"], 128, 16, 15) + 4:
+        await env.clocks(16)
+    await env.clocks(4)
+    assert env.active_tag() == 0x77
+    assert (await env.rd(IRQ_STATUS)) & IRQ_APPLIED
+    await env.done(burst)
+    env.samples_on = False
+
+
+@cocotb.test()
+async def test_block_reset_alone(dut):
+    """rst_n in mid-operation returns every state to reset."""
+    env = await setup(dut)
+    await env.wr(CTRL, 1)
+    env.samples_on = True
+    await env.lock_burst(env.now - 300)
+    await env.lock_burst(env.now - 100)
+    cfg = model.default_config(env.build)
+    cfg.tag = 9
+    await env.program(cfg)
+    await env.commit()
+    await env.candidate(env.now)
+    await env.clocks(2)
+
+    dut.rst_n.value = 0
+    await ReadOnly()
+    assert dut.pready.value == 0
+    await env.clocks(3)
+    assert dut.burst_active.value == 0 and dut.active_slot.value == 0
+    dut.rst_n.value = 1
+    await env.clocks(2)
+    table = reset_table(env.build)
+    for addr, value in sorted(table.items()):
+        assert await env.rd(addr) == value, f"0x{addr:03x} not at reset after rst_n"
+    await env.wr(CTRL, 1)
+    burst = await env.lock_burst(env.now - 300)
+    assert burst["id"] == 0, "burst ids restart at 0 after rst_n"
+    await env.done(burst)
+    env.samples_on = False
+    log(dut, "rst_n restored every register and restarted the burst ids")
+
+
+@cocotb.test()
+async def test_access_after_reset(dut):
+    """An access in the first cycle after each reset ends."""
+    env = await setup(dut)
+    for name in ("presetn", "rst_n"):
+        for write in (False, True):
+            await env.wr(DROP, 0x00050055)
+            getattr(dut, name).value = 0
+            await env.clocks(4)
+            getattr(dut, name).value = 1
+            # Wait for the first ready cycle and start the setup phase in it
+            while True:
+                await FallingEdge(dut.clk)
+                await ReadOnly()
+                if dut.pready.value:
+                    break
+            await Timer(1, unit="ps")
+            if write:
+                data, error, ready = await env.apb_raw(DROP, 0x00070077, write=True)
+                assert (error, ready) == (0, 1)
+                assert await env.rd(DROP) == 0x00070077
+            else:
+                expected = 0x00050055 if name == "presetn" else 0x00080100
+                data, error, ready = await env.apb_raw(DROP)
+                assert (data, error, ready) == (expected, 0, 1), f"{name}: read 0x{data:x}"
+            log(dut, f"{'write' if write else 'read'} right after {name} completed")

@@ -1,0 +1,468 @@
+// Burst sequencer
+
+module hm_ctrl_seq
+  import hm_pkg::*;
+  import hm_ctrl_pkg::*;
+#(
+    parameter hm_build_t Build = HmBuildLarge,
+    parameter type cfg_t = hm_cfg_t,
+    parameter type sample_t = hm_sample_t,
+    parameter type candidate_t = hm_candidate_t,
+    parameter type acq_t = hm_acq_result_t,
+    parameter type fine_t = hm_fine_t,
+    parameter type desc_t = hm_desc_t,
+    parameter type burst_t = hm_burst_t,
+    parameter type cut_t = hm_cut_t
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    enable_i,
+    input  cfg_t          [         HmNumSlots-1:0] cfg_slots_i,
+    input  logic          [        HmSlotWidth-1:0] active_slot_i,
+    input  logic          [     HmTimeoutWidth-1:0] burst_timeout_i,
+    input  logic                                    sample_valid_i,
+    // Only some fields of the stream structs are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sample_t                                 sample_i,
+    input  logic                                    cand_valid_i,
+    input  candidate_t                              cand_i,
+    input  logic                                    false_alarm_i,
+    input  logic                                    armed_i,
+    input  logic                                    acq_valid_i,
+    input  acq_t                                    acq_i,
+    input  logic                                    fine_valid_i,
+    input  fine_t                                   fine_i,
+    input  logic                                    overflow_i,
+    input  desc_t                                   overflow_desc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [      HmMaxAntennas-1:0] ant_dropped_i,
+    input  logic                                    burst_done_i,
+    input  logic          [     HmBurstIdWidth-1:0] done_burst_id_i,
+    output logic                                    burst_valid_o,
+    output burst_t                                  burst_o,
+    output logic                                    cut_valid_o,
+    output cut_t                                    cut_o,
+    output logic                                    burst_active_o,
+    output logic                                    front_quiet_o,
+    output logic                                    take_o,
+    output logic                                    release_o,
+    output logic          [        HmSlotWidth-1:0] release_slot_o,
+    output hm_seq_state_e                           state_o,
+    output logic                                    streaming_o,
+    output logic signed   [      HmCoarseWidth-1:0] admit_coarse_o,
+    output logic          [         HmTagWidth-1:0] admit_tag_o,
+    output logic          [    HmSymCountWidth-1:0] admit_symbols_o,
+    output hm_cut_cause_e                           cut_cause_o,
+    output logic          [    HmSymCountWidth-1:0] cut_delivered_o,
+    output logic          [    HmSymCountWidth-1:0] cut_dropped_o,
+    output logic          [                    1:0] false_alarms_o,
+    output logic                                    missing_lock_o,
+    output logic          [$clog2(HmMaxAntennas):0] ant_rises_o
+);
+
+  localparam int unsigned SizeWidth = HmMaxFftLog2 + 4;
+  localparam int unsigned RiseWidth = $clog2(HmMaxAntennas) + 1;
+  localparam logic [HmMaxAntennas-1:0] BuildMask = HmMaxAntennas'((1 << Build.num_antennas) - 1);
+
+  typedef logic [HmTimeWidth-1:0] time_t;
+  typedef logic [HmSymCountWidth-1:0] count_t;
+
+  // Front part
+  hm_seq_state_e state_q;
+  logic [HmSlotWidth-1:0] front_slot_q;
+  time_t front_start_q;
+  logic signed [HmCoarseWidth-1:0] front_coarse_q;
+  logic signed [HmFreqWidth-1:0] front_freq_q;
+  logic [HmBurstIdWidth-1:0] next_id_q;
+
+  // Stream record
+  logic stream_valid_q;
+  logic stream_cut_q;
+  logic [HmBurstIdWidth-1:0] stream_id_q;
+  count_t stream_symbols_q;
+  time_t stream_length_q;
+  logic [HmMaxAntennas-1:0] stream_mask_q;
+  count_t stream_count_q;
+  time_t stream_end_q;
+
+  // Cut search
+  count_t walk_count_q;
+  time_t walk_end_q;
+  time_t walk_prev_q;
+
+  // Input activity
+  time_t arrived_q;
+  time_t quiet_clocks_q;
+  logic [HmMaxAntennas-1:0] dropped_q;
+
+  // Front configuration, registered because it feeds the admission adders
+  /* verilator lint_off UNUSEDSIGNAL */
+  cfg_t front_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  time_t front_length_q;
+  time_t front_offset_q;
+  count_t front_symbols_q;
+  logic [HmMaxAntennas-1:0] front_mask_q;
+  logic front_block_q;
+  logic [HmTagWidth-1:0] front_tag_q;
+
+  // Registered outputs
+  logic burst_valid_q;
+  burst_t burst_q;
+  logic cut_valid_q;
+  cut_t cut_q;
+  hm_cut_cause_e cut_cause_q;
+  count_t cut_delivered_q;
+  count_t cut_dropped_q;
+  logic signed [HmCoarseWidth-1:0] admit_coarse_q;
+  logic [HmTagWidth-1:0] admit_tag_q;
+  count_t admit_symbols_q;
+
+  logic candidate;
+  logic live;
+  logic open_record;
+  logic walk_up;
+  logic walk_down;
+  logic walk_done;
+  logic fine_lock;
+  logic admit;
+  logic preempt;
+  logic overflow_hit;
+  logic antennas_lost;
+  logic timed_out;
+  logic cut;
+  hm_cut_cause_e cause;
+  count_t delivered;
+  logic [SizeWidth-1:0] size;
+  logic [SizeWidth-1:0] symbol_length;
+
+  // Classify the inputs
+  assign candidate = cand_valid_i && enable_i;
+  assign open_record = stream_valid_q && !stream_cut_q;
+  assign live = open_record && (stream_count_q < stream_symbols_q);
+  assign fine_lock = (state_q == HmSeqFine) && fine_valid_i && fine_i.in_range;
+
+  // Step the cut search towards the new start
+  assign walk_up = (walk_count_q < stream_symbols_q) && time_before(walk_end_q, front_start_q);
+  assign walk_down = (walk_count_q != '0) && !time_before(walk_prev_q, front_start_q);
+  assign walk_done = !stream_valid_q || (!walk_up && !walk_down);
+
+  // Admit on a fine lock once the cut search has settled
+  assign admit = (fine_lock || (state_q == HmSeqAdmit)) && walk_done;
+
+  // Collect cut causes, highest precedence first
+  assign preempt = admit && open_record && (walk_count_q < stream_symbols_q);
+  assign overflow_hit = overflow_i && open_record && !overflow_desc_i.replay
+      && (overflow_desc_i.burst_id == stream_id_q);
+  assign antennas_lost = live && ((ant_dropped_i & stream_mask_q) == stream_mask_q);
+  assign timed_out = live && (burst_timeout_i != '0) && (quiet_clocks_q >= burst_timeout_i);
+  assign cut = preempt || overflow_hit || antennas_lost || timed_out;
+
+  always_comb begin
+    cause = HmCutNone;
+    delivered = stream_count_q;
+    if (preempt) begin
+      cause = HmCutPreempt;
+      delivered = walk_count_q;
+    end else if (overflow_hit) begin
+      cause = HmCutOverflow;
+      delivered = (overflow_desc_i.kind == HmFrameData) ? overflow_desc_i.symbol : '0;
+    end else if (antennas_lost) begin
+      cause = HmCutAntennas;
+    end else if (timed_out) begin
+      cause = HmCutTimeout;
+    end
+  end
+
+  // Front state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= HmSeqIdle;
+      front_slot_q <= '0;
+    end else begin
+      case (state_q)
+        HmSeqIdle: begin
+          if (candidate) begin
+            state_q <= HmSeqAcquire;
+          end
+        end
+        HmSeqAcquire: begin
+          if (candidate) begin
+            state_q <= HmSeqAcquire;
+          end else if (false_alarm_i) begin
+            state_q <= HmSeqIdle;
+          end else if (acq_valid_i) begin
+            state_q <= acq_i.locked ? HmSeqFine : HmSeqIdle;
+          end
+        end
+        HmSeqFine: begin
+          if (fine_lock && !walk_done) begin
+            state_q <= HmSeqAdmit;
+          end else if (candidate) begin
+            state_q <= HmSeqAcquire;
+          end else if (fine_valid_i) begin
+            state_q <= HmSeqIdle;
+          end
+        end
+        HmSeqAdmit: begin
+          if (walk_done) begin
+            state_q <= HmSeqIdle;
+          end
+        end
+        default: begin
+          state_q <= HmSeqIdle;
+        end
+      endcase
+      if (take_o) begin
+        front_slot_q <= active_slot_i;
+      end
+    end
+  end
+
+  // Take and release slot references
+  always_comb begin
+    take_o = 1'b0;
+    release_o = 1'b0;
+    missing_lock_o = 1'b0;
+    false_alarms_o = 2'(false_alarm_i);
+    case (state_q)
+      HmSeqIdle: begin
+        take_o = candidate;
+      end
+      HmSeqAcquire: begin
+        take_o = candidate;
+        release_o = candidate || false_alarm_i || (acq_valid_i && !acq_i.locked);
+        missing_lock_o = candidate || (!false_alarm_i && acq_valid_i && !acq_i.locked);
+      end
+      HmSeqFine: begin
+        if (fine_lock) begin
+          take_o = candidate && walk_done;
+          false_alarms_o = 2'(false_alarm_i) + 2'(candidate && !walk_done);
+        end else begin
+          take_o = candidate;
+          release_o = candidate || fine_valid_i;
+          missing_lock_o = candidate || fine_valid_i;
+        end
+      end
+      HmSeqAdmit: begin
+        false_alarms_o = 2'(false_alarm_i) + 2'(candidate);
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign release_slot_o = front_slot_q;
+
+  // Keep the acquisition result and the fine estimate
+  always_ff @(posedge clk_i) begin
+    if ((state_q == HmSeqAcquire) && !candidate && !false_alarm_i && acq_valid_i) begin
+      front_start_q  <= acq_i.start;
+      front_coarse_q <= acq_i.coarse_offset;
+    end
+    if (fine_lock) begin
+      front_freq_q <= fine_i.freq;
+    end
+  end
+
+  // Derive the front burst's symbol geometry
+  assign front_cfg = cfg_slots_i[front_slot_q];
+  assign size = SizeWidth'(1) << front_cfg.fft_log2;
+  assign symbol_length = size + SizeWidth'(front_cfg.cp_len);
+
+  always_ff @(posedge clk_i) begin
+    front_length_q <= HmTimeWidth'(symbol_length);
+    front_offset_q <= HmTimeWidth'(size << 1) + HmTimeWidth'(symbol_length << 1)
+        + HmTimeWidth'(symbol_length) - HmTimeWidth'(1);
+    front_symbols_q <= front_cfg.num_symbols;
+    front_mask_q <= front_cfg.ant_mask & BuildMask;
+    front_block_q <= front_cfg.block_mode;
+    front_tag_q <= front_cfg.tag;
+  end
+
+  // Stream record and symbol tracking
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_valid_q <= 1'b0;
+      stream_cut_q <= 1'b0;
+      stream_id_q <= '0;
+      stream_symbols_q <= '0;
+      stream_length_q <= '0;
+      stream_mask_q <= '0;
+      stream_count_q <= '0;
+      stream_end_q <= '0;
+      next_id_q <= '0;
+    end else begin
+      if (admit) begin
+        stream_valid_q <= 1'b1;
+        stream_cut_q <= 1'b0;
+        stream_id_q <= next_id_q;
+        stream_symbols_q <= front_symbols_q;
+        stream_length_q <= front_length_q;
+        stream_mask_q <= front_mask_q;
+        stream_count_q <= '0;
+        stream_end_q <= front_start_q + front_offset_q;
+        next_id_q <= next_id_q + HmBurstIdWidth'(1);
+      end else begin
+        if (cut) begin
+          stream_cut_q <= 1'b1;
+        end
+        if (burst_done_i && stream_valid_q && (done_burst_id_i == stream_id_q)) begin
+          stream_valid_q <= 1'b0;
+        end
+        if (stream_valid_q && (stream_count_q < stream_symbols_q) && !time_before(
+                arrived_q, stream_end_q
+            )) begin
+          stream_count_q <= stream_count_q + count_t'(1);
+          stream_end_q   <= stream_end_q + stream_length_q;
+        end
+      end
+    end
+  end
+
+  // Search for the cut point from the tracker's position
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_count_q <= '0;
+      walk_end_q   <= '0;
+      walk_prev_q  <= '0;
+    end else if ((state_q == HmSeqAcquire) && !candidate && !false_alarm_i && acq_valid_i) begin
+      walk_count_q <= stream_count_q;
+      walk_end_q   <= stream_end_q;
+      walk_prev_q  <= stream_end_q - stream_length_q;
+    end else if (walk_up) begin
+      walk_count_q <= walk_count_q + count_t'(1);
+      walk_end_q   <= walk_end_q + stream_length_q;
+      walk_prev_q  <= walk_end_q;
+    end else if (walk_down) begin
+      walk_count_q <= walk_count_q - count_t'(1);
+      walk_end_q   <= walk_prev_q;
+      walk_prev_q  <= walk_prev_q - stream_length_q;
+    end
+  end
+
+  // Track input arrival, quiet time and antenna drops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrived_q <= '0;
+      quiet_clocks_q <= '0;
+      dropped_q <= '0;
+    end else begin
+      if (sample_valid_i && sample_i.vector_last) begin
+        arrived_q <= sample_i.time_index;
+      end
+      if (sample_valid_i || !live) begin
+        quiet_clocks_q <= '0;
+      end else if (quiet_clocks_q != '1) begin
+        quiet_clocks_q <= quiet_clocks_q + time_t'(1);
+      end
+      dropped_q <= ant_dropped_i & BuildMask;
+    end
+  end
+
+  // Count rising drop flags
+  always_comb begin
+    ant_rises_o = '0;
+    for (int a = 0; a < HmMaxAntennas; a++) begin
+      ant_rises_o = ant_rises_o + RiseWidth'(ant_dropped_i[a] && BuildMask[a] && !dropped_q[a]);
+    end
+  end
+
+  // Register the admission and the cut
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_valid_q <= 1'b0;
+      cut_valid_q   <= 1'b0;
+    end else begin
+      burst_valid_q <= admit;
+      cut_valid_q   <= cut;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (admit) begin
+      burst_q.burst_id <= next_id_q;
+      burst_q.slot <= front_slot_q;
+      burst_q.start <= front_start_q;
+      burst_q.freq <= fine_lock ? fine_i.freq : front_freq_q;
+      burst_q.emit <= 1'b1;
+      burst_q.fallback <= front_block_q;
+      admit_coarse_q <= front_coarse_q;
+      admit_tag_q <= front_tag_q;
+      admit_symbols_q <= front_symbols_q;
+    end
+    if (cut) begin
+      cut_q.replay <= 1'b0;
+      cut_q.burst_id <= stream_id_q;
+      cut_q.last_valid <= (delivered == '0) ? '0 : delivered - count_t'(1);
+      cut_q.none_valid <= delivered == '0;
+      cut_cause_q <= cause;
+      cut_delivered_q <= delivered;
+      cut_dropped_q <= stream_symbols_q - delivered;
+    end
+  end
+
+  assign burst_valid_o = burst_valid_q;
+  assign burst_o = burst_q;
+  assign cut_valid_o = cut_valid_q;
+  assign cut_o = cut_q;
+  assign cut_cause_o = cut_cause_q;
+  assign cut_delivered_o = cut_delivered_q;
+  assign cut_dropped_o = cut_dropped_q;
+  assign admit_coarse_o = admit_coarse_q;
+  assign admit_tag_o = admit_tag_q;
+  assign admit_symbols_o = admit_symbols_q;
+  assign burst_active_o = (state_q != HmSeqIdle) || live;
+  assign front_quiet_o = (state_q == HmSeqIdle) && !cand_valid_i && !armed_i && !live;
+  assign state_o = state_q;
+  assign streaming_o = live;
+
+  // Compare two time indices across the wrap
+  function automatic logic time_before(input time_t a, input time_t b);
+    time_t difference;
+    difference = a - b;
+    return difference[HmTimeWidth-1];
+  endfunction
+
+
+`ifndef SYNTHESIS
+  // Waived because disable iff samples the asynchronous reset at the clock
+  /* verilator lint_off SYNCASYNCNET */
+  // Legal front state
+  a_state_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q inside {HmSeqIdle, HmSeqAcquire,
+                                                                          HmSeqFine, HmSeqAdmit});
+
+  // Tracker and search stay within the burst
+  a_count_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stream_valid_q |-> stream_count_q <= stream_symbols_q);
+
+  a_walk_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q inside {HmSeqFine, HmSeqAdmit}) && stream_valid_q
+      |-> walk_count_q <= stream_symbols_q);
+
+  // A burst is cut at most once and keeps fewer symbols than it has
+  a_cut_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cut |-> !stream_cut_q);
+
+  a_cut_short :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cut |-> delivered < stream_symbols_q
+      || cause == HmCutOverflow);
+
+  // Burst ids step by one
+  a_id_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admit |=> next_id_q == $past(
+      next_id_q
+  ) + HmBurstIdWidth'(1));
+
+  // Admission only from a lock
+  a_admit_from_lock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit |-> state_q inside {HmSeqFine, HmSeqAdmit});
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
