@@ -4,8 +4,9 @@ Detector
 hm_detect correlates the sample stream with itself at a lag of N vectors
 over a window of N vectors, sums over the antennas and normalizes by the
 energy of the same samples. A metric above the threshold for long enough
-raises a burst candidate whose coarse start is the peak of the correlation
-magnitude. The detector runs without pause and never stalls its input.
+raises a burst candidate whose coarse start comes from the peak of the
+squared correlation magnitude summed over three vectors. The detector runs
+without pause and never stalls its input.
 
 Ports
 -----
@@ -67,16 +68,29 @@ Q0.16 units as M16, and the arm level is ``det_threshold >> 1``.
 Peak and plateau
 ----------------
 
-The peak quantity is the full-precision A(t) = P_re(t)^2 + P_im(t)^2, which
-depends only on the signal and not on the normalization. Each vector with
-a valid window passes these rules, with L = 4 ``det_plateau`` vectors and a
-hold of 16 vectors:
+The peak quantity is the sum of the full-precision squared magnitude over
+the last three vectors,
+
+.. math::
+
+   S(t) = A(t) + A(t-1) + A(t-2), \qquad A(t) = P_{re}(t)^2 + P_{im}(t)^2
+
+which depends only on the signal and not on the normalization. S is valid
+for vector t when the window is valid for t, t - 1 and t - 2. A later vector
+becomes the peak only when it beats the bar that the current peak set,
+
+.. math::
+
+   \text{bar} = S_{peak} + \lfloor S_{peak} / N \rfloor
+
+with a strict comparison S(t) > bar. Each vector with a valid S passes these
+rules, with L = 4 ``det_plateau`` vectors and a hold of 16 vectors:
 
 =========  ================================  ==========  ===============================================
 state      condition                         next        action
 =========  ================================  ==========  ===============================================
-idle       M16 >= threshold                  above       run = 1, peak = A, peak time = t, since = 0
-above      M16 >= threshold                  above       run + 1, a strictly larger A becomes the peak
+idle       M16 >= threshold                  above       run = 1, peak at t, since = 0
+above      M16 >= threshold                  above       run + 1, S > bar moves the peak to t
                                                          (since = 0), otherwise since + 1
 above      run >= L and since >= 16          raised      candidate
 above      M16 < threshold and run >= L      raised      candidate
@@ -84,12 +98,13 @@ above      M16 < threshold and run < L       idle        ``false_alarm_o``
 raised     M16 < arm level                   idle
 =========  ================================  ==========  ===============================================
 
-run and since saturate. The candidate carries
-``coarse_start = peak time - (2N - 1)`` modulo 2^24 and ``peak_metric`` =
-M16 of the peak vector. A plateau gives at most one candidate, because the
-detector rearms only when the metric falls below the arm level.
-``armed_o`` is high while M16 is at or above the arm level or the state is
-above.
+Moving the peak to t sets the peak time to t, the bar from S(t) and the
+peak metric to M16 of vector t - 1. run and since saturate. The candidate
+carries ``coarse_start = peak time - 2N`` modulo 2^24, which is the window
+start of the middle vector t - 1, and ``peak_metric``. A plateau gives at
+most one candidate, because the detector rearms only when the metric falls
+below the arm level. ``armed_o`` is high while M16 is at or above the arm
+level or the state is above.
 
 Coarse start and its bias
 -------------------------
@@ -98,15 +113,19 @@ The window that ends at t = s + 2N - 1 covers both copies of B exactly, s
 being the burst start. Moving it d vectors earlier replaces d coherent
 pairs with pairs of noise and B, and moving it later replaces d pairs with
 pairs of B and the prefix of CES1. Either way |P| falls by d times the
-signal power, so without noise |P| is a symmetric triangle with its apex at
-the burst start. With noise the estimate skews late, because the pairs that
-enter on the late side multiply two signal samples and fluctuate more than
-the signal-by-noise pairs on the early side. The time-symmetric halves
-of B do not matter, because the lag is a whole copy. The energy falls on
-the early side only, so M peaks at the same point but is flatter before it,
-which is why the peak search uses A and not M. Noise makes the apex wander
-by a few vectors. The measured error, including this skew, is in the
-results table.
+signal power on average, so without noise |P| is a triangle with its apex
+at the burst start. The fall is not uniform from vector to vector, because
+the samples of B that leave and enter the window differ in power. For
+N = 512 the mean profile is nearly flat for one vector on either side of
+the apex and for three vectors from the third one on. The late side is
+noisier than the early side, because its pairs multiply two signal samples.
+The argmax of A alone therefore lands late, sometimes on the flat part
+three to seven vectors after the apex. The three-vector sum smooths the flat
+top, and the bar of 1/N (half the mean relative change of S from one vector
+to the next) keeps a late vector that is only as large as the apex from
+taking the peak. The energy falls on the
+early side only, so M peaks at the same point but is flatter before it,
+which is why the peak search uses S and not M.
 
 Restart and configuration
 -------------------------
@@ -131,8 +150,8 @@ Latency
 -------
 
 A candidate or false alarm pulses 27 clocks after the last sample of the
-vector that decides it enters. A candidate is raised at most 16 vectors after the
-apex of the triangle when the plateau is long enough by then.
+vector that decides it enters. A candidate is raised at most 17 vectors
+after the apex of the triangle when the plateau is long enough by then.
 
 Memories
 --------
@@ -147,6 +166,18 @@ terms delay line   N_max               54           110,592 bits
 Both are two-port (``hm_ram_1r1w``). Each address is read and written in
 the same clock, and the read returns the old word.
 
+In the large build both lines are deeper than the largest two-port macro of
+IHP SG13G2 (1024 x 32). They are kept as two-port memories, and the
+synthesis view of the RAM wrapper banks them by address and slices them by
+width. The raw line takes eight 1024 x 16 macros and the terms line four
+1024 x 32 macros, about 2.3 mm\ :sup:`2` in all by the macro areas in the
+wrapper's table. A single-port layout with two samples or two terms per
+word, read and written in alternate clocks, would fit 1024 x 32 and
+1024 x 64 single-port macros in about half that area. It was not chosen,
+because it needs a write buffer and a read-ahead on both lines and changes
+the pipeline timing that the detector model follows. The small build
+(N_max = 512) needs no banking by address.
+
 Results
 -------
 
@@ -160,14 +191,12 @@ quantity                               value
 =====================================  ============================
 bursts detected                        1,000 of 1,000
 false alarms, extra candidates         0, 0
-error histogram (vectors: bursts)      -1: 2, 0: 738, 1: 239, 2: 17,
-                                       3: 2, 4: 1, 5: 1
-mean error                             +0.29 vectors
-99.9 % of \|error\| within           5 vectors
-within W = 16 (\|error\| <= 7)        1,000 (100 %)
-within W = 8 (\|error\| <= 3)         998 (99.8 %)
+error histogram (vectors: bursts)      -1: 89, 0: 906, 1: 4, 2: 1
+mean error                             -0.083 vectors
+largest \|error\|                      2 vectors
+within W = 8 (\|error\| <= 3)           1,000 (100 %)
+within W = 16 (\|error\| <= 7)          1,000 (100 %)
 =====================================  ============================
 
-The estimator meets the window requirement for W = 12 and W = 16 but not
-for W = 8, where it reaches 99.8 % instead of 99.9 %. The unit test keeps
-the W = 8 check as an expected failure.
+On the same 1,000 bursts the argmax of A alone puts 998 within W = 8
+(errors of 4 and 5 vectors) with a mean error of +0.29 vectors.

@@ -130,11 +130,21 @@ empty and another active antenna has a sample waiting, and holds otherwise.
 When it reaches ``stall_timeout_i`` the antenna is stalled. ``ant_stalled_o``
 shows the stalled antennas.
 
-A stalled antenna rejoins only when ``burst_active_i`` is low and its lane
-holds a sample again, and only between vectors. Rejoining starts a flush of
-16 clocks. During the flush every lane is drained and the join emits
-nothing, so the streams restart aligned on the samples that arrive after
-it. An antenna that leaves the active mask is no longer stalled.
+A stalled antenna rejoins only when ``burst_active_i`` is low and its
+samples flow again. Its lane is still drained, so a sample that arrives while
+the join is inside a vector is remembered as a flag until the next clock
+between vectors. The flag is cleared while ``burst_active_i`` is high, so
+only samples seen while idle count. Rejoining starts a flush of 32 clocks.
+In the clock of the rejoin and during the flush every lane is drained and
+the join emits nothing. The streams then restart on the first samples that
+arrive after the flush. They are realigned exactly when every antenna
+delivers the samples of one instant in the same clock. With skewed streams
+the antennas can restart one sample apart. An antenna that leaves the active
+mask is no longer stalled.
+
+While an active antenna waits for its stall timeout, the other lanes fill at
+their sample rate. Each lane holds 18 samples (skid buffer and FIFO), so a
+timeout above 18 R clocks backpressures the healthy antennas.
 
 Drops
 -----

@@ -149,7 +149,7 @@ module hm_detect
   logic metric_window;
   logic [HmTimeWidth-1:0] metric_time;
   logic [HmMetricWidth-1:0] metric;
-  logic [2*SumWidth:0] magnitude;
+  logic [2*SumWidth+2:0] magnitude;
 
   // Reduce a component to 8 bits, round half up, symmetric clamp
   function automatic q_t reduce(input logic signed [HmSampleWidth-1:0] x);
@@ -519,7 +519,7 @@ module hm_detect
   // Plateau and peak search
   hm_detect_plateau #(
       .cand_t        (cand_t),
-      .MagnitudeWidth(2 * SumWidth + 1)
+      .MagnitudeWidth(2 * SumWidth + 3)
   ) u_plateau (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -546,14 +546,10 @@ module hm_detect
 `ifndef SYNTHESIS
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
-  // Start checking after the first reset, because the first evaluation sees random state
-  bit reset_seen;
-  initial reset_seen = 1'b0;
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  // Skip the evaluation at time zero, which sees the random power-up state before the
+  // testbench drives the reset
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
 
   // Parameter checks
   initial begin
@@ -565,20 +561,18 @@ module hm_detect
 
   // Input samples in range
   a_antenna_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       smp_valid_i |-> 32'(smp_i.antenna) < NumAnt);
   a_input_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) smp_valid_i |-> !$isunknown(
-      smp_i
-  ));
+  assert property (@(posedge clk_i) disable iff (checks_off) smp_valid_i |-> !$isunknown(smp_i));
 
   // Counters stay inside the window
   a_win_count_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) win_count_q <= fft_size);
+  assert property (@(posedge clk_i) disable iff (checks_off) win_count_q <= fft_size);
   a_valid_count_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) valid_count_q <= win_count_q);
+  assert property (@(posedge clk_i) disable iff (checks_off) valid_count_q <= win_count_q);
   a_raw_count_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) raw_count_q <= fft_size + 1'b1);
+  assert property (@(posedge clk_i) disable iff (checks_off) raw_count_q <= fft_size + 1'b1);
 
   // Sums match their terms, so the metric never exceeds one
   logic [SumWidth:0] abs_re;
@@ -587,7 +581,7 @@ module hm_detect
   assign abs_im = (SumWidth + 1)'(p_im_q[SumWidth-1] ? -p_im_q : p_im_q);
 
   a_correlation_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       sums_valid_q |-> (abs_re << 1) <= (SumWidth + 1)'(energy_q) &&
       (abs_im << 1) <= (SumWidth + 1)'(energy_q));
   /* verilator lint_on SYNCASYNCNET */

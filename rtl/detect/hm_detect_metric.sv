@@ -3,7 +3,8 @@ module hm_detect_metric
   import hm_pkg::*;
 #(
     parameter  int unsigned SumWidth       = 29,
-    localparam int unsigned MagnitudeWidth = 2 * SumWidth + 1
+    localparam int unsigned SquareSumWidth = 2 * SumWidth + 1,
+    localparam int unsigned MagnitudeWidth = SquareSumWidth + 2
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -34,7 +35,8 @@ module hm_detect_metric
   localparam int unsigned RecipLatency = 10;
   localparam int unsigned MultLatency = 2;
   localparam int unsigned Latency = NormLatency + 1 + RecipLatency + 2 * MultLatency + 1;
-  localparam int unsigned MagnitudeLatency = MultLatency + 1;
+  localparam int unsigned SquareLatency = MultLatency + 1;
+  localparam int unsigned MagnitudeLatency = SquareLatency + 1;
   localparam logic [NormWidth-1:0] NormHalf = {1'b1, {(NormWidth - 1) {1'b0}}};
 
   typedef logic signed [NormWidth-1:0] norm_t;
@@ -77,7 +79,10 @@ module hm_detect_metric
   // Magnitude
   logic signed [2*SumWidth-1:0] mag_re;
   logic signed [2*SumWidth-1:0] mag_im;
-  logic [MagnitudeWidth-1:0] mag_sum_q;
+  logic [SquareSumWidth-1:0] mag_sum_q;
+  logic mag_valid;
+  logic [1:0][SquareSumWidth-1:0] mag_prev_q;
+  logic [MagnitudeWidth-1:0] box_q;
 
   // Bring the energy to [0.5, 1)
   hm_normalize #(
@@ -204,7 +209,30 @@ module hm_detect_metric
   );
 
   always_ff @(posedge clk_i) begin
-    mag_sum_q <= MagnitudeWidth'(unsigned'(mag_re)) + MagnitudeWidth'(unsigned'(mag_im));
+    mag_sum_q <= SquareSumWidth'(unsigned'(mag_re)) + SquareSumWidth'(unsigned'(mag_im));
+  end
+
+  hm_valid_delay #(
+      .Width(1),
+      .Depth(SquareLatency)
+  ) u_mag_valid (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (valid_i),
+      .q_o   (mag_valid)
+  );
+
+  // Sum the magnitudes of the last three vectors
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mag_prev_q <= '0;
+      box_q      <= '0;
+    end else if (mag_valid) begin
+      mag_prev_q[0] <= mag_sum_q;
+      mag_prev_q[1] <= mag_prev_q[0];
+      box_q <= MagnitudeWidth'(mag_sum_q) + MagnitudeWidth'(mag_prev_q[0]) +
+          MagnitudeWidth'(mag_prev_q[1]);
+    end
   end
 
   hm_delay #(
@@ -212,7 +240,7 @@ module hm_detect_metric
       .Depth(Latency - MagnitudeLatency)
   ) u_mag_delay (
       .clk_i(clk_i),
-      .d_i  (mag_sum_q),
+      .d_i  (box_q),
       .q_o  (magnitude_o)
   );
 
@@ -248,14 +276,10 @@ module hm_detect_metric
 `ifndef SYNTHESIS
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
-  // Start checking after the first reset, because the first evaluation sees random state
-  bit reset_seen;
-  initial reset_seen = 1'b0;
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  // Skip the evaluation at time zero, which sees the random power-up state before the
+  // testbench drives the reset
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
 
   // Parameter checks
   initial begin
@@ -265,7 +289,7 @@ module hm_detect_metric
 
   // The normalized correlation fits its 16 bits
   a_norm_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       norm_valid |-> (shifted_re >>> NormDrop) == WideWidth'(norm_t'(shifted_re >>> NormDrop)) &&
       (shifted_im >>> NormDrop) == WideWidth'(norm_t'(shifted_im >>> NormDrop)));
   /* verilator lint_on SYNCASYNCNET */

@@ -26,6 +26,8 @@ module hm_detect_plateau
   localparam int unsigned PlateauUnitLog2 = 2;
   localparam logic [RunWidth-1:0] RunMax = '1;
   localparam logic [HoldWidth-1:0] HoldDone = HoldWidth'(HoldVectors);
+  localparam int unsigned BarWidth = MagnitudeWidth + 1;
+  localparam int unsigned BoxVectors = 3;
 
   typedef enum logic [1:0] {
     StateIdle   = 2'd0,
@@ -39,8 +41,9 @@ module hm_detect_plateau
   logic [RunWidth-1:0] run_d;
   logic [HoldWidth-1:0] since_q;
   logic [HoldWidth-1:0] since_d;
-  logic [MagnitudeWidth-1:0] peak_q;
-  logic [MagnitudeWidth-1:0] peak_d;
+  logic [BarWidth-1:0] bar_q;
+  logic [BarWidth-1:0] bar_d;
+  logic [BarWidth-1:0] bar_next;
   logic [HmTimeWidth-1:0] peak_time_q;
   logic [HmTimeWidth-1:0] peak_time_d;
   logic [HmMetricWidth-1:0] peak_metric_q;
@@ -52,6 +55,9 @@ module hm_detect_plateau
   logic raise;
   logic false_alarm;
   logic [HmTimeWidth-1:0] lead;
+  logic [BoxVectors-2:0] window_prev_q;
+  logic [HmMetricWidth-1:0] metric_prev_q;
+  logic box_window;
 
   logic cand_valid_q;
   cand_t cand_q;
@@ -63,12 +69,30 @@ module hm_detect_plateau
   assign above = (metric_i >= threshold_i);
   assign arm_level = (metric_i >= (threshold_i >> 1));
 
+  // Track the window and metric of the vectors in the magnitude sum
+  assign box_window = window_i && (window_prev_q == '1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_prev_q <= '0;
+      metric_prev_q <= '0;
+    end else if (valid_i) begin
+      window_prev_q <= {window_prev_q[BoxVectors-3:0], window_i};
+      metric_prev_q <= metric_i;
+    end
+  end
+
+  // Raise the bar by 1/N of a new peak
+  // A later vector must beat the peak by this margin, which keeps the noisier late side of the
+  // triangle from pulling the peak late.
+  assign bar_next = BarWidth'(magnitude_i) + BarWidth'(magnitude_i >> fft_log2_i);
+
   // Step once per vector
   always_comb begin
     state_d = state_q;
     run_d = run_q;
     since_d = since_q;
-    peak_d = peak_q;
+    bar_d = bar_q;
     peak_time_d = peak_time_q;
     peak_metric_d = peak_metric_q;
     raise = 1'b0;
@@ -76,7 +100,7 @@ module hm_detect_plateau
     if (valid_i) begin
       // Park the search while the window is invalid so that a plateau already under way
       // when the window fills cannot raise a candidate from a truncated peak
-      if (!window_i) begin
+      if (!box_window) begin
         state_d = StateRaised;
         run_d   = '0;
       end else begin
@@ -86,19 +110,19 @@ module hm_detect_plateau
               state_d = StateAbove;
               run_d = RunWidth'(1);
               since_d = '0;
-              peak_d = magnitude_i;
+              bar_d = bar_next;
               peak_time_d = time_i;
-              peak_metric_d = metric_i;
+              peak_metric_d = metric_prev_q;
             end
           end
           StateAbove: begin
             if (above) begin
               run_d = (run_q == RunMax) ? run_q : run_q + 1'b1;
-              if (magnitude_i > peak_q) begin
+              if (BarWidth'(magnitude_i) > bar_q) begin
                 since_d = '0;
-                peak_d = magnitude_i;
+                bar_d = bar_next;
                 peak_time_d = time_i;
-                peak_metric_d = metric_i;
+                peak_metric_d = metric_prev_q;
               end else if (since_q != HoldDone) begin
                 since_d = since_q + 1'b1;
               end
@@ -129,21 +153,21 @@ module hm_detect_plateau
       state_q       <= StateIdle;
       run_q         <= '0;
       since_q       <= '0;
-      peak_q        <= '0;
+      bar_q         <= '0;
       peak_time_q   <= '0;
       peak_metric_q <= '0;
     end else begin
       state_q       <= state_d;
       run_q         <= run_d;
       since_q       <= since_d;
-      peak_q        <= peak_d;
+      bar_q         <= bar_d;
       peak_time_q   <= peak_time_d;
       peak_metric_q <= peak_metric_d;
     end
   end
 
-  // Coarse start is the window start of the peak
-  assign lead = (HmTimeWidth'(1) << (fft_log2_i + 1'b1)) - 1'b1;
+  // Coarse start is the window start of the middle vector of the peak sum
+  assign lead = HmTimeWidth'(1) << (fft_log2_i + 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -154,7 +178,7 @@ module hm_detect_plateau
       cand_valid_q  <= raise;
       false_alarm_q <= false_alarm;
       if (valid_i) begin
-        armed_q <= window_i && (arm_level || state_d == StateAbove);
+        armed_q <= box_window && (arm_level || state_d == StateAbove);
       end
     end
   end
@@ -175,29 +199,26 @@ module hm_detect_plateau
 `ifndef SYNTHESIS
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
-  // Start checking after the first reset, because the first evaluation sees random state
-  bit reset_seen;
-  initial reset_seen = 1'b0;
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  // Skip the evaluation at time zero, which sees the random power-up state before the
+  // testbench drives the reset
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
 
   // One candidate per plateau, and never with a false alarm
   a_cand_or_false :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) !(cand_valid_o && false_alarm_o));
+  assert property (@(posedge clk_i) disable iff (checks_off) !(cand_valid_o && false_alarm_o));
   a_raise_from_above :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) raise |-> state_q == StateAbove);
+  assert property (@(posedge clk_i) disable iff (checks_off) raise |-> state_q == StateAbove);
   a_raised_waits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
-      state_q == StateRaised && !(valid_i && (!window_i || !arm_level)) |=> state_q == StateRaised);
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      state_q == StateRaised && !(valid_i && (!box_window || !arm_level))
+      |=> state_q == StateRaised);
   a_state_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) state_q != 2'd3);
+  assert property (@(posedge clk_i) disable iff (checks_off) state_q != 2'd3);
   a_hold_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) since_q <= HoldDone);
+  assert property (@(posedge clk_i) disable iff (checks_off) since_q <= HoldDone);
   a_armed_with_cand :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) cand_valid_o |-> armed_o);
+  assert property (@(posedge clk_i) disable iff (checks_off) cand_valid_o |-> armed_o);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

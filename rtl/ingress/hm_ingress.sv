@@ -32,7 +32,7 @@ module hm_ingress
 );
   localparam int unsigned FifoDepth = 16;
   localparam int unsigned FifoCountWidth = hm_clog2(FifoDepth + 1);
-  localparam int unsigned FlushClocks = 16;
+  localparam int unsigned FlushClocks = 2 * FifoDepth;
   localparam int unsigned FlushWidth = hm_clog2(FlushClocks + 1);
   localparam int unsigned AntWidth = hm_clog2(NumAnt);
   localparam logic [StallWidth-1:0] StallMax = '1;
@@ -81,8 +81,10 @@ module hm_ingress
   logic [NumAnt-1:0][StallWidth-1:0] stall_count_q;
   logic [NumAnt-1:0] stalled_q;
   logic [NumAnt-1:0] stall_set;
+  logic [NumAnt-1:0] revive_q;
   logic [NumAnt-1:0] rejoin_mask;
   logic rejoin;
+  logic purge;
   logic [FlushWidth-1:0] flush_count_q;
   logic flushing;
   logic [NumAnt-1:0] dropped_q;
@@ -147,9 +149,10 @@ module hm_ingress
     end
   end
 
-  // Pop for the join, drain idle and stalled lanes
-  assign protect_mask = (between_vectors ? include_mask : (remain_q & ~subst_q));
-  assign drain_mask = (~active_mask | stalled_q | {NumAnt{flushing}}) & ~protect_mask;
+  // Pop for the join, drain idle and stalled lanes, and every lane while purging
+  assign purge = rejoin || flushing;
+  assign protect_mask = purge ? '0 : (between_vectors ? include_mask : (remain_q & ~subst_q));
+  assign drain_mask = (~active_mask | stalled_q | {NumAnt{purge}}) & ~protect_mask;
   assign lane_pop = lane_valid & (drain_mask | ((emit && !emit_subst) ? emit_onehot : '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -206,8 +209,21 @@ module hm_ingress
     end
   end
 
+  // Remember idle samples of stalled antennas
+  // A stalled lane is drained in the clock its sample shows, which is rarely a clock between
+  // vectors when the streams are paced, so the sample is kept as a flag until the join can act.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      revive_q <= '0;
+    end else if (burst_active_i || rejoin) begin
+      revive_q <= '0;
+    end else begin
+      revive_q <= (revive_q | lane_valid) & stalled_q & active_mask;
+    end
+  end
+
   // Rejoin when idle, then flush every lane together
-  assign rejoin_mask = stalled_q & active_mask & lane_valid;
+  assign rejoin_mask = stalled_q & active_mask & (lane_valid | revive_q);
   assign rejoin = !burst_active_i && (rejoin_mask != '0) && between_vectors && !flushing;
   assign flushing = (flush_count_q != '0);
 
@@ -291,14 +307,10 @@ module hm_ingress
 `ifndef SYNTHESIS
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
-  // Start checking after the first reset, because the first evaluation sees random state
-  bit reset_seen;
-  initial reset_seen = 1'b0;
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  // Skip the evaluation at time zero, which sees the random power-up state before the
+  // testbench drives the reset
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
 
   // Parameter checks
   initial begin
@@ -308,17 +320,17 @@ module hm_ingress
 
   // Closed while in reset
   a_tready_in_reset :
-  assert property (@(posedge clk_i) !rst_ni && reset_seen |-> s_tready_o == '0);
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> s_tready_o == '0);
   a_quiet_in_reset :
-  assert property (@(posedge clk_i) !rst_ni && reset_seen |-> !smp_valid_o);
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !smp_valid_o);
 
   // AXI4-Stream rules on every input
   for (genvar a = 0; a < NumAnt; a++) begin : g_axis_check
     a_tvalid_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+    assert property (@(posedge clk_i) disable iff (checks_off)
         s_tvalid_i[a] && !s_tready_o[a] |=> s_tvalid_i[a]);
     a_tdata_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+    assert property (@(posedge clk_i) disable iff (checks_off)
         s_tvalid_i[a] && !s_tready_o[a] |=> $stable(
         s_tdata_i[a]
     ));
@@ -326,28 +338,31 @@ module hm_ingress
 
   // The join pops only lanes that hold a sample
   a_pop_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) (lane_pop & ~lane_valid) == '0);
+  assert property (@(posedge clk_i) disable iff (checks_off) (lane_pop & ~lane_valid) == '0);
   a_emit_has_data :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       emit && !emit_subst |-> |(emit_onehot & lane_valid));
   a_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) emit |-> $onehot(
-      emit_onehot
-  ));
+  assert property (@(posedge clk_i) disable iff (checks_off) emit |-> $onehot(emit_onehot));
 
   // Vectors are whole and the flush emits nothing
   a_no_emit_in_flush :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) flushing |-> between_vectors && !emit);
+  assert property (@(posedge clk_i) disable iff (checks_off) flushing |-> between_vectors && !emit);
+
+  // Rejoin evidence only from idle samples
+  a_revive_idle :
+  assert property (@(posedge clk_i) disable iff (checks_off) burst_active_i |=> revive_q == '0);
 
   // Drops only during a burst, stalls only on active antennas
   a_drop_in_burst :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) !burst_active_i |=> dropped_q == '0);
+  assert property (@(posedge clk_i) disable iff (checks_off) !burst_active_i |=> dropped_q == '0);
   a_stall_active :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) 1'b1 |=> (stalled_q & ~$past(
+  assert property (@(posedge clk_i) disable iff (checks_off) 1'b1 |=> (stalled_q & ~$past(
       active_mask
   )) == '0);
   a_flush_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) flush_count_q <= FlushWidth'(FlushClocks));
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      flush_count_q <= FlushWidth'(FlushClocks));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

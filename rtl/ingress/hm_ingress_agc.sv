@@ -85,26 +85,18 @@ module hm_ingress_agc
 `ifndef SYNTHESIS
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
-  // Start checking after the first reset, because the first evaluation sees random state
-  bit reset_seen;
-  initial reset_seen = 1'b0;
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  // Skip the evaluation at time zero, which sees the random power-up state before the
+  // testbench drives the reset
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
 
   // Frozen during a burst, one step per window
   a_frozen_in_burst :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) burst_active_i |=> $stable(
-      gain_q
-  ));
+  assert property (@(posedge clk_i) disable iff (checks_off) burst_active_i |=> $stable(gain_q));
   a_step_on_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) !window_end_i |=> $stable(
-      gain_q
-  ));
+  assert property (@(posedge clk_i) disable iff (checks_off) !window_end_i |=> $stable(gain_q));
   a_step_size :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) 1'b1 |=> (gain_q >= $past(
+  assert property (@(posedge clk_i) disable iff (checks_off) 1'b1 |=> (gain_q >= $past(
       gain_q
   ) ? gain_q - $past(
       gain_q

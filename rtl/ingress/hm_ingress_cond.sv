@@ -44,7 +44,8 @@ module hm_ingress_cond
   localparam logic signed [HmAdcWidth-1:0] AdcMin = {1'b1, {(HmAdcWidth - 1) {1'b0}}};
   localparam logic signed [HmAdcWidth-1:0] AdcMax = {1'b0, {(HmAdcWidth - 1) {1'b1}}};
   localparam logic [ClipWidth-1:0] ClipCountMax = '1;
-  localparam logic [AccWidth-PowerShift-1:0] PowerMax = (AccWidth - PowerShift)'({PowerWidth{1'b1}});
+  localparam int unsigned ScaledWidth = AccWidth - PowerShift;
+  localparam logic [ScaledWidth-1:0] PowerMax = ScaledWidth'({PowerWidth{1'b1}});
 
   typedef logic signed [DcWidth-1:0] dc_t;
   typedef logic signed [HmSampleWidth-1:0] comp_t;
@@ -75,6 +76,7 @@ module hm_ingress_cond
   logic [PeriodWidth-1:0] period_len;
   logic period_end;
   logic [NumAnt-1:0][ClipWidth-1:0] clip_count_q;
+  logic [NumAnt-1:0][ClipWidth-1:0] clip_count_next;
   logic [NumAnt-1:0] clip_over_q;
 
   // Power meter
@@ -85,6 +87,8 @@ module hm_ingress_cond
   logic [HmAntIdxWidth-1:0] square_antenna;
   logic [EnergyWidth-1:0] energy;
   logic [NumAnt-1:0][AccWidth-1:0] acc_q;
+  logic [NumAnt-1:0][AccWidth-1:0] acc_next;
+  logic [NumAnt-1:0][ScaledWidth-1:0] acc_scaled;
   logic [NumAnt-1:0][PowerWidth-1:0] power_q;
   logic window_end_q;
 
@@ -165,6 +169,15 @@ module hm_ingress_cond
   assign period_len = PeriodWidth'(1 << cfg_active_i.fft_log2) + PeriodWidth'(cfg_active_i.cp_len);
   assign period_end = valid_i && last_i && (period_q >= period_len - 1'b1);
 
+  always_comb begin
+    for (int unsigned a = 0; a < NumAnt; a++) begin
+      clip_count_next[a] = clip_count_q[a];
+      if (valid_i && clipped && (32'(antenna_i) == a) && (clip_count_q[a] != ClipCountMax)) begin
+        clip_count_next[a] = clip_count_q[a] + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       burst_q      <= 1'b0;
@@ -179,13 +192,8 @@ module hm_ingress_cond
         period_q <= period_q + 1'b1;
       end
       for (int unsigned a = 0; a < NumAnt; a++) begin
-        logic [ClipWidth-1:0] count_next;
-        count_next = clip_count_q[a];
-        if (valid_i && clipped && (32'(antenna_i) == a) && (count_next != ClipCountMax)) begin
-          count_next = count_next + 1'b1;
-        end
-        clip_over_q[a]  <= active_mask_i[a] && (count_next > clip_limit_i);
-        clip_count_q[a] <= (burst_rise || period_end) ? '0 : count_next;
+        clip_over_q[a]  <= active_mask_i[a] && (clip_count_next[a] > clip_limit_i);
+        clip_count_q[a] <= (burst_rise || period_end) ? '0 : clip_count_next[a];
       end
     end
   end
@@ -233,6 +241,16 @@ module hm_ingress_cond
   assign energy = EnergyWidth'(unsigned'(square_re)) + EnergyWidth'(unsigned'(square_im));
 
   // Accumulate each antenna over the window
+  always_comb begin
+    for (int unsigned a = 0; a < NumAnt; a++) begin
+      acc_next[a] = acc_q[a];
+      if (square_valid && (32'(square_antenna) == a)) begin
+        acc_next[a] = acc_q[a] + AccWidth'(energy);
+      end
+      acc_scaled[a] = acc_next[a][AccWidth-1:PowerShift];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_q        <= '0;
@@ -241,18 +259,11 @@ module hm_ingress_cond
     end else begin
       window_end_q <= square_valid && square_window_end;
       for (int unsigned a = 0; a < NumAnt; a++) begin
-        logic [AccWidth-1:0] sum;
-        logic [AccWidth-PowerShift-1:0] scaled;
-        sum = acc_q[a];
-        if (square_valid && (32'(square_antenna) == a)) begin
-          sum = sum + AccWidth'(energy);
-        end
-        scaled = sum[AccWidth-1:PowerShift];
         if (square_valid && square_window_end) begin
-          power_q[a] <= (scaled > PowerMax) ? '1 : PowerWidth'(scaled);
+          power_q[a] <= (acc_scaled[a] > PowerMax) ? '1 : PowerWidth'(acc_scaled[a]);
           acc_q[a]   <= '0;
         end else begin
-          acc_q[a] <= sum;
+          acc_q[a] <= acc_next[a];
         end
       end
     end
@@ -274,29 +285,23 @@ module hm_ingress_cond
 `ifndef SYNTHESIS
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
-  // Start checking after the first reset, because the first evaluation sees random state
-  bit reset_seen;
-  initial reset_seen = 1'b0;
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  // Skip the evaluation at time zero, which sees the random power-up state before the
+  // testbench drives the reset
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
 
   // Samples are known and substituted ones are zero
   a_out_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) smp_valid_o |-> !$isunknown(
-      smp_o
-  ));
+  assert property (@(posedge clk_i) disable iff (checks_off) smp_valid_o |-> !$isunknown(smp_o));
   a_subst_zero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       smp_valid_o && smp_o.substituted |-> smp_o.re == '0 && smp_o.im == '0 && !smp_o.clipped);
   a_antenna_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) valid_i |-> 32'(antenna_i) < NumAnt);
+  assert property (@(posedge clk_i) disable iff (checks_off) valid_i |-> 32'(antenna_i) < NumAnt);
 
   // DC estimate frozen during a burst
   a_dc_frozen :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) burst_active_i |=> $stable(
+  assert property (@(posedge clk_i) disable iff (checks_off) burst_active_i |=> $stable(
       dc_re_q
   ) && $stable(
       dc_im_q
@@ -304,7 +309,7 @@ module hm_ingress_cond
 
   // Symbol period counter inside the period
   a_period_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) $stable(
+  assert property (@(posedge clk_i) disable iff (checks_off) $stable(
       period_len
   ) && $past(
       period_q

@@ -362,14 +362,10 @@ module hm_nco
 `ifndef SYNTHESIS
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
-  // Start checking after the first reset, because the first evaluation sees random state
-  bit reset_seen;
-  initial reset_seen = 1'b0;
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  // Skip the evaluation at time zero, which sees the random power-up state before the
+  // testbench drives the reset
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
 
   // Parameter checks
   initial begin
@@ -383,32 +379,30 @@ module hm_nco
 
   // Descriptor with the first beat only
   a_desc_with_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       desc_valid_i |-> beat_valid_i && beat_i.first);
   a_first_has_desc :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       beat_valid_i && beat_i.first |-> desc_valid_i);
 
   // Frame starts far enough apart for the rebase
   a_frame_gap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       desc_valid_i |=> !desc_valid_i [* MinFrameGap - 1]);
 
   // Output follows the input by the fixed latency
   a_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       beat_valid_i ##Latency 1'b1 |-> rot_valid_o);
   a_out_desc_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       desc_valid_o |-> rot_valid_o && rot_o.first);
   a_out_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) rot_valid_o |-> !$isunknown(
-      rot_o
-  ));
+  assert property (@(posedge clk_i) disable iff (checks_off) rot_valid_o |-> !$isunknown(rot_o));
 
   // Loaded context after a frame start
   a_loaded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) desc_valid_i |=> ctx_loaded_q[$past(
+  assert property (@(posedge clk_i) disable iff (checks_off) desc_valid_i |=> ctx_loaded_q[$past(
       start_sel
   )]);
   /* verilator lint_on SYNCASYNCNET */

@@ -99,7 +99,7 @@ async def coarse_start_error(dut):
     values, counts = np.unique(hit, return_counts=True)
     dut._log.info("error histogram (vectors: bursts) %s", dict(zip(values.tolist(), counts.tolist())))
     quantile = int(np.quantile(np.abs(hit), 0.999, method="higher")) if hit.size else None
-    inside = {w: int(np.sum(np.abs(hit) <= w // 2 - 1)) for w in (8, 12, 16)}
+    inside = {w: int(np.sum(np.abs(hit) <= w // 2 - 1)) for w in range(8, 17)}
     summary = dict(bursts=len(errors), detected=int(hit.size), missed=missed, extra=extra,
                    quantile_999=quantile, largest=int(np.abs(hit).max()), mean=float(hit.mean()),
                    inside_window=inside, false_alarms=int(dut.false_alarms_o.value.to_unsigned()))
@@ -108,7 +108,9 @@ async def coarse_start_error(dut):
         json.dump(summary, handle, indent=1)
     assert missed == 0, f"{missed} bursts raised no candidate"
     assert extra == 0, f"{extra} candidates matched no burst"
-    assert inside[window] >= 0.999 * len(errors), f"only {inside[window]} of {len(errors)} within W = {window}"
+    for w, count in inside.items():
+        assert count >= 0.999 * len(errors), f"only {count} of {len(errors)} within W = {w}"
+    dut._log.info("every window from W = 8 to W = 16 holds at least 99.9 %% of the bursts")
 
 
 @cocotb.test()

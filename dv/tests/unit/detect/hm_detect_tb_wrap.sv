@@ -4,21 +4,21 @@ module hm_detect_tb_wrap
 #(
     parameter int unsigned Depth = 1 << 23
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  hm_cfg_slots_t           cfg_slots_i,
-    input  logic [ HmSlotWidth-1:0] active_slot_i,
-    input  logic                    det_restart_i,
-    input  logic                    play_i,
-    input  logic [             2:0] n_act_i,
-    input  logic [            31:0] restart_at_i,
-    output logic                    cand_valid_o,
-    output hm_candidate_t           cand_o,
-    output logic                    false_alarm_o,
-    output logic                    armed_o,
-    output logic                    done_o,
-    output logic [            31:0] candidates_o,
-    output logic [            31:0] false_alarms_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  hm_cfg_slots_t                   cfg_slots_i,
+    input  logic          [HmSlotWidth-1:0] active_slot_i,
+    input  logic                            det_restart_i,
+    input  logic                            play_i,
+    input  logic          [            2:0] n_act_i,
+    input  logic          [           31:0] restart_at_i,
+    output logic                            cand_valid_o,
+    output hm_candidate_t                   cand_o,
+    output logic                            false_alarm_o,
+    output logic                            armed_o,
+    output logic                            done_o,
+    output logic          [           31:0] candidates_o,
+    output logic          [           31:0] false_alarms_o
 );
   logic [2*HmSampleWidth-1:0] stimulus[Depth];
   logic [31:0] length;

@@ -2,8 +2,6 @@
 
 import json
 
-import pytest
-
 from hm_runner import BUILD, RTL, read_filelist, run_cocotb
 
 from detect_stimulus import stream, write_hex
@@ -19,7 +17,7 @@ SOURCES = [
 
 def test_detect_large():
     """N = 512, four antennas, 10 dB, 1,000 bursts with offsets over [-N/4, N/4)."""
-    area = "front/detect"
+    area = "front2/detect"
     folder = BUILD / area
     folder.mkdir(parents=True, exist_ok=True)
     fft_log2, antennas, bursts, snr_db = 9, 4, 1000, 10.0
@@ -44,9 +42,10 @@ def test_detect_large():
     print(json.loads((folder / "summary.json").read_text()))
 
 
-@pytest.mark.xfail(reason="coarse start lands within W = 8 in 99.8 % of bursts, short of 99.9 %", strict=False)
-def test_detect_window_8():
-    """The same run against the narrowest window, W = 8 (error within 3 vectors)."""
-    summary = json.loads((BUILD / "front" / "detect" / "summary.json").read_text())
-    print(f"{summary['inside_window']['8']} of {summary['bursts']} bursts within W = 8")
-    assert summary["inside_window"]["8"] >= 0.999 * summary["bursts"]
+def test_detect_windows():
+    """The same run against every legal window, W = 8 to 16 (error within W/2 - 1 vectors)."""
+    summary = json.loads((BUILD / "front2" / "detect" / "summary.json").read_text())
+    for window in range(8, 17):
+        count = summary["inside_window"][str(window)]
+        print(f"{count} of {summary['bursts']} bursts within W = {window}")
+        assert count >= 0.999 * summary["bursts"], f"W = {window} missed"

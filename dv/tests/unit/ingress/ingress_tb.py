@@ -149,10 +149,7 @@ async def stall_drop(dut):
 
 
 
-# Known failure: after the burst ends, antenna 2 is reported stalled again once its
-# samples flow, so the rejoin-with-flush path is not yet shown to work. Kept in the
-# suite until the cause is found.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def rejoin_after_burst(dut):
     """After the burst, antenna 2 rejoins when its samples flow, and the lanes flush together."""
     rng = random.Random(2)
@@ -192,6 +189,129 @@ async def rejoin_after_burst(dut):
     groups = bench.vectors()
     assert len(groups) > 150 and not any(s["substituted"] for g in groups[-150:] for s in g)
     dut._log.info("antenna 2 rejoined after the burst, %d whole vectors after the flush", len(groups))
+
+
+def index_samples(rng, count, base=-600):
+    """Samples whose I value carries their index, so the join order can be read back."""
+    return [(base + j, rng.randint(-300, 300)) for j in range(count)]
+
+
+def pace(sources, period=4, delays=(0, 0, 0, 0)):
+    """One beat every `period` clocks on every source, each delayed by its own clocks."""
+    for source, delay in zip(sources, delays):
+        pattern = [True] * period
+        pattern[delay % period] = False
+        source.set_pause_generator(itertools.cycle(pattern))
+
+
+def decode(samples, models, base=-600):
+    """Undo the DC removal with the reference and return (antenna, index) per output sample.
+
+    Substituted samples decode to None. The reference DC state moves only outside bursts,
+    and the caller says which samples were emitted in a burst.
+    """
+    out = []
+    for sample, in_burst in samples:
+        if sample["substituted"]:
+            out.append((sample["antenna"], None))
+            continue
+        model = models[sample["antenna"]]
+        raw = []
+        for component, value in enumerate((sample["re"], sample["im"])):
+            raw.append(value + ((model.state[component] + 2048) >> 12))
+        model.step(*raw, update=not in_burst)
+        out.append((sample["antenna"], raw[0] - base))
+    return out
+
+
+@cocotb.test()
+async def dead_antenna_later_bursts(dut):
+    """Antenna 2 dies in a burst, later bursts run on three antennas, then it rejoins when idle."""
+    rng = random.Random(6)
+    bench = Bench(dut, 0b1111)
+    await bench.start(stall_timeout=40)
+    pace(bench.sources)
+    models = [DcModel() for _ in range(ANTENNAS)]
+    tagged = []
+
+    async def run_phase(counts, burst, label):
+        bench.samples = []
+        dut.burst_active_i.value = int(burst)
+        await ClockCycles(dut.clk_i, 2)
+        for a in range(ANTENNAS):
+            if counts[a]:
+                bench.send(a, index_samples(rng, counts[a]))
+        await bench.wait_sent()
+        groups = bench.vectors()
+        tagged.extend((s, burst) for g in groups for s in g)
+        decoded = decode([(s, burst) for g in groups for s in g], models)
+        dut._log.info("%s: %d vectors, stalled %s, dropped %s", label, len(groups),
+                      dut.ant_stalled_o.value, dut.ant_dropped_o.value)
+        return groups, [decoded[i:i + ANTENNAS] for i in range(0, len(decoded), ANTENNAS)]
+
+    # Burst on four antennas, antenna 2 dies after 120 samples
+    groups, decoded = await run_phase([300, 300, 120, 300], True, "burst with antenna 2 dying")
+    assert len(groups) == 300, "the stream did not keep flowing after antenna 2 died"
+    assert dut.ant_stalled_o.value.to_unsigned() == 0b0100
+    assert dut.ant_dropped_o.value.to_unsigned() == 0b0100
+    for t, vector in enumerate(decoded):
+        expected = [t, t, t if t < 120 else None, t]
+        assert [index for _, index in vector] == expected, f"vector {t}: {vector}"
+    dut._log.info("120 whole vectors, then 180 with antenna 2 substituted")
+
+    # Idle gap, then two later bursts on the three live antennas
+    dut.burst_active_i.value = 0
+    await ClockCycles(dut.clk_i, 100)
+    assert dut.ant_stalled_o.value.to_unsigned() == 0b0100, "stall cleared without samples"
+    assert dut.ant_dropped_o.value.to_unsigned() == 0, "drop not cleared at burst end"
+    for burst in range(2):
+        groups, decoded = await run_phase([200, 200, 0, 200], True, f"later burst {burst}")
+        assert len(groups) == 200, f"later burst {burst} lost vectors"
+        for t, vector in enumerate(decoded):
+            assert [index for _, index in vector] == [t, t, None, t], f"later burst {burst}, vector {t}"
+        assert dut.ant_stalled_o.value.to_unsigned() == 0b0100, "antenna 2 not stalled in a later burst"
+        assert dut.ant_dropped_o.value.to_unsigned() == 0b0100, "antenna 2 not dropped in a later burst"
+        dut.burst_active_i.value = 0
+        await ClockCycles(dut.clk_i, 50)
+
+    # Antenna 2 comes back while idle: flush, then aligned four-antenna vectors
+    groups, decoded = await run_phase([300, 300, 300, 300], False, "idle with antenna 2 back")
+    assert dut.ant_stalled_o.value.to_unsigned() == 0, "antenna 2 did not rejoin"
+    whole = [v for v in decoded if all(index is not None for _, index in v)]
+    assert len(whole) >= 250, f"only {len(whole)} whole vectors after the rejoin"
+    assert whole == decoded[len(decoded) - len(whole):], "a substituted vector after a whole one"
+    for vector in whole:
+        indices = [index for _, index in vector]
+        assert len(set(indices)) == 1, f"streams not realigned: {vector}"
+    assert [v[0][1] for v in whole] == list(range(whole[0][0][1], 300)), "indices not consecutive"
+    dut._log.info("antenna 2 rejoined, %d aligned whole vectors from index %d", len(whole), whole[0][0][1])
+
+
+@cocotb.test()
+async def rejoin_skewed_stream(dut):
+    """Antenna 2 returns two clocks behind the others, so its samples never show between vectors."""
+    rng = random.Random(7)
+    bench = Bench(dut, 0b1111)
+    await bench.start(stall_timeout=40)
+    pace(bench.sources, delays=(0, 0, 2, 0))
+    for a in (0, 1, 3):
+        bench.send(a, index_samples(rng, 400))
+    await ClockCycles(dut.clk_i, 400)
+    assert dut.ant_stalled_o.value.to_unsigned() == 0b0100, "antenna 2 not stalled while idle"
+    dut._log.info("antenna 2 stalled while idle, sending it again two clocks behind the others")
+    bench.send(2, index_samples(rng, 300))
+    await bench.wait_sent()
+    assert dut.ant_stalled_o.value.to_unsigned() == 0, "antenna 2 did not rejoin"
+    models = [DcModel() for _ in range(ANTENNAS)]
+    decoded = decode([(s, False) for g in bench.vectors() for s in g], models)
+    vectors = [decoded[i:i + ANTENNAS] for i in range(0, len(decoded), ANTENNAS)]
+    whole = [v for v in vectors if all(index is not None for _, index in v)]
+    assert len(whole) >= 200, f"only {len(whole)} whole vectors after the rejoin"
+    for a in range(ANTENNAS):
+        indices = [v[a][1] for v in whole]
+        assert indices == list(range(indices[0], indices[0] + len(indices))), f"antenna {a} skipped"
+    dut._log.info("antenna 2 rejoined, %d whole vectors, index offset of antenna 2: %d", len(whole),
+                  whole[0][2][1] - whole[0][0][1])
 
 
 @cocotb.test()

@@ -15,7 +15,7 @@ SOURCES = [
 
 def test_ingress():
     run_cocotb(
-        area="front/ingress",
+        area="front2/ingress",
         toplevel="hm_ingress_tb_wrap",
         sources=SOURCES,
         test_module="ingress_tb",

@@ -9,7 +9,7 @@ SOURCES = [RTL / "pkg" / "hm_pkg.sv", *read_filelist("common.f"), *read_filelist
 @pytest.mark.parametrize("build", ["HmBuildLarge"])
 def test_nco(build):
     run_cocotb(
-        area="front/nco",
+        area="front2/nco",
         toplevel="hm_nco",
         sources=SOURCES,
         test_module="nco_tb",
