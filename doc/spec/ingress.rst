@@ -20,7 +20,7 @@ port                   width      dir     meaning
 ``s_tready_o``         A          out     AXI4-Stream ready, low while in reset
 ``s_tdata_i``          A x 24     in      I in bits 11:0, Q in bits 23:12, two's complement
 ``burst_active_i``     1          in      a burst is being acquired or streams
-``stall_timeout_i``    16         in      stall timeout in clocks, 0 disables stall detection
+``stall_timeout_i``    16         in      stall timeout in clocks, at most 64 R, 0 disables stall detection
 ``clip_limit_i``       12         in      clipped samples allowed per symbol period
 ``agc_enable_i``       1          in      AGC loop enable
 ``agc_target_i``       16         in      AGC target in ``power_o`` units
@@ -36,11 +36,12 @@ port                   width      dir     meaning
 Input lanes
 -----------
 
-Every antenna has a skid buffer (``hm_skid``) followed by a 16-entry FIFO
-(``hm_fifo``). Nothing after the FIFOs has backpressure, so the AXI4-Stream
-ready of an antenna falls only when its FIFO is full. The skid buffer holds
-``s_tready_o`` low in reset, and it rises at the first clock edge after the
-release, so a sample offered in the first cycle after reset is taken.
+Every antenna has a skid buffer (``hm_skid``) followed by a 72-entry FIFO
+(``hm_fifo``), so a lane holds 74 samples. Nothing after the FIFOs has
+backpressure, so the AXI4-Stream ready of an antenna falls only when its
+lane is full. The skid buffer holds ``s_tready_o`` low in reset, and it
+rises at the first clock edge after the release, so a sample offered in the
+first cycle after reset is taken.
 
 A lane is drained, that is its FIFO is popped whenever it holds a sample
 and the sample is thrown away, while its antenna is not in the active mask
@@ -74,17 +75,66 @@ Clip detection
     ``clipped`` and pulses ``clip_event_o`` of its antenna.
 
 DC removal
-    The DC state d is a 24-bit signed value in units of 2^-12 LSB, reset to 0.
-    The output is ``y = sat12(x - ((d + 2048) >>> 12))``, the DC estimate
-    rounded half up and saturated to [-2048, 2047]. After the output is formed
-    the state is updated as ``d = d + ((4096 x - d) >>> 10)``, where >>> is an
-    arithmetic shift (floor). The update is skipped while ``burst_active_i``
-    is high, so a burst sees one constant correction, and for substituted
-    samples. The time constant is 1,024 samples of the antenna.
+    The DC state d is a 32-bit signed value in units of 2^-20 LSB, reset to 0.
+    The output is ``y = sat12(x - ((d + 2^19) >>> 20))``, the DC estimate
+    rounded half up to whole LSBs and saturated to [-2048, 2047]. After the
+    output is formed the state is updated as
+    ``d = d + ((2^20 x - d) >>> 16)``, where >>> is an arithmetic shift
+    (floor). The time constant is 65,536 samples of the antenna (2.7 ms at
+    24 Msps). The update is skipped for substituted samples and while
+    ``burst_active_i`` is high, so a burst sees one constant correction.
 
 Substituted samples leave as zeros, are never clipped and never update the
 DC state. The sample leaves on ``smp_o`` two clocks after its FIFO is
 popped.
+
+DC freeze timing
+----------------
+
+Each sample reads ``burst_active_i`` at the clock edge that loads it into
+``smp_o``. If ``burst_active_i`` is sampled high at that edge, the sample
+does not update the DC state, otherwise it does. The first sample that does
+not update is therefore the one that ``smp_o`` presents in the cycle right
+after the first edge at which ``burst_active_i`` is sampled high, a latency
+of zero clocks from that edge. The fall works the same way. The first sample
+that updates again is the one presented right after the first edge at which
+``burst_active_i`` is sampled low.
+
+The long time constant keeps the training block from pulling the estimate.
+The two copies of N samples move d by about 2N/65,536 of the amplitude of
+the subcarrier that lands nearest DC, which is about 0.4 LSB at N = 512 and
+12 dB back-off, so the rounded correction rarely changes during a training
+block. The freeze point then has almost no effect on the
+samples, but it is stated exactly so that a model can follow it to the
+sample. A faster loop freezes part of that subcarrier into the correction,
+which after derotation lands on the subcarriers around -epsilon.
+
+The table gives the EVM of a float receiver with the true timing and offset
+after this DC remover, against the same receiver without DC removal. It
+comes from ``python3 dv/tests/unit/ingress/dc_residue.py --sizes 512 2048
+--offsets 10.3 -37.5 10.0``, which runs four bursts per row with eight
+64-QAM symbols, four antennas, 30 dB SNR, no DC offset at the ADC and the
+update stopped 24 vectors after the second training copy. The unit test
+repeats the N = 512 rows on two bursts and requires a cost below 0.2 dB.
+
+=====  =======  ==============  ===================  ==========
+N      epsilon  EVM without DC  EVM with DC removal  bit errors
+=====  =======  ==============  ===================  ==========
+512    10.3     -35.52 dB       -35.52 dB            0
+512    -37.5    -35.46 dB       -35.46 dB            0
+512    10.0     -35.53 dB       -35.53 dB            0
+2048   10.3     -35.66 dB       -35.62 dB            0
+2048   -37.5    -35.70 dB       -35.70 dB            0
+2048   10.0     -35.58 dB       -35.52 dB            0
+=====  =======  ==============  ===================  ==========
+
+The loop follows only slow drift. A DC step at the ADC, for example one that
+comes with a change of the RF gain code, decays with the same time constant,
+and the correction is limited to whole LSBs. Until the loop has settled, a
+DC offset well above the noise also raises the detector metric, because a
+constant correlates with itself at every lag. The RF must therefore keep its
+own DC offset small, or you must allow several time constants after reset
+before bursts are expected.
 
 Power meter
 -----------
@@ -134,7 +184,7 @@ A stalled antenna rejoins only when ``burst_active_i`` is low and its
 samples flow again. Its lane is still drained, so a sample that arrives while
 the join is inside a vector is remembered as a flag until the next clock
 between vectors. The flag is cleared while ``burst_active_i`` is high, so
-only samples seen while idle count. Rejoining starts a flush of 32 clocks.
+only samples seen while idle count. Rejoining starts a flush of 144 clocks.
 In the clock of the rejoin and during the flush every lane is drained and
 the join emits nothing. The streams then restart on the first samples that
 arrive after the flush. They are realigned exactly when every antenna
@@ -143,8 +193,14 @@ the antennas can restart one sample apart. An antenna that leaves the active
 mask is no longer stalled.
 
 While an active antenna waits for its stall timeout, the other lanes fill at
-their sample rate. Each lane holds 18 samples (skid buffer and FIFO), so a
-timeout above 18 R clocks backpressures the healthy antennas.
+one sample every R clocks. A lane holds 74 samples, which covers a timeout of
+64 R clocks with a margin for the pipeline, so software must keep
+``stall_timeout_i`` at or below 64 R clocks, R being the sample period of
+the active configuration. Because R is at least 4, every timeout up to 256
+clocks is legal for every configuration. A larger timeout backpressures the
+healthy antennas while it runs, and an ADC that cannot be held off then
+loses samples. The lanes are deepened instead of covering the full 16-bit
+range because that would take a 16,384-sample memory per antenna.
 
 Drops
 -----

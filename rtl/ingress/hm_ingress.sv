@@ -30,7 +30,10 @@ module hm_ingress
     output logic          [     NumAnt-1:0]                 clip_event_o,
     output logic          [     NumAnt-1:0][PowerWidth-1:0] power_o
 );
-  localparam int unsigned FifoDepth = 16;
+  // Size each lane to ride out a stall timeout of 64 sample periods on the healthy antennas,
+  // plus eight samples for the pipeline between the skid buffer and the join.
+  localparam int unsigned StallCover = 64;
+  localparam int unsigned FifoDepth = StallCover + 8;
   localparam int unsigned FifoCountWidth = hm_clog2(FifoDepth + 1);
   localparam int unsigned FlushClocks = 2 * FifoDepth;
   localparam int unsigned FlushWidth = hm_clog2(FlushClocks + 1);

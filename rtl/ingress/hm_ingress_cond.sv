@@ -28,9 +28,9 @@ module hm_ingress_cond
     output logic                                        window_end_o,
     output logic    [       NumAnt-1:0][PowerWidth-1:0] power_o
 );
-  localparam int unsigned DcWidth = 24;
-  localparam int unsigned DcFraction = 12;
-  localparam int unsigned DcShift = 10;
+  localparam int unsigned DcWidth = 32;
+  localparam int unsigned DcFraction = 20;
+  localparam int unsigned DcShift = 16;
   localparam int unsigned DcWideWidth = DcWidth + 2;
   localparam int unsigned CorrWidth = HmAdcWidth + 1;
   localparam int unsigned DiffWidth = HmAdcWidth + 2;
@@ -108,7 +108,7 @@ module hm_ingress_cond
     return comp_t'(diff);
   endfunction
 
-  // Move the DC estimate a 1/1024 step towards the sample
+  // Move the DC estimate a 1/65536 step towards the sample
   function automatic dc_t dc_update(input comp_t x, input dc_t dc);
     logic signed [DcWideWidth-1:0] error;
     error = (DcWideWidth'(x) <<< DcFraction) - DcWideWidth'(dc);
@@ -290,6 +290,9 @@ module hm_ingress_cond
   logic checks_off;
   assign checks_off = !rst_ni || $time == 0;
 
+  localparam dc_t DcLow = dc_t'(AdcMin) <<< DcFraction;
+  localparam dc_t DcHigh = dc_t'(AdcMax) <<< DcFraction;
+
   // Samples are known and substituted ones are zero
   a_out_known :
   assert property (@(posedge clk_i) disable iff (checks_off) smp_valid_o |-> !$isunknown(smp_o));
@@ -306,6 +309,13 @@ module hm_ingress_cond
   ) && $stable(
       dc_im_q
   ));
+
+  // DC estimate inside the input range
+  for (genvar a = 0; a < NumAnt; a++) begin : g_dc_check
+    a_dc_range :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        dc_re_q[a] >= DcLow && dc_re_q[a] <= DcHigh && dc_im_q[a] >= DcLow && dc_im_q[a] <= DcHigh);
+  end
 
   // Symbol period counter inside the period
   a_period_range :

@@ -5,11 +5,11 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from hm_struct import SAMPLE, pack_slots
-from ingress_ref import DcModel, window_power
+from ingress_ref import DC_STATE_WIDTH, DcModel, dc_correction, window_power
 
 CLOCK_NS = 10
 ANTENNAS = 4
@@ -65,10 +65,15 @@ class Bench:
         data = b"".join((((im & 0xFFF) << 12) | (re & 0xFFF)).to_bytes(3, "little") for re, im in values)
         self.sources[antenna].send_nowait(AxiStreamFrame(data))
 
-    async def wait_sent(self, extra=160):
+    async def wait_sent(self, extra=160, quiet=16):
+        """Wait until every source is idle and the join has drained its lanes."""
         for source in self.sources:
             while source.count() or source.active:
                 await ClockCycles(self.dut.clk_i, 8)
+        idle = 0
+        while idle < quiet:
+            await FallingEdge(self.dut.clk_i)
+            idle = 0 if int(self.dut.smp_valid_o.value) else idle + 1
         await ClockCycles(self.dut.clk_i, extra)
 
     def vectors(self):
@@ -183,7 +188,7 @@ async def rejoin_after_burst(dut):
     assert dut.ant_dropped_o.value.to_unsigned() == 0, "drop not cleared at burst end"
     bench.samples = []
     for a in range(ANTENNAS):
-        bench.send(a, random_samples(rng, 200))
+        bench.send(a, random_samples(rng, 400))
     await bench.wait_sent()
     assert dut.ant_stalled_o.value.to_unsigned() == 0, "antenna 2 did not rejoin"
     groups = bench.vectors()
@@ -218,7 +223,7 @@ def decode(samples, models, base=-600):
         model = models[sample["antenna"]]
         raw = []
         for component, value in enumerate((sample["re"], sample["im"])):
-            raw.append(value + ((model.state[component] + 2048) >> 12))
+            raw.append(value + dc_correction(model.state[component]))
         model.step(*raw, update=not in_burst)
         out.append((sample["antenna"], raw[0] - base))
     return out
@@ -378,3 +383,123 @@ async def reset_mid_traffic(dut):
     groups = bench.vectors()
     assert groups and groups[0][0]["time_index"] == 0, "time index did not restart"
     dut._log.info("%d vectors after reset, first time index 0", len(groups))
+
+
+def expected_dc_stream(samples, freeze_of):
+    """Reference outputs and final DC states when sample i freezes iff freeze_of(i) is set."""
+    models = [DcModel() for _ in range(ANTENNAS)]
+    outputs = []
+    for index, (antenna, raw) in enumerate(samples):
+        outputs.append(models[antenna].step(*raw, update=not freeze_of(index)))
+    return outputs, [m.state for m in models]
+
+
+@cocotb.test()
+async def dc_freeze_timing(dut):
+    """burst_active_i toggles at random clocks: every sample freezes by the value sampled at its output edge."""
+    rng = random.Random(8)
+    bench = Bench(dut, 0b1111)
+    await bench.start()
+    pace(bench.sources)
+    count = 1500
+    inputs = [[(rng.randint(-1800, 1800), rng.randint(-1800, 1800)) for _ in range(count)]
+              for _ in range(ANTENNAS)]
+    observed = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk_i)
+            burst = int(dut.burst_active_i.value)
+            await FallingEdge(dut.clk_i)
+            if int(dut.smp_valid_o.value):
+                observed.append((SAMPLE.unpack(dut.smp_o.value.to_unsigned()), burst))
+
+    async def toggle():
+        level = 0
+        while True:
+            await ClockCycles(dut.clk_i, rng.randint(1, 13), rising=False)
+            level ^= 1
+            dut.burst_active_i.value = level
+
+    cocotb.start_soon(watch())
+    toggler = cocotb.start_soon(toggle())
+    for a in range(ANTENNAS):
+        bench.send(a, inputs[a])
+    dut._log.info("%d vectors per antenna, burst_active_i toggling every 1 to 13 clocks", count)
+    await bench.wait_sent(extra=8)
+    toggler.cancel()
+    dut.burst_active_i.value = 0
+    assert len(observed) == ANTENNAS * count, f"{len(observed)} samples out of {ANTENNAS * count}"
+
+    samples = [(s["antenna"], inputs[s["antenna"]][s["time_index"]]) for s, _ in observed]
+    frozen = [burst for _, burst in observed]
+    rises = sum(1 for i in range(1, len(frozen)) if frozen[i] and not frozen[i - 1])
+    dut._log.info("%d samples, %d frozen, %d rises of burst_active_i between samples", len(frozen),
+                  sum(frozen), rises)
+    expected, states = expected_dc_stream(samples, lambda i: frozen[i])
+    got = [(s["re"], s["im"]) for s, _ in observed]
+    mismatches = [i for i in range(len(got)) if got[i] != expected[i]]
+    assert not mismatches, f"{len(mismatches)} samples differ, first {mismatches[0]}"
+    cond = dut.u_dut.u_cond
+    width = DC_STATE_WIDTH
+    for a in range(ANTENNAS):
+        for name, component in (("dc_re_q", 0), ("dc_im_q", 1)):
+            word = (getattr(cond, name).value.to_unsigned() >> (width * a)) & ((1 << width) - 1)
+            state = word - (1 << width) if word >> (width - 1) else word
+            assert state == states[a][component], f"DC state {name} of antenna {a}"
+    dut._log.info("every output and the final DC states match the freeze rule")
+
+    # Check that a freeze one sample early or late would have been seen
+    for shift in (-1, 1):
+        shifted, _ = expected_dc_stream(samples, lambda i: frozen[min(max(i + shift, 0), len(frozen) - 1)])
+        differ = sum(1 for i in range(len(got)) if got[i] != shifted[i])
+        assert differ, f"a freeze shifted by {shift} sample gives the same outputs"
+        dut._log.info("freeze shifted by %+d sample: %d outputs would differ", shift, differ)
+
+
+async def stalled_lane_holdoff(dut, timeout, count=400):
+    """Clocks in which a healthy antenna paced at R = 4 is held off while antenna 2 times out."""
+    rng = random.Random(9)
+    bench = Bench(dut, 0b1111)
+    await bench.start(stall_timeout=timeout)
+    pace(bench.sources)
+    held = [0] * ANTENNAS
+    buses = [(getattr(dut, f"s{a}_axis_tvalid"), getattr(dut, f"s{a}_axis_tready")) for a in range(ANTENNAS)]
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk_i)
+            for a, (valid, ready) in enumerate(buses):
+                if int(valid.value) and not int(ready.value):
+                    held[a] += 1
+
+    for a in range(ANTENNAS):
+        bench.send(a, index_samples(rng, 50))
+    await bench.wait_sent()
+    watcher = cocotb.start_soon(watch())
+    dut.burst_active_i.value = 1
+    for a in (0, 1, 3):
+        bench.send(a, index_samples(rng, count))
+    await bench.wait_sent()
+    watcher.cancel()
+    assert dut.ant_stalled_o.value.to_unsigned() == 0b0100, "antenna 2 not stalled"
+    groups = bench.vectors()
+    assert len(groups) == 50 + count, f"{len(groups)} vectors out of {50 + count}"
+    assert all(g[2]["substituted"] for g in groups[50:]), "antenna 2 not substituted"
+    return held
+
+
+@cocotb.test()
+async def stall_cover(dut):
+    """A stall timeout of 64 R clocks at R = 4 never holds off the healthy antennas."""
+    held = await stalled_lane_holdoff(dut, 64 * 4)
+    dut._log.info("timeout 256 clocks: held-off clocks per antenna %s", held)
+    assert held == [0] * ANTENNAS, f"healthy antennas held off: {held}"
+
+
+@cocotb.test()
+async def stall_over_cover(dut):
+    """A timeout well above 64 R clocks does hold them off, so the bound above is a real one."""
+    held = await stalled_lane_holdoff(dut, 96 * 4)
+    dut._log.info("timeout 384 clocks: held-off clocks per antenna %s", held)
+    assert all(held[a] > 0 for a in (0, 1, 3)), f"no hold-off seen: {held}"
