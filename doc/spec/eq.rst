@@ -174,9 +174,21 @@ Every beat also carries the slot's modulation. Records of one burst leave
 in symbol order. Records of different bursts (a replay and a live burst)
 interleave only at record boundaries.
 
-``burst_done_o`` pulses with the burst id and context when the final record
-of a burst (a record with the last flag, or an abort record) has been
-handed to hm_demap.
+``burst_done_o`` pulses once per burst, in the cycle in which the final
+record of the burst (a whole record with the last flag, or an abort record)
+is handed to hm_demap. Beside it you find:
+
+=======================  ====================================================
+output                   value
+=======================  ====================================================
+``burst_done_id_o``      burst id
+``burst_done_replay_o``  context of the final record
+``burst_done_slot_o``    configuration slot of the burst's frame descriptors
+``burst_done_snr_o``     ``snr`` of the final record. For an abort record it
+                         is the ``snr`` of the last whole record of the burst
+                         handed on before it, in either context, and 0 when
+                         none is valid or no such record left.
+=======================  ====================================================
 
 Cuts and abort records
 ----------------------
@@ -185,9 +197,30 @@ A cut from hm_ctrl names a burst, its last valid data symbol, or that none
 is valid. From the cycle after the cut, every data frame of that burst, in
 either context, whose symbol is beyond the last valid one (or every data
 frame when none is valid) is discarded wherever it is: in the input, in the
-combiner or in a slot that has not started its readout. The cut is kept in
-a table of four entries until a live CES1 frame with the same burst id
-arrives. A later cut of the same burst replaces the earlier one.
+combiner, in a slot waiting for its correction or its readout, and in a
+slot whose record is being read out. A later cut of the same burst replaces
+the earlier one.
+
+A record of a discarded slot that is already in the readout pipeline or the
+output buffer is removed at the head of the output buffer, one beat per
+clock, without being offered to hm_demap. The outcome depends on how much
+of the record had been offered (``rec_valid_o`` high) when the cut took
+effect:
+
+* Nothing offered. The record never leaves.
+* Header or some beats offered. Those beats are handed on, because the
+  record stream never withdraws a valid beat, and the rest of the record is
+  removed, so the record ends without its last beat. The abort record
+  follows it, and the decoder discards the cut record when it sees that
+  header before the last beat.
+* The whole record handed on before the cut. The record cannot be recalled.
+  The abort record still names the last valid symbol, so the decoder can
+  drop it.
+
+hm_ctrl raises a preemption cut only when the new burst locks, about two
+training blocks after the new burst's start, so records of symbols beyond
+the last valid one can have left in full before the cut arrives. The unit
+cannot prevent this.
 
 The burst is then closed by a header-only abort record: ``header`` and
 ``last`` on one beat, abort = 1, symbol = last valid (0 when none is
@@ -195,8 +228,23 @@ valid), and first = 1 exactly when none is valid. hm_demap maps an abort
 record with first set to the none-valid bit of the output header. The
 abort record leaves after the record of the last valid symbol, in
 whichever context carries that burst's records, or at once when none is
-valid or that record has already left. A block-mode burst cut in its live
-pass is therefore closed after its replay reaches the last valid symbol.
+valid or that record has already been issued to the readout. A block-mode
+burst cut in its live pass is therefore closed after its replay reaches
+the last valid symbol. A cut that arrives after the final record of its
+burst has been handed on is ignored, so ``burst_done_o`` never pulses
+twice for one burst.
+
+The cut is kept in a table until a live CES1 frame with the same burst id
+arrives, or until its entry is needed for a newer cut. An entry is pending
+from the cut until its abort record enters the readout. Every pending entry
+belongs to a different burst that has not yet raised ``burst_done_o`` and
+so still holds a reference to its configuration slot in hm_ctrl. hm_ctrl
+counts at most 15 such references per slot, so at most 4 x 15 = 60 entries
+are ever pending. The table has 64 entries. The 4 spare entries keep
+finished cuts for frames of the burst that are still in flight, of which
+there are at most ``HmSymbolCredits``. A new cut replaces the first entry
+that is not pending, searching from the one after the entry last replaced,
+so the oldest finished cuts go first.
 
 hm_chest bank release
 ---------------------
@@ -218,6 +266,31 @@ measured by a test.
 
 The readout runs ahead of the output into a 64-entry buffer, so it keeps
 one beat per clock while hm_demap takes one.
+
+Credits
+-------
+
+A credit comes back when the record of its frame has been handed on, so
+the credit round trip is the time from the start of a frame at the
+scheduler to the last beat of its record. With the FFT modelled as
+delivering the first bin one frame span (4N clocks at n_act = 4) after the
+frame starts, a track latency of 40 clocks, H = 0.4N and the output always
+ready, the unit test measures:
+
+===============================  ==============  ==============
+figure                           large build     small build
+===============================  ==============  ==============
+N, CP, n_act                     2048, 128, 4    512, 32, 2
+symbol period 4(N + CP)          8,704           2,176
+credit round trip                18,146          2,580
+period three credits allow       6,049           860
+budget (2F + N + 130) / 3        6,187           896
+period two credits would allow   9,073           1,290
+===============================  ==============  ==============
+
+At full load a frame starts every symbol period and never waits for a
+credit. Two credits would not keep up with the symbol rate in the large
+build.
 
 Error bound
 -----------
@@ -269,4 +342,6 @@ port                    dir  width                        meaning
 ``burst_done_o``        out  1                            final record of a burst handed on
 ``burst_done_id_o``     out  8                            its burst id
 ``burst_done_replay_o`` out  1                            its context
+``burst_done_slot_o``   out  2                            its configuration slot
+``burst_done_snr_o``    out  8                            SNR of its final record, see Records
 ======================  ===  ===========================  ==============================================

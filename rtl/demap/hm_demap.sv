@@ -306,7 +306,7 @@ module hm_demap
   // Skip the evaluation at time zero, which sees the random power-up state
   // before the testbench has driven the reset.
   logic checks_off;
-  assign checks_off = !rst_ni || $time == 0;
+  assign checks_off = $time == 0;
 
   initial begin
     assert (LlrFracBits <= 8)
@@ -317,16 +317,17 @@ module hm_demap
 
   // Output port closed in reset
   a_tvalid_in_reset :
-  assert property (@(posedge clk_i) disable iff ($time == 0) !rst_ni |-> !m_tvalid_o);
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !m_tvalid_o);
   a_ready_in_reset :
-  assert property (@(posedge clk_i) disable iff ($time == 0) !rst_ni |-> !rec_ready_o);
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !rec_ready_o);
 
   // AXI4-Stream master rules
   a_tvalid_held :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
       m_tvalid_o && !m_tready_i |=> m_tvalid_o);
   a_tdata_stable :
-  assert property (@(posedge clk_i) disable iff (checks_off) m_tvalid_o && !m_tready_i |=> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+      m_tvalid_o && !m_tready_i |=> $stable(
       m_tdata_o
   ) && $stable(
       m_tuser_o
@@ -336,22 +337,23 @@ module hm_demap
 
   // Record stream from hm_eq
   a_rec_held :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
       rec_valid_i && !rec_ready_o |=> rec_valid_i && $stable(
       rec_i
   ));
 
   // The FIFO never refuses a beat from the pipeline
   a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (checks_off) out_valid |-> fifo_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+      out_valid |-> fifo_in_ready);
   a_flight_bound :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
       32'(fifo_count) + 32'(in_flight) <= OutDepth);
 
   // LLR lanes stay in the symmetric range
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_range
     a_llr_symmetric :
-    assert property (@(posedge clk_i) disable iff (checks_off)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
         m_tvalid_o && !m_tuser_o |-> m_tdata_o[HmLlrWidth*lane+:HmLlrWidth] != 6'b100000);
   end
   /* verilator lint_on SYNCASYNCNET */

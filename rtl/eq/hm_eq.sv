@@ -46,7 +46,9 @@ module hm_eq
     output rec_t rec_o,
     output logic burst_done_o,
     output logic [HmBurstIdWidth-1:0] burst_done_id_o,
-    output logic burst_done_replay_o
+    output logic burst_done_replay_o,
+    output logic [HmSlotWidth-1:0] burst_done_slot_o,
+    output logic [HmSnrWidth-1:0] burst_done_snr_o
 );
 
   localparam int unsigned NumSlots = HmSymbolCredits;
@@ -121,6 +123,7 @@ module hm_eq
   logic signed [HmEqWidth-1:0] tok_slope;
   hm_rec_header_t tok_abort_hdr;
   logic tok_abort_replay;
+  logic [HmSlotWidth-1:0] tok_abort_slot;
   logic [AddrWidth-1:0] ram_raddr;
   logic [EntryWidth-1:0] ram_rdata;
   logic space;
@@ -129,8 +132,11 @@ module hm_eq
   hm_rec_header_t head_hdr;
   hm_mod_e head_mod;
   logic head_replay;
+  logic [HmSlotWidth-1:0] head_cfg_slot;
+  logic head_discard;
   logic release_slot;
   logic [SlotWidth-1:0] released_slot;
+  logic final_done;
 
   hm_eq_weights #(
       .Build(Build)
@@ -302,6 +308,7 @@ module hm_eq
       .tok_slope_o       (tok_slope),
       .tok_abort_hdr_o   (tok_abort_hdr),
       .tok_abort_replay_o(tok_abort_replay),
+      .tok_abort_slot_o  (tok_abort_slot),
       .ram_raddr_o       (ram_raddr),
       .space_i           (space),
       .abort_busy_i      (abort_busy),
@@ -309,8 +316,13 @@ module hm_eq
       .head_hdr_o        (head_hdr),
       .head_mod_o        (head_mod),
       .head_replay_o     (head_replay),
+      .head_cfg_slot_o   (head_cfg_slot),
+      .head_discard_o    (head_discard),
       .release_i         (release_slot),
       .release_slot_i    (released_slot),
+      .done_i            (final_done),
+      .done_burst_i      (burst_done_id_o),
+      .done_replay_i     (burst_done_replay_o),
       .credit_o          (credit_o)
   );
 
@@ -332,6 +344,7 @@ module hm_eq
       .tok_slope_i        (tok_slope),
       .tok_abort_hdr_i    (tok_abort_hdr),
       .tok_abort_replay_i (tok_abort_replay),
+      .tok_abort_slot_i   (tok_abort_slot),
       .space_o            (space),
       .abort_busy_o       (abort_busy),
       .ram_rdata_i        (ram_rdata),
@@ -339,6 +352,8 @@ module hm_eq
       .head_hdr_i         (head_hdr),
       .head_mod_i         (head_mod),
       .head_replay_i      (head_replay),
+      .head_cfg_slot_i    (head_cfg_slot),
+      .head_discard_i     (head_discard),
       .release_o          (release_slot),
       .release_slot_o     (released_slot),
       .rec_valid_o        (rec_valid_o),
@@ -346,7 +361,10 @@ module hm_eq
       .rec_o              (rec_o),
       .burst_done_o       (burst_done_o),
       .burst_done_id_o    (burst_done_id_o),
-      .burst_done_replay_o(burst_done_replay_o)
+      .burst_done_replay_o(burst_done_replay_o),
+      .burst_done_slot_o  (burst_done_slot_o),
+      .burst_done_snr_o   (burst_done_snr_o),
+      .final_done_o       (final_done)
   );
 
 `ifndef SYNTHESIS
@@ -355,16 +373,16 @@ module hm_eq
   // Skip the evaluation at time zero, which sees the random power-up state
   // before the testbench has driven the reset.
   logic checks_off;
-  assign checks_off = !rst_ni || $time == 0;
+  assign checks_off = $time == 0;
 
   // Data frames start only on a ready bank with its weights in place
   a_weights_ready :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
       ch_rd_valid_o |-> bank_ready_i[ch_rd_bank_o] && weight_ready[ch_rd_bank_o]);
 
   // Record stream handshake
   a_rec_held :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
       rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
       rec_o
   ));

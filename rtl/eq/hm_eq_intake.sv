@@ -201,12 +201,13 @@ module hm_eq_intake
 
   // Per-beat weight and alignment
   assign antenna = AntWidth'(s1_bin_q.antenna);
-  assign delta   = DeltaWidth'(ctx.exponent[antenna]) - DeltaWidth'(bank_exp_i[ctx.bank][antenna]);
+  assign delta = DeltaWidth'(ctx.exponent[s1_bin_q.antenna]) -
+      DeltaWidth'(bank_exp_i[ctx.bank][antenna]);
 
   always_comb begin
     s1_beat.data = ctx.data;
     s1_beat.bin_start = s1_bin_q.first || s1_bin_q.bin != prev_bin_q;
-    s1_beat.use_term = ctx.data && !ctx.discard && !cut_hits_ctx && ctx.ant_use[antenna];
+    s1_beat.use_term = ctx.data && !ctx.discard && !cut_hits_ctx && ctx.ant_use[s1_bin_q.antenna];
     s1_beat.first = s1_bin_q.first;
     s1_beat.last = s1_bin_q.last;
     s1_beat.slot = ctx.slot;
@@ -317,22 +318,22 @@ module hm_eq_intake
   // Skip the evaluation at time zero, which sees the random power-up state
   // before the testbench has driven the reset.
   logic checks_off;
-  assign checks_off = !rst_ni || $time == 0;
+  assign checks_off = $time == 0;
 
   // Descriptor beside every first beat, beats of a frame back to back
   a_desc_first :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
       bin_valid_i && bin_i.first |-> desc_valid_i);
   a_frame_contiguous :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
       s1_valid_q && !s1_bin_q.last |=> s1_valid_q && !s1_bin_q.first);
   a_antenna_range :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
       bin_valid_i |-> 32'(bin_i.antenna) < NumAnt);
 
   // A data frame finds its bank ready
   a_bank_found :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
       frame_valid_o && s1_desc_q.kind == HmFrameData && !alloc_discard_i |-> bank_found);
   /* verilator lint_on SYNCASYNCNET */
 `endif

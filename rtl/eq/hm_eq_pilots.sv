@@ -128,13 +128,14 @@ module hm_eq_pilots
   // Skip the evaluation at time zero, which sees the random power-up state
   // before the testbench has driven the reset.
   logic checks_off;
-  assign checks_off = !rst_ni || $time == 0;
+  assign checks_off = $time == 0;
 
   // A frame's pilots leave before the next frame's pilots start
   a_no_overlap :
-  assert property (@(posedge clk_i) disable iff (checks_off) start_i |-> !sending_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off) start_i |-> !sending_q);
   a_pair_range :
-  assert property (@(posedge clk_i) disable iff (checks_off) sending_q |-> send_pair_q <= send_last);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+      sending_q |-> send_pair_q <= send_last);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -24,6 +24,7 @@ module hm_eq_readout
     input  logic signed    [     HmEqWidth-1:0] tok_slope_i,
     input  hm_rec_header_t                      tok_abort_hdr_i,
     input  logic                                tok_abort_replay_i,
+    input  logic           [   HmSlotWidth-1:0] tok_abort_slot_i,
     output logic                                space_o,
     output logic                                abort_busy_o,
     input  logic           [    EntryWidth-1:0] ram_rdata_i,
@@ -31,6 +32,8 @@ module hm_eq_readout
     input  hm_rec_header_t                      head_hdr_i,
     input  hm_mod_e                             head_mod_i,
     input  logic                                head_replay_i,
+    input  logic           [   HmSlotWidth-1:0] head_cfg_slot_i,
+    input  logic                                head_discard_i,
     output logic                                release_o,
     output logic           [     SlotWidth-1:0] release_slot_o,
     output logic                                rec_valid_o,
@@ -38,7 +41,10 @@ module hm_eq_readout
     output rec_t                                rec_o,
     output logic                                burst_done_o,
     output logic           [HmBurstIdWidth-1:0] burst_done_id_o,
-    output logic                                burst_done_replay_o
+    output logic                                burst_done_replay_o,
+    output logic           [   HmSlotWidth-1:0] burst_done_slot_o,
+    output logic           [    HmSnrWidth-1:0] burst_done_snr_o,
+    output logic                                final_done_o
 );
 
   localparam int unsigned Depth = 64;
@@ -62,6 +68,12 @@ module hm_eq_readout
     logic abort_record;
     logic [SlotWidth-1:0] slot;
   } token_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [HmBurstIdWidth-1:0] burst_id;
+    logic [HmSnrWidth-1:0] snr;
+  } finished_t;
 
   typedef struct packed {
     logic header;
@@ -105,10 +117,16 @@ module hm_eq_readout
   logic head_valid;
   entry_t head_entry;
   logic pop;
+  logic drop;
+  logic offered_q;
+  logic record_done;
 
   logic abort_busy_q;
   hm_rec_header_t abort_hdr_q;
   logic abort_replay_q;
+  logic [HmSlotWidth-1:0] abort_slot_q;
+  finished_t finished_q[2];
+  logic [HmSnrWidth-1:0] abort_snr;
 
   assign in_token = '{
           header: tok_header_i,
@@ -293,7 +311,7 @@ module hm_eq_readout
       .in_ready_o (fifo_in_ready),
       .in_data_i  (push_entry),
       .out_valid_o(head_valid),
-      .out_ready_i(rec_ready_i),
+      .out_ready_i(rec_ready_i || drop),
       .out_data_o (head_entry),
       .count_o    (fifo_count)
   );
@@ -313,15 +331,28 @@ module hm_eq_readout
     if (tok_valid_i && tok_abort_i) begin
       abort_hdr_q    <= tok_abort_hdr_i;
       abort_replay_q <= tok_abort_replay_i;
+      abort_slot_q   <= tok_abort_slot_i;
     end
   end
 
   assign abort_busy_o = abort_busy_q;
 
-  // Build the record beat
+  // Drop the beats of a record that a cut removed. A beat already offered
+  // is still handed on, so the record stream never withdraws valid, and a
+  // record cut after its header left ends without its last beat.
   assign head_slot_o = head_entry.slot;
-  assign pop = head_valid && rec_ready_i;
+  assign drop = head_valid && !head_entry.abort_record && head_discard_i && !offered_q;
+  assign pop = head_valid && (rec_ready_i || drop);
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offered_q <= 1'b0;
+    end else begin
+      offered_q <= rec_valid_o && !rec_ready_i;
+    end
+  end
+
+  // Build the record beat
   always_comb begin
     rec_o = '0;
     rec_o.header = head_entry.header || head_entry.abort_record;
@@ -333,14 +364,42 @@ module hm_eq_readout
     rec_o.reliability = head_entry.reliability;
   end
 
-  assign rec_valid_o = head_valid;
+  assign rec_valid_o = head_valid && !drop;
 
   // Slot release and burst end
   assign release_o = pop && !head_entry.header && !head_entry.abort_record && head_entry.last;
   assign release_slot_o = head_entry.slot;
-  assign burst_done_o = pop && head_entry.last && (head_entry.abort_record || head_hdr_i.flags.last);
+  assign record_done = pop && !drop && !head_entry.abort_record && head_entry.last;
+  assign final_done_o = record_done && head_hdr_i.flags.last;
+  assign burst_done_o = final_done_o || (pop && head_entry.abort_record);
   assign burst_done_id_o = head_entry.abort_record ? abort_hdr_q.burst_id : head_hdr_i.burst_id;
   assign burst_done_replay_o = head_entry.abort_record ? abort_replay_q : head_replay_i;
+  assign burst_done_slot_o = head_entry.abort_record ? abort_slot_q : head_cfg_slot_i;
+  assign burst_done_snr_o = head_entry.abort_record ? abort_snr : head_hdr_i.snr;
+
+  // Remember the SNR of the last whole record in each context
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finished_q[0] <= '0;
+      finished_q[1] <= '0;
+    end else if (record_done) begin
+      finished_q[head_replay_i] <= '{
+          valid: 1'b1,
+          burst_id: head_hdr_i.burst_id,
+          snr: head_hdr_i.snr
+      };
+    end
+  end
+
+  always_comb begin
+    abort_snr = '0;
+    for (int unsigned c = 0; c < 2; c++) begin
+      if (finished_q[c].valid && finished_q[c].burst_id == abort_hdr_q.burst_id &&
+          !abort_hdr_q.flags.first) begin
+        abort_snr = finished_q[c].snr;
+      end
+    end
+  end
 
 `ifndef SYNTHESIS
   // Waived because disable iff and reset checks sample rst_ni at the clock
@@ -348,37 +407,45 @@ module hm_eq_readout
   // Skip the evaluation at time zero, which sees the random power-up state
   // before the testbench has driven the reset.
   logic checks_off;
-  assign checks_off = !rst_ni || $time == 0;
+  assign checks_off = $time == 0;
 
   // Buffer never overflows
   a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (checks_off) push |-> fifo_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off) push |-> fifo_in_ready);
   a_flight_bound :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
       32'(fifo_count) + 32'(in_flight_q) + 32'(held_valid_q) <= Depth);
   a_token_space :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
       tok_valid_i |-> 32'(fifo_count) + 32'(in_flight_q) + 32'(held_valid_q) < Depth);
 
   // One token kind at a time, and an end mark only after a data beat
   a_token_onehot :
-  assert property (@(posedge clk_i) disable iff (checks_off) tok_valid_i |-> $onehot(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off) tok_valid_i |-> $onehot(
       {tok_header_i, tok_data_i, tok_end_i, tok_abort_i}
   ));
   a_end_has_data :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
       exit_valid && exit_token.end_mark |-> held_valid_q);
   a_one_abort :
-  assert property (@(posedge clk_i) disable iff (checks_off) tok_valid_i && tok_abort_i |-> !abort_busy_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+      tok_valid_i && tok_abort_i |-> !abort_busy_q);
 
   // Record stream handshake
   a_rec_held :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
       rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
       head_entry
   ));
   a_no_rec_in_reset :
-  assert property (@(posedge clk_i) disable iff ($time == 0) !rst_ni |-> !rec_valid_o);
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !rec_valid_o);
+
+  // A dropped beat was never offered, and every burst end names one record
+  a_drop_not_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off) drop |-> !offered_q);
+  a_done_on_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+      burst_done_o |-> rec_valid_o && rec_ready_i && rec_o.last);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

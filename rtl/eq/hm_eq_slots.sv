@@ -55,6 +55,7 @@ module hm_eq_slots
     output logic signed    [     HmEqWidth-1:0] tok_slope_o,
     output hm_rec_header_t                      tok_abort_hdr_o,
     output logic                                tok_abort_replay_o,
+    output logic           [   HmSlotWidth-1:0] tok_abort_slot_o,
     output logic           [     AddrWidth-1:0] ram_raddr_o,
     input  logic                                space_i,
     input  logic                                abort_busy_i,
@@ -63,13 +64,23 @@ module hm_eq_slots
     output hm_rec_header_t                      head_hdr_o,
     output hm_mod_e                             head_mod_o,
     output logic                                head_replay_o,
+    output logic           [   HmSlotWidth-1:0] head_cfg_slot_o,
+    output logic                                head_discard_o,
     input  logic                                release_i,
     input  logic           [     SlotWidth-1:0] release_slot_i,
+    input  logic                                done_i,
+    input  logic           [HmBurstIdWidth-1:0] done_burst_i,
+    input  logic                                done_replay_i,
     output logic                                credit_o
 );
 
   localparam int unsigned NMaxLog2 = Build.fft_max_log2;
-  localparam int unsigned NumCuts = 4;
+  // Every pending cut belongs to a burst that still holds a reference to its
+  // configuration slot, and hm_ctrl counts at most 15 such bursts per slot.
+  // The spare entries keep finished cuts for frames still in flight.
+  localparam int unsigned OpenPerSlot = 15;
+  localparam int unsigned MaxPending = HmNumSlots * OpenPerSlot;
+  localparam int unsigned NumCuts = MaxPending + NumSlots + 1;
   localparam int unsigned CutWidth = hm_clog2(NumCuts);
   localparam int unsigned CreditWidth = hm_clog2(NumSlots + 2);
   localparam int unsigned QueueDepth = NumSlots + 1;
@@ -144,6 +155,7 @@ module hm_eq_slots
   logic [CutWidth-1:0] victim_q;
   seen_t seen_q[2];
   issued_t issued_q[2];
+  seen_t done_q[2];
   logic [CreditWidth-1:0] credits_q;
 
   logic alloc;
@@ -177,6 +189,10 @@ module hm_eq_slots
   logic [CutWidth-1:0] cut_index;
   logic cut_free_found;
   logic [CutWidth-1:0] cut_free_index;
+  logic cut_spare_found;
+  logic [CutWidth-1:0] cut_spare_index;
+  logic cut_closed;
+  logic cut_take;
   cut_entry_t cut_new;
 
   issue_state_e issue_state_q;
@@ -203,6 +219,7 @@ module hm_eq_slots
   logic [AddrWidth-1:0] raddr_q;
   hm_rec_header_t abort_hdr_q;
   logic abort_replay_q;
+  logic [HmSlotWidth-1:0] abort_slot_q;
 
   // Find the lowest free slot
   always_comb begin
@@ -226,7 +243,8 @@ module hm_eq_slots
   function automatic logic cut_drops(input cut_entry_t entry,
                                      input logic [HmBurstIdWidth-1:0] burst,
                                      input logic [HmSymIdxWidth-1:0] symbol);
-    return entry.valid && entry.burst_id == burst && (entry.none_valid || symbol > entry.last_valid);
+    return entry.valid && entry.burst_id == burst &&
+        (entry.none_valid || symbol > entry.last_valid);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -254,10 +272,29 @@ module hm_eq_slots
         cut_new.satisfied = 1'b1;
       end
     end
+    if (issue_end && meta_q[issue_slot_q].burst_id == cut_i.burst_id &&
+        meta_q[issue_slot_q].symbol >= cut_i.last_valid) begin
+      cut_new.satisfied = 1'b1;
+    end
   end
 
+  // Ignore a cut that comes after the burst's final record has left
   always_comb begin
-    frame_discard = cut_valid_i && cut_drops(cut_new, frame_desc_i.burst_id, frame_desc_i.symbol);
+    cut_closed = 1'b0;
+    for (int unsigned c = 0; c < 2; c++) begin
+      if (done_q[c].valid && done_q[c].burst_id == cut_i.burst_id) begin
+        cut_closed = 1'b1;
+      end
+    end
+    if (done_i && done_burst_i == cut_i.burst_id) begin
+      cut_closed = 1'b1;
+    end
+  end
+
+  assign cut_take = cut_valid_i && !cut_closed;
+
+  always_comb begin
+    frame_discard = cut_take && cut_drops(cut_new, frame_desc_i.burst_id, frame_desc_i.symbol);
     for (int unsigned c = 0; c < NumCuts; c++) begin
       if (cut_drops(cut_q[c], frame_desc_i.burst_id, frame_desc_i.symbol)) begin
         frame_discard = 1'b1;
@@ -298,7 +335,19 @@ module hm_eq_slots
       end
     end
     if (!cut_hit) begin
-      cut_index = cut_free_found ? cut_free_index : victim_q;
+      cut_index = cut_free_found ? cut_free_index : cut_spare_index;
+    end
+  end
+
+  // Replace the oldest finished entry, starting the search at the victim pointer
+  always_comb begin
+    cut_spare_found = 1'b0;
+    cut_spare_index = victim_q;
+    for (int offset = NumCuts - 1; offset >= 0; offset--) begin
+      if (!cut_q[(32'(victim_q)+offset)%NumCuts].pending) begin
+        cut_spare_found = 1'b1;
+        cut_spare_index = CutWidth'((32'(victim_q) + offset) % NumCuts);
+      end
     end
   end
 
@@ -502,6 +551,7 @@ module hm_eq_slots
           }
       };
       abort_replay_q <= cut_q[abort_index].replay;
+      abort_slot_q <= cut_q[abort_index].cfg_slot;
     end
   end
 
@@ -518,6 +568,7 @@ module hm_eq_slots
   assign tok_slope_o = corr_q[tok_slot_q].slope;
   assign tok_abort_hdr_o = abort_hdr_q;
   assign tok_abort_replay_o = abort_replay_q;
+  assign tok_abort_slot_o = abort_slot_q;
   assign ram_raddr_o = raddr_q;
 
   // Slot states
@@ -568,10 +619,8 @@ module hm_eq_slots
           end
         endcase
 
-        // Discard frames beyond a cut, except a slot already being read
-        if (cut_valid_i && state_q[s] inside {SlotFill, SlotWait, SlotReady} &&
-            !(start_slot && order_head == SlotWidth'(s)) &&
-            cut_drops(
+        // Discard frames beyond a cut, also a slot whose record is being read
+        if (cut_take && state_q[s] != SlotFree && cut_drops(
                 cut_new, meta_q[s].burst_id, meta_q[s].symbol
             )) begin
           discard_q[s] <= 1'b1;
@@ -617,6 +666,7 @@ module hm_eq_slots
       for (int unsigned c = 0; c < 2; c++) begin
         seen_q[c]   <= '0;
         issued_q[c] <= '0;
+        done_q[c]   <= '0;
       end
       victim_q <= '0;
     end else begin
@@ -648,11 +698,27 @@ module hm_eq_slots
         cut_q[abort_index].pending <= 1'b0;
       end
 
-      if (cut_valid_i) begin
+      if (cut_take) begin
         cut_q[cut_index] <= cut_new;
         if (!cut_hit && !cut_free_found) begin
-          victim_q <= victim_q + 1'b1;
+          victim_q <= (32'(cut_spare_index) == NumCuts - 1) ? '0 : cut_spare_index + 1'b1;
         end
+      end
+
+      // Forget a finished burst once its id is reused
+      for (int unsigned c = 0; c < 2; c++) begin
+        if (frame_valid_i && frame_desc_i.burst_id == done_q[c].burst_id) begin
+          done_q[c].valid <= 1'b0;
+        end
+      end
+
+      if (done_i) begin
+        done_q[done_replay_i] <= '{
+            valid: 1'b1,
+            burst_id: done_burst_i,
+            cfg_slot: '0,
+            fallback: 1'b0
+        };
       end
 
       if (frame_valid_i) begin
@@ -700,6 +766,8 @@ module hm_eq_slots
     };
     head_mod_o = cfg_slots_i[meta_q[head_slot_i].cfg_slot].modulation;
     head_replay_o = meta_q[head_slot_i].replay;
+    head_cfg_slot_o = meta_q[head_slot_i].cfg_slot;
+    head_discard_o = discard_q[head_slot_i];
   end
 
 `ifndef SYNTHESIS
@@ -708,9 +776,17 @@ module hm_eq_slots
   // Skip the evaluation at time zero, which sees the random power-up state
   // before the testbench has driven the reset.
   logic checks_off;
-  assign checks_off = !rst_ni || $time == 0;
+  assign checks_off = $time == 0;
 
   logic [CreditWidth:0] held_credits;
+  logic [CutWidth:0] pending_count;
+  always_comb begin
+    pending_count = '0;
+    for (int unsigned c = 0; c < NumCuts; c++) begin
+      pending_count = pending_count + (CutWidth + 1)'(cut_q[c].pending);
+    end
+  end
+
   always_comb begin
     held_credits = (CreditWidth + 1)'(credits_q);
     for (int unsigned s = 0; s < NumSlots; s++) begin
@@ -720,38 +796,46 @@ module hm_eq_slots
 
   // Every data frame finds a free slot, and the queues never overflow
   a_alloc_free :
-  assert property (@(posedge clk_i) disable iff (checks_off) alloc |-> alloc_found && order_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+      alloc |-> alloc_found && order_ready);
   a_corr_owed :
-  assert property (@(posedge clk_i) disable iff (checks_off) corr_valid_i |-> corr_queue_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+      corr_valid_i |-> corr_queue_valid);
   a_corr_queue_room :
-  assert property (@(posedge clk_i) disable iff (checks_off) pilot_push |-> corr_queue_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+      pilot_push |-> corr_queue_ready);
   a_corr_matches :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
       corr_valid_i && corr_queue_valid |-> corr_i.burst_id == meta_q[corr_queue_head].burst_id &&
       corr_i.symbol == meta_q[corr_queue_head].symbol);
 
   // Credits pending plus slots held never pass the credit count
   a_credit_bound :
-  assert property (@(posedge clk_i) disable iff (checks_off) credits_q <= CreditWidth'(NumSlots));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+      credits_q <= CreditWidth'(NumSlots));
   a_queue_bound :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
       32'(order_count) <= NumSlots && 32'(corr_queue_count) <= NumSlots);
   a_slots_and_credits :
-  assert property (@(posedge clk_i) disable iff (checks_off) 32'(held_credits) <= NumSlots + 1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+      32'(held_credits) <= NumSlots + 1);
 
   // Only a slot being read is released by the record stream
   a_release_read :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
       release_i |-> state_q[release_slot_i] == SlotRead);
   a_fill_done_state :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
       fill_done_i |-> state_q[fill_slot_i] == SlotFill);
   a_correction_state :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
       corr_late_valid |-> state_q[corr_late_slot] == SlotWait);
   a_cut_pending_kept :
-  assert property (@(posedge clk_i) disable iff (checks_off)
-      cut_valid_i && !cut_hit && !cut_free_found |-> !cut_q[victim_q].pending);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+      cut_take && !cut_hit && !cut_free_found |-> cut_spare_found);
+  a_cut_pending_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+      32'(pending_count) <= MaxPending);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -172,13 +172,14 @@ module hm_eq_weights
   // Skip the evaluation at time zero, which sees the random power-up state
   // before the testbench has driven the reset.
   logic checks_off;
-  assign checks_off = !rst_ni || $time == 0;
+  assign checks_off = $time == 0;
 
   // A weight is complete only after it was requested
   a_done_requested :
-  assert property (@(posedge clk_i) disable iff (checks_off) (done_q & ~requested_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+      (done_q & ~requested_q) == '0);
   a_shift_range :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
       recip_valid && back_current |-> recip_user.zeros <= ZeroWidth'(MantissaBits - 1));
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -25,17 +25,21 @@ def cfg_word(fft_log2, half, pilots, modulation=1, tag=0x5A, ant_mask=0xF):
     return ref.pack(fields)
 
 
-def desc_word(burst, symbol, kind=KIND_DATA, last=0, emit=1, ant_use=0xF, exponents=(0, 0, 0, 0), replay=0):
-    fields = [(replay, 1), (burst, 8), (0, 2), (kind, 2), (symbol, 10), (last, 1), (emit, 1), (0, 1), (0, 1),
+def desc_word(burst, symbol, kind=KIND_DATA, last=0, emit=1, ant_use=0xF, exponents=(0, 0, 0, 0), replay=0, slot=0):
+    fields = [(replay, 1), (burst, 8), (slot, 2), (kind, 2), (symbol, 10), (last, 1), (emit, 1), (0, 1), (0, 1),
               (ant_use, 4)]
     fields += [(e, 4) for e in reversed(exponents)]
     fields += [(0, 24), (0, 32)]
     return ref.pack(fields)
 
 
+CFG_BITS = 8 + 4 + 10 + 7 + 4 + 10 + 5 + 16 * 11 + 3 + 10 + 4 + 1 + 3 + 5 + 16 + 8
+
+
 class Bench:
-    def __init__(self, dut, rng, fft_log2=7, half=52, pilots=PILOTS, exp_chan=None):
+    def __init__(self, dut, rng, fft_log2=7, half=52, pilots=PILOTS, exp_chan=None, cfg_slot=0):
         self.dut = dut
+        self.cfg_slot = cfg_slot
         self.rng = rng
         self.n = 1 << fft_log2
         self.fft_log2 = fft_log2
@@ -53,6 +57,11 @@ class Bench:
         self.noise = [0] * ANTENNAS
         self.exp_chan = exp_chan or [0] * ANTENNAS
         self.frame_starts = []
+        self.done = []
+        self.current = None
+        self.cut_cycle = None
+        self.truncated = []
+        self.credit_times = []
 
     async def start(self):
         dut = self.dut
@@ -62,7 +71,7 @@ class Bench:
                      "corr_i", "cut_i", "bank_valid_i", "bank_ready_i", "bank_burst_i", "bank_replay_i",
                      "bank_exp_i", "noise_var_i", "ch_rd_data_i", "active_slot_i"):
             getattr(dut, name).value = 0
-        dut.cfg_slots_i.value = cfg_word(self.fft_log2, self.half, self.pilots)
+        dut.cfg_slots_i.value = cfg_word(self.fft_log2, self.half, self.pilots) << (CFG_BITS * self.cfg_slot)
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
         for _ in range(3):
@@ -72,6 +81,7 @@ class Bench:
         cocotb.start_soon(self.track())
         cocotb.start_soon(self.collect())
         cocotb.start_soon(self.count_credits())
+        cocotb.start_soon(self.watch_done())
 
     def set_bank(self, burst, channel, noise):
         """Bank 0 holds burst's estimate: channel[a][bin] complex, noise[a] words."""
@@ -103,6 +113,7 @@ class Bench:
             await ReadOnly()
             if self.dut.credit_o.value:
                 self.credits += 1
+                self.credit_times.append(self.cycle_now())
                 assert self.credits <= self.max_credits, "more credits returned than taken"
 
     async def track(self):
@@ -148,15 +159,28 @@ class Bench:
             (header, last, burst, symbol, tag, snr, first, flag_last, aborted, fallback, ant_drop, modulation, re,
              im, rel) = ref.unpack(word, [1, 1, 8, 10, 8, 8, 1, 1, 1, 1, 1, 3, 16, 16, 16])
             if header:
-                assert record is None, "header inside a record"
+                if record is not None:
+                    # A header before the last beat closes a cut record, which the decoder drops
+                    self.truncated.append(record)
                 record = {"burst": burst, "symbol": symbol, "tag": tag, "snr": snr, "first": first,
                           "last": flag_last, "abort": aborted, "ant_drop": ant_drop, "beats": []}
+                self.current = record
             else:
                 assert record is not None, f"data beat outside a record after {len(self.records)} records, word {word:023x}"
                 record["beats"].append((ref.signed(re, 16), ref.signed(im, 16), rel))
             if last:
+                record["end"] = self.cycle_now()
                 self.records.append(record)
                 record = None
+
+    async def watch_done(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            if dut.burst_done_o.value:
+                self.done.append({"burst": int(dut.burst_done_id_o.value), "replay": int(dut.burst_done_replay_o.value),
+                                  "slot": int(dut.burst_done_slot_o.value), "snr": int(dut.burst_done_snr_o.value)})
 
     async def send_frame(self, desc, values, ant_use_list, wait_credit=True):
         """Drive one frame: values[a][bin] complex for the antennas in ant_use_list."""
@@ -223,14 +247,19 @@ async def run_burst(bench, symbols, masks, cpes, slopes, exps, burst=1, cut=None
         frames.append(values)
     for s in range(symbols):
         used = [a for a in range(ANTENNAS)]
-        desc = desc_word(burst, s, last=int(s == symbols - 1), ant_use=masks[s], exponents=exps[s])
+        desc = desc_word(burst, s, last=int(s == symbols - 1), ant_use=masks[s], exponents=exps[s], slot=bench.cfg_slot)
         await bench.send_frame(desc, frames[s], used)
         if cut is not None and s == cut[0]:
-            bench.dut.cut_valid_i.value = 1
-            bench.dut.cut_i.value = ref.pack([(0, 1), (burst, 8), (cut[1], 10), (cut[2], 1)])
-            await FallingEdge(bench.dut.clk_i)
-            bench.dut.cut_valid_i.value = 0
+            await send_cut(bench, burst, cut[1], cut[2])
     return frames
+
+
+async def send_cut(bench, burst, last_valid, none_valid):
+    bench.cut_cycle = bench.cycle_now()
+    bench.dut.cut_valid_i.value = 1
+    bench.dut.cut_i.value = ref.pack([(0, 1), (burst, 8), (last_valid, 10), (none_valid, 1)])
+    await FallingEdge(bench.dut.clk_i)
+    bench.dut.cut_valid_i.value = 0
 
 
 def check_records(bench, frames, masks, cpes, slopes, exps, symbols, burst=1):
@@ -256,7 +285,7 @@ def make_channel(rng, n, gains):
 async def combine_and_correct(dut):
     """Combining over antenna masks, weights, exponents, CPE and slope, with output hold-off."""
     rng = random.Random(21)
-    bench = Bench(dut, rng, exp_chan=[1, 0, 2, 1][:ANTENNAS])
+    bench = Bench(dut, rng, exp_chan=[1, 0, 2, 1][:ANTENNAS], cfg_slot=2)
     await bench.start()
     bench.set_bank(1, make_channel(rng, bench.n, [12000, 6000, 9000, 3000][:ANTENNAS]),
                    [(12 << 11) | 1500, (14 << 11) | 700, (10 << 11) | 2000, (16 << 11) | 5][:ANTENNAS])
@@ -279,7 +308,8 @@ async def combine_and_correct(dut):
     check_records(bench, frames, masks, cpes, slopes, exps, symbols)
     assert bench.records[-1]["last"] == 1
     assert bench.credits == 3, f"{bench.credits} credits back"
-    dut._log.info("%d records bit-exact, all credits back", symbols)
+    assert bench.done == [{"burst": 1, "replay": 0, "slot": 2, "snr": 30 + symbols - 1}], bench.done
+    dut._log.info("%d records bit-exact, all credits back, burst end reported once", symbols)
 
 
 @cocotb.test()
@@ -319,32 +349,121 @@ async def hold_off(dut):
     dut._log.info("%d records intact after hold-off", symbols)
 
 
-@cocotb.test()
-async def cut_and_abort(dut):
-    """A cut keeps symbols up to last_valid and closes the burst with an abort record."""
-    rng = random.Random(8)
-    bench = Bench(dut, rng)
+async def run_cut(dut, seed, after, last_valid, none_valid=0, ready_rate=0.3, symbols=6, when=None, hold=None):
+    """Cut burst 1 and check the records against the cut rule.
+
+    The cut follows frame `after`, or fires once `when(bench)` holds. With
+    `hold` set, the output is held off from the moment that many records
+    have left until the cut.
+    """
+    rng = random.Random(seed)
+    bench = Bench(dut, rng, cfg_slot=1)
     await bench.start()
     bench.set_bank(1, make_channel(rng, bench.n, [8000] * ANTENNAS), [(12 << 11) | 1000] * ANTENNAS)
     await Timer(1000, unit="ns")
-    symbols = 6
     full = (1 << ANTENNAS) - 1
     masks = [full] * symbols
     cpes = [(16384, 0)] * symbols
     slopes = [0] * symbols
     exps = [(1, 1, 1, 1)] * symbols
-    bench.ready_rate = 0.3
-    frames = await run_burst(bench, symbols, masks, cpes, slopes, exps, cut=(2, 1, 0))
+    bench.ready_rate = ready_rate
+
+    async def cut_on_condition():
+        while not when(bench):
+            await FallingEdge(dut.clk_i)
+        await send_cut(bench, 1, last_valid, none_valid)
+        bench.ready_rate = ready_rate
+
+    async def hold_until_cut():
+        while len(bench.records) < hold:
+            await FallingEdge(dut.clk_i)
+        bench.ready_rate = 0.0
+        while bench.cut_cycle is None:
+            await FallingEdge(dut.clk_i)
+        bench.ready_rate = ready_rate
+
+    if when is not None:
+        cocotb.start_soon(cut_on_condition())
+    if hold is not None:
+        cocotb.start_soon(hold_until_cut())
+    frames = await run_burst(bench, symbols, masks, cpes, slopes, exps,
+                             cut=None if when is not None else (after, last_valid, none_valid))
+    kept = 0 if none_valid else last_valid + 1
     for _ in range(20000):
         await FallingEdge(dut.clk_i)
-        if len(bench.records) == 3 and bench.credits == 3:
+        if bench.records and bench.records[-1]["abort"] and bench.credits == 3:
             break
-    assert len(bench.records) == 3, [(r["symbol"], r["abort"]) for r in bench.records]
-    check_records(bench, frames, masks, cpes, slopes, exps, 2)
-    abort = bench.records[2]
-    assert abort["abort"] == 1 and abort["symbol"] == 1 and abort["first"] == 0 and abort["beats"] == []
+    for _ in range(200):
+        await FallingEdge(dut.clk_i)
+    summary = [(r["symbol"], r["abort"], r["end"]) for r in bench.records]
+    dut._log.info("cut at cycle %s, records (symbol, abort, end cycle) %s, cut short %s", bench.cut_cycle, summary,
+                  [(r["symbol"], len(r["beats"])) for r in bench.truncated])
+
+    # Valid records whole and bit-exact, invalid ones only if they were wholly out before the cut
+    assert bench.records and bench.records[-1]["abort"] == 1, summary
+    valid = [r for r in bench.records[:-1] if r["symbol"] <= last_valid and not none_valid]
+    early = [r for r in bench.records[:-1] if r not in valid]
+    assert [r["symbol"] for r in valid] == list(range(kept)), summary
+    check_records(bench, frames, masks, cpes, slopes, exps, kept)
+    for r in early:
+        assert r["end"] < bench.cut_cycle, f"record of symbol {r['symbol']} left after the cut"
+    for r in bench.truncated:
+        assert r["symbol"] > last_valid or none_valid, "a valid record was cut short"
+    abort = bench.records[-1]
+    assert abort["beats"] == [] and abort["symbol"] == (0 if none_valid else last_valid)
+    assert abort["first"] == int(bool(none_valid)), abort
     assert bench.credits == 3, f"{bench.credits} credits back"
-    dut._log.info("cut kept symbols 0 and 1, abort record follows")
+    whole = [r["symbol"] for r in bench.records[:-1]]
+    snr = 0 if none_valid or not whole else 30 + whole[-1]
+    assert bench.done == [{"burst": 1, "replay": 0, "slot": 1, "snr": snr}], bench.done
+    return bench, early
+
+
+@cocotb.test()
+async def cut_and_abort(dut):
+    """A cut after frame 2 keeps symbols 0 and 1 and closes the burst with an abort record."""
+    _, early = await run_cut(dut, 8, after=2, last_valid=1)
+    assert not early
+    dut._log.info("cut after frame 2: symbols 0 and 1 kept, abort record follows")
+
+
+@cocotb.test()
+async def cut_after_frame_3(dut):
+    """A cut after frame 3 keeps symbols 0 and 1, and no record of a later symbol leaves after the cut."""
+    _, early = await run_cut(dut, 8, after=3, last_valid=1)
+    dut._log.info("cut after frame 3: symbols 0 and 1 kept, %d later records were wholly out before the cut",
+                  len(early))
+
+
+@cocotb.test()
+async def cut_during_readout(dut):
+    """Output held after record 1, cut after frame 3: no data beat of symbol 2 or 3 leaves."""
+    bench, early = await run_cut(dut, 8, after=3, last_valid=1, hold=2)
+    assert not early
+    cut_short = [(r["symbol"], len(r["beats"])) for r in bench.truncated]
+    assert cut_short in ([], [(2, 0)]), cut_short
+    dut._log.info("symbol 2 %s, symbol 3 dropped inside the unit",
+                  "ends at its offered header" if cut_short else "dropped inside the unit")
+
+
+@cocotb.test()
+async def cut_truncates_record(dut):
+    """A cut that meets the record of symbol 2 partly out ends it without its last beat."""
+
+    def partly_out(bench):
+        record = bench.current
+        return record is not None and record["symbol"] == 2 and len(record["beats"]) >= 5
+
+    bench, _ = await run_cut(dut, 9, after=None, last_valid=1, when=partly_out)
+    assert [r["symbol"] for r in bench.truncated] == [2], bench.truncated
+    dut._log.info("record of symbol 2 cut short after %d beats", len(bench.truncated[0]["beats"]))
+
+
+@cocotb.test()
+async def cut_none_valid(dut):
+    """A cut with no valid symbol drops every frame of the burst and reports SNR 0."""
+    await run_cut(dut, 12, after=1, last_valid=0, none_valid=1)
+    dut._log.info("cut with none valid: abort record only")
 
 
 @cocotb.test()
@@ -359,3 +478,101 @@ async def ces_credit(dut):
         await FallingEdge(dut.clk_i)
     assert bench.credits == 3 and not bench.records and not bench.pilot_frames
     dut._log.info("CES frame returned its credit")
+
+
+@cocotb.test()
+async def full_load_credits(dut):
+    """Largest FFT at full load: three credits never hold back a frame, and the credit round trip is measured."""
+    large = ANTENNAS == 4
+    fft_log2 = 11 if large else 9
+    n = 1 << fft_log2
+    cp = n // 16
+    half = int(n * 0.4)
+    symbol_period = 4 * (n + cp)
+    frame_span = n * ANTENNAS
+    # Budget of the data movement: FFT output span, frame span, readout and pipeline
+    credit_bound = (2 * frame_span + n + 130) // 3
+    rng = random.Random(77)
+    bench = Bench(dut, rng, fft_log2=fft_log2, half=half)
+    await bench.start()
+    bench.set_bank(1, make_channel(rng, n, [8000] * ANTENNAS), [(12 << 11) | 1000] * ANTENNAS)
+    await Timer(1000, unit="ns")
+    full = (1 << ANTENNAS) - 1
+    bench.corr_delay = 40
+
+    async def run(frames, spacing, burst):
+        """Scheduler model: a frame starts once its samples are in and a credit is free."""
+        queue = deque()
+        starts, waits = [], []
+        values = [random_frame(rng, n) for _ in range(frames)]
+        origin = bench.cycle_now() + 10
+
+        async def drive():
+            for k in range(frames):
+                while not queue:
+                    await FallingEdge(dut.clk_i)
+                at = queue.popleft()
+                while bench.cycle_now() < at:
+                    await FallingEdge(dut.clk_i)
+                desc = desc_word(burst, k, last=int(k == frames - 1), ant_use=full, exponents=(1, 1, 1, 1))
+                await bench.send_frame(desc, values[k], list(range(ANTENNAS)), wait_credit=False)
+
+        driver = cocotb.start_soon(drive())
+        for k in range(frames):
+            ready_at = origin + k * spacing
+            # The transform takes one frame at a time
+            free_at = starts[-1] + frame_span if starts else origin
+            while bench.cycle_now() < max(ready_at, free_at) or bench.credits == 0:
+                await FallingEdge(dut.clk_i)
+            bench.credits -= 1
+            start = bench.cycle_now()
+            starts.append(start)
+            waits.append(start - max(ready_at, free_at))
+            # The FFT delivers the first bin one frame span after the frame starts
+            queue.append(start + frame_span)
+        await driver
+        return starts, waits, values
+
+    dut._log.info("full load: N = %d, CP = %d, %d antennas, a symbol every %d clocks", n, cp, ANTENNAS, symbol_period)
+    bench.credit_times = []
+    starts, waits, values = await run(6, symbol_period, 1)
+    for _ in range(3 * symbol_period):
+        await FallingEdge(dut.clk_i)
+        if len(bench.records) == 6 and bench.credits == 3:
+            break
+    assert len(bench.records) == 6, f"{len(bench.records)} records"
+    assert max(waits) == 0, f"credit held back a frame: waits {waits}"
+    returns = bench.credit_times[:6]
+    round_trip = max(r - s for r, s in zip(returns, starts))
+    dut._log.info("full load: frame starts every %d clocks, no credit wait, credit round trip %d clocks",
+                  starts[1] - starts[0], round_trip)
+
+    # Saturate the scheduler to find the period the credits alone allow
+    dut.bank_valid_i.value = 0
+    dut.bank_ready_i.value = 0
+    for _ in range(4):
+        await FallingEdge(dut.clk_i)
+    bench.set_bank(2, bench.chan, bench.noise)
+    for _ in range(100):
+        await FallingEdge(dut.clk_i)
+    bench.records.clear()
+    bench.credit_times = []
+    starts, waits, values = await run(6, 0, 2)
+    for _ in range(3 * symbol_period):
+        await FallingEdge(dut.clk_i)
+        if len(bench.records) == 6 and bench.credits == 3:
+            break
+    assert len(bench.records) == 6, f"{len(bench.records)} records"
+    returns = bench.credit_times[:6]
+    round_trip = max(r - s for r, s in zip(returns, starts))
+    periods = [b - a for a, b in zip(starts, starts[1:])]
+    dut._log.info("saturated: frame starts %s apart, credit round trip %d clocks", periods, round_trip)
+    dut._log.info("three credits allow one frame every %d clocks (bound %d, symbol period %d); "
+                  "two credits would allow one every %d", -(-round_trip // 3), credit_bound, symbol_period,
+                  -(-round_trip // 2))
+    assert -(-round_trip // 3) <= credit_bound, "credit round trip over the budget"
+    assert credit_bound < symbol_period
+    for k in (0, 5):
+        want, _ = expected_symbol(bench, values[k], full, (1, 1, 1, 1), (16384, 0), 0)
+        assert [tuple(b) for b in bench.records[k]["beats"]] == want, f"frame {k} differs"
+    dut._log.info("first and last saturated records bit-exact")

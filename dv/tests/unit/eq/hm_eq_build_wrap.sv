@@ -1,0 +1,90 @@
+// Equalizer for either build
+
+module hm_eq_build_wrap
+  import hm_pkg::*;
+#(
+    parameter  bit          Small    = 1'b0,
+    localparam hm_build_t   Build    = Small ? HmBuildSmall : HmBuildLarge,
+    localparam int unsigned NumAnt   = Build.num_antennas,
+    localparam int unsigned NumBanks = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input hm_cfg_slots_t cfg_slots_i,
+    input logic [HmSlotWidth-1:0] active_slot_i,
+    input logic bin_valid_i,
+    input hm_bin_t bin_i,
+    input logic desc_valid_i,
+    input hm_desc_t desc_i,
+    input logic [NumBanks-1:0] bank_valid_i,
+    input logic [NumBanks-1:0] bank_ready_i,
+    input logic [NumBanks-1:0][HmBurstIdWidth-1:0] bank_burst_i,
+    input logic [NumBanks-1:0] bank_replay_i,
+    input logic [NumBanks-1:0][NumAnt-1:0][HmExpWidth-1:0] bank_exp_i,
+    input logic [NumBanks-1:0][NumAnt-1:0][HmNoiseWidth-1:0] noise_var_i,
+    output logic [NumBanks-1:0] bank_release_o,
+    output logic ch_rd_valid_o,
+    output logic ch_rd_bank_o,
+    output logic [HmBinWidth-1:0] ch_rd_bin_o,
+    input logic [NumAnt-1:0][2*HmChanWidth-1:0] ch_rd_data_i,
+    output logic pilot_valid_o,
+    output hm_pilot_t pilot_o,
+    output logic pilot_desc_valid_o,
+    output hm_desc_t pilot_desc_o,
+    input logic corr_valid_i,
+    input hm_track_corr_t corr_i,
+    input logic cut_valid_i,
+    input hm_cut_t cut_i,
+    output logic credit_o,
+    output logic rec_valid_o,
+    input logic rec_ready_i,
+    output hm_eq_rec_t rec_o,
+    output logic burst_done_o,
+    output logic [HmBurstIdWidth-1:0] burst_done_id_o,
+    output logic burst_done_replay_o,
+    output logic [HmSlotWidth-1:0] burst_done_slot_o,
+    output logic [HmSnrWidth-1:0] burst_done_snr_o
+);
+
+  hm_eq #(
+      .Build(Build)
+  ) u_eq (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_slots_i        (cfg_slots_i),
+      .active_slot_i      (active_slot_i),
+      .bin_valid_i        (bin_valid_i),
+      .bin_i              (bin_i),
+      .desc_valid_i       (desc_valid_i),
+      .desc_i             (desc_i),
+      .bank_valid_i       (bank_valid_i),
+      .bank_ready_i       (bank_ready_i),
+      .bank_burst_i       (bank_burst_i),
+      .bank_replay_i      (bank_replay_i),
+      .bank_exp_i         (bank_exp_i),
+      .noise_var_i        (noise_var_i),
+      .bank_release_o     (bank_release_o),
+      .ch_rd_valid_o      (ch_rd_valid_o),
+      .ch_rd_bank_o       (ch_rd_bank_o),
+      .ch_rd_bin_o        (ch_rd_bin_o),
+      .ch_rd_data_i       (ch_rd_data_i),
+      .pilot_valid_o      (pilot_valid_o),
+      .pilot_o            (pilot_o),
+      .pilot_desc_valid_o (pilot_desc_valid_o),
+      .pilot_desc_o       (pilot_desc_o),
+      .corr_valid_i       (corr_valid_i),
+      .corr_i             (corr_i),
+      .cut_valid_i        (cut_valid_i),
+      .cut_i              (cut_i),
+      .credit_o           (credit_o),
+      .rec_valid_o        (rec_valid_o),
+      .rec_ready_i        (rec_ready_i),
+      .rec_o              (rec_o),
+      .burst_done_o       (burst_done_o),
+      .burst_done_id_o    (burst_done_id_o),
+      .burst_done_replay_o(burst_done_replay_o),
+      .burst_done_slot_o  (burst_done_slot_o),
+      .burst_done_snr_o   (burst_done_snr_o)
+  );
+
+endmodule
