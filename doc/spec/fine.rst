@@ -125,15 +125,38 @@ an arithmetic shift (floor).
    z_o and g_j its x_o (29 bits, the magnitude times the CORDIC gain 1.6468).
 #. kappa_j = m (2j+1) 2^(31-n) mod 2^32. phi_j = theta_j - kappa_j, wrapped
    to 32-bit signed.
-#. f_j = phi_j >>> 8 (24 bits) and w_j = g_j >> 8 (21 bits).
-#. u_j = w_j (2j+1), num = sum_j u_j f_j (64-bit signed) and
-   den = sum_j u_j (2j+1) (64-bit unsigned), summed over j = 0 .. N/2 - 1.
+#. f_j = phi_j >>> 8 (24 bits) and w_j = g_j >> 8 (18 bits in the large
+   build, 17 in the small).
+#. u_j = w_j (2j+1), num = sum_j u_j f_j (signed) and
+   den = sum_j u_j (2j+1) (unsigned), summed over j = 0 .. N/2 - 1 in
+   accumulators of S bits, given below.
 #. When den != 0, r = trunc((num * 2^8) / den) by ``hm_divider`` with
-   Width 72, saturated to 32-bit signed. When den = 0, r = 0.
+   Width S + 8, saturated to 32-bit signed. When den = 0, r = 0.
 
 The CORDIC gain and the shift of the weights cancel in the ratio. The
 angle error of a 16-stage CORDIC, below 3e-5 rad per lag, moves delta by
 less than 1e-5 subcarrier, far below the bound at every legal N.
+
+Sum widths
+~~~~~~~~~~
+
+Both sums are exact for every input the ports accept, so the model can
+keep them as unbounded integers. The widths follow from three bounds:
+
+* Every pair component lies in [-2^11, 2^11), so \|R L*\| <= 2^23 and
+  \|z_j\| <= A 2^23 for A build antennas. With the CORDIC gain below 2,
+  g_j < A 2^24 and w_j < A 2^16, which is 2^18 in the large build and
+  2^17 in the small.
+* \|f_j\| <= 2^23 for any phase, including one that wraps.
+* The distances 2j+1 of one block add up to N^2/4 <= 2^(2L-2), where
+  N_max = 2^L is the build's largest size.
+
+Hence \|num\| < 2^(S-1) with S = b_w + 24 + 2L - 2, where b_w is the weight
+width above. S is 62 in the large build and 57 in the small. den is below
+2^(b_w + 3L - 2) and fits the same width. At full-scale input and
+N = 2048 a ramp near the tracking limit gives \|num\| near 2^59, and a
+phase of half a turn at every lag gives the largest value, just below
+2^61.
 
 Result
 ------
@@ -148,13 +171,31 @@ field          value
 
 An estimate with ``in_range`` low is a missing lock for hm_ctrl.
 
+Limits of the range check
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``in_range`` bounds the estimate, not the true residual. When \|delta\|
+exceeds 0.5, the phases of the outer lags wrap by a turn and pull the fitted
+slope back toward zero, so the estimate lands inside the range and reads as
+locked. At N = 256 and 40 dB SNR the estimate is 0.27 for delta = 0.55,
+0.07 for 0.6 and -0.14 for 1.0, each with ``in_range`` high.
+
+This happens when hm_acq picks a grid point more than one step (0.5
+subcarrier) from the true offset, and for part of the cases one step off.
+The missing lock is then not detected. The burst runs with a frequency word
+that misses the offset by most of delta, and you will
+see it only as a low SNR code and wrong LLRs in its records. A check that
+catches this case needs more than the fitted slope, for example the
+acquisition metric at the neighbouring grid points, and is not built.
+
 Timing
 ------
 
-``fine_valid_o`` follows the clock of the pair with ``last`` by 120 clocks,
-which cover the product, the CORDIC, the weighting, the accumulation and the
-72-step division. With the N/2 lags of the stream this is N/2 + 119 clocks
-from the first pair.
+``fine_valid_o`` follows the clock of the pair with ``last`` by S + 56
+clocks, which cover the product, the CORDIC, the weighting, the accumulation
+and the (S + 8)-step division. This is 118 clocks in the large build and 113
+in the small. With the N/2 lags of the stream the estimate leaves
+N/2 + S + 55 clocks after the first pair.
 
 ``acq_valid_i`` with locked set starts a burst. Pairs before it, or after
 ``abort_i`` until the next result, are ignored. ``abort_i`` and a new locked

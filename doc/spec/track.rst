@@ -65,10 +65,15 @@ the symbol's data by this phasor.
 
 With 12 stages the angle is within atan(2^-11) plus the quantization of
 the shifted vector, about 5 x 10^-4 rad for \|G\| above 2^16, and the
-phasor is within 2^-12 of unit magnitude. An all-zero G carries no phase,
-and the vectoring CORDIC then returns the sum of its table angles (about
-1.74 rad), which the phasor follows. Such a symbol has no usable pilots and
-an SNR code of 0.
+phasor is within 2^-12 of unit magnitude.
+
+An all-zero G carries no phase. It gives φ = 0 and exactly
+``cpe_cos`` = 16384, ``cpe_sin`` = 0, so hm_eq leaves the symbol
+unrotated. Both CORDICs are bypassed for it, because the vectoring CORDIC
+returns the sum of its table angles (about 1.74 rad) for (0, 0), and even
+a rotation of (9949, 0) by 0 would give (16384, -5). The SNR code follows
+its own rule and need not be 0, since pairs can cancel in G while P_Δ
+stays positive.
 
 SNR estimate
 ------------

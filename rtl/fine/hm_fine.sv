@@ -35,11 +35,16 @@ module hm_fine
   localparam int unsigned KappaProductWidth = HmCoarseWidth + OddWidth;
   localparam int unsigned DropBits = 8;
   localparam int unsigned PhaseWidth = AngleWidth - DropBits;
-  localparam int unsigned WeightWidth = CordicOutWidth - DropBits;
+  // Narrow the weight to the reachable magnitude. The combined product is at
+  // most NumAntennas 2^(2 HmSampleWidth - 1) and the CORDIC gain is below 2.
+  localparam int unsigned MagnitudeWidth = hm_clog2(NumAntennas) + 2 * HmSampleWidth;
+  localparam int unsigned WeightWidth = MagnitudeWidth - DropBits;
   localparam int unsigned ScaledWidth = WeightWidth + 1 + OddWidth;
   localparam int unsigned NumTermWidth = ScaledWidth + PhaseWidth;
   localparam int unsigned DenTermWidth = ScaledWidth + OddWidth;
-  localparam int unsigned AccWidth = 64;
+  // Size the sums for the largest N. The distances 2j+1 of one block add up
+  // to N^2/4, so neither sum can wrap.
+  localparam int unsigned AccWidth = WeightWidth + PhaseWidth + 2 * (Build.fft_max_log2 - 1);
   localparam int unsigned DivWidth = AccWidth + DropBits;
   localparam int unsigned ProductLatency = 4;
   localparam int unsigned MultLatency = 2;
@@ -327,7 +332,7 @@ module hm_fine
   always_ff @(posedge clk_i) begin
     terms_info_q <= cordic_info;
     phase_q      <= PhaseWidth'((angle - AngleWidth'(cordic_info.kappa)) >>> DropBits);
-    weight_q     <= {1'b0, WeightWidth'(unsigned'(magnitude) >> DropBits)};
+    weight_q     <= {1'b0, magnitude[MagnitudeWidth-1:DropBits]};
     odd_q        <= OddWidth'({cordic_info.lag, 1'b1});
   end
 
@@ -507,6 +512,9 @@ module hm_fine
       pair_lag == $past(
       pair_lag
   ) + 1'b1);
+  a_weight_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) cordic_valid |->
+      magnitude >= 0 && magnitude < (CordicOutWidth'(1) <<< MagnitudeWidth));
   a_estimate_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) fine_valid_o |=> !fine_valid_o);
   /* verilator lint_on SYNCASYNCNET */

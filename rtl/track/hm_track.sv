@@ -46,6 +46,7 @@ module hm_track
   localparam int unsigned SpacingWidth = 7;
   localparam logic [ScaleWidth:0] DbScale = 12'd771;
   localparam logic [HmSnrWidth-1:0] SnrMax = '1;
+  localparam logic signed [HmEqWidth-1:0] PhasorOne = 16'sd16384;
 
   // log2(1 + (j + 0.5) / 64) in units of 1/64
   localparam logic [FracBits:0] LogTable[2**FracBits] = '{
@@ -126,6 +127,11 @@ module hm_track
     logic signed [PartWidth-1:0] re;
     logic signed [PartWidth-1:0] im;
   } part_t;
+
+  typedef struct packed {
+    meta_t meta;
+    logic  no_pilot;
+  } phasor_user_t;
 
   // Hold the descriptor of the frame in flight
   meta_t meta_q;
@@ -210,26 +216,30 @@ module hm_track
   end
 
   // Common phase error and its correcting phasor
+  phasor_user_t launch_user;
   logic phasor_valid;
-  meta_t phasor_meta;
+  phasor_user_t phasor_user;
   logic signed [31:0] phasor_angle_unused;
   logic signed [HmEqWidth-1:0] phasor_cos;
   logic signed [HmEqWidth-1:0] phasor_sin;
+
+  // Mark a zero pilot vector, whose CORDIC angle is meaningless
+  assign launch_user = '{meta: launch_meta_q, no_pilot: vector_re_q == '0 && vector_im_q == '0};
 
   hm_phasor #(
       .InWidth(VectorWidth),
       .Stages (CpeStages),
       .Negate (1'b1),
-      .T      (meta_t)
+      .T      (phasor_user_t)
   ) u_phasor (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (launch_q),
-      .in_user_i  (launch_meta_q),
+      .in_user_i  (launch_user),
       .re_i       (vector_re_q),
       .im_i       (vector_im_q),
       .out_valid_o(phasor_valid),
-      .out_user_o (phasor_meta),
+      .out_user_o (phasor_user),
       .angle_o    (phasor_angle_unused),
       .cos_o      (phasor_cos),
       .sin_o      (phasor_sin)
@@ -502,11 +512,11 @@ module hm_track
   // Correction
   always_comb begin
     corr_o = '0;
-    corr_o.replay = phasor_meta.replay;
-    corr_o.burst_id = phasor_meta.burst_id;
-    corr_o.symbol = phasor_meta.symbol;
-    corr_o.cpe_cos = phasor_cos;
-    corr_o.cpe_sin = phasor_sin;
+    corr_o.replay = phasor_user.meta.replay;
+    corr_o.burst_id = phasor_user.meta.burst_id;
+    corr_o.symbol = phasor_user.meta.symbol;
+    corr_o.cpe_cos = phasor_user.no_pilot ? PhasorOne : phasor_cos;
+    corr_o.cpe_sin = phasor_user.no_pilot ? '0 : phasor_sin;
     corr_o.slope = '0;
     corr_o.snr = snr_q;
   end

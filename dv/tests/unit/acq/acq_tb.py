@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 import acq_ref
 
-ANTENNAS = 4
+MAX_ANTENNAS = 4
 PERIOD = 4
 THRESHOLD = 32768
 
@@ -110,7 +110,7 @@ class Burst:
         self.length = length
         self.noise_rms = noise_rms
         self.x = noise_rms / math.sqrt(2) * (
-            self.rng.standard_normal((ANTENNAS, length)) + 1j * self.rng.standard_normal((ANTENNAS, length))
+            self.rng.standard_normal((MAX_ANTENNAS, length)) + 1j * self.rng.standard_normal((MAX_ANTENNAS, length))
         )
 
     def training(self, n):
@@ -132,12 +132,14 @@ class Burst:
         tail = 3 * size if tail is None else tail
         body = np.concatenate([block, block, (self.rng.standard_normal(tail) + 1j * self.rng.standard_normal(tail)) / math.sqrt(2)])
         offset = start - self.first_time
-        body = body[: self.length - offset]
-        times = np.arange(len(body)) + start
+        skip = max(0, -offset)
+        offset = max(0, offset)
+        body = body[skip : skip + self.length - offset]
+        times = np.arange(len(body)) + start + skip
         rotation = np.exp(2j * np.pi * eps * times / size)
-        gains = np.exp(2j * np.pi * self.rng.random(ANTENNAS)) * (0.6 + 0.8 * self.rng.random(ANTENNAS))
+        gains = np.exp(2j * np.pi * self.rng.random(MAX_ANTENNAS)) * (0.6 + 0.8 * self.rng.random(MAX_ANTENNAS))
         noise = amplitude / math.sqrt(10 ** (snr_db / 10))
-        for a in range(ANTENNAS):
+        for a in range(MAX_ANTENNAS):
             self.x[a, offset : offset + len(body)] = amplitude * gains[a] * body * rotation + noise / math.sqrt(2) * (
                 self.rng.standard_normal(len(body)) + 1j * self.rng.standard_normal(len(body))
             )
@@ -154,8 +156,8 @@ class Burst:
         cap_re = acq_ref.capture(re)
         cap_im = acq_ref.capture(im)
         for i in range(self.length):
-            vec = np.zeros((ANTENNAS, 2), dtype=np.int64)
-            for a in range(ANTENNAS):
+            vec = np.zeros((MAX_ANTENNAS, 2), dtype=np.int64)
+            for a in range(MAX_ANTENNAS):
                 if (mask >> a) & 1:
                     vec[a, 0] = cap_re[a, i]
                     vec[a, 1] = cap_im[a, i]
@@ -168,6 +170,9 @@ class Bench:
 
     def __init__(self, dut):
         self.dut = dut
+        self.antennas = len(dut.pair_valid_o)
+        self.mask = (1 << self.antennas) - 1
+        self.ring_depth = 4096 if self.antennas == 4 else 1024
         self.cycle = 0
         self.sent_time = None
         self.time_cycle = {}
@@ -224,7 +229,7 @@ class Bench:
             if valid:
                 word = int(dut.pair_o.value)
                 lanes = []
-                for a in range(ANTENNAS):
+                for a in range(self.antennas):
                     if (valid >> a) & 1:
                         lanes.append(unpack(PAIR_FIELDS, (word >> (a * pair_width)) & ((1 << pair_width) - 1)))
                 self.pairs.append((self.cycle, lanes))
@@ -235,7 +240,7 @@ class Bench:
             if dut.overflow_o.value:
                 self.overflows.append((self.cycle, int(dut.overflow_burst_o.value)))
 
-    async def drive(self, burst, mask=0xF, events=None):
+    async def drive(self, burst, mask=None, events=None):
         """Send every vector of the burst, PERIOD clocks per vector.
 
         events maps a time index to a coroutine function started once that
@@ -243,7 +248,8 @@ class Bench:
         """
         dut = self.dut
         re, im = burst.integers()
-        ants = [a for a in range(ANTENNAS) if (mask >> a) & 1]
+        mask = self.mask if mask is None else mask
+        ants = [a for a in range(MAX_ANTENNAS) if (mask >> a) & 1]
         events = events or {}
         for i in range(burst.length):
             time = (burst.first_time + i) & 0xFFFFFF
@@ -322,7 +328,7 @@ def check_pairs(bench, vectors, result, n, mask, first_index):
     for j, (_, lanes) in enumerate(lags):
         right = vectors[(start + centre + j) & 0xFFFFFF]
         left = vectors[(start + centre - 1 - j) & 0xFFFFFF]
-        ants = [a for a in range(ANTENNAS) if (mask >> a) & 1]
+        ants = [a for a in range(MAX_ANTENNAS) if (mask >> a) & 1]
         assert len(lanes) == len(ants)
         for lane, a in zip(lanes, ants):
             assert lane["lag"] == j and lane["antenna"] == a and lane["last"] == int(j == size // 2 - 1)
@@ -330,34 +336,45 @@ def check_pairs(bench, vectors, result, n, mask, first_index):
             assert (lane["left_re"], lane["left_im"]) == (left[a, 0], left[a, 1]), f"left sample of lag {j}"
 
 
-async def acquire_case(dut, n, eps, error, snr_db=20.0, window=16, seed=1):
-    """One burst, one candidate, checked bit-exact and against the truth."""
+async def acquire_case(dut, n, eps, error, snr_db=20.0, window=16, seed=1, short=False):
+    """One burst, one candidate, checked bit-exact and against the truth.
+
+    A short case sends only the second training copy with a small margin and
+    stops soon after the window, which is all the engine and the pairs read.
+    """
     size = 1 << n
     bench = Bench(dut)
-    await bench.start([slot(n, window)] * 4)
-    first = 5000
-    start = first + 200
-    burst = Burst(first, 200 + 2 * size + 2 * size + 64, seed)
+    mask = bench.mask
+    await bench.start([slot(n, window, mask)] * 4)
+    start = 5200
+    if short:
+        first = start + size - window - 64
+        length = size + window + 128
+    else:
+        first = start - 200
+        length = 200 + 2 * size + 2 * size + 64
+    burst = Burst(first, length, seed)
     burst.add_burst(start, n, eps, snr_db)
-    vectors = burst.captured()
+    vectors = burst.captured(mask)
     last_training = start + 2 * size - 1
     c0 = start + error
 
     async def raise_candidate():
         await bench.candidate(c0)
 
-    dut._log.info("N %d, offset %.3f, coarse error %d, window %d", size, eps, error, window)
+    dut._log.info("N %d, %d antennas, offset %.3f, coarse error %d, window %d, %d vectors sent",
+                  size, bench.antennas, eps, error, window, length)
     await bench.drive(burst, events={last_training + 16: raise_candidate})
     while not bench.results or (bench.results[-1][1]["locked"] and not bench.estimates):
         await ClockCycles(dut.clk_i, 64)
     cycle, result = bench.results[-1]
-    expected = check_result(dut, bench, vectors, c0, n, window, 0xF, result)
+    expected = check_result(dut, bench, vectors, c0, n, window, mask, result)
     assert result["locked"], "burst not locked"
     assert result["start"] == start, f"start {result['start']} instead of {start}"
     grid = result["coarse_offset"] / 2
     wrapped = (eps - grid + size / 4) % (size / 2) - size / 4
     assert abs(wrapped) <= 0.3, f"grid offset {grid} too far from {eps}"
-    check_pairs(bench, vectors, result, n, 0xF, 0)
+    check_pairs(bench, vectors, result, n, mask, 0)
     fine_cycle, fine = bench.estimates[-1]
     estimate = fine["freq"] / 2**32 * size
     wrapped_fine = (eps - estimate + size / 4) % (size / 2) - size / 4
@@ -385,8 +402,8 @@ async def test_n512_midway(dut):
 
 @cocotb.test()
 async def test_n512_quarter_odd(dut):
-    """N = 512, offset a quarter past an odd grid point, window of 8."""
-    await acquire_case(dut, 9, -40.75, -2, window=8, seed=2)
+    """N = 512, offset a quarter past an odd grid point, window of 8, second copy only."""
+    await acquire_case(dut, 9, -40.75, -2, window=8, seed=2, short=True)
 
 
 @cocotb.test()
@@ -402,8 +419,20 @@ async def test_n128_negative_edge(dut):
 
 
 @cocotb.test()
+async def test_n1024(dut):
+    """N = 1024, offset a quarter below an even grid point, window of 12, second copy only."""
+    await acquire_case(dut, 10, 123.75, -4, window=12, seed=6, short=True)
+
+
+@cocotb.test()
+async def test_n2048_short(dut):
+    """N = 2048 with a large offset and the full window, second copy only."""
+    await acquire_case(dut, 11, -300.25, 5, seed=5, short=True)
+
+
+@cocotb.test()
 async def test_n2048(dut):
-    """N = 2048 with a large offset, full window."""
+    """N = 2048 with a large offset, full window, long lead-in and tail."""
     await acquire_case(dut, 11, -300.25, 5, seed=5)
 
 
@@ -413,13 +442,15 @@ async def test_centres(dut):
     n = 8
     size = 1 << n
     bench = Bench(dut)
-    await bench.start([slot(n)] * 4)
+    await bench.start([slot(n, mask=bench.mask)] * 4)
     first = 9000
     start = first + 600
     burst = Burst(first, 600 + 2 * size + 3 * size, 11)
     burst.add_burst(start, n, 12.25, 25.0)
-    vectors = burst.captured()
-    cases = [(start, True), (start - size // 2, True), (start - size, True), (start + size // 2, False)]
+    vectors = burst.captured(bench.mask)
+    # Take the oldest window first, so that each one is still inside the
+    # small build's capture ring when its engine ends
+    cases = [(start - size, True), (start - size // 2, True), (start, True), (start + size // 2, False)]
     events = {}
     for index, (c0, _) in enumerate(cases):
 
@@ -431,7 +462,7 @@ async def test_centres(dut):
     await ClockCycles(dut.clk_i, 4 * size)
     assert len(bench.results) == len(cases), f"{len(bench.results)} results for {len(cases)} candidates"
     for (c0, locks), (_, result) in zip(cases, bench.results):
-        check_result(dut, bench, vectors, c0, n, 16, 0xF, result)
+        check_result(dut, bench, vectors, c0, n, 16, bench.mask, result)
         dut._log.info("window at %+d: start %+d, locked %d", c0 - start, result["start"] - start, result["locked"])
         assert result["locked"] == int(locks)
         if locks:
@@ -444,14 +475,14 @@ async def test_cut_off(dut):
     n = 9
     size = 1 << n
     bench = Bench(dut)
-    await bench.start([slot(n)] * 4)
+    await bench.start([slot(n, mask=bench.mask)] * 4)
     first = 20000
     start = first + 300
     second = start + size // 4
     burst = Burst(first, 300 + 5 * size, 12)
     burst.add_burst(start, n, -7.75, 20.0)
     burst.add_burst(second, n, 45.25, 20.0)
-    vectors = burst.captured()
+    vectors = burst.captured(bench.mask)
 
     async def raise_first():
         await bench.candidate(start + 1)
@@ -466,9 +497,9 @@ async def test_cut_off(dut):
     assert len(bench.results) == 1, "the replaced acquisition must give no result"
     assert len(bench.aborts) == 2, "every candidate pulses the abort to hm_fine"
     result = bench.results[0][1]
-    check_result(dut, bench, vectors, second - 2, n, 16, 0xF, result)
+    check_result(dut, bench, vectors, second - 2, n, 16, bench.mask, result)
     assert result["start"] == second and result["locked"]
-    check_pairs(bench, vectors, result, n, 0xF, 0)
+    check_pairs(bench, vectors, result, n, bench.mask, 0)
     assert len(bench.estimates) == 1 and bench.estimates[0][1]["in_range"]
 
 
@@ -508,7 +539,7 @@ async def test_frames(dut):
     n = 7
     size = 1 << n
     bench = Bench(dut)
-    await bench.start([slot(n)] * 4)
+    await bench.start([slot(n, mask=bench.mask)] * 4)
     first = 100
     burst = Burst(first, 4600, 13, noise_rms=600.0)
     re, im = burst.integers()
@@ -517,7 +548,10 @@ async def test_frames(dut):
         await RisingEdge(dut.clk_i)
 
     # Three frames back to back, then one reaching past the newest vector
-    plan = [(first + 10, 0xF, 1), (first + 200, 0x5, 2), (first + 300, 0x8, 3)]
+    if bench.antennas == 4:
+        plan = [(first + 10, 0xF, 1), (first + 200, 0x5, 2), (first + 300, 0x8, 3)]
+    else:
+        plan = [(first + 10, 0x3, 1), (first + 200, 0x2, 2), (first + 300, 0x1, 3)]
 
     async def issue_plan():
         for start, mask, burst_id in plan:
@@ -539,7 +573,7 @@ async def test_frames(dut):
     frames = frames_of(bench)
     assert len(frames) == len(plan)
     for (start, mask, burst_id), frame, (_, desc) in zip(plan, frames, bench.descs):
-        ants = [a for a in range(ANTENNAS) if (mask >> a) & 1]
+        ants = [a for a in range(MAX_ANTENNAS) if (mask >> a) & 1]
         assert desc["burst_id"] == burst_id
         assert len(frame) == size * len(ants)
         for index, (_, beat) in enumerate(frame):
@@ -567,7 +601,7 @@ async def test_frames(dut):
     # A frame whose first vector has been overwritten
     bench.overflows.clear()
     now = int(dut.now_time_o.value)
-    await request(bench, now - 4096 - 1, n, 0x3, 9)
+    await request(bench, now - bench.ring_depth - 1, n, 0x3, 9)
     await ClockCycles(dut.clk_i, 2 * size + 20)
     assert len(bench.overflows) == 1 and bench.overflows[0][1] == 9, "an overwritten read must overflow once"
     dut._log.info("overwritten read flagged with burst id %d", bench.overflows[0][1])
@@ -580,7 +614,7 @@ async def test_reset_in_traffic(dut):
     n = 7
     size = 1 << n
     bench = Bench(dut)
-    await bench.start([slot(n)] * 4)
+    await bench.start([slot(n, mask=bench.mask)] * 4)
     first = 3000
     start = first + 100
     burst = Burst(first, 100 + 2 * size + 24, 14)
@@ -591,7 +625,7 @@ async def test_reset_in_traffic(dut):
 
     await bench.drive(burst, events={start + 2 * size + 16: raise_candidate})
     assert not bench.results and dut.acq_busy_o.value, "the reset must meet a running acquisition"
-    frame = cocotb.start_soon(request(bench, start, n, 0xF, 4))
+    frame = cocotb.start_soon(request(bench, start, n, bench.mask, 4))
     await ClockCycles(dut.clk_i, 20)
     await FallingEdge(dut.clk_i)
     dut.rst_ni.value = 0
@@ -625,7 +659,7 @@ async def acquire_after_reset(dut, bench, n):
     start = first + 100
     burst = Burst(first, 100 + 4 * size, 15)
     burst.add_burst(start, n, -9.75, 20.0)
-    vectors = burst.captured()
+    vectors = burst.captured(bench.mask)
 
     async def raise_candidate():
         await bench.candidate(start - 1)
@@ -635,6 +669,6 @@ async def acquire_after_reset(dut, bench, n):
     await ClockCycles(dut.clk_i, 4 * size)
     assert len(bench.results) == 1
     result = bench.results[0][1]
-    check_result(dut, bench, vectors, start - 1, n, 16, 0xF, result)
+    check_result(dut, bench, vectors, start - 1, n, 16, bench.mask, result)
     assert result["start"] == start and result["locked"]
     dut._log.info("burst after reset acquired at %d", result["start"])

@@ -1,5 +1,6 @@
-"""Unit tests of the acquisition engine, input ring and fine estimate."""
+"""Unit tests of the acquisition engine, input ring and fine estimate, large build."""
 
+import os
 from pathlib import Path
 
 import pytest
@@ -7,6 +8,24 @@ import pytest
 from hm_runner import RTL, read_filelist, run_cocotb
 
 HERE = Path(__file__).resolve().parent
+FULL = os.environ.get("HM_FULL") == "1"
+
+# Each group runs in one simulator launch to save the start-up time. The
+# long N = 2048 case runs only in full runs. The short variant keeps the
+# N = 2048 acquisition, window and pair stream in every run.
+GROUPS = {
+    "acquisition": [
+        "test_n512_midway",
+        "test_n512_quarter_odd",
+        "test_n128_edge",
+        "test_n128_negative_edge",
+        "test_n1024",
+        "test_n2048_short",
+    ],
+    "ring": ["test_centres", "test_cut_off", "test_frames", "test_reset_in_traffic"],
+}
+if FULL:
+    GROUPS["full"] = ["test_n2048"]
 
 
 def sources():
@@ -19,25 +38,19 @@ def sources():
     ]
 
 
-@pytest.mark.parametrize(
-    "testcase",
-    [
-        "test_n512_midway",
-        "test_n512_quarter_odd",
-        "test_n128_edge",
-        "test_n128_negative_edge",
-        "test_n2048",
-        "test_centres",
-        "test_cut_off",
-        "test_frames",
-        "test_reset_in_traffic",
-    ],
-)
-def test_acquire(testcase):
+def run_group(build, group, cases, parameters=None):
+    """Run one group of cocotb tests on the given build in one launch."""
+    print(f"hm_acq {build} build, {group}: {', '.join(cases)}", flush=True)
     run_cocotb(
-        area="acq/large",
+        area=f"backfix/acq_{build}",
         toplevel="hm_acq_tb",
         sources=sources(),
         test_module="acq_tb",
-        testcase=testcase,
+        testcase=cases,
+        parameters=parameters or {},
     )
+
+
+@pytest.mark.parametrize("group", GROUPS)
+def test_acquire(group):
+    run_group("large", group, GROUPS[group])

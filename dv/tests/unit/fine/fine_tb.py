@@ -66,7 +66,11 @@ def fine_ref(right, left, mask, m, n):
         residual = max(min(quotient, (1 << 31) - 1), -(1 << 31))
         in_range = int(abs(residual) <= (1 << (31 - n)))
     freq = wrap32((m << (31 - n)) + residual)
-    return {"freq": freq, "residual": residual, "in_range": in_range}
+    return {"freq": freq, "residual": residual, "in_range": in_range, "num": num}
+
+
+def output_of(reference):
+    return {key: reference[key] for key in ("freq", "residual", "in_range")}
 
 
 def training_copy(rng, size):
@@ -198,7 +202,7 @@ async def test_mse_20db(dut):
         await bench.wait_estimate(trial + 1)
         cycle, got = bench.estimates[-1]
         latency = cycle - last_pair
-        expected = fine_ref(right, left, 0xF, m, n)
+        expected = output_of(fine_ref(right, left, 0xF, m, n))
         assert got == expected, f"trial {trial}: {got} differs from the reference {expected}"
         estimate = got["freq"] / 2**32 * size
         errors.append(estimate - eps)
@@ -236,7 +240,7 @@ async def test_edges_and_masks(dut):
         await bench.burst(right, left, m, mask=mask)
         await bench.wait_estimate(index + 1)
         got = bench.estimates[-1][1]
-        expected = fine_ref(right, left, mask, m, n)
+        expected = output_of(fine_ref(right, left, mask, m, n))
         estimate = got["freq"] / 2**32 * size
         dut._log.info("coarse %d, residual %.2f, mask %x: estimate %.4f, in range %d", m, delta, mask, estimate, got["in_range"])
         assert got == expected, f"{got} differs from the reference {expected}"
@@ -271,4 +275,63 @@ async def test_abort(dut):
 
     await bench.burst(right, left, 6)
     await bench.wait_estimate(1)
-    assert bench.estimates[-1][1] == fine_ref(right, left, 0xF, 6, n)
+    assert bench.estimates[-1][1] == output_of(fine_ref(right, left, 0xF, 6, n))
+
+
+def full_scale_pairs(rng, n, eps, radius=2047.0):
+    """Noise-free pairs on a circle of the largest radius the 12-bit fields hold."""
+    size = 1 << n
+    half = size // 2
+    odd = 2 * np.arange(half) + 1
+    right = np.zeros((ANTENNAS, half, 2), dtype=np.int64)
+    left = np.zeros((ANTENNAS, half, 2), dtype=np.int64)
+    for a in range(ANTENNAS):
+        data = 2 * np.pi * rng.random(half)
+        turn = np.pi * eps * odd / size
+        for values, angle in ((right, data + turn), (left, data - turn)):
+            values[a, :, 0] = np.floor(radius * np.cos(angle) + 0.5)
+            values[a, :, 1] = np.floor(radius * np.sin(angle) + 0.5)
+    return right, left
+
+
+@cocotb.test()
+async def test_full_scale_2048(dut):
+    """N = 2048, full-scale pairs near the tracking limit and the largest reachable sums."""
+    n = 11
+    size = 1 << n
+    rng = np.random.default_rng(2048)
+    bench = FineBench(dut, n)
+    await bench.start()
+
+    # Build the cases, the last one at half a turn in every lag
+    cases = []
+    for m, delta in ((-731, 0.49), (512, -0.49), (3, 0.45)):
+        right, left = full_scale_pairs(rng, n, m / 2 + delta)
+        cases.append((f"coarse {m}, residual {delta:+.2f}", m, m / 2 + delta, right, left))
+    right = np.zeros((ANTENNAS, size // 2, 2), dtype=np.int64)
+    left = np.zeros((ANTENNAS, size // 2, 2), dtype=np.int64)
+    right[:, :, :] = -2048
+    left[:, :, :] = 2047
+    cases.append(("half turn at every lag", 0, None, right, left))
+
+    largest = 0
+    for index, (label, m, eps, right, left) in enumerate(cases):
+        last_pair = await bench.burst(right, left, m)
+        await bench.wait_estimate(index + 1)
+        cycle, got = bench.estimates[-1]
+        reference = fine_ref(right, left, 0xF, m, n)
+        largest = max(largest, abs(reference["num"]))
+        dut._log.info(
+            "%s: num 2^%.2f, estimate %.4f, in range %d, %d clocks after the last pair",
+            label,
+            math.log2(abs(reference["num"])),
+            got["freq"] / 2**32 * size,
+            got["in_range"],
+            cycle - last_pair,
+        )
+        assert got == output_of(reference), f"{label}: {got} differs from the reference {reference}"
+        if eps is not None:
+            assert got["in_range"] == 1, f"{label}: estimate out of range"
+            assert abs(got["freq"] / 2**32 * size - eps) < 1e-3, f"{label}: estimate too far from {eps}"
+    assert largest >= 2**60, "no case came near the bound of the numerator"
+    assert largest < 2**61, "the numerator passed its stated bound"

@@ -14,7 +14,7 @@ SOURCES = [
 def test_track():
     print("hm_track", flush=True)
     run_cocotb(
-        area="chest/track",
+        area="backfix/track",
         toplevel="hm_track",
         sources=SOURCES,
         test_module="track_tb",

@@ -5,6 +5,7 @@ import math
 from chest_ref import phasor, seq_bit
 
 CPE_STAGES = 12
+UNIT_PHASOR = 1 << 14
 LOG_TABLE = [round(64 * math.log2(1 + (j + 0.5) / 64)) for j in range(64)]
 
 
@@ -40,5 +41,8 @@ def correction(pairs, symbol):
         vector_im += sign * delta[1]
         pilot_power += delta[0] ** 2 + delta[1] ** 2
         noise_power += total[0] ** 2 + total[1] ** 2
-    angle, cos, sin = phasor(vector_re, vector_im, CPE_STAGES, negate=True)
+    if vector_re == 0 and vector_im == 0:
+        angle, cos, sin = 0, UNIT_PHASOR, 0
+    else:
+        angle, cos, sin = phasor(vector_re, vector_im, CPE_STAGES, negate=True)
     return {"cos": cos, "sin": sin, "angle": angle, "snr": snr_code(pilot_power, noise_power)}

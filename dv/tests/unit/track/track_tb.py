@@ -147,15 +147,25 @@ async def special_values(dut):
         ("noise free", [((12000, -5000), (-12000, 5000))] * 8, 1),
         ("full scale", [((32767, -32768), (-32768, 32767))] * 16, 4),
         ("anti", [((1000, 0), (1000, 0))] * 2, 5),
+        ("cancelling pairs", [((600, 0), (-400, 0)), ((-500, 0), (500, 0))], 2),
+        ("cancelling pairs, negative polarity", [((0, 700), (0, -300)), ((0, -500), (0, 500))], 6),
     ]
+    results = {}
     for label, pairs, symbol in cases:
         await bench.frame(pairs, symbol)
         for _ in range(FRAME_GAP):
             await FallingEdge(dut.clk_i)
         check(track_ref.correction(pairs, symbol), bench.outputs[-1][1], label)
+        results[label] = bench.outputs[-1][1]
         print(f"{label}: {bench.outputs[-1][1]}", flush=True)
-    assert bench.outputs[-3][1]["snr"] == 255
-    assert bench.outputs[-1][1]["snr"] == 0
+    assert results["full scale"]["snr"] == 255
+    assert results["anti"]["snr"] == 0
+
+    # A zero pilot vector gives exactly the unit phasor, whatever its SNR code
+    for label in ("zero", "anti", "cancelling pairs", "cancelling pairs, negative polarity"):
+        fields = results[label]
+        assert (fields["cpe_cos"], fields["cpe_sin"]) == (16384, 0), f"{label}: phasor is not (16384, 0)"
+    assert results["cancelling pairs"]["snr"] > 0, "the cancelling case must keep a nonzero SNR code"
 
 
 @cocotb.test()
