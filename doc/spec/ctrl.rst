@@ -24,7 +24,8 @@ A slot is held while a burst refers to it. A burst refers to the slot that
 was active in the cycle of its candidate and keeps that reference until
 hm_eq reports its end (``burst_done_i``), or until the candidate is dropped
 as a false alarm, a missing lock or a superseded candidate. The reference
-count of each slot is 4 bits wide and never passes 15.
+count of each slot is 4 bits wide, so at most 15 bursts can hold one slot
+at a time. An assertion checks that it never wraps.
 
 A slot is free when it is not the active slot and no burst refers to it.
 When a commit is applied, the pending set is written into the lowest-numbered
@@ -41,11 +42,11 @@ A commit copies the shadow registers into the pending set in the cycle of
 the APB access phase. The validator is a fixed pipeline of five stages. The
 result appears in the status register on the fifth clock edge after the
 edge that ends the access phase, and the commit then either waits for
-activation or is rejected. Every rule below has its own
-reason code. When several rules fail, the lowest code is reported. N is
+activation or is rejected. Every rule below has its own reason code. When several rules fail, the lowest code is reported. N is
 ``1 << fft_log2``, n_act is the number of ones in the antenna mask, H is
 the occupied half-width, P is the number of pilot pairs and k_i is pilot bin
-i as an 11-bit two's complement number. Only bins 0 to P - 1 are checked.
+i as an 11-bit two's complement number. Only bins 0 to min(P, 16) - 1 are
+checked.
 
 ====  ================  ==========================================================
 code  name              the set is rejected when
@@ -71,9 +72,9 @@ code  name              the set is rejected when
 ====  ================  ==========================================================
 
 The minimum half-width 2P keeps at least half of the occupied subcarriers
-for data. Block mode runs in successive mode with the fallback flag set until
-the replay path is integrated, but the two replay rules are checked already,
-so that software written now stays valid.
+for data. In this version a block-mode burst runs in successive mode with
+the fallback flag set. The two replay rules are checked all the same, so a
+set accepted now stays legal when replay is added.
 
 Activation
 ----------
@@ -121,8 +122,8 @@ Within one cycle a candidate takes precedence over a false alarm and over an
 acquisition result. A fine estimate in range that meets a candidate in FINE
 admits its burst, and the sequencer goes to ACQUIRE for the new candidate
 (to ADMIT first if the cut search is still running, which drops the new
-candidate as below). A false alarm outside ACQUIRE and a result outside its state are
-counted where a counter exists and are otherwise ignored. A candidate in
+candidate as below). A false alarm outside ACQUIRE is counted and otherwise
+ignored. A result that arrives outside its state is ignored. A candidate in
 ADMIT is dropped and counted as a false alarm. ADMIT lasts at most a few
 clocks, because the cut search has at most a handful of steps and runs
 while hm_fine works.
@@ -131,7 +132,11 @@ Admission pulses ``burst_valid_o`` with the next burst id, the latched
 slot, the start from the acquisition result, the frequency word from the
 fine estimate, emit = 1 and fallback = block_mode. Burst ids start at 0
 after ``rst_n`` and wrap at 256. The admitted burst becomes the stream
-record.
+record. The record is dropped when hm_eq reports the end of its burst, so a
+burst whose last record has left is never cut.
+
+``burst_valid_o`` and ``cut_valid_o`` are registered. Each pulses for one
+clock, on the clock after the input that causes it.
 
 Symbol tracking
 ---------------

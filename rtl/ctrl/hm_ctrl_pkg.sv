@@ -9,7 +9,7 @@ package hm_ctrl_pkg;
   localparam int unsigned HmApbDataWidth = 32;
   localparam int unsigned HmApbStrbWidth = HmApbDataWidth / 8;
 
-  // Register offsets
+  // Register offsets, each block of words by its first offset
   localparam logic [HmApbAddrWidth-1:0] HmRegId = 12'h000;
   localparam logic [HmApbAddrWidth-1:0] HmRegBuild = 12'h004;
   localparam logic [HmApbAddrWidth-1:0] HmRegCtrl = 12'h008;
@@ -17,18 +17,7 @@ package hm_ctrl_pkg;
   localparam logic [HmApbAddrWidth-1:0] HmRegIrqStatus = 12'h010;
   localparam logic [HmApbAddrWidth-1:0] HmRegIrqEnable = 12'h014;
   localparam logic [HmApbAddrWidth-1:0] HmRegAgc = 12'h020;
-  localparam logic [HmApbAddrWidth-1:0] HmRegDrop = 12'h024;
-  localparam logic [HmApbAddrWidth-1:0] HmRegBurstTimeout = 12'h028;
-  localparam logic [HmApbAddrWidth-1:0] HmRegReplayTimeout = 12'h02C;
-  localparam logic [HmApbAddrWidth-1:0] HmRegAcqLock = 12'h030;
   localparam logic [HmApbAddrWidth-1:0] HmRegCfgTag = 12'h040;
-  localparam logic [HmApbAddrWidth-1:0] HmRegCfgFft = 12'h044;
-  localparam logic [HmApbAddrWidth-1:0] HmRegCfgAnt = 12'h048;
-  localparam logic [HmApbAddrWidth-1:0] HmRegCfgBand = 12'h04C;
-  localparam logic [HmApbAddrWidth-1:0] HmRegCfgMod = 12'h050;
-  localparam logic [HmApbAddrWidth-1:0] HmRegCfgSymbols = 12'h054;
-  localparam logic [HmApbAddrWidth-1:0] HmRegCfgAcq = 12'h058;
-  localparam logic [HmApbAddrWidth-1:0] HmRegCfgDet = 12'h05C;
   localparam logic [HmApbAddrWidth-1:0] HmRegCfgPilot = 12'h080;
   localparam logic [HmApbAddrWidth-1:0] HmRegCounter = 12'h100;
   localparam logic [HmApbAddrWidth-1:0] HmRegLastBurst = 12'h140;
@@ -148,17 +137,6 @@ package hm_ctrl_pkg;
     logic [HmLockWidth-1:0] acq_lock_threshold;
   } hm_ctrl_settings_t;
 
-  localparam hm_ctrl_settings_t HmSettingsReset = '{
-      agc_enable: 1'b1,
-      agc_step: 4'd1,
-      agc_target: 16'h1000,
-      stall_timeout: 16'd256,
-      clip_limit: 8'd8,
-      burst_timeout: 24'd65536,
-      replay_timeout: 24'd65536,
-      acq_lock_threshold: 16'h4000
-  };
-
   // Status word fields collected from the submodules
   typedef struct packed {
     logic commit_busy;
@@ -173,30 +151,102 @@ package hm_ctrl_pkg;
     logic [HmNumSlots-1:0] slot_held;
   } hm_ctrl_status_t;
 
-  // Default configuration, every slot and the shadow after reset
-  function automatic hm_cfg_t hm_ctrl_default_cfg(input int unsigned num_antennas);
+  // Register words that hold the front-end settings and the shadow
+  localparam int unsigned HmNumSettingWords = 5;
+  localparam int unsigned HmNumCfgWords = 8;
+  localparam int unsigned HmNumShadowWords = HmNumCfgWords + HmMaxPilotPairs;
+
+  typedef logic [HmApbDataWidth-1:0] hm_word_t;
+  typedef hm_word_t [HmNumSettingWords-1:0] hm_setting_words_t;
+  typedef hm_word_t [HmNumShadowWords-1:0] hm_shadow_words_t;
+
+  // Writable bits of the setting words (AGC, DROP, BURST_TIMEOUT, REPLAY_TIMEOUT, ACQ_LOCK)
+  localparam hm_setting_words_t HmSettingMask = '{
+      32'h0000_FFFF,
+      32'h00FF_FFFF,
+      32'h00FF_FFFF,
+      32'h00FF_FFFF,
+      32'h800F_FFFF
+  };
+
+  localparam hm_setting_words_t HmSettingReset = '{
+      32'h0000_4000,
+      32'h0001_0000,
+      32'h0001_0000,
+      32'h0008_0100,
+      32'h8001_1000
+  };
+
+  // Writable bits of the configuration words, pilot words last
+  function automatic hm_word_t hm_shadow_mask(input int unsigned index);
+    case (index)
+      0: return 32'h0000_00FF;
+      1: return 32'h03FF_000F;
+      2: return 32'h0000_0F7F;
+      3: return 32'h001F_03FF;
+      4: return 32'h0F07_0107;
+      5: return 32'h0000_03FF;
+      6: return 32'h0000_FF1F;
+      7: return 32'h0000_FFFF;
+      default: return 32'h0000_07FF;
+    endcase
+  endfunction
+
+  // Default configuration words, the shadow and every slot after reset
+  function automatic hm_shadow_words_t hm_shadow_reset(input int unsigned num_antennas);
+    hm_shadow_words_t words;
+    words = '0;
+    words[0] = 32'h0000_0000;
+    words[1] = 32'h0010_0007;
+    words[2] = 32'h0000_0004 | (hm_word_t'((1 << num_antennas) - 1) << 8);
+    words[3] = 32'h0004_0034;
+    words[4] = 32'h0403_0001;
+    words[5] = 32'h0000_0010;
+    words[6] = 32'h0000_2010;
+    words[7] = 32'h0000_4000;
+    words[HmNumCfgWords+0] = 32'h0000_07D5;
+    words[HmNumCfgWords+1] = 32'h0000_07F1;
+    words[HmNumCfgWords+2] = 32'h0000_000E;
+    words[HmNumCfgWords+3] = 32'h0000_002A;
+    return words;
+  endfunction
+
+  // Field layout of the configuration words
+  function automatic hm_cfg_t hm_shadow_cfg(input hm_shadow_words_t words);
     hm_cfg_t cfg;
-    cfg = '0;
-    cfg.tag = '0;
-    cfg.fft_log2 = HmFftLog2Width'(7);
-    cfg.cp_len = HmCpWidth'(16);
-    cfg.sample_period = HmPeriodWidth'(4);
-    cfg.ant_mask = HmMaxAntennas'((1 << num_antennas) - 1);
-    cfg.occ_half = HmHalfWidthWidth'(52);
-    cfg.pilot_pairs = HmPilotCountWidth'(4);
-    cfg.pilot_bin[0] = HmBinWidth'(-43);
-    cfg.pilot_bin[1] = HmBinWidth'(-15);
-    cfg.pilot_bin[2] = HmBinWidth'(14);
-    cfg.pilot_bin[3] = HmBinWidth'(42);
-    cfg.modulation = HmModQpsk;
-    cfg.num_symbols = HmSymCountWidth'(16);
-    cfg.track_period = HmTrackPeriodWidth'(4);
-    cfg.block_mode = 1'b0;
-    cfg.smooth_span = 3'd3;
-    cfg.acq_window = HmWindowWidth'(16);
-    cfg.det_threshold = HmThresholdWidth'(16'h4000);
-    cfg.det_plateau = HmPlateauWidth'(32);
+    cfg.tag = words[0][HmTagWidth-1:0];
+    cfg.fft_log2 = words[1][HmFftLog2Width-1:0];
+    cfg.cp_len = words[1][16+:HmCpWidth];
+    cfg.sample_period = words[2][HmPeriodWidth-1:0];
+    cfg.ant_mask = words[2][8+:HmMaxAntennas];
+    cfg.occ_half = words[3][HmHalfWidthWidth-1:0];
+    cfg.pilot_pairs = words[3][16+:HmPilotCountWidth];
+    cfg.modulation = hm_mod_e'(words[4][2:0]);
+    cfg.block_mode = words[4][8];
+    cfg.smooth_span = words[4][18:16];
+    cfg.track_period = words[4][24+:HmTrackPeriodWidth];
+    cfg.num_symbols = words[5][HmSymCountWidth-1:0];
+    cfg.acq_window = words[6][HmWindowWidth-1:0];
+    cfg.det_plateau = words[6][8+:HmPlateauWidth];
+    cfg.det_threshold = words[7][HmThresholdWidth-1:0];
+    for (int i = 0; i < HmMaxPilotPairs; i++) begin
+      cfg.pilot_bin[i] = words[HmNumCfgWords+i][HmBinWidth-1:0];
+    end
     return cfg;
+  endfunction
+
+  // Field layout of the setting words
+  function automatic hm_ctrl_settings_t hm_settings(input hm_setting_words_t words);
+    hm_ctrl_settings_t settings;
+    settings.agc_target = words[0][HmAgcTargetWidth-1:0];
+    settings.agc_step = words[0][16+:HmAgcStepWidth];
+    settings.agc_enable = words[0][31];
+    settings.stall_timeout = words[1][HmStallWidth-1:0];
+    settings.clip_limit = words[1][16+:HmClipWidth];
+    settings.burst_timeout = words[2][HmTimeoutWidth-1:0];
+    settings.replay_timeout = words[3][HmTimeoutWidth-1:0];
+    settings.acq_lock_threshold = words[4][HmLockWidth-1:0];
+    return settings;
   endfunction
 
 endpackage

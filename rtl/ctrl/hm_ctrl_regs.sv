@@ -32,18 +32,19 @@ module hm_ctrl_regs
     output logic                                         irq_o
 );
 
-  localparam int unsigned DataWidth = HmApbDataWidth;
+  localparam logic [HmApbAddrWidth-1:0] SettingSpan = HmApbAddrWidth'(4 * HmNumSettingWords);
+  localparam logic [HmApbAddrWidth-1:0] CfgSpan = HmApbAddrWidth'(4 * HmNumCfgWords);
   localparam logic [HmApbAddrWidth-1:0] PilotSpan = HmApbAddrWidth'(4 * HmMaxPilotPairs);
   localparam logic [HmApbAddrWidth-1:0] CounterSpan = HmApbAddrWidth'(4 * HmNumCounters);
   localparam logic [HmApbAddrWidth-1:0] LastBurstSpan = HmApbAddrWidth'(4 * HmNumLastBurst);
   localparam int unsigned ReplayLog2 = $clog2(Build.replay_depth);
   localparam int unsigned RingLog2 = $clog2(Build.ring_depth);
-  localparam cfg_t ShadowReset = cfg_t'(hm_ctrl_default_cfg(Build.num_antennas));
+  localparam int unsigned SettingIndexWidth = $clog2(HmNumSettingWords);
+  localparam int unsigned ShadowIndexWidth = $clog2(HmNumShadowWords);
+  localparam hm_shadow_words_t ShadowReset = hm_shadow_reset(Build.num_antennas);
 
-  typedef logic [DataWidth-1:0] word_t;
-
-  cfg_t shadow_q;
-  hm_ctrl_settings_t settings_q;
+  hm_shadow_words_t shadow_q;
+  hm_setting_words_t settings_q;
   logic enable_q;
   logic [HmIrqWidth-1:0] irq_status_q;
   logic [HmIrqWidth-1:0] irq_enable_q;
@@ -54,26 +55,47 @@ module hm_ctrl_regs
   logic aligned;
   logic mapped;
   logic writable;
-  word_t read_word;
-  word_t strobe_mask;
-  word_t write_word;
+  hm_word_t read_word;
+  hm_word_t strobe_mask;
+  hm_word_t write_word;
+  logic [HmApbAddrWidth-1:0] setting_offset;
+  logic [HmApbAddrWidth-1:0] cfg_offset;
   logic [HmApbAddrWidth-1:0] pilot_offset;
   logic [HmApbAddrWidth-1:0] counter_offset;
   logic [HmApbAddrWidth-1:0] last_offset;
-  logic pilot_hit;
+  logic setting_hit;
+  logic shadow_hit;
   logic counter_hit;
   logic last_hit;
+  logic [SettingIndexWidth-1:0] setting_index;
+  logic [ShadowIndexWidth-1:0] shadow_index;
 
   // Decode the access
   assign pready_o = apb_rst_ni;
   assign access = psel_i && penable_i && apb_rst_ni;
   assign aligned = paddr_i[1:0] == 2'b00;
+  assign setting_offset = paddr_i - HmRegAgc;
+  assign cfg_offset = paddr_i - HmRegCfgTag;
   assign pilot_offset = paddr_i - HmRegCfgPilot;
   assign counter_offset = paddr_i - HmRegCounter;
   assign last_offset = paddr_i - HmRegLastBurst;
-  assign pilot_hit = aligned && (paddr_i >= HmRegCfgPilot) && (pilot_offset < PilotSpan);
+  assign setting_hit = aligned && (paddr_i >= HmRegAgc) && (setting_offset < SettingSpan);
   assign counter_hit = aligned && (paddr_i >= HmRegCounter) && (counter_offset < CounterSpan);
   assign last_hit = aligned && (paddr_i >= HmRegLastBurst) && (last_offset < LastBurstSpan);
+  assign setting_index = setting_offset[2+:SettingIndexWidth];
+
+  // Map the configuration and pilot words onto one index
+  always_comb begin
+    shadow_hit   = 1'b0;
+    shadow_index = '0;
+    if (aligned && (paddr_i >= HmRegCfgTag) && (cfg_offset < CfgSpan)) begin
+      shadow_hit   = 1'b1;
+      shadow_index = cfg_offset[2+:ShadowIndexWidth];
+    end else if (aligned && (paddr_i >= HmRegCfgPilot) && (pilot_offset < PilotSpan)) begin
+      shadow_hit   = 1'b1;
+      shadow_index = ShadowIndexWidth'(HmNumCfgWords) + pilot_offset[2+:ShadowIndexWidth];
+    end
+  end
 
   // Build the read view of the addressed register
   always_comb begin
@@ -114,59 +136,12 @@ module hm_ctrl_regs
       HmRegIrqEnable: begin
         read_word[HmIrqWidth-1:0] = irq_enable_q;
       end
-      HmRegAgc: begin
-        read_word[15:0] = settings_q.agc_target;
-        read_word[19:16] = settings_q.agc_step;
-        read_word[31] = settings_q.agc_enable;
-      end
-      HmRegDrop: begin
-        read_word[15:0]  = settings_q.stall_timeout;
-        read_word[23:16] = settings_q.clip_limit;
-      end
-      HmRegBurstTimeout: begin
-        read_word[HmTimeoutWidth-1:0] = settings_q.burst_timeout;
-      end
-      HmRegReplayTimeout: begin
-        read_word[HmTimeoutWidth-1:0] = settings_q.replay_timeout;
-      end
-      HmRegAcqLock: begin
-        read_word[HmLockWidth-1:0] = settings_q.acq_lock_threshold;
-      end
-      HmRegCfgTag: begin
-        read_word[HmTagWidth-1:0] = shadow_q.tag;
-      end
-      HmRegCfgFft: begin
-        read_word[HmFftLog2Width-1:0] = shadow_q.fft_log2;
-        read_word[16+:HmCpWidth] = shadow_q.cp_len;
-      end
-      HmRegCfgAnt: begin
-        read_word[HmPeriodWidth-1:0] = shadow_q.sample_period;
-        read_word[8+:HmMaxAntennas]  = shadow_q.ant_mask;
-      end
-      HmRegCfgBand: begin
-        read_word[HmHalfWidthWidth-1:0]  = shadow_q.occ_half;
-        read_word[16+:HmPilotCountWidth] = shadow_q.pilot_pairs;
-      end
-      HmRegCfgMod: begin
-        read_word[2:0] = shadow_q.modulation;
-        read_word[8] = shadow_q.block_mode;
-        read_word[18:16] = shadow_q.smooth_span;
-        read_word[24+:HmTrackPeriodWidth] = shadow_q.track_period;
-      end
-      HmRegCfgSymbols: begin
-        read_word[HmSymCountWidth-1:0] = shadow_q.num_symbols;
-      end
-      HmRegCfgAcq: begin
-        read_word[HmWindowWidth-1:0] = shadow_q.acq_window;
-        read_word[8+:HmPlateauWidth] = shadow_q.det_plateau;
-      end
-      HmRegCfgDet: begin
-        read_word[HmThresholdWidth-1:0] = shadow_q.det_threshold;
-      end
       default: begin
-        writable = pilot_hit;
-        if (pilot_hit) begin
-          read_word[HmBinWidth-1:0] = shadow_q.pilot_bin[pilot_offset[5:2]];
+        writable = setting_hit || shadow_hit;
+        if (setting_hit) begin
+          read_word = settings_q[setting_index];
+        end else if (shadow_hit) begin
+          read_word = shadow_q[shadow_index];
         end else if (counter_hit) begin
           read_word = counters_i[counter_offset[4:2]];
         end else if (last_hit) begin
@@ -199,33 +174,14 @@ module hm_ctrl_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q   <= 1'b0;
-      settings_q <= HmSettingsReset;
+      settings_q <= HmSettingReset;
     end else if (write) begin
-      case (paddr_i)
-        HmRegCtrl: begin
-          enable_q <= write_word[HmCtrlEnableBit];
-        end
-        HmRegAgc: begin
-          settings_q.agc_target <= write_word[15:0];
-          settings_q.agc_step   <= write_word[19:16];
-          settings_q.agc_enable <= write_word[31];
-        end
-        HmRegDrop: begin
-          settings_q.stall_timeout <= write_word[15:0];
-          settings_q.clip_limit <= write_word[23:16];
-        end
-        HmRegBurstTimeout: begin
-          settings_q.burst_timeout <= write_word[HmTimeoutWidth-1:0];
-        end
-        HmRegReplayTimeout: begin
-          settings_q.replay_timeout <= write_word[HmTimeoutWidth-1:0];
-        end
-        HmRegAcqLock: begin
-          settings_q.acq_lock_threshold <= write_word[HmLockWidth-1:0];
-        end
-        default: begin
-        end
-      endcase
+      if (paddr_i == HmRegCtrl) begin
+        enable_q <= write_word[HmCtrlEnableBit];
+      end
+      if (setting_hit) begin
+        settings_q[setting_index] <= write_word & HmSettingMask[setting_index];
+      end
     end
   end
 
@@ -233,45 +189,8 @@ module hm_ctrl_regs
   always_ff @(posedge clk_i or negedge apb_rst_ni) begin
     if (!apb_rst_ni) begin
       shadow_q <= ShadowReset;
-    end else if (write) begin
-      case (paddr_i)
-        HmRegCfgTag: begin
-          shadow_q.tag <= write_word[HmTagWidth-1:0];
-        end
-        HmRegCfgFft: begin
-          shadow_q.fft_log2 <= write_word[HmFftLog2Width-1:0];
-          shadow_q.cp_len   <= write_word[16+:HmCpWidth];
-        end
-        HmRegCfgAnt: begin
-          shadow_q.sample_period <= write_word[HmPeriodWidth-1:0];
-          shadow_q.ant_mask <= write_word[8+:HmMaxAntennas];
-        end
-        HmRegCfgBand: begin
-          shadow_q.occ_half <= write_word[HmHalfWidthWidth-1:0];
-          shadow_q.pilot_pairs <= write_word[16+:HmPilotCountWidth];
-        end
-        HmRegCfgMod: begin
-          shadow_q.modulation   <= hm_mod_e'(write_word[2:0]);
-          shadow_q.block_mode   <= write_word[8];
-          shadow_q.smooth_span  <= write_word[18:16];
-          shadow_q.track_period <= write_word[24+:HmTrackPeriodWidth];
-        end
-        HmRegCfgSymbols: begin
-          shadow_q.num_symbols <= write_word[HmSymCountWidth-1:0];
-        end
-        HmRegCfgAcq: begin
-          shadow_q.acq_window  <= write_word[HmWindowWidth-1:0];
-          shadow_q.det_plateau <= write_word[8+:HmPlateauWidth];
-        end
-        HmRegCfgDet: begin
-          shadow_q.det_threshold <= write_word[HmThresholdWidth-1:0];
-        end
-        default: begin
-          if (pilot_hit) begin
-            shadow_q.pilot_bin[pilot_offset[5:2]] <= write_word[HmBinWidth-1:0];
-          end
-        end
-      endcase
+    end else if (write && shadow_hit) begin
+      shadow_q[shadow_index] <= write_word & hm_shadow_mask(int'(shadow_index));
     end
   end
 
@@ -296,9 +215,9 @@ module hm_ctrl_regs
   end
 
   assign prdata_o = read_word;
-  assign shadow_o = shadow_q;
+  assign shadow_o = cfg_t'(hm_shadow_cfg(shadow_q));
   assign enable_o = enable_q;
-  assign settings_o = settings_q;
+  assign settings_o = hm_settings(settings_q);
   assign irq_o = irq_q;
 
   // Protection is not checked

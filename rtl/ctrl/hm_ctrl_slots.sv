@@ -33,7 +33,7 @@ module hm_ctrl_slots
     output logic              [            1:0] rejects_o
 );
 
-  localparam cfg_t SlotReset = cfg_t'(hm_ctrl_default_cfg(Build.num_antennas));
+  localparam cfg_t SlotReset = cfg_t'(hm_shadow_cfg(hm_shadow_reset(Build.num_antennas)));
   localparam logic [HmRefWidth-1:0] RefMax = '1;
 
   typedef enum logic [1:0] {

@@ -11,6 +11,7 @@ from cocotbext.apb import Apb4Bus, ApbMaster
 import ctrl_model as model
 
 CLOCK_NS = 10
+TIME_MASK = (1 << 24) - 1
 
 # Register offsets
 ID = 0x000
@@ -68,12 +69,15 @@ class Env:
         self.dut = dut
         self.build = current_build()
         self.apb = None
-        self.now = 0
+        self.now = 100000
         self.samples_on = False
         self.bursts = []
         self.cuts = []
         self.restarts = 0
         self.cycle = 0
+        self.cand_tag = None
+        self.live = {}
+        self.slot_faults = []
 
     async def start(self):
         dut = self.dut
@@ -81,12 +85,15 @@ class Env:
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
         dut.presetn.value = 0
+        # Leave the previous test's last time step before the clock restarts
+        await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
         for _ in range(4):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         dut.presetn.value = 1
         self.apb = ApbMaster(Apb4Bus.from_entity(dut), dut.clk)
+        self.apb.log.setLevel("WARNING")
         self.apb.return_int = True
         cocotb.start_soon(self._samples())
         cocotb.start_soon(self._monitor())
@@ -103,7 +110,7 @@ class Env:
                 self.now += 1
                 dut.sample_valid.value = 1
                 dut.sample_last.value = 1
-                dut.sample_time.value = self.now & 0xFFFFFF
+                dut.sample_time.value = self.now & TIME_MASK
             else:
                 dut.sample_valid.value = 0
 
@@ -124,8 +131,16 @@ class Env:
                         emit=int(dut.burst_emit.value),
                         fallback=int(dut.burst_fallback.value),
                         tag=self.slot_tag(int(dut.burst_slot.value)),
+                        cand_tag=self.cand_tag,
                     )
                 )
+                self.live[self.bursts[-1]["id"]] = (self.bursts[-1]["slot"], self.bursts[-1]["tag"])
+            # Record the set that a candidate latches and check that held slots never change
+            if dut.cand_valid.value:
+                self.cand_tag = self.active_tag()
+            for burst_id, (slot, tag) in self.live.items():
+                if self.slot_tag(slot) != tag:
+                    self.slot_faults.append((burst_id, slot, tag, self.slot_tag(slot)))
             if dut.cut_valid.value:
                 self.cuts.append(
                     dict(
@@ -148,10 +163,13 @@ class Env:
             await FallingEdge(self.dut.clk)
 
     async def rd(self, addr, error=False):
-        return await self.apb.read(addr, error_expected=error)
+        value = await self.apb.read(addr, error_expected=error)
+        await FallingEdge(self.dut.clk)
+        return value
 
     async def wr(self, addr, data, strb=-1, error=False):
         await self.apb.write(addr, data, strb=strb, error_expected=error)
+        await FallingEdge(self.dut.clk)
 
     async def counter(self, index):
         return await self.rd(CNT + 4 * index)
@@ -180,10 +198,10 @@ class Env:
             getattr(self.dut, name).value = 0
 
     async def candidate(self, start):
-        await self.pulse(cand_valid=1, cand_start=start)
+        await self.pulse(cand_valid=1, cand_start=start & TIME_MASK)
 
     async def acq(self, start, locked=1, coarse=0):
-        await self.pulse(acq_valid=1, acq_locked=locked, acq_start=start, acq_coarse=coarse & 0xFFF)
+        await self.pulse(acq_valid=1, acq_locked=locked, acq_start=start & TIME_MASK, acq_coarse=coarse & 0xFFF)
 
     async def fine(self, freq=0, in_range=1):
         await self.pulse(fine_valid=1, fine_in_range=in_range, fine_freq=freq & 0xFFFFFFFF)
@@ -198,9 +216,14 @@ class Env:
         await self.fine(freq)
         await self.clocks(4)
         assert len(self.bursts) == count + 1, "burst not admitted"
-        return self.bursts[-1]
+        burst = self.bursts[-1]
+        assert burst["start"] == start & TIME_MASK
+        # Keep the unwrapped start for the test's own arithmetic
+        burst["time"] = start
+        return burst
 
     async def done(self, burst, snr=0):
+        self.live.pop(burst["id"], None)
         await self.pulse(burst_done=1, done_id=burst["id"], done_slot=burst["slot"], done_snr=snr)
 
     async def apb_raw(self, addr, data=0, write=False, strb=0xF, during=None):
@@ -234,9 +257,13 @@ def log(dut, text):
     dut._log.info(text)
 
 
-async def setup(dut):
+async def setup(dut, enable=False, samples=False):
+    """Start a test from reset, optionally with ENABLE set and samples flowing."""
     env = Env(dut)
     await env.start()
+    if enable:
+        await env.wr(CTRL, 1)
+    env.samples_on = samples
     return env
 
 
@@ -398,7 +425,8 @@ def rule_cases(build):
     top = build.fft_max_log2
     case(model.FFT_SIZE, fft_log2=6)
     case(model.FFT_SIZE, fft_log2=top + 1, cp_len=(1 << (top + 1)) // 8)
-    case(0, fft_log2=top, cp_len=(1 << top) // 16, occ_half=(7 << top) // 16 - 1)
+    widest = (7 << top) // 16 - 1
+    case(0, fft_log2=top, cp_len=(1 << top) // 16, occ_half=widest, pilot_bin=[-widest, -15, 14, widest - 1] + [0] * 12)
     case(model.PREFIX, cp_len=7)
     case(model.PREFIX, cp_len=33)
     case(0, cp_len=8)
@@ -564,7 +592,8 @@ async def test_activation_rules(dut):
     log(dut, "candidate won over a commit in the same cycle")
 
     # Streaming ends when the last symbol's last sample arrives
-    end = model.symbol_end(burst["start"], 128, 16, 15)
+    end = model.symbol_end(burst["time"], 128, 16, 15)
+    log(dut, f"waiting for the burst's last sample at {end}, now {env.now}")
     while env.now < end - 2:
         await env.clocks(1)
     assert env.active_tag() == 1
@@ -606,7 +635,7 @@ async def test_activation_rules(dut):
     early = await env.lock_burst(env.now - 60)
     assert early["tag"] == 6
     await env.done(early)
-    while env.now < model.symbol_end(early["start"], 128, 20, 15) + 4:
+    while env.now < model.symbol_end(early["time"], 128, 20, 15) + 4:
         await env.clocks(16)
     log(dut, "a commit one cycle before the candidate reached the burst")
 
@@ -625,9 +654,7 @@ async def test_activation_rules(dut):
 @cocotb.test()
 async def test_four_slots(dut):
     """Four bursts hold four slots and a fifth set waits for a free one."""
-    env = await setup(dut)
-    await env.wr(CTRL, 1)
-    env.samples_on = True
+    env = await setup(dut, enable=True, samples=True)
     base = model.default_config(env.build)
     base.num_symbols = 1
     held = []
@@ -645,9 +672,11 @@ async def test_four_slots(dut):
                 break
     slots = sorted(b["slot"] for b in held)
     assert slots == [0, 1, 2, 3], f"bursts hold slots {slots}"
+    while env.now < model.symbol_end(held[-1]["time"], 128, 16, 0) + 4:
+        await env.clocks(16)
+    await env.clocks(20)
     status = await env.rd(STATUS)
     assert status >> 28 == 0xF and status & 2, "fifth set must wait with every slot held"
-    await env.clocks(200)
     assert env.active_tag() == 3
     log(dut, "fifth set waits while four bursts hold four slots")
 
@@ -711,7 +740,7 @@ async def test_sequencer_paths(dut):
     # Lock and admit
     start = env.now - 300
     burst = await env.lock_burst(start, freq=-12345, coarse=-7)
-    assert burst == dict(id=0, slot=0, start=start, freq=(-12345) & 0xFFFFFFFF, emit=1, fallback=0, tag=0)
+    assert burst == dict(id=0, slot=0, start=start, freq=(-12345) & 0xFFFFFFFF, emit=1, fallback=0, tag=0, cand_tag=0, time=start)
     assert await env.rd(LB) == 1 << 31
     assert await env.rd(LB + 4) == start
     assert await env.rd(LB + 8) == (-7) & 0xFFFFFFFF
@@ -746,23 +775,23 @@ async def test_sequencer_paths(dut):
 @cocotb.test()
 async def test_preemption(dut):
     """A new burst cuts the old one at the last symbol boundary before its start."""
-    env = await setup(dut)
-    await env.wr(CTRL, 1)
-    env.samples_on = True
+    env = await setup(dut, enable=True, samples=True)
+    # Start close to the time index wrap, so that some trials straddle it
+    env.now = (1 << 24) - 25000
     rng = random.Random(3)
     size, cp, symbols = 128, 16, 16
     for trial in range(12):
         old = await env.lock_burst(env.now - 400)
         # Place the new start anywhere from the training block to past the burst
-        new_start = old["start"] + rng.randint(300, model.symbol_end(0, size, cp, symbols - 1) + 200)
+        new_start = old["time"] + rng.randint(300, model.symbol_end(0, size, cp, symbols - 1) + 200)
         if trial == 0:
-            new_start = old["start"] + model.symbol_end(0, size, cp, 4)
+            new_start = old["time"] + model.symbol_end(0, size, cp, 4)
         if trial == 1:
-            new_start = old["start"] + model.symbol_end(0, size, cp, 4) + 1
+            new_start = old["time"] + model.symbol_end(0, size, cp, 4) + 1
         while env.now < new_start + 2 * size:
             await env.clocks(1)
         cuts = len(env.cuts)
-        expected = model.symbols_before(old["start"], size, cp, symbols, new_start)
+        expected = model.symbols_before(old["time"], size, cp, symbols, new_start)
         new = await env.lock_burst(new_start)
         await env.clocks(2)
         if expected == symbols:
@@ -772,11 +801,11 @@ async def test_preemption(dut):
             assert cut["id"] == old["id"]
             assert cut["none_valid"] == int(expected == 0)
             assert cut["last_valid"] == max(expected - 1, 0), f"trial {trial}: {cut} expected {expected}"
-        log(dut, f"preemption {trial}: old burst keeps {expected} symbols")
+        log(dut, f"preemption {trial} at time index {new_start & TIME_MASK}: old burst keeps {expected} symbols")
         await env.done(old)
         await env.done(new)
         # Let the new burst arrive whole
-        while env.now < model.symbol_end(new["start"], size, cp, symbols - 1) + 2:
+        while env.now < model.symbol_end(new["time"], size, cp, symbols - 1) + 2:
             await env.clocks(16)
     aborts = await env.counter(CNT_ABORTS)
     assert aborts == len(env.cuts)
@@ -800,8 +829,7 @@ async def test_preemption(dut):
 @cocotb.test()
 async def test_aborts(dut):
     """Overflow, loss of every antenna and the burst timeout."""
-    env = await setup(dut)
-    await env.wr(CTRL, 1)
+    env = await setup(dut, enable=True)
     await env.wr(IRQ_ENABLE, 0x3FF)
     size, cp, symbols = 128, 16, 16
     full_mask = (1 << env.build.num_antennas) - 1
@@ -836,7 +864,7 @@ async def test_aborts(dut):
     arrived_limit = env.now
     dut.ant_dropped.value = full_mask
     await env.clocks(3)
-    expected = model.symbols_before(burst["start"], size, cp, symbols, arrived_limit + 1)
+    expected = model.symbols_before(burst["time"], size, cp, symbols, arrived_limit + 1)
     assert env.cuts[-1]["id"] == burst["id"]
     assert env.cuts[-1]["last_valid"] == expected - 1, f"{env.cuts[-1]} expected {expected}"
     dut.ant_dropped.value = 0
@@ -854,7 +882,7 @@ async def test_aborts(dut):
     await env.clocks(95)
     assert len(env.cuts) == 3
     await env.clocks(10)
-    expected = model.symbols_before(burst["start"], size, cp, symbols, stop + 1)
+    expected = model.symbols_before(burst["time"], size, cp, symbols, stop + 1)
     assert env.cuts[-1]["last_valid"] == expected - 1 and len(env.cuts) == 4
     assert (await env.rd(LB + 16)) >> 16 & 7 == 4
     await env.done(burst)
@@ -866,8 +894,7 @@ async def test_aborts(dut):
 @cocotb.test()
 async def test_collisions(dut):
     """W1C against a new event, a read against an increment, clear against an event."""
-    env = await setup(dut)
-    await env.wr(CTRL, 1)
+    env = await setup(dut, enable=True)
     await env.wr(IRQ_ENABLE, IRQ_FALSE)
     await env.pulse(false_alarm=1)
     await env.clocks(2)
@@ -898,8 +925,7 @@ async def test_collisions(dut):
 @cocotb.test()
 async def test_apb_reset_alone(dut):
     """presetn in mid-operation resets only the APB side."""
-    env = await setup(dut)
-    await env.wr(CTRL, 1)
+    env = await setup(dut, enable=True)
     await env.wr(AGC, 0x80030123)
     await env.wr(IRQ_ENABLE, 0x3FF)
     env.samples_on = True
@@ -940,7 +966,7 @@ async def test_apb_reset_alone(dut):
     log(dut, "presetn cleared shadow and interrupts, kept datapath state")
 
     # The waiting set applies once the burst has arrived
-    while env.now < model.symbol_end(burst["start"], 128, 16, 15) + 4:
+    while env.now < model.symbol_end(burst["time"], 128, 16, 15) + 4:
         await env.clocks(16)
     await env.clocks(4)
     assert env.active_tag() == 0x77
@@ -952,9 +978,7 @@ async def test_apb_reset_alone(dut):
 @cocotb.test()
 async def test_block_reset_alone(dut):
     """rst_n in mid-operation returns every state to reset."""
-    env = await setup(dut)
-    await env.wr(CTRL, 1)
-    env.samples_on = True
+    env = await setup(dut, enable=True, samples=True)
     await env.lock_burst(env.now - 300)
     await env.lock_burst(env.now - 100)
     cfg = model.default_config(env.build)
@@ -1008,3 +1032,105 @@ async def test_access_after_reset(dut):
                 data, error, ready = await env.apb_raw(DROP)
                 assert (data, error, ready) == (expected, 0, 1), f"{name}: read 0x{data:x}"
             log(dut, f"{'write' if write else 'read'} right after {name} completed")
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Commits at random cycles against overlapping bursts: one set per burst, cuts by the rule."""
+    env = await setup(dut, enable=True, samples=True)
+    rng = random.Random(21)
+    configs = {0: model.default_config(env.build)}
+    pending_done = []
+    expected_cuts = []
+    done_cycle = {}
+    state = dict(running=True, commits=0)
+
+    async def commits():
+        tag = 0
+        while state["running"]:
+            await env.clocks(rng.randint(20, 1500))
+            tag += 1
+            cfg = model.legal_config(rng, env.build, tag=tag)
+            cfg.fft_log2 = rng.randint(7, 8)
+            size = 1 << cfg.fft_log2
+            cfg.cp_len = rng.randint(size // 16, size // 4)
+            cfg.occ_half = max(cfg.occ_half, 2 * cfg.pilot_pairs)
+            cfg.num_symbols = rng.randint(1, 10)
+            if model.validate(cfg, env.build):
+                cfg = model.default_config(env.build)
+                cfg.tag = tag
+                cfg.num_symbols = rng.randint(1, 10)
+            configs[tag] = cfg
+            await env.program(cfg)
+            await env.commit()
+            state["commits"] += 1
+            while (await env.rd(STATUS)) & 1:
+                await env.clocks(rng.randint(1, 40))
+
+    async def dones():
+        while state["running"] or pending_done:
+            await env.clocks(1)
+            due = [item for item in pending_done if item[0] <= env.now]
+            for item in due:
+                pending_done.remove(item)
+                done_cycle[item[1]["id"]] = env.cycle
+                await env.done(item[1])
+
+    commit_task = cocotb.start_soon(commits())
+    cocotb.start_soon(dones())
+    previous = None
+    for episode in range(70):
+        await env.clocks(rng.choice([rng.randint(0, 300), rng.randint(1500, 5000)]))
+        if rng.random() < 0.3:
+            dut.armed.value = 1
+            await env.clocks(rng.randint(1, 40))
+            dut.armed.value = 0
+        await env.candidate(env.now)
+        if rng.random() < 0.2:
+            await env.clocks(rng.randint(1, 30))
+            await env.candidate(env.now)
+        await env.clocks(rng.randint(10, 60))
+        start = env.now - rng.randint(0, 300)
+        if rng.random() < 0.1:
+            await env.acq(start, locked=0)
+            continue
+        await env.acq(start)
+        await env.clocks(rng.randint(10, 60))
+        if rng.random() < 0.1:
+            await env.fine(in_range=0)
+            continue
+        fine_cycle = env.cycle
+        count = len(env.bursts)
+        await env.fine(rng.getrandbits(32))
+        await env.clocks(3)
+        assert len(env.bursts) == count + 1
+        burst = env.bursts[-1]
+        cfg = configs[burst["tag"]]
+        size = 1 << cfg.fft_log2
+
+        # Predict the cut of the burst still streaming
+        if previous is not None and done_cycle.get(previous["id"], fine_cycle + 1) >= fine_cycle:
+            old = configs[previous["tag"]]
+            keep = model.symbols_before(previous["start"], 1 << old.fft_log2, old.cp_len, old.num_symbols, start)
+            if keep < old.num_symbols:
+                expected_cuts.append(dict(id=previous["id"], last_valid=max(keep - 1, 0), none_valid=int(keep == 0)))
+        previous = burst
+        end = model.symbol_end(start, size, cfg.cp_len, cfg.num_symbols - 1)
+        pending_done.append((end + rng.randint(-200, 400), burst))
+        if episode % 10 == 0:
+            log(dut, f"episode {episode}: {len(env.bursts)} bursts, {state['commits']} commits")
+
+    state["running"] = False
+    while pending_done:
+        await env.clocks(50)
+    await commit_task
+    await env.clocks(20)
+    assert env.active_tag() == max(configs), "the last commit must be active once traffic stops"
+    assert not env.slot_faults, f"held slots changed: {env.slot_faults[:4]}"
+    for burst in env.bursts:
+        assert burst["tag"] == burst["cand_tag"], f"burst {burst['id']} ran on tag {burst['tag']}, candidate saw {burst['cand_tag']}"
+    assert env.cuts == expected_cuts, f"cuts {env.cuts[:6]} expected {expected_cuts[:6]}"
+    assert [b["id"] for b in env.bursts] == list(range(len(env.bursts)))
+    assert await env.counter(CNT_REJECTS) == 0
+    assert (await env.rd(STATUS)) >> 28 == 0, "every slot must be free after the last burst end"
+    log(dut, f"{len(env.bursts)} bursts over {state['commits']} commits, {len(env.cuts)} cuts, one set per burst")

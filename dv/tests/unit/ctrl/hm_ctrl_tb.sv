@@ -57,6 +57,7 @@ module hm_ctrl_tb
     output logic [HmBurstIdWidth-1:0]                 cut_id,
     output logic [ HmSymIdxWidth-1:0]                 cut_last_valid,
     output logic                                      cut_none_valid,
+    output logic                                      cut_replay,
     output logic                                      burst_active,
     output logic [   HmSlotWidth-1:0]                 active_slot,
     output logic                                      det_restart,
@@ -162,6 +163,7 @@ module hm_ctrl_tb
   assign cut_id = cut.burst_id;
   assign cut_last_valid = cut.last_valid;
   assign cut_none_valid = cut.none_valid;
+  assign cut_replay = cut.replay;
 
   always_comb begin
     for (int s = 0; s < HmNumSlots; s++) begin

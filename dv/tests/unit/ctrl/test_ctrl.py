@@ -24,5 +24,4 @@ def test_ctrl(small):
         test_module="ctrl_tb",
         parameters={"Small": small},
         extra_env={"HM_CTRL_SMALL": str(small)},
-        test_dir=HERE,
     )
