@@ -77,7 +77,12 @@ Antenna streams
 Each antenna delivers complex samples at up to 24 Msps, one per transfer.
 The block takes exactly the antennas of the active configuration's antenna
 mask. A stream that stops is substituted with zeros after the stall timeout
-and the antenna leaves combining for the rest of the burst.
+and the antenna leaves combining for the rest of the burst. Each antenna's
+input buffer holds 74 samples, so the stall timeout must not exceed 64 R
+clocks (R is the sample period of the active configuration). A longer
+timeout holds off the healthy antennas while it runs, and an ADC that cannot
+be held off then loses samples. The reset value of 256 clocks is legal for
+every configuration, and the register does not check larger values.
 
 LLR records
 -----------
@@ -113,9 +118,14 @@ are zero.
 
 A burst that ends early is closed by a header-only record (``m_llr_tlast``
 on the header beat) with abort set. Its symbol field is the last valid data
-symbol, or 0 with none valid set. After ``rst_n`` a record can be cut off
-without ``tlast``. A decoder that sees a header beat before ``tlast`` must
-discard the cut record.
+symbol, or 0 with none valid set. The decoder must drop every record of
+that burst whose symbol index is above the last valid one. Such a record can
+leave before the abort record, because a burst is cut only when the burst
+that cuts in has locked.
+
+A record can end without ``tlast`` after ``rst_n``, and also when a burst is
+cut while its record is leaving. A decoder that sees a header beat before
+``tlast`` must discard the cut record.
 
 APB slave
 ---------
@@ -225,7 +235,7 @@ register        bits     access  reset value  field
 AGC             [15:0]   RW      0x1000       TARGET, AGC target power in the power meter's units
 AGC             [19:16]  RW      1            STEP, largest gain-code change per AGC update
 AGC             [31]     RW      1            ENABLE, AGC loop runs while set
-DROP            [15:0]   RW      256          STALL_TIMEOUT in clocks
+DROP            [15:0]   RW      256          STALL_TIMEOUT in clocks, at most 64 R
 DROP            [23:16]  RW      8            CLIP_LIMIT, clipped samples per symbol and antenna
 BURST_TIMEOUT   [23:0]   RW      65536        clocks without input before a streaming burst is cut, 0 off
 REPLAY_TIMEOUT  [23:0]   RW      65536        clocks without replay progress before a replay is aborted
