@@ -6,7 +6,9 @@ in it and who read only the requirements and the plan. They worked concrete
 cases through it and reported the faults they could show. A second review
 of the plan added six more cases. The table keeps every finding, its
 severity, the fix now in the design (or the reason for none) and the test or
-run that covers it. Test names are pytest node names under ``dv/tests``.
+run that covers it. Top-level tests are pytest nodes under ``dv/tests``, and
+unit tests are named by their folder under ``dv/tests/unit`` and their
+cocotb test.
 
 First review
 ------------
@@ -50,7 +52,10 @@ First review
        start. Its later frames are discarded wherever they are, which frees
        its channel-estimate bank at once. The abort record names the last
        valid symbol.
-     - hm_ctrl unit test of the cut rule; top-level preemption test
+     - ``unit/ctrl`` ``test_preemption`` (cut point from the rule);
+       ``unit/chest`` ``banks_and_cuts``; ``unit/eq`` ``cut_and_abort``,
+       ``cut_after_frame_3``. The full-load 2048-point preemption at the
+       top level is not yet run
    * - R4
      - Block burst with the replay store exactly full, then a commit to a
        set with another geometry. No free slot ever fits a replay frame and
@@ -67,7 +72,8 @@ First review
      - serious
      - Every frame, live or replay, starts only with a credit from hm_eq's
        symbol buffer, so output backpressure reaches the input ring.
-     - hm_eq unit test of credits under output hold-off; replay part not
+     - ``unit/eq`` ``hold_off`` (credits under output hold-off);
+       ``top/test_top.py::test_output_backpressure``. The replay part is not
        built
    * - R6
      - A commit that changes only the modulation becomes active during a
@@ -77,14 +83,16 @@ First review
      - Activation waits while a candidate exists or the detector is armed.
        The detector keeps its delay line and restarts its sums only when N,
        R, the antenna mask or a detection field changes.
-     - hm_ctrl unit test of activation timing; top-level activation sweep
+     - ``unit/ctrl`` ``test_activation_rules``, ``test_random_traffic``;
+       ``top/test_top.py::test_commit_one_cycle_before_burst``
    * - R7
      - rst_n alone inside a 400-beat record. No tlast follows and the
        decoder reads the next record as part of the cut one.
      - serious
      - The header beat is marked by tuser. A decoder that sees a header
        before tlast discards the cut record. Burst ids restart at 0.
-     - top-level reset test with rst_n inside a record
+     - ``top/test_top.py::test_rst_n_mid_traffic``; ``unit/demap``
+       reset in mid-record
    * - R8
      - Two percent residual offset at N = 128 and 30 dB. The rotation
        between the two channel-estimation symbols entered the noise variance,
@@ -93,7 +101,9 @@ First review
      - hm_chest estimates and removes the common rotation between CES1 and
        CES2 before averaging and differencing, and corrects the variance for
        the lost degree of freedom.
-     - hm_chest unit test of the noise variance with an offset rotation
+     - ``unit/chest`` ``noise_accuracy`` (every antenna within 0.25 dB at
+       30 dB and 10 dB with a 0.157 rad rotation). The combined-SNR half
+       needs a top-level run and is not yet run
    * - R9
      - M = 2 over 60 symbols. Updates landing two or three symbols late made
        estimation periods M + 2 symbols long.
@@ -108,14 +118,18 @@ First review
      - serious
      - The validator requires the pilot pairs to span at least half of the
        occupied band. Slope tracking smooths the slope over symbols.
-     - hm_ctrl unit test of the span rule; slope tracking not built
+     - ``unit/ctrl`` ``test_validator_rules`` (clustered map rejected);
+       ``top/test_top.py::test_commit_validation``. Slope tracking is not
+       built
    * - R11
      - A coarse start 20 samples late at N = 512 misses every symmetry centre
        of the window.
      - minor
      - The detector takes its coarse start from the correlator peak and must
        land within the window in 99.9% of bursts at target 1's conditions.
-     - target 1 test, which logs each coarse-start error against the window
+     - ``unit/detect`` coarse-start histogram over 1,000 bursts for every W;
+       ``top/test_top.py::test_target1_acquisition``, which logs each
+       coarse-start error against the window
 
 Second review
 -------------
@@ -136,14 +150,17 @@ Second review
      - Stall detection and zero substitution run at all times. A stalled
        antenna rejoins only when the receiver is idle and its samples flow
        again, and every antenna FIFO is flushed at the rejoin.
-     - hm_ingress unit test of a permanent stall
+     - ``unit/ingress`` ``dead_antenna_later_bursts``,
+       ``rejoin_after_burst``, ``rejoin_skewed_stream``;
+       ``top/test_top.py::test_stalled_antenna``
    * - S2
      - Two symbol-buffer credits allow one frame per 9,281 clocks at
        N = 2048, CP = 128, while a symbol arrives every 8,704 clocks.
      - serious
      - hm_eq has three symbol-buffer slots and three credits, which allow a
        frame every 3N + 43 clocks.
-     - hm_eq unit test of full-load throughput with the shortest prefix
+     - ``unit/eq`` ``full_load_credits`` (one frame per 6,049 clocks
+       against a symbol every 8,704 at N = 2048, CP = 128)
    * - S3
      - Over 1023 symbols at 20 ppm the windows drift 45 samples into the
        next symbol.
@@ -151,15 +168,16 @@ Second review
      - Every window starts four samples inside the prefix, which absorbs
        the allowed timing error and moderate drift. Shifting the window as
        drift accumulates belongs to slope tracking, which is not built.
-     - partly: window advance in every top-level test; drift shifting not
-       built
+     - partly: the window advance is in every top-level test. Shifting the
+       window with drift is not built
    * - S4
      - A false candidate in mid-burst ended a good burst before acquisition
        could reject it.
      - serious
      - The current burst keeps running while a new candidate is acquired.
        It is cut only when the new burst locks.
-     - hm_ctrl unit test of preemption with and without lock
+     - ``unit/ctrl`` ``test_preemption``, ``test_sequencer_paths``;
+       ``top/test_top.py::test_training_cut_by_new_burst``
    * - S5
      - Steady block-mode traffic keeps a replay pending, so a set with
        another geometry never activates.
@@ -174,4 +192,6 @@ Second review
      - presetn is synchronized on assertion as well as release, so the
        shadow registers clear on a clock edge. The pulse must last three
        clocks.
-     - hm_ctrl unit test of presetn during a commit
+     - ``unit/ctrl`` ``test_apb_reset_alone``; ``unit/common`` reset
+       synchronizer test; ``top/test_top.py::test_presetn_mid_traffic``. A
+       pulse shorter than three clocks is not tested
