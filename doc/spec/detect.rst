@@ -16,7 +16,7 @@ port                   width       dir     meaning
 =====================  ==========  ======  ===============================================
 ``cfg_slots_i``        slots       in      configuration slots
 ``active_slot_i``      2           in      slot whose N, ant_mask and detection fields apply
-``det_restart_i``      1           in      pulse, restart the window sums
+``det_restart_i``      1           in      pulse, request a restart of the window sums
 ``smp_valid_i``        1           in      sample stream valid
 ``smp_i``              sample_t    in      sample from hm_ingress
 ``cand_valid_o``       1           out     one-clock pulse with a candidate
@@ -83,28 +83,40 @@ becomes the peak only when it beats the bar that the current peak set,
 
    \text{bar} = S_{peak} + \lfloor S_{peak} / N \rfloor
 
-with a strict comparison S(t) > bar. Each vector with a valid S passes these
-rules, with L = 4 ``det_plateau`` vectors and a hold of 16 vectors:
+with a strict comparison S(t) > bar. The plateau logic takes one step per
+vector. L is 4 ``det_plateau`` vectors and the hold is 16 vectors. At a
+vector whose S is not valid the state is set to raised and run to 0, and
+nothing else changes. At a vector with a valid S the first matching row
+applies:
 
 =========  ================================  ==========  ===============================================
 state      condition                         next        action
 =========  ================================  ==========  ===============================================
 idle       M16 >= threshold                  above       run = 1, peak at t, since = 0
-above      M16 >= threshold                  above       run + 1, S > bar moves the peak to t
-                                                         (since = 0), otherwise since + 1
-above      run >= L and since >= 16          raised      candidate
+idle       M16 < threshold                   idle
+above      M16 >= threshold                  see below   update run, peak and since, then test the rule
 above      M16 < threshold and run >= L      raised      candidate
 above      M16 < threshold and run < L       idle        ``false_alarm_o``
 raised     M16 < arm level                   idle
+raised     M16 >= arm level                  raised
 =========  ================================  ==========  ===============================================
 
+In state above with M16 >= threshold, run is incremented first. If
+S(t) > bar the peak moves to t and since becomes 0, otherwise since is
+incremented. The candidate rule is then tested on these updated values.
+If run >= L and since = 16 the candidate is raised and the state becomes
+raised, otherwise the state stays above. A vector that becomes the peak
+therefore never raises the candidate in its own step. run saturates at
+2047 and since at 16.
+
 Moving the peak to t sets the peak time to t, the bar from S(t) and the
-peak metric to M16 of vector t - 1. run and since saturate. The candidate
-carries ``coarse_start = peak time - 2N`` modulo 2^24, which is the window
-start of the middle vector t - 1, and ``peak_metric``. A plateau gives at
-most one candidate, because the detector rearms only when the metric falls
-below the arm level. ``armed_o`` is high while M16 is at or above the arm
-level or the state is above.
+peak metric to M16 of vector t - 1. The candidate carries
+``coarse_start = peak time - 2N`` modulo 2^24, which is the window start of
+the middle vector t - 1, and ``peak_metric``. A plateau gives at most one
+candidate, because the detector rearms only when the metric falls below the
+arm level. ``armed_o`` is updated at every vector. It is high after a
+vector with a valid S whose M16 is at or above the arm level or whose step
+ends in state above, and low after any other vector and in reset.
 
 Coarse start and its bias
 -------------------------
@@ -130,28 +142,60 @@ which is why the peak search uses S and not M.
 Restart and configuration
 -------------------------
 
-N and the antenna mask are latched from the active slot. The sums restart on
-``det_restart_i`` and also when N or the mask in the active slot differs
-from the latched pair. A restart clears P and E, returns the state to idle
-and invalidates the window. If N and the mask are unchanged and the raw
-delay line was full, the window becomes valid after N vectors. Otherwise
-the raw line refills for N vectors, during which zero terms are written,
-and the window becomes valid N vectors later. Reset acts like a restart
-with an empty raw line. The threshold and plateau length are read from the
-active slot at every vector.
+The detector keeps a set in use: N, the antenna mask, ``det_threshold``
+and ``det_plateau``. A restart is requested in every clock in which
+``det_restart_i`` is high or the active slot differs from the set in use in
+any of these four fields. The request is held until a sample enters with no
+vector open, that is the first sample after reset or the first sample after
+one with ``vector_last``. The vector of that sample is the restart vector
+r, and the set in use is loaded from the active slot in that clock. A
+request in the clock of the first sample of a vector applies to that
+vector, and a request in a later clock of the vector applies to the next
+one. The set in use travels with every vector through the pipeline, so the
+vectors before r finish with the old set and the old sums and can still
+raise a candidate.
 
-A restart never drops a candidate that was already raised. While the window
-is invalid the plateau logic is held in the raised state, so a plateau that
-is already under way when the window becomes valid cannot raise a candidate
-from a truncated peak. After reset the detector is therefore blind for about
-2N vectors.
+A restart refills the raw line when reset or a change of N or of the mask
+has been requested since the previous restart. Let f be the latest refill
+vector, where reset makes the first vector after release a refill vector.
+The rules for every vector t from r on are:
+
+#. The terms c(t) and f(t) are zero for f <= t < f + N.
+#. The sums restart at r. P(t) and E(t) add the terms of the vectors from
+   max(r, t - N + 1) to t, so P(r) = c(r).
+#. The window is valid for t >= max(r, f + N) + N - 1. With an unchanged
+   raw line the window is therefore valid from t = r + N - 1, the N-th
+   vector counted from r. After a refill at r it is valid from
+   t = r + 2N - 1.
+#. S(t) is valid from two vectors after the first valid window, because it
+   needs the window of t - 2.
+#. The plateau state is not forced to idle. It is set to raised at every
+   vector up to the first valid S, as the plateau rules say, and returns to
+   idle at the first vector with a valid S whose M16 is below the arm
+   level. A plateau that is already under way when S becomes valid
+   therefore raises no candidate.
+
+Vectors are counted by ``time_index``, which must advance by one per vector.
+After reset the detector is blind up to vector f + 2N + 1.
+
+Reset
+-----
+
+``rst_ni`` clears the pipeline, the sums and the plateau state. While it is
+low the input is ignored and ``cand_valid_o``, ``false_alarm_o`` and
+``armed_o`` are low. A sample in the first clock after release is taken and
+starts a vector, so the release must fall on a vector boundary of the
+stream. In ``hm_top`` this holds because hm_ingress is reset by the same
+signal. A plateau cut by reset raises nothing.
 
 Latency
 -------
 
-A candidate or false alarm pulses 27 clocks after the last sample of the
-vector that decides it enters. A candidate is raised at most 17 vectors
-after the apex of the triangle when the plateau is long enough by then.
+If the last sample of vector t is on the input in clock k, the outputs that
+vector t decides (``cand_valid_o``, ``false_alarm_o`` and the new level of
+``armed_o``) are seen in clock k + 27. A candidate is raised at most 17
+vectors after the apex of the triangle when the plateau is long enough by
+then.
 
 Memories
 --------

@@ -35,8 +35,6 @@ module hm_detect
   localparam int unsigned SumWidth = 29;
   localparam int unsigned CountWidth = FftMaxLog2 + 2;
   localparam int unsigned MultLatency = 2;
-  localparam int unsigned SettleClocks = 6;
-  localparam int unsigned SettleWidth = hm_clog2(SettleClocks + 1);
   localparam logic signed [QWidth-1:0] QMax = QWidth'(127);
   localparam logic signed [QWidth-1:0] QMin = -QWidth'(127);
 
@@ -44,25 +42,42 @@ module hm_detect
   typedef logic signed [TermWidth-1:0] term_t;
   typedef logic signed [SumWidth-1:0] sum_t;
 
+  typedef struct packed {
+    logic [HmFftLog2Width-1:0]   fft_log2;
+    logic [HmThresholdWidth-1:0] threshold;
+    logic [HmPlateauWidth-1:0]   plateau;
+  } fields_t;
+
+  typedef struct packed {
+    logic [HmTimeWidth-1:0] time_index;
+    logic window;
+    fields_t fields;
+  } tag_t;
+
   // Configuration in use
   hm_cfg_t cfg_active;
-  logic [HmFftLog2Width-1:0] fft_log2_q;
+  fields_t fields_active;
+  fields_t fields_q;
   logic [NumAnt-1:0] mask_q;
-  logic changed;
-  logic restart;
-  logic restart_q;
-  logic [FftMaxLog2-1:0] index_mask;
-  logic [CountWidth-1:0] fft_size;
+  logic geometry_changed;
+  logic fields_changed;
+  logic restart_request;
+  logic restart_pending_q;
+  logic refill_pending_q;
+  logic vector_open_q;
+  logic apply;
+  logic refill;
 
-  // Raw delay line fill and settling after a change
+  // Raw delay line fill
   logic [CountWidth-1:0] raw_count_q;
-  logic [SettleWidth-1:0] settle_q;
-  logic raw_ok;
+  logic [CountWidth-1:0] raw_base;
 
   // Reduced samples
   logic s1_valid_q;
   logic s1_last_q;
   logic s1_ok;
+  logic s1_restart_q;
+  logic s1_refill_q;
   logic [AntWidth-1:0] s1_antenna_q;
   logic [HmTimeWidth-1:0] s1_time_q;
   q_t s1_re_q;
@@ -73,6 +88,8 @@ module hm_detect
   logic s2_valid_q;
   logic s2_last_q;
   logic s2_ok_q;
+  logic s2_restart_q;
+  fields_t s2_fields_q;
   logic [HmTimeWidth-1:0] s2_time_q;
   q_t s2_re_q;
   q_t s2_im_q;
@@ -91,11 +108,15 @@ module hm_detect
   logic s4_valid;
   logic s4_last;
   logic s4_ok;
+  logic s4_restart;
+  fields_t s4_fields;
   logic [HmTimeWidth-1:0] s4_time;
 
   logic s5_valid_q;
   logic s5_last_q;
   logic s5_ok_q;
+  logic s5_restart_q;
+  fields_t s5_fields_q;
   logic [HmTimeWidth-1:0] s5_time_q;
   term_t s5_c_re_q;
   term_t s5_c_im_q;
@@ -104,6 +125,7 @@ module hm_detect
   // Vector terms
   logic acc_open_q;
   logic acc_ok_q;
+  logic acc_restart_q;
   term_t acc_c_re_q;
   term_t acc_c_im_q;
   term_t acc_f_q;
@@ -111,9 +133,14 @@ module hm_detect
   term_t vec_c_im;
   term_t vec_f;
   logic vec_ok;
+  logic vec_restart;
 
   logic term_valid_q;
   logic term_ok_q;
+  logic term_restart_q;
+  fields_t term_fields_q;
+  logic [FftMaxLog2-1:0] term_index_mask;
+  logic [CountWidth-1:0] term_size;
   logic [HmTimeWidth-1:0] term_time_q;
   term_t term_c_re_q;
   term_t term_c_im_q;
@@ -122,13 +149,17 @@ module hm_detect
   logic [TermsWidth-1:0] term_word;
   logic [TermsWidth-1:0] term_old;
   logic [CountWidth-1:0] win_count_q;
+  logic [CountWidth-1:0] win_base;
   logic [CountWidth-1:0] valid_count_q;
+  logic [CountWidth-1:0] valid_base;
   logic [CountWidth-1:0] valid_count_next;
 
   // Running sums
   logic s7_valid_q;
+  logic s7_restart_q;
   logic s7_subtract_q;
   logic s7_window_q;
+  fields_t s7_fields_q;
   logic [HmTimeWidth-1:0] s7_time_q;
   logic [TermsWidth-1:0] s7_word_q;
   term_t old_c_re;
@@ -139,15 +170,19 @@ module hm_detect
   term_t new_f;
   logic sums_valid_q;
   logic sums_window_q;
+  fields_t sums_fields_q;
   logic [HmTimeWidth-1:0] sums_time_q;
   sum_t p_re_q;
   sum_t p_im_q;
   logic [SumWidth-1:0] energy_q;
+  sum_t p_re_base;
+  sum_t p_im_base;
+  logic [SumWidth-1:0] energy_base;
 
   // Metric
   logic metric_valid;
-  logic metric_window;
-  logic [HmTimeWidth-1:0] metric_time;
+  tag_t sums_tag;
+  tag_t metric_tag;
   logic [HmMetricWidth-1:0] metric;
   logic [2*SumWidth+2:0] magnitude;
 
@@ -165,42 +200,62 @@ module hm_detect
     return q_t'(shifted);
   endfunction
 
-  // Restart on request or when N or the mask changes
+  // Mask and count for one FFT size
+  function automatic logic [FftMaxLog2-1:0] size_mask(input logic [HmFftLog2Width-1:0] log2);
+    return FftMaxLog2'((1 << log2) - 1);
+  endfunction
+
+  function automatic logic [CountWidth-1:0] size_count(input logic [HmFftLog2Width-1:0] log2);
+    return CountWidth'(1) << log2;
+  endfunction
+
+  // Request a restart on the port or when the active slot differs from the set in use
   assign cfg_active = cfg_slots_i[active_slot_i];
-  assign changed = (cfg_active.fft_log2 != fft_log2_q) ||
+  assign fields_active = '{
+          fft_log2: cfg_active.fft_log2,
+          threshold: cfg_active.det_threshold,
+          plateau: cfg_active.det_plateau
+      };
+  assign geometry_changed = (cfg_active.fft_log2 != fields_q.fft_log2) ||
       (cfg_active.ant_mask[NumAnt-1:0] != mask_q);
-  assign restart = det_restart_i || changed;
-  assign index_mask = FftMaxLog2'((1 << fft_log2_q) - 1);
-  assign fft_size = CountWidth'(1) << fft_log2_q;
+  assign fields_changed = geometry_changed || (fields_active != fields_q);
+  assign restart_request = det_restart_i || fields_changed;
+
+  // Apply a restart at the first sample of the next vector
+  // Every later stage sees the restart with that vector, so the vectors still in flight finish
+  // under the old set and no stage depends on how the request fell against the vector clocks.
+  assign apply = smp_valid_i && !vector_open_q && (restart_pending_q || restart_request);
+  assign refill = apply && (refill_pending_q || geometry_changed);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fft_log2_q <= HmFftLog2Width'(HmMinFftLog2);
-      mask_q     <= '0;
-      restart_q  <= 1'b0;
-      settle_q   <= '0;
+      vector_open_q     <= 1'b0;
+      restart_pending_q <= 1'b1;
+      refill_pending_q  <= 1'b1;
+      fields_q          <= '{fft_log2: HmFftLog2Width'(HmMinFftLog2), default: '0};
+      mask_q            <= '0;
     end else begin
-      restart_q <= restart;
-      if (changed) begin
-        fft_log2_q <= cfg_active.fft_log2;
-        mask_q     <= cfg_active.ant_mask[NumAnt-1:0];
-        settle_q   <= SettleWidth'(SettleClocks);
-      end else if (settle_q != '0) begin
-        settle_q <= settle_q - 1'b1;
+      if (smp_valid_i) begin
+        vector_open_q <= !smp_i.vector_last;
+      end
+      restart_pending_q <= (restart_pending_q || restart_request) && !apply;
+      refill_pending_q  <= (refill_pending_q || geometry_changed) && !apply;
+      if (apply) begin
+        fields_q <= fields_active;
+        mask_q   <= cfg_active.ant_mask[NumAnt-1:0];
       end
     end
   end
 
-  // Count vectors written under the current N and mask
-  assign raw_ok = (raw_count_q > fft_size);
+  // Count vectors written since the last refill
+  assign raw_base = s1_refill_q ? '0 : raw_count_q;
+  assign s1_ok = (raw_base >= size_count(fields_q.fft_log2));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       raw_count_q <= '0;
-    end else if (changed) begin
-      raw_count_q <= '0;
-    end else if (s1_valid_q && s1_last_q && !raw_ok) begin
-      raw_count_q <= raw_count_q + 1'b1;
+    end else if (s1_valid_q) begin
+      raw_count_q <= (s1_last_q && !s1_ok) ? raw_base + 1'b1 : raw_base;
     end
   end
 
@@ -216,6 +271,8 @@ module hm_detect
   always_ff @(posedge clk_i) begin
     if (smp_valid_i) begin
       s1_last_q    <= smp_i.vector_last;
+      s1_restart_q <= apply;
+      s1_refill_q  <= refill;
       s1_antenna_q <= AntWidth'(smp_i.antenna);
       s1_time_q    <= smp_i.time_index;
       s1_re_q      <= reduce(smp_i.re);
@@ -223,10 +280,8 @@ module hm_detect
     end
   end
 
-  assign s1_ok = raw_ok;
-
   // Store the sample and fetch the one N vectors older
-  assign raw_addr = {s1_time_q[FftMaxLog2-1:0] & index_mask, s1_antenna_q};
+  assign raw_addr = {s1_time_q[FftMaxLog2-1:0] & size_mask(fields_q.fft_log2), s1_antenna_q};
 
   hm_ram_1r1w #(
       .Depth(RawDepth),
@@ -250,11 +305,13 @@ module hm_detect
   end
 
   always_ff @(posedge clk_i) begin
-    s2_last_q <= s1_last_q;
-    s2_ok_q   <= s1_ok;
-    s2_time_q <= s1_time_q;
-    s2_re_q   <= s1_re_q;
-    s2_im_q   <= s1_im_q;
+    s2_last_q    <= s1_last_q;
+    s2_ok_q      <= s1_ok;
+    s2_restart_q <= s1_restart_q;
+    s2_fields_q  <= fields_q;
+    s2_time_q    <= s1_time_q;
+    s2_re_q      <= s1_re_q;
+    s2_im_q      <= s1_im_q;
   end
 
   assign old_re = q_t'(raw_old[RawWidth-1:QWidth]);
@@ -352,12 +409,12 @@ module hm_detect
   );
 
   hm_delay #(
-      .Width(HmTimeWidth + 2),
+      .Width(HmTimeWidth + 3 + $bits(fields_t)),
       .Depth(MultLatency)
   ) u_s4_tag (
       .clk_i(clk_i),
-      .d_i  ({s2_time_q, s2_last_q, s2_ok_q}),
-      .q_o  ({s4_time, s4_last, s4_ok})
+      .d_i  ({s2_time_q, s2_last_q, s2_ok_q, s2_restart_q, s2_fields_q}),
+      .q_o  ({s4_time, s4_last, s4_ok, s4_restart, s4_fields})
   );
 
   // Combine the products of one sample
@@ -372,6 +429,8 @@ module hm_detect
   always_ff @(posedge clk_i) begin
     s5_last_q <= s4_last;
     s5_ok_q <= s4_ok;
+    s5_restart_q <= s4_restart;
+    s5_fields_q <= s4_fields;
     s5_time_q <= s4_time;
     s5_c_re_q <= TermWidth'(PartWidth'(prod_rr) + PartWidth'(prod_ii));
     s5_c_im_q <= TermWidth'(PartWidth'(prod_ir) - PartWidth'(prod_ri));
@@ -384,6 +443,7 @@ module hm_detect
   assign vec_c_im = (acc_open_q ? acc_c_im_q : '0) + s5_c_im_q;
   assign vec_f = (acc_open_q ? acc_f_q : '0) + s5_f_q;
   assign vec_ok = (acc_open_q ? acc_ok_q : 1'b1) && s5_ok_q;
+  assign vec_restart = acc_open_q ? acc_restart_q : s5_restart_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -399,38 +459,39 @@ module hm_detect
 
   always_ff @(posedge clk_i) begin
     if (s5_valid_q) begin
-      acc_c_re_q  <= vec_c_re;
-      acc_c_im_q  <= vec_c_im;
-      acc_f_q     <= vec_f;
-      acc_ok_q    <= vec_ok;
-      term_time_q <= s5_time_q;
-      term_c_re_q <= vec_c_re;
-      term_c_im_q <= vec_c_im;
-      term_f_q    <= vec_f;
-      term_ok_q   <= vec_ok;
+      acc_c_re_q     <= vec_c_re;
+      acc_c_im_q     <= vec_c_im;
+      acc_f_q        <= vec_f;
+      acc_ok_q       <= vec_ok;
+      acc_restart_q  <= vec_restart;
+      term_restart_q <= vec_restart;
+      term_fields_q  <= s5_fields_q;
+      term_time_q    <= s5_time_q;
+      term_c_re_q    <= vec_c_re;
+      term_c_im_q    <= vec_c_im;
+      term_f_q       <= vec_f;
+      term_ok_q      <= vec_ok;
     end
   end
 
-  // Zero the terms while the raw line refills or settles
-  assign term_zero = !term_ok_q || (settle_q != '0);
+  // Zero the terms while the raw line refills
+  assign term_zero = !term_ok_q;
   assign term_word = term_zero ? '0 : {term_c_re_q, term_c_im_q, term_f_q};
+  assign term_index_mask = size_mask(term_fields_q.fft_log2);
+  assign term_size = size_count(term_fields_q.fft_log2);
 
-  // Window bookkeeping since the last restart
-  assign valid_count_next = (term_valid_q && !term_zero && valid_count_q < fft_size) ?
-      valid_count_q + 1'b1 : valid_count_q;
+  // Count window terms since the restart vector
+  assign win_base = term_restart_q ? '0 : win_count_q;
+  assign valid_base = term_restart_q ? '0 : valid_count_q;
+  assign valid_count_next = (!term_zero && valid_base < term_size) ? valid_base + 1'b1 : valid_base;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_count_q   <= '0;
       valid_count_q <= '0;
-    end else if (restart) begin
-      win_count_q   <= '0;
-      valid_count_q <= '0;
-    end else begin
+    end else if (term_valid_q) begin
+      win_count_q   <= (win_base < term_size) ? win_base + 1'b1 : win_base;
       valid_count_q <= valid_count_next;
-      if (term_valid_q && win_count_q < fft_size) begin
-        win_count_q <= win_count_q + 1'b1;
-      end
     end
   end
 
@@ -441,10 +502,10 @@ module hm_detect
   ) u_terms (
       .clk_i  (clk_i),
       .wen_i  (term_valid_q),
-      .waddr_i(term_time_q[FftMaxLog2-1:0] & index_mask),
+      .waddr_i(term_time_q[FftMaxLog2-1:0] & term_index_mask),
       .wdata_i(term_word),
       .ren_i  (term_valid_q),
-      .raddr_i(term_time_q[FftMaxLog2-1:0] & index_mask),
+      .raddr_i(term_time_q[FftMaxLog2-1:0] & term_index_mask),
       .rdata_o(term_old)
   );
 
@@ -452,13 +513,15 @@ module hm_detect
     if (!rst_ni) begin
       s7_valid_q <= 1'b0;
     end else begin
-      s7_valid_q <= term_valid_q && !restart;
+      s7_valid_q <= term_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s7_subtract_q <= (win_count_q >= fft_size);
-    s7_window_q   <= (valid_count_next >= fft_size);
+    s7_restart_q  <= term_restart_q;
+    s7_subtract_q <= (win_base >= term_size);
+    s7_window_q   <= (valid_count_next >= term_size);
+    s7_fields_q   <= term_fields_q;
     s7_time_q     <= term_time_q;
     s7_word_q     <= term_word;
   end
@@ -466,15 +529,12 @@ module hm_detect
   // Add the new term, subtract the old one
   assign {new_c_re, new_c_im, new_f} = s7_word_q;
   assign {old_c_re, old_c_im, old_f} = s7_subtract_q ? term_old : '0;
+  assign p_re_base = s7_restart_q ? '0 : p_re_q;
+  assign p_im_base = s7_restart_q ? '0 : p_im_q;
+  assign energy_base = s7_restart_q ? '0 : energy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sums_valid_q  <= 1'b0;
-      sums_window_q <= 1'b0;
-      p_re_q        <= '0;
-      p_im_q        <= '0;
-      energy_q      <= '0;
-    end else if (restart_q) begin
       sums_valid_q  <= 1'b0;
       sums_window_q <= 1'b0;
       p_re_q        <= '0;
@@ -484,34 +544,36 @@ module hm_detect
       sums_valid_q <= s7_valid_q;
       if (s7_valid_q) begin
         sums_window_q <= s7_window_q;
-        p_re_q        <= p_re_q + SumWidth'(new_c_re) - SumWidth'(old_c_re);
-        p_im_q        <= p_im_q + SumWidth'(new_c_im) - SumWidth'(old_c_im);
-        energy_q      <= energy_q + SumWidth'(unsigned'(new_f)) - SumWidth'(unsigned'(old_f));
+        p_re_q        <= p_re_base + SumWidth'(new_c_re) - SumWidth'(old_c_re);
+        p_im_q        <= p_im_base + SumWidth'(new_c_im) - SumWidth'(old_c_im);
+        energy_q      <= energy_base + SumWidth'(unsigned'(new_f)) - SumWidth'(unsigned'(old_f));
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (s7_valid_q) begin
-      sums_time_q <= s7_time_q;
+      sums_time_q   <= s7_time_q;
+      sums_fields_q <= s7_fields_q;
     end
   end
 
   // Normalized metric and correlation magnitude
+  assign sums_tag = '{time_index: sums_time_q, window: sums_window_q, fields: sums_fields_q};
+
   hm_detect_metric #(
-      .SumWidth(SumWidth)
+      .SumWidth(SumWidth),
+      .tag_t   (tag_t)
   ) u_metric (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .valid_i    (sums_valid_q),
-      .window_i   (sums_window_q),
-      .time_i     (sums_time_q),
+      .tag_i      (sums_tag),
       .p_re_i     (p_re_q),
       .p_im_i     (p_im_q),
       .energy_i   (energy_q),
       .valid_o    (metric_valid),
-      .window_o   (metric_window),
-      .time_o     (metric_time),
+      .tag_o      (metric_tag),
       .metric_o   (metric),
       .magnitude_o(magnitude)
   );
@@ -524,13 +586,13 @@ module hm_detect
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .valid_i      (metric_valid),
-      .window_i     (metric_window && !restart),
-      .time_i       (metric_time),
+      .window_i     (metric_tag.window),
+      .time_i       (metric_tag.time_index),
       .metric_i     (metric),
       .magnitude_i  (magnitude),
-      .threshold_i  (cfg_active.det_threshold),
-      .plateau_i    (cfg_active.det_plateau),
-      .fft_log2_i   (fft_log2_q),
+      .threshold_i  (metric_tag.fields.threshold),
+      .plateau_i    (metric_tag.fields.plateau),
+      .fft_log2_i   (metric_tag.fields.fft_log2),
       .cand_valid_o (cand_valid_o),
       .cand_o       (cand_o),
       .false_alarm_o(false_alarm_o),
@@ -568,11 +630,29 @@ module hm_detect
 
   // Counters stay inside the window
   a_win_count_range :
-  assert property (@(posedge clk_i) disable iff (checks_off) win_count_q <= fft_size);
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      term_valid_q |-> win_base <= term_size);
   a_valid_count_range :
   assert property (@(posedge clk_i) disable iff (checks_off) valid_count_q <= win_count_q);
   a_raw_count_range :
-  assert property (@(posedge clk_i) disable iff (checks_off) raw_count_q <= fft_size + 1'b1);
+  assert property (@(posedge clk_i) disable iff (checks_off) s1_valid_q |-> raw_base <= size_count(
+      fields_q.fft_log2
+  ));
+
+  // The set in use changes only at the first sample of a vector
+  a_fields_at_vector_start :
+  assert property (@(posedge clk_i) disable iff (checks_off) !apply |=> $stable(
+      fields_q
+  ) && $stable(
+      mask_q
+  ));
+  a_restart_at_vector_start :
+  assert property (@(posedge clk_i) disable iff (checks_off) apply |-> !vector_open_q);
+
+  // A restart vector never has a valid window
+  a_restart_window :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      s7_valid_q && s7_restart_q |-> !s7_window_q);
 
   // Sums match their terms, so the metric never exceeds one
   logic [SumWidth:0] abs_re;

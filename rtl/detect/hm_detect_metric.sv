@@ -3,20 +3,19 @@ module hm_detect_metric
   import hm_pkg::*;
 #(
     parameter  int unsigned SumWidth       = 29,
+    parameter  type         tag_t          = logic              [HmTimeWidth:0],
     localparam int unsigned SquareSumWidth = 2 * SumWidth + 1,
     localparam int unsigned MagnitudeWidth = SquareSumWidth + 2
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic                             valid_i,
-    input  logic                             window_i,
-    input  logic        [   HmTimeWidth-1:0] time_i,
+    input  tag_t                             tag_i,
     input  logic signed [      SumWidth-1:0] p_re_i,
     input  logic signed [      SumWidth-1:0] p_im_i,
     input  logic        [      SumWidth-1:0] energy_i,
     output logic                             valid_o,
-    output logic                             window_o,
-    output logic        [   HmTimeWidth-1:0] time_o,
+    output tag_t                             tag_o,
     output logic        [ HmMetricWidth-1:0] metric_o,
     output logic        [MagnitudeWidth-1:0] magnitude_o
 );
@@ -244,7 +243,7 @@ module hm_detect_metric
       .q_o  (magnitude_o)
   );
 
-  // Carry valid, window and time alongside
+  // Carry valid and the vector tag alongside
   hm_valid_delay #(
       .Width(1),
       .Depth(Latency)
@@ -256,12 +255,12 @@ module hm_detect_metric
   );
 
   hm_delay #(
-      .Width(HmTimeWidth + 1),
+      .Width($bits(tag_t)),
       .Depth(Latency)
   ) u_tag_delay (
       .clk_i(clk_i),
-      .d_i  ({time_i, window_i}),
-      .q_o  ({time_o, window_o})
+      .d_i  (tag_i),
+      .q_o  (tag_o)
   );
 
   assign metric_o = metric_q;

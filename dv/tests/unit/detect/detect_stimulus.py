@@ -40,38 +40,73 @@ def ofdm_symbol(n, cp, rng):
     return np.concatenate([body[-cp:], body])
 
 
-def stream(n, cp, antennas, bursts, snr_db, seed, scale=350.0, gap=(120, 320), tail=64):
-    """Return (int samples [vectors, antennas, 2], burst starts, offsets)."""
-    rng = np.random.default_rng(seed)
+def _noise(rng, sigma, length, antennas):
+    return sigma * (rng.standard_normal((length, antennas)) + 1j * rng.standard_normal((length, antennas)))
+
+
+def _burst(n, cp, antennas, rng, sigma, tail):
+    """One burst with a random offset over [-N/4, N/4), random phases per antenna, in noise."""
     block = training_block(n)
-    noise_sigma = np.sqrt(10 ** (-snr_db / 10) / 2)
-    pieces = []
-    starts = []
-    offsets = []
-    time = 0
+    signal = np.concatenate([block, block, ofdm_symbol(n, cp, rng), ofdm_symbol(n, cp, rng)[:tail]])
+    epsilon = rng.uniform(-n / 4, n / 4)
+    rotation = np.exp(2j * np.pi * epsilon * np.arange(signal.size) / n + 2j * np.pi * rng.uniform())
+    gains = np.exp(2j * np.pi * rng.uniform(size=antennas))
+    return (signal * rotation)[:, None] * gains[None, :] + _noise(rng, sigma, signal.size, antennas), epsilon
 
-    def noise(length):
-        return noise_sigma * (rng.standard_normal((length, antennas)) + 1j * rng.standard_normal((length, antennas)))
 
-    for index in range(bursts):
-        # The detector is blind for about 2N vectors after reset
-        quiet = int(rng.integers(*gap)) + (3 * n if index == 0 else 0)
-        pieces.append(noise(quiet))
-        time += quiet
-        signal = np.concatenate([block, block, ofdm_symbol(n, cp, rng), ofdm_symbol(n, cp, rng)[:tail]])
-        epsilon = rng.uniform(-n / 4, n / 4)
-        rotation = np.exp(2j * np.pi * epsilon * np.arange(signal.size) / n + 2j * np.pi * rng.uniform())
-        gains = np.exp(2j * np.pi * rng.uniform(size=antennas))
-        pieces.append((signal * rotation)[:, None] * gains[None, :] + noise(signal.size))
-        starts.append(time)
-        offsets.append(epsilon)
-        time += signal.size
-    pieces.append(noise(gap[0]))
+def _quantize(pieces, scale):
     samples = np.concatenate(pieces) * scale
     out = np.empty(samples.shape + (2,), np.int64)
     out[..., 0] = np.clip(np.round(samples.real), -2048, 2047)
     out[..., 1] = np.clip(np.round(samples.imag), -2048, 2047)
-    return out, starts, offsets
+    return out
+
+
+def stream(n, cp, antennas, bursts, snr_db, seed, scale=350.0, gap=(120, 320), tail=64):
+    """Return (int samples [vectors, antennas, 2], burst starts, offsets)."""
+    rng = np.random.default_rng(seed)
+    sigma = np.sqrt(10 ** (-snr_db / 10) / 2)
+    pieces = []
+    starts = []
+    offsets = []
+    time = 0
+    for index in range(bursts):
+        # The detector is blind for about 2N vectors after reset
+        quiet = int(rng.integers(*gap)) + (3 * n if index == 0 else 0)
+        pieces.append(_noise(rng, sigma, quiet, antennas))
+        time += quiet
+        signal, epsilon = _burst(n, cp, antennas, rng, sigma, tail)
+        pieces.append(signal)
+        starts.append(time)
+        offsets.append(epsilon)
+        time += signal.shape[0]
+    pieces.append(_noise(rng, sigma, gap[0], antennas))
+    return _quantize(pieces, scale), starts, offsets
+
+
+def reset_stream(n, cp, antennas, snr_db, seed, scale=350.0, cut=30, tail=64):
+    """Bursts 0, 1 and 2 with burst 1 cut after 2N + cut vectors by a constant segment of 3N + 100.
+
+    Returns (int samples, burst starts, first vector of the constant segment, its length).
+    """
+    rng = np.random.default_rng(seed)
+    sigma = np.sqrt(10 ** (-snr_db / 10) / 2)
+    pieces = [_noise(rng, sigma, 3 * n + 200, antennas)]
+    starts = [3 * n + 200]
+    first, _ = _burst(n, cp, antennas, rng, sigma, tail)
+    pieces += [first, _noise(rng, sigma, 300, antennas)]
+    starts.append(starts[0] + first.shape[0] + 300)
+    second, _ = _burst(n, cp, antennas, rng, sigma, tail)
+    pieces.append(second[: 2 * n + cut])
+    constant_start = starts[1] + 2 * n + cut
+    constant_length = 3 * n + 100
+    phases = np.exp(2j * np.pi * rng.uniform(size=antennas))
+    pieces.append(phases[None, :] + _noise(rng, sigma, constant_length, antennas))
+    pieces.append(_noise(rng, sigma, 2 * n, antennas))
+    starts.append(constant_start + constant_length + 2 * n)
+    third, _ = _burst(n, cp, antennas, rng, sigma, tail)
+    pieces += [third, _noise(rng, sigma, 200, antennas)]
+    return _quantize(pieces, scale), starts, constant_start, constant_length
 
 
 def write_hex(path, samples):

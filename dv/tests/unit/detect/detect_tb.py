@@ -12,6 +12,7 @@ from hm_struct import CANDIDATE, pack_slots
 
 CLOCK_NS = 10
 TIME_MOD = 1 << 24
+DECISION_CLOCKS = 27
 
 
 def config(fft_log2, mask, threshold, plateau):
@@ -21,6 +22,7 @@ def config(fft_log2, mask, threshold, plateau):
 
 async def start(dut, slot_config, n_act, restart_at=0xFFFFFFFF):
     dut.rst_ni.value = 0
+    dut.bench_rst_ni.value = 0
     dut.clk_i.value = 0
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
@@ -34,6 +36,7 @@ async def start(dut, slot_config, n_act, restart_at=0xFFFFFFFF):
     for _ in range(3):
         await FallingEdge(dut.clk_i)
     dut.rst_ni.value = 1
+    dut.bench_rst_ni.value = 1
     await FallingEdge(dut.clk_i)
     dut.play_i.value = 1
 
@@ -129,3 +132,90 @@ async def restart_blinds_window(dut):
     assert errors[1] is None, "burst 1 found although its window was cut by the restart"
     assert all(e is not None for e in errors[2:5]), "a burst after the restart was lost"
     assert extra == 0, "candidate from a partial window"
+
+
+async def wait_position(dut, position):
+    """Return at the falling edge before the clock that takes sample `position`."""
+    while True:
+        await FallingEdge(dut.clk_i)
+        if dut.position_o.value.to_unsigned() == position:
+            return
+
+
+@cocotb.test()
+async def reset_mid_plateau(dut):
+    """Reset during a plateau, release with a sample in the first clock, then restart mid-vector."""
+    truth = json.loads(os.environ["HM_DETECT_TRUTH"])
+    n, antennas = truth["n"], truth["antennas"]
+    starts, constant = truth["starts"], truth["constant_start"]
+    reset_vector = starts[1] + 2 * n - 8
+    restart_vector = constant + 2 * n + 40
+    await start(dut, config(truth["fft_log2"], truth["mask"], truth["threshold"], truth["plateau"]),
+                antennas, restart_at=restart_vector * antennas - 2)
+
+    # Record the sample taken at every clock and each change of armed_o
+    taken = []
+    armed_changes = []
+    found = []
+    in_reset = []
+
+    async def monitor():
+        previous = dut.position_o.value.to_unsigned()
+        armed = 0
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            position = dut.position_o.value.to_unsigned()
+            taken.append(previous if position != previous else None)
+            previous = position
+            if not dut.rst_ni.value:
+                in_reset.append((int(dut.cand_valid_o.value), int(dut.armed_o.value),
+                                 int(dut.false_alarm_o.value)))
+                armed = 0
+                continue
+            now = int(dut.armed_o.value)
+            if now != armed:
+                armed_changes.append((len(taken) - 1, now))
+                armed = now
+            if dut.cand_valid_o.value:
+                found.append(CANDIDATE.unpack(dut.cand_o.value.to_unsigned()))
+
+    cocotb.start_soon(monitor())
+
+    # Assert reset inside the plateau of burst 1, before its candidate can be raised
+    await wait_position(dut, reset_vector * antennas)
+    dut.rst_ni.value = 0
+    dut._log.info("reset asserted at vector %d, apex of burst 1 at %d", reset_vector, starts[1] + 2 * n - 1)
+    await wait_position(dut, constant * antennas)
+    dut.rst_ni.value = 1
+    dut._log.info("reset released, vector %d enters in the first clock after release", constant)
+
+    await RisingEdge(dut.done_o)
+    for _ in range(200):
+        await RisingEdge(dut.clk_i)
+
+    # Map each change of armed_o to the vector that decided it
+    # Entry k of taken is the sample on the input in the clock that ends with edge k, and an output
+    # registered at edge k is seen in the clock after it.
+    def deciding_vector(clock):
+        position = taken[clock + 1 - DECISION_CLOCKS]
+        assert position is not None and position % antennas == antennas - 1, \
+            f"armed_o changed {DECISION_CLOCKS} clocks after a sample that is not the last of a vector"
+        return position // antennas
+
+    changes = [(deciding_vector(clock), level) for clock, level in armed_changes]
+    dut._log.info("armed_o changes (vector, level): %s", changes)
+    after = [c for c in changes if c[0] >= constant]
+    expected = [(constant + 2 * n + 1, 1), (restart_vector, 0), (restart_vector + n + 1, 1)]
+    assert after[:3] == expected, f"armed_o changes {after[:3]}, expected {expected}"
+    dut._log.info("window valid from the refill rule after release and from the N-th vector after the restart")
+
+    assert all(c == 0 and f == 0 for c, _, f in in_reset), "candidate or false alarm during reset"
+    assert all(a == 0 for _, a, _ in in_reset), "armed_o high during reset"
+    errors, extra = match(found, starts, n)
+    dut._log.info("candidates %s, coarse-start errors per burst %s", found, errors)
+    assert errors[0] is not None and abs(errors[0]) <= 3, "burst 0 not found normally"
+    assert errors[1] is None, "candidate from the plateau cut by reset"
+    assert errors[2] is not None and abs(errors[2]) <= 3, "burst after release not found normally"
+    assert extra == 0, "candidate that matches no burst"
+    assert dut.false_alarms_o.value.to_unsigned() == 0, "false alarm around reset or restart"

@@ -6,6 +6,7 @@ module hm_detect_tb_wrap
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  logic                            bench_rst_ni,
     input  hm_cfg_slots_t                   cfg_slots_i,
     input  logic          [HmSlotWidth-1:0] active_slot_i,
     input  logic                            det_restart_i,
@@ -17,6 +18,7 @@ module hm_detect_tb_wrap
     output logic                            false_alarm_o,
     output logic                            armed_o,
     output logic                            done_o,
+    output logic          [           31:0] position_o,
     output logic          [           31:0] candidates_o,
     output logic          [           31:0] false_alarms_o
 );
@@ -40,11 +42,12 @@ module hm_detect_tb_wrap
   end
 
   // Play one sample per clock, antennas of a vector in order
+  // The player has its own reset, so the stream keeps running while the detector is reset.
   assign playing = play_i && (position_q < length);
   assign restart = det_restart_i || (play_i && position_q == restart_at_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge bench_rst_ni) begin
+    if (!bench_rst_ni) begin
       position_q     <= '0;
       antenna_q      <= '0;
       time_q         <= '0;
@@ -75,6 +78,7 @@ module hm_detect_tb_wrap
   end
 
   assign done_o = play_i && (position_q >= length);
+  assign position_o = position_q;
 
   hm_detect u_dut (
       .clk_i        (clk_i),
