@@ -473,6 +473,34 @@ class Testbench:
         cocotb.start_soon(self._collect())
         cocotb.start_soon(self.watchdog.run())
 
+    # Arrival times
+
+    def track_arrivals(self):
+        """Count clocks and note the clock at which every sample vector is complete at the ports."""
+        self.cycle = 0
+        self.arrivals = []
+        cocotb.start_soon(self._watch_arrivals())
+
+    async def _watch_arrivals(self):
+        dut = self.dut
+        taken = [0] * self.num_antennas
+        valid = [getattr(dut, f"s_ant{a}_tvalid") for a in range(self.num_antennas)]
+        ready = [getattr(dut, f"s_ant{a}_tready") for a in range(self.num_antennas)]
+        self.commit_cycles = []
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+
+            # Note the edge that ends the access phase of every CTRL.COMMIT write
+            if int(dut.psel.value) and int(dut.penable.value) and int(dut.pwrite.value) and int(dut.pready.value):
+                if int(dut.paddr.value) == 0x008 and int(dut.pwdata.value) & 0x2:
+                    self.commit_cycles.append(self.cycle)
+            for a in range(self.num_antennas):
+                if int(valid[a].value) and int(ready[a].value):
+                    taken[a] += 1
+            while len(self.arrivals) < min(taken):
+                self.arrivals.append(self.cycle)
+
     # Stimulus pacing
 
     def set_pacing(self, period, jitter=0.0, stall_every=0, stall_cycles=0, antenna=None):

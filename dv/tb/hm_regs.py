@@ -201,22 +201,31 @@ async def configure(tb, cfg, wait=True):
     return status
 
 
-async def sequencer_busy_at(tb, limit):
-    """Clock count from now until STATUS.SEQ_STATE leaves idle, polled back to back."""
-    count = 0
-    while count < limit:
+async def sequencer_busy_cycle(tb, limit):
+    """Clock (tb.cycle) at which a back-to-back STATUS poll first sees SEQ_STATE leave idle."""
+    end = tb.cycle + limit
+    while tb.cycle < end:
         status = await read(tb, "STATUS")
-        count += 2
         if field(status, 16, 3) != 0:
-            return count
+            return tb.cycle
     return None
 
 
-async def commit_after(tb, cycles):
-    """Write CTRL.COMMIT with its access phase `cycles` clocks from now (cycles >= 1)."""
+async def commit_at(tb, cycle, lead):
+    """Write CTRL.COMMIT so that its access phase ends at clock `cycle`; return the clock it ended at.
+
+    `lead` is the number of clocks from the call of the write to that edge.
+    """
     tb.model_unknown("a commit lands at a chosen cycle inside the stream")
-    await ClockCycles(tb.dut.clk, cycles - 1)
+    wait = cycle - lead - tb.cycle
+    if wait > 0:
+        await ClockCycles(tb.dut.clk, wait)
+    count = len(tb.commit_cycles)
     await write(tb, "CTRL", CTRL_ENABLE | CTRL_COMMIT)
+
+    # The write returns before the edge that ends its access phase
+    await ClockCycles(tb.dut.clk, 4)
+    return tb.commit_cycles[count] if len(tb.commit_cycles) > count else None
 
 
 async def read_burst_stats(tb):

@@ -105,6 +105,20 @@ def correlate(y_re, y_im, n_fft, restarts=((0, True),)):
     return Correlation(m16, peak, valid)
 
 
+def peak_sums(corr):
+    """S(t) = A(t) + A(t-1) + A(t-2) and its validity (window valid at t, t - 1 and t - 2)."""
+    a = np.asarray(corr.peak, dtype=np.int64)
+    valid = np.asarray(corr.valid, dtype=bool)
+    sums = a.copy()
+    sums[1:] += a[:-1]
+    sums[2:] += a[:-2]
+    ready = valid.copy()
+    ready[1:] &= valid[:-1]
+    ready[2:] &= valid[:-2]
+    ready[:2] = False
+    return sums, ready
+
+
 def plateau(corr, sizes, thresholds, plateau_lengths):
     """Candidates and false alarms of the plateau logic.
 
@@ -113,34 +127,46 @@ def plateau(corr, sizes, thresholds, plateau_lengths):
     false alarm vectors). A candidate's `time` is the vector whose metric
     raised it.
     """
-    mode, run, since, best, best_time = "idle", 0, 0, 0, 0
+    mode, run, since, bar, best_time = "raised", 0, 0, 0, 0
     candidates, alarms = [], []
-    m16, peak, valid = corr.m16.tolist(), corr.peak.tolist(), corr.valid.tolist()
+    m16 = corr.m16.tolist()
+    sums, ready = peak_sums(corr)
+    sums, ready = sums.tolist(), ready.tolist()
+
+    def raise_candidate(t, n_fft):
+        coarse = (best_time - 2 * n_fft) & TIME_MASK
+        candidates.append(Candidate(t, coarse, m16[best_time - 1], best_time))
+
     for t in range(len(m16)):
-        if not valid[t]:
-            mode = "idle"
+        # Hold the state raised while S is not valid, so a truncated plateau raises nothing
+        if not ready[t]:
+            mode = "raised"
             continue
         level = m16[t]
         threshold = int(thresholds[t])
         length = 4 * int(plateau_lengths[t])
         arm = threshold >> 1
         n_fft = int(sizes[t])
+
+        # Update run, peak and hold first, then test the candidate rule on the new values
         if mode == "idle":
             if level >= threshold:
-                mode, run, since, best, best_time = "above", 1, 0, peak[t], t
+                mode, run, since, best_time = "above", 1, 0, t
+                bar = sums[t] + sums[t] // n_fft
         elif mode == "above":
             if level >= threshold:
                 run += 1
-                if peak[t] > best:
-                    best, best_time, since = peak[t], t, 0
+                if sums[t] > bar:
+                    best_time, since = t, 0
+                    bar = sums[t] + sums[t] // n_fft
                 else:
                     since += 1
                 if run >= length and since >= HOLD_VECTORS:
                     mode = "raised"
-                    candidates.append(Candidate(t, (best_time - (2 * n_fft - 1)) & TIME_MASK, m16[best_time], best_time))
+                    raise_candidate(t, n_fft)
             elif run >= length:
                 mode = "raised"
-                candidates.append(Candidate(t, (best_time - (2 * n_fft - 1)) & TIME_MASK, m16[best_time], best_time))
+                raise_candidate(t, n_fft)
             else:
                 mode = "idle"
                 alarms.append(t)

@@ -4,17 +4,18 @@ import numpy as np
 
 SAMPLE_MIN = -2048
 SAMPLE_MAX = 2047
-DC_FRACTION_BITS = 12
-DC_SHIFT = 10
+DC_FRACTION_BITS = 20
+DC_SHIFT = 16
 POWER_WINDOW = 256
 POWER_SHIFT = 15
 POWER_MAX = 65535
 AGC_RESET = 64
 AGC_MAX = 127
 
-# The spec leaves open how many clocks after the vector that raises a
-# candidate the DC update stops. These defaults count clocks from the end of
-# that vector: detector pipeline (35), sequencer and ingress registers.
+# The DC update stops at the first edge that samples burst_active_i high, but
+# the delay from the candidate to burst_active_i is not given at the top. The
+# defaults count clocks from the end of the vector that raises the candidate.
+# With the slow DC loop the rounded correction rarely moves in that span.
 FREEZE_LAG_CLOCKS = 38
 RELEASE_LAG_CLOCKS = 2
 

@@ -212,14 +212,20 @@ def test_adc_codes_and_packing():
 
 def test_ingress_dc_removal_and_freeze():
     """The DC state converges to a constant input, and a frozen stretch keeps one correction."""
-    x = np.full(8000, 100, dtype=np.int64)
-    frozen = np.zeros(8000, dtype=bool)
-    frozen[6000:] = True
+    settle = 8 * 65536
+    x = np.full(settle + 2000, 100, dtype=np.int64)
+    frozen = np.zeros(len(x), dtype=bool)
+    frozen[settle:] = True
     y, state, _ = ingress.dc_remove(x, frozen)
-    print(f"DC output after 6000 samples {y[5999]}, frozen state {state}")
-    assert abs(y[5999]) <= 1
-    assert np.all(y[6000:] == y[6000])
-    assert state == ingress.dc_remove(x[:6000], frozen[:6000])[1]
+    print(f"DC output after {settle} samples {y[settle - 1]}, frozen state {state}")
+    assert abs(y[settle - 1]) <= 1
+    assert np.all(y[settle:] == y[settle])
+    assert state == ingress.dc_remove(x[:settle], frozen[:settle])[1]
+
+    # Check that one training block moves the rounded correction by less than one LSB
+    y, _, _ = ingress.dc_remove(np.full(1024, 400, dtype=np.int64), np.zeros(1024, dtype=bool))
+    print(f"correction after 1024 samples of 400: {400 - y[-1]}")
+    assert 400 - y[-1] <= 7
 
 
 def test_ingress_power_and_agc():

@@ -8,7 +8,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 import hm_regs
 from hm_env import ExpectedBurst, Testbench
-from hm_model import airif, channel, stimulus
+from hm_model import airif, channel, receiver, stimulus
 from hm_model import float as reference
 
 BUILD = int(os.environ.get("HM_BUILD", "0"))
@@ -129,30 +129,55 @@ async def rst_n_mid_traffic(dut):
     await wait_inside_record(tb, beat)
     records_before = len(tb.decoder.records)
 
-    # Pulse rst_n alone; the sources drop their pending samples
+    # Pulse rst_n alone and drop the samples the sources still hold
     await FallingEdge(dut.clk)
     dut.rst_n.value = 0
     for src in tb.sources:
         src.clear()
     await ClockCycles(dut.clk, 8)
     assert not int(dut.m_llr_tvalid.value), "m_llr_tvalid high during rst_n"
-    again = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=-21.2, snr_db=HIGH_SNR_DB)], tb.num_antennas, tb.rng, gap=0)
+    assert all(not int(getattr(dut, f"s_ant{a}_tready").value) for a in range(tb.num_antennas)), "s_ant_tready high during rst_n"
 
-    # The configuration returns to its default after rst_n, and the model restarts with it
+    # Start the default set's stream from the first cycle after release
     cfg_after = hm_regs.default_config(BUILD)
+    again = stimulus.burst_stream([cfg_after] * 2, [channel.Scenario(epsilon=-21.2, snr_db=HIGH_SNR_DB)] * 2, tb.num_antennas, tb.rng, gap=0)
     old_scoreboard = tb.scoreboard
     tb.scoreboard = type(tb.scoreboard)(tb.log)
-    tb.scoreboard.expect(ExpectedBurst(cfg_after, again.bursts[0].burst))
     tb.reset_model(cfg_after)
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
     tb.send(again.re, again.im)
+
+    # ENABLE is cleared by rst_n, so the first access after release sets it again
+    enable_write = cocotb.start_soon(hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE))
+
+    # Count the clocks until the ports take transfers again
+    waited = 0
+    while not int(dut.s_ant0_tready.value) and waited < 16:
+        await RisingEdge(dut.clk)
+        waited += 1
+    await enable_write
     ident = await hm_regs.read(tb, "ID")
-    tb.log.info("ID after release reads 0x%08x", ident)
+    tb.log.info("s_ant_tready rose %d clocks after release, ID reads 0x%08x", waited, ident)
     assert ident == hm_regs.ID_VALUE, f"ID register reads 0x{ident:08x} after rst_n"
-    tb.log.info("%d records compared with the model before rst_n", old_scoreboard.model_checked)
+    assert waited < 16, "s_ant_tready stays low after rst_n"
+
+    # The detector is blind for 2N vectors after reset, so the model decides which burst is admitted
+    run = tb.stream.run
+    admitted = [t.start for t in run.bursts if t.admitted] if run is not None else []
+    for placed in again.bursts:
+        locks = any(abs(start - placed.start) <= 2 for start in admitted)
+        tb.log.info("burst at vector %d: model admits it %s", placed.start, locks)
+        tb.scoreboard.expect(ExpectedBurst(cfg_after, placed.burst, locks=locks))
+    expected = len(run.records) if run is not None else cfg_after["num_symbols"]
+    tb.log.info("%d records compared with the model before rst_n, %d expected after", old_scoreboard.model_checked, expected)
     await tb.drain_inputs()
-    await tb.wait_records(records_before + cfg_after["num_symbols"], 4 * symbol_cycles(cfg_after, 10) + 20_000)
+    await tb.wait_records(records_before + expected, 4 * symbol_cycles(cfg_after, 2 * cfg_after["num_symbols"] + 8) + 20_000)
+
+    # The default set's plateau length is about one N=128 training block, so follow with a burst that must lock
+    await hm_regs.configure(tb, cfg)
+    n_fft = airif.fft_size(cfg)
+    await send_and_check(tb, [cfg], [channel.Scenario(epsilon=-21.2, snr_db=HIGH_SNR_DB)], gap=2 * n_fft + 600)
     fresh = tb.decoder.records[records_before:]
     tb.log.info("%d records after release, %d cut records discarded", len(fresh), tb.decoder.cut)
     assert tb.decoder.cut >= 1, "the decoder saw no cut record"
@@ -207,6 +232,134 @@ async def register_access(dut):
     tb.log.info("register map checked")
 
 
+IRQ = {
+    "COMMIT_APPLIED": 1 << 0,
+    "COMMIT_REJECTED": 1 << 1,
+    "BURST_ADMITTED": 1 << 2,
+    "BURST_DONE": 1 << 9,
+}
+
+
+@cocotb.test()
+async def register_rules(dut):
+    """Byte strobes, reserved bits, write-only bits, PSLVERR side effects, BUSY and a shadow write while a commit waits."""
+    tb = await bench(dut, seed=14)
+
+    # Write only the low byte of a shadow register
+    await hm_regs.write(tb, "CFG_SYMBOLS", 0x155)
+    await tb.apb.write(hm_regs.ADDRESS["CFG_SYMBOLS"], 0x2AA, strb=0b0001)
+    value = await hm_regs.read(tb, "CFG_SYMBOLS")
+    tb.log.info("CFG_SYMBOLS after a low-byte write of 0x2aa over 0x155 reads 0x%03x", value)
+    assert value == 0x1AA, f"byte-strobe write gave 0x{value:x}"
+
+    # Check that unlisted shadow bits read zero and write-only bits read zero
+    for register in ("CFG_TAG", "CFG_FFT", "CFG_ANT", "CFG_BAND", "CFG_MOD", "CFG_SYMBOLS", "CFG_ACQ", "CFG_DET"):
+        await hm_regs.write(tb, register, 0xFFFFFFFF)
+        value = await hm_regs.read(tb, register)
+        legal = 0
+        for name, (reg, lsb, width) in hm_regs.SHADOW.items():
+            if reg == register:
+                legal |= ((1 << width) - 1) << lsb
+        assert value & ~legal == 0, f"{register} reads 0x{value:08x}, reserved bits set"
+    await hm_regs.write(tb, hm_regs.PILOT_BASE, 0xFFFFFFFF)
+    assert await hm_regs.read(tb, hm_regs.PILOT_BASE) == 0x7FF
+    await hm_regs.write(tb, "CTRL", hm_regs.CTRL_CLEAR)
+    ctrl = await hm_regs.read(tb, "CTRL")
+    assert ctrl & (hm_regs.CTRL_COMMIT | hm_regs.CTRL_CLEAR) == 0, f"CTRL reads 0x{ctrl:x}, write-only bits visible"
+
+    # Check that an access with PSLVERR changes nothing
+    await hm_regs.write(tb, "IRQ_ENABLE", 0x155)
+    await hm_regs.expect_slverr(tb, hm_regs.ADDRESS["IRQ_ENABLE"] + 1, write_access=True)
+    await hm_regs.expect_slverr(tb, hm_regs.ADDRESS["STATUS"], write_access=True)
+    assert await hm_regs.read(tb, "IRQ_ENABLE") == 0x155, "a write with PSLVERR changed IRQ_ENABLE"
+    assert await hm_regs.read(tb, "STATUS") == 0, "a write with PSLVERR changed STATUS"
+
+    # Hold a legal commit back with a burst, then commit again and rewrite the shadow
+    first = first_config(tag=0x31, num_symbols=2, modulation=airif.QPSK)
+    assert await hm_regs.configure(tb, first) == 0
+    waiting = first_config(tag=0x32, num_symbols=2, modulation=airif.QPSK)
+    stream = stimulus.burst_stream([first, waiting], [channel.Scenario(epsilon=2.5, snr_db=HIGH_SNR_DB)] * 2, tb.num_antennas, tb.rng)
+    tb.model_unknown("the commit lands inside the stream")
+    tb.scoreboard.expect(ExpectedBurst(first, stream.bursts[0].burst))
+    tb.scoreboard.expect(ExpectedBurst(waiting, stream.bursts[1].burst, alternatives=[first]))
+    tb.send(stream.re, stream.im)
+    n_fft = airif.fft_size(first)
+    inside_data = stream.bursts[0].start + 2 * n_fft + 2 * (n_fft + first["cp_len"]) + 64
+    await ClockCycles(dut.clk, first["sample_period"] * inside_data)
+    await hm_regs.write_shadow(tb, waiting)
+    await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE | hm_regs.CTRL_COMMIT)
+    await ClockCycles(dut.clk, 8)
+    status = await hm_regs.read(tb, "STATUS")
+    tb.log.info("STATUS during the burst 0x%08x", status)
+    assert hm_regs.field(status, 1, 1), "the commit does not wait while the burst streams"
+    await hm_regs.write(tb, "CFG_TAG", 0x99)
+    await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE | hm_regs.CTRL_COMMIT)
+    await ClockCycles(dut.clk, 8)
+    status = await hm_regs.read(tb, "STATUS")
+    tb.log.info("STATUS after a second commit 0x%08x", status)
+    assert hm_regs.field(status, 4, 5) == hm_regs.REASONS["BUSY"], "second commit not rejected as BUSY"
+    assert hm_regs.field(status, 1, 1), "the first commit stopped waiting after BUSY"
+    await tb.drain_inputs()
+    await tb.wait_records(4, 4 * symbol_cycles(first, 20) + 20_000)
+    tags = [r.header["tag"] for r in tb.decoder.records]
+    tb.log.info("record tags %s", [hex(t) for t in tags])
+    assert tags[:2] == [0x31, 0x31] and tags[2:] == [0x32, 0x32], "the shadow write or BUSY commit changed the pending set"
+    assert await hm_regs.read(tb, "CFG_TAG") == 0x99, "the shadow lost a write made while a commit waited"
+    tb.assert_clean()
+
+
+@cocotb.test()
+async def interrupt_and_w1c(dut):
+    """IRQ_STATUS bits from commits and bursts, irq one clock after status and enable, W1C with byte strobes."""
+    tb = await bench(dut, seed=15)
+
+    # Allow the edge that ends the access phase, the status update and the irq register
+    async def expect_irq(level, text):
+        await ClockCycles(dut.clk, 4)
+        assert int(dut.irq.value) == level, text
+
+    cfg = first_config(num_symbols=2, modulation=airif.QPSK, tag=0x42)
+    assert await hm_regs.configure(tb, cfg) == 0
+    pending = await hm_regs.read(tb, "IRQ_STATUS")
+    assert pending & IRQ["COMMIT_APPLIED"], f"IRQ_STATUS 0x{pending:x} after an applied commit"
+    await expect_irq(0, "irq high with every enable clear")
+
+    # Enable the applied bit and clear it with byte strobes
+    await hm_regs.write(tb, "IRQ_ENABLE", IRQ["COMMIT_APPLIED"])
+    await expect_irq(1, "irq low with COMMIT_APPLIED pending and enabled")
+    await tb.apb.write(hm_regs.ADDRESS["IRQ_STATUS"], 0xFFFFFFFF, strb=0b1110)
+    assert await hm_regs.read(tb, "IRQ_STATUS") & IRQ["COMMIT_APPLIED"], "W1C with its byte strobe low cleared the bit"
+    await hm_regs.write(tb, "IRQ_STATUS", IRQ["COMMIT_APPLIED"])
+    assert not await hm_regs.read(tb, "IRQ_STATUS") & IRQ["COMMIT_APPLIED"], "W1C did not clear COMMIT_APPLIED"
+    await expect_irq(0, "irq stays high after W1C")
+
+    # Reject a set
+    await hm_regs.write(tb, "IRQ_ENABLE", 0x3FF)
+    status = await hm_regs.configure(tb, dict(cfg, modulation=7), wait=False)
+    assert status == hm_regs.REASONS["MODULATION"]
+    pending = await hm_regs.read(tb, "IRQ_STATUS")
+    assert pending & IRQ["COMMIT_REJECTED"], f"IRQ_STATUS 0x{pending:x} after a rejection"
+    await expect_irq(1, "irq low with COMMIT_REJECTED pending")
+    await hm_regs.write(tb, "IRQ_STATUS", 0x3FF)
+    await expect_irq(0, "irq high after every bit was cleared")
+
+    # Run one burst and look for its admission and completion
+    await send_and_check(tb, [cfg], [channel.Scenario(epsilon=-4.4, snr_db=HIGH_SNR_DB)])
+    await ClockCycles(dut.clk, 200)
+    pending = await hm_regs.read(tb, "IRQ_STATUS")
+    tb.log.info("IRQ_STATUS after one burst 0x%03x", pending)
+    assert pending & IRQ["BURST_ADMITTED"] and pending & IRQ["BURST_DONE"], f"IRQ_STATUS 0x{pending:x} after a burst"
+    result = await hm_regs.read(tb, "LB_RESULT")
+    assert hm_regs.field(result, 0, 10) == 2 and hm_regs.field(result, 21, 1), f"LB_RESULT 0x{result:08x}"
+    await expect_irq(1, "irq low with burst bits pending")
+    await hm_regs.write(tb, "IRQ_ENABLE", 0)
+    await expect_irq(0, "irq high with every enable clear")
+    assert await hm_regs.read(tb, "CNT_BURSTS") == 1
+    await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE | hm_regs.CTRL_CLEAR)
+    assert await hm_regs.read(tb, "CNT_BURSTS") == 0, "CLEAR left CNT_BURSTS set"
+    tb.log.info("interrupt and W1C checked")
+
+
 # Illegal sets: (reason name, fields that break exactly that rule)
 ILLEGAL_SETS = (
     ("FFT_SIZE", {"fft_log2": 12}),
@@ -255,48 +408,76 @@ async def commit_validation(dut):
     await send_and_check(tb, [good], [channel.Scenario(epsilon=1.2, snr_db=HIGH_SNR_DB)])
 
 
+# Clocks from the transfer that completes a vector at the antenna ports to the
+# candidate pulse at hm_ctrl: skid buffer and FIFO (2), join of four samples (3),
+# conditioning (2) and the detector latency of 27 clocks.
+CANDIDATE_LATENCY = 34
+
+
 @cocotb.test()
 async def commit_one_cycle_before_burst(dut):
     """Commits swept across a training block, down to one cycle before the candidate, never mix sets."""
     tb = await bench(dut, seed=9)
-    tb.set_pacing(4)
+    tb.track_arrivals()
     old = first_config(tag=0x10, modulation=airif.QPSK, num_symbols=2)
     new = first_config(tag=0x11, modulation=airif.QPSK, num_symbols=2, smooth_span=5)
     stream = stimulus.burst_stream([old], [channel.Scenario(epsilon=5.5, snr_db=HIGH_SNR_DB)], tb.num_antennas, tb.rng)
     burst = stream.bursts[0].burst
-    limit = 4 * stream.length
+    period = old["sample_period"]
 
-    # Find the candidate cycle on a first pass with the old set
-    await hm_regs.configure(tb, old)
-    await ClockCycles(dut.clk, 2)
+    # Measure the clocks from a write call to the end of its access phase
+    await hm_regs.write_shadow(tb, old)
+    called = tb.cycle
+    await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE | hm_regs.CTRL_COMMIT)
+    await ClockCycles(dut.clk, 4)
+    lead = tb.commit_cycles[-1] - called
+    assert await hm_regs.commit_result(tb) == 0
+    tb.applied(old)
+    tb.log.info("a commit write ends its access phase %d clocks after the call", lead)
+
+    # Take the candidate vector from the model and check the predicted clock against a STATUS poll
+    tb.scoreboard.expect(ExpectedBurst(old, burst))
     tb.send(stream.re, stream.im)
-    candidate = await hm_regs.sequencer_busy_at(tb, limit)
-    assert candidate is not None, "no candidate on the first pass"
-    tb.log.info("candidate seen %d clocks after the stream starts", candidate)
+    run = tb.stream.run
+    assert run is not None and run.bursts, "the model finds no candidate in the stream"
+    offset_vector = run.bursts[0].candidate.time
+    polled = await hm_regs.sequencer_busy_cycle(tb, 4 * stream.length)
+    predicted = tb.arrivals[offset_vector] + CANDIDATE_LATENCY
+    tb.log.info("candidate at vector %d, predicted at clock %d, STATUS poll saw it at clock %s", offset_vector, predicted, polled)
+    assert polled is not None and 0 <= polled - predicted <= 8, "STATUS.SEQ_STATE does not follow the predicted candidate clock"
     await tb.drain_inputs()
-    await ClockCycles(dut.clk, 20_000)
+    await tb.wait_records(2, 40_000)
 
     # Sweep the commit from inside the training block to just past the candidate
     n_fft = airif.fft_size(old)
     offsets = [-4 * n_fft, -2 * n_fft, -n_fft, -64, -8, -4, -3, -2, -1, 0, 1, 4]
     if not FULL:
-        offsets = [-2 * n_fft, -8, -2, -1, 0, 2]
+        offsets = [-2 * n_fft, -64, -2, -1, 0, 2]
+    tb.model_unknown("commits land at chosen cycles inside the stream")
     for number, offset in enumerate(offsets):
         first, second = (old, new) if number % 2 == 0 else (new, old)
-        tb.log.info("commit %+d clocks from the candidate, tag 0x%02x to 0x%02x", offset, first["tag"], second["tag"])
+        await ClockCycles(dut.clk, 2000)
         await hm_regs.write_shadow(tb, second)
         tb.scoreboard.expect(ExpectedBurst(first, burst, alternatives=[second]))
-        await ClockCycles(dut.clk, 2)
+        base = len(tb.arrivals)
         tb.send(stream.re, stream.im)
-        await hm_regs.commit_after(tb, max(candidate + offset, 1))
+        while len(tb.arrivals) <= base:
+            await RisingEdge(dut.clk)
+        candidate = tb.arrivals[base] + period * offset_vector + CANDIDATE_LATENCY
+        landed = await hm_regs.commit_at(tb, candidate + offset, lead)
         status = await hm_regs.commit_result(tb)
         assert status == 0, f"legal set rejected with reason {status}"
         await tb.drain_inputs()
         await tb.wait_records(len(tb.decoder.records) + 2, 40_000)
         item = tb.scoreboard.expected[-1]
-        tags = {r.header["tag"] for r in item.records}
-        tb.log.info("burst left under tags %s", sorted(tags))
-        assert len(tags) == 1, f"one burst left under tags {sorted(tags)}"
+        tags = sorted({r.header["tag"] for r in item.records})
+        tb.log.info("commit ended %+d clocks from the predicted candidate: tag 0x%02x to 0x%02x, burst left under %s",
+                    landed - candidate, first["tag"], second["tag"], [hex(t) for t in tags])
+        assert len(tags) == 1, f"one burst left under tags {tags}"
+
+        # From 64 clocks before the candidate the detector is armed, so activation must wait
+        if offset >= -64:
+            assert tags == [first["tag"]], f"commit {offset:+d} clocks from the candidate changed the running burst's set"
     tb.assert_clean()
 
 
@@ -377,26 +558,48 @@ def check_front_end(tb, stats):
             tb.scoreboard.error(f"burst {trace.burst_id}: {name} {got}, model {model}")
 
 
+def model_coarse_error(cfg, stream, num_antennas):
+    """Coarse-start error of the model's detector on one burst stream alone, None without a candidate.
+
+    The stream is led by 2N zero vectors, because the detector is blind for
+    2N vectors after reset.
+    """
+    lead = 2 * airif.fft_size(cfg)
+    re = [np.concatenate([np.zeros(lead, dtype=np.int64), r]) for r in stream.re]
+    im = [np.concatenate([np.zeros(lead, dtype=np.int64), i]) for i in stream.im]
+    options = receiver.Options(num_antennas=num_antennas)
+    traces = receiver.Receiver(options).front_end(re, im, [(0, cfg)])[0]
+    if not traces:
+        return None
+    return traces[0].candidate.coarse_start - (stream.bursts[0].start + lead)
+
+
 async def acquisition_run(tb, cfg, offsets, snr_db):
     """Send one burst per offset and return the per-burst statistics read after each."""
     results = []
     for number, epsilon in enumerate(offsets):
         if number == MODEL_BURSTS:
             tb.model_unknown(f"the model follows the first {MODEL_BURSTS} bursts of an acquisition run")
-        stream = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=epsilon, snr_db=snr_db)], tb.num_antennas, tb.rng, gap=400, tail=200)
+        # Lead the first burst by 2N more vectors, because the activation left the detector blind
+        gap = 400 + (2 * airif.fft_size(cfg) if number == 0 else 0)
+        stream = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=epsilon, snr_db=snr_db)], tb.num_antennas, tb.rng, gap=gap, tail=200)
+        coarse_error = model_coarse_error(cfg, stream, tb.num_antennas)
+        item = ExpectedBurst(cfg, stream.bursts[0].burst)
+        tb.scoreboard.expect(item)
         tb.send(stream.re, stream.im)
         await tb.drain_inputs()
         await ClockCycles(tb.dut.clk, 4 * airif.fft_size(cfg) + 2000)
         stats = await hm_regs.read_burst_stats(tb)
         stats["true_start"] = stream.bursts[0].start + tb.stream.vectors - stream.length
         stats["epsilon"] = epsilon
+        stats["coarse_error"] = coarse_error
+        item.locks = stats["locked"]
         if tb.stream.exact and tb.bit_exact:
             check_front_end(tb, stats)
-            candidates = [t.candidate.coarse_start for t in tb.stream.run.bursts]
-            stats["model_coarse_start"] = candidates[-1] if candidates else None
         results.append(stats)
-        if number % 10 == 0:
-            tb.log.info("burst %d of %d", number, len(offsets))
+        timing = stats["start"] - stats["true_start"] if stats["locked"] else None
+        tb.log.info("burst %3d of %d: offset %+8.3f, locked %d, timing error %s, model coarse-start error %s",
+                    number, len(offsets), epsilon, stats["locked"], timing, coarse_error)
     return results
 
 
@@ -412,15 +615,18 @@ async def target1_acquisition(dut):
     results = await acquisition_run(tb, cfg, offsets, 10.0)
     missing = sum(1 for r in results if not r["locked"])
     timing = [r["start"] - r["true_start"] for r in results if r["locked"]]
-    # LB_COARSE holds the grid offset, so the coarse start comes from the model's detector
-    coarse = [r["model_coarse_start"] - r["true_start"] for r in results if r.get("model_coarse_start") is not None]
+    # LB_COARSE holds the grid offset, so the coarse start comes from the model's detector on each burst
+    coarse = [r["coarse_error"] for r in results if r["coarse_error"] is not None]
     within = sum(1 for t in timing if abs(t) <= 2)
     window = cfg["acq_window"] // 2 - 1
     outside = sum(1 for c in coarse if abs(c) > window)
     tb.log.info("target 1: %d bursts, %d missing lock, %d of %d timed within 2 samples", count, missing, within, len(timing))
     if coarse:
-        tb.log.info("model coarse-start errors over %d bursts: min %d max %d, %d outside the window of +-%d", len(coarse), min(coarse), max(coarse), outside, window)
+        histogram = {int(v): int(n) for v, n in zip(*np.unique(coarse, return_counts=True))}
+        tb.log.info("model coarse-start errors over %d bursts %s, %d outside the window of +-%d", len(coarse), histogram, outside, window)
     tb.log.info(resolution_note(count))
+    assert len(coarse) == count, f"the model's detector missed {count - len(coarse)} bursts"
+    assert outside <= 0.001 * count, f"{outside} coarse starts outside the window"
     assert missing <= 0.01 * count, f"{missing} missing locks in {count} bursts"
     assert within >= 0.99 * len(timing), f"only {within} of {len(timing)} bursts timed within two samples"
 

@@ -1,0 +1,142 @@
+"""Top-level latency of hm_top at full load."""
+
+import os
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+import hm_regs
+from hm_env import ExpectedBurst, Testbench, decode_header
+from hm_model import airif, channel, stimulus
+
+BUILD = int(os.environ.get("HM_BUILD", "0"))
+
+# Constant terms of the two bounds, in clocks
+ACQ_MARGIN = 470
+LATENCY_MARGIN = 600
+
+
+class Probe:
+    """Clock numbers of the port and unit-boundary events of one run."""
+
+    def __init__(self, dut, num_antennas):
+        self.dut = dut
+        self.top = dut.u_top
+        self.num_antennas = num_antennas
+        self.clock = 0
+        self.accepted = [0] * num_antennas
+        self.vector_clock = []
+        self.events = {name: [] for name in ("cand", "acq", "fine", "burst", "request", "rotated", "bins", "bank_ready")}
+        self.record_end = {}
+        self.header = None
+        self.bank_ready = 0
+
+    def pulse(self, name, signal):
+        if int(signal.value):
+            self.events[name].append(self.clock)
+
+    async def run(self):
+        dut, top = self.dut, self.top
+        ports = [(getattr(dut, f"s_ant{a}_tvalid"), getattr(dut, f"s_ant{a}_tready")) for a in range(self.num_antennas)]
+        while True:
+            await RisingEdge(dut.clk)
+            self.clock += 1
+
+            # Note the clock at which every antenna has delivered a vector
+            for a, (valid, ready) in enumerate(ports):
+                if int(valid.value) and int(ready.value):
+                    self.accepted[a] += 1
+            while len(self.vector_clock) < min(self.accepted):
+                self.vector_clock.append(self.clock)
+
+            # Note the unit-boundary pulses
+            self.pulse("cand", top.cand_valid)
+            self.pulse("acq", top.acq_valid)
+            self.pulse("fine", top.fine_valid)
+            self.pulse("burst", top.burst_valid)
+            self.pulse("rotated", top.rot_desc_valid)
+            self.pulse("bins", top.bin_desc_valid)
+            if int(top.req_valid.value) and int(top.req_ready.value):
+                self.events["request"].append(self.clock)
+            ready = int(top.bank_ready.value)
+            if ready & ~self.bank_ready:
+                self.events["bank_ready"].append(self.clock)
+            self.bank_ready = ready
+
+            # Note the last beat of every record
+            if int(dut.m_llr_tvalid.value) and int(dut.m_llr_tready.value):
+                if int(dut.m_llr_tuser.value):
+                    self.header = decode_header(int(dut.m_llr_tdata.value))
+                if int(dut.m_llr_tlast.value) and self.header is not None:
+                    self.record_end[(self.header["burst_id"], self.header["symbol"])] = self.clock
+                    self.header = None
+
+    def after(self, name, clock):
+        """First event `name` at or after `clock`."""
+        return next((c for c in self.events[name] if c >= clock), None)
+
+
+@cocotb.test()
+async def full_load_latency(dut):
+    """N = 512, CP = 64, four antennas at R = 4: acquisition deadline and data latency of every symbol."""
+    tb = Testbench(dut, build=BUILD, seed=31)
+    await tb.start()
+    probe = Probe(dut, tb.num_antennas)
+    cocotb.start_soon(probe.run())
+
+    # Check timing and whole records here, and leave the bit-exact comparison to the other tests
+    tb.bit_exact = False
+    symbols = int(os.environ.get("HM_LATENCY_SYMBOLS", "24"))
+    cfg = airif.make_config(num_symbols=symbols, modulation=airif.QPSK)
+    await hm_regs.configure(tb, cfg)
+    n_fft, cp = airif.fft_size(cfg), cfg["cp_len"]
+    period = 4 * (n_fft + cp)
+    stream = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=37.3, snr_db=30.0)], tb.num_antennas, tb.rng)
+    start = stream.bursts[0].start
+    tb.scoreboard.expect(ExpectedBurst(cfg, stream.bursts[0].burst))
+    tb.log.info("N=%d CP=%d S=%d, burst start at vector %d, T=%d clocks", n_fft, cp, symbols, start, period)
+    tb.send(stream.re, stream.im)
+    await tb.drain_inputs()
+    await tb.wait_records(symbols, 4 * period * (symbols + 8) + 20_000)
+    await ClockCycles(dut.clk, 10)
+    tb.assert_clean()
+    failures = []
+
+    # Acquisition from the last training sample to the first CES1 request
+    training_end = probe.vector_clock[start + 2 * n_fft - 1]
+    steps = [(name, probe.after(name, training_end)) for name in ("cand", "acq", "fine", "burst", "request", "rotated")]
+    for name, clock in steps:
+        tb.log.info("  %-8s %6s clocks after the last training sample", name, "-" if clock is None else clock - training_end)
+    ces1 = steps[4][1]
+    deadline = 2 * n_fft + 20 * cp + ACQ_MARGIN
+    tb.log.info("acquisition: first CES1 request %d clocks after the last training sample, deadline %d", ces1 - training_end, deadline)
+    if ces1 - training_end > deadline:
+        failures.append(f"first CES1 request {ces1 - training_end} clocks after training, deadline {deadline}")
+
+    # Frames ahead of the first data symbol
+    for number, name in enumerate(("CES1", "CES2", "data 0")):
+        tb.log.info(
+            "  %-6s request %6d, into the FFT %6d, first bin %6d",
+            name,
+            probe.events["request"][number] - training_end,
+            probe.events["rotated"][number] - training_end,
+            probe.events["bins"][number] - training_end,
+        )
+    ready = probe.after("bank_ready", ces1)
+    tb.log.info("  channel estimate ready %d, %d clocks ahead of the first data bin", ready - training_end, probe.events["bins"][2] - ready)
+
+    # Data symbols from the last useful sample to the last LLR
+    bound = 2 * period + LATENCY_MARGIN
+    requests = [c for c in probe.events["request"] if c >= ces1]
+    worst = 0
+    tb.log.info("symbol  request  latency  bound %d", bound)
+    for d in range(symbols):
+        last_sample = probe.vector_clock[start + 2 * n_fft + (d + 3) * (n_fft + cp) - 1]
+        latency = probe.record_end[(0, d)] - last_sample
+        worst = max(worst, latency)
+        tb.log.info("%6d  %+7d  %7d", d, requests[d + 2] - last_sample, latency)
+        if latency > bound:
+            failures.append(f"symbol {d}: latency {latency} clocks, bound {bound}")
+    steady = probe.record_end[(0, symbols - 1)] - probe.vector_clock[start + 2 * n_fft + (symbols + 2) * (n_fft + cp) - 1]
+    tb.log.info("data latency: worst %d, last symbol %d, bound %d (5N + 130 = %d)", worst, steady, bound, 5 * n_fft + 130)
+    assert not failures, f"{len(failures)} latency failures, first: {failures[0]}"
