@@ -9,6 +9,7 @@ import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -17,7 +18,7 @@ FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 
 # Fault operators, tried in this order on a drawn line
 OPERATORS = [
-    ("relational", r"<=(?!\s*\w+\s*;)", ">"),
+    ("relational", r"(?<=\()[^;]*?\s<=\s", None),
     ("relational", r"(?<![<>=!])>=", "<"),
     ("equality", r"==", "!="),
     ("equality", r"!=", "=="),
@@ -55,19 +56,38 @@ def candidate_lines(units):
                     if stripped.startswith("`endif"):
                         in_assertions = False
                     continue
-                if stripped.startswith("//") or not stripped:
+                if stripped.startswith(("//", ".", "parameter", "localparam")) or not stripped:
                     continue
-                if any(re.search(pattern, text) for _, pattern, _ in OPERATORS):
+                if mutate(text, random.Random(0)):
                     lines.append((path, number, text, bool(CONTROL_WORDS.search(text))))
     return lines
 
 
+def flip_bracketed_le(text):
+    """Turn the first `<=` inside parentheses into `>`."""
+    depth = 0
+    for index, char in enumerate(text):
+        depth += char == "("
+        depth -= char == ")"
+        if depth > 0 and text.startswith("<=", index):
+            return text[:index] + ">" + text[index + 2:]
+    return None
+
+
 def mutate(text, rng):
     """Apply one operator to a line, or return None."""
-    choices = [op for op in OPERATORS if re.search(op[1], text)]
+    choices = []
+    for op in OPERATORS:
+        if op[2] is None:
+            if flip_bracketed_le(text):
+                choices.append(op)
+        elif re.search(op[1], text):
+            choices.append(op)
     if not choices:
         return None
     kind, pattern, replacement = rng.choice(choices)
+    if replacement is None:
+        return kind, flip_bracketed_le(text)
     return kind, re.sub(pattern, replacement, text, count=1)
 
 
@@ -127,22 +147,30 @@ def run_row(row, work):
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    if lines[index].strip() != row["old"]:
-        return "line gone"
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # Follow a line that moved, as long as its text is still unique
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line gone"
+        index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
-    env = dict(os.environ, HM_RTL_ROOT=str(copy / "rtl"), HM_BUILD_ROOT=str(copy / "build"))
+    lint = subprocess.run(
+        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-F", str(copy / "rtl" / "hm_large.f"),
+         "--top-module", "hm_top"], capture_output=True, text=True)
+    if lint.returncode != 0:
+        return "build error (no kill)"
+    env = dict(os.environ, HM_RTL_ROOT=str(copy / "rtl"), HM_BUILD_ROOT=str(copy / "build"),
+               HM_VERILATOR_JOBS="2")
     try:
         result = subprocess.run(
-            [sys.executable, "-m", "pytest", "-q", "-x", *row["test"].split()],
-            cwd=ROOT, env=env, capture_output=True, text=True, timeout=900)
+            [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", *row["test"].split()],
+            cwd=ROOT, env=env, capture_output=True, text=True, timeout=1200)
     except subprocess.TimeoutExpired:
         return "time-out (no kill)"
-    output = result.stdout + result.stderr
+    (copy / "pytest.log").write_text(result.stdout + result.stderr)
     if result.returncode == 0:
         return "survived"
-    if re.search(r"%Error|error: |Build failed|CalledProcessError", output) and "failed in" not in output:
-        return "build error (no kill)"
     return "killed"
 
 
@@ -153,6 +181,7 @@ def main():
     parser.add_argument("--test", action="append", default=[], help="unit=pytest node")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--ci", action="store_true", help="run the rows of the enabled units")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
 
     if args.draw:
@@ -167,13 +196,15 @@ def main():
     work = ROOT / "build" / "mutants"
     work.mkdir(parents=True, exist_ok=True)
     failures = 0
-    for row in rows:
-        print(f"mutants: {row['id']} {row['file']}:{row['line']} ({row['kind']}) ...", flush=True)
-        outcome = run_row(row, work)
-        waived = bool(row["waiver"])
-        print(f"mutants: {row['id']} {outcome}{' (waived: ' + row['waiver'] + ')' if waived else ''}", flush=True)
-        if outcome != "killed" and not waived:
-            failures += 1
+    print(f"mutants: running {len(rows)} rows of units {' '.join(enabled)} on {args.jobs} workers", flush=True)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = pool.map(lambda row: (row, run_row(row, work)), rows)
+        for row, outcome in outcomes:
+            waived = bool(row["waiver"])
+            note = f" (waived: {row['waiver']})" if waived else ""
+            print(f"mutants: {row['id']} {row['file']}:{row['line']} {outcome}{note}", flush=True)
+            if outcome != "killed" and not waived:
+                failures += 1
     killed = len(rows) - failures
     print(f"mutants: {killed} passed, {failures} failed")
     return 1 if failures else 0
