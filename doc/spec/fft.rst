@@ -24,6 +24,7 @@ port                       type or width          dir  meaning
 ``now_time_i``             24                     in   time index of the last complete vector in the input ring
 ``ant_dropped_i``          4                      in   antennas that hm_ingress reports dropped
 ``credit_i``               1                      in   one symbol-buffer credit returned by hm_eq
+``chest_bank_valid_i``     2                      in   per hm_chest bank: bank held by a burst
 ``chest_bank_ready_i``     2                      in   per hm_chest bank: estimate ready
 ``chest_bank_burst_i``     2 x 8                  in   per bank: burst id of the estimate
 ``req_valid_o``            1                      out  frame request valid
@@ -122,9 +123,24 @@ Frame m of the oldest burst is requested when all of these hold.
 #. Credit. A credit is free. The scheduler holds ``HmSymbolCredits`` (3)
    credits after reset, takes one when a request is taken and gets one back
    with every ``credit_i`` pulse.
-#. Channel estimate. For m = 2 only, some bank b has
+#. Channel estimate. For m = 2 only, either some bank b has
    ``chest_bank_ready_i[b]`` set and ``chest_bank_burst_i[b]`` equal to the
-   burst id.
+   burst id, or all of the following hold:
+
+   * at least N + 160 clocks have passed since the last beat of the
+     burst's CES2 frame entered the transform (``rot_valid_i`` with
+     ``last`` in a frame whose descriptor has kind CES2 and ``replay`` 0),
+   * some bank b has ``chest_bank_valid_i[b]`` set and the burst's id,
+   * every other bank with ``chest_bank_valid_i`` set is ready.
+
+   The second form lets the first data frame overlap the smoothing pass.
+   hm_chest reports the bank ready N + 107 clocks after CES2's last bin,
+   which leaves the transform D clocks after CES2's last beat, and the
+   first bin of the data frame leaves D clocks after its own first beat.
+   The data frame therefore reaches hm_eq about 45 clocks after the bank
+   is ready, with its weights computed, at every N and n_act. An older
+   bank that is not yet ready may delay this burst's pass, so it falls
+   back to the first form.
 #. Geometry. If (fft_log2, n_act) differs from that of the previous
    request, every frame requested so far has left the transform.
 #. Cut. The frame is not beyond the burst's cut.
@@ -367,6 +383,8 @@ sched_just_in_time              request fields, start rule, ring reads never ahe
                                 backlog, antenna dropped in mid burst
 sched_credits                   three frames without credits, one frame per returned credit
 sched_chest_wait                first data frame waits for its burst in either bank
+sched_chest_early               first data frame N + 160 clocks after CES2 entered, and the
+                                fallback while an older bank is not ready
 sched_cut                       cut at a symbol, ``none_valid``, foreign and replay cuts ignored
 sched_two_bursts                old burst's frames first, new burst whole after a cut
 sched_geometry_wait             new geometry raised only after the old frames left

@@ -22,6 +22,7 @@ module hm_fft
     input  logic          [  HmTimeWidth-1:0]                     now_time_i,
     input  logic          [HmMaxAntennas-1:0]                     ant_dropped_i,
     input  logic                                                  credit_i,
+    input  logic          [     NumBanks-1:0]                     chest_bank_valid_i,
     input  logic          [     NumBanks-1:0]                     chest_bank_ready_i,
     input  logic          [     NumBanks-1:0][HmBurstIdWidth-1:0] chest_bank_burst_i,
     output logic                                                  req_valid_o,
@@ -45,6 +46,7 @@ module hm_fft
       .burst_t (burst_t),
       .cut_t   (cut_t),
       .req_t   (req_t),
+      .desc_t  (desc_t),
       .NumBanks(NumBanks)
   ) u_sched (
       .clk_i             (clk_i),
@@ -57,9 +59,14 @@ module hm_fft
       .now_time_i        (now_time_i),
       .ant_dropped_i     (ant_dropped_i),
       .credit_i          (credit_i),
+      .chest_bank_valid_i(chest_bank_valid_i),
       .chest_bank_ready_i(chest_bank_ready_i),
       .chest_bank_burst_i(chest_bank_burst_i),
       .frame_done_i      (frame_done),
+      .rot_valid_i       (rot_valid_i),
+      .rot_last_i        (rot_i.last),
+      .desc_valid_i      (desc_valid_i),
+      .desc_i            (desc_i),
       .req_valid_o       (req_valid_o),
       .req_ready_i       (req_ready_i),
       .req_o             (req_o)

@@ -133,6 +133,11 @@ module hm_fft_delay #(
   end
 
 `ifndef SYNTHESIS
+  // Skip the evaluation at time zero, which sees the random power-up state
+  // before the testbench has driven the reset.
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
+
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
   // Parameter checks
@@ -143,11 +148,11 @@ module hm_fft_delay #(
 
   // Run-time length within the line
   a_length_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       length_i >= 1 && 32'(length_i) <= MaxLength);
   if (!UseFlops) begin : g_ram_checks
     a_ram_length :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) length_i >= 4 && !length_i[0]);
+    assert property (@(posedge clk_i) disable iff (checks_off) length_i >= 4 && !length_i[0]);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -37,10 +37,15 @@ module hm_fft_position #(
   end
 
 `ifndef SYNTHESIS
+  // Skip the evaluation at time zero, which sees the random power-up state
+  // before the testbench has driven the reset.
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
+
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
   a_lane_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> lane_o < lanes_i);
+  assert property (@(posedge clk_i) disable iff (checks_off) valid_i |-> lane_o < lanes_i);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -7,6 +7,7 @@ module hm_fft_sched
     parameter type burst_t = hm_burst_t,
     parameter type cut_t = hm_cut_t,
     parameter type req_t = hm_frame_req_t,
+    parameter type desc_t = hm_desc_t,
     parameter int unsigned NumBanks = 2
 ) (
     input  logic                                                  clk_i,
@@ -19,9 +20,17 @@ module hm_fft_sched
     input  logic          [  HmTimeWidth-1:0]                     now_time_i,
     input  logic          [HmMaxAntennas-1:0]                     ant_dropped_i,
     input  logic                                                  credit_i,
+    input  logic          [     NumBanks-1:0]                     chest_bank_valid_i,
     input  logic          [     NumBanks-1:0]                     chest_bank_ready_i,
     input  logic          [     NumBanks-1:0][HmBurstIdWidth-1:0] chest_bank_burst_i,
     input  logic                                                  frame_done_i,
+    input  logic                                                  rot_valid_i,
+    input  logic                                                  rot_last_i,
+    input  logic                                                  desc_valid_i,
+    // Only the kind and identity of a frame are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  desc_t                                                 desc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                                  req_valid_o,
     input  logic                                                  req_ready_i,
     output req_t                                                  req_o
@@ -42,6 +51,12 @@ module hm_fft_sched
   localparam int unsigned ThresholdWidth = HmMaxFftLog2 + 3;
   localparam int unsigned CesFrames = 2;
   localparam int unsigned LeadProductWidth = QuotientWidth + LaneWidth;
+  // hm_chest reports a bank ready N + 107 clocks after CES2's last bin and
+  // hm_eq then needs its weights, so the first data frame may start this many
+  // clocks plus N after CES2's last beat. Its first bin then trails the
+  // ready bank by about 45 clocks.
+  localparam int unsigned ChestWait = 160;
+  localparam int unsigned ChestWaitWidth = HmMaxFftLog2 + 2;
 
   typedef struct packed {
     burst_t burst;
@@ -96,6 +111,15 @@ module hm_fft_sched
   logic [LaneWidth-1:0] lanes;
   logic [HmMaxFftLog2:0] size;
   logic chest_ok;
+  logic chest_early;
+  logic chest_own;
+  logic chest_other_busy;
+  logic entry_ces2_q;
+  logic [HmBurstIdWidth-1:0] entry_burst_q;
+  logic ces2_entered;
+  logic chest_armed_q;
+  logic [HmBurstIdWidth-1:0] chest_burst_q;
+  logic [ChestWaitWidth-1:0] chest_wait_q;
   logic geometry_ok;
   logic [LeadProductWidth-1:0] lead_product;
   logic go;
@@ -238,8 +262,54 @@ module hm_fft_sched
   assign ant_use = head_cfg.ant_mask & ~ant_dropped_i & BuildAntennas;
   assign lanes   = count_ones(ant_use);
 
+  // Note the last beat of every live CES2 frame entering the transform
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_ces2_q  <= 1'b0;
+      entry_burst_q <= '0;
+    end else if (desc_valid_i) begin
+      entry_ces2_q  <= desc_i.kind == HmFrameCes2 && !desc_i.replay;
+      entry_burst_q <= desc_i.burst_id;
+    end
+  end
+
+  assign ces2_entered = rot_valid_i && rot_last_i && entry_ces2_q;
+
+  // Time the smoothing pass from the last beat of CES2
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chest_armed_q <= 1'b0;
+      chest_burst_q <= '0;
+      chest_wait_q  <= '0;
+    end else if (ces2_entered) begin
+      chest_armed_q <= 1'b1;
+      chest_burst_q <= entry_burst_q;
+      chest_wait_q  <= ChestWaitWidth'(size) + ChestWaitWidth'(ChestWait);
+    end else if (chest_wait_q != '0) begin
+      chest_wait_q <= chest_wait_q - 1'b1;
+    end
+  end
+
+  // Find the burst's bank and any older pass that could delay it
   always_comb begin
-    chest_ok = (next_frame_q != FrameWidth'(CesFrames));
+    chest_own = 1'b0;
+    chest_other_busy = 1'b0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (chest_bank_valid_i[b]) begin
+        if (chest_bank_burst_i[b] == head.burst.burst_id) begin
+          chest_own = 1'b1;
+        end else if (!chest_bank_ready_i[b]) begin
+          chest_other_busy = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign chest_early = chest_armed_q && (chest_wait_q == '0) &&
+      (chest_burst_q == head.burst.burst_id) && chest_own && !chest_other_busy;
+
+  always_comb begin
+    chest_ok = (next_frame_q != FrameWidth'(CesFrames)) || chest_early;
     for (int unsigned b = 0; b < NumBanks; b++) begin
       if (chest_bank_ready_i[b] && chest_bank_burst_i[b] == head.burst.burst_id) begin
         chest_ok = 1'b1;
@@ -355,33 +425,38 @@ module hm_fft_sched
   end
 
 `ifndef SYNTHESIS
+  // Skip the evaluation at time zero, which sees the random power-up state
+  // before the testbench has driven the reset.
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
+
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
   // Request held until taken
   a_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       req_valid_o && !req_ready_i |=> req_valid_o && $stable(
       req_o
   ));
 
   // Credits never negative or above the pool
   a_credit_take :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> credits_q != '0);
+  assert property (@(posedge clk_i) disable iff (checks_off) take |-> credits_q != '0);
   a_credit_return :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       credit_i && !take |-> credits_q < CreditWidth'(HmSymbolCredits));
 
   // Frames in flight never negative
   a_flight_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_done_i |-> flight_q != '0 || take);
+  assert property (@(posedge clk_i) disable iff (checks_off) frame_done_i |-> flight_q != '0 || take);
 
   // At most two bursts alive
   a_admit_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_valid_i |-> !(&entry_valid_q));
+  assert property (@(posedge clk_i) disable iff (checks_off) burst_valid_i |-> !(&entry_valid_q));
 
   // Lead within the frame
   a_threshold_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       decide_valid_q |-> decide_threshold_q >= 0);
   /* verilator lint_on SYNCASYNCNET */
 `endif

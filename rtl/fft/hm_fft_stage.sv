@@ -257,26 +257,31 @@ module hm_fft_stage #(
   end
 
 `ifndef SYNTHESIS
+  // Skip the evaluation at time zero, which sees the random power-up state
+  // before the testbench has driven the reset.
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
+
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
   // Frame positions in range
   a_mid_lane_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mid_valid_q |-> mid_lane_q < lanes_i);
+  assert property (@(posedge clk_i) disable iff (checks_off) mid_valid_q |-> mid_lane_q < lanes_i);
 
   // A frame ends before the next one enters
   a_frame_end :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       in_valid_i && (in_lane + 1'b1 >= lanes_i) &&
       ((32'(in_vector) + 1) == (32'(1) << log2_i)) |=> !in_valid_i || in_first_i);
 
   // One frame start in flight through the delay line
   a_single_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       in_valid_i && in_first_i |-> !pending_q || mid_start);
 
   // Frames enter on consecutive clocks
   a_frame_contiguous :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       mid_valid_q && remaining_q != '0 |=> mid_valid_q);
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -41,6 +41,15 @@ module hm_top
 
   localparam int unsigned Antennas = Build.num_antennas;
 
+  // Port handshakes ahead of the reset gating
+  logic [Antennas-1:0] ingress_tready;
+  logic                demap_tvalid;
+
+  // Gate the handshakes with rst_n itself, so that they are low from the
+  // first instant of a reset and not only once the flops behind them clear.
+  assign s_ant_tready = ingress_tready & {Antennas{rst_n}};
+  assign m_llr_tvalid = demap_tvalid & rst_n;
+
   // Reset release
   logic rst_core_n;
 
@@ -53,103 +62,103 @@ module hm_top
   );
 
   // Configuration and control
-  hm_cfg_slots_t                       cfg_slots;
-  logic          [   HmSlotWidth-1:0]  active_slot;
-  logic          [   HmSlotWidth-1:0]  acq_slot;
-  logic                                burst_active;
-  logic                                det_restart;
+  hm_cfg_slots_t                                                               cfg_slots;
+  logic           [     HmSlotWidth-1:0]                                       active_slot;
+  logic           [     HmSlotWidth-1:0]                                       acq_slot;
+  logic                                                                        burst_active;
+  logic                                                                        det_restart;
 
   // Front end
-  logic                                smp_valid;
-  hm_sample_t                          smp;
-  logic          [      Antennas-1:0]  ant_stalled;
-  logic          [      Antennas-1:0]  ant_dropped;
+  logic                                                                        smp_valid;
+  hm_sample_t                                                                  smp;
+  logic           [        Antennas-1:0]                                       ant_stalled;
+  logic           [        Antennas-1:0]                                       ant_dropped;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [      Antennas-1:0]  clip_event;
+  logic           [        Antennas-1:0]                                       clip_event;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                cand_valid;
-  hm_candidate_t                       cand;
-  logic                                false_alarm;
-  logic                                armed;
-  logic                                acq_valid;
-  hm_acq_result_t                      acq_result;
-  logic                                fine_valid;
-  hm_fine_t                            fine;
+  logic                                                                        cand_valid;
+  hm_candidate_t                                                               cand;
+  logic                                                                        false_alarm;
+  logic                                                                        armed;
+  logic                                                                        acq_valid;
+  hm_acq_result_t                                                              acq_result;
+  logic                                                                        fine_valid;
+  hm_fine_t                                                                    fine;
 
   // Frames
-  logic                                burst_valid;
-  hm_burst_t                           burst;
-  logic                                cut_valid;
-  hm_cut_t                             cut;
-  logic                                req_valid;
-  logic                                req_ready;
-  hm_frame_req_t                       req;
-  logic          [   HmTimeWidth-1:0]  now_time;
-  logic                                overflow;
-  logic                                beat_valid;
-  hm_frame_beat_t                      beat;
-  logic                                beat_desc_valid;
-  hm_desc_t                            beat_desc;
-  logic                                rot_valid;
-  hm_rot_beat_t                        rot;
-  logic                                rot_desc_valid;
-  hm_desc_t                            rot_desc;
-  logic                                bin_valid;
-  hm_bin_t                             bin;
-  logic                                bin_desc_valid;
-  hm_desc_t                            bin_desc;
-  logic                                credit;
+  logic                                                                        burst_valid;
+  hm_burst_t                                                                   burst;
+  logic                                                                        cut_valid;
+  hm_cut_t                                                                     cut;
+  logic                                                                        req_valid;
+  logic                                                                        req_ready;
+  hm_frame_req_t                                                               req;
+  logic           [     HmTimeWidth-1:0]                                       now_time;
+  logic                                                                        overflow;
+  logic                                                                        beat_valid;
+  hm_frame_beat_t                                                              beat;
+  logic                                                                        beat_desc_valid;
+  hm_desc_t                                                                    beat_desc;
+  logic                                                                        rot_valid;
+  hm_rot_beat_t                                                                rot;
+  logic                                                                        rot_desc_valid;
+  hm_desc_t                                                                    rot_desc;
+  logic                                                                        bin_valid;
+  hm_bin_t                                                                     bin;
+  logic                                                                        bin_desc_valid;
+  hm_desc_t                                                                    bin_desc;
+  logic                                                                        credit;
 
   // Back end
-  logic          [               1:0]  bank_valid;
-  logic          [               1:0]  bank_ready;
-  logic          [               1:0]  bank_replay;
-  logic          [1:0][HmBurstIdWidth-1:0] bank_burst;
-  logic          [1:0][Antennas-1:0][HmNoiseWidth-1:0] noise_var;
-  logic          [               1:0]  bank_release;
-  logic                                ch_rd_valid;
-  logic                                ch_rd_bank;
-  logic          [    HmBinWidth-1:0]  ch_rd_bin;
-  logic          [Antennas-1:0][2*HmChanWidth-1:0] ch_rd_data;
-  logic                                pilot_valid;
-  hm_pilot_t                           pilot;
-  logic                                pilot_desc_valid;
-  hm_desc_t                            pilot_desc;
-  logic                                corr_valid;
-  hm_track_corr_t                      corr;
-  logic                                upd_valid;
-  hm_nco_update_t                      upd;
-  logic                                rec_valid;
-  logic                                rec_ready;
-  hm_eq_rec_t                          rec;
-  logic                                burst_done;
-  logic          [HmBurstIdWidth-1:0]  burst_done_id;
-  logic          [   HmSlotWidth-1:0]  burst_done_slot;
-  logic          [    HmSnrWidth-1:0]  burst_done_snr;
+  logic           [                 1:0]                                       bank_valid;
+  logic           [                 1:0]                                       bank_ready;
+  logic           [                 1:0]                                       bank_replay;
+  logic           [                 1:0][HmBurstIdWidth-1:0]                   bank_burst;
+  logic           [                 1:0][      Antennas-1:0][HmNoiseWidth-1:0] noise_var;
+  logic           [                 1:0]                                       bank_release;
+  logic                                                                        ch_rd_valid;
+  logic                                                                        ch_rd_bank;
+  logic           [      HmBinWidth-1:0]                                       ch_rd_bin;
+  logic           [        Antennas-1:0][ 2*HmChanWidth-1:0]                   ch_rd_data;
+  logic                                                                        pilot_valid;
+  hm_pilot_t                                                                   pilot;
+  logic                                                                        pilot_desc_valid;
+  hm_desc_t                                                                    pilot_desc;
+  logic                                                                        corr_valid;
+  hm_track_corr_t                                                              corr;
+  logic                                                                        upd_valid;
+  hm_nco_update_t                                                              upd;
+  logic                                                                        rec_valid;
+  logic                                                                        rec_ready;
+  hm_eq_rec_t                                                                  rec;
+  logic                                                                        burst_done;
+  logic           [  HmBurstIdWidth-1:0]                                       burst_done_id;
+  logic           [     HmSlotWidth-1:0]                                       burst_done_slot;
+  logic           [      HmSnrWidth-1:0]                                       burst_done_snr;
 
   // Status that no register reads yet
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [Antennas-1:0][15:0] ant_power;
-  logic                      acq_busy;
-  logic [Antennas-1:0]       fine_pair_valid;
-  hm_pair_t [Antennas-1:0]   fine_pair;
-  logic                      fine_abort;
-  logic [HmBurstIdWidth-1:0] overflow_burst;
-  hm_desc_t                  overflow_desc;
-  logic                      now_valid;
-  logic                      fft_idle;
-  logic                      bank_free;
-  logic                      chest_error;
-  logic [1:0][Antennas-1:0][HmExpWidth-1:0] bank_exp;
-  logic                      burst_done_replay;
-  logic [3:0]                agc_step;
-  logic [23:0]               replay_timeout;
-  logic                      agc_enable;
-  logic [15:0]               agc_target;
-  logic [15:0]               stall_timeout;
-  logic [7:0]                clip_limit;
+  logic           [        Antennas-1:0][              15:0]                   ant_power;
+  logic                                                                        acq_busy;
+  logic           [        Antennas-1:0]                                       fine_pair_valid;
+  hm_pair_t       [        Antennas-1:0]                                       fine_pair;
+  logic                                                                        fine_abort;
+  logic           [  HmBurstIdWidth-1:0]                                       overflow_burst;
+  hm_desc_t                                                                    overflow_desc;
+  logic                                                                        now_valid;
+  logic                                                                        fft_idle;
+  logic                                                                        bank_free;
+  logic                                                                        chest_error;
+  logic           [                 1:0][      Antennas-1:0][  HmExpWidth-1:0] bank_exp;
+  logic                                                                        burst_done_replay;
+  logic           [                 3:0]                                       agc_step;
+  logic           [                23:0]                                       replay_timeout;
+  logic                                                                        agc_enable;
+  logic           [                15:0]                                       agc_target;
+  logic           [                15:0]                                       stall_timeout;
+  logic           [                 7:0]                                       clip_limit;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [HmThresholdWidth-1:0] acq_lock_threshold;
+  logic           [HmThresholdWidth-1:0]                                       acq_lock_threshold;
 
   // Registers, configuration and burst sequencer
   hm_ctrl #(
@@ -222,7 +231,7 @@ module hm_top
       .cfg_slots_i    (cfg_slots),
       .active_slot_i  (active_slot),
       .s_tvalid_i     (s_ant_tvalid),
-      .s_tready_o     (s_ant_tready),
+      .s_tready_o     (ingress_tready),
       .s_tdata_i      (s_ant_tdata),
       .burst_active_i (burst_active),
       .stall_timeout_i(stall_timeout),
@@ -336,6 +345,7 @@ module hm_top
       .now_time_i        (now_time),
       .ant_dropped_i     (HmMaxAntennas'(ant_dropped)),
       .credit_i          (credit),
+      .chest_bank_valid_i(bank_valid),
       .chest_bank_ready_i(bank_ready),
       .chest_bank_burst_i(bank_burst),
       .req_valid_o       (req_valid),
@@ -448,7 +458,7 @@ module hm_top
       .rec_valid_i(rec_valid),
       .rec_ready_o(rec_ready),
       .rec_i      (rec),
-      .m_tvalid_o (m_llr_tvalid),
+      .m_tvalid_o (demap_tvalid),
       .m_tready_i (m_llr_tready),
       .m_tdata_o  (m_llr_tdata),
       .m_tuser_o  (m_llr_tuser),

@@ -67,6 +67,7 @@ def idle_inputs(dut):
         "now_time_i",
         "ant_dropped_i",
         "credit_i",
+        "chest_valid_i",
         "chest_ready_i",
         "chest_burst_i",
         "req_ready_i",
@@ -81,6 +82,7 @@ def idle_inputs(dut):
         "desc_ant_use_i",
         "desc_burst_i",
         "desc_symbol_i",
+        "desc_kind_i",
     ):
         getattr(dut, name).value = 0
 
@@ -476,10 +478,12 @@ class SchedBench:
         self.rng = random.Random(5)
         self.requests = []
         self.frames_done = []
+        self.frames_entered = []
         self.pending_credits = []
         self.feed_queue = []
         self.raised_at = None
         self.flush = False
+        self.chest_valid = 0
         self.chest_ready = 0
         self.chest_burst = 0
         dut.link_done_i.value = 1
@@ -535,6 +539,9 @@ class SchedBench:
                 dut.desc_ant_use_i.value = request.ant_use
                 dut.desc_burst_i.value = request.burst
                 dut.desc_symbol_i.value = request.symbol
+                dut.desc_kind_i.value = request.kind
+                if position == total - 1:
+                    self.frames_entered.append((cycle, request))
             else:
                 dut.rot_valid_i.value = 0
                 dut.rot_first_i.value = 0
@@ -583,9 +590,12 @@ class SchedBench:
         await FallingEdge(dut.clk_i)
         dut.cut_valid_i.value = 0
 
-    def chest(self, bank, burst_id, ready=1):
+    def chest(self, bank, burst_id, ready=1, valid=0):
+        """Show a bank; `valid` alone lets the scheduler time the pass itself."""
+        self.chest_valid = (self.chest_valid & ~(1 << bank)) | (valid << bank)
         self.chest_ready = (self.chest_ready & ~(1 << bank)) | (ready << bank)
         self.chest_burst = (self.chest_burst & ~(0xFF << (8 * bank))) | (burst_id << (8 * bank))
+        self.dut.chest_valid_i.value = self.chest_valid
         self.dut.chest_ready_i.value = self.chest_ready
         self.dut.chest_burst_i.value = self.chest_burst
 
@@ -789,6 +799,48 @@ async def sched_chest_wait(dut):
     assert bench.requests[2].raised - waited <= 6
     assert bench.requests[2].kind == KIND_DATA and bench.requests[2].symbol == 0
     log("data frame issued once bank 1 held the burst")
+
+
+# Clocks from CES2's last beat, beyond N, before the first data frame may start
+CHEST_WAIT = 160
+
+
+@cocotb.test()
+async def sched_chest_early(dut):
+    """The first data frame starts N + 160 clocks after CES2 entered, unless an older pass is open."""
+    clocked, bench, slots = await sched_start(dut, period=4, time_base=0)
+    slot = slots[1]
+    size = 1 << slot["log2"]
+
+    # Own bank filling, other bank ready: the scheduler times the pass
+    bench.chest(0, 20, valid=1)
+    bench.chest(1, 21, ready=0, valid=1)
+    await bench.admit(21, 1, clocked.cycle // 4 - 5000)
+    await bench.wait_requests(3, 4000)
+    entered = [cycle for cycle, request in bench.frames_entered if request.kind == KIND_CES2][0]
+    raised = bench.requests[2].raised
+    log(f"CES2 entered at {entered}, first data frame raised at {raised}")
+    assert bench.requests[2].kind == KIND_DATA and bench.requests[2].symbol == 0
+    assert raised >= entered + size + CHEST_WAIT + 3, "data frame raised before the pass could end"
+    assert raised <= entered + size + CHEST_WAIT + 8, "data frame held after the pass time"
+    bench.chest(1, 21, valid=1)
+    await bench.wait_requests(slot["symbols"] + 2, 40_000)
+
+    # An older bank still in its pass: wait for the ready bank instead
+    bench.requests.clear()
+    bench.frames_entered.clear()
+    bench.chest(0, 22, ready=0, valid=1)
+    bench.chest(1, 21, ready=0, valid=1)
+    await bench.admit(22, 1, clocked.cycle // 4 - 5000)
+    await bench.wait_requests(2, 4000)
+    await ClockCycles(dut.clk_i, 4 * size + CHEST_WAIT + 500)
+    assert len(bench.requests) == 2, "data frame started while an older pass was open"
+    log("first data frame waits while bank 1 holds an older burst in its pass")
+    bench.chest(0, 22, valid=1)
+    waited = clocked.cycle
+    await bench.wait_requests(3, 200)
+    assert bench.requests[2].raised - waited <= 6
+    log("first data frame issued once bank 0 was ready")
 
 
 @cocotb.test()

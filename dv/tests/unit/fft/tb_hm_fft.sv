@@ -30,6 +30,7 @@ module tb_hm_fft
     input  logic [             HmTimeWidth-1:0]                      now_time_i,
     input  logic [           HmMaxAntennas-1:0]                      ant_dropped_i,
     input  logic                                                     credit_i,
+    input  logic [                         1:0]                      chest_valid_i,
     input  logic [                         1:0]                      chest_ready_i,
     input  logic [                         1:0][ HmBurstIdWidth-1:0] chest_burst_i,
     // Requests
@@ -61,6 +62,7 @@ module tb_hm_fft
     input  logic [           HmMaxAntennas-1:0]                      desc_ant_use_i,
     input  logic [          HmBurstIdWidth-1:0]                      desc_burst_i,
     input  logic [           HmSymIdxWidth-1:0]                      desc_symbol_i,
+    input  logic [                         1:0]                      desc_kind_i,
     // Bins
     output logic                                                     bin_valid_o,
     output logic                                                     bin_first_o,
@@ -126,6 +128,7 @@ module tb_hm_fft
     desc_in.ant_use = desc_ant_use_i;
     desc_in.burst_id = desc_burst_i;
     desc_in.symbol = desc_symbol_i;
+    desc_in.kind = hm_frame_kind_e'(desc_kind_i);
   end
 
   // The scheduler counts finished frames only when the test links it to
@@ -143,9 +146,14 @@ module tb_hm_fft
       .now_time_i        (now_time_i),
       .ant_dropped_i     (ant_dropped_i),
       .credit_i          (credit_i),
+      .chest_bank_valid_i(chest_valid_i),
       .chest_bank_ready_i(chest_ready_i),
       .chest_bank_burst_i(chest_burst_i),
       .frame_done_i      (frame_done && link_done_i),
+      .rot_valid_i       (rot_valid_i),
+      .rot_last_i        (rot_last_i),
+      .desc_valid_i      (desc_valid_i),
+      .desc_i            (desc_in),
       .req_valid_o       (req_valid_o),
       .req_ready_i       (req_ready_i),
       .req_o             (req)

@@ -28,6 +28,7 @@ SCHEDULER_TESTS = [
     "sched_just_in_time",
     "sched_credits",
     "sched_chest_wait",
+    "sched_chest_early",
     "sched_cut",
     "sched_two_bursts",
     "sched_geometry_wait",
