@@ -82,8 +82,9 @@ Each bin is divided by its own D through a pipelined Newton reciprocal:
    and d = n >> 18 (16 bits, top bit set).
 #. q = recip(d), the hm_recip output for Width 16 (17 bits).
 #. Zt = floor(Z 2^z_D / 2^18), saturated to [-2^20, 2^20 - 1].
-#. x = (Zt q + 2^19) >> 20 for the real and imaginary parts, saturated to
-   16 bits. The format is Q3.12 (1.0 = 4096).
+#. x = (Zt q + 2^19) >> 20 for the real and imaginary parts, with an
+   arithmetic shift (round half up), saturated to 16 bits. The format is
+   Q3.12 (1.0 = 4096).
 #. The reliability is r = min(65535, floor(D / 2^8)), unsigned with 4
    fraction bits.
 
@@ -119,8 +120,10 @@ kept in a register file. Two register files alternate between frames.
 
 After the frame's last bin has been combined, the unit sends P beats, one
 per clock, pairs in ascending index. The first beat carries ``first`` and
-``pilot_desc_o`` (the frame's descriptor), the last carries ``last``. The
-values are x before any correction, in Q3.12. A frame that is discarded
+``pilot_desc_o`` (the frame's descriptor), the last carries ``last``. Each
+value is exactly the x of its bin from step 5 under Division (0 when D = 0),
+the same integer that is written into the symbol buffer. No phase or ramp
+correction and no further scaling is applied. A frame that is discarded
 before its last bin sends no pilots. Every other data frame sends them, and
 hm_eq then expects exactly one correction for it. Corrections arrive in the
 order in which the pilots left.
@@ -182,7 +185,7 @@ is handed to hm_demap. Beside it you find:
 output                   value
 =======================  ====================================================
 ``burst_done_id_o``      burst id
-``burst_done_replay_o``  context of the final record
+``burst_done_replay_o``   context of the final record
 ``burst_done_slot_o``    configuration slot of the burst's frame descriptors
 ``burst_done_snr_o``     ``snr`` of the final record. For an abort record it
                          is the ``snr`` of the last whole record of the burst
@@ -306,42 +309,42 @@ Ports
 
 A is ``Build.num_antennas``.
 
-======================  ===  ===========================  ==============================================
-port                    dir  width                        meaning
-======================  ===  ===========================  ==============================================
-``clk_i``               in   1                            clock
-``rst_ni``              in   1                            asynchronous reset, active low
-``cfg_slots_i``         in   ``hm_cfg_slots_t``           committed configuration slots
-``bin_valid_i``         in   1                            bin beat valid
-``bin_i``               in   ``bin_t``                    bin beat
-``desc_valid_i``        in   1                            descriptor beside the first beat
-``desc_i``              in   ``desc_t``                   frame descriptor
-``bank_valid_i``        in   2                            bank holds a burst
-``bank_ready_i``        in   2                            bank estimate complete
-``bank_burst_i``        in   2 x 8                        burst id per bank
-``bank_replay_i``       in   2                            context per bank
-``bank_exp_i``          in   2 x A x 4                    estimate exponent per bank and antenna
-``noise_var_i``         in   2 x A x 16                   noise variance per bank and antenna
-``bank_release_o``      out  2                            bank no longer needed
-``ch_rd_valid_o``       out  1                            channel read
-``ch_rd_bank_o``        out  1                            bank read
-``ch_rd_bin_o``         out  11                           natural bin index
-``ch_rd_data_i``        in   A x 32                       ``{re, im}`` per antenna, 2 clocks after
-``pilot_valid_o``       out  1                            pilot beat valid
-``pilot_o``             out  ``pilot_t``                  combined pilot pair
-``pilot_desc_valid_o``  out  1                            descriptor beside the first pilot beat
-``pilot_desc_o``        out  ``desc_t``                   descriptor of the frame
-``corr_valid_i``        in   1                            correction valid
-``corr_i``              in   ``corr_t``                   correction for the next symbol
-``cut_valid_i``         in   1                            cut valid
-``cut_i``               in   ``cut_t``                    cut
-``credit_o``            out  1                            one symbol-buffer slot freed
-``rec_valid_o``         out  1                            record beat valid
-``rec_ready_i``         in   1                            record beat ready
-``rec_o``               out  ``rec_t``                    record beat
-``burst_done_o``        out  1                            final record of a burst handed on
-``burst_done_id_o``     out  8                            its burst id
-``burst_done_replay_o`` out  1                            its context
-``burst_done_slot_o``   out  2                            its configuration slot
-``burst_done_snr_o``    out  8                            SNR of its final record, see Records
-======================  ===  ===========================  ==============================================
+========================  ===  ===========================  ==============================================
+port                      dir  width                        meaning
+========================  ===  ===========================  ==============================================
+``clk_i``                 in   1                            clock
+``rst_ni``                in   1                            asynchronous reset, active low
+``cfg_slots_i``           in   ``hm_cfg_slots_t``           committed configuration slots
+``bin_valid_i``           in   1                            bin beat valid
+``bin_i``                 in   ``bin_t``                    bin beat
+``desc_valid_i``          in   1                            descriptor beside the first beat
+``desc_i``                in   ``desc_t``                   frame descriptor
+``bank_valid_i``          in   2                            bank holds a burst
+``bank_ready_i``          in   2                            bank estimate complete
+``bank_burst_i``          in   2 x 8                        burst id per bank
+``bank_replay_i``         in   2                            context per bank
+``bank_exp_i``            in   2 x A x 4                    estimate exponent per bank and antenna
+``noise_var_i``           in   2 x A x 16                   noise variance per bank and antenna
+``bank_release_o``        out  2                            bank no longer needed
+``ch_rd_valid_o``         out  1                            channel read
+``ch_rd_bank_o``          out  1                            bank read
+``ch_rd_bin_o``           out  11                           natural bin index
+``ch_rd_data_i``          in   A x 32                       ``{re, im}`` per antenna, 2 clocks after
+``pilot_valid_o``         out  1                            pilot beat valid
+``pilot_o``               out  ``pilot_t``                  combined pilot pair
+``pilot_desc_valid_o``    out  1                            descriptor beside the first pilot beat
+``pilot_desc_o``          out  ``desc_t``                   descriptor of the frame
+``corr_valid_i``          in   1                            correction valid
+``corr_i``                in   ``corr_t``                   correction for the next symbol
+``cut_valid_i``           in   1                            cut valid
+``cut_i``                 in   ``cut_t``                    cut
+``credit_o``              out  1                            one symbol-buffer slot freed
+``rec_valid_o``           out  1                            record beat valid
+``rec_ready_i``           in   1                            record beat ready
+``rec_o``                 out  ``rec_t``                    record beat
+``burst_done_o``          out  1                            final record of a burst handed on
+``burst_done_id_o``       out  8                            its burst id
+``burst_done_replay_o``   out  1                            its context
+``burst_done_slot_o``     out  2                            its configuration slot
+``burst_done_snr_o``      out  8                            SNR of its final record, see Records
+========================  ===  ===========================  ==============================================

@@ -32,11 +32,17 @@ Input
 -----
 
 After every data frame hm_eq sends one beat per pilot pair, each with the
-combined values of its lower subcarrier Z_l (k_i) and upper subcarrier Z_u
+values Z_l of its lower subcarrier (k_i) and Z_u of its upper subcarrier
 (k_i + 1), and ``first`` and ``last`` on the first and last beat. Beats may
-come on any clocks. Every rule below is invariant to a common complex
-scale of the Z values, so they may carry any gain that hm_eq applies,
-provided it is the same for both subcarriers of a pair.
+come on any clocks. Z_l and Z_u are the 16-bit integers x of those bins in
+Q3.12, exactly as the Equalizer section defines them under Pilots, and
+every rule below works on these integers.
+
+Note that the results depend on the scale of the Z values, so you must
+feed exactly these integers to reproduce them. The shift of G before the
+CORDIC and the six-bit mantissa of L(x) both truncate, so a common gain on
+the pilots, or x rounded one LSB differently, can change the SNR code by
+one and the phasor in its last bits.
 
 ``desc.symbol`` is the data-symbol index d (0 for the first data symbol).
 Pair i carries +p(d) on k_i and -p(d) on k_i + 1, where p(d) = 1 - 2 q(d)
@@ -91,23 +97,30 @@ and noise variance σ² per subcarrier. The SNR of one combined subcarrier is
 therefore estimated as (P_Δ - P_Σ) / (2 P_Σ). The numerator U = P_Δ - P_Σ
 and the denominator W = 2 P_Σ are exact integers.
 
-For x > 0 let e be the position of its leading one and j the six bits
-below it (x shifted left by 6 - e when e < 6), and let
+For an integer x > 0 let e = floor(log2 x), the position of its leading
+one, and j = floor(x 2^(6-e)) - 64, the six bits below the leading one
+(padded with zeros when e < 6). Then
 
 .. math::
 
-   L(x) = 64 e + T(j), \quad T(j) = round(64 \log_2(1 + (j + 0.5) / 64))
+   L(x) = 64 e + T(j), \quad T(j) = \lfloor 64 \log_2(1 + (j + 0.5) / 64) + 0.5 \rfloor
 
-which is log2 x in units of 1/64. T is a constant table of 64 entries.
+which is log2 x in units of 1/64, with L(x) / 64 within 0.019 of log2 x.
+T is a constant table of 64 entries, from T(0) = 1 to T(63) = 64.
 The SNR code, in units of 0.25 dB, is
 
 .. math::
 
    snr = clamp(\lfloor (771 (L(U) - L(W)) + 2048) / 4096 \rfloor, 0, 255)
 
-because 10 log10(2) x 4 / 64 is close to 771 / 4096. If U <= 0 the code is
-0, and if W = 0 and U > 0 it is 255. The code is within 0.1 dB of the
-exact ratio in dB, inside its range of 0 to 63.75 dB.
+because 10 log10(2) x 4 / 64 is close to 771 / 4096. The code is thus
+rounded half up. If U <= 0 the code is 0, and if W = 0 and U > 0 it is
+255.
+
+Inside its range of 0 to 63.75 dB the code, times 0.25 dB, is within
+0.26 dB of 10 log10(U / W). Half a code step (0.125 dB) comes from the
+final rounding, up to 0.105 dB from the two table lookups, and up to
+0.03 dB at the top of the range from the scale 771 / 4096.
 
 The residual carrier offset leaks each pilot into its neighbour and appears
 in Σ_i, so the estimate includes it as an impairment. At 2% residual

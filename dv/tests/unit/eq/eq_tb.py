@@ -5,10 +5,12 @@ import random
 from collections import deque
 
 import cocotb
+import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 import eq_ref as ref
+from hm_model import eq as eq_model
 
 ANTENNAS = int(os.environ.get("HM_EQ_ANTENNAS", "4"))
 PILOTS = [-43, -15, 14, 42]
@@ -576,3 +578,88 @@ async def full_load_credits(dut):
         want, _ = expected_symbol(bench, values[k], full, (1, 1, 1, 1), (16384, 0), 0)
         assert [tuple(b) for b in bench.records[k]["beats"]] == want, f"frame {k} differs"
     dut._log.info("first and last saturated records bit-exact")
+
+
+def model_pilots(bench, values, ant_use, exponents):
+    """Pilot pairs of one frame from the verification model's combiner and divider."""
+    bins = [k % bench.n for k in bench.pilots] + [(k + 1) % bench.n for k in bench.pilots]
+    y_re = np.array([[int(values[a][b].real) for b in bins] for a in range(ANTENNAS)], dtype=np.int64)
+    y_im = np.array([[int(values[a][b].imag) for b in bins] for a in range(ANTENNAS)], dtype=np.int64)
+    h_re = np.array([[int(bench.chan[a][b].real) for b in bins] for a in range(ANTENNAS)], dtype=np.int64)
+    h_im = np.array([[int(bench.chan[a][b].imag) for b in bins] for a in range(ANTENNAS)], dtype=np.int64)
+    weights = [eq_model.weight(code) for code in bench.noise]
+    used = [a for a in range(ANTENNAS) if (ant_use >> a) & 1]
+    z_re, z_im, d = eq_model.combine(y_re, y_im, exponents, h_re, h_im, bench.exp_chan, weights, used)
+    x_re, x_im, _ = eq_model.divide(z_re, z_im, d)
+    count = len(bench.pilots)
+    return [(i, int(x_re[i]), int(x_im[i]), int(x_re[count + i]), int(x_im[count + i])) for i in range(count)]
+
+
+def clip(value, bits):
+    top = (1 << (bits - 1)) - 1
+    return max(-top - 1, min(top, round(value)))
+
+
+def received_frame(rng, bench, symbols, exponents, snr_db=30.0):
+    """Bins Y = 4 H x 2^(e_c - e_d) plus noise for unit-energy QPSK x, pilots +-1 on the pilot pairs."""
+    sigma = 4000.0 * 10 ** (-snr_db / 20) / 2**0.5
+    pilot_sign = {}
+    for k in bench.pilots:
+        pilot_sign[k % bench.n], pilot_sign[(k + 1) % bench.n] = 1.0, -1.0
+    frame = []
+    for a in range(ANTENNAS):
+        scale = 4.0 * 2.0 ** (bench.exp_chan[a] - exponents[a])
+        row = []
+        for b in range(bench.n):
+            x = pilot_sign.get(b, symbols[b])
+            noise = complex(rng.gauss(0, sigma), rng.gauss(0, sigma))
+            y = scale * (bench.chan[a][b] * x + noise)
+            row.append(complex(clip(y.real, 18), clip(y.imag, 18)))
+        frame.append(row)
+    return frame
+
+
+@cocotb.test()
+async def pilot_values(dut):
+    """Pilot beats carry exactly the Q3.12 x of their bins, at receiver levels and with 16 pairs across the band."""
+    rng = random.Random(31)
+    fft_log2 = 9
+    n = 1 << fft_log2
+    pilots = [-199, -173, -147, -121, -95, -69, -43, -17, 10, 36, 62, 88, 114, 140, 166, 192]
+    bench = Bench(dut, rng, fft_log2=fft_log2, half=200, pilots=pilots, exp_chan=[2, 1, 3, 2][:ANTENNAS], cfg_slot=3)
+    await bench.start()
+    gains = [6000, 4000, 7000, 3000][:ANTENNAS]
+    channel = [[complex(clip(g * rng.gauss(0, 0.5), 16), clip(g * rng.gauss(0, 0.5), 16)) for _ in range(n)]
+               for g in gains]
+    noise = [(5 << 11) | 2000, (4 << 11) | 1900, (6 << 11) | 1500, (2 << 11) | 1200][:ANTENNAS]
+    bench.set_bank(1, channel, noise)
+    await Timer(1000, unit="ns")
+    full = (1 << ANTENNAS) - 1
+    plan = [(full, (2, 1, 3, 2), 30.0), (full, (3, 0, 3, 1), 30.0), (full & 0x5, (2, 1, 3, 2), 20.0),
+            (full, (1, 2, 4, 3), 40.0), (full & 0x6, (2, 1, 3, 2), 10.0), (full, (2, 1, 3, 2), 30.0)]
+    sent = []
+    qpsk = [complex(i, q) / 2 ** 0.5 for i in (-1, 1) for q in (-1, 1)]
+    for s, (mask, exponents, snr_db) in enumerate(plan):
+        exponents = exponents[:ANTENNAS]
+        symbols = [rng.choice(qpsk) for _ in range(n)]
+        values = received_frame(rng, bench, symbols, exponents, snr_db)
+        desc = desc_word(1, s, last=int(s == len(plan) - 1), ant_use=mask, exponents=exponents + (0,) * (4 - ANTENNAS),
+                         slot=bench.cfg_slot)
+        await bench.send_frame(desc, values, list(range(ANTENNAS)))
+        sent.append((values, mask, exponents))
+        dut._log.info("frame %d sent: antenna mask 0x%x, %.0f dB", s, mask, snr_db)
+    for _ in range(20000):
+        await FallingEdge(dut.clk_i)
+        if len(bench.records) == len(plan) and bench.credits == 3:
+            break
+    assert len(bench.pilot_frames) == len(plan), f"{len(bench.pilot_frames)} pilot frames for {len(plan)} data frames"
+    for s, ((values, mask, exponents), frame) in enumerate(zip(sent, bench.pilot_frames)):
+        assert frame["burst"] == 1 and frame["symbol"] == s, frame
+        _, want = expected_symbol(bench, values, mask, exponents, (16384, 0), 0)
+        got = [tuple(p) for p in frame["pairs"]]
+        assert got == [tuple(p) for p in want], f"symbol {s}: pilots differ from the reference x"
+        assert got == model_pilots(bench, values, mask, exponents), f"symbol {s}: pilots differ from the model x"
+        level = float(np.median([abs(complex(p[1], p[2])) for p in got] + [abs(complex(p[3], p[4])) for p in got]))
+        dut._log.info("symbol %d: %d pilot pairs equal the x of both references, median magnitude %.0f", s,
+                      len(got), level)
+        assert 3000 < level < 5500, "pilots are not at the unit level of Q3.12"

@@ -14,7 +14,7 @@ ANTENNAS = {"large": 4, "small": 2}
 def test_eq(build):
     print(f"building hm_eq ({build})", flush=True)
     run_cocotb(
-        area=f"eq2/eq_{build}",
+        area=f"snr/eq_{build}",
         toplevel="hm_eq_build_wrap",
         sources=SOURCES,
         test_module="eq_tb",

@@ -14,7 +14,7 @@ SOURCES = [
 def test_track():
     print("hm_track", flush=True)
     run_cocotb(
-        area="backfix/track",
+        area="snr/track",
         toplevel="hm_track",
         sources=SOURCES,
         test_module="track_tb",

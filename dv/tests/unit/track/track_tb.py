@@ -9,6 +9,7 @@ from cocotb.triggers import FallingEdge, Timer
 
 import track_ref
 from chest_ref import seq_bit
+from hm_model import track as track_model
 from hm_structs import CORR, DESC, KIND_DATA, PILOT
 
 CLOCK_NS = 10
@@ -196,3 +197,38 @@ async def reset_in_traffic(dut):
         await FallingEdge(dut.clk_i)
     assert len(bench.outputs) == 1
     check(track_ref.correction(pairs, 7), bench.outputs[0][1], "after reset")
+
+
+@cocotb.test()
+async def receiver_levels(dut):
+    """Q3.12 pilots at the unit level: phasor and SNR code equal both the reference and the model."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(17)
+    sent = []
+    for symbol in range(300):
+        count = int(rng.integers(1, 17))
+        pairs = make_pairs(rng, count, symbol, rng.uniform(-math.pi, math.pi), rng.uniform(10.0, 45.0),
+                           amplitude=4096.0)
+        await bench.frame(pairs, symbol)
+        sent.append((symbol, pairs))
+        for _ in range(FRAME_GAP):
+            await FallingEdge(dut.clk_i)
+    assert len(bench.outputs) == len(sent), f"{len(bench.outputs)} results for {len(sent)} frames"
+    codes = []
+    for (symbol, pairs), (_, fields) in zip(sent, bench.outputs):
+        check(track_ref.correction(pairs, symbol), fields, f"symbol {symbol}")
+        lower_re, lower_im, upper_re, upper_im = ([p[side][part] for p in pairs] for side in (0, 1) for part in (0, 1))
+        model = track_model.correction(lower_re, lower_im, upper_re, upper_im, symbol)
+        assert fields["snr"] == model.snr, f"symbol {symbol}: SNR code {fields['snr']}, model {model.snr}"
+        assert (fields["cpe_cos"], fields["cpe_sin"]) == (model.cpe_cos, model.cpe_sin), f"symbol {symbol}: phasor"
+        codes.append(fields["snr"])
+        pilot_power = sum((lr - ur) ** 2 + (li - ui) ** 2 for (lr, li), (ur, ui) in pairs)
+        noise_power = sum((lr + ur) ** 2 + (li + ui) ** 2 for (lr, li), (ur, ui) in pairs)
+        if 0 < fields["snr"] < 255:
+            exact = 10 * math.log10((pilot_power - noise_power) / (2 * noise_power))
+            assert abs(fields["snr"] / 4 - exact) <= 0.26, f"symbol {symbol}: code {fields['snr']} for {exact:.3f} dB"
+        if symbol % 50 == 0:
+            print(f"symbol {symbol}: {len(pairs)} pairs, code {fields['snr']}", flush=True)
+    print(f"{len(sent)} frames equal the reference and the model, codes {min(codes)} to {max(codes)} within 0.26 dB "
+          "of the exact ratio", flush=True)
