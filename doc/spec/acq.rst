@@ -38,7 +38,7 @@ port                         width           dir  meaning
 ``desc_valid_o``             1               out  descriptor valid, beside the first beat
 ``desc_o``                   desc_t          out  descriptor of the frame
 ``overflow_o``               1               out  pulse, a frame read a vector outside the ring
-``overflow_burst_o``         8               out  burst id of that frame
+``overflow_desc_o``          desc_t          out  descriptor of that frame, held until the next overflow
 ``now_time_o``               24              out  time index of the last complete vector written
 ``now_valid_o``              1               out  at least one vector has been written since reset
 ===========================  ==============  ===  =========================================================
@@ -244,7 +244,7 @@ output o of the frame is bin u = bitrev_(n-1)(o). Y_e(u) stands for grid
 index m = 2u and Y_o(u) for m = 2u + 1.
 
 With the scaling by 2^6 of step 2 and 2^(n-1) of the transform, a
-noise-free matched block gives |Y| = E / 2^(n+6) = G, so the normalized
+noise-free matched block gives ``|Y| = E / 2^(n+6) = G``, so the normalized
 metric is Lambda = P / G^2.
 
 Peak search
@@ -367,8 +367,13 @@ With T = ``now_time_o`` and F the number of vectors written since reset
 difference taken modulo 2^24 as a signed number. A vector that has not yet
 been written or is already overwritten is emitted as zeros in all its
 beats. The frame continues with its normal length, and ``overflow_o`` pulses
-once per frame, at the first such vector, with ``overflow_burst_o`` set to
-the frame's burst id.
+once per frame, in the clock in which the first beat of the first such
+vector leaves. In that clock ``overflow_desc_o`` carries the descriptor of
+the frame as it came with the request (equal to ``desc_o``), so hm_ctrl can
+tell from its burst id, context, kind and symbol index which burst to cut and
+how many of its data symbols are whole. ``overflow_desc_o`` holds its value
+until the next overflow, also when the next request was accepted in the
+clock that read the missing vector.
 
 Reset
 -----

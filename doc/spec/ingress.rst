@@ -39,7 +39,9 @@ Input lanes
 Every antenna has a skid buffer (``hm_skid``) followed by a 72-entry FIFO
 (``hm_fifo``), so a lane holds 74 samples. Nothing after the FIFOs has
 backpressure, so the AXI4-Stream ready of an antenna falls only when its
-lane is full. The skid buffer holds ``s_tready_o`` low in reset, and it
+lane is full. ``s_tready_o`` is the skid buffer's ready gated with
+``rst_ni``, so it is low from the first instant of a reset, also when the
+reset is low from power-up and no clock edge has cleared the flops yet. It
 rises at the first clock edge after the release, so a sample offered in the
 first cycle after reset is taken.
 
@@ -201,6 +203,14 @@ clocks is legal for every configuration. A larger timeout backpressures the
 healthy antennas while it runs, and an ADC that cannot be held off then
 loses samples. The lanes are deepened instead of covering the full 16-bit
 range because that would take a 16,384-sample memory per antenna.
+
+At full load (as many active antennas as R) the join has no spare clock, so
+the samples that collected during a timeout stay in the lanes until the next
+rejoin flush. Every later sample then leaves up to 64 R clocks late, and a
+second antenna that stalls before that flush fills the healthy lanes and
+holds their sources off for the rest of its timeout. With fewer active
+antennas than R the join catches up, because a vector then takes only n_act
+of every R clocks.
 
 Drops
 -----

@@ -36,7 +36,7 @@ module hm_acq
     output logic                                 desc_valid_o,
     output desc_t                                desc_o,
     output logic                                 overflow_o,
-    output logic          [  HmBurstIdWidth-1:0] overflow_burst_o,
+    output desc_t                                overflow_desc_o,
     output logic          [     HmTimeWidth-1:0] now_time_o,
     output logic                                 now_valid_o
 );
@@ -314,21 +314,21 @@ module hm_acq
       .beat_t  (beat_t),
       .desc_t  (desc_t)
   ) u_ring (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .sample_valid_i  (sample_valid_i),
-      .sample_i        (sample_i),
-      .req_valid_i     (req_valid_i),
-      .req_ready_o     (req_ready_o),
-      .req_i           (req_i),
-      .beat_valid_o    (beat_valid_o),
-      .beat_o          (beat_o),
-      .desc_valid_o    (desc_valid_o),
-      .desc_o          (desc_o),
-      .overflow_o      (overflow_o),
-      .overflow_burst_o(overflow_burst_o),
-      .now_time_o      (now_time_o),
-      .now_valid_o     (now_valid_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .sample_valid_i (sample_valid_i),
+      .sample_i       (sample_i),
+      .req_valid_i    (req_valid_i),
+      .req_ready_o    (req_ready_o),
+      .req_i          (req_i),
+      .beat_valid_o   (beat_valid_o),
+      .beat_o         (beat_o),
+      .desc_valid_o   (desc_valid_o),
+      .desc_o         (desc_o),
+      .overflow_o     (overflow_o),
+      .overflow_desc_o(overflow_desc_o),
+      .now_time_o     (now_time_o),
+      .now_valid_o    (now_valid_o)
   );
 
   assign acq_valid_o  = acq_valid_q;

@@ -10,24 +10,24 @@ module hm_acq_ring
     parameter  type         desc_t      = hm_desc_t,
     localparam int unsigned NumAntennas = Build.num_antennas
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         sample_valid_i,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      sample_valid_i,
     // The sample flags are not stored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sample_t                      sample_i,
+    input  sample_t                   sample_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                         req_valid_i,
-    output logic                         req_ready_o,
-    input  req_t                         req_i,
-    output logic                         beat_valid_o,
-    output beat_t                        beat_o,
-    output logic                         desc_valid_o,
-    output desc_t                        desc_o,
-    output logic                         overflow_o,
-    output logic    [HmBurstIdWidth-1:0] overflow_burst_o,
-    output logic    [   HmTimeWidth-1:0] now_time_o,
-    output logic                         now_valid_o
+    input  logic                      req_valid_i,
+    output logic                      req_ready_o,
+    input  req_t                      req_i,
+    output logic                      beat_valid_o,
+    output beat_t                     beat_o,
+    output logic                      desc_valid_o,
+    output desc_t                     desc_o,
+    output logic                      overflow_o,
+    output desc_t                     overflow_desc_o,
+    output logic    [HmTimeWidth-1:0] now_time_o,
+    output logic                      now_valid_o
 );
 
   localparam int unsigned Depth = Build.ring_depth;
@@ -79,7 +79,7 @@ module hm_acq_ring
   logic desc_valid_q;
   desc_t desc_out_q;
   logic overflow_q;
-  logic [HmBurstIdWidth-1:0] overflow_burst_q;
+  desc_t overflow_desc_q;
 
   // Collect and write one vector
   always_comb begin
@@ -211,12 +211,12 @@ module hm_acq_ring
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_valid_q     <= 1'b0;
-      beat_q           <= '0;
-      desc_valid_q     <= 1'b0;
-      desc_out_q       <= '0;
-      overflow_q       <= 1'b0;
-      overflow_burst_q <= '0;
+      beat_valid_q    <= 1'b0;
+      beat_q          <= '0;
+      desc_valid_q    <= 1'b0;
+      desc_out_q      <= '0;
+      overflow_q      <= 1'b0;
+      overflow_desc_q <= '0;
     end else begin
       beat_valid_q <= select_valid_q;
       desc_valid_q <= select_valid_q && select_first_q;
@@ -231,20 +231,22 @@ module hm_acq_ring
       if (select_valid_q && select_first_q) begin
         desc_out_q <= desc_q;
       end
+      // Take the descriptor from the output stage once the frame's first beat has passed it,
+      // because desc_q already holds the next frame when that frame was accepted with the read
       if (select_overflow_q) begin
-        overflow_burst_q <= desc_q.burst_id;
+        overflow_desc_q <= select_first_q ? desc_q : desc_out_q;
       end
     end
   end
 
-  assign beat_valid_o     = beat_valid_q;
-  assign beat_o           = beat_q;
-  assign desc_valid_o     = desc_valid_q;
-  assign desc_o           = desc_out_q;
-  assign overflow_o       = overflow_q;
-  assign overflow_burst_o = overflow_burst_q;
-  assign now_time_o       = now_time_q;
-  assign now_valid_o      = fill_q != '0;
+  assign beat_valid_o    = beat_valid_q;
+  assign beat_o          = beat_q;
+  assign desc_valid_o    = desc_valid_q;
+  assign desc_o          = desc_out_q;
+  assign overflow_o      = overflow_q;
+  assign overflow_desc_o = overflow_desc_q;
+  assign now_time_o      = now_time_q;
+  assign now_valid_o     = fill_q != '0;
 
 `ifndef SYNTHESIS
   // Enable the checks from the first edge after reset. The flag is set up by
@@ -288,6 +290,10 @@ module hm_acq_ring
   a_beats_unbroken :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) beat_valid_o && !beat_o.last |=>
       beat_valid_o && !beat_o.first);
+  // The overflow names the frame whose beat leaves with it
+  a_overflow_desc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) overflow_o |->
+      beat_valid_o && overflow_desc_o == desc_o);
   a_desc_with_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) desc_valid_o == (beat_valid_o &&
       beat_o.first));

@@ -47,6 +47,7 @@ module hm_ingress
   logic [NumAnt-1:0] active_mask;
 
   // Lanes
+  logic [NumAnt-1:0] skid_ready;
   logic [NumAnt-1:0] skid_valid;
   axis_word_t [NumAnt-1:0] skid_data;
   logic [NumAnt-1:0] fifo_ready;
@@ -108,7 +109,7 @@ module hm_ingress
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .in_valid_i (s_tvalid_i[a]),
-        .in_ready_o (s_tready_o[a]),
+        .in_ready_o (skid_ready[a]),
         .in_data_i  (s_tdata_i[a]),
         .out_valid_o(skid_valid[a]),
         .out_ready_i(fifo_ready[a]),
@@ -130,6 +131,11 @@ module hm_ingress
         .count_o    (lane_count[a])
     );
   end
+
+  // Close the inputs in reset
+  // Gate ready with the reset itself because the skid flops clear only at the first clock edge
+  // when the reset is low from power-up, and the port must be closed from the first instant.
+  assign s_tready_o = skid_ready & {NumAnt{rst_ni}};
 
   // Pick the vector's antennas
   assign between_vectors = (remain_q == '0);

@@ -95,6 +95,7 @@ module hm_top
   hm_frame_req_t                                                               req;
   logic           [     HmTimeWidth-1:0]                                       now_time;
   logic                                                                        overflow;
+  hm_desc_t                                                                    overflow_desc;
   logic                                                                        beat_valid;
   hm_frame_beat_t                                                              beat;
   logic                                                                        beat_desc_valid;
@@ -143,8 +144,6 @@ module hm_top
   logic           [        Antennas-1:0]                                       fine_pair_valid;
   hm_pair_t       [        Antennas-1:0]                                       fine_pair;
   logic                                                                        fine_abort;
-  logic           [  HmBurstIdWidth-1:0]                                       overflow_burst;
-  hm_desc_t                                                                    overflow_desc;
   logic                                                                        now_valid;
   logic                                                                        fft_idle;
   logic                                                                        bank_free;
@@ -217,11 +216,6 @@ module hm_top
   // Acquisition and fine estimate use the slot that is active while a candidate exists
   assign acq_slot = active_slot;
 
-  always_comb begin
-    overflow_desc          = '0;
-    overflow_desc.burst_id = overflow_burst;
-  end
-
   // Antenna streams
   hm_ingress #(
       .Build(Build)
@@ -291,7 +285,7 @@ module hm_top
       .desc_valid_o        (beat_desc_valid),
       .desc_o              (beat_desc),
       .overflow_o          (overflow),
-      .overflow_burst_o    (overflow_burst),
+      .overflow_desc_o     (overflow_desc),
       .now_time_o          (now_time),
       .now_valid_o         (now_valid)
   );

@@ -238,7 +238,7 @@ class Bench:
             if dut.desc_valid_o.value:
                 self.descs.append((self.cycle, unpack(DESC_FIELDS, int(dut.desc_o.value))))
             if dut.overflow_o.value:
-                self.overflows.append((self.cycle, int(dut.overflow_burst_o.value)))
+                self.overflows.append((self.cycle, unpack(DESC_FIELDS, int(dut.overflow_desc_o.value))))
 
     async def drive(self, burst, mask=None, events=None):
         """Send every vector of the burst, PERIOD clocks per vector.
@@ -503,7 +503,14 @@ async def test_cut_off(dut):
     assert len(bench.estimates) == 1 and bench.estimates[0][1]["in_range"]
 
 
-async def request(bench, first_sample, n, mask, burst_id, wait_ready=True):
+def frame_desc(first_sample, burst_id, **fields):
+    """Descriptor of a request, every field not given left at zero."""
+    values = {name: 0 for name, _ in DESC_FIELDS}
+    values.update(burst_id=burst_id, first_time=first_sample & 0xFFFFFF, **fields)
+    return values
+
+
+async def request(bench, first_sample, n, mask, burst_id, wait_ready=True, desc=None):
     dut = bench.dut
     await FallingEdge(dut.clk_i)
     dut.req_valid_i.value = 1
@@ -513,7 +520,7 @@ async def request(bench, first_sample, n, mask, burst_id, wait_ready=True):
             "first_sample": first_sample & 0xFFFFFF,
             "fft_log2": n,
             "ant_mask": mask,
-            "desc": pack(DESC_FIELDS, {"burst_id": burst_id, "first_time": first_sample & 0xFFFFFF}),
+            "desc": pack(DESC_FIELDS, desc or frame_desc(first_sample, burst_id)),
         },
     )
     while True:
@@ -591,21 +598,54 @@ async def test_frames(dut):
     now = int(dut.now_time_o.value)
     bench.beats.clear()
     bench.descs.clear()
-    await request(bench, now + 2, n, 0x1, 7)
+    ahead = frame_desc(now + 2, 7, kind=2, symbol=5, slot=2, emit=1, ant_use=1, freq=-12345)
+    await request(bench, now + 2, n, 0x1, 7, desc=ahead)
     await ClockCycles(dut.clk_i, size + 20)
-    assert bench.overflows and bench.overflows[0][1] == 7, "a read ahead of the writes must overflow"
+    assert len(bench.overflows) == 1, "a read ahead of the writes must overflow once"
     frame = frames_of(bench)[0]
     assert frame[0][1]["re"] == 0 and frame[0][1]["im"] == 0, "an unwritten vector leaves as zeros"
-    dut._log.info("read ahead flagged with burst id %d", bench.overflows[0][1])
+    check_overflow(bench.overflows[0], frame[0][0], ahead)
+    dut._log.info("read ahead flagged with its descriptor %s", bench.overflows[0][1])
 
     # A frame whose first vector has been overwritten
     bench.overflows.clear()
+    bench.beats.clear()
     now = int(dut.now_time_o.value)
-    await request(bench, now - bench.ring_depth - 1, n, 0x3, 9)
+    first_sample = now - bench.ring_depth - 1
+    overwritten = frame_desc(first_sample, 9, replay=1, kind=2, symbol=37, slot=3, last_symbol=1, ant_use=3)
+    await request(bench, first_sample, n, 0x3, 9, desc=overwritten)
     await ClockCycles(dut.clk_i, 2 * size + 20)
-    assert len(bench.overflows) == 1 and bench.overflows[0][1] == 9, "an overwritten read must overflow once"
-    dut._log.info("overwritten read flagged with burst id %d", bench.overflows[0][1])
+    assert len(bench.overflows) == 1, "an overwritten read must overflow once"
+    check_overflow(bench.overflows[0], frames_of(bench)[0][0][0], overwritten)
+    dut._log.info("overwritten read flagged with its descriptor %s", bench.overflows[0][1])
     drive.kill()
+    dut.sample_valid_i.value = 0
+    await ClockCycles(dut.clk_i, 8)
+
+    # One antenna, only the last vector missing, and the next frame taken in the clock of that read
+    bench.overflows.clear()
+    bench.beats.clear()
+    now = int(dut.now_time_o.value)
+    tail = frame_desc(now - size + 2, 11, kind=2, symbol=3, ant_use=1)
+    after = frame_desc(now + 5, 12, kind=1, symbol=0, slot=1, ant_use=1)
+    await request(bench, now - size + 2, n, 0x1, 11, desc=tail)
+    await request(bench, now + 5, n, 0x1, 12, desc=after)
+    await ClockCycles(dut.clk_i, 2 * size + 20)
+    frames = frames_of(bench)
+    assert len(frames) == 2 and frames[1][0][0] == frames[0][-1][0] + 1, "the frames must run back to back"
+    assert len(bench.overflows) == 2, f"{len(bench.overflows)} overflows, expected one per frame"
+    check_overflow(bench.overflows[0], frames[0][-1][0], tail)
+    check_overflow(bench.overflows[1], frames[1][0][0], after)
+    dut._log.info("back-to-back overflows keep their own descriptors (burst ids %d and %d)",
+                  bench.overflows[0][1]["burst_id"], bench.overflows[1][1]["burst_id"])
+
+
+def check_overflow(overflow, beat_cycle, desc):
+    """The overflow pulses with the first missing beat and carries the frame's whole descriptor."""
+    cycle, seen = overflow
+    assert cycle == beat_cycle, f"overflow in cycle {cycle}, first missing beat in cycle {beat_cycle}"
+    differ = {name: (seen[name], desc[name]) for name, _ in DESC_FIELDS if seen[name] != desc[name]}
+    assert not differ, f"overflow descriptor fields differ (seen, sent): {differ}"
 
 
 @cocotb.test()

@@ -6,6 +6,7 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from hm_struct import SAMPLE, pack_slots
@@ -65,10 +66,10 @@ class Bench:
         data = b"".join((((im & 0xFFF) << 12) | (re & 0xFFF)).to_bytes(3, "little") for re, im in values)
         self.sources[antenna].send_nowait(AxiStreamFrame(data))
 
-    async def wait_sent(self, extra=160, quiet=16):
-        """Wait until every source is idle and the join has drained its lanes."""
-        for source in self.sources:
-            while source.count() or source.active:
+    async def wait_sent(self, extra=160, quiet=16, antennas=range(ANTENNAS)):
+        """Wait until the given sources are idle and the join has drained its lanes."""
+        for a in antennas:
+            while self.sources[a].count() or self.sources[a].active:
                 await ClockCycles(self.dut.clk_i, 8)
         idle = 0
         while idle < quiet:
@@ -292,6 +293,111 @@ async def dead_antenna_later_bursts(dut):
     dut._log.info("antenna 2 rejoined, %d aligned whole vectors from index %d", len(whole), whole[0][0][1])
 
 
+def stop_after_one(period=4):
+    """Pause flags of a source that sends one more sample and then never again."""
+    yield from [True] * (period - 1)
+    yield False
+    while True:
+        yield True
+
+
+async def count_refusals(dut, antennas, refused):
+    """Count the clocks in which a source offered a sample and ready was low."""
+    while True:
+        await RisingEdge(dut.clk_i)
+        if not int(dut.rst_ni.value):
+            continue
+        for a in antennas:
+            if int(getattr(dut, f"s{a}_axis_tvalid").value) and not int(getattr(dut, f"s{a}_axis_tready").value):
+                refused[a] += 1
+
+
+async def watch_samples(dut, observed):
+    """Collect every output sample with the burst_active_i level sampled at its output edge."""
+    while True:
+        await RisingEdge(dut.clk_i)
+        burst = int(dut.burst_active_i.value)
+        await FallingEdge(dut.clk_i)
+        if int(dut.smp_valid_o.value):
+            observed.append((SAMPLE.unpack(dut.smp_o.value.to_unsigned()), burst))
+
+
+async def dead_antenna_at_reset_timeout(dut, seed, delays, stop_in_burst):
+    """Antenna 2 stops for good with samples still queued, at R = 4 and the reset timeout of 256 clocks."""
+    rng = random.Random(seed)
+    healthy = (0, 1, 3)
+    bench = Bench(dut, 0b1111)
+    await bench.start(stall_timeout=256)
+    pace(bench.sources, delays=delays)
+    refused = [0] * ANTENNAS
+    cocotb.start_soon(count_refusals(dut, range(ANTENNAS), refused))
+
+    # Run one burst on all four antennas
+    dut.burst_active_i.value = 1
+    for a in range(ANTENNAS):
+        bench.send(a, index_samples(rng, 400))
+    await bench.wait_sent()
+    assert len(bench.vectors()) == 400 and dut.ant_stalled_o.value.to_unsigned() == 0
+    dut.burst_active_i.value = int(stop_in_burst)
+    await ClockCycles(dut.clk_i, 40)
+    dut._log.info("400 whole vectors, stopping antenna 2 %s a burst", "inside" if stop_in_burst else "outside")
+
+    # Stop antenna 2 with samples queued, the others run two bursts
+    bench.samples = []
+    observed = []
+    cocotb.start_soon(watch_samples(dut, observed))
+    bench.sources[2].set_pause_generator(stop_after_one())
+    count = 1200
+    for a in range(ANTENNAS):
+        bench.send(a, index_samples(rng, count))
+    start = get_sim_time("ns")
+    stalled_at = None
+    dropped_seen = 0
+    for step in range(count // 50):
+        await ClockCycles(dut.clk_i, 200)
+        if step % 12 == 4:
+            dut.burst_active_i.value = 1
+        elif step % 12 == 10:
+            dut.burst_active_i.value = 0
+        stalled = dut.ant_stalled_o.value.to_unsigned()
+        if stalled_at is None and stalled:
+            stalled_at = int(get_sim_time("ns") - start) // CLOCK_NS
+        dropped_seen |= dut.ant_dropped_o.value.to_unsigned()
+    levels = [int(dut.u_dut.g_lane[a].u_fifo.count_o.value) for a in healthy]
+    dut._log.info("lane levels of the healthy antennas before the end of the input: %s", levels)
+    await bench.wait_sent(antennas=healthy)
+    elapsed = int(get_sim_time("ns") - start) // CLOCK_NS
+    dut._log.info("healthy lanes drained after %d clocks, antenna 2 stalled by clock %s, refusals %s",
+                  elapsed, stalled_at, refused)
+
+    # The healthy antennas are never held off, antenna 2 is substituted
+    assert all(refused[a] == 0 for a in healthy), f"healthy antennas held off: {refused}"
+    assert bench.sources[2].count() or bench.sources[2].active, "antenna 2 was expected to keep its queue"
+    assert dut.ant_stalled_o.value.to_unsigned() == 0b0100, "antenna 2 not stalled"
+    assert stalled_at is not None and stalled_at <= 400, f"antenna 2 stalled only by clock {stalled_at}"
+    assert dropped_seen == 0b0100, f"drops seen {dropped_seen:04b}, expected antenna 2 only"
+    groups = bench.vectors()
+    assert len(groups) == count, f"{len(groups)} vectors out of {count}"
+    models = [DcModel() for _ in range(ANTENNAS)]
+    decoded = decode(observed, models)
+    for t in range(count):
+        expected = [t, t, t if t == 0 else None, t]
+        assert [index for _, index in decoded[4 * t:4 * t + 4]] == expected, f"vector {t}"
+    dut._log.info("%d vectors, antenna 2 substituted from vector 1 on", count)
+
+
+@cocotb.test()
+async def dead_antenna_reset_timeout_idle(dut):
+    """At the reset stall timeout, antenna 2 stops between bursts and never holds off the others."""
+    await dead_antenna_at_reset_timeout(dut, 9, (0, 0, 0, 0), stop_in_burst=False)
+
+
+@cocotb.test()
+async def dead_antenna_reset_timeout_skewed(dut):
+    """The same inside a burst, with the sources three clocks apart."""
+    await dead_antenna_at_reset_timeout(dut, 10, (3, 0, 1, 2), stop_in_burst=True)
+
+
 @cocotb.test()
 async def rejoin_skewed_stream(dut):
     """Antenna 2 returns two clocks behind the others, so its samples never show between vectors."""
@@ -406,14 +512,6 @@ async def dc_freeze_timing(dut):
               for _ in range(ANTENNAS)]
     observed = []
 
-    async def watch():
-        while True:
-            await RisingEdge(dut.clk_i)
-            burst = int(dut.burst_active_i.value)
-            await FallingEdge(dut.clk_i)
-            if int(dut.smp_valid_o.value):
-                observed.append((SAMPLE.unpack(dut.smp_o.value.to_unsigned()), burst))
-
     async def toggle():
         level = 0
         while True:
@@ -421,7 +519,7 @@ async def dc_freeze_timing(dut):
             level ^= 1
             dut.burst_active_i.value = level
 
-    cocotb.start_soon(watch())
+    cocotb.start_soon(watch_samples(dut, observed))
     toggler = cocotb.start_soon(toggle())
     for a in range(ANTENNAS):
         bench.send(a, inputs[a])
@@ -464,19 +562,11 @@ async def stalled_lane_holdoff(dut, timeout, count=400):
     await bench.start(stall_timeout=timeout)
     pace(bench.sources)
     held = [0] * ANTENNAS
-    buses = [(getattr(dut, f"s{a}_axis_tvalid"), getattr(dut, f"s{a}_axis_tready")) for a in range(ANTENNAS)]
-
-    async def watch():
-        while True:
-            await RisingEdge(dut.clk_i)
-            for a, (valid, ready) in enumerate(buses):
-                if int(valid.value) and not int(ready.value):
-                    held[a] += 1
 
     for a in range(ANTENNAS):
         bench.send(a, index_samples(rng, 50))
     await bench.wait_sent()
-    watcher = cocotb.start_soon(watch())
+    watcher = cocotb.start_soon(count_refusals(dut, range(ANTENNAS), held))
     dut.burst_active_i.value = 1
     for a in (0, 1, 3):
         bench.send(a, index_samples(rng, count))
