@@ -1035,6 +1035,48 @@ async def test_access_after_reset(dut):
 
 
 @cocotb.test()
+async def test_commit_across_block_reset(dut):
+    """A commit started while rst_n is held completes in the first cycle after it and applies."""
+    env = await setup(dut)
+    dut.rst_n.value = 0
+    await env.clocks(3)
+
+    # Start the write in reset so that its access phase waits on pready
+    dut.psel.value = 1
+    dut.penable.value = 0
+    dut.pwrite.value = 1
+    dut.paddr.value = CTRL
+    dut.pwdata.value = 0x3
+    dut.pstrb.value = 0xF
+    await FallingEdge(dut.clk)
+    dut.penable.value = 1
+    await ReadOnly()
+    assert dut.pready.value == 0, "pready must stay low while rst_n is held"
+    await FallingEdge(dut.clk)
+    assert dut.pready.value == 0, "pready must stay low while rst_n is held"
+
+    # Release rst_n so that the next edge completes the access
+    dut.rst_n.value = 1
+    await ReadOnly()
+    assert (int(dut.pready.value), int(dut.pslverr.value)) == (1, 0), "access must complete in the first cycle"
+    await FallingEdge(dut.clk)
+    dut.psel.value = 0
+    dut.penable.value = 0
+    dut.pwrite.value = 0
+    log(dut, "commit written in the first cycle after rst_n")
+
+    # Check that the commit was taken, not refused as busy
+    await env.wait_commit()
+    await env.clocks(4)
+    status = await env.rd(STATUS)
+    assert status & 3 == 0, f"commit still pending, STATUS 0x{status:08x}"
+    assert status >> 2 & 3 == 1 and status >> 4 & 0x1F == 0, f"commit not applied, STATUS 0x{status:08x}"
+    assert await env.counter(CNT_REJECTS) == 0
+    assert await env.rd(CTRL) & 1, "ENABLE from the same write must be set"
+    log(dut, "the first-cycle commit applied the reset set")
+
+
+@cocotb.test()
 async def test_random_traffic(dut):
     """Commits at random cycles against overlapping bursts: one set per burst, cuts by the rule."""
     env = await setup(dut, enable=True, samples=True)

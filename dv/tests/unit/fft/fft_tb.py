@@ -905,6 +905,36 @@ async def sched_two_bursts(dut):
 
 
 @cocotb.test()
+async def sched_lead_per_burst(dut):
+    """A late burst admitted behind another starts within two divisions of its admission."""
+    clocked, bench, slots = await sched_start(dut, period=4, time_base=0)
+    slot = slots[1]
+    bench.chest(0, 70)
+    bench.chest(1, 71)
+
+    # Admit a burst due later, then a late one while its lead is divided
+    await bench.admit(70, 1, clocked.cycle // 4 + 5000)
+    start_late = clocked.cycle // 4 - 3000
+    await bench.admit(71, 1, start_late)
+    admitted = clocked.cycle
+    await ClockCycles(dut.clk_i, 30)
+    assert not bench.requests, "the early burst raised a request before it was due"
+
+    # Remove the early burst so that the late one is the oldest
+    await bench.cut(70, none_valid=1)
+    await bench.wait_requests(1, 400)
+    request = bench.requests[0]
+    check_fields(request, 71, slot, start_late, 0)
+
+    # The divider serves one burst at a time, about 25 clocks each, and the
+    # conditions take up to five clocks to raise the request
+    bound = 2 * 25 + 5
+    delay = request.raised - admitted
+    log(f"late burst raised its first request {delay} clocks after admission (bound {bound})")
+    assert delay <= bound, f"first request {delay} clocks after admission, bound {bound}"
+
+
+@cocotb.test()
 async def sched_geometry_wait(dut):
     """A request of another geometry waits until the transform is empty."""
     clocked, bench, slots = await sched_start(dut, period=4, time_base=0)

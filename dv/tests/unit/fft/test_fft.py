@@ -31,6 +31,7 @@ SCHEDULER_TESTS = [
     "sched_chest_early",
     "sched_cut",
     "sched_two_bursts",
+    "sched_lead_per_burst",
     "sched_geometry_wait",
     "sched_reset_mid_burst",
 ]
