@@ -373,7 +373,7 @@ module hm_eq
   // Skip the evaluation at time zero, which sees the random power-up state
   // before the testbench has driven the reset.
   logic checks_off;
-  assign checks_off = $time == 0;
+  assign checks_off = !rst_ni || $time == 0;
 
   // Data frames start only on a ready bank with its weights in place
   a_weights_ready :

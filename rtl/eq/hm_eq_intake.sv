@@ -318,7 +318,7 @@ module hm_eq_intake
   // Skip the evaluation at time zero, which sees the random power-up state
   // before the testbench has driven the reset.
   logic checks_off;
-  assign checks_off = $time == 0;
+  assign checks_off = !rst_ni || $time == 0;
 
   // Descriptor beside every first beat, beats of a frame back to back
   a_desc_first :

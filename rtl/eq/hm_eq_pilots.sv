@@ -128,7 +128,7 @@ module hm_eq_pilots
   // Skip the evaluation at time zero, which sees the random power-up state
   // before the testbench has driven the reset.
   logic checks_off;
-  assign checks_off = $time == 0;
+  assign checks_off = !rst_ni || $time == 0;
 
   // A frame's pilots leave before the next frame's pilots start
   a_no_overlap :

@@ -407,7 +407,7 @@ module hm_eq_readout
   // Skip the evaluation at time zero, which sees the random power-up state
   // before the testbench has driven the reset.
   logic checks_off;
-  assign checks_off = $time == 0;
+  assign checks_off = !rst_ni || $time == 0;
 
   // Buffer never overflows
   a_no_overflow :

@@ -463,7 +463,7 @@ module hm_eq_slots
     issue_end = 1'b0;
     unique case (issue_state_q)
       IssueIdle: begin
-        if (abort_found && !abort_busy_i && space_i) begin
+        if (abort_found && !abort_busy_i && !(tok_valid_q && tok_abort_q) && space_i) begin
           start_abort = 1'b1;
         end else if (order_valid && state_q[order_head] == SlotDrop) begin
           drop_release = 1'b1;
@@ -776,7 +776,7 @@ module hm_eq_slots
   // Skip the evaluation at time zero, which sees the random power-up state
   // before the testbench has driven the reset.
   logic checks_off;
-  assign checks_off = $time == 0;
+  assign checks_off = !rst_ni || $time == 0;
 
   logic [CreditWidth:0] held_credits;
   logic [CutWidth:0] pending_count;

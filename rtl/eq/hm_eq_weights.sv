@@ -172,7 +172,7 @@ module hm_eq_weights
   // Skip the evaluation at time zero, which sees the random power-up state
   // before the testbench has driven the reset.
   logic checks_off;
-  assign checks_off = $time == 0;
+  assign checks_off = !rst_ni || $time == 0;
 
   // A weight is complete only after it was requested
   a_done_requested :

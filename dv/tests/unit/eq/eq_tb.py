@@ -468,6 +468,53 @@ async def cut_none_valid(dut):
     dut._log.info("cut with none valid: abort record only")
 
 
+async def run_two_aborts(dut, gap):
+    """Cut bursts 5 and 6 with no valid symbol, `gap` clocks apart, with the output held."""
+    rng = random.Random(44)
+    bench = Bench(dut, rng)
+    await bench.start()
+    bench.ready_rate = 0.0
+    for _ in range(20):
+        await FallingEdge(dut.clk_i)
+    await send_cut(bench, 5, 0, 1)
+    for _ in range(gap):
+        await FallingEdge(dut.clk_i)
+    await send_cut(bench, 6, 0, 1)
+
+    # Hold the output well past the first abort record reaching the head
+    for _ in range(300):
+        await FallingEdge(dut.clk_i)
+    assert not bench.records, "a record left while the output was held"
+    bench.ready_rate = 1.0
+    for _ in range(500):
+        await FallingEdge(dut.clk_i)
+        if len(bench.records) == 2:
+            break
+    for _ in range(100):
+        await FallingEdge(dut.clk_i)
+    summary = [(r["burst"], r["abort"], r["first"], r["symbol"], len(r["beats"])) for r in bench.records]
+    dut._log.info("cuts %d clocks apart, abort records (burst, abort, first, symbol, beats) %s", gap + 1, summary)
+
+    # Check one header-only abort record and one burst end per burst
+    assert sorted(summary) == [(5, 1, 1, 0, 0), (6, 1, 1, 0, 0)], summary
+    assert all(r["tag"] == 0x5A for r in bench.records)
+    assert sorted((d["burst"], d["snr"]) for d in bench.done) == [(5, 0), (6, 0)], bench.done
+
+
+@cocotb.test()
+async def aborts_held_output(dut):
+    """Two cuts with no valid symbol while the output is held: each abort record keeps its own burst."""
+    await run_two_aborts(dut, 10)
+    dut._log.info("the second abort waited for the first abort record to leave")
+
+
+@cocotb.test()
+async def aborts_back_to_back(dut):
+    """Two cuts with no valid symbol on consecutive clocks: each abort record keeps its own burst."""
+    await run_two_aborts(dut, 0)
+    dut._log.info("back-to-back aborts left with their own headers")
+
+
 @cocotb.test()
 async def ces_credit(dut):
     """A channel-estimation frame passes and returns its credit."""
