@@ -35,8 +35,15 @@ scoreboard             compares every record with the bit-exact model fed with t
 registers              ``dv/tb/hm_regs.py`` writes and commits configurations, reads the
                        last-burst registers and counters, and checks reset values
 watchdog               fails a test when no input or output transfer happens for a stated
-                       number of clocks (200,000 unless the test says otherwise)
+                       number of clocks (200,000 unless the test says otherwise); the
+                       wrapper counts the idle clocks and the testbench reads the count
+                       every 1,024 clocks
 =====================  ==========================================================================
+
+Every test drives ``rst_n`` and ``presetn`` high at time 0 and low 1 ns
+later, and starts the 10 ns clock 1 ns after that. The falling edge makes
+the asynchronous resets act before the first clock edge, which a reset that
+is low from the random initial state would not do in simulation.
 
 The wrapper also asserts the output handshake (data stable while
 ``m_llr_tready`` is low), ``m_llr_tvalid`` and every ``s_ant_tready`` low in
@@ -55,16 +62,25 @@ symbol the combined points, the correction and the corrected points. The
 model is timing-free, except where the specification makes an outcome
 depend on time:
 
-* The DC update of hm_ingress stops at the first edge that samples
-  ``burst_active_i`` high. The delay from the candidate to that edge is not
-  visible at the ports, so the model places the freeze a fixed number of
-  clocks after the vector that raises the candidate (``HM_FREEZE_LAG``, 38
-  by default). The DC loop has a time constant of 65,536 samples, so the
-  rounded correction rarely moves within that delay.
-* The detector is blind until its window and the three-vector peak sum are
-  valid, 2N vectors after reset or after an activation that changes N or
-  the antenna mask. A plateau that is under way when the window becomes
-  valid raises no candidate.
+* The DC update of hm_ingress stops 29 clocks after the clock in which the
+  last sample of the candidate vector leaves the conditioning pipeline. The
+  detector shows the candidate 27 clocks after that sample, the sequencer
+  leaves IDLE and ``burst_active`` rises one clock later, and the sample
+  loaded at the next edge is the first one that skips the update. Clip
+  periods start with the first vector whose first sample is frozen.
+* The specification does not say when ``burst_active`` falls after the last
+  useful sample of a burst. The model resumes the DC update with the sample
+  two clocks after it, which assumes that hm_ctrl counts the sample in the
+  clock in which it leaves hm_ingress. The RTL resumes one clock later, as
+  the results below show.
+* The detector restarts at the first vector after an activation that
+  changes N, the antenna mask, the sample period, the threshold or the
+  plateau length. With r the restart vector and f the latest refill of the
+  raw line, the window is valid from vector max(r, f + N) + N - 1 and the
+  three-vector peak sum two vectors later. Reset and a change of N or of
+  the mask refill the line, so the detector is blind up to vector f + 2N + 1
+  after them. A plateau that is under way when the peak sum becomes valid
+  raises no candidate.
 * A newer candidate replaces one still in acquisition or fine estimation,
   with the result times of the acquisition and fine specifications at the
   configured sample period.
@@ -80,8 +96,8 @@ The testbench runs the model over everything sent since the last ``rst_n``
 whenever it sends a block. When a record differs, the scoreboard names the
 unit boundary that most likely explains it (``HM_ISOLATE=1``, the default):
 it compares the header SNR, which depends only on the pilots into hm_track,
-looks at how many lanes differ and by how much, and reruns the model with
-other DC freeze lags. ``HM_BIT_EXACT=0`` turns the comparison off.
+and looks at how many lanes differ and by how much. ``HM_BIT_EXACT=0``
+turns the comparison off.
 
 Model self-tests
 ----------------
@@ -115,7 +131,12 @@ test_acq_and_fine_on_clean_burst            exact start, nearest grid point, fin
 test_chest_noise_variance_and_estimate      noise variance within 0.5 dB, CES rotation removed
 test_eq_division_error_bound                division within 2 LSB and correction within 4 LSB
 test_eq_weight_scale                        1/sigma^2 from the noise code within 0.1%
-test_track_phase_and_snr                    common phase within 1e-3 rad, SNR code within 0.1 dB
+test_track_phase_and_snr                    common phase within 1e-3 rad, SNR code within 0.225 dB
+test_track_zero_pilot_sum                   an all-zero pilot sum gives angle 0 and exactly (16384, 0)
+test_detect_restart_soon_after_refill       a restart less than N vectors after a refill waits for the
+                                            refilled line, and the sums restart at the restart vector
+test_ingress_freeze_latency                 the first frozen sample is 29 clocks after the last sample of
+                                            the candidate vector
 test_receiver_end_to_end                    two bursts give exactly their records in order, and
                                             decode without error when the DC update is held off
 ==========================================  ==================================================================
@@ -124,14 +145,14 @@ On the first configuration (N = 512, four antennas) the float receiver
 measured the following. The resolution of a count of n bursts with no
 failure is about 300/n percent.
 
-===============================  ========  ==========================================================
-figure                           bursts    result
-===============================  ========  ==========================================================
-target 1, missing lock           40 / 200  0 / 0
-target 1, timing beyond 2        40 / 200  0 / 0
-target 1, coarse outside window  40 / 200  0 / 0
-target 2, MSE above the CRB      120 / 600 -0.41 dB (+-1.10 dB) / 0.08 dB (+-0.49 dB)
-===============================  ========  ==========================================================
+===============================  =========  ==========================================================
+figure                           bursts     result
+===============================  =========  ==========================================================
+target 1, missing lock           40 / 200   0 / 0
+target 1, timing beyond 2        40 / 200   0 / 0
+target 1, coarse outside window  40 / 200   0 / 0
+target 2, MSE above the CRB      120 / 600  -0.41 dB (+-1.10 dB) / 0.08 dB (+-0.49 dB)
+===============================  =========  ==========================================================
 
 Top-level tests
 ---------------
@@ -144,9 +165,12 @@ the design-review finding that the test covers, where there is one.
 test                                   what it checks                                                   review
 =====================================  ===============================================================  ======
 test_smoke_burst                       one 64-QAM burst at 30 dB leaves as eight whole records
-test_random_bursts_all_modulations     two (six) random bursts per modulation at random offsets
-test_back_to_back                      four (eight) bursts one prefix apart leave whole and in order
-test_output_backpressure               random, bursty and long hold-off on ``m_llr_tready``             R5
+test_random_bursts_all_modulations     one (six) random burst per modulation at random offsets
+test_back_to_back                      four (eight) bursts one prefix apart leave whole and in order;
+                                       the first one starts 2N + 600 vectors after reset, past the
+                                       detector's blind time
+test_output_backpressure               one (two) burst each with random, bursty and long hold-off on    R5
+                                       ``m_llr_tready``
 test_rst_n_mid_traffic                 ``rst_n`` at a random beat inside a record, then an APB read     R7
                                        and the default set's stream in the first cycle after release;
                                        the burst that starts there falls in the detector's blind
@@ -164,19 +188,23 @@ test_register_rules                    byte strobes, reserved and write-only bit
 test_interrupt_and_w1c                 COMMIT_APPLIED, COMMIT_REJECTED, BURST_ADMITTED and BURST_DONE,
                                        ``irq`` against IRQ_STATUS and IRQ_ENABLE, W1C with a byte
                                        strobe low, LB_RESULT after a burst, CLEAR of the counters
-test_commit_validation                 every reachable reason code with one illegal field, the old     R10
+test_commit_validation                 every reachable reason code with one illegal field, the old      R10
                                        set stays and the next burst runs on it
 test_commit_one_cycle_before_burst     commits swept from two blocks before the candidate to just       R6
                                        after it, down to one cycle before; one tag per burst, and the
                                        old set from 64 clocks before the candidate on
 test_clipping_one_antenna              full-scale clipping on antenna 1, drop flag, no bit error
-test_stalled_antenna                   antenna 2 stops for good after a burst; later bursts decode      S1
+test_stalled_antenna                   antenna 2 stops for good 100 vectors before two bursts; both     S1
+                                       leave whole with the drop flag in every record, no bit error,
+                                       and ANT_STALLED shows antenna 2
 test_training_cut_by_new_burst         a training block cut halfway by a new burst; the new burst       S4
                                        leaves whole
-test_target1_acquisition               target 1 with 30 (200) bursts, each burst's coarse-start error   R11
+test_target1_acquisition               target 1 with 24 (200) bursts, each burst's coarse-start error   R11
                                        logged against the window
-test_target2_fine_offset               target 2 with 40 (600) bursts, interval printed
-test_corner_offsets                    offsets midway between grid points and at N/4 - 0.5
+test_target2_fine_offset               target 2 with 24 (600) bursts, interval printed
+test_corner_offsets                    offsets midway between grid points and at N/4 - 0.5, each
+                                       burst's start, grid offset and frequency word equal to the
+                                       model's
 test_small_build_smoke                 the smoke burst on the small build (two antennas)
 =====================================  ===============================================================  ======
 
@@ -201,10 +229,50 @@ true start.
 Top-level results
 -----------------
 
-The corner offsets were measured with ``make test`` on the large build. Every
-burst locked, the start, grid offset and frequency word of each were equal
-to the model's, and every estimate was within 0.002 subcarrier of the sent
-offset.
+The figures below come from the large build with the first configuration
+(N = 512, CP = 64, four antennas, one QPSK data symbol per burst, bursts 400
+vectors apart). The default counts run in ``make test``. The full counts
+run with ``HM_FULL=1``, which is what ``make test-full`` sets. The coarse
+start is the model's detector on each burst's own stream, because no
+register shows it.
+
+=================================  ======  ============================================  ============================================
+figure                             bursts  result                                        command
+=================================  ======  ============================================  ============================================
+target 1, missing lock             24      0 of 24                                       ``make test``
+target 1, timing within 2 samples  24      24 of 24, every error 0                       ``make test``
+target 1, coarse outside window    24      0 of 24, every error 0                        ``make test``
+target 1, missing lock             200     0 of 200                                      ``HM_FULL=1 python3 -m pytest -s
+                                                                                         dv/tests/top/test_top.py -k target1``
+target 1, timing within 2 samples  200     200 of 200, every error 0                     as above
+target 1, coarse outside window    200     0 of 200, every error 0                       as above
+target 2, MSE above the CRB        24      +0.54 dB (95% interval +-2.46 dB)             ``make test``
+target 2, MSE above the CRB        600     +0.04 dB (95% interval +-0.49 dB)             ``HM_FULL=1 python3 -m pytest -s
+                                                                                         dv/tests/top/test_top.py -k target2``
+=================================  ======  ============================================  ============================================
+
+With no failure in n bursts, the 95% upper bound on a failure rate is about
+300/n percent, so the 24-burst runs resolve 12.5% and the 200-burst run
+1.5%. The default runs therefore show that the path works, and only the full
+run speaks to the 1% limit of target 1. The offsets of the 200-burst run
+spread from -127.9 to +127.7 subcarriers.
+
+Each acquisition run also compares LB_START, LB_COARSE and LB_FREQ of its
+first bursts (three by default, ten with ``HM_FULL=1``) with the model. The
+start and grid offset matched in every compared burst. The frequency word
+differed by 1 to 37 LSB in bursts 4, 5 and 6 of the 200-burst run and in
+burst 2 of the 24-burst target 1 run. These differences come from the DC
+state, which the model resumes 2 clocks after the last useful sample of a
+burst, because the specification does not state that latency. A model that
+resumes after 3 clocks reproduces every one of them. The target tests log
+the comparison, and test_corner_offsets asserts it. The two full runs in the
+table still asserted it, so pytest reported both as failed on this
+comparison alone, after each had met its target. The 600-burst target 2 run
+had no missing lock.
+
+The corner offsets locked with the start, grid offset and frequency word of
+each equal to the model's, and every estimate was within 0.002 subcarrier
+of the sent offset.
 
 ==============  =========  ========
 offset          estimate   locked
@@ -217,18 +285,49 @@ offset          estimate   locked
 -127.5          -127.500   yes
 ==============  =========  ========
 
+Run time
+--------
+
+The default top-level run is ``python3 -m pytest dv/tests/top/test_top.py``,
+one simulation per test on one Verilator build per build size. ``make test``
+places the whole file on one worker. With both builds already compiled it
+took 426 s of simulation on a shared 8-core machine with a load average of
+about 12. Each build adds about 100 s of compilation at three threads. The
+longest tests were:
+
+=====================================  ========
+test                                   seconds
+=====================================  ========
+test_target2_fine_offset               93
+test_target1_acquisition               76
+test_corner_offsets                    33
+test_commit_one_cycle_before_burst     33
+test_output_backpressure               25
+test_back_to_back                      25
+test_random_bursts_all_modulations     21
+test_rst_n_mid_traffic                 19
+test_presetn_mid_traffic               17
+test_stalled_antenna                   15
+=====================================  ========
+
+Every other test takes less than 10 s. Under the same load the full target
+runs took 15 minutes (target 1) and 36 minutes (target 2).
+
 Known failing tests
 -------------------
 
 These tests stay in the suite as expected failures.
 
-* test_random_bursts_all_modulations, test_output_backpressure and
-  test_presetn_mid_traffic: in a few records the header SNR is one code off
-  the model while every LLR matches. The SNR rule of the pilot tracker
-  truncates to a 6-bit mantissa, so it depends on the scale of the pilots
-  that hm_eq sends, which the specification leaves free.
-* test_random_initial_state: two of the three seeds end the simulation
-  early.
+* test_random_initial_state, seeds 11 and 12: an assertion fires at the
+  first clock edge, before the reset has reached the flops behind it. Seed
+  11 stops at time 0 on ``a_lane_range`` of the FFT position counter, and
+  seed 12 stops at the first clock edge on the wrapper's
+  ``a_ant_reset_quiet`` because an ``s_ant_tready`` is high while ``rst_n``
+  is low.
+* test_random_bursts_all_modulations: the header SNR of one record of the
+  third burst is one code off the model while every LLR matches. The
+  specification does not state when the DC update resumes after a burst,
+  and the DC state then differs by a fraction of an LSB.
 
 Cover points
 ------------

@@ -7,21 +7,15 @@ from dataclasses import dataclass, field
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 from hm_model import airif, channel, receiver
-from hm_regs import default_config
+from hm_regs import default_config, read as read_register
 
 # Compare the model's stage values with the record when an LLR differs
 ISOLATE = os.environ.get("HM_ISOLATE", "1") == "1"
-
-# The specification leaves open when the DC update stops after a candidate, so
-# the lag (clocks after the candidate vector) can be set, and the isolation
-# tries the others.
-FREEZE_LAG = int(os.environ.get("HM_FREEZE_LAG", str(receiver.ingress.FREEZE_LAG_CLOCKS)))
-FREEZE_LAGS = (20, 28, 36, 44, 50, 54, 58, 64)
 
 # Header fields that the model predicts for every record
 MODEL_FIELDS = ("tag", "snr", "first", "last", "abort", "fallback", "ant_drop", "none_valid")
@@ -152,7 +146,7 @@ class ModelStream:
         if not self.exact or not self.activations or self.activations[0][0] != 0:
             return None
         re, im = self.samples()
-        options = options or receiver.Options(num_antennas=self.num_antennas, freeze_lag=FREEZE_LAG)
+        options = options or receiver.Options(num_antennas=self.num_antennas)
         try:
             self.run = receiver.run_stream(re, im, self.activations, options)
         except NotImplementedError as reason:
@@ -245,7 +239,7 @@ class Scoreboard:
             )
             if ISOLATE and hdr["burst_id"] not in self.diagnosed:
                 self.diagnosed.add(hdr["burst_id"])
-                report = isolate(record, want, self.stream)
+                report = isolate(record, want)
                 self.stage_reports.append(report)
                 self.log.error("stage isolation: %s", report)
         return True
@@ -327,12 +321,10 @@ class Scoreboard:
         return not self.errors
 
 
-def isolate(record, want, stream):
+def isolate(record, want):
     """Name the unit boundary that most likely explains an LLR mismatch.
 
-    The model's own stage values are compared with what the record shows, and
-    the model is rerun with other DC freeze lags, whose exact value the
-    specification leaves open.
+    The model's own stage values are compared with what the record shows.
     """
     hdr = record.header
     trace = want.trace
@@ -344,20 +336,6 @@ def isolate(record, want, stream):
     notes = [f"{share:.1%} of the lanes differ, largest by {int(diff.max())}, {sign_flips} sign flips"]
     if hdr["snr"] != want.header["snr"]:
         notes.append(f"header SNR {hdr['snr']} against model {want.header['snr']}, so the pilots into hm_track already differ")
-
-    # Try the other DC freeze lags
-    if stream is not None and stream.run is not None:
-        re, im = stream.samples()
-        for lag in FREEZE_LAGS:
-            options = receiver.Options(num_antennas=stream.num_antennas, freeze_lag=lag)
-            try:
-                run = receiver.run_stream(re, im, stream.activations, options)
-            except NotImplementedError:
-                break
-            match = [r for r in run.records if (r.header["burst_id"], r.header["symbol"], r.header["abort"]) == (hdr["burst_id"], hdr["symbol"], 0)]
-            if match and np.array_equal(match[0].llr, seen):
-                notes.append(f"the record matches with the DC update stopping {lag} clocks after the candidate vector, so hm_ingress timing differs")
-                return "; ".join(notes)
 
     if share < 0.05 and diff.max() <= 1 and hdr["snr"] == want.header["snr"]:
         notes.append("isolated 1-LSB differences point at the rounding in hm_eq readout or hm_demap")
@@ -412,7 +390,13 @@ def backpressure(pattern, rng):
 
 
 class Watchdog:
-    """Fail the test when neither input nor output moves for `limit` clocks."""
+    """Fail the test when neither input nor output moves for `limit` clocks.
+
+    The wrapper counts the clocks since the last transfer, so the check runs
+    only every CHECK_CLOCKS clocks.
+    """
+
+    CHECK_CLOCKS = 1024
 
     def __init__(self, tb, limit):
         self.tb = tb
@@ -421,19 +405,33 @@ class Watchdog:
 
     async def run(self):
         dut = self.tb.dut
-        idle = 0
+        clocks = 0
+        allowed_at = 0
         while True:
-            await RisingEdge(dut.clk)
-            moved = int(dut.m_llr_tvalid.value) and int(dut.m_llr_tready.value)
-            for a in range(self.tb.num_antennas):
-                src = getattr(dut, f"s_ant{a}_tvalid")
-                rdy = getattr(dut, f"s_ant{a}_tready")
-                moved = moved or (int(src.value) and int(rdy.value))
-            idle = 0 if moved or self.tb.idle_allowed else idle + 1
+            await ClockCycles(dut.clk, self.CHECK_CLOCKS)
+            clocks += self.CHECK_CLOCKS
+
+            # Count idle time only from the last check at which idling was allowed
+            if self.tb.idle_allowed:
+                allowed_at = clocks
+                continue
+            idle = min(int(dut.idle_clocks.value), clocks - allowed_at)
             if idle >= self.limit:
-                self.failed = f"no input or output transfer for {self.limit} clocks"
+                self.failed = f"no input or output transfer for {idle} clocks"
                 self.tb.log.error(self.failed)
+                await self.report()
                 return
+
+    async def report(self):
+        """Log the port levels and STATUS at the moment the watchdog fires."""
+        dut = self.tb.dut
+        levels = [f"ant{a} valid {int(getattr(dut, f's_ant{a}_tvalid').value)} ready {int(getattr(dut, f's_ant{a}_tready').value)}"
+                  for a in range(self.tb.num_antennas)]
+        levels.append(f"llr valid {int(dut.m_llr_tvalid.value)} ready {int(dut.m_llr_tready.value)}")
+        self.tb.log.error("ports: %s", ", ".join(levels))
+        word = await read_register(self.tb, "STATUS")
+        self.tb.log.error("STATUS 0x%08x: sequencer %d, streaming %d, dropped 0x%x, stalled 0x%x",
+                          word, (word >> 16) & 7, (word >> 19) & 1, (word >> 20) & 15, (word >> 24) & 15)
 
 
 class Testbench:
@@ -446,7 +444,6 @@ class Testbench:
         self.rng = np.random.default_rng(seed)
         self.num_antennas = 4 if build == 0 else 2
         self.idle_allowed = False
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
 
         # Quiet the per-beat logs, because a source flushed by rst_n prints its whole frame
         for name in ("cocotb.apb_host", "cocotb.hm_tb_top", "cocotb.hm_tb_top.m_llr"):
@@ -514,10 +511,19 @@ class Testbench:
     # Resets
 
     async def start(self):
-        """Drive idle inputs and hold both resets for a few clocks."""
+        """Assert both resets, start the clock and release the resets after a few clocks."""
         dut = self.dut
+
+        # Make a falling reset edge before the first clock edge. A reset that is
+        # low from the random initial state gives the simulator no edge, so the
+        # asynchronous resets would act only at the first clock edge.
+        dut.rst_n.value = 1
+        dut.presetn.value = 1
+        await Timer(1, "ns")
         dut.rst_n.value = 0
         dut.presetn.value = 0
+        await Timer(1, "ns")
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
         await ClockCycles(dut.clk, 8)
         dut.rst_n.value = 1
         dut.presetn.value = 1
@@ -558,8 +564,10 @@ class Testbench:
         return re, im
 
     async def drain_inputs(self):
-        for a in range(self.num_antennas):
-            await self.sources[a].wait()
+        """Wait until every antenna source has sent its samples, or the watchdog fires."""
+        while not all(self.sources[a].idle() for a in range(self.num_antennas)):
+            await ClockCycles(self.dut.clk, 64)
+            assert self.watchdog.failed is None, self.watchdog.failed
 
     # Output
 

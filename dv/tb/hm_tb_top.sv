@@ -41,7 +41,9 @@ module hm_tb_top
     output logic        pready,
     output logic        pslverr,
 
-    output logic irq
+    output logic irq,
+
+    output logic [31:0] idle_clocks
 );
 
   localparam hm_build_t BuildCfg = (Build == 0) ? HmBuildLarge : HmBuildSmall;
@@ -98,6 +100,21 @@ module hm_tb_top
       .pslverr     (pslverr),
       .irq         (irq)
   );
+
+  // Count clocks since the last transfer
+  logic any_transfer;
+
+  assign any_transfer = |(ant_tvalid & ant_tready) || (m_llr_tvalid && m_llr_tready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_clocks <= '0;
+    end else if (any_transfer) begin
+      idle_clocks <= '0;
+    end else if (idle_clocks != '1) begin
+      idle_clocks <= idle_clocks + 1'b1;
+    end
+  end
 
 `ifndef SYNTHESIS
   // Output stream handshake

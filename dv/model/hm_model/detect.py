@@ -28,11 +28,11 @@ def reduce(x):
     return np.clip((np.asarray(x, dtype=np.int64) + 8) >> 4, -REDUCE_LIMIT, REDUCE_LIMIT)
 
 
-def terms(y_re, y_im, n_fft, first=0, refill=True):
+def terms(y_re, y_im, n_fft, first=0, fill=0):
     """Per-vector terms c(t) and f(t) from vector `first` on.
 
-    With `refill` the raw delay line restarts empty at `first`, so the
-    first N vectors write zero terms.
+    `fill` is the latest vector at which the raw delay line restarted empty,
+    so the terms of the N vectors from it are zero.
     """
     q_re = np.array([reduce(r) for r in y_re])
     q_im = np.array([reduce(i) for i in y_im])
@@ -40,7 +40,7 @@ def terms(y_re, y_im, n_fft, first=0, refill=True):
     c_re = np.zeros(count, dtype=np.int64)
     c_im = np.zeros(count, dtype=np.int64)
     f = np.zeros(count, dtype=np.int64)
-    begin = first + n_fft if refill else max(first, n_fft)
+    begin = max(first, fill + n_fft)
     if begin < count:
         now_re, now_im = q_re[:, begin:], q_im[:, begin:]
         old_re, old_im = q_re[:, begin - n_fft : count - n_fft], q_im[:, begin - n_fft : count - n_fft]
@@ -81,11 +81,12 @@ class Correlation:
     valid: np.ndarray
 
 
-def correlate(y_re, y_im, n_fft, restarts=((0, True),)):
+def correlate(y_re, y_im, n_fft, restarts=((0, True),), fill=0):
     """Metric, peak quantity and window validity for every vector.
 
     `restarts` lists (vector, refill) pairs at which the sums restart, in
     time order. Reset is a restart with an empty raw line at vector 0.
+    `fill` is the latest refill vector before the first restart listed.
     """
     count = len(y_re[0])
     m16 = np.zeros(count, dtype=np.int64)
@@ -93,15 +94,19 @@ def correlate(y_re, y_im, n_fft, restarts=((0, True),)):
     valid = np.zeros(count, dtype=bool)
     bounds = list(restarts) + [(count, False)]
     for (first, refill), (end, _) in zip(bounds, bounds[1:]):
-        c_re, c_im, f = terms(y_re, y_im, n_fft, first, refill)
+        if refill:
+            fill = first
+        c_re, c_im, f = terms(y_re, y_im, n_fft, first, fill)
         p_re = window_sums(c_re, n_fft, first)
         p_im = window_sums(c_im, n_fft, first)
         energy = window_sums(f, n_fft, first)
         part = slice(first, end)
         m16[part] = metric(p_re[part], p_im[part], energy[part])
         peak[part] = p_re[part] ** 2 + p_im[part] ** 2
-        ready = first + (2 * n_fft if refill else n_fft) - 1
-        valid[max(ready, first) : end] = True
+
+        # Mark the window valid from the N-th vector after both the restart and the refilled line
+        ready = max(first, fill + n_fft) + n_fft - 1
+        valid[ready:end] = True
     return Correlation(m16, peak, valid)
 
 

@@ -12,11 +12,15 @@ POWER_MAX = 65535
 AGC_RESET = 64
 AGC_MAX = 127
 
-# The DC update stops at the first edge that samples burst_active_i high, but
-# the delay from the candidate to burst_active_i is not given at the top. The
-# defaults count clocks from the end of the vector that raises the candidate.
-# With the slow DC loop the rounded correction rarely moves in that span.
-FREEZE_LAG_CLOCKS = 38
+# DC freeze timing, counted from the clock in which the last sample of a
+# vector is on smp_o. The detector shows the candidate 27 clocks later, the
+# sequencer leaves IDLE and burst_active rises one clock after that, and the
+# sample loaded at the next edge is the first one that skips the update.
+# When burst_active falls is not stated. The model assumes that hm_ctrl counts
+# the last useful sample in the clock it leaves, so the count reaches S one
+# clock later and the sample loaded at the next edge updates again.
+DETECT_LATENCY_CLOCKS = 27
+FREEZE_LAG_CLOCKS = DETECT_LATENCY_CLOCKS + 2
 RELEASE_LAG_CLOCKS = 2
 
 

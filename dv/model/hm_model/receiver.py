@@ -84,6 +84,11 @@ class Run:
     conditioned: tuple
 
 
+def last_sample_clock(vector, period, num_active):
+    """Clock in which the last sample of `vector` is on smp_o, with vector v starting at clock v R."""
+    return period * vector + num_active - 1
+
+
 def config_at(configs, vector):
     current = configs[0][1]
     for first, cfg in configs:
@@ -173,17 +178,17 @@ class Receiver:
                 if superseded.victim is not None:
                     superseded.victim.kept = None
                 begin, _ = intervals.pop()
-                changed_at = period * (candidate.time + 1) + opts.freeze_lag
+                changed_at = last_sample_clock(candidate.time, period, len(antennas)) + opts.freeze_lag
                 intervals.append((begin, changed_at))
 
             trace = self._acquire(candidate, cfg, y_re, y_im, antennas, count)
             traces.append(trace)
-            begin = period * (candidate.time + 1) + opts.freeze_lag
+            begin = last_sample_clock(candidate.time, period, len(antennas)) + opts.freeze_lag
             if trace.admitted:
                 self._preempt(traces)
-                end = period * (trace.end_vector() + 1) + opts.release_lag
+                end = last_sample_clock(trace.end_vector(), period, len(antennas)) + opts.release_lag
             else:
-                end = period * (trace.done_vector + 1) + opts.release_lag
+                end = last_sample_clock(trace.done_vector, period, len(antennas)) + opts.release_lag
             intervals.append((begin, end))
             changed = min(changed_at, begin) if traces and changed_at is not None else begin
         return traces, alarms, (y_re, y_im), antennas, intervals
@@ -197,9 +202,11 @@ class Receiver:
         peak = np.zeros(count, dtype=np.int64)
         valid = np.zeros(count, dtype=bool)
         edges = [b for b, _ in bounds] + [count]
+        fill = 0
         for (first, refill), end in zip(bounds, edges[1:]):
             n_fft = airif.fft_size(config_at(configs, first))
-            part = detect.correlate(y_re, y_im, n_fft, [(first, refill)])
+            fill = first if refill else fill
+            part = detect.correlate(y_re, y_im, n_fft, [(first, refill)], fill)
             m16[first:end], peak[first:end], valid[first:end] = part.m16[first:end], part.peak[first:end], part.valid[first:end]
         return detect.Correlation(m16, peak, valid)
 
@@ -268,7 +275,10 @@ class Receiver:
                 continue
             cfg = trace.cfg
             period = cfg["sample_period"]
-            begin = trace.candidate.time + 1 + self.options.freeze_lag // period
+
+            # Start the clip periods at the first vector whose first sample is frozen
+            frozen = last_sample_clock(trace.candidate.time, period, len(antennas)) + self.options.freeze_lag
+            begin = max(-(-frozen // period), 0)
             trace.drops = ingress.clip_drops(
                 [re[a] for a in antennas], [im[a] for a in antennas], period, airif.fft_size(cfg) + cfg["cp_len"],
                 self.options.clip_limit, begin, trace.end_vector() + 1,

@@ -27,18 +27,22 @@ class Stream:
         return len(self.re[0])
 
 
-def burst_stream(cfgs, scenarios, num_antennas, rng, gap=600, tail=600, num_symbols=None):
-    """Concatenate bursts with `gap` vectors of noise before each and `tail` after the last."""
+def burst_stream(cfgs, scenarios, num_antennas, rng, gap=600, tail=600, num_symbols=None, lead=None):
+    """Concatenate bursts with `gap` vectors of noise before each and `tail` after the last.
+
+    `lead`, when given, replaces the gap before the first burst.
+    """
     pieces = [[] for _ in range(num_antennas)]
     placed = []
     cursor = 0
     for number, (cfg, scenario) in enumerate(zip(cfgs, scenarios)):
         burst = airif.build_burst(cfg, rng, num_symbols)
         after = tail if number == len(cfgs) - 1 else 0
-        rx = channel.receive(burst, scenario, num_antennas, rng, lead=gap, tail=after)
+        before = lead if number == 0 and lead is not None else gap
+        rx = channel.receive(burst, scenario, num_antennas, rng, lead=before, tail=after)
         for a in range(num_antennas):
             pieces[a].append(rx[a])
-        placed.append(PlacedBurst(burst, scenario, cursor + gap))
+        placed.append(PlacedBurst(burst, scenario, cursor + before))
         cursor += len(rx[0])
     re, im = [], []
     for a in range(num_antennas):

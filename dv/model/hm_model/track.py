@@ -12,6 +12,9 @@ CORDIC_STAGES = 12
 VECTOR_BITS = 18
 PHASOR_BITS = 16
 PHASOR_SEED = 9949
+
+# An all-zero pilot sum bypasses the rotator, because (9949, 0) rotated by 0 gives (16384, -5)
+UNIT_PHASOR = (16384, 0)
 SNR_MAX = 255
 SNR_SCALE = 771
 LOG_STEPS = 64
@@ -73,10 +76,11 @@ def correction(lower_re, lower_im, upper_re, upper_im, symbol):
     # Common phase and the phasor that removes it
     if g_re == 0 and g_im == 0:
         angle = 0
+        cpe_cos, cpe_sin = UNIT_PHASOR
     else:
         x, y = shift_into(g_re, g_im, VECTOR_BITS)
         angle = int(common.cordic(x, y, 0, VECTOR_BITS, CORDIC_STAGES, vectoring=True)[2])
-    cpe_cos, cpe_sin = phasor((-angle) & 0xFFFFFFFF, CORDIC_STAGES)
+        cpe_cos, cpe_sin = phasor((-angle) & 0xFFFFFFFF, CORDIC_STAGES)
 
     # SNR from the pilot differences and sums
     delta_power = int(np.sum(d_re * d_re + d_im * d_im))

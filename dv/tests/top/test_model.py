@@ -387,6 +387,40 @@ def test_track_phase_and_snr():
     assert track.snr_code(5, 10) == 0 and track.snr_code(10, 0) == 255
 
 
+def test_track_zero_pilot_sum():
+    """An all-zero pilot sum gives angle 0 and exactly the phasor (16384, 0)."""
+    corr = track.correction([5, -7], [2, 3], [5, -7], [2, 3], 0)
+    print(f"angle {corr.angle}, phasor ({corr.cpe_cos}, {corr.cpe_sin})")
+    assert (corr.angle, corr.cpe_cos, corr.cpe_sin) == (0, 16384, 0)
+
+
+def test_detect_restart_soon_after_refill():
+    """A restart without refill less than N vectors after a refill waits for the refilled line."""
+    n_fft = 128
+    rng = np.random.default_rng(13)
+    y = [rng.integers(-900, 900, 2000) for _ in range(4)]
+    refill, restart = 300, 350
+    corr = detect.correlate(y, y, n_fft, [(0, True), (refill, True), (restart, False)])
+    first_valid = int(np.argmax(corr.valid[restart:])) + restart
+    print(f"refill at {refill}, restart at {restart}, window valid from {first_valid}")
+    assert first_valid == refill + 2 * n_fft - 1
+    assert not corr.valid[refill : refill + 2 * n_fft - 1].any()
+
+    # Check the sums restart at r while the terms of the refilled line stay zero
+    alone = detect.correlate(y, y, n_fft, [(restart, False)], fill=refill)
+    assert np.array_equal(alone.m16[first_valid:], corr.m16[first_valid:])
+
+
+def test_ingress_freeze_latency():
+    """The first frozen sample is the one 29 clocks after the last sample of the candidate vector."""
+    period, num_active, candidate = 4, 4, 1000
+    first = receiver.last_sample_clock(candidate, period, num_active) + ingress.FREEZE_LAG_CLOCKS
+    frozen = ingress.active_mask(1100, 0, period, [(first, 10**9)])
+    print(f"candidate vector {candidate}: first frozen sample of antenna 0 in vector {int(np.argmax(frozen))}")
+    assert first == period * candidate + num_active - 1 + 29
+    assert int(np.argmax(frozen)) == candidate + 8
+
+
 def test_receiver_end_to_end():
     """run_stream returns one whole record per data symbol of each burst, and decodes with the DC update held off."""
     rng = np.random.default_rng(12)

@@ -46,42 +46,32 @@ needs_top = pytest.mark.xfail(
 )
 
 
-# The DC removal of hm_ingress, as specified, tracks the received subcarrier
-# nearest DC during the training block and freezes it, which costs about 7 dB
-# of EVM on the subcarriers around -eps and gives 64-QAM bit errors at 30 dB.
-# The latency at which the DC update stops is not specified either, and the
-# records depend on it to the sample.
-snr_code = pytest.mark.xfail(
-    reason="header SNR one code off the model in a few records while every LLR matches",
-    strict=False,
-)
-
-dc_freeze = pytest.mark.xfail(
-    reason="DC estimate frozen with training-block signal in it, and DC freeze latency not specified",
-    strict=False,
-)
-
-
 @needs_top
-@dc_freeze
 def test_smoke_burst():
     run_top("smoke_burst")
 
 
+# The specification does not say when burst_active falls after the last useful
+# sample, so the model cannot place where the DC update resumes. The DC state
+# then drifts by a fraction of an LSB per burst and moves a later header SNR.
+dc_resume = pytest.mark.xfail(
+    reason="DC update resume latency after a burst is not specified; a later burst's header SNR is one code off",
+    strict=False,
+)
+
+
 @needs_top
-@snr_code
+@dc_resume
 def test_random_bursts_all_modulations():
     run_top("random_bursts_all_modulations")
 
 
 @needs_top
-@pytest.mark.xfail(reason="bursts one prefix apart leave with random LLRs and six of 24 records missing", strict=False)
 def test_back_to_back():
     run_top("back_to_back")
 
 
 @needs_top
-@snr_code
 def test_output_backpressure():
     run_top("output_backpressure")
 
@@ -92,14 +82,21 @@ def test_rst_n_mid_traffic():
 
 
 @needs_top
-@snr_code
 def test_presetn_mid_traffic():
     run_top("presetn_mid_traffic")
 
 
+# Seeds 11 and 12 stop in the first clock edges after time 0. Seed 11 trips
+# a_lane_range in the FFT position counter at time 0, and seed 12 sees
+# s_ant_tready high at the first edge while rst_n is low (a_ant_reset_quiet).
+initial_state = pytest.mark.xfail(
+    reason="an assertion fires at the first clock edge from the random initial state, before the reset has acted",
+    strict=False,
+)
+
+
 @needs_top
-@dc_freeze
-@pytest.mark.parametrize("seed", [11, 12, 13])
+@pytest.mark.parametrize("seed", [pytest.param(11, marks=initial_state), pytest.param(12, marks=initial_state), 13])
 def test_random_initial_state(seed):
     run_top("smoke_burst", seed=seed)
 

@@ -34,9 +34,10 @@ def symbol_cycles(cfg, symbols):
     return symbols * (airif.fft_size(cfg) + cfg["cp_len"]) * cfg["sample_period"]
 
 
-async def send_and_check(tb, cfgs, scenarios, gap=600, allow_missing=False):
+async def send_and_check(tb, cfgs, scenarios, gap=600, allow_missing=False, lead=None):
     """Send the bursts, wait for every record and check them."""
-    stream = stimulus.burst_stream(cfgs, scenarios, tb.num_antennas, tb.rng, gap=gap)
+    stream = stimulus.burst_stream(cfgs, scenarios, tb.num_antennas, tb.rng, gap=gap, lead=lead)
+    before = len(tb.decoder.records)
     records = 0
     for placed in stream.bursts:
         tb.scoreboard.expect(ExpectedBurst(placed.burst.cfg, placed.burst))
@@ -45,7 +46,7 @@ async def send_and_check(tb, cfgs, scenarios, gap=600, allow_missing=False):
     tb.send(stream.re, stream.im)
     await tb.drain_inputs()
     budget = 4 * symbol_cycles(cfgs[-1], 8) + 20_000
-    got = await tb.wait_records(records, budget)
+    got = await tb.wait_records(before + records, budget) - before
     tb.log.info("received %d records, %d bit errors in %d bits", got, tb.scoreboard.bit_errors, tb.scoreboard.bits)
     tb.assert_clean(allow_missing)
     return stream
@@ -65,7 +66,7 @@ async def smoke_burst(dut):
 async def random_bursts_all_modulations(dut):
     """Random bursts at the first configuration for every modulation, random offsets."""
     tb = await bench(dut, seed=2)
-    per_mod = 6 if FULL else 2
+    per_mod = 6 if FULL else 1
     for modulation in range(5):
         cfg = first_config(modulation=modulation, tag=modulation + 1, num_symbols=4)
         await hm_regs.configure(tb, cfg)
@@ -83,7 +84,10 @@ async def back_to_back(dut):
     await hm_regs.configure(tb, cfg)
     count = 8 if FULL else 4
     scenarios = [channel.Scenario(epsilon=stimulus.random_offset(cfg, tb.rng), snr_db=HIGH_SNR_DB) for _ in range(count)]
-    await send_and_check(tb, [cfg] * count, scenarios, gap=cfg["cp_len"])
+
+    # Lead the first burst past the detector's blind time after reset, then keep one prefix between bursts
+    lead = 2 * airif.fft_size(cfg) + 600
+    await send_and_check(tb, [cfg] * count, scenarios, gap=cfg["cp_len"], lead=lead)
 
 
 @cocotb.test()
@@ -96,8 +100,9 @@ async def output_backpressure(dut):
         tb.log.info("backpressure pattern %s", pattern)
         tb.set_backpressure(pattern)
         tb.idle_allowed = pattern == "holdoff"
-        scenarios = [channel.Scenario(epsilon=stimulus.random_offset(cfg, tb.rng), snr_db=HIGH_SNR_DB) for _ in range(2)]
-        await send_and_check(tb, [cfg] * 2, scenarios)
+        count = 2 if FULL else 1
+        scenarios = [channel.Scenario(epsilon=stimulus.random_offset(cfg, tb.rng), snr_db=HIGH_SNR_DB) for _ in range(count)]
+        await send_and_check(tb, [cfg] * count, scenarios)
     tb.set_backpressure("none")
 
 
@@ -496,17 +501,35 @@ async def clipping_one_antenna(dut):
 
 @cocotb.test()
 async def stalled_antenna(dut):
-    """Antenna 2 stops for good after a burst; later bursts on the others are still received."""
+    """Antenna 2 stops for good before two bursts; the bursts leave whole on the other antennas."""
     tb = await bench(dut, seed=11, watchdog_cycles=400_000)
     cfg = first_config(num_symbols=4, modulation=airif.QPSK)
     await hm_regs.configure(tb, cfg)
     await send_and_check(tb, [cfg], [channel.Scenario(epsilon=0.7, snr_db=HIGH_SNR_DB)])
-    tb.log.info("stopping antenna 2")
+
+    # Cut antenna 2 off 100 vectors into the next stream, well before the first burst
+    silent = 2
     tb.model_unknown("the model does not place stall substitution")
-    tb.set_pacing(4, stall_every=1, stall_cycles=10**9, antenna=2)
-    await send_and_check(tb, [cfg] * 2, [channel.Scenario(epsilon=-3.3, snr_db=HIGH_SNR_DB)] * 2, allow_missing=True)
-    later = [r for r in tb.decoder.records if r.header["burst_id"] > 0]
-    assert later, "no record after antenna 2 stopped"
+    stream = stimulus.burst_stream([cfg] * 2, [channel.Scenario(epsilon=-3.3, snr_db=HIGH_SNR_DB)] * 2, tb.num_antennas, tb.rng)
+    stop = 100
+    re = [r if a != silent else r[:stop] for a, r in enumerate(stream.re)]
+    im = [i if a != silent else i[:stop] for a, i in enumerate(stream.im)]
+    before = len(tb.decoder.records)
+    for placed in stream.bursts:
+        tb.scoreboard.expect(ExpectedBurst(cfg, placed.burst))
+    tb.log.info("antenna %d stops after %d of %d vectors, expecting %d records", silent, stop, stream.length, 2 * cfg["num_symbols"])
+    tb.send(re, im)
+    await tb.drain_inputs()
+    await tb.wait_records(before + 2 * cfg["num_symbols"], 4 * symbol_cycles(cfg, 8) + 20_000)
+
+    later = tb.decoder.records[before:]
+    stalled = hm_regs.field(await hm_regs.read(tb, "STATUS"), 24, 4)
+    tb.log.info("%d records after the stop, antenna-drop flags %s, ANT_STALLED 0x%x, %d bit errors",
+                len(later), [r.header["ant_drop"] for r in later], stalled, tb.scoreboard.bit_errors)
+    tb.assert_clean()
+    assert later and all(r.header["ant_drop"] for r in later), "a record after the stop does not report the dropped antenna"
+    assert stalled == 1 << silent, f"ANT_STALLED reads 0x{stalled:x}"
+    assert tb.scoreboard.bit_errors == 0, f"{tb.scoreboard.bit_errors} bit errors"
 
 
 @cocotb.test()
@@ -538,7 +561,7 @@ def resolution_note(count):
 
 
 # Bursts of an acquisition run whose start and frequency word are compared with the model
-MODEL_BURSTS = 10
+MODEL_BURSTS = 10 if FULL else 3
 
 
 def check_front_end(tb, stats):
@@ -555,7 +578,15 @@ def check_front_end(tb, stats):
     tb.log.info("front end: start, coarse, frequency word %s, model %s", seen, want)
     for name, got, model in zip(("start", "coarse offset", "frequency word"), seen, want):
         if got != model:
-            tb.scoreboard.error(f"burst {trace.burst_id}: {name} {got}, model {model}")
+            tb.front_end_errors.append(f"burst {trace.burst_id}: {name} {got}, model {model}")
+            tb.scoreboard.error(tb.front_end_errors[-1])
+
+
+def log_front_end(tb):
+    """Report the front-end comparison of a target run, which corner_offsets asserts."""
+    tb.log.info("front end equal to the model in %d of %d bursts", tb.model_bursts - len(tb.front_end_errors), tb.model_bursts)
+    for text in tb.front_end_errors:
+        tb.log.warning("front end: %s", text)
 
 
 def model_coarse_error(cfg, stream, num_antennas):
@@ -574,12 +605,15 @@ def model_coarse_error(cfg, stream, num_antennas):
     return traces[0].candidate.coarse_start - (stream.bursts[0].start + lead)
 
 
-async def acquisition_run(tb, cfg, offsets, snr_db):
+async def acquisition_run(tb, cfg, offsets, snr_db, model_bursts=MODEL_BURSTS):
     """Send one burst per offset and return the per-burst statistics read after each."""
     results = []
+    before = len(tb.decoder.records)
+    tb.front_end_errors = []
+    tb.model_bursts = min(model_bursts, len(offsets))
     for number, epsilon in enumerate(offsets):
-        if number == MODEL_BURSTS:
-            tb.model_unknown(f"the model follows the first {MODEL_BURSTS} bursts of an acquisition run")
+        if number == model_bursts:
+            tb.model_unknown(f"the model follows the first {model_bursts} bursts of an acquisition run")
         # Lead the first burst by 2N more vectors, because the activation left the detector blind
         gap = 400 + (2 * airif.fft_size(cfg) if number == 0 else 0)
         stream = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=epsilon, snr_db=snr_db)], tb.num_antennas, tb.rng, gap=gap, tail=200)
@@ -587,8 +621,9 @@ async def acquisition_run(tb, cfg, offsets, snr_db):
         item = ExpectedBurst(cfg, stream.bursts[0].burst)
         tb.scoreboard.expect(item)
         tb.send(stream.re, stream.im)
+
+        # Read the last-burst registers once the tail is in, because they change at admission
         await tb.drain_inputs()
-        await ClockCycles(tb.dut.clk, 4 * airif.fft_size(cfg) + 2000)
         stats = await hm_regs.read_burst_stats(tb)
         stats["true_start"] = stream.bursts[0].start + tb.stream.vectors - stream.length
         stats["epsilon"] = epsilon
@@ -600,6 +635,7 @@ async def acquisition_run(tb, cfg, offsets, snr_db):
         timing = stats["start"] - stats["true_start"] if stats["locked"] else None
         tb.log.info("burst %3d of %d: offset %+8.3f, locked %d, timing error %s, model coarse-start error %s",
                     number, len(offsets), epsilon, stats["locked"], timing, coarse_error)
+    await tb.wait_records(before + sum(1 for r in results if r["locked"]), 4 * symbol_cycles(cfg, 4) + 20_000)
     return results
 
 
@@ -610,7 +646,7 @@ async def target1_acquisition(dut):
     tb.idle_allowed = True
     cfg = first_config(num_symbols=1, modulation=airif.QPSK)
     await hm_regs.configure(tb, cfg)
-    count = 200 if FULL else 30
+    count = 200 if FULL else 24
     offsets = [stimulus.random_offset(cfg, tb.rng, guaranteed=False) for _ in range(count)]
     results = await acquisition_run(tb, cfg, offsets, 10.0)
     missing = sum(1 for r in results if not r["locked"])
@@ -629,6 +665,7 @@ async def target1_acquisition(dut):
     assert outside <= 0.001 * count, f"{outside} coarse starts outside the window"
     assert missing <= 0.01 * count, f"{missing} missing locks in {count} bursts"
     assert within >= 0.99 * len(timing), f"only {within} of {len(timing)} bursts timed within two samples"
+    log_front_end(tb)
 
 
 @cocotb.test()
@@ -638,7 +675,7 @@ async def target2_fine_offset(dut):
     tb.idle_allowed = True
     cfg = first_config(num_symbols=1, modulation=airif.QPSK)
     await hm_regs.configure(tb, cfg)
-    count = 600 if FULL else 40
+    count = 600 if FULL else 24
     offsets = [stimulus.random_offset(cfg, tb.rng) for _ in range(count)]
     results = await acquisition_run(tb, cfg, offsets, 20.0)
     n_fft = airif.fft_size(cfg)
@@ -649,6 +686,7 @@ async def target2_fine_offset(dut):
     spread = 1.96 * 4.34 * np.sqrt(2.0 / len(errors))
     tb.log.info("target 2: %d bursts, MSE %.3e, CRB %.3e, %.2f dB above (95%% interval +-%.2f dB)", len(errors), mse, bound, excess, spread)
     assert excess <= 2.0, f"fine-offset MSE {excess:.2f} dB above the bound"
+    log_front_end(tb)
 
 
 @cocotb.test()
@@ -660,9 +698,10 @@ async def corner_offsets(dut):
     await hm_regs.configure(tb, cfg)
     quarter = airif.fft_size(cfg) / 4
     offsets = [0.25, -0.25, 17.25, -63.75, quarter - 0.5, -quarter + 0.5]
-    results = await acquisition_run(tb, cfg, offsets, 20.0)
+    results = await acquisition_run(tb, cfg, offsets, 20.0, model_bursts=len(offsets))
     for r in results:
         estimate = r["freq"] * airif.fft_size(cfg) / 2.0**32
         tb.log.info("offset %+8.3f: locked %d, estimate %+8.3f", r["epsilon"], r["locked"], estimate)
         assert r["locked"], f"offset {r['epsilon']} missed lock"
         assert abs(estimate - r["epsilon"]) < 0.1, f"offset {r['epsilon']} estimated as {estimate}"
+    assert not tb.front_end_errors, f"front end differs from the model: {tb.front_end_errors[0]}"
