@@ -188,4 +188,18 @@ Burst activity
 --------------
 
 ``burst_active_o`` is high while the sequencer is not idle or a burst
-streams. hm_ingress uses it to freeze the AGC and to apply its drop rules.
+streams. hm_ingress uses it to freeze the AGC and the DC estimate and to
+apply its drop rules.
+
+hm_ctrl reads the sample stream directly from hm_ingress. The rise and the
+fall of ``burst_active_o`` are timed as follows, counting the clock edge that
+loads a sample into ``smp_o`` as edge 0.
+
+* Rise: the sequencer leaves idle at the edge after ``cand_valid`` and
+  ``burst_active_o`` is high from then on.
+* Fall: when the last sample of the vector that holds the last useful sample
+  of the burst's final data symbol is loaded at edge 0, hm_ctrl registers
+  its time index at edge 1, the symbol count reaches S at edge 2, and
+  ``burst_active_o`` is low right after edge 2. The first sample that
+  hm_ingress loads with ``burst_active_i`` low is therefore the one loaded
+  at edge 3.
