@@ -827,30 +827,30 @@ module hm_chest
   end
 
   a_desc_registered :
-  assert property (@(posedge clk_i) disable iff (checks_off) frame_start |-> desc_valid_q);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) frame_start |-> desc_valid_q);
   a_desc_with_first :
-  assert property (@(posedge clk_i) disable iff (checks_off) desc_valid_i == (bin_valid_i &&
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) desc_valid_i == (bin_valid_i &&
                                                                           bin_i.first));
   a_release_owned :
-  assert property (@(posedge clk_i) disable iff (checks_off) bank_release_i[0] |-> bank_valid_o[0]);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) bank_release_i[0] |-> bank_valid_o[0]);
   a_release_owned_1 :
-  assert property (@(posedge clk_i) disable iff (checks_off) bank_release_i[1] |-> bank_valid_o[1]);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) bank_release_i[1] |-> bank_valid_o[1]);
   a_read_ready :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
                    ch_rd_valid_i |-> bank_ready_o[ch_rd_bank_i]);
   a_divider_free :
-  assert property (@(posedge clk_i) disable iff (checks_off) take_second |-> !divider_busy);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) take_second |-> !divider_busy);
   a_start_queued :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
                    pass_start |-> state_q[pass_pick] == BankQueued);
   a_one_stream :
-  assert property (@(posedge clk_i) disable iff (checks_off) frame_start |-> !capture_q);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) frame_start |-> !capture_q);
   a_distinct_bursts :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
                    state_q[0] != BankFree && state_q[1] != BankFree
                    |-> !(burst_q[0] == burst_q[1] && replay_q[0] == replay_q[1]));
   a_phasor_expected :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
                    phasor_valid |-> state_q[phasor_bank] inside {
       BankRotate, BankFree, BankCes1, BankWait2});
   /* verilator lint_on SYNCASYNCNET */

@@ -602,17 +602,17 @@ module hm_chest_smooth
   assign checks_off = !rst_ni || $time == 0;
 
   a_start_idle :
-  assert property (@(posedge clk_i) disable iff (checks_off) start_i |-> state_q == PassIdle);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) start_i |-> state_q == PassIdle);
   a_span_legal :
-  assert property (@(posedge clk_i) disable iff (checks_off) start_i |-> smooth_span_i[0]);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) start_i |-> smooth_span_i[0]);
   a_write_in_range :
-  assert property (@(posedge clk_i) disable iff (checks_off) wr_en_o |-> (wr_addr_o & ~bin_mask_q)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) wr_en_o |-> (wr_addr_o & ~bin_mask_q)
                    == '0);
   a_read_in_range :
-  assert property (@(posedge clk_i) disable iff (checks_off) rd_en_o |-> (rd_addr_o & ~bin_mask_q)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) rd_en_o |-> (rd_addr_o & ~bin_mask_q)
                    == '0);
   a_done_after_scale :
-  assert property (@(posedge clk_i) disable iff (checks_off) done_o |-> $past(
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) done_o |-> $past(
       state_q == PassScale
   ));
   /* verilator lint_on SYNCASYNCNET */

@@ -194,11 +194,11 @@ module hm_phasor #(
   end
 
   a_in_known :
-  assert property (@(posedge clk_i) disable iff (checks_off) in_valid_i |-> !$isunknown(
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) in_valid_i |-> !$isunknown(
       {re_i, im_i}
   ));
   a_out_known :
-  assert property (@(posedge clk_i) disable iff (checks_off) out_valid_o |-> !$isunknown(
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) out_valid_o |-> !$isunknown(
       {cos_o, sin_o, angle_o}
   ));
   /* verilator lint_on SYNCASYNCNET */

@@ -182,13 +182,13 @@ module hm_cordic #(
   // verilog_format: off
   // Check that valid data is known
   a_valid_known :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       !$isunknown(out_valid_o));
   a_in_known :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       in_valid_i |-> !$isunknown({x_i, y_i, z_i}));
   a_out_known :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       out_valid_o |-> !$isunknown({x_o, y_o, z_o}));
   // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */

@@ -109,21 +109,21 @@ module hm_divider #(
   // verilog_format: off
   // Check the caller rules
   a_start_idle :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       start_i |-> !busy_o);
   a_divisor_nonzero :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       start_i |-> divisor_i != '0);
 
   // Check for one done pulse per division
   a_done_after_busy :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       done_o |-> !busy_o && $past(busy_o));
   a_done_pulse :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       done_o |=> !done_o);
   a_count_range :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       count_q <= CountStart);
   // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */

@@ -106,24 +106,24 @@ module hm_fifo #(
 
   // Check the occupancy
   a_no_push_full :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       push |-> count_q < CountFull);
   a_no_pop_empty :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       pop |-> count_q != '0);
   a_count_bound :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       count_q <= CountFull);
   a_count_step :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       count_q == $past(count_q) + CountWidth'($past(push)) - CountWidth'($past(pop)));
 
   // Check that the output holds under backpressure
   a_out_stable :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o));
   a_ctrl_known :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       !$isunknown(in_valid_i) && !$isunknown(out_ready_i));
   // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */

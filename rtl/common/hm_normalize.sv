@@ -101,10 +101,10 @@ module hm_normalize #(
   // verilog_format: off
   // Check the leading one unless the value was zero
   a_normalized :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       out_valid_o |-> norm_o[Width-1] || (norm_o == '0 && 32'(shift_o) == Width));
   a_shift_range :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       out_valid_o |-> 32'(shift_o) <= Width);
   // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */

@@ -231,10 +231,10 @@ module hm_recip #(
   // verilog_format: off
   // Check for a normalized divisor and a known result
   a_normalized :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       in_valid_i |-> d_i[Width-1]);
   a_out_known :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       out_valid_o |-> !$isunknown(q_o));
   // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */

@@ -86,27 +86,27 @@ module hm_skid #(
 
   // Check that ready means a free skid entry
   a_ready_skid :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       in_ready_q |-> !skid_valid_q);
   a_skid_behind_out :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       skid_valid_q |-> out_valid_q);
 
   // Check the AXI4-Stream rules on the output
   a_out_valid_held :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       out_valid_o && !out_ready_i |=> out_valid_o);
   a_out_data_stable :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       out_valid_o && !out_ready_i |=> $stable(out_data_o));
 
   // Check the AXI4-Stream rules on the input
   if (CheckInput) begin : g_check_input
     a_in_valid_held :
-    assert property (@(posedge clk_i) disable iff (checks_off)
+    assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
         in_valid_i && !in_ready_o |=> in_valid_i);
     a_in_data_stable :
-    assert property (@(posedge clk_i) disable iff (checks_off)
+    assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
         in_valid_i && !in_ready_o |=> $stable(in_data_i));
   end
   // verilog_format: on

@@ -65,7 +65,7 @@ module hm_valid_delay #(
         !rst_ni |-> q_o == '0);
   end
   a_known :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       !$isunknown(q_o));
   // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */

@@ -323,10 +323,10 @@ module hm_demap
 
   // AXI4-Stream master rules
   a_tvalid_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       m_tvalid_o && !m_tready_i |=> m_tvalid_o);
   a_tdata_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       m_tvalid_o && !m_tready_i |=> $stable(
       m_tdata_o
   ) && $stable(
@@ -337,23 +337,23 @@ module hm_demap
 
   // Record stream from hm_eq
   a_rec_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       rec_valid_i && !rec_ready_o |=> rec_valid_i && $stable(
       rec_i
   ));
 
   // The FIFO never refuses a beat from the pipeline
   a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       out_valid |-> fifo_in_ready);
   a_flight_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       32'(fifo_count) + 32'(in_flight) <= OutDepth);
 
   // LLR lanes stay in the symmetric range
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_range
     a_llr_symmetric :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
         m_tvalid_o && !m_tuser_o |-> m_tdata_o[HmLlrWidth*lane+:HmLlrWidth] != 6'b100000);
   end
   /* verilator lint_on SYNCASYNCNET */

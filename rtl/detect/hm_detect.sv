@@ -623,35 +623,37 @@ module hm_detect
 
   // Input samples in range
   a_antenna_range :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       smp_valid_i |-> 32'(smp_i.antenna) < NumAnt);
   a_input_known :
-  assert property (@(posedge clk_i) disable iff (checks_off) smp_valid_i |-> !$isunknown(smp_i));
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) smp_valid_i |-> !$isunknown(
+      smp_i
+  ));
 
   // Counters stay inside the window
   a_win_count_range :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       term_valid_q |-> win_base <= term_size);
   a_valid_count_range :
-  assert property (@(posedge clk_i) disable iff (checks_off) valid_count_q <= win_count_q);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) valid_count_q <= win_count_q);
   a_raw_count_range :
-  assert property (@(posedge clk_i) disable iff (checks_off) s1_valid_q |-> raw_base <= size_count(
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) s1_valid_q |-> raw_base <= size_count(
       fields_q.fft_log2
   ));
 
   // The set in use changes only at the first sample of a vector
   a_fields_at_vector_start :
-  assert property (@(posedge clk_i) disable iff (checks_off) !apply |=> $stable(
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) !apply |=> $stable(
       fields_q
   ) && $stable(
       mask_q
   ));
   a_restart_at_vector_start :
-  assert property (@(posedge clk_i) disable iff (checks_off) apply |-> !vector_open_q);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) apply |-> !vector_open_q);
 
   // A restart vector never has a valid window
   a_restart_window :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       s7_valid_q && s7_restart_q |-> !s7_window_q);
 
   // Sums match their terms, so the metric never exceeds one
@@ -661,7 +663,7 @@ module hm_detect
   assign abs_im = (SumWidth + 1)'(p_im_q[SumWidth-1] ? -p_im_q : p_im_q);
 
   a_correlation_bound :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       sums_valid_q |-> (abs_re << 1) <= (SumWidth + 1)'(energy_q) &&
       (abs_im << 1) <= (SumWidth + 1)'(energy_q));
   /* verilator lint_on SYNCASYNCNET */

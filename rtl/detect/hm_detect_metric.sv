@@ -288,7 +288,7 @@ module hm_detect_metric
 
   // The normalized correlation fits its 16 bits
   a_norm_fits :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       norm_valid |-> (shifted_re >>> NormDrop) == WideWidth'(norm_t'(shifted_re >>> NormDrop)) &&
       (shifted_im >>> NormDrop) == WideWidth'(norm_t'(shifted_im >>> NormDrop)));
   /* verilator lint_on SYNCASYNCNET */

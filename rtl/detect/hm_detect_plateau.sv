@@ -206,19 +206,19 @@ module hm_detect_plateau
 
   // One candidate per plateau, and never with a false alarm
   a_cand_or_false :
-  assert property (@(posedge clk_i) disable iff (checks_off) !(cand_valid_o && false_alarm_o));
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) !(cand_valid_o && false_alarm_o));
   a_raise_from_above :
-  assert property (@(posedge clk_i) disable iff (checks_off) raise |-> state_q == StateAbove);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) raise |-> state_q == StateAbove);
   a_raised_waits :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       state_q == StateRaised && !(valid_i && (!box_window || !arm_level))
       |=> state_q == StateRaised);
   a_state_legal :
-  assert property (@(posedge clk_i) disable iff (checks_off) state_q != 2'd3);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) state_q != 2'd3);
   a_hold_range :
-  assert property (@(posedge clk_i) disable iff (checks_off) since_q <= HoldDone);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) since_q <= HoldDone);
   a_armed_with_cand :
-  assert property (@(posedge clk_i) disable iff (checks_off) cand_valid_o |-> armed_o);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) cand_valid_o |-> armed_o);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

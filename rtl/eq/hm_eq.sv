@@ -377,12 +377,12 @@ module hm_eq
 
   // Data frames start only on a ready bank with its weights in place
   a_weights_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       ch_rd_valid_o |-> bank_ready_i[ch_rd_bank_o] && weight_ready[ch_rd_bank_o]);
 
   // Record stream handshake
   a_rec_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
       rec_o
   ));

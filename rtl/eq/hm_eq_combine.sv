@@ -476,10 +476,10 @@ module hm_eq_combine
 
   // Shift amounts inside the stated ranges
   a_shift_z_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       in_valid_i && in_use_i |-> int'(shift_z_i) >= -int'(MaxLeftShift));
   a_shift_d_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       in_valid_i && in_use_i |-> shift_d_i <= ShiftWidth'(42));
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -322,18 +322,18 @@ module hm_eq_intake
 
   // Descriptor beside every first beat, beats of a frame back to back
   a_desc_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       bin_valid_i && bin_i.first |-> desc_valid_i);
   a_frame_contiguous :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       s1_valid_q && !s1_bin_q.last |=> s1_valid_q && !s1_bin_q.first);
   a_antenna_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       bin_valid_i |-> 32'(bin_i.antenna) < NumAnt);
 
   // A data frame finds its bank ready
   a_bank_found :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       frame_valid_o && s1_desc_q.kind == HmFrameData && !alloc_discard_i |-> bank_found);
   /* verilator lint_on SYNCASYNCNET */
 `endif

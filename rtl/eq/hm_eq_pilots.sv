@@ -132,9 +132,9 @@ module hm_eq_pilots
 
   // A frame's pilots leave before the next frame's pilots start
   a_no_overlap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off) start_i |-> !sending_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0) start_i |-> !sending_q);
   a_pair_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       sending_q |-> send_pair_q <= send_last);
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -411,29 +411,29 @@ module hm_eq_readout
 
   // Buffer never overflows
   a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off) push |-> fifo_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0) push |-> fifo_in_ready);
   a_flight_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       32'(fifo_count) + 32'(in_flight_q) + 32'(held_valid_q) <= Depth);
   a_token_space :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       tok_valid_i |-> 32'(fifo_count) + 32'(in_flight_q) + 32'(held_valid_q) < Depth);
 
   // One token kind at a time, and an end mark only after a data beat
   a_token_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off) tok_valid_i |-> $onehot(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0) tok_valid_i |-> $onehot(
       {tok_header_i, tok_data_i, tok_end_i, tok_abort_i}
   ));
   a_end_has_data :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       exit_valid && exit_token.end_mark |-> held_valid_q);
   a_one_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       tok_valid_i && tok_abort_i |-> !abort_busy_q);
 
   // Record stream handshake
   a_rec_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
       head_entry
   ));
@@ -442,9 +442,9 @@ module hm_eq_readout
 
   // A dropped beat was never offered, and every burst end names one record
   a_drop_not_offered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off) drop |-> !offered_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0) drop |-> !offered_q);
   a_done_on_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       burst_done_o |-> rec_valid_o && rec_ready_i && rec_o.last);
   /* verilator lint_on SYNCASYNCNET */
 `endif

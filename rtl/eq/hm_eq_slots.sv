@@ -796,45 +796,45 @@ module hm_eq_slots
 
   // Every data frame finds a free slot, and the queues never overflow
   a_alloc_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       alloc |-> alloc_found && order_ready);
   a_corr_owed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       corr_valid_i |-> corr_queue_valid);
   a_corr_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       pilot_push |-> corr_queue_ready);
   a_corr_matches :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       corr_valid_i && corr_queue_valid |-> corr_i.burst_id == meta_q[corr_queue_head].burst_id &&
       corr_i.symbol == meta_q[corr_queue_head].symbol);
 
   // Credits pending plus slots held never pass the credit count
   a_credit_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       credits_q <= CreditWidth'(NumSlots));
   a_queue_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       32'(order_count) <= NumSlots && 32'(corr_queue_count) <= NumSlots);
   a_slots_and_credits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       32'(held_credits) <= NumSlots + 1);
 
   // Only a slot being read is released by the record stream
   a_release_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       release_i |-> state_q[release_slot_i] == SlotRead);
   a_fill_done_state :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       fill_done_i |-> state_q[fill_slot_i] == SlotFill);
   a_correction_state :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       corr_late_valid |-> state_q[corr_late_slot] == SlotWait);
   a_cut_pending_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       cut_take && !cut_hit && !cut_free_found |-> cut_spare_found);
   a_cut_pending_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       32'(pending_count) <= MaxPending);
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -176,10 +176,10 @@ module hm_eq_weights
 
   // A weight is complete only after it was requested
   a_done_requested :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       (done_q & ~requested_q) == '0);
   a_shift_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       recip_valid && back_current |-> recip_user.zeros <= ZeroWidth'(MantissaBits - 1));
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -420,51 +420,51 @@ module hm_fft_core
 
   // Descriptor beside every first beat
   a_desc_with_first :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       desc_valid_i == (rot_valid_i && rot_i.first));
 
   // Beats of a frame on consecutive clocks
   a_input_contiguous :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       in_open_q |-> rot_valid_i && !rot_i.first);
   a_input_quiet :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       !in_open_q && rot_valid_i |-> rot_i.first);
   a_input_last :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       in_open_q && rot_valid_i |-> rot_i.last == (in_remaining_q == BeatsWidth'(1)));
 
   // Antennas in ascending order as the descriptor says
   a_input_antenna :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       in_valid_q |-> in_antenna_q == lane_antenna(
       desc_q.ant_use, check_lane
   ));
 
   // Geometry changes only into an empty pipeline
   a_geometry_idle :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       desc_valid_i && (new_log2 != log2_q || new_lanes != lanes_q) |-> idle_o);
   a_geometry_legal :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       desc_valid_i |-> new_log2 >= HmFftLog2Width'(HmMinFftLog2) && 32'(new_log2) <= MaxLog2 &&
       new_lanes != '0);
 
   // Descriptor queue neither overflows nor runs dry
   a_desc_push :
-  assert property (@(posedge clk_i) disable iff (checks_off) in_valid_q && in_last_q |-> push_ready);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) in_valid_q && in_last_q |-> push_ready);
   a_desc_count :
-  assert property (@(posedge clk_i) disable iff (checks_off) 32'(desc_count) <= DescDepth);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) 32'(desc_count) <= DescDepth);
   a_desc_ready :
-  assert property (@(posedge clk_i) disable iff (checks_off) out_valid |-> head_valid);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) out_valid |-> head_valid);
 
   // Frame count in range
   a_frames_range :
-  assert property (@(posedge clk_i) disable iff (checks_off) frames_q <= FramesWidth'(DescDepth + 1));
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) frames_q <= FramesWidth'(DescDepth + 1));
 
   // No saturation at the output
   a_no_saturation :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       round_valid_q |-> (round_re_q >>> round_shift_q) <= RoundWidth'(BinMax) &&
       (round_re_q >>> round_shift_q) >= RoundWidth'(BinMin) &&
       (round_im_q >>> round_shift_q) <= RoundWidth'(BinMax) &&

@@ -148,11 +148,11 @@ module hm_fft_delay #(
 
   // Run-time length within the line
   a_length_range :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       length_i >= 1 && 32'(length_i) <= MaxLength);
   if (!UseFlops) begin : g_ram_checks
     a_ram_length :
-    assert property (@(posedge clk_i) disable iff (checks_off) length_i >= 4 && !length_i[0]);
+    assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) length_i >= 4 && !length_i[0]);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -45,7 +45,7 @@ module hm_fft_position #(
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
   a_lane_range :
-  assert property (@(posedge clk_i) disable iff (checks_off) valid_i |-> lane_o < lanes_i);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) valid_i |-> lane_o < lanes_i);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

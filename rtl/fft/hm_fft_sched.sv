@@ -434,29 +434,29 @@ module hm_fft_sched
   /* verilator lint_off SYNCASYNCNET */
   // Request held until taken
   a_req_stable :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       req_valid_o && !req_ready_i |=> req_valid_o && $stable(
       req_o
   ));
 
   // Credits never negative or above the pool
   a_credit_take :
-  assert property (@(posedge clk_i) disable iff (checks_off) take |-> credits_q != '0);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) take |-> credits_q != '0);
   a_credit_return :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       credit_i && !take |-> credits_q < CreditWidth'(HmSymbolCredits));
 
   // Frames in flight never negative
   a_flight_range :
-  assert property (@(posedge clk_i) disable iff (checks_off) frame_done_i |-> flight_q != '0 || take);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) frame_done_i |-> flight_q != '0 || take);
 
   // At most two bursts alive
   a_admit_room :
-  assert property (@(posedge clk_i) disable iff (checks_off) burst_valid_i |-> !(&entry_valid_q));
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) burst_valid_i |-> !(&entry_valid_q));
 
   // Lead within the frame
   a_threshold_range :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       decide_valid_q |-> decide_threshold_q >= 0);
   /* verilator lint_on SYNCASYNCNET */
 `endif

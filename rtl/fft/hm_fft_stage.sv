@@ -266,22 +266,22 @@ module hm_fft_stage #(
   /* verilator lint_off SYNCASYNCNET */
   // Frame positions in range
   a_mid_lane_range :
-  assert property (@(posedge clk_i) disable iff (checks_off) mid_valid_q |-> mid_lane_q < lanes_i);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) mid_valid_q |-> mid_lane_q < lanes_i);
 
   // A frame ends before the next one enters
   a_frame_end :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       in_valid_i && (in_lane + 1'b1 >= lanes_i) &&
       ((32'(in_vector) + 1) == (32'(1) << log2_i)) |=> !in_valid_i || in_first_i);
 
   // One frame start in flight through the delay line
   a_single_pending :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       in_valid_i && in_first_i |-> !pending_q || mid_start);
 
   // Frames enter on consecutive clocks
   a_frame_contiguous :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       mid_valid_q && remaining_q != '0 |=> mid_valid_q);
   /* verilator lint_on SYNCASYNCNET */
 `endif

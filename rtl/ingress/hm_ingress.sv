@@ -336,10 +336,10 @@ module hm_ingress
   // AXI4-Stream rules on every input
   for (genvar a = 0; a < NumAnt; a++) begin : g_axis_check
     a_tvalid_held :
-    assert property (@(posedge clk_i) disable iff (checks_off)
+    assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
         s_tvalid_i[a] && !s_tready_o[a] |=> s_tvalid_i[a]);
     a_tdata_stable :
-    assert property (@(posedge clk_i) disable iff (checks_off)
+    assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
         s_tvalid_i[a] && !s_tready_o[a] |=> $stable(
         s_tdata_i[a]
     ));
@@ -347,30 +347,32 @@ module hm_ingress
 
   // The join pops only lanes that hold a sample
   a_pop_valid :
-  assert property (@(posedge clk_i) disable iff (checks_off) (lane_pop & ~lane_valid) == '0);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) (lane_pop & ~lane_valid) == '0);
   a_emit_has_data :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       emit && !emit_subst |-> |(emit_onehot & lane_valid));
   a_onehot :
-  assert property (@(posedge clk_i) disable iff (checks_off) emit |-> $onehot(emit_onehot));
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) emit |-> $onehot(
+      emit_onehot
+  ));
 
   // Vectors are whole and the flush emits nothing
   a_no_emit_in_flush :
-  assert property (@(posedge clk_i) disable iff (checks_off) flushing |-> between_vectors && !emit);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) flushing |-> between_vectors && !emit);
 
   // Rejoin evidence only from idle samples
   a_revive_idle :
-  assert property (@(posedge clk_i) disable iff (checks_off) burst_active_i |=> revive_q == '0);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) burst_active_i |=> revive_q == '0);
 
   // Drops only during a burst, stalls only on active antennas
   a_drop_in_burst :
-  assert property (@(posedge clk_i) disable iff (checks_off) !burst_active_i |=> dropped_q == '0);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) !burst_active_i |=> dropped_q == '0);
   a_stall_active :
-  assert property (@(posedge clk_i) disable iff (checks_off) 1'b1 |=> (stalled_q & ~$past(
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) 1'b1 |=> (stalled_q & ~$past(
       active_mask
   )) == '0);
   a_flush_range :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       flush_count_q <= FlushWidth'(FlushClocks));
   /* verilator lint_on SYNCASYNCNET */
 `endif

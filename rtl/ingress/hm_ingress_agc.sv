@@ -92,11 +92,15 @@ module hm_ingress_agc
 
   // Frozen during a burst, one step per window
   a_frozen_in_burst :
-  assert property (@(posedge clk_i) disable iff (checks_off) burst_active_i |=> $stable(gain_q));
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) burst_active_i |=> $stable(
+      gain_q
+  ));
   a_step_on_window :
-  assert property (@(posedge clk_i) disable iff (checks_off) !window_end_i |=> $stable(gain_q));
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) !window_end_i |=> $stable(
+      gain_q
+  ));
   a_step_size :
-  assert property (@(posedge clk_i) disable iff (checks_off) 1'b1 |=> (gain_q >= $past(
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) 1'b1 |=> (gain_q >= $past(
       gain_q
   ) ? gain_q - $past(
       gain_q

@@ -295,16 +295,18 @@ module hm_ingress_cond
 
   // Samples are known and substituted ones are zero
   a_out_known :
-  assert property (@(posedge clk_i) disable iff (checks_off) smp_valid_o |-> !$isunknown(smp_o));
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) smp_valid_o |-> !$isunknown(
+      smp_o
+  ));
   a_subst_zero :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       smp_valid_o && smp_o.substituted |-> smp_o.re == '0 && smp_o.im == '0 && !smp_o.clipped);
   a_antenna_range :
-  assert property (@(posedge clk_i) disable iff (checks_off) valid_i |-> 32'(antenna_i) < NumAnt);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) valid_i |-> 32'(antenna_i) < NumAnt);
 
   // DC estimate frozen during a burst
   a_dc_frozen :
-  assert property (@(posedge clk_i) disable iff (checks_off) burst_active_i |=> $stable(
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) burst_active_i |=> $stable(
       dc_re_q
   ) && $stable(
       dc_im_q
@@ -313,13 +315,13 @@ module hm_ingress_cond
   // DC estimate inside the input range
   for (genvar a = 0; a < NumAnt; a++) begin : g_dc_check
     a_dc_range :
-    assert property (@(posedge clk_i) disable iff (checks_off)
+    assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
         dc_re_q[a] >= DcLow && dc_re_q[a] <= DcHigh && dc_im_q[a] >= DcLow && dc_im_q[a] <= DcHigh);
   end
 
   // Symbol period counter inside the period
   a_period_range :
-  assert property (@(posedge clk_i) disable iff (checks_off) $stable(
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) $stable(
       period_len
   ) && $past(
       period_q

@@ -379,30 +379,32 @@ module hm_nco
 
   // Descriptor with the first beat only
   a_desc_with_first :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       desc_valid_i |-> beat_valid_i && beat_i.first);
   a_first_has_desc :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       beat_valid_i && beat_i.first |-> desc_valid_i);
 
   // Frame starts far enough apart for the rebase
   a_frame_gap :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       desc_valid_i |=> !desc_valid_i [* MinFrameGap - 1]);
 
   // Output follows the input by the fixed latency
   a_latency :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       beat_valid_i ##Latency 1'b1 |-> rot_valid_o);
   a_out_desc_first :
-  assert property (@(posedge clk_i) disable iff (checks_off)
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       desc_valid_o |-> rot_valid_o && rot_o.first);
   a_out_known :
-  assert property (@(posedge clk_i) disable iff (checks_off) rot_valid_o |-> !$isunknown(rot_o));
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) rot_valid_o |-> !$isunknown(
+      rot_o
+  ));
 
   // Loaded context after a frame start
   a_loaded :
-  assert property (@(posedge clk_i) disable iff (checks_off) desc_valid_i |=> ctx_loaded_q[$past(
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) desc_valid_i |=> ctx_loaded_q[$past(
       start_sel
   )]);
   /* verilator lint_on SYNCASYNCNET */

@@ -548,15 +548,15 @@ module hm_track
   end
 
   a_desc_with_first :
-  assert property (@(posedge clk_i) disable iff (checks_off) pilot_desc_valid_i == (pilot_valid_i &&
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) pilot_desc_valid_i == (pilot_valid_i &&
                                                                                   pilot_i.first));
   a_frame_spacing :
-  assert property (@(posedge clk_i) disable iff (checks_off) pilot_valid_i && pilot_i.last |->
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) pilot_valid_i && pilot_i.last |->
                    32'(since_last_q) >= MinSpacing - 1);
   a_no_update :
-  assert property (@(posedge clk_i) disable iff (checks_off) !upd_valid_o);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) !upd_valid_o);
   a_pair_range :
-  assert property (@(posedge clk_i) disable iff (checks_off) pilot_valid_i |->
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) pilot_valid_i |->
                    32'(pilot_i.pair) < HmMaxPilotPairs);
   /* verilator lint_on SYNCASYNCNET */
 `endif
