@@ -132,7 +132,7 @@ def read_table():
 
 def write_table(rows):
     with TABLE.open("w", newline="") as handle:
-        handle.write("# Deliberate test bugs. Each row is applied to a copy of rtl/, never to the product.\n")
+        handle.write("# Deliberate test bugs. Each row is applied to a copy of rtl/ and never to the product.\n")
         writer = csv.DictWriter(handle, fieldnames=FIELDS)
         writer.writeheader()
         writer.writerows(rows)
@@ -140,6 +140,10 @@ def write_table(rows):
 
 def run_row(row, work):
     """Apply one row to a copy of rtl/ and run its test. Return the outcome."""
+    if row["waiver"].startswith("equivalent, proved by eqy"):
+        proof = subprocess.run([sys.executable, str(ROOT / "dv" / "mutants" / "eqy" / "prove.py"), row["id"]],
+                               cwd=ROOT, capture_output=True, text=True)
+        return "equivalent (eqy proof passed)" if proof.returncode == 0 else "eqy proof failed"
     copy = work / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -200,11 +204,16 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = pool.map(lambda row: (row, run_row(row, work)), rows)
         for row, outcome in outcomes:
-            waived = bool(row["waiver"])
-            note = f" (waived: {row['waiver']})" if waived else ""
+            proved = outcome.startswith("equivalent")
+            waived = bool(row["waiver"]) and not proved
+            note = f" (waived: {row['waiver']})" if waived and outcome != "killed" else ""
             print(f"mutants: {row['id']} {row['file']}:{row['line']} {outcome}{note}", flush=True)
-            if outcome != "killed" and not waived:
+            if outcome != "killed" and not proved and not waived:
                 failures += 1
+    waivers = [row["id"] for row in rows if row["waiver"] and not row["waiver"].startswith("equivalent, proved")]
+    print(f"mutants: waived rows {' '.join(waivers) or 'none'} ({len(waivers)} of at most 2)", flush=True)
+    if len(waivers) > 2:
+        failures += 1
     killed = len(rows) - failures
     print(f"mutants: {killed} passed, {failures} failed")
     return 1 if failures else 0

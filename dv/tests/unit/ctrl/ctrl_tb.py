@@ -257,6 +257,15 @@ def log(dut, text):
     dut._log.info(text)
 
 
+def watched(cycles):
+    """Register a test that fails once it has run for `cycles` clocks.
+
+    A fault that leaves a polling loop waiting forever then fails its own
+    test instead of stalling the whole run.
+    """
+    return cocotb.test(timeout_time=cycles * CLOCK_NS, timeout_unit="ns")
+
+
 async def setup(dut, enable=False, samples=False):
     """Start a test from reset, optionally with ENABLE set and samples flowing."""
     env = Env(dut)
@@ -327,7 +336,7 @@ for _i in range(16):
 READ_ONLY = [ID, BUILD, STATUS] + [CNT + 4 * i for i in range(8)] + [LB + 4 * i for i in range(5)]
 
 
-@cocotb.test()
+@watched(20_000)
 async def test_reset_values(dut):
     """Every register reads its reset value and the settings ports follow."""
     env = await setup(dut)
@@ -345,7 +354,7 @@ async def test_reset_values(dut):
         assert env.slot_tag(slot) == 0
 
 
-@cocotb.test()
+@watched(20_000)
 async def test_access_types(dut):
     """RW fields, byte strobes, read-only and unmapped addresses."""
     env = await setup(dut)
@@ -479,7 +488,7 @@ def rule_cases(build):
     return [(reason, cfg) for reason, cfg in cases]
 
 
-@cocotb.test()
+@watched(60_000)
 async def test_validator_rules(dut):
     """Each rule with a legal and an illegal set, then random sets against the model."""
     env = await setup(dut)
@@ -522,7 +531,7 @@ async def test_validator_rules(dut):
     log(dut, f"{len(cases)} sets checked, {rejects} rejected as the model predicts")
 
 
-@cocotb.test()
+@watched(20_000)
 async def test_commit_snapshot_and_busy(dut):
     """A shadow write and a second commit while a commit waits."""
     env = await setup(dut)
@@ -554,7 +563,7 @@ async def test_commit_snapshot_and_busy(dut):
     log(dut, "snapshot applied, shadow write and busy commit left it alone")
 
 
-@cocotb.test()
+@watched(30_000)
 async def test_activation_rules(dut):
     """Activation blocked by armed, a candidate, a streaming burst and a replay."""
     env = await setup(dut)
@@ -651,7 +660,7 @@ async def test_activation_rules(dut):
     assert await env.counter(CNT_BURSTS) == 2
 
 
-@cocotb.test()
+@watched(30_000)
 async def test_four_slots(dut):
     """Four bursts hold four slots and a fifth set waits for a free one."""
     env = await setup(dut, enable=True, samples=True)
@@ -692,7 +701,7 @@ async def test_four_slots(dut):
     env.samples_on = False
 
 
-@cocotb.test()
+@watched(20_000)
 async def test_sequencer_paths(dut):
     """Lock, missing lock in acquisition and in fine, false alarm and a newer candidate."""
     env = await setup(dut)
@@ -772,7 +781,7 @@ async def test_sequencer_paths(dut):
     env.samples_on = False
 
 
-@cocotb.test()
+@watched(200_000)
 async def test_preemption(dut):
     """A new burst cuts the old one at the last symbol boundary before its start."""
     env = await setup(dut, enable=True, samples=True)
@@ -826,7 +835,7 @@ async def test_preemption(dut):
     env.samples_on = False
 
 
-@cocotb.test()
+@watched(20_000)
 async def test_aborts(dut):
     """Overflow, loss of every antenna and the burst timeout."""
     env = await setup(dut, enable=True)
@@ -891,7 +900,7 @@ async def test_aborts(dut):
     log(dut, "burst timeout cut the burst after its arrived symbols")
 
 
-@cocotb.test()
+@watched(20_000)
 async def test_collisions(dut):
     """W1C against a new event, a read against an increment, clear against an event."""
     env = await setup(dut, enable=True)
@@ -922,7 +931,7 @@ async def test_collisions(dut):
     assert await env.counter(CNT_REJECTS) == 0
 
 
-@cocotb.test()
+@watched(20_000)
 async def test_apb_reset_alone(dut):
     """presetn in mid-operation resets only the APB side."""
     env = await setup(dut, enable=True)
@@ -975,7 +984,7 @@ async def test_apb_reset_alone(dut):
     env.samples_on = False
 
 
-@cocotb.test()
+@watched(20_000)
 async def test_block_reset_alone(dut):
     """rst_n in mid-operation returns every state to reset."""
     env = await setup(dut, enable=True, samples=True)
@@ -1006,7 +1015,7 @@ async def test_block_reset_alone(dut):
     log(dut, "rst_n restored every register and restarted the burst ids")
 
 
-@cocotb.test()
+@watched(20_000)
 async def test_access_after_reset(dut):
     """An access in the first cycle after each reset ends."""
     env = await setup(dut)
@@ -1034,7 +1043,7 @@ async def test_access_after_reset(dut):
             log(dut, f"{'write' if write else 'read'} right after {name} completed")
 
 
-@cocotb.test()
+@watched(20_000)
 async def test_commit_across_block_reset(dut):
     """A commit started while rst_n is held completes in the first cycle after it and applies."""
     env = await setup(dut)
@@ -1076,7 +1085,7 @@ async def test_commit_across_block_reset(dut):
     log(dut, "the first-cycle commit applied the reset set")
 
 
-@cocotb.test()
+@watched(500_000)
 async def test_random_traffic(dut):
     """Commits at random cycles against overlapping bursts: one set per burst, cuts by the rule."""
     env = await setup(dut, enable=True, samples=True)

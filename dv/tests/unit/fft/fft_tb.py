@@ -22,6 +22,16 @@ def log(message):
     cocotb.log.info(message)
 
 
+def watched(cycles):
+    """Register a test with a hard limit of `cycles` clocks.
+
+    The limits hold the HM_FULL runs too. A transform or scheduler that
+    stops moving then fails the test at the limit instead of hanging in a
+    wait for idle or for a request.
+    """
+    return cocotb.test(timeout_time=cycles * CLOCK_NS, timeout_unit="ns")
+
+
 def signed(value, bits):
     value = int(value)
     return value - (1 << bits) if value >> (bits - 1) else value
@@ -325,7 +335,7 @@ def slot_of(log2):
     return log2 % 4
 
 
-@cocotb.test()
+@watched(400_000)
 async def transform_sizes_and_antennas(dut):
     """Every size and antenna count, gaps and back to back, against the model."""
     clocked = await start(dut)
@@ -352,7 +362,7 @@ async def transform_sizes_and_antennas(dut):
     log(f"{len(frames)} frames matched the model bit for bit")
 
 
-@cocotb.test()
+@watched(50_000)
 async def transform_gaussian_and_small(dut):
     """Gaussian input for the SQNR bound and tiny input for a zero exponent."""
     clocked = await start(dut)
@@ -371,7 +381,7 @@ async def transform_gaussian_and_small(dut):
     bench.report()
 
 
-@cocotb.test()
+@watched(600_000)
 async def transform_geometry_changes(dut):
     """Sizes and antenna sets change between frames, each after idle."""
     clocked = await start(dut)
@@ -394,7 +404,7 @@ async def transform_geometry_changes(dut):
     log("geometry changes matched the model")
 
 
-@cocotb.test()
+@watched(20_000)
 async def transform_reset_mid_frame(dut):
     """A reset in the middle of traffic drops the frames in flight cleanly."""
     clocked = await start(dut)
@@ -694,7 +704,7 @@ async def sched_start(dut, **kwargs):
     return clocked, bench, slots
 
 
-@cocotb.test()
+@watched(300_000)
 async def sched_just_in_time(dut):
     """Frames start by the just-in-time rule, with a backlog and a drop."""
     clocked, bench, slots = await sched_start(dut, period=4, time_base=0)
@@ -754,7 +764,7 @@ async def sched_just_in_time(dut):
         dut.ant_dropped_i.value = 0
 
 
-@cocotb.test()
+@watched(30_000)
 async def sched_credits(dut):
     """Three credits, no request without one, one request per returned credit."""
     clocked, bench, slots = await sched_start(dut, period=4, time_base=0)
@@ -781,7 +791,7 @@ async def sched_credits(dut):
     log("every returned credit released exactly one request")
 
 
-@cocotb.test()
+@watched(20_000)
 async def sched_chest_wait(dut):
     """The first data frame waits for its burst's channel estimate."""
     clocked, bench, slots = await sched_start(dut, period=4, time_base=0)
@@ -805,7 +815,7 @@ async def sched_chest_wait(dut):
 CHEST_WAIT = 160
 
 
-@cocotb.test()
+@watched(30_000)
 async def sched_chest_early(dut):
     """The first data frame starts N + 160 clocks after CES2 entered, unless an older pass is open."""
     clocked, bench, slots = await sched_start(dut, period=4, time_base=0)
@@ -843,7 +853,7 @@ async def sched_chest_early(dut):
     log("first data frame issued once bank 0 was ready")
 
 
-@cocotb.test()
+@watched(200_000)
 async def sched_cut(dut):
     """A cut limits the burst; none_valid stops it; foreign cuts are ignored."""
     clocked, bench, slots = await sched_start(dut, period=4, time_base=0)
@@ -878,7 +888,7 @@ async def sched_cut(dut):
     log("a later burst runs whole after the cuts")
 
 
-@cocotb.test()
+@watched(50_000)
 async def sched_two_bursts(dut):
     """Two bursts alive: the old one's frames first, then the new one's."""
     clocked, bench, slots = await sched_start(dut, period=4, time_base=0)
@@ -904,7 +914,7 @@ async def sched_two_bursts(dut):
     log(f"old burst {len(old)} frames, then new burst {len(new)} frames")
 
 
-@cocotb.test()
+@watched(20_000)
 async def sched_lead_per_burst(dut):
     """A late burst admitted behind another starts within two divisions of its admission."""
     clocked, bench, slots = await sched_start(dut, period=4, time_base=0)
@@ -934,7 +944,7 @@ async def sched_lead_per_burst(dut):
     assert delay <= bound, f"first request {delay} clocks after admission, bound {bound}"
 
 
-@cocotb.test()
+@watched(60_000)
 async def sched_geometry_wait(dut):
     """A request of another geometry waits until the transform is empty."""
     clocked, bench, slots = await sched_start(dut, period=4, time_base=0)
@@ -957,7 +967,7 @@ async def sched_geometry_wait(dut):
     log(f"same-geometry request gaps: {same}")
 
 
-@cocotb.test()
+@watched(30_000)
 async def sched_reset_mid_burst(dut):
     """Reset in mid burst clears bursts and credits; a burst right after works."""
     clocked, bench, slots = await sched_start(dut, period=4, time_base=0)
