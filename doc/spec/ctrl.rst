@@ -89,6 +89,13 @@ An accepted set is applied in the first cycle in which all of these hold:
 * ``replay_pending_i`` is low, or the pending set has the same fft_log2,
   cp_len, sample_period and ant_mask as the active one.
 
+When replay is added, steady block-mode traffic could keep a replay pending
+for ever and so block a set with another geometry. While such a set waits
+for the replay to drain, every new burst will therefore run in successive
+mode with the fallback flag set, so that no further replay becomes pending.
+This version runs every burst in successive mode, so the rule has no effect
+yet.
+
 ``active_slot_o`` takes the new value on the next clock edge. In the same
 edge ``det_restart_o`` pulses for one clock if the new set differs from the
 old one in fft_log2, sample_period, ant_mask, det_threshold or det_plateau.

@@ -53,8 +53,17 @@ read, so a frame costs N times n_act clocks.
 The scheduler places every window ``HmWindowAdvance`` (4) samples early,
 inside the prefix. The linear phase that this adds across the bins is common
 to the channel-estimation and data symbols, so the channel estimate removes
-it. The advance absorbs a late coarse timing of up to two samples and the
-drift of the transmitter's sample clock over a long burst.
+it. The advance absorbs a late coarse timing of up to two samples and a
+moderate drift of the transmitter's sample clock.
+
+A long burst can drift further than the advance allows. At 20 ppm a burst
+of 1,023 symbols at N = 2048 and CP = 128 ends about 45 samples early, and a
+fixed window would then take in part of the next symbol. hm_track will
+therefore shift the read position of later frames by whole samples as the
+tracked pilot slope accumulates a drift of one sample, and will correct the
+phase ramp of every shift. This shift is not built yet. Until it is, a burst
+is received correctly only while its accumulated drift stays within the
+advance of four samples minus the timing error.
 
 The beats of one frame follow each other at one per clock in time order, the
 antennas of one time index consecutive. The descriptor travels beside the
