@@ -68,11 +68,12 @@ depend on time:
   leaves IDLE and ``burst_active`` rises one clock later, and the sample
   loaded at the next edge is the first one that skips the update. Clip
   periods start with the first vector whose first sample is frozen.
-* The specification does not say when ``burst_active`` falls after the last
-  useful sample of a burst. The model resumes the DC update with the sample
-  two clocks after it, which assumes that hm_ctrl counts the sample in the
-  clock in which it leaves hm_ingress. The RTL resumes one clock later, as
-  the results below show.
+* After an admitted burst, the DC update resumes with the sample loaded
+  three clocks after the last sample of the vector that holds the burst's
+  last useful sample (Control unit, Burst activity). After a candidate that
+  is not admitted, it resumes two clocks after the sequencer's result, which
+  the model places at the last sample of the vector in which the result
+  falls.
 * The detector restarts at the first vector after an activation that
   changes N, the antenna mask, the sample period, the threshold or the
   plateau length. With r the restart vector and f the latest refill of the
@@ -137,6 +138,8 @@ test_detect_restart_soon_after_refill       a restart less than N vectors after 
                                             refilled line, and the sums restart at the restart vector
 test_ingress_freeze_latency                 the first frozen sample is 29 clocks after the last sample of
                                             the candidate vector
+test_ingress_release_latency                after a burst the DC update resumes 3 clocks after the last
+                                            sample of its last useful vector
 test_receiver_end_to_end                    two bursts give exactly their records in order, and
                                             decode without error when the DC update is held off
 ==========================================  ==================================================================
@@ -200,8 +203,10 @@ test_stalled_antenna                   antenna 2 stops for good 100 vectors befo
 test_training_cut_by_new_burst         a training block cut halfway by a new burst; the new burst       S4
                                        leaves whole
 test_target1_acquisition               target 1 with 24 (200) bursts, each burst's coarse-start error   R11
-                                       logged against the window
-test_target2_fine_offset               target 2 with 24 (600) bursts, interval printed
+                                       logged against the window, start, grid offset and frequency
+                                       word of the first 3 (10) bursts equal to the model's
+test_target2_fine_offset               target 2 with 24 (600) bursts, interval printed, front end of
+                                       the first 3 (10) bursts equal to the model's
 test_corner_offsets                    offsets midway between grid points and at N/4 - 0.5, each
                                        burst's start, grid offset and frequency word equal to the
                                        model's
@@ -231,25 +236,25 @@ Top-level results
 
 The figures below come from the large build with the first configuration
 (N = 512, CP = 64, four antennas, one QPSK data symbol per burst, bursts 400
-vectors apart). The default counts run in ``make test``. The full counts
-run with ``HM_FULL=1``, which is what ``make test-full`` sets. The coarse
-start is the model's detector on each burst's own stream, because no
-register shows it.
+vectors apart). The coarse start is the model's detector on each burst's own
+stream, because no register shows it. The default counts run in ``make
+test``. The full counts run with ``HM_FULL=1``, which is what ``make
+test-full`` sets, for example ``HM_FULL=1 python3 -m pytest -s
+dv/tests/top/test_top.py -k target1``. The last column gives the commit of
+the RTL and testbench that produced each figure.
 
-=================================  ======  ============================================  ============================================
-figure                             bursts  result                                        command
-=================================  ======  ============================================  ============================================
-target 1, missing lock             24      0 of 24                                       ``make test``
-target 1, timing within 2 samples  24      24 of 24, every error 0                       ``make test``
-target 1, coarse outside window    24      0 of 24, every error 0                        ``make test``
-target 1, missing lock             200     0 of 200                                      ``HM_FULL=1 python3 -m pytest -s
-                                                                                         dv/tests/top/test_top.py -k target1``
-target 1, timing within 2 samples  200     200 of 200, every error 0                     as above
-target 1, coarse outside window    200     0 of 200, every error 0                       as above
-target 2, MSE above the CRB        24      +0.54 dB (95% interval +-2.46 dB)             ``make test``
-target 2, MSE above the CRB        600     +0.04 dB (95% interval +-0.49 dB)             ``HM_FULL=1 python3 -m pytest -s
-                                                                                         dv/tests/top/test_top.py -k target2``
-=================================  ======  ============================================  ============================================
+=================================  ======  ==================================  =======
+figure                             bursts  result                              commit
+=================================  ======  ==================================  =======
+target 1, missing lock             24      0 of 24                             3e90a0a
+target 1, timing within 2 samples  24      24 of 24, every error 0             3e90a0a
+target 1, coarse outside window    24      0 of 24, every error 0              3e90a0a
+target 1, missing lock             200     0 of 200                            3e90a0a
+target 1, timing within 2 samples  200     200 of 200, every error 0           3e90a0a
+target 1, coarse outside window    200     0 of 200, every error 0             3e90a0a
+target 2, MSE above the CRB        24      +0.54 dB (95% interval +-2.46 dB)   3e90a0a
+target 2, MSE above the CRB        600     +0.04 dB (95% interval +-0.49 dB)   0e06486
+=================================  ======  ==================================  =======
 
 With no failure in n bursts, the 95% upper bound on a failure rate is about
 300/n percent, so the 24-burst runs resolve 12.5% and the 200-burst run
@@ -258,17 +263,14 @@ run speaks to the 1% limit of target 1. The offsets of the 200-burst run
 spread from -127.9 to +127.7 subcarriers.
 
 Each acquisition run also compares LB_START, LB_COARSE and LB_FREQ of its
-first bursts (three by default, ten with ``HM_FULL=1``) with the model. The
-start and grid offset matched in every compared burst. The frequency word
-differed by 1 to 37 LSB in bursts 4, 5 and 6 of the 200-burst run and in
-burst 2 of the 24-burst target 1 run. These differences come from the DC
-state, which the model resumes 2 clocks after the last useful sample of a
-burst, because the specification does not state that latency. A model that
-resumes after 3 clocks reproduces every one of them. The target tests log
-the comparison, and test_corner_offsets asserts it. The two full runs in the
-table still asserted it, so pytest reported both as failed on this
-comparison alone, after each had met its target. The 600-burst target 2 run
-had no missing lock.
+first bursts (three by default, ten with ``HM_FULL=1``) with the model, and
+fails when one differs. At commit 3e90a0a every compared burst of the
+default target 1, target 2 and corner runs was equal to the model in all
+three fields, and so were all ten compared bursts of the 200-burst target 1
+run. The 600-burst target 2 run was not repeated. At commit 0e06486 it met
+its target with no missing lock, but pytest reported it as failed, because
+the model of that time resumed the DC update one clock too early and one
+compared frequency word differed.
 
 The corner offsets locked with the start, grid offset and frequency word of
 each equal to the model's, and every estimate was within 0.002 subcarrier
@@ -285,49 +287,74 @@ offset          estimate   locked
 -127.5          -127.500   yes
 ==============  =========  ========
 
-Run time
---------
+test_full_load_latency (``dv/tests/top/test_latency.py``) sends one
+24-symbol QPSK burst at the first configuration and measures each data
+symbol from its last sample at the ports to the last LLR of its record. At
+commit 3e90a0a the first CES1 request came 1,926 clocks after the last
+training sample (deadline 2,774), the worst symbol took 4,487 clocks and the
+last one 2,639 clocks, against a bound of 5,208 clocks (two symbol durations
+plus 600 clocks).
 
-The default top-level run is ``python3 -m pytest dv/tests/top/test_top.py``,
-one simulation per test on one Verilator build per build size. ``make test``
-places the whole file on one worker. With both builds already compiled it
-took 426 s of simulation on a shared 8-core machine with a load average of
-about 12. Each build adds about 100 s of compilation at three threads. The
-longest tests were:
+Default suite results
+---------------------
 
-=====================================  ========
-test                                   seconds
-=====================================  ========
-test_target2_fine_offset               93
-test_target1_acquisition               76
-test_corner_offsets                    33
-test_commit_one_cycle_before_burst     33
-test_output_backpressure               25
-test_back_to_back                      25
-test_random_bursts_all_modulations     21
-test_rst_n_mid_traffic                 19
-test_presetn_mid_traffic               17
-test_stalled_antenna                   15
-=====================================  ========
+The default top-level suite is ``python3 -m pytest dv/tests/top``. It holds
+the model self-tests, the latency test and one simulation per top-level
+test, on one Verilator build per build size. It was run serially in one
+process at commit 3e90a0a on a shared 8-core machine with a load average of
+8 to 12. The run took 581 s, which includes about 91 s to compile the small
+build, so the suite takes about 490 s with both builds compiled. Each build
+adds about 90 to 100 s of compilation at three threads. ``make test`` places
+each file on its own worker.
 
-Every other test takes less than 10 s. Under the same load the full target
-runs took 15 minutes (target 1) and 36 minutes (target 2).
+=====================================  ======  =======
+test                                   result  seconds
+=====================================  ======  =======
+the 40 model self-tests                pass    10
+test_full_load_latency                 pass    20
+test_smoke_burst                       pass    10
+test_random_bursts_all_modulations     pass    39
+test_back_to_back                      pass    30
+test_output_backpressure               pass    26
+test_rst_n_mid_traffic                 pass    18
+test_presetn_mid_traffic               pass    15
+test_random_initial_state, seed 11     pass    9
+test_random_initial_state, seed 12     xfail   2
+test_random_initial_state, seed 13     pass    11
+test_register_access                   pass    1
+test_register_rules                    pass    8
+test_interrupt_and_w1c                 pass    5
+test_commit_validation                 pass    8
+test_commit_one_cycle_before_burst     pass    71
+test_clipping_one_antenna              pass    8
+test_stalled_antenna                   pass    17
+test_training_cut_by_new_burst         pass    8
+test_target1_acquisition               pass    68
+test_target2_fine_offset               pass    66
+test_corner_offsets                    pass    29
+test_small_build_smoke                 pass    13
+=====================================  ======  =======
+
+The time of test_small_build_smoke excludes its compilation. The model
+self-test test_ingress_release_latency was added after this run, and the 41
+model self-tests then passed on their own in 17 s. The three acquisition
+tests were run again after they were made to fail on a front-end difference,
+and passed. Every record that the model predicted in these runs was equal to it
+in every header field and LLR. Under the same load the 200-burst target 1
+run took 12 minutes. The 600-burst target 2 run took 36 minutes at commit
+0e06486.
 
 Known failing tests
 -------------------
 
-These tests stay in the suite as expected failures.
+This test stays in the suite as an expected failure.
 
-* test_random_initial_state, seeds 11 and 12: an assertion fires at the
-  first clock edge, before the reset has reached the flops behind it. Seed
-  11 stops at time 0 on ``a_lane_range`` of the FFT position counter, and
-  seed 12 stops at the first clock edge on the wrapper's
-  ``a_ant_reset_quiet`` because an ``s_ant_tready`` is high while ``rst_n``
-  is low.
-* test_random_bursts_all_modulations: the header SNR of one record of the
-  third burst is one code off the model while every LLR matches. The
-  specification does not state when the DC update resumes after a burst,
-  and the DC state then differs by a fraction of an LSB.
+* test_random_initial_state, seed 12: at the first clock edge (12 ns), with
+  ``rst_n`` low since 1 ns, the assertion ``a_no_rec_in_reset`` of the
+  hm_eq readout fires and stops the simulation. A run of the same seed with
+  ``+verilator+noassert`` kept every ``s_ant_tready`` and ``m_llr_tvalid``
+  low from the first edge until after the release, and its burst left
+  bit-exact, so only the internal assertion fires.
 
 Cover points
 ------------
@@ -352,8 +379,9 @@ The following are not run, and the reason is given for each.
 
 * Target 3 and the EVM comparison with the float model need pilot tracking
   and the residual-offset loop, which are not built (R9, R10 slope part).
-* Target 4, the preemption sweep of R3 and the gap sweep of R2 need every
-  FFT size at the top level and the latency monitor, which is not written.
+* Target 4 over 300 bursts with commits at random cycles, the preemption
+  sweep of R3 and the gap sweep of R2 are not written. test_full_load_latency
+  checks the latency bound of target 4 for one burst at N = 512 only.
 * Replay store exactly full and one sample over (R4, R5 replay part, S5)
   need the replay path, which is not built.
 * The residual-offset loop, the pilot-pair estimate and the phase slope of

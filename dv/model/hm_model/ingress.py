@@ -16,12 +16,17 @@ AGC_MAX = 127
 # vector is on smp_o. The detector shows the candidate 27 clocks later, the
 # sequencer leaves IDLE and burst_active rises one clock after that, and the
 # sample loaded at the next edge is the first one that skips the update.
-# When burst_active falls is not stated. The model assumes that hm_ctrl counts
-# the last useful sample in the clock it leaves, so the count reaches S one
-# clock later and the sample loaded at the next edge updates again.
 DETECT_LATENCY_CLOCKS = 27
 FREEZE_LAG_CLOCKS = DETECT_LATENCY_CLOCKS + 2
-RELEASE_LAG_CLOCKS = 2
+
+# Resume after a streamed burst. hm_ctrl registers the time index of the last
+# sample of the burst's last useful vector one clock later, the symbol count
+# reaches S the clock after, and the next sample updates again.
+RELEASE_LAG_CLOCKS = 3
+
+# Resume after a candidate that is not admitted. The sequencer returns to IDLE
+# one clock after its result and the next sample updates again.
+IDLE_LAG_CLOCKS = 2
 
 
 def clipped(x):

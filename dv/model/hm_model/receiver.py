@@ -23,6 +23,7 @@ class Options:
     clip_limit: int = DEFAULT_CLIP_LIMIT
     freeze_lag: int = ingress.FREEZE_LAG_CLOCKS
     release_lag: int = ingress.RELEASE_LAG_CLOCKS
+    idle_lag: int = ingress.IDLE_LAG_CLOCKS
     num_antennas: int = 4
     enabled: bool = True
 
@@ -188,7 +189,7 @@ class Receiver:
                 self._preempt(traces)
                 end = last_sample_clock(trace.end_vector(), period, len(antennas)) + opts.release_lag
             else:
-                end = last_sample_clock(trace.done_vector, period, len(antennas)) + opts.release_lag
+                end = last_sample_clock(trace.done_vector, period, len(antennas)) + opts.idle_lag
             intervals.append((begin, end))
             changed = min(changed_at, begin) if traces and changed_at is not None else begin
         return traces, alarms, (y_re, y_im), antennas, intervals

@@ -421,6 +421,27 @@ def test_ingress_freeze_latency():
     assert int(np.argmax(frozen)) == candidate + 8
 
 
+def test_ingress_release_latency():
+    """After a burst the DC update resumes 3 clocks after the last sample of its last useful vector."""
+    rng = np.random.default_rng(13)
+    cfg = airif.make_config(num_symbols=2, modulation=airif.QPSK)
+    n_fft, cp, period = airif.fft_size(cfg), cfg["cp_len"], cfg["sample_period"]
+    stream = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=5.0, snr_db=30.0)], 4, rng)
+    traces, _, _, antennas, intervals = receiver.Receiver().front_end(stream.re, stream.im, [(0, cfg)])
+    start = stream.bursts[0].start
+    assert traces[0].start == start
+
+    # Place the last useful vector with e(S - 1) of the sequencer
+    last_vector = start + 2 * n_fft + (cfg["num_symbols"] + 2) * (n_fft + cp) - 1
+    last_clock = period * last_vector + len(antennas) - 1
+    print(f"last useful vector {last_vector}, its last sample at clock {last_clock}, freeze ends at clock {intervals[0][1]}")
+    assert intervals[0][1] == last_clock + 3
+
+    # Check which sample of the next vector updates first
+    updating = [not ingress.active_mask(last_vector + 2, a, period, intervals[:1])[last_vector + 1] for a in range(len(antennas))]
+    print(f"samples of vector {last_vector + 1} that update the DC state: {updating}")
+    assert updating == [False, False, True, True]
+
 def test_receiver_end_to_end():
     """run_stream returns one whole record per data symbol of each burst, and decodes with the DC update held off."""
     rng = np.random.default_rng(12)

@@ -51,17 +51,7 @@ def test_smoke_burst():
     run_top("smoke_burst")
 
 
-# The specification does not say when burst_active falls after the last useful
-# sample, so the model cannot place where the DC update resumes. The DC state
-# then drifts by a fraction of an LSB per burst and moves a later header SNR.
-dc_resume = pytest.mark.xfail(
-    reason="DC update resume latency after a burst is not specified; a later burst's header SNR is one code off",
-    strict=False,
-)
-
-
 @needs_top
-@dc_resume
 def test_random_bursts_all_modulations():
     run_top("random_bursts_all_modulations")
 
@@ -86,17 +76,16 @@ def test_presetn_mid_traffic():
     run_top("presetn_mid_traffic")
 
 
-# Seeds 11 and 12 stop in the first clock edges after time 0. Seed 11 trips
-# a_lane_range in the FFT position counter at time 0, and seed 12 sees
-# s_ant_tready high at the first edge while rst_n is low (a_ant_reset_quiet).
+# Seed 12 stops at the first clock edge, with rst_n low since 1 ns, on
+# a_no_rec_in_reset of the hm_eq readout.
 initial_state = pytest.mark.xfail(
-    reason="an assertion fires at the first clock edge from the random initial state, before the reset has acted",
+    reason="a_no_rec_in_reset in hm_eq readout fires at the first clock edge while rst_n is low",
     strict=False,
 )
 
 
 @needs_top
-@pytest.mark.parametrize("seed", [pytest.param(11, marks=initial_state), pytest.param(12, marks=initial_state), 13])
+@pytest.mark.parametrize("seed", [11, pytest.param(12, marks=initial_state), 13])
 def test_random_initial_state(seed):
     run_top("smoke_burst", seed=seed)
 

@@ -582,11 +582,12 @@ def check_front_end(tb, stats):
             tb.scoreboard.error(tb.front_end_errors[-1])
 
 
-def log_front_end(tb):
-    """Report the front-end comparison of a target run, which corner_offsets asserts."""
+def report_front_end(tb):
+    """Report the front-end comparison of an acquisition run and fail on a difference."""
     tb.log.info("front end equal to the model in %d of %d bursts", tb.model_bursts - len(tb.front_end_errors), tb.model_bursts)
     for text in tb.front_end_errors:
         tb.log.warning("front end: %s", text)
+    assert not tb.front_end_errors, f"front end differs from the model: {tb.front_end_errors[0]}"
 
 
 def model_coarse_error(cfg, stream, num_antennas):
@@ -665,7 +666,7 @@ async def target1_acquisition(dut):
     assert outside <= 0.001 * count, f"{outside} coarse starts outside the window"
     assert missing <= 0.01 * count, f"{missing} missing locks in {count} bursts"
     assert within >= 0.99 * len(timing), f"only {within} of {len(timing)} bursts timed within two samples"
-    log_front_end(tb)
+    report_front_end(tb)
 
 
 @cocotb.test()
@@ -686,7 +687,7 @@ async def target2_fine_offset(dut):
     spread = 1.96 * 4.34 * np.sqrt(2.0 / len(errors))
     tb.log.info("target 2: %d bursts, MSE %.3e, CRB %.3e, %.2f dB above (95%% interval +-%.2f dB)", len(errors), mse, bound, excess, spread)
     assert excess <= 2.0, f"fine-offset MSE {excess:.2f} dB above the bound"
-    log_front_end(tb)
+    report_front_end(tb)
 
 
 @cocotb.test()
@@ -704,4 +705,4 @@ async def corner_offsets(dut):
         tb.log.info("offset %+8.3f: locked %d, estimate %+8.3f", r["epsilon"], r["locked"], estimate)
         assert r["locked"], f"offset {r['epsilon']} missed lock"
         assert abs(estimate - r["epsilon"]) < 0.1, f"offset {r['epsilon']} estimated as {estimate}"
-    assert not tb.front_end_errors, f"front end differs from the model: {tb.front_end_errors[0]}"
+    report_front_end(tb)
