@@ -1,0 +1,138 @@
+# Synthesis and layout in the OpenROAD flow, IHP SG13G2 at 96 MHz
+
+SYN_DIR   := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+ROOT_DIR  := $(abspath $(SYN_DIR)/..)
+RTL_DIR   := $(ROOT_DIR)/rtl
+BUILD_DIR := $(ROOT_DIR)/build/syn
+
+FLOW_HOME ?= /opt/orfs/flow
+PDK_ROOT  ?= /opt/pdk
+NUM_CORES ?= 3
+PYTHON    ?= python3
+
+# Build and file list of the full-size synthesis
+SYNTH_BUILD    ?= large
+SYNTH_FILELIST ?= $(RTL_DIR)/hm_$(SYNTH_BUILD).f
+
+# Unit and build of the layout run
+PNR_TOP      ?= hm_ctrl
+PNR_BUILD    ?= large
+PNR_FILELIST ?= $(RTL_DIR)/hm_$(PNR_BUILD).f
+
+# Worst paths listed per corner
+PATH_COUNT ?= 10
+
+# Keep the hierarchy of the full design above about 1,000 NAND2 gates. Flat,
+# the optimization loop after technology mapping ran for over 40 minutes on
+# the whole receiver without finishing.
+SYNTH_FLOW_ARGS ?= SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000
+
+export FLOW_HOME PDK_ROOT NUM_CORES
+export TMPDIR := /tmp
+
+RAM_FILES := $(SYN_DIR)/ram/hm_ram_macro_pkg.sv \
+             $(SYN_DIR)/ram/hm_ram_sp_macro.sv \
+             $(SYN_DIR)/ram/hm_ram_tp_macro.sv
+
+# Make every path of a file list absolute, dropping comments and defines
+#   $(1) source list, $(2) output list, $(3) files put first, $(4) more sed expressions
+define make_filelist
+	@mkdir -p $(dir $(2))
+	@echo "syn: file list $(2) from $(1)"
+	@{ printf '%s\n' $(3); \
+	  sed -e '/^\/\//d' -e '/^+define+/d' -e '/^[[:space:]]*$$/d' $(4) \
+	      -e 's#^\([^/]\)#$(RTL_DIR)/\1#' $(1); } > $(2)
+endef
+
+# Swap the RAM wrappers for their synthesis views
+SWAP_RAMS := -e 's\#^common/hm_ram_sp\.sv$$\#$(SYN_DIR)/ram/hm_ram_sp.sv\#' \
+             -e 's\#^common/hm_ram_1r1w\.sv$$\#$(SYN_DIR)/ram/hm_ram_1r1w.sv\#'
+
+# Call the flow in its own work folder
+#   $(1) work folder, $(2) top module, $(3) file list, $(4) build file list, $(5) target
+define run_flow
+	$(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(SYN_DIR)/config.mk \
+	  WORK_HOME=$(1) \
+	  HM_SYN_DIR=$(SYN_DIR) \
+	  HM_TOP=$(2) \
+	  HM_VERILOG_FILES="$$(tr '\n' ' ' < $(3))" \
+	  HM_DEFINES="$$(sed -n 's/^+define+/-D /p' $(4))" \
+	  $(5)
+endef
+
+SYNTH_WORK    := $(BUILD_DIR)/synth_$(SYNTH_BUILD)
+SYNTH_LIST    := $(SYNTH_WORK)/files.f
+SYNTH_NETLIST := $(SYNTH_WORK)/results/ihp-sg13g2/hm_top/base/1_2_yosys.v
+PNR_WORK      := $(BUILD_DIR)/pnr_$(PNR_TOP)_$(PNR_BUILD)
+PNR_LIST      := $(PNR_WORK)/files.f
+
+.PHONY: synth synth-flow synth-sta synth-units ramlist ramcheck pnr clean
+
+# Full design through synthesis, then timing at both corners
+synth: synth-flow synth-sta ramlist
+
+synth-flow:
+	$(call make_filelist,$(SYNTH_FILELIST),$(SYNTH_LIST),$(RAM_FILES),$(SWAP_RAMS))
+	@echo "syn: synthesizing hm_top, $(SYNTH_BUILD) build, in $(SYNTH_WORK)"
+	$(call run_flow,$(SYNTH_WORK),hm_top,$(SYNTH_LIST),$(SYNTH_FILELIST),$(SYNTH_FLOW_ARGS) synth)
+
+synth-sta:
+	@echo "syn: timing $(SYNTH_NETLIST)"
+	HM_TOP=hm_top HM_NETLIST=$(SYNTH_NETLIST) HM_PATH_COUNT=$(PATH_COUNT) \
+	  openroad -no_init -exit $(SYN_DIR)/sta.tcl 2>&1 | tee $(SYNTH_WORK)/sta.log
+
+# Every unit of the large build synthesized and timed on its own, in order
+UNITS ?= hm_eq hm_track hm_fft hm_chest hm_acq hm_detect hm_fine hm_nco hm_ingress hm_ctrl \
+         hm_demap
+UNITS_WORK := $(BUILD_DIR)/synth_units
+
+synth-units:
+	$(call make_filelist,$(SYNTH_FILELIST),$(UNITS_WORK)/files.f,$(RAM_FILES),$(SWAP_RAMS))
+	@failed=""; \
+	for unit in $(UNITS); do \
+	  echo "syn: synthesizing $$unit in $(UNITS_WORK)/$$unit"; \
+	  $(call run_flow,$(UNITS_WORK)/$$unit,$$unit,$(UNITS_WORK)/files.f,$(SYNTH_FILELIST),synth) \
+	    > $(UNITS_WORK)/$$unit.log 2>&1 || { failed="$$failed $$unit"; continue; }; \
+	  grep -B3 "Chip area for" $(UNITS_WORK)/$$unit/reports/ihp-sg13g2/$$unit/base/synth_stat.txt \
+	    | grep -E "cells|Chip area"; \
+	  HM_TOP=$$unit HM_PATH_COUNT=$(PATH_COUNT) \
+	    HM_NETLIST=$(UNITS_WORK)/$$unit/results/ihp-sg13g2/$$unit/base/1_2_yosys.v \
+	    openroad -no_init -exit $(SYN_DIR)/sta.tcl > $(UNITS_WORK)/$$unit.sta.log 2>&1 \
+	    || failed="$$failed $$unit"; \
+	  grep "^worst slack" $(UNITS_WORK)/$$unit.sta.log; \
+	done; \
+	if [ -n "$$failed" ]; then echo "syn: failed:$$failed"; exit 1; fi
+
+# Memories of the elaborated design and the macros they map to
+ramlist:
+	$(call make_filelist,$(SYNTH_FILELIST),$(SYNTH_LIST),$(RAM_FILES),$(SWAP_RAMS))
+	$(call make_filelist,$(SYNTH_FILELIST),$(SYNTH_WORK)/rtl_files.f)
+	$(PYTHON) $(SYN_DIR)/ramlist.py --filelist $(SYNTH_LIST) \
+	  --rtl-filelist $(SYNTH_WORK)/rtl_files.f \
+	  --defines "$$(sed -n 's/^+define+//p' $(SYNTH_FILELIST))" \
+	  --work $(SYNTH_WORK) | tee $(SYNTH_WORK)/ramlist.txt
+
+# Random check of the synthesis RAM views on the IHP functional models
+SRAM_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+CHECK_DIR   := $(BUILD_DIR)/ramcheck
+
+ramcheck:
+	@echo "syn: building the RAM check in $(CHECK_DIR)"
+	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -DFUNCTIONAL \
+	  --top-module hm_ram_check_top -Mdir $(CHECK_DIR) \
+	  $(RTL_DIR)/pkg/hm_pkg.sv $(RAM_FILES) $(SYN_DIR)/ram/hm_ram_sp.sv \
+	  $(SYN_DIR)/ram/hm_ram_1r1w.sv $(wildcard $(SRAM_MODELS)/RM_IHPSG13_*P_core_*.v) \
+	  $(wildcard $(SRAM_MODELS)/RM_IHPSG13_*P_*x*.v) \
+	  $(SYN_DIR)/ram/check/hm_ram_check.sv $(SYN_DIR)/ram/check/hm_ram_check_top.sv \
+	  > $(CHECK_DIR).log 2>&1 || { tail -20 $(CHECK_DIR).log; exit 1; }
+	$(CHECK_DIR)/Vhm_ram_check_top
+
+# One unit through the whole flow to GDS
+pnr:
+	$(call make_filelist,$(PNR_FILELIST),$(PNR_LIST),$(RAM_FILES),$(SWAP_RAMS))
+	@echo "syn: layout of $(PNR_TOP), $(PNR_BUILD) build, in $(PNR_WORK)"
+	$(call run_flow,$(PNR_WORK),$(PNR_TOP),$(PNR_LIST),$(PNR_FILELIST),)
+
+clean:
+	rm -rf $(BUILD_DIR)

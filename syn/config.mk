@@ -1,0 +1,50 @@
+# OpenROAD flow configuration for IHP SG13G2
+#
+# The Makefile beside this file sets HM_TOP, HM_VERILOG_FILES and
+# HM_DEFINES before it calls the flow.
+
+export PLATFORM        = ihp-sg13g2
+export DESIGN_NAME     = $(HM_TOP)
+export DESIGN_NICKNAME = $(HM_TOP)
+
+export VERILOG_FILES   = $(HM_VERILOG_FILES)
+export VERILOG_DEFINES = $(HM_DEFINES)
+export SDC_FILE        = $(HM_SYN_DIR)/constraint.sdc
+
+# Front end and synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ABC_CLOCK_PERIOD_IN_PS = 10416
+
+# Allow the constant tables (twiddle and sine ROMs, up to 32 kbit) past the
+# memory limit. They become logic, and every RAM over 4,096 bits is
+# already a macro behind the RAM wrapper.
+export SYNTH_MEMORY_MAX_BITS = 32768
+
+# SRAM macros
+HM_SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+HM_SRAM_NAMES = $(basename $(notdir $(wildcard $(HM_SRAM_DIR)/lef/*.lef)))
+
+export ADDITIONAL_LEFS      = $(foreach m,$(HM_SRAM_NAMES),$(HM_SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_GDS       = $(foreach m,$(HM_SRAM_NAMES),$(HM_SRAM_DIR)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS = $(wildcard $(HM_SRAM_DIR)/lib/*_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS  = $(wildcard $(HM_SRAM_DIR)/lib/*_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(wildcard $(HM_SRAM_DIR)/lib/*_fast_1p32V_m55C.lib)
+export ADDITIONAL_LIBS      = $(ADDITIONAL_TYP_LIBS)
+
+# Corners (1.08 V at 125 C and 1.32 V at -40 C for the cells)
+export CORNERS = slow fast
+
+# Floorplan, power grid and placement
+export CORE_UTILIZATION  ?= 40
+export PLACE_DENSITY     ?= 0.60
+export MACRO_PLACE_HALO  ?= 20 20
+export PDN_TCL            = $(HM_SYN_DIR)/pdn.tcl
+export TNS_END_PERCENT    = 100
+
+# Timing repair
+export HOLD_SLACK_MARGIN  = 0.2
+export SETUP_SLACK_MARGIN = 0.05
+
+# Fill and taps
+export USE_FILL = 1

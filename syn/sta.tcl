@@ -1,0 +1,71 @@
+# Timing of the synthesized netlist at the slow and fast corners
+
+set syn_dir [file dirname [info script]]
+set platform_dir $::env(FLOW_HOME)/platforms/ihp-sg13g2
+set sram_dir $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+set path_count $::env(HM_PATH_COUNT)
+
+# Read the technology, the cells and the macros of both corners
+puts "sta: reading LEF and Liberty"
+read_lef $platform_dir/lef/sg13g2_tech.lef
+read_lef $platform_dir/lef/sg13g2_stdcell.lef
+foreach lef [lsort [glob $sram_dir/lef/*.lef]] {
+  read_lef $lef
+}
+define_corners slow fast
+read_liberty -corner slow $platform_dir/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+read_liberty -corner fast $platform_dir/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
+foreach lib [lsort [glob $sram_dir/lib/*_slow_1p08V_125C.lib]] {
+  read_liberty -corner slow $lib
+}
+foreach lib [lsort [glob $sram_dir/lib/*_fast_1p32V_m55C.lib]] {
+  read_liberty -corner fast $lib
+}
+
+# Link the netlist
+puts "sta: linking $::env(HM_TOP)"
+read_verilog $::env(HM_NETLIST)
+link_design $::env(HM_TOP)
+read_sdc $syn_dir/constraint.sdc
+source $platform_dir/setRC.tcl
+
+# Rebuild the buffering as the floorplan step does. The mapped netlist drives
+# some nets through long chains of small buffers and others with hundreds of
+# loads, and either would hide the logic paths. No wires are placed, so the
+# wire delay is left out.
+puts "sta: rebuffering"
+set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
+remove_buffers
+repair_design -pre_placement
+
+# Time data pins only. The reset nets have no buffer tree before placement,
+# so their recovery and removal checks are left to the layout flow.
+set sta_recovery_removal_checks_enabled 0
+
+# Split the paths by where they start and end, because the port delays of a
+# unit are only an estimate of its neighbours
+set registers [all_registers]
+group_path -name reg_to_reg -from $registers -to $registers
+group_path -name input_to_reg -from [all_inputs] -to $registers
+group_path -name reg_to_output -from $registers -to [all_outputs]
+group_path -name input_to_output -from [all_inputs] -to [all_outputs]
+
+# Report the worst paths of one check at one corner
+proc report_corner {check corner path_count} {
+  puts "sta: $check paths at the $corner corner"
+  report_checks -path_delay $check -scenes $corner -format slack_only -digits 3
+  report_checks -path_delay $check -scenes $corner -format summary \
+    -group_path_count $path_count -digits 3
+  report_checks -path_delay $check -scenes $corner -fields {fanout capacitance slew} -digits 3
+}
+
+report_corner max slow $path_count
+report_corner min fast $path_count
+
+# Report the totals over both corners
+puts "sta: totals"
+report_worst_slack -max -digits 3
+report_worst_slack -min -digits 3
+report_tns -max -digits 3
+report_tns -min -digits 3
+puts "sta: done"
