@@ -319,7 +319,7 @@ test_output_backpressure               pass    26
 test_rst_n_mid_traffic                 pass    18
 test_presetn_mid_traffic               pass    15
 test_random_initial_state, seed 11     pass    9
-test_random_initial_state, seed 12     xfail   2
+test_random_initial_state, seed 12     pass    11
 test_random_initial_state, seed 13     pass    11
 test_register_access                   pass    1
 test_register_rules                    pass    8
@@ -347,14 +347,12 @@ run took 12 minutes. The 600-burst target 2 run took 36 minutes at commit
 Known failing tests
 -------------------
 
-This test stays in the suite as an expected failure.
-
-* test_random_initial_state, seed 12: at the first clock edge (12 ns), with
-  ``rst_n`` low since 1 ns, the assertion ``a_no_rec_in_reset`` of the
-  hm_eq readout fires and stops the simulation. A run of the same seed with
-  ``+verilator+noassert`` kept every ``s_ant_tready`` and ``m_llr_tvalid``
-  low from the first edge until after the release, and its burst left
-  bit-exact, so only the internal assertion fires.
+No top-level test is expected to fail. Seed 12 of test_random_initial_state
+failed until the assertions that check ports in reset waited for the third
+clock edge in reset, and the release check of the reset synchronizer waited
+for two edges after the reset was seen. A reset net that powers up low has no
+falling edge in simulation, so its flops clear only at the first clock edge.
+After those changes seed 12 passes bit-exact.
 
 Cover points
 ------------

@@ -54,9 +54,11 @@ module hm_reset_sync #(
 
   // verilog_format: off
   // Check that release never comes sooner than two edges
+  // The flops of the synchronous mode hold power-up values until two edges
+  // have passed in reset, so the check waits for them
   a_release_delay :
   assert property (@(posedge clk_i) disable iff (!reset_seen)
-      $rose(rst_no) |-> $past(rst_ni) && $past(rst_ni, 2));
+      $rose(rst_no) && $past(reset_seen, 2) |-> $past(rst_ni) && $past(rst_ni, 2));
 
   if (SyncAssert) begin : g_check_sync
     a_sync_release :

@@ -316,10 +316,13 @@ module hm_demap
   end
 
   // Output port closed in reset
+  // Wait for the third edge in reset, because a reset net that powers up
+  // low has no falling edge in simulation and its flops clear only at a
+  // clock edge
   a_tvalid_in_reset :
-  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !m_tvalid_o);
+  assert property (@(posedge clk_i) !rst_ni [*3] |-> !m_tvalid_o);
   a_ready_in_reset :
-  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !rec_ready_o);
+  assert property (@(posedge clk_i) !rst_ni [*3] |-> !rec_ready_o);
 
   // AXI4-Stream master rules
   a_tvalid_held :

@@ -437,8 +437,11 @@ module hm_eq_readout
       rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
       head_entry
   ));
+  // Wait for the third edge in reset, because a reset net that powers up
+  // low has no falling edge in simulation and its flops clear only at a
+  // clock edge
   a_no_rec_in_reset :
-  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !rec_valid_o);
+  assert property (@(posedge clk_i) !rst_ni [*3] |-> !rec_valid_o);
 
   // A dropped beat was never offered, and every burst end names one record
   a_drop_not_offered :

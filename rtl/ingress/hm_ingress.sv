@@ -328,10 +328,13 @@ module hm_ingress
   end
 
   // Closed while in reset
+  // Wait for the third edge in reset, because a reset net that powers up
+  // low has no falling edge in simulation and its flops clear only at a
+  // clock edge
   a_tready_in_reset :
-  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> s_tready_o == '0);
+  assert property (@(posedge clk_i) !rst_ni [*3] |-> s_tready_o == '0);
   a_quiet_in_reset :
-  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !smp_valid_o);
+  assert property (@(posedge clk_i) !rst_ni [*3] |-> !smp_valid_o);
 
   // AXI4-Stream rules on every input
   for (genvar a = 0; a < NumAnt; a++) begin : g_axis_check

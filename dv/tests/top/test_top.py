@@ -76,16 +76,8 @@ def test_presetn_mid_traffic():
     run_top("presetn_mid_traffic")
 
 
-# Seed 12 stops at the first clock edge, with rst_n low since 1 ns, on
-# a_no_rec_in_reset of the hm_eq readout.
-initial_state = pytest.mark.xfail(
-    reason="a_no_rec_in_reset in hm_eq readout fires at the first clock edge while rst_n is low",
-    strict=False,
-)
-
-
 @needs_top
-@pytest.mark.parametrize("seed", [11, pytest.param(12, marks=initial_state), 13])
+@pytest.mark.parametrize("seed", [11, 12, 13])
 def test_random_initial_state(seed):
     run_top("smoke_burst", seed=seed)
 

@@ -66,10 +66,71 @@ needs and then runs `make lint`, `make elab`, `make test` and `make mutants`.
 
 ## Measured results
 
-Figures are filled in only where a make target measured them.
+Every figure below comes from a test on fixed seeds, run by the make target
+named beside it. The test plan (`doc/testplan.rst`) has the per-test detail.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
+| 1. acquisition, missing lock | at most 1% of 200 bursts (N = 512, 10 dB AWGN, offsets over the full range) | 0 of 200 | `make test-full` |
+| 1. acquisition, timing | within two samples in 99% | 200 of 200, every error 0 | `make test-full` |
+| 1. acquisition, fast run | same conditions, 24 bursts | 0 missing, 24 of 24 within two samples | `make test` |
+| 2. fine offset at 20 dB | MSE within 2 dB of the Cramer-Rao bound | +0.04 dB (95% interval 0.49 dB, 600 bursts) | `make test-full` |
+| 2. fine offset, fast run | same, 24 bursts | +0.54 dB (95% interval 2.46 dB) | `make test` |
+| 3. tracking EVM | within 0.5 dB of the float model | not measured, the residual-offset loop is not built | none |
+| 4. reconfiguration | no mixed set, no lost symbol, latency bound | not measured as a target | none |
+| acquisition deadline, N = 512, CP = 64, full load | 2N + 20 CP + 470 = 2,774 clocks | 1,926 clocks | `make test` |
+| latency of data symbol 0 | 2T + 600 = 5,208 clocks | 4,487 clocks | `make test` |
+| steady-state latency | 2T + 600 = 5,208 clocks (plan: 5N + 130 = 2,690) | 2,639 clocks | `make test` |
+
+Unit-level figures, all from `make test`:
+
+| figure | measured |
+|---|---|
+| detector coarse start inside the hypothesis window, N = 512, 10 dB, W = 8 to 16 | 1,000 of 1,000 bursts |
+| fine offset MSE against the bound, N = 256, 4 antennas, 20 dB, 300 trials | 0.03 dB below the bound |
+| FFT against NumPy, lowest SQNR (Gaussian input, N = 2048) | 58.8 dB, bound 55 dB |
+| symbol-buffer credits at N = 2048, CP = 128, full load | one frame every 6,049 clocks, symbol period 8,704 |
+| noise variance with a 0.157 rad rotation between CES1 and CES2 | every antenna within 0.25 dB |
 
 ## Known issues
 
+Features not yet built:
+
+- The residual-offset loop, the pilot-pair offset estimate and the
+  sampling-offset slope in hm_track. The common phase error is corrected on
+  every symbol, so successive-mode data is still decoded, but target 3 is
+  not measured.
+- Block processing and replay (hm_replay). Block-mode configurations are
+  validated and then run in successive mode with the fallback flag set. The
+  design-review cases on replay (a store exactly full, a replay blocking
+  reconfiguration) have no test yet.
+- Shifting the FFT window as sampling-clock drift accumulates. Every window
+  starts four samples inside the prefix, which covers the allowed timing
+  error and moderate drift only.
+- Target 4 (reconfiguration over 300 bursts), the full-load 2048-point
+  latency and preemption runs, and the gap rule after a burst with a larger
+  FFT are not run at the top level. Only N = 512 is measured there.
+- Coverage, formal proofs and layout sign-off are not run.
+
+Open faults and weaknesses:
+
+- A record for a symbol past the last valid one can leave whole before its
+  burst is cut, because a burst is cut only when the burst that cuts in has
+  locked. The abort record names the last valid symbol and the decoder must
+  drop the later records (stated in `doc/interface.rst`).
+- hm_fine flags a residual beyond half a subcarrier as in range when it
+  folds back, so such a missing lock is not detected.
+- During a stall timeout at full load the healthy antennas' samples queue in
+  their lanes until the stalled antenna rejoins, which adds up to 64 R clocks
+  of latency. A second antenna stalling before the rejoin holds off the
+  healthy sources.
+- The slow DC loop (time constant 65,536 samples) takes milliseconds to
+  follow a DC step, and a large DC offset after reset can raise false alarms
+  until it settles.
+- The pending-cut table of hm_eq relies on hm_ctrl's limit of 15 bursts per
+  configuration slot, which hm_ctrl asserts but does not enforce.
+- The detector memories are 2,048-deep two-port arrays, deeper than the
+  largest two-port SRAM macro, so synthesis banks them (about 2.3 mm2).
+- The four-tap channel of the testbench uses path gains of 0, -5, -9 and
+  -12 dB, because the gains of the reference letter's Section IV are
+  illegible in the available copy.
