@@ -82,6 +82,25 @@ named beside it. The test plan (`doc/testplan.rst`) has the per-test detail.
 | latency of data symbol 0 | 2T + 600 = 5,208 clocks | 4,487 clocks | `make test` |
 | steady-state latency | 2T + 600 = 5,208 clocks (plan: 5N + 130 = 2,690) | 2,639 clocks | `make test` |
 
+Synthesis in IHP SG13G2 at 96 MHz (10.416 ns), one unit at a time, after
+rebuffering and before layout, from `make -C syn synth-units`:
+
+| unit | cells | area (mm2, with macros) | worst setup slack, slow corner |
+|---|---|---|---|
+| hm_chest | 284,963 | 9.52 | -3.59 ns |
+| hm_eq | 253,502 | 5.85 | +1.19 ns |
+| hm_fft | 203,780 | 4.24 | -2.76 ns |
+| hm_fine | 99,489 | 1.31 | +1.90 ns |
+| hm_detect | 89,270 | 3.46 | -4.18 ns |
+| hm_demap | 40,192 | 0.47 | +2.67 ns |
+| hm_ingress | 39,456 | 0.80 | +2.28 ns |
+| hm_track | 38,712 | 0.62 | +3.32 ns |
+| hm_ctrl | 36,595 | 0.50 | +2.78 ns |
+| hm_nco | 18,736 | 0.24 | +3.66 ns |
+
+hm_acq did not finish synthesis, and the whole design (`make synth`) did not
+leave Yosys's optimization loop, so neither has a figure.
+
 Unit-level figures, all from `make test`:
 
 | figure | measured |
@@ -131,6 +150,13 @@ Open faults and weaknesses:
   configuration slot, which hm_ctrl asserts but does not enforce.
 - The detector memories are 2,048-deep two-port arrays, deeper than the
   largest two-port SRAM macro, so synthesis banks them (about 2.3 mm2).
+- Timing at 96 MHz is not met in three units. In hm_detect, hm_chest and
+  hm_fft an SRAM macro's read data (5 to 7.4 ns clock-to-output at the slow
+  corner) feeds arithmetic in the same cycle. The worst setup slack is
+  -4.18 ns in hm_detect. The fix is a register on each such read word, which
+  changes the units' stated latencies. Full-design synthesis, hm_acq's
+  synthesis, layout to zero DRC violations and the gate-level run are not
+  done.
 - The four-tap channel of the testbench uses path gains of 0, -5, -9 and
   -12 dB, because the gains of the reference letter's Section IV are
   illegible in the available copy.
