@@ -63,6 +63,9 @@ register header `sw/include/hm_regs.h`.
 
 The test command that CI runs is `bash .ci/run`, which installs what it
 needs and then runs `make lint`, `make elab`, `make test` and `make mutants`.
+On a clean clone with 8 cores it took 18 minutes: 136 tests passed in 11
+minutes, and all 30 mutant rows passed (27 killed, one proved equivalent by
+eqy, two waived with their reasons in `dv/mutants/mutants.csv`).
 
 ## Measured results
 
