@@ -32,8 +32,9 @@ First review
        hm_nco keeps the phase continuous over the skipped prefix from the
        time index of each frame, and the FFT drains each frame without
        waiting for the next.
-     - not yet run: the full-load 2048-point latency test waits for all FFT
-       sizes at the top level
+     - ``top/test_latency.py`` measures every data symbol against the bound
+       at full load, but only at N = 512 and CP = 64. The 2048-point run is
+       not yet done
    * - R2
      - Back-to-back bursts from N = 2048 to N = 128 at full load. The old
        burst's last frame holds the FFT output for 8,192 clocks and about 200
@@ -42,7 +43,8 @@ First review
      - The FFT emits one bin per clock, so this is a physical limit. The
        specification states the minimum gap after a burst with a larger
        frame for which the latency target holds.
-     - not yet run: needs all FFT sizes at the top level
+     - the gap is stated in the data movement section. No top-level run of
+       bursts with different N is done yet
    * - R3
      - A new burst cuts in just after a symbol boundary of a full-load
        2048-point burst. The old burst ran one more frame made of the new

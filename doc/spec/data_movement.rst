@@ -102,3 +102,21 @@ the FFT output span 4N, the readout N and a pipeline allowance of 130 clocks,
 5N + 130 in all, against the bound 2T + 600 of the reconfiguration target.
 Acquisition must let the first CES1 frame be served within 2N + 20 CP + 470
 clocks of the last training sample.
+
+The FFT emits one bin per clock, so a burst that follows a burst with a
+larger frame must wait until the old burst's last frame has left the
+transform. That frame leaves D_old clocks after its last beat, with D_old
+from the FFT section (8,232 clocks at N = 2048 and n_act = 4). The latency
+target holds for the new burst when its first training sample arrives at
+least
+
+.. math::
+
+   G_{min} = D_{old} - 2 N R - (2 N + 20\,CP + 470)
+
+clocks after the last sample of the old burst, with N, CP and R those of the
+new burst. From N = 2048 to N = 128 at full load with CP = 8 this is about
+6,300 clocks. A burst that arrives sooner is still received correctly, only
+later. Frames of one geometry run back to back, so bursts with the same N
+and antenna count need no gap. This gap rule has not been run at the top
+level.
