@@ -145,7 +145,7 @@ of type ``T`` and the valid bit travel with the data.
 =========  ============================  ========================================
 mode       ``x_o``, ``y_o``              ``z_o``
 =========  ============================  ========================================
-vectoring  K |v| and about 0             z_i plus the angle of (x_i, y_i)
+vectoring  K \|v\| and about 0             z_i plus the angle of (x_i, y_i)
 rotation   K times (x_i, y_i) rotated    the residual angle, about 0
            by z_i
 =========  ============================  ========================================
@@ -173,14 +173,14 @@ The latency is 2 ``Stages`` + 2 (34 for 16 stages): one register for the
 half-turn step, two for every micro-rotation and one for the output
 rounding. ``Stages`` can be 2 to 30.
 
-For an input of magnitude |v| LSBs the errors are bounded as follows, with
+For an input of magnitude \|v\| LSBs the errors are bounded as follows, with
 S = ``Stages``:
 
-* Vectoring angle: |z_o - z_i - atan2(y_i, x_i)| <= (atan(2^(1-S)) +
-  S 2^(1-G) / |v|) / 2 pi turn.
-* Vector (x_o, y_o) against its exact value (K |v|, 0) in vectoring mode or
+* Vectoring angle: \|z_o - z_i - atan2(y_i, x_i)\| <= (atan(2^(1-S)) +
+  S 2^(1-G) / \|v\|) / 2 pi turn.
+* Vector (x_o, y_o) against its exact value (K \|v\|, 0) in vectoring mode or
   the exact rotation in rotation mode: at most
-  K |v| atan(2^(1-S)) + 2 S K 2^-G + 0.5 LSB in Euclidean distance.
+  K \|v\| atan(2^(1-S)) + 2 S K 2^-G + 0.5 LSB in Euclidean distance.
 
 For 16 stages the first term of the angle bound is 3.05e-5 rad
 (4.86e-6 turn), and for 12 stages it is 4.88e-4 rad (7.77e-5 turn).
@@ -210,7 +210,7 @@ fraction bits for the estimate x:
    x = floor(x e / 2^F).
 #. q = min(floor((x + 8) / 16), 2^(``Width`` + 1) - 1).
 
-For every d above 2^(``Width`` - 1) the error |q - 2^(2 ``Width``) / d| is
+For every d above 2^(``Width`` - 1) the error \|q - 2^(2 ``Width``) / d\| is
 at most 5/8 LSB. The bit-exact model was run over every divisor for every
 ``Width`` from 8 to 24, and the largest error was 0.622 LSB. The divisor
 2^(``Width`` - 1), which is 0.5, saturates to 2^(``Width`` + 1) - 1, one
@@ -221,9 +221,9 @@ Divider
 
 ``hm_divider`` divides a signed ``dividend_i`` by an unsigned, non-zero
 ``divisor_i`` of the same ``Width`` and truncates the quotient toward zero,
-q = sign(a) floor(|a| / b). It is a restoring divider on the magnitudes
+q = sign(a) floor(\|a\| / b). It is a restoring divider on the magnitudes
 that finds one quotient bit per clock, for blocks that divide once per
-burst. The quotient always fits, because |q| <= 2^(``Width`` - 1) and
+burst. The quotient always fits, because \|q\| <= 2^(``Width`` - 1) and
 -2^(``Width`` - 1) is representable.
 
 ==============  =========  ====================================================

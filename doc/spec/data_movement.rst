@@ -9,37 +9,34 @@ and its consumer must take one beat per clock.
 Units and their links
 ---------------------
 
-============================  ==================  ===============  ===================================================
-link                          from                to               content
-============================  ==================  ===============  ===================================================
-sample stream                 hm_ingress          hm_detect,       ``hm_sample_t``, valid-only, the active antennas of one
-                                                  hm_acq           time index consecutive in ascending antenna order
-candidate                     hm_detect           hm_acq, hm_ctrl  ``hm_candidate_t`` with a one-cycle valid
-false alarm, armed            hm_detect           hm_ctrl          pulse, and a level that blocks activation
-acquisition result            hm_acq              hm_fine,         ``hm_acq_result_t`` with a one-cycle valid
-                                                  hm_ctrl
-training pairs                hm_acq              hm_fine          ``hm_pair_t``, valid-only
-fine estimate                 hm_fine             hm_ctrl          ``hm_fine_t`` with a one-cycle valid
-admitted burst                hm_ctrl             hm_fft           ``hm_burst_t`` with a one-cycle valid
-burst cut                     hm_ctrl             hm_fft, hm_chest ``hm_cut_t`` with a one-cycle valid
-                                                  hm_eq
-frame request                 hm_fft              hm_acq           ``hm_frame_req_t``, valid and ready
-frame beats                   hm_acq              hm_nco           ``hm_frame_beat_t`` valid-only, descriptor beside
-                                                                   the first beat
-derotated beats               hm_nco              hm_fft           ``hm_rot_beat_t`` valid-only, descriptor beside the
-                                                                   first beat with its ``freq`` field filled
-bins                          hm_fft              hm_chest, hm_eq  ``hm_bin_t`` valid-only, bit-reversed bin order,
-                                                                   descriptor beside the first beat with exponents
-channel read                  hm_eq               hm_chest         bank and bin in, every antenna's estimate out
-bank status, release          hm_chest / hm_eq                     per bank: valid, ready, burst, noise variances
-credit                        hm_eq               hm_fft           one-cycle pulse per freed symbol-buffer slot
-pilots                        hm_eq               hm_track         ``hm_pilot_t`` valid-only, one beat per pair
-correction                    hm_track            hm_eq            ``hm_track_corr_t`` once per data symbol
-frequency update              hm_track            hm_nco           ``hm_nco_update_t``
-records                       hm_eq               hm_demap         ``hm_eq_rec_t``, valid and ready
-LLR stream                    hm_demap            output port      AXI4-Stream, see the interface document
-configuration slots           hm_ctrl             every unit       ``hm_cfg_slots_t`` and the active slot index
-============================  ==================  ===============  ===================================================
+===================  ==========  =======================  =========================================================================================================
+link                 from        to                       content
+===================  ==========  =======================  =========================================================================================================
+sample stream        hm_ingress  hm_detect, hm_acq        ``hm_sample_t``, valid-only, the active antennas of one time index consecutive in ascending antenna order
+candidate            hm_detect   hm_acq, hm_ctrl          ``hm_candidate_t`` with a one-cycle valid
+false alarm, armed   hm_detect   hm_ctrl                  pulse, and a level that blocks activation
+acquisition result   hm_acq      hm_fine, hm_ctrl         ``hm_acq_result_t`` with a one-cycle valid
+training pairs       hm_acq      hm_fine                  ``hm_pair_t`` per antenna, one lag per clock, valid-only
+fine estimate        hm_fine     hm_ctrl                  ``hm_fine_t`` with a one-cycle valid
+admitted burst       hm_ctrl     hm_fft                   ``hm_burst_t`` with a one-cycle valid
+burst cut            hm_ctrl     hm_fft, hm_chest, hm_eq  ``hm_cut_t`` with a one-cycle valid
+frame request        hm_fft      hm_acq                   ``hm_frame_req_t``, valid and ready
+frame beats          hm_acq      hm_nco                   ``hm_frame_beat_t`` valid-only, descriptor beside the first beat
+derotated beats      hm_nco      hm_fft                   ``hm_rot_beat_t`` valid-only, descriptor beside the first beat with its ``freq`` field filled
+bins                 hm_fft      hm_chest, hm_eq          ``hm_bin_t`` valid-only, bit-reversed bin order, descriptor beside the first beat with exponents
+channel read         hm_eq       hm_chest                 bank and bin in, every antenna's estimate out
+bank status          hm_chest    hm_eq, hm_fft            per bank: valid, ready, burst, exponents, noise variances
+bank release         hm_eq       hm_chest                 one-cycle pulse per bank
+credit               hm_eq       hm_fft                   one-cycle pulse per freed symbol-buffer slot
+pilots               hm_eq       hm_track                 ``hm_pilot_t`` valid-only, one beat per pair
+correction           hm_track    hm_eq                    ``hm_track_corr_t`` once per data symbol
+frequency update     hm_track    hm_nco                   ``hm_nco_update_t``
+records              hm_eq       hm_demap                 ``hm_eq_rec_t``, valid and ready
+burst end            hm_eq       hm_ctrl                  burst id, slot and SNR with a one-cycle valid
+overflow             hm_acq      hm_ctrl                  pulse with the descriptor of the frame that missed the input ring
+LLR stream           hm_demap    output port              AXI4-Stream, see the interface document
+configuration slots  hm_ctrl     every unit               ``hm_cfg_slots_t`` and the active slot index
+===================  ==========  =======================  =========================================================================================================
 
 Frames
 ------

@@ -53,7 +53,7 @@ signed components and E is 29 bits unsigned, which no legal N overflows.
 Metric
 ------
 
-The metric is M = 4 |P|^2 / E^2, which lies in [0, 1] by the Cauchy-Schwarz
+The metric is M = 4 \|P\|^2 / E^2, which lies in [0, 1] by the Cauchy-Schwarz
 inequality. It is formed without a divider, in this order:
 
 #. z is the number of leading zeros of E as a 29-bit value (``hm_normalize``).
@@ -124,8 +124,8 @@ Coarse start and its bias
 The window that ends at t = s + 2N - 1 covers both copies of B exactly, s
 being the burst start. Moving it d vectors earlier replaces d coherent
 pairs with pairs of noise and B, and moving it later replaces d pairs with
-pairs of B and the prefix of CES1. Either way |P| falls by d times the
-signal power on average, so without noise |P| is a triangle with its apex
+pairs of B and the prefix of CES1. Either way \|P\| falls by d times the
+signal power on average, so without noise \|P\| is a triangle with its apex
 at the burst start. The fall is not uniform from vector to vector, because
 the samples of B that leave and enter the window differ in power. For
 N = 512 the mean profile is nearly flat for one vector on either side of

@@ -290,13 +290,13 @@ The signal-to-quantization-noise ratio, measured over all bins of a frame
 against ``numpy.fft.fft`` of the same integer input divided by 2^{e_a},
 is at least:
 
-==========================================================  ==========
-input (per antenna, every N from 128 to the largest)        SQNR
-==========================================================  ==========
-uniform random integers over the full 14-bit range          60 dB
-one complex tone of amplitude 8000 on a bin                 60 dB
+============================================================  ==========
+input (per antenna, every N from 128 to the largest)          SQNR
+============================================================  ==========
+uniform random integers over the full 14-bit range            60 dB
+one complex tone of amplitude 8000 on a bin                   60 dB
 complex Gaussian, rms 1400 per component, clipped to 14 bits  55 dB
-==========================================================  ==========
+============================================================  ==========
 
 The output rounding dominates. The twiddle roundings add about N/9 LSB^2 of
 input-referred noise per component, which is more than 15 dB below it for

@@ -30,7 +30,7 @@ once, as hm_acq sends them. Only N = 2^n is read from the slot.
 Estimator
 ---------
 
-After the coarse step the offset is eps = m/2 + delta with |delta| <= 0.25
+After the coarse step the offset is eps = m/2 + delta with \|delta\| <= 0.25
 plus noise. The pair product of lag j, combined over the antennas, is
 
 .. math::
@@ -45,7 +45,7 @@ Its angle, less the known coarse phase kappa_j = (m/2)(2j+1)/N turn, is
    \varphi_j = \arg z_j - \kappa_j = 2\pi \delta (2j+1)/N + \nu_j
 
 In AWGN with noise variance sigma^2 per complex sample and antenna, and at
-high SNR, nu_j is zero-mean with variance sigma^2 / |z_j|. Both samples of a
+high SNR, nu_j is zero-mean with variance sigma^2 / \|z_j\|. Both samples of a
 pair hold the same value of B, so each adds half of that variance, and the
 product of the two noise terms is of second order. The phases of different
 lags use disjoint samples and are independent. The log-likelihood of delta
@@ -65,10 +65,10 @@ one:
    \hat\alpha = \frac{\sum_j w_j (2j+1)\,\varphi_j}{\sum_j w_j (2j+1)^2},
    \qquad w_j = |z_j|
 
-The weight combines the antennas by energy, since |z_j| is the sum of
+The weight combines the antennas by energy, since \|z_j\| is the sum of
 their energies at lag j. The estimate needs phi_j without wrapping, so
-|delta| (2j+1)/N < 1/2 for all j, which holds for |delta| < N / (2(N-1)).
-The tracking range is taken as |delta| <= 0.5 subcarrier.
+\|delta\| (2j+1)/N < 1/2 for all j, which holds for \|delta\| < N / (2(N-1)).
+The tracking range is taken as \|delta\| <= 0.5 subcarrier.
 
 Cramer-Rao bound
 ~~~~~~~~~~~~~~~~
@@ -82,7 +82,7 @@ information for omega = 2 pi eps / N is
    J = \frac{2}{\sigma^2} \sum_n |s(n)|^2 (n - \bar n)^2
 
 with nbar the energy centroid. For the symmetric block the centroid is the
-centre (N-1)/2, and with the mean power P = E|s|^2 and SNR = P / sigma^2,
+centre (N-1)/2, and with the mean power P = E\|s\|^2 and SNR = P / sigma^2,
 
 .. math::
 
@@ -92,7 +92,7 @@ centre (N-1)/2, and with the mean power P = E|s|^2 and SNR = P / sigma^2,
 
 n_act antennas with the same SNR add their information, which divides the
 bound by n_act. The estimator uses exactly these N samples per antenna.
-Its variance at high SNR, with w_j = |z_j| = P and
+Its variance at high SNR, with w_j = \|z_j\| = P and
 sum_j (2j+1)^2 = (N/2)(N^2 - 1)/3, is
 
 .. math::
