@@ -246,6 +246,13 @@ package hm_pkg;
     logic signed [HmFreqWidth-1:0] delta;
   } hm_nco_update_t;
 
+  // Window shift order from hm_track to the frame scheduler
+  typedef struct packed {
+    logic replay;
+    logic [HmBurstIdWidth-1:0] burst_id;
+    logic later;
+  } hm_window_shift_t;
+
   // Combined pilot pair from hm_eq to hm_track
   typedef struct packed {
     logic first;
