@@ -15,7 +15,10 @@ module hm_nco
     input  logic  desc_valid_i,
     input  desc_t desc_i,
     input  logic  upd_valid_i,
+    // The landing symbol of an update is not read yet
+    /* verilator lint_off UNUSEDSIGNAL */
     input  upd_t  upd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic  rot_valid_o,
     output rot_t  rot_o,
     output logic  desc_valid_o,

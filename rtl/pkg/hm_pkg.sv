@@ -239,17 +239,19 @@ package hm_pkg;
     logic signed [HmBinDataWidth-1:0] im;
   } hm_bin_t;
 
-  // NCO frequency update from hm_track
+  // NCO frequency update from hm_track, applied from data frame symbol on
   typedef struct packed {
     logic replay;
     logic [HmBurstIdWidth-1:0] burst_id;
+    logic [HmSymIdxWidth-1:0] symbol;
     logic signed [HmFreqWidth-1:0] delta;
   } hm_nco_update_t;
 
-  // Window shift order from hm_track to the frame scheduler
+  // Window shift order from hm_track to the frame scheduler, applied from data frame symbol on
   typedef struct packed {
     logic replay;
     logic [HmBurstIdWidth-1:0] burst_id;
+    logic [HmSymIdxWidth-1:0] symbol;
     logic later;
   } hm_window_shift_t;
 

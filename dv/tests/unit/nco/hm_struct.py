@@ -72,7 +72,7 @@ DESC = Struct(
     ("freq", 32, True),
 )
 
-UPDATE = Struct(("replay", 1, False), ("burst_id", 8, False), ("delta", 32, True))
+UPDATE = Struct(("replay", 1, False), ("burst_id", 8, False), ("symbol", 10, False), ("delta", 32, True))
 
 CFG = Struct(
     ("tag", 8, False),
