@@ -28,6 +28,9 @@ chest/hm_chest.sv
 ingress/hm_ingress_agc.sv
 ingress/hm_ingress_cond.sv
 ingress/hm_ingress.sv
+detect/hm_detect_pkg.sv
+detect/hm_detect_lag.sv
+detect/hm_detect_window.sv
 detect/hm_detect_metric.sv
 detect/hm_detect_plateau.sv
 detect/hm_detect.sv

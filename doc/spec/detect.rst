@@ -207,8 +207,14 @@ raw delay line     N_max x A           16           131,072 bits
 terms delay line   N_max               54           110,592 bits
 =================  ==================  ===========  =====================
 
-Both are two-port (``hm_ram_1r1w``). Each address is read and written in
-the same clock, and the read returns the old word.
+Both are two-port (``hm_ram_1r1w``). The raw line reads and writes each
+address in the same clock, and the read returns the old word. The terms
+line reads the word that leaves the window one clock before the new term
+is written to the same address, as soon as the vector's last sample has
+left the multipliers. The word is registered before it reaches the running
+sums, because the macro's read word arrives too late in the clock to pass
+through the 29-bit adders. The latency above includes this and does not
+change.
 
 In the large build both lines are deeper than the largest two-port macro of
 IHP SG13G2 (1024 x 32). They are kept as two-port memories, and the
