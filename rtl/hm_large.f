@@ -22,7 +22,10 @@ ctrl/hm_ctrl_stats.sv
 ctrl/hm_ctrl.sv
 chest/hm_chest_pkg.sv
 chest/hm_phasor.sv
+chest/hm_chest_noise.sv
 chest/hm_chest_smooth.sv
+chest/hm_chest_rotation.sv
+chest/hm_chest_store.sv
 chest/hm_chest.sv
 ingress/hm_ingress_agc.sv
 ingress/hm_ingress_cond.sv

@@ -255,6 +255,15 @@ estimate through the other port. In the large build that is 16 arrays of
 (two-port or single-port). The small build uses 8 arrays of 512 x 32 bits,
 each one 512x32 macro.
 
+Every read word of these arrays is registered before any arithmetic or
+output port sees it, because the macros' read words arrive late in the
+clock (up to 7.4 ns at the slow corner). The read port sends the request to
+the arrays in clock t and drives ``ch_rd_data_o`` from a register in clock
+t + 2. The pass and
+the CES2 correlation register the words they read and align them to the
+common exponent in the next clock, just ahead of the multiplier input
+registers, so none of the latencies above grows.
+
 Reset
 -----
 

@@ -1,4 +1,7 @@
 chest/hm_chest_pkg.sv
 chest/hm_phasor.sv
+chest/hm_chest_noise.sv
 chest/hm_chest_smooth.sv
+chest/hm_chest_rotation.sv
+chest/hm_chest_store.sv
 chest/hm_chest.sv

@@ -42,20 +42,14 @@ module hm_chest
 );
 
   localparam int unsigned ReadLatency = 2;
-  localparam int unsigned Depth = 2 ** Build.fft_max_log2;
   localparam int unsigned AddrWidth = Build.fft_max_log2;
   localparam int unsigned BankWidth = 1;
   localparam int unsigned AntIdxWidth = hm_clog2(NumAntennas);
-  localparam int unsigned WordWidth = $bits(hm_chan_t);
   localparam int unsigned ValueWidth = HmBinDataWidth + 1;
-  localparam int unsigned CorrWidth = 2 * HmChanWidth + 1;
-  localparam int unsigned SumWidth = 46;
   localparam int unsigned RotWidth = 16;
-  localparam int unsigned RotStages = 16;
   localparam int unsigned ScaleWidth = 28;
   localparam int unsigned DivWidth = 32;
   localparam int unsigned CountWidth = hm_clog2(NumAntennas + 1);
-  localparam int unsigned CmultLatency = 4;
   localparam logic signed [ValueWidth-3:0] StoreMax = (ValueWidth - 2)'(2 ** (HmChanWidth - 1) - 1);
   localparam logic signed [ValueWidth-3:0] StoreMin = -(ValueWidth - 2)'(2 ** (HmChanWidth - 1));
 
@@ -81,14 +75,6 @@ module hm_chest
     logic occupied;
     hm_chan_t value;
   } stored_t;
-
-  // Correlation step of CES2
-  typedef struct packed {
-    logic first;
-    logic last;
-    logic counted;
-    logic [BankWidth-1:0] bank;
-  } corr_tag_t;
 
   // Bank registers
   bank_state_e state_q[NumBanks];
@@ -297,150 +283,35 @@ module hm_chest
     stored_q <= stored;
   end
 
-  // Read of CES1 returns, align both symbols
-  logic aligned_valid_q;
-  // The value and the bin have been used by this stage
-  /* verilator lint_off UNUSEDSIGNAL */
-  stored_t aligned_tag_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  stored_t stored_prev_q;
-  logic stored_prev_valid_q;
-  hm_chan_t first_read;
-  hm_chan_t first_aligned_q;
-  hm_chan_t second_aligned_q;
-  hm_chan_t [NumAntennas-1:0] est_rdata[NumBanks];
-  logic [HmExpWidth-1:0] shift_first;
-  logic [HmExpWidth-1:0] shift_second;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stored_prev_valid_q <= 1'b0;
-      aligned_valid_q <= 1'b0;
-    end else begin
-      stored_prev_valid_q <= stored_valid_q && stored_q.second;
-      aligned_valid_q <= stored_prev_valid_q;
-    end
-  end
-
-  assign first_read = est_rdata[stored_prev_q.bank][stored_prev_q.antenna];
-  assign shift_first = exp_common[stored_prev_q.bank][stored_prev_q.antenna] -
-      exp_first_q[stored_prev_q.bank][stored_prev_q.antenna];
-  assign shift_second = exp_common[stored_prev_q.bank][stored_prev_q.antenna] -
-      exp_second_q[stored_prev_q.bank][stored_prev_q.antenna];
-
-  always_ff @(posedge clk_i) begin
-    stored_prev_q <= stored_q;
-    aligned_tag_q <= stored_prev_q;
-    first_aligned_q.re <= align_value(first_read.re, shift_first);
-    first_aligned_q.im <= align_value(first_read.im, shift_first);
-    second_aligned_q.re <= align_value(stored_prev_q.value.re, shift_second);
-    second_aligned_q.im <= align_value(stored_prev_q.value.im, shift_second);
-  end
-
-  // Correlate CES2 with CES1
-  corr_tag_t corr_tag;
-  corr_tag_t corr_tag_out;
-  logic corr_valid_out;
-  logic signed [CorrWidth-1:0] corr_re;
-  logic signed [CorrWidth-1:0] corr_im;
-
-  assign corr_tag = '{
-          first: aligned_tag_q.first,
-          last: aligned_tag_q.last,
-          counted:
-          aligned_tag_q.occupied
-          &&
-          use_first_q[aligned_tag_q.bank][aligned_tag_q.antenna],
-          bank: aligned_tag_q.bank
-      };
-
-  hm_cmult #(
-      .AWidth   (HmChanWidth),
-      .BWidth   (HmChanWidth),
-      .OutWidth (CorrWidth),
-      .Shift    (0),
-      .Conjugate(1'b1)
-  ) u_corr (
-      .clk_i (clk_i),
-      .a_re_i(second_aligned_q.re),
-      .a_im_i(second_aligned_q.im),
-      .b_re_i(first_aligned_q.re),
-      .b_im_i(first_aligned_q.im),
-      .p_re_o(corr_re),
-      .p_im_o(corr_im)
-  );
-
-  hm_valid_delay #(
-      .Width(1),
-      .Depth(CmultLatency)
-  ) u_corr_valid (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (aligned_valid_q),
-      .q_o   (corr_valid_out)
-  );
-
-  hm_delay #(
-      .Width($bits(corr_tag_t)),
-      .Depth(CmultLatency)
-  ) u_corr_tag (
-      .clk_i(clk_i),
-      .d_i  (corr_tag),
-      .q_o  (corr_tag_out)
-  );
-
-  // Sum the correlation and launch the phasor at the last beat
-  logic signed [SumWidth-1:0] corr_sum_re_q;
-  logic signed [SumWidth-1:0] corr_sum_im_q;
-  logic signed [SumWidth-1:0] corr_next_re;
-  logic signed [SumWidth-1:0] corr_next_im;
-  logic launch_q;
-  logic [BankWidth-1:0] launch_bank_q;
-
-  assign corr_next_re = (corr_tag_out.first ? '0 : corr_sum_re_q) +
-      (corr_tag_out.counted ? SumWidth'(corr_re) : '0);
-  assign corr_next_im = (corr_tag_out.first ? '0 : corr_sum_im_q) +
-      (corr_tag_out.counted ? SumWidth'(corr_im) : '0);
-
-  always_ff @(posedge clk_i) begin
-    if (corr_valid_out) begin
-      corr_sum_re_q <= corr_next_re;
-      corr_sum_im_q <= corr_next_im;
-      launch_bank_q <= corr_tag_out.bank;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      launch_q <= 1'b0;
-    end else begin
-      launch_q <= corr_valid_out && corr_tag_out.last;
-    end
-  end
-
+  // Common rotation from the CES2 beats and the CES1 words read beside them
+  hm_chan_t [NumBanks-1:0][NumAntennas-1:0] est_rdata;
   logic phasor_valid;
   logic [BankWidth-1:0] phasor_bank;
-  logic signed [31:0] phasor_angle_unused;
   logic signed [RotWidth-1:0] phasor_c;
   logic signed [RotWidth-1:0] phasor_s;
 
-  hm_phasor #(
-      .InWidth(SumWidth),
-      .Stages (RotStages),
-      .Negate (1'b0),
-      .T      (logic [BankWidth-1:0])
-  ) u_phasor (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (launch_q),
-      .in_user_i  (launch_bank_q),
-      .re_i       (corr_sum_re_q),
-      .im_i       (corr_sum_im_q),
-      .out_valid_o(phasor_valid),
-      .out_user_o (phasor_bank),
-      .angle_o    (phasor_angle_unused),
-      .cos_o      (phasor_c),
-      .sin_o      (phasor_s)
+  hm_chest_rotation #(
+      .Build   (Build),
+      .NumBanks(NumBanks)
+  ) u_rotation (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .beat_valid_i(stored_valid_q && stored_q.second),
+      .beat_first_i(stored_q.first),
+      .beat_last_i(stored_q.last),
+      .beat_counted_i(stored_q.occupied && use_first_q[stored_q.bank][stored_q.antenna]),
+      .beat_bank_i(stored_q.bank),
+      .beat_antenna_i(stored_q.antenna),
+      .beat_value_i(stored_q.value),
+      .shift_first_i (exp_common[stored_q.bank][stored_q.antenna] -
+                      exp_first_q[stored_q.bank][stored_q.antenna]),
+      .shift_second_i(exp_common[stored_q.bank][stored_q.antenna] -
+                      exp_second_q[stored_q.bank][stored_q.antenna]),
+      .first_words_i(est_rdata),
+      .phasor_valid_o(phasor_valid),
+      .phasor_bank_o(phasor_bank),
+      .phasor_c_o(phasor_c),
+      .phasor_s_o(phasor_s)
   );
 
   // Noise divisor, one division per burst at CES2
@@ -502,7 +373,7 @@ module hm_chest
   logic [NumAntennas-1:0][HmNoiseWidth-1:0] pass_noise;
   logic [NumAntennas-1:0][HmExpWidth-1:0] pass_shift_first;
   logic [NumAntennas-1:0][HmExpWidth-1:0] pass_shift_second;
-  hm_chan_t [NumAntennas-1:0] second_rdata[NumBanks];
+  hm_chan_t [NumBanks-1:0][NumAntennas-1:0] second_rdata;
 
   always_comb begin
     pass_found = 1'b0;
@@ -684,27 +555,16 @@ module hm_chest
     end
   end
 
-  // Read port registers
-  logic rd_valid_q;
+  // Read port, the request goes straight to the arrays and the word is registered
   logic [BankWidth-1:0] rd_bank_q;
-  logic [BankWidth-1:0] rd_bank_out_q;
-  logic [AddrWidth-1:0] rd_bin_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_valid_q <= 1'b0;
-    end else begin
-      rd_valid_q <= ch_rd_valid_i;
-    end
-  end
+  hm_chan_t [NumAntennas-1:0] rd_data_q;
 
   always_ff @(posedge clk_i) begin
     rd_bank_q <= ch_rd_bank_i;
-    rd_bin_q <= AddrWidth'(ch_rd_bin_i);
-    rd_bank_out_q <= rd_bank_q;
+    rd_data_q <= est_rdata[rd_bank_q];
   end
 
-  assign ch_rd_data_o = est_rdata[rd_bank_out_q];
+  assign ch_rd_data_o = rd_data_q;
 
   // Memories, one pair per bank and antenna
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
@@ -714,84 +574,28 @@ module hm_chest
     assign bank_smooth = (state_q[b] == BankSmooth) && (pass_bank_q == BankWidth'(b));
     assign bank_ready  = (state_q[b] == BankReady);
 
-    for (genvar a = 0; a < NumAntennas; a++) begin : g_ant
-      logic stored_here;
-      logic est_wen;
-      logic [AddrWidth-1:0] est_waddr;
-      hm_chan_t est_wdata;
-      logic est_ren;
-      logic [AddrWidth-1:0] est_raddr;
-      logic second_en;
-      logic second_we;
-      logic [AddrWidth-1:0] second_addr;
-
-      assign stored_here = stored_valid_q && stored_q.bank == BankWidth'(b) &&
-          stored_q.antenna == AntIdxWidth'(a);
-
-      // Estimate array, CES1 first
-      always_comb begin
-        est_wen   = 1'b0;
-        est_waddr = stored_q.bin;
-        est_wdata = stored_q.value;
-        est_ren   = 1'b0;
-        est_raddr = stored_q.bin;
-        if (stored_here && !stored_q.second) begin
-          est_wen = stored_q.occupied;
-        end else if (bank_smooth) begin
-          est_wen   = pass_wr_en;
-          est_waddr = pass_wr_addr;
-          est_wdata = pass_wr_data[a];
-        end
-        if (bank_ready) begin
-          est_ren   = rd_valid_q && rd_bank_q == BankWidth'(b);
-          est_raddr = rd_bin_q;
-        end else if (bank_smooth) begin
-          est_ren   = pass_rd_en;
-          est_raddr = pass_rd_addr;
-        end else if (stored_here && stored_q.second) begin
-          est_ren = 1'b1;
-        end
-      end
-
-      hm_ram_1r1w #(
-          .Depth(Depth),
-          .Width(WordWidth)
-      ) u_est (
-          .clk_i  (clk_i),
-          .wen_i  (est_wen),
-          .waddr_i(est_waddr),
-          .wdata_i(est_wdata),
-          .ren_i  (est_ren),
-          .raddr_i(est_raddr),
-          .rdata_o(est_rdata[b][a])
-      );
-
-      // CES2 array
-      always_comb begin
-        second_en   = 1'b0;
-        second_we   = 1'b0;
-        second_addr = stored_q.bin;
-        if (stored_here && stored_q.second) begin
-          second_en = stored_q.occupied;
-          second_we = 1'b1;
-        end else if (bank_smooth) begin
-          second_en   = pass_rd_en;
-          second_addr = pass_rd_addr;
-        end
-      end
-
-      hm_ram_sp #(
-          .Depth(Depth),
-          .Width(WordWidth)
-      ) u_second (
-          .clk_i  (clk_i),
-          .en_i   (second_en),
-          .we_i   (second_we),
-          .addr_i (second_addr),
-          .wdata_i(stored_q.value),
-          .rdata_o(second_rdata[b][a])
-      );
-    end
+    hm_chest_store #(
+        .Build(Build)
+    ) u_store (
+        .clk_i           (clk_i),
+        .store_valid_i   (stored_valid_q && stored_q.bank == BankWidth'(b)),
+        .store_second_i  (stored_q.second),
+        .store_occupied_i(stored_q.occupied),
+        .store_antenna_i (stored_q.antenna),
+        .store_bin_i     (stored_q.bin),
+        .store_value_i   (stored_q.value),
+        .smooth_i        (bank_smooth),
+        .pass_rd_en_i    (pass_rd_en),
+        .pass_rd_addr_i  (pass_rd_addr),
+        .pass_wr_en_i    (pass_wr_en),
+        .pass_wr_addr_i  (pass_wr_addr),
+        .pass_wr_data_i  (pass_wr_data),
+        .ready_i         (bank_ready),
+        .rd_valid_i      (ch_rd_valid_i && ch_rd_bank_i == BankWidth'(b)),
+        .rd_bin_i        (AddrWidth'(ch_rd_bin_i)),
+        .est_rdata_o     (est_rdata[b]),
+        .second_rdata_o  (second_rdata[b])
+    );
 
     // Status
     assign bank_valid_o[b]  = state_q[b] != BankFree;

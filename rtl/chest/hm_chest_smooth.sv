@@ -42,22 +42,13 @@ module hm_chest_smooth
   localparam int unsigned SumPartWidth = HmChanWidth + 2;
   localparam int unsigned PairWidth = SumPartWidth + 1;
   localparam int unsigned WindowWidth = SumPartWidth + 3;
-  localparam int unsigned SquareWidth = 2 * SumPartWidth;
-  localparam int unsigned EnergyWidth = 47;
   localparam int unsigned ProductWidth = WindowWidth + RecipWidth;
-  localparam int unsigned ScaledWidth = EnergyWidth + 1 + ScaleWidth + 1;
-  localparam int unsigned VarianceWidth = ScaledWidth - ScaleWidth;
   localparam int unsigned CountWidth = 3;
-  localparam int unsigned MantissaWidth = 11;
-  localparam int unsigned NoiseExpWidth = HmNoiseWidth - MantissaWidth;
-  localparam int unsigned LeadWidth = hm_clog2(VarianceWidth);
   localparam int unsigned AntIdxWidth = hm_clog2(NumAntennas);
   localparam int unsigned CmultLatency = 4;
   localparam int unsigned MultLatency = 2;
   localparam int unsigned Stages = 13;
   localparam int unsigned Flush = MaxHalf;
-  localparam logic [NoiseExpWidth-1:0] NoiseExpMax = '1;
-  localparam logic [MantissaWidth-1:0] MantissaMax = '1;
   localparam logic signed [ProductWidth:0] ProductHalf = (ProductWidth + 1)'(1) <<< 15;
   localparam int unsigned RoundedWidth = ProductWidth - 14;
   localparam logic signed [RoundedWidth-1:0] ChanMax = RoundedWidth'(2 ** (HmChanWidth - 1) - 1);
@@ -200,19 +191,26 @@ module hm_chest_smooth
     end
   end
 
-  // Read data arrives, align to the common exponent
+  // Register the read words, then align to the common exponent
   tag_t tag_q[2];
-  hm_chan_t [NumAntennas-1:0] first_aligned_q;
-  hm_chan_t [NumAntennas-1:0] second_aligned_q;
+  hm_chan_t [NumAntennas-1:0] first_word_q;
+  hm_chan_t [NumAntennas-1:0] second_word_q;
+  hm_chan_t [NumAntennas-1:0] first_aligned;
+  hm_chan_t [NumAntennas-1:0] second_aligned;
 
   always_ff @(posedge clk_i) begin
     tag_q[0] <= tag_read;
     tag_q[1] <= tag_q[0];
+    first_word_q <= rd_first_i;
+    second_word_q <= rd_second_i;
+  end
+
+  always_comb begin
     for (int unsigned a = 0; a < NumAntennas; a++) begin
-      first_aligned_q[a].re  <= align_value(rd_first_i[a].re, shift_first_q[a]);
-      first_aligned_q[a].im  <= align_value(rd_first_i[a].im, shift_first_q[a]);
-      second_aligned_q[a].re <= align_value(rd_second_i[a].re, shift_second_q[a]);
-      second_aligned_q[a].im <= align_value(rd_second_i[a].im, shift_second_q[a]);
+      first_aligned[a].re  = align_value(first_word_q[a].re, shift_first_q[a]);
+      first_aligned[a].im  = align_value(first_word_q[a].im, shift_first_q[a]);
+      second_aligned[a].re = align_value(second_word_q[a].re, shift_second_q[a]);
+      second_aligned[a].im = align_value(second_word_q[a].im, shift_second_q[a]);
     end
   end
 
@@ -232,11 +230,11 @@ module hm_chest_smooth
   );
 
   hm_delay #(
-      .Width($bits(first_aligned_q)),
+      .Width($bits(first_aligned)),
       .Depth(CmultLatency)
   ) u_first_delay (
       .clk_i(clk_i),
-      .d_i  (first_aligned_q),
+      .d_i  (first_aligned),
       .q_o  (first_delayed)
   );
 
@@ -249,8 +247,8 @@ module hm_chest_smooth
         .Conjugate(1'b1)
     ) u_cmult (
         .clk_i (clk_i),
-        .a_re_i(second_aligned_q[a].re),
-        .a_im_i(second_aligned_q[a].im),
+        .a_re_i(second_aligned[a].re),
+        .a_im_i(second_aligned[a].im),
         .b_re_i(rot_c_q),
         .b_im_i(rot_s_q),
         .p_re_o(derot_re[a]),
@@ -270,63 +268,6 @@ module hm_chest_smooth
       sum_q[a].im  <= SumPartWidth'(first_delayed[a].im) + SumPartWidth'(derot_im[a]);
       diff_q[a].re <= SumPartWidth'(first_delayed[a].re) - SumPartWidth'(derot_re[a]);
       diff_q[a].im <= SumPartWidth'(first_delayed[a].im) - SumPartWidth'(derot_im[a]);
-    end
-  end
-
-  // Noise energy of each antenna
-  logic [SquareWidth-1:0] square_re[NumAntennas];
-  logic [SquareWidth-1:0] square_im[NumAntennas];
-  logic [EnergyWidth-1:0] energy_q[NumAntennas];
-  // Only the occupied flag is needed after the squares
-  /* verilator lint_off UNUSEDSIGNAL */
-  tag_t tag_square;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic square_valid;
-  logic square_first;
-
-  for (genvar a = 0; a < NumAntennas; a++) begin : g_square
-    hm_mult #(
-        .AWidth(SumPartWidth),
-        .BWidth(SumPartWidth)
-    ) u_square_re (
-        .clk_i(clk_i),
-        .a_i  (diff_q[a].re),
-        .b_i  (diff_q[a].re),
-        .p_o  (square_re[a])
-    );
-
-    hm_mult #(
-        .AWidth(SumPartWidth),
-        .BWidth(SumPartWidth)
-    ) u_square_im (
-        .clk_i(clk_i),
-        .a_i  (diff_q[a].im),
-        .b_i  (diff_q[a].im),
-        .p_o  (square_im[a])
-    );
-  end
-
-  hm_delay #(
-      .Width($bits(tag_t)),
-      .Depth(MultLatency)
-  ) u_square_tag (
-      .clk_i(clk_i),
-      .d_i  (tag_sum_q),
-      .q_o  (tag_square)
-  );
-
-  assign square_valid = valid_q[8];
-  assign square_first = square_valid && !valid_q[9];
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned a = 0; a < NumAntennas; a++) begin
-      if (square_first) begin
-        energy_q[a] <= '0;
-      end
-      if (square_valid && tag_square.occupied) begin
-        energy_q[a] <= (square_first ? '0 : energy_q[a]) + EnergyWidth'(square_re[a]) +
-            EnergyWidth'(square_im[a]);
-      end
     end
   end
 
@@ -508,85 +449,53 @@ module hm_chest_smooth
   assign wr_addr_o = write_bin_q;
   assign wr_data_o = write_data_q;
 
-  // Noise variance, one antenna per clock
+  // Noise energy and variance
   logic scale_issue;
-  logic [AntIdxWidth-1:0] scale_antenna;
-  logic signed [ScaledWidth-1:0] scaled_energy;
-  logic [MultLatency-1:0] scale_valid_q;
-  logic [AntIdxWidth-1:0] scale_antenna_q[MultLatency];
-  logic [VarianceWidth-1:0] variance;
-  logic [LeadWidth-1:0] lead;
-  logic lead_valid_q;
-  logic [AntIdxWidth-1:0] lead_antenna_q;
-  logic [VarianceWidth-1:0] variance_q;
-  logic [LeadWidth-1:0] lead_q;
-  logic [NumAntennas-1:0][HmNoiseWidth-1:0] noise_q;
+  logic last_coded;
+  logic [NumAntennas-1:0][SumPartWidth-1:0] diff_re;
+  logic [NumAntennas-1:0][SumPartWidth-1:0] diff_im;
+  logic [NumAntennas-1:0][HmNoiseWidth-1:0] noise_coded;
   logic done_q;
 
   assign scale_issue = (state_q == PassScale) && (pos_q < PosWidth'(NumAntennas));
-  assign scale_antenna = AntIdxWidth'(pos_q);
-  assign scale_done = (state_q == PassScale) && lead_valid_q &&
-      (lead_antenna_q == AntIdxWidth'(NumAntennas - 1));
+  assign scale_done  = (state_q == PassScale) && last_coded;
 
-  hm_mult #(
-      .AWidth(EnergyWidth + 1),
-      .BWidth(ScaleWidth + 1)
-  ) u_noise_mult (
-      .clk_i(clk_i),
-      .a_i  ({1'b0, energy_q[scale_antenna]}),
-      .b_i  ({1'b0, scale_q}),
-      .p_o  (scaled_energy)
+  always_comb begin
+    for (int unsigned a = 0; a < NumAntennas; a++) begin
+      diff_re[a] = diff_q[a].re;
+      diff_im[a] = diff_q[a].im;
+    end
+  end
+
+  hm_chest_noise #(
+      .Build       (Build),
+      .SumPartWidth(SumPartWidth)
+  ) u_noise (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .abort_i        (abort_i),
+      .diff_valid_i   (valid_q[6]),
+      .diff_occupied_i(tag_sum_q.occupied),
+      .diff_re_i      (diff_re),
+      .diff_im_i      (diff_im),
+      .scale_issue_i  (scale_issue),
+      .scale_antenna_i(AntIdxWidth'(pos_q)),
+      .scale_i        (scale_q),
+      .last_coded_o   (last_coded),
+      .noise_o        (noise_coded)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scale_valid_q <= '0;
-      lead_valid_q  <= 1'b0;
-      done_q        <= 1'b0;
+      done_q <= 1'b0;
     end else begin
-      scale_valid_q <= {scale_valid_q[MultLatency-2:0], scale_issue && !abort_i};
-      lead_valid_q  <= scale_valid_q[MultLatency-1] && !abort_i;
-      done_q        <= scale_done && !abort_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    scale_antenna_q[0] <= scale_antenna;
-    scale_antenna_q[1] <= scale_antenna_q[0];
-  end
-
-  // Find the leading one of the variance
-  assign variance = VarianceWidth'(scaled_energy >>> ScaleWidth);
-
-  always_comb begin
-    lead = '0;
-    for (int unsigned i = MantissaWidth; i < VarianceWidth; i++) begin
-      if (variance[i]) begin
-        lead = LeadWidth'(i - MantissaWidth + 1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    lead_antenna_q <= scale_antenna_q[MultLatency-1];
-    variance_q <= variance;
-    lead_q <= lead;
-  end
-
-  // Pack mantissa and exponent
-  always_ff @(posedge clk_i) begin
-    if (lead_valid_q) begin
-      if (32'(lead_q) > 32'(NoiseExpMax)) begin
-        noise_q[lead_antenna_q] <= {NoiseExpMax, MantissaMax};
-      end else begin
-        noise_q[lead_antenna_q] <= {NoiseExpWidth'(lead_q), MantissaWidth'(variance_q >> lead_q)};
-      end
+      done_q <= scale_done && !abort_i;
     end
   end
 
   always_comb begin
     for (int unsigned a = 0; a < NumAntennas; a++) begin
-      noise_o[a] = use_q[a] ? noise_q[a] : '0;
+      noise_o[a] = use_q[a] ? noise_coded[a] : '0;
     end
   end
 
