@@ -22,6 +22,7 @@ ctrl/hm_ctrl_stats.sv
 ctrl/hm_ctrl.sv
 chest/hm_chest_pkg.sv
 chest/hm_phasor.sv
+chest/hm_chest_phasor.sv
 chest/hm_chest_noise.sv
 chest/hm_chest_smooth.sv
 chest/hm_chest_rotation.sv

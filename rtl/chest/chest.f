@@ -1,5 +1,6 @@
 chest/hm_chest_pkg.sv
 chest/hm_phasor.sv
+chest/hm_chest_phasor.sv
 chest/hm_chest_noise.sv
 chest/hm_chest_smooth.sv
 chest/hm_chest_rotation.sv

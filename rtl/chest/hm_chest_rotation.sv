@@ -31,7 +31,6 @@ module hm_chest_rotation
 
   localparam int unsigned CorrWidth = 2 * HmChanWidth + 1;
   localparam int unsigned SumWidth = 46;
-  localparam int unsigned RotStages = 16;
   localparam int unsigned CmultLatency = 4;
 
   // CES2 beat on its way to the correlator
@@ -176,15 +175,12 @@ module hm_chest_rotation
   end
 
   // Unit phasor of the sum
-  // The angle itself is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [31:0] phasor_angle;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // One phasor per burst is needed, so a single micro-rotation stage runs both CORDIC passes
+  // in the clocks that the two pipelined CORDICs would take.
+  logic phasor_busy;
 
-  hm_phasor #(
+  hm_chest_phasor #(
       .InWidth(SumWidth),
-      .Stages (RotStages),
-      .Negate (1'b0),
       .T      (logic [BankWidth-1:0])
   ) u_phasor (
       .clk_i      (clk_i),
@@ -193,9 +189,9 @@ module hm_chest_rotation
       .in_user_i  (launch_bank_q),
       .re_i       (corr_sum_re_q),
       .im_i       (corr_sum_im_q),
+      .busy_o     (phasor_busy),
       .out_valid_o(phasor_valid_o),
       .out_user_o (phasor_bank_o),
-      .angle_o    (phasor_angle),
       .cos_o      (phasor_c_o),
       .sin_o      (phasor_s_o)
   );
@@ -208,11 +204,13 @@ module hm_chest_rotation
   logic checks_off;
   assign checks_off = !rst_ni || $time == 0;
 
-  // A launch names a bank
+  // A launch names a bank and finds the phasor free
   a_launch_known :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) launch_q |-> !$isunknown(
       launch_bank_q
   ));
+  a_launch_free :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) launch_q |-> !phasor_busy);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -1,0 +1,267 @@
+// Iterative unit phasor of the CES correlation
+
+module hm_chest_phasor #(
+    parameter  int unsigned InWidth  = 46,
+    parameter  type         T        = logic,
+    localparam int unsigned OutWidth = 16
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       in_valid_i,
+    input  T                           in_user_i,
+    input  logic signed [ InWidth-1:0] re_i,
+    input  logic signed [ InWidth-1:0] im_i,
+    output logic                       busy_o,
+    output logic                       out_valid_o,
+    output T                           out_user_o,
+    output logic signed [OutWidth-1:0] cos_o,
+    output logic signed [OutWidth-1:0] sin_o
+);
+
+  localparam int unsigned Stages = 16;
+  localparam int unsigned VectorWidth = 18;
+  localparam int unsigned AngleWidth = 32;
+  localparam int unsigned GuardBits = hm_pkg::hm_clog2(Stages);
+  localparam int unsigned IntWidth = VectorWidth + 2 + GuardBits;
+  localparam int unsigned RotateOutWidth = OutWidth + 2;
+  localparam int unsigned WideWidth = (InWidth > VectorWidth) ? InWidth : VectorWidth;
+  localparam int unsigned ShiftWidth = hm_pkg::hm_clog2(WideWidth);
+  localparam int unsigned FitBits = VectorWidth - 1;
+  localparam int unsigned NormLatency = 2;
+  localparam int unsigned StepWidth = hm_pkg::hm_clog2(Stages);
+  localparam int unsigned CountWidth = 7;
+
+  // Clocks after the vectoring start, two per micro-rotation as in the pipelined CORDIC
+  localparam int unsigned VectorEnd = 2 * Stages;
+  localparam int unsigned AngleTake = VectorEnd + 1;
+  localparam int unsigned RotateLoad = AngleTake + 1;
+  localparam int unsigned RotateEnd = RotateLoad + 2 * Stages;
+  localparam int unsigned RoundTake = RotateEnd + 1;
+  localparam int unsigned OutTake = RoundTake + 1;
+
+  // Start vector of the rotation, round(2^14 / gain) for 16 stages
+  localparam logic signed [OutWidth-1:0] StartX = 16'sd9949;
+  localparam logic signed [IntWidth-1:0] RoundHalf = IntWidth'(1) <<< (GuardBits - 1);
+  localparam logic signed [RotateOutWidth-1:0] OutMax = RotateOutWidth'(2 ** (OutWidth - 1) - 1);
+  localparam logic signed [RotateOutWidth-1:0] OutMin = -RotateOutWidth'(2 ** (OutWidth - 1));
+
+  // Arctangent of 2^-i in 2^-32 turn, round(2^32 * atan(2^-i) / (2 * pi))
+  localparam logic [AngleWidth-1:0] AtanTable[Stages] = '{
+      32'd536870912,
+      32'd316933406,
+      32'd167458907,
+      32'd85004756,
+      32'd42667331,
+      32'd21354465,
+      32'd10679838,
+      32'd5340245,
+      32'd2670163,
+      32'd1335087,
+      32'd667544,
+      32'd333772,
+      32'd166886,
+      32'd83443,
+      32'd41722,
+      32'd20861
+  };
+
+  typedef enum logic [1:0] {
+    PhasorIdle,
+    PhasorRun,
+    PhasorDone
+  } phasor_state_e;
+
+  // Find the shift that fits both parts into the vectoring input
+  logic signed [WideWidth-1:0] re_wide;
+  logic signed [WideWidth-1:0] im_wide;
+  logic [WideWidth-1:0] magnitude_bits;
+  logic [ShiftWidth-1:0] shift;
+  logic signed [WideWidth-1:0] re_q;
+  logic signed [WideWidth-1:0] im_q;
+  logic [ShiftWidth-1:0] shift_q;
+  logic signed [VectorWidth-1:0] vector_re_q;
+  logic signed [VectorWidth-1:0] vector_im_q;
+  logic [NormLatency-1:0] norm_valid_q;
+  T user_q;
+
+  assign re_wide = WideWidth'(re_i);
+  assign im_wide = WideWidth'(im_i);
+  assign magnitude_bits = (re_wide ^ {WideWidth{re_wide[WideWidth-1]}}) |
+      (im_wide ^ {WideWidth{im_wide[WideWidth-1]}});
+
+  always_comb begin
+    shift = '0;
+    for (int unsigned i = FitBits; i < WideWidth; i++) begin
+      if (magnitude_bits[i]) begin
+        shift = ShiftWidth'(i - FitBits + 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    re_q <= re_wide;
+    im_q <= im_wide;
+    shift_q <= shift;
+    vector_re_q <= VectorWidth'(re_q >>> shift_q);
+    vector_im_q <= VectorWidth'(im_q >>> shift_q);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      user_q <= in_user_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      norm_valid_q <= '0;
+    end else begin
+      norm_valid_q <= {norm_valid_q[NormLatency-2:0], in_valid_i};
+    end
+  end
+
+  // Sequence the vectoring and the rotation on one micro-rotation datapath
+  phasor_state_e state_q;
+  logic [CountWidth-1:0] count_q;
+  logic start;
+  logic vectoring;
+  logic rotating;
+  logic step_phase;
+  logic [StepWidth-1:0] step_index;
+
+  assign start = norm_valid_q[NormLatency-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= PhasorIdle;
+      count_q <= '0;
+    end else begin
+      case (state_q)
+        PhasorIdle: begin
+          if (start) begin
+            state_q <= PhasorRun;
+            count_q <= CountWidth'(1);
+          end
+        end
+        PhasorRun: begin
+          count_q <= count_q + 1'b1;
+          if (count_q == CountWidth'(OutTake)) begin
+            state_q <= PhasorDone;
+          end
+        end
+        PhasorDone: begin
+          state_q <= PhasorIdle;
+        end
+        default: state_q <= PhasorIdle;
+      endcase
+    end
+  end
+
+  assign vectoring = (state_q == PhasorRun) && (count_q <= CountWidth'(VectorEnd));
+  assign rotating = (state_q == PhasorRun) && (count_q > CountWidth'(RotateLoad)) &&
+      (count_q <= CountWidth'(RotateEnd));
+  assign step_phase = !count_q[0];
+  assign step_index = vectoring ? StepWidth'((count_q - 1'b1) >> 1) :
+      StepWidth'((count_q - CountWidth'(RotateLoad + 1)) >> 1);
+
+  // Micro-rotation, terms in the first clock and the sum in the second
+  logic signed [IntWidth-1:0] x_q;
+  logic signed [IntWidth-1:0] y_q;
+  logic signed [AngleWidth-1:0] z_q;
+  logic signed [IntWidth-1:0] x_step_q;
+  logic signed [IntWidth-1:0] y_step_q;
+  logic signed [AngleWidth-1:0] z_step_q;
+  logic signed [IntWidth-1:0] vector_x;
+  logic signed [IntWidth-1:0] vector_y;
+  logic signed [IntWidth-1:0] rotate_x;
+  logic signed [AngleWidth-1:0] angle_q;
+  logic vector_flip;
+  logic rotate_flip;
+  logic up;
+
+  assign vector_x = IntWidth'(vector_re_q) <<< GuardBits;
+  assign vector_y = IntWidth'(vector_im_q) <<< GuardBits;
+  assign rotate_x = IntWidth'(StartX) <<< GuardBits;
+  assign vector_flip = vector_re_q[VectorWidth-1];
+  assign rotate_flip = angle_q[AngleWidth-1] ^ angle_q[AngleWidth-2];
+  assign up = vectoring ? y_q[IntWidth-1] : !z_q[AngleWidth-1];
+
+  always_ff @(posedge clk_i) begin
+    if (start && state_q == PhasorIdle) begin
+      x_q <= vector_flip ? -vector_x : vector_x;
+      y_q <= vector_flip ? -vector_y : vector_y;
+      z_q <= {vector_flip, {(AngleWidth - 1) {1'b0}}};
+    end else if (state_q == PhasorRun && count_q == CountWidth'(RotateLoad)) begin
+      x_q <= rotate_flip ? -rotate_x : rotate_x;
+      y_q <= '0;
+      z_q <= {angle_q[AngleWidth-1] ^ rotate_flip, angle_q[AngleWidth-2:0]};
+    end else if ((vectoring || rotating) && step_phase) begin
+      x_q <= x_q + x_step_q;
+      y_q <= y_q + y_step_q;
+      z_q <= z_q + z_step_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    x_step_q <= up ? -(y_q >>> step_index) : (y_q >>> step_index);
+    y_step_q <= up ? (x_q >>> step_index) : -(x_q >>> step_index);
+    z_step_q <= up ? -AtanTable[step_index] : AtanTable[step_index];
+  end
+
+  // Take the angle, then round and saturate the rotated vector
+  logic signed [RotateOutWidth-1:0] round_x_q;
+  logic signed [RotateOutWidth-1:0] round_y_q;
+  logic signed [OutWidth-1:0] cos_q;
+  logic signed [OutWidth-1:0] sin_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == PhasorRun && count_q == CountWidth'(AngleTake)) begin
+      angle_q <= z_q;
+    end
+    if (state_q == PhasorRun && count_q == CountWidth'(RoundTake)) begin
+      round_x_q <= RotateOutWidth'((x_q + RoundHalf) >>> GuardBits);
+      round_y_q <= RotateOutWidth'((y_q + RoundHalf) >>> GuardBits);
+    end
+    if (state_q == PhasorRun && count_q == CountWidth'(OutTake)) begin
+      cos_q <= OutWidth'(saturate(round_x_q));
+      sin_q <= OutWidth'(saturate(round_y_q));
+    end
+  end
+
+  function automatic logic signed [RotateOutWidth-1:0] saturate(
+      input logic signed [RotateOutWidth-1:0] value);
+    if (value > OutMax) begin
+      return OutMax;
+    end else if (value < OutMin) begin
+      return OutMin;
+    end
+    return value;
+  endfunction
+
+  assign busy_o = (state_q != PhasorIdle) || (norm_valid_q != '0);
+  assign out_valid_o = (state_q == PhasorDone);
+  assign out_user_o = user_q;
+  assign cos_o = cos_q;
+  assign sin_o = sin_q;
+
+`ifndef SYNTHESIS
+  // Waived because disable iff and reset checks sample rst_ni at the clock
+  /* verilator lint_off SYNCASYNCNET */
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
+
+  // One phasor at a time
+  a_start_idle :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) in_valid_i |-> !busy_o);
+  a_in_known :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) in_valid_i |-> !$isunknown(
+      {re_i, im_i}
+  ));
+  a_out_known :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) out_valid_o |-> !$isunknown(
+      {cos_o, sin_o}
+  ));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
