@@ -103,11 +103,17 @@ CES2 streams in:
 
 It is kept exactly (46 bits signed per part). C is shifted right (floor)
 by the least s >= 0 that brings both parts into [-2^17, 2^17), and
-``hm_cordic`` in vectoring mode (18-bit input, 16 stages) returns its angle
-θ in units of 2^-32 turn. A second ``hm_cordic`` in rotation mode (16-bit
-input, 16 stages) rotates the vector (9949, 0) by θ. 9949 is
+a CORDIC in vectoring mode (18-bit input, 16 stages) returns its angle
+θ in units of 2^-32 turn. A CORDIC in rotation mode (16-bit input, 16
+stages) then rotates the vector (9949, 0) by θ. 9949 is
 round(2^14 / G), with G = 1.646760 the gain of 16 stages. The two outputs,
 saturated to 16 bits, are the phasor r = (r_c, r_s), with 1.0 at 2^14.
+
+Only one phasor is needed per burst, so both CORDIC passes run on a single
+micro-rotation stage that is used 32 times. Each micro-rotation takes two
+clocks and the arithmetic is that of ``hm_cordic``, so the results and the
+timing are those of two pipelined CORDICs. The pass over both takes 71
+clocks, and the next CES2 frame ends at least 128 clocks later.
 
 Derotation, average and noise
 -----------------------------
