@@ -238,8 +238,9 @@ dropped. Frames of other kinds (data, close) are ignored.
 Timing
 ------
 
-``bank_ready_o`` rises N + 107 clocks after the clock of CES2's last bin
-when no other pass is running. If the other bank's pass is still running,
+``bank_ready_o`` rises N + 103 + A clocks after the clock of CES2's last
+bin when no other pass is running, which is N + 107 in the large build and
+N + 105 in the small build. The A clocks scale one noise variance each. If the other bank's pass is still running,
 the pass waits for it and the delay grows by the rest of that pass. The
 pass takes N + 3 clocks and reads one bin of every antenna per clock.
 

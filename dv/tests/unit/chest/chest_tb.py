@@ -227,7 +227,8 @@ async def smoothing_spans(dut):
         expect, _ = await run_burst(bench, rng, burst, span, 25.0, 0.3, gains, exps=exps)
         clocks = await bench.wait_ready(0)
         print(f"span {span}: ready {clocks} clocks after the last bin", flush=True)
-        assert clocks == 256 + 107, f"span {span}: ready after {clocks} clocks, expected N + 107"
+        expected = 256 + 103 + ANTENNAS
+        assert clocks == expected, f"span {span}: ready after {clocks} clocks, expected N + 103 + A"
         got = await read_all(bench, 0, 256)
         check_bank(bench, 0, expect, got, f"span {span}")
         assert int(dut.bank_burst_o.value) & 0xFF == burst
