@@ -285,33 +285,42 @@ module hm_chest
 
   // Common rotation from the CES2 beats and the CES1 words read beside them
   hm_chan_t [NumBanks-1:0][NumAntennas-1:0] est_rdata;
+  logic beat_second;
+  logic beat_counted;
+  logic [HmExpWidth-1:0] beat_shift_first;
+  logic [HmExpWidth-1:0] beat_shift_second;
   logic phasor_valid;
   logic [BankWidth-1:0] phasor_bank;
   logic signed [RotWidth-1:0] phasor_c;
   logic signed [RotWidth-1:0] phasor_s;
 
+  assign beat_second = stored_valid_q && stored_q.second;
+  assign beat_counted = stored_q.occupied && use_first_q[stored_q.bank][stored_q.antenna];
+  assign beat_shift_first = exp_common[stored_q.bank][stored_q.antenna] -
+      exp_first_q[stored_q.bank][stored_q.antenna];
+  assign beat_shift_second = exp_common[stored_q.bank][stored_q.antenna] -
+      exp_second_q[stored_q.bank][stored_q.antenna];
+
   hm_chest_rotation #(
       .Build   (Build),
       .NumBanks(NumBanks)
   ) u_rotation (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .beat_valid_i(stored_valid_q && stored_q.second),
-      .beat_first_i(stored_q.first),
-      .beat_last_i(stored_q.last),
-      .beat_counted_i(stored_q.occupied && use_first_q[stored_q.bank][stored_q.antenna]),
-      .beat_bank_i(stored_q.bank),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .beat_valid_i  (beat_second),
+      .beat_first_i  (stored_q.first),
+      .beat_last_i   (stored_q.last),
+      .beat_counted_i(beat_counted),
+      .beat_bank_i   (stored_q.bank),
       .beat_antenna_i(stored_q.antenna),
-      .beat_value_i(stored_q.value),
-      .shift_first_i (exp_common[stored_q.bank][stored_q.antenna] -
-                      exp_first_q[stored_q.bank][stored_q.antenna]),
-      .shift_second_i(exp_common[stored_q.bank][stored_q.antenna] -
-                      exp_second_q[stored_q.bank][stored_q.antenna]),
-      .first_words_i(est_rdata),
+      .beat_value_i  (stored_q.value),
+      .shift_first_i (beat_shift_first),
+      .shift_second_i(beat_shift_second),
+      .first_words_i (est_rdata),
       .phasor_valid_o(phasor_valid),
-      .phasor_bank_o(phasor_bank),
-      .phasor_c_o(phasor_c),
-      .phasor_s_o(phasor_s)
+      .phasor_bank_o (phasor_bank),
+      .phasor_c_o    (phasor_c),
+      .phasor_s_o    (phasor_s)
   );
 
   // Noise divisor, one division per burst at CES2
