@@ -215,12 +215,30 @@ module hm_chest
     end
   end
 
+  // Register the geometry of every slot
+  // A slot is never rewritten while a frame that names it is in flight, so the beats see the
+  // same values as the slot itself and the configuration port is kept off the beat path.
+  logic [HmNumSlots-1:0][  HmFftLog2Width-1:0] slot_log2_q;
+  logic [HmNumSlots-1:0][HmHalfWidthWidth-1:0] slot_half_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_log2_q <= '0;
+      slot_half_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < HmNumSlots; s++) begin
+        slot_log2_q[s] <= cfg_slots_i[s].fft_log2;
+        slot_half_q[s] <= cfg_slots_i[s].occ_half;
+      end
+    end
+  end
+
   // Occupied band and CES value of the beat
-  // Each consumer reads its own fields of a slot
+  // The pass reads its own fields of a slot
   /* verilator lint_off UNUSEDSIGNAL */
-  hm_cfg_t beat_cfg;
   hm_cfg_t pass_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [HmHalfWidthWidth-1:0] beat_half;
   logic [AddrWidth:0] fft_size;
   logic [AddrWidth:0] beat_bin;
   logic [AddrWidth:0] occ_half;
@@ -231,10 +249,10 @@ module hm_chest
   logic signed [ValueWidth-1:0] flipped_im;
   stored_t stored;
 
-  assign beat_cfg = cfg_slots_i[capture_slot];
-  assign fft_size = (AddrWidth + 1)'(1) << beat_cfg.fft_log2;
+  assign beat_half = slot_half_q[capture_slot];
+  assign fft_size = (AddrWidth + 1)'(1) << slot_log2_q[capture_slot];
   assign beat_bin = (AddrWidth + 1)'(beat_q.bin);
-  assign occ_half = (AddrWidth + 1)'(beat_cfg.occ_half);
+  assign occ_half = (AddrWidth + 1)'(beat_half);
   assign beat_occupied = (beat_bin >= 1 && beat_bin <= occ_half) ||
       (beat_bin >= fft_size - occ_half && beat_bin < fft_size);
   assign ces_index = (beat_bin >= (fft_size >> 1)) ?
@@ -339,7 +357,7 @@ module hm_chest
       use_first_q[wait_bank] & desc_q.ant_use[NumAntennas-1:0]
   ));
   assign divisor = (active_count == '0) ? DivWidth'(1) :
-      DivWidth'(4 * 32'(beat_cfg.occ_half) * 32'(active_count) - 1);
+      DivWidth'(4 * 32'(beat_half) * 32'(active_count) - 1);
   assign dividend = DivWidth'(active_count) <<< ScaleWidth;
 
   hm_divider #(
