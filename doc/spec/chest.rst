@@ -222,6 +222,12 @@ burst are matched by that pair. A bank is freed by a pulse on
 been combined or discarded, or at once by a cut whose ``none_valid`` is set
 and whose ``burst_id`` and ``replay`` match.
 
+The slot that a CES frame names (``slot`` in its descriptor) must keep its
+values from the clock before the frame's first bin until the bank is
+released, because hm_chest registers the FFT size and occupied half-width
+of every slot once per clock. hm_ctrl never rewrites a slot that a burst
+still uses.
+
 ``bank_free_o`` is high while at least one bank is free. The frame
 scheduler in hm_fft must start a CES1 frame only while ``bank_free_o`` is
 high and no CES1 frame that it started earlier is still on its way to
