@@ -48,24 +48,33 @@ module hm_fft_delay #(
 
   end else if (UseTwoPort) begin : g_two_port
     localparam int unsigned PointerWidth = hm_pkg::hm_clog2(MaxLength);
+    localparam int unsigned Lead = 2;
 
     logic [PointerWidth-1:0] pointer_q;
     logic [PointerWidth-1:0] pointer;
+    logic [PointerWidth-1:0] pointer_next;
     logic [PointerWidth-1:0] read_pointer;
-    logic wrap;
+    logic [LengthWidth-1:0] ahead;
+    logic [Width-1:0] read_word;
+    logic [Width-1:0] out_q;
 
-    // Write at the pointer and read the word written one length ago
+    // Write at the pointer
     assign pointer = (LengthWidth'(pointer_q) < length_i) ? pointer_q : '0;
-    assign wrap = (LengthWidth'(pointer) + 1'b1) >= length_i;
-    assign read_pointer = wrap ? '0 : pointer + 1'b1;
+    assign pointer_next = ((LengthWidth'(pointer) + 1'b1) >= length_i) ? '0 : pointer + 1'b1;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         pointer_q <= '0;
       end else begin
-        pointer_q <= read_pointer;
+        pointer_q <= pointer_next;
       end
     end
+
+    // Read the word due two clocks ahead. The macro read word is registered
+    // before it reaches the butterfly, because its slow-corner access time
+    // leaves too little of the cycle for the adders.
+    assign ahead = LengthWidth'(pointer) + LengthWidth'(Lead);
+    assign read_pointer = (ahead >= length_i) ? PointerWidth'(ahead - length_i) : PointerWidth'(ahead);
 
     hm_ram_1r1w #(
         .Depth(MaxLength),
@@ -77,8 +86,14 @@ module hm_fft_delay #(
         .wdata_i(in_i),
         .ren_i  (1'b1),
         .raddr_i(read_pointer),
-        .rdata_o(out_o)
+        .rdata_o(read_word)
     );
+
+    always_ff @(posedge clk_i) begin
+      out_q <= read_word;
+    end
+
+    assign out_o = out_q;
 
   end else begin : g_single_port
     localparam int unsigned PairDepth = MaxLength / 2;
@@ -90,8 +105,8 @@ module hm_fft_delay #(
     logic [PointerWidth-1:0] address;
     logic phase_q;
     logic [Width-1:0] hold_q;
-    logic [Width-1:0] upper_q;
     logic [2*Width-1:0] read_pair;
+    logic [2*Width-1:0] pair_q;
     logic [LengthWidth-1:0] pair_count;
 
     // Pair two words per address; read on even and write on odd clocks
@@ -112,8 +127,7 @@ module hm_fft_delay #(
 
     always_ff @(posedge clk_i) begin
       if (!phase_q) begin
-        hold_q  <= in_i;
-        upper_q <= read_pair[2*Width-1:Width];
+        hold_q <= in_i;
       end
     end
 
@@ -129,7 +143,15 @@ module hm_fft_delay #(
         .rdata_o(read_pair)
     );
 
-    assign out_o = phase_q ? upper_q : read_pair[Width-1:0];
+    // Register the pair in the write clock, one clock after its read. The
+    // macro read word never feeds the butterfly directly.
+    always_ff @(posedge clk_i) begin
+      if (phase_q) begin
+        pair_q <= read_pair;
+      end
+    end
+
+    assign out_o = phase_q ? pair_q[2*Width-1:Width] : pair_q[Width-1:0];
   end
 
 `ifndef SYNTHESIS
