@@ -397,3 +397,12 @@ transform delays    2^s words, s = 0..L-2   8 x 32     1023 x 256
 The capture ring is 328 kbit in the large build, twice the 2112 vectors of a
 ring that freezes at the candidate. It is kept that way so that a candidate
 that cuts off an acquisition can still be served.
+
+The transform delays of 32 words and more are SRAM macros in the large
+build. Their read word is registered before the butterfly, so each stage
+reads the entry after the next one and keeps it at the next input, which
+leaves the stage timing unchanged.
+
+The twiddle table is stored as its first octant, 257 entries of cosine and
+sine, and each lookup folds its index into the octant and unfolds the
+result. The values are exactly T(i) above.

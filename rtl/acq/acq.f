@@ -1,3 +1,5 @@
+acq/hm_acq_pkg.sv
+acq/hm_acq_twiddle_rom.sv
 acq/hm_acq_twiddle.sv
 acq/hm_acq_capture.sv
 acq/hm_acq_energy.sv
@@ -5,6 +7,9 @@ acq/hm_acq_sdf_stage.sv
 acq/hm_acq_sdf.sv
 acq/hm_acq_lanes.sv
 acq/hm_acq_peak.sv
+acq/hm_acq_schedule.sv
+acq/hm_acq_window.sv
+acq/hm_acq_norm.sv
 acq/hm_acq_engine.sv
 acq/hm_acq_ring.sv
 acq/hm_acq.sv

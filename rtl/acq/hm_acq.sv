@@ -339,30 +339,21 @@ module hm_acq
   assign fine_abort_o = fine_abort_q;
 
 `ifndef SYNTHESIS
-  // Enable the checks from the first edge after reset. The flag is set up by
-  // its declaration because the first evaluation samples the power-up state.
-  /* verilator lint_off PROCASSINIT */
-  logic checks_on_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      checks_on_q <= 1'b0;
-    end else begin
-      checks_on_q <= 1'b1;
-    end
-  end
+  // Skip the evaluation at time zero, which sees the random power-up state
+  // before the testbench has driven the reset.
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
 
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
   a_cand_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) cand_valid_i |-> !$isunknown(
+  assert property (@(posedge clk_i) disable iff (checks_off) cand_valid_i |-> !$isunknown(
       {cand_i, acq_slot_i}
   ));
   // Checked at the clock edge with current values, because the sampled slot
   // contents are the random power-up state in the first evaluation
   always_ff @(posedge clk_i) begin
-    if (rst_ni && checks_on_q && cand_valid_i) begin
+    if (!checks_off && cand_valid_i) begin
       a_cand_config :
       assert (cand_cfg.acq_window >= 8 && cand_cfg.acq_window <= 16 &&
               cand_cfg.acq_window[1:0] == 2'b00 && 32'(cand_cfg.fft_log2) >= HmMinFftLog2 &&
@@ -371,17 +362,15 @@ module hm_acq
   end
   // Pairs only follow a locked result, one lag per clock
   a_pairs_after_lock :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) acq_valid_o && !acq_o.locked |->
+  assert property (@(posedge clk_i) disable iff (checks_off) acq_valid_o && !acq_o.locked |->
       state_q != AcqPairs);
   a_result_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) acq_valid_o |=> !acq_valid_o);
+  assert property (@(posedge clk_i) disable iff (checks_off) acq_valid_o |=> !acq_valid_o);
   // The pairs never read a vector that has been overwritten
   a_pairs_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) pair_read |-> window_kept);
+  assert property (@(posedge clk_i) disable iff (checks_off) pair_read |-> window_kept);
   a_written_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) !$isunknown(
-      capture_written
-  ));
+  assert property (@(posedge clk_i) disable iff (checks_off) !$isunknown(capture_written));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -161,30 +161,21 @@ module hm_acq_capture
   assign fill_o        = fill_q;
 
 `ifndef SYNTHESIS
-  // Enable the checks from the first edge after reset. The flag is set up by
-  // its declaration because the first evaluation samples the power-up state.
-  /* verilator lint_off PROCASSINIT */
-  logic checks_on_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      checks_on_q <= 1'b0;
-    end else begin
-      checks_on_q <= 1'b1;
-    end
-  end
+  // Skip the evaluation at time zero, which sees the random power-up state
+  // before the testbench has driven the reset.
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
 
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
   // Two reads in one clock must fall in different banks
   a_read_parity :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) read_a_en_i && read_b_en_i |->
+  assert property (@(posedge clk_i) disable iff (checks_off) read_a_en_i && read_b_en_i |->
       a_is_odd != b_is_odd);
   a_fill_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) fill_q <= FillMax);
+  assert property (@(posedge clk_i) disable iff (checks_off) fill_q <= FillMax);
   a_sample_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) sample_valid_i |-> !$isunknown(
+  assert property (@(posedge clk_i) disable iff (checks_off) sample_valid_i |-> !$isunknown(
       sample_i
   ));
   /* verilator lint_on SYNCASYNCNET */

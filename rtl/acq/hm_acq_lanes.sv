@@ -164,28 +164,19 @@ module hm_acq_lanes
   );
 
 `ifndef SYNTHESIS
-  // Enable the checks from the first edge after reset. The flag is set up by
-  // its declaration because the first evaluation samples the power-up state.
-  /* verilator lint_off PROCASSINIT */
-  logic checks_on_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      checks_on_q <= 1'b0;
-    end else begin
-      checks_on_q <= 1'b1;
-    end
-  end
+  // Skip the evaluation at time zero, which sees the random power-up state
+  // before the testbench has driven the reset.
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
 
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
   a_inputs_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) in_valid_i |-> !$isunknown(
+  assert property (@(posedge clk_i) disable iff (checks_off) in_valid_i |-> !$isunknown(
       {right_i, left_i, in_lag_i}
   ));
   a_size_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) in_valid_i |->
+  assert property (@(posedge clk_i) disable iff (checks_off) in_valid_i |->
       32'(fft_log2_i) >= HmMinFftLog2 && 32'(fft_log2_i) <= Build.fft_max_log2);
   /* verilator lint_on SYNCASYNCNET */
 `endif

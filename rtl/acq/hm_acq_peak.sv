@@ -368,35 +368,26 @@ module hm_acq_peak
   assign nonzero_o   = best_square_q != '0;
 
 `ifndef SYNTHESIS
-  // Enable the checks from the first edge after reset. The flag is set up by
-  // its declaration because the first evaluation samples the power-up state.
-  /* verilator lint_off PROCASSINIT */
-  logic checks_on_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      checks_on_q <= 1'b0;
-    end else begin
-      checks_on_q <= 1'b1;
-    end
-  end
+  // Skip the evaluation at time zero, which sees the random power-up state
+  // before the testbench has driven the reset.
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
 
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
   // The norms of a pass are ready before its frame leaves
   a_norm_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q || clear_i) state_q == CmpSquare |->
+  assert property (@(posedge clk_i) disable iff (checks_off || clear_i) state_q == CmpSquare |->
       norm_valid_i[compare_pass_q]);
   // A frame ends only while the comparator is idle
   a_compare_in_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q || clear_i) frame_ready_q |->
+  assert property (@(posedge clk_i) disable iff (checks_off || clear_i) frame_ready_q |->
       state_q == CmpIdle);
   a_frames_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q || clear_i) frame_last |->
+  assert property (@(posedge clk_i) disable iff (checks_off || clear_i) frame_last |->
       frame_count_q < passes_i);
   a_divider_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) divide_start |-> !divide_busy);
+  assert property (@(posedge clk_i) disable iff (checks_off) divide_start |-> !divide_busy);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

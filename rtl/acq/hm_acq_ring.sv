@@ -249,53 +249,44 @@ module hm_acq_ring
   assign now_valid_o     = fill_q != '0;
 
 `ifndef SYNTHESIS
-  // Enable the checks from the first edge after reset. The flag is set up by
-  // its declaration because the first evaluation samples the power-up state.
-  /* verilator lint_off PROCASSINIT */
-  logic checks_on_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      checks_on_q <= 1'b0;
-    end else begin
-      checks_on_q <= 1'b1;
-    end
-  end
+  // Skip the evaluation at time zero, which sees the random power-up state
+  // before the testbench has driven the reset.
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
 
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
-  // Request handshake
+  // Request handshake. A request raised in reset can be withdrawn in the
+  // first clock after it, because ready is low there by rule.
   a_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) req_valid_i && !req_ready_o |=>
-      req_valid_i && $stable(
+  assert property (@(posedge clk_i) disable iff (checks_off) $past(
+      rst_ni
+  ) && req_valid_i && !req_ready_o |=> req_valid_i && $stable(
       req_i
   ));
   a_req_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) req_valid_i |-> !$isunknown(
-      req_i
-  ));
+  assert property (@(posedge clk_i) disable iff (checks_off) req_valid_i |-> !$isunknown(req_i));
   a_req_mask :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) req_valid_i |->
+  assert property (@(posedge clk_i) disable iff (checks_off) req_valid_i |->
       req_i.ant_mask != '0 && (32'(req_i.ant_mask) >> NumAntennas) == 0);
   a_req_size :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) req_valid_i |->
+  assert property (@(posedge clk_i) disable iff (checks_off) req_valid_i |->
       32'(req_i.fft_log2) >= HmMinFftLog2 && 32'(req_i.fft_log2) <= Build.fft_max_log2);
   // No port accepts a request in reset or in its first clock after
   a_ready_after_reset :
   assert property (@(posedge clk_i) !alive_q |-> !req_ready_o);
   a_fill_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) fill_q <= FillFull);
+  assert property (@(posedge clk_i) disable iff (checks_off) fill_q <= FillFull);
   // Beats come in unbroken frames
   a_beats_unbroken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) beat_valid_o && !beat_o.last |=>
+  assert property (@(posedge clk_i) disable iff (checks_off) beat_valid_o && !beat_o.last |=>
       beat_valid_o && !beat_o.first);
   // The overflow names the frame whose beat leaves with it
   a_overflow_desc :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) overflow_o |->
+  assert property (@(posedge clk_i) disable iff (checks_off) overflow_o |->
       beat_valid_o && overflow_desc_o == desc_o);
   a_desc_with_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) desc_valid_o == (beat_valid_o &&
+  assert property (@(posedge clk_i) disable iff (checks_off) desc_valid_o == (beat_valid_o &&
       beat_o.first));
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -51,24 +51,15 @@ module hm_acq_sdf #(
   assign out_data_o  = stage_out_data[0];
 
 `ifndef SYNTHESIS
-  // Enable the checks from the first edge after reset. The flag is set up by
-  // its declaration because the first evaluation samples the power-up state.
-  /* verilator lint_off PROCASSINIT */
-  logic checks_on_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      checks_on_q <= 1'b0;
-    end else begin
-      checks_on_q <= 1'b1;
-    end
-  end
+  // Skip the evaluation at time zero, which sees the random power-up state
+  // before the testbench has driven the reset.
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
 
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
   a_stages_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) in_valid_i |->
+  assert property (@(posedge clk_i) disable iff (checks_off) in_valid_i |->
       stages_i >= 1 && 32'(stages_i) <= MaxStages);
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -34,9 +34,6 @@ module hm_acq_sdf_stage #(
   logic [Channels-1:0][WordWidth-1:0] candidate;
   logic [Channels-1:0][WordWidth-1:0] candidate_q;
   logic candidate_valid_q;
-  logic [TwiddleIndexWidth-1:0] twiddle_index;
-  logic signed [CoefWidth-1:0] twiddle_re;
-  logic signed [CoefWidth-1:0] twiddle_im;
 
   // Round half up by one bit and saturate
   function automatic logic [DataWidth-1:0] halve(input logic signed [DataWidth:0] value);
@@ -80,21 +77,23 @@ module hm_acq_sdf_stage #(
 
     assign delayed = delay_q;
   end else begin : g_delay_ram
+    localparam int unsigned FlopBits = 4096;
+    localparam bit Prefetch = (Delay * Channels * WordWidth) > FlopBits;
+
     logic [PtrWidth-1:0] write_ptr_q;
+    logic [PtrWidth-1:0] write_ptr_next;
     logic [PtrWidth-1:0] read_ptr;
+    logic [Channels-1:0][WordWidth-1:0] read_word;
+
+    assign write_ptr_next = clear_i ? '0 : (in_valid_i ? write_ptr_q + 1'b1 : write_ptr_q);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         write_ptr_q <= '0;
-      end else if (clear_i) begin
-        write_ptr_q <= '0;
-      end else if (in_valid_i) begin
-        write_ptr_q <= write_ptr_q + 1'b1;
+      end else begin
+        write_ptr_q <= write_ptr_next;
       end
     end
-
-    // Read one entry ahead so the oldest word is ready with the next input
-    assign read_ptr = in_valid_i ? write_ptr_q + 1'b1 : write_ptr_q;
 
     hm_ram_1r1w #(
         .Depth(Delay),
@@ -106,8 +105,28 @@ module hm_acq_sdf_stage #(
         .wdata_i(store),
         .ren_i  (1'b1),
         .raddr_i(read_ptr),
-        .rdata_o(delayed)
+        .rdata_o(read_word)
     );
+
+    if (Prefetch) begin : g_prefetch
+      logic [Channels-1:0][WordWidth-1:0] head_q;
+
+      // Read the entry after the next one and register it at the next input.
+      // A macro read word is too late in the cycle for the butterfly adders.
+      assign read_ptr = write_ptr_next + 1'b1;
+
+      always_ff @(posedge clk_i) begin
+        if (in_valid_i) begin
+          head_q <= read_word;
+        end
+      end
+
+      assign delayed = head_q;
+    end else begin : g_direct
+      // Read the oldest word one clock ahead of the next input
+      assign read_ptr = write_ptr_next;
+      assign delayed  = read_word;
+    end
   end
 
   // Butterfly
@@ -148,42 +167,55 @@ module hm_acq_sdf_stage #(
     candidate_q <= candidate;
   end
 
-  // Twiddle of the differences, unity for the sums
-  if (Stage == 0) begin : g_index_unity
-    assign twiddle_index = '0;
-  end else begin : g_index
-    assign twiddle_index = second_half ? '0 :
-        TwiddleIndexWidth'({count_q[Stage-1:0], TwiddleShift'(0)});
-  end
-
-  hm_acq_twiddle u_twiddle (
-      .clk_i  (clk_i),
-      .index_i(twiddle_index),
-      .re_o   (twiddle_re),
-      .im_o   (twiddle_im)
-  );
-
-  for (genvar c = 0; c < Channels; c++) begin : g_rotate
-    logic signed [DataWidth-1:0] rotated_re;
-    logic signed [DataWidth-1:0] rotated_im;
-
-    hm_cmult #(
-        .AWidth   (DataWidth),
-        .BWidth   (CoefWidth),
-        .OutWidth (DataWidth),
-        .Shift    (CoefFraction),
-        .Conjugate(1'b0)
-    ) u_rotate (
-        .clk_i (clk_i),
-        .a_re_i(candidate_q[c][WordWidth-1:DataWidth]),
-        .a_im_i(candidate_q[c][DataWidth-1:0]),
-        .b_re_i(twiddle_re),
-        .b_im_i(twiddle_im),
-        .p_re_o(rotated_re),
-        .p_im_o(rotated_im)
+  if (Stage == 0) begin : g_unity
+    // Skip the multiplier, whose every twiddle is one
+    hm_delay #(
+        .Width(Channels * WordWidth),
+        .Depth(MultLatency)
+    ) u_unity_delay (
+        .clk_i(clk_i),
+        .d_i  (candidate_q),
+        .q_o  (out_data_o)
     );
 
-    assign out_data_o[c] = {rotated_re, rotated_im};
+  end else begin : g_twiddle
+    logic [TwiddleIndexWidth-1:0] twiddle_index;
+    logic signed [CoefWidth-1:0] twiddle_re;
+    logic signed [CoefWidth-1:0] twiddle_im;
+
+    // Twiddle of the differences, unity for the sums
+    assign twiddle_index = second_half ? '0 :
+        TwiddleIndexWidth'({count_q[Stage-1:0], TwiddleShift'(0)});
+
+    hm_acq_twiddle u_twiddle (
+        .clk_i  (clk_i),
+        .index_i(twiddle_index),
+        .re_o   (twiddle_re),
+        .im_o   (twiddle_im)
+    );
+
+    for (genvar c = 0; c < Channels; c++) begin : g_rotate
+      logic signed [DataWidth-1:0] rotated_re;
+      logic signed [DataWidth-1:0] rotated_im;
+
+      hm_cmult #(
+          .AWidth   (DataWidth),
+          .BWidth   (CoefWidth),
+          .OutWidth (DataWidth),
+          .Shift    (CoefFraction),
+          .Conjugate(1'b0)
+      ) u_rotate (
+          .clk_i (clk_i),
+          .a_re_i(candidate_q[c][WordWidth-1:DataWidth]),
+          .a_im_i(candidate_q[c][DataWidth-1:0]),
+          .b_re_i(twiddle_re),
+          .b_im_i(twiddle_im),
+          .p_re_o(rotated_re),
+          .p_im_o(rotated_im)
+      );
+
+      assign out_data_o[c] = {rotated_re, rotated_im};
+    end
   end
 
   hm_valid_delay #(
@@ -197,19 +229,10 @@ module hm_acq_sdf_stage #(
   );
 
 `ifndef SYNTHESIS
-  // Enable the checks from the first edge after reset. The flag is set up by
-  // its declaration because the first evaluation samples the power-up state.
-  /* verilator lint_off PROCASSINIT */
-  logic checks_on_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      checks_on_q <= 1'b0;
-    end else begin
-      checks_on_q <= 1'b1;
-    end
-  end
+  // Skip the evaluation at time zero, which sees the random power-up state
+  // before the testbench has driven the reset.
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
 
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
@@ -220,9 +243,9 @@ module hm_acq_sdf_stage #(
   end
 
   a_in_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) !$isunknown(in_valid_i));
+  assert property (@(posedge clk_i) disable iff (checks_off) !$isunknown(in_valid_i));
   a_count_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) 32'(count_q) < 2 * Delay);
+  assert property (@(posedge clk_i) disable iff (checks_off) 32'(count_q) < 2 * Delay);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -483,40 +483,29 @@ module hm_fine
   assign fine_o       = fine_q;
 
 `ifndef SYNTHESIS
-  // Enable the checks from the first edge after reset. The flag is set up by
-  // its declaration because the first evaluation samples the power-up state.
-  /* verilator lint_off PROCASSINIT */
-  logic checks_on_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      checks_on_q <= 1'b0;
-    end else begin
-      checks_on_q <= 1'b1;
-    end
-  end
+  // Skip the evaluation at time zero, which sees the random power-up state
+  // before the testbench has driven the reset.
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
 
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
   a_divider_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) divide_start |-> !divide_busy);
+  assert property (@(posedge clk_i) disable iff (checks_off) divide_start |-> !divide_busy);
   a_pairs_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) pair_valid |-> !$isunknown(
-      pair_i
-  ));
+  assert property (@(posedge clk_i) disable iff (checks_off) pair_valid |-> !$isunknown(pair_i));
   // Pairs come one lag per clock in order
   a_lag_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q || abort_i || start_burst)
+  assert property (@(posedge clk_i) disable iff (checks_off || abort_i || start_burst)
       pair_valid && !pair_last && state_q == FineCollect |=> !pair_valid ||
       pair_lag == $past(
       pair_lag
   ) + 1'b1);
   a_weight_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) cordic_valid |->
+  assert property (@(posedge clk_i) disable iff (checks_off) cordic_valid |->
       magnitude >= 0 && magnitude < (CordicOutWidth'(1) <<< MagnitudeWidth));
   a_estimate_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) fine_valid_o |=> !fine_valid_o);
+  assert property (@(posedge clk_i) disable iff (checks_off) fine_valid_o |=> !fine_valid_o);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
