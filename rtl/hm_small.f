@@ -51,6 +51,7 @@ nco/hm_nco_sine_rom.sv
 nco/hm_nco.sv
 fft/hm_fft_twiddle_rom.sv
 fft/hm_fft_twiddle.sv
+fft/hm_fft_rotate.sv
 fft/hm_fft_delay.sv
 fft/hm_fft_position.sv
 fft/hm_fft_stage.sv

@@ -220,18 +220,16 @@ module hm_fft_stage #(
         .q_o  (delayed)
     );
 
-    hm_cmult #(
-        .AWidth   (OutWidth),
-        .BWidth   (TwiddleWidth),
-        .OutWidth (OutWidth),
-        .Shift    (TwiddleShift),
-        .Conjugate(1'b0)
-    ) u_multiply (
+    hm_fft_rotate #(
+        .DataWidth   (OutWidth),
+        .TwiddleWidth(TwiddleWidth),
+        .Shift       (TwiddleShift)
+    ) u_rotate (
         .clk_i (clk_i),
         .a_re_i(delayed.re),
         .a_im_i(delayed.im),
-        .b_re_i(twiddle_re),
-        .b_im_i(twiddle_im),
+        .w_re_i(twiddle_re),
+        .w_im_i(twiddle_im),
         .p_re_o(out_re_o),
         .p_im_o(out_im_o)
     );
