@@ -16,10 +16,11 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ABC_CLOCK_PERIOD_IN_PS = 10416
 
-# Allow the constant tables (twiddle and sine ROMs, up to 32 kbit) past the
-# memory limit. They become logic, and every RAM over 4,096 bits is
-# already a macro behind the RAM wrapper.
-export SYNTH_MEMORY_MAX_BITS = 32768
+# Allow the constant tables past the memory limit. The largest is the NCO's
+# quarter-wave sine table of 14 kbit, and the twiddle octants are 15 kbit
+# with their unused codes. They become logic, and every RAM over 4,096 bits
+# is already a macro behind the RAM wrapper.
+export SYNTH_MEMORY_MAX_BITS = 16384
 
 # SRAM macros
 HM_SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram

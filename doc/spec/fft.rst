@@ -334,7 +334,10 @@ Each stage keeps its delay line of 2^(n_max - 1 - j) x 4 words (large
 build) of twice its data width. A delay line of at most 4096 bits is held in
 flops. Larger ones of at most 1024 words use ``hm_ram_1r1w``, and the rest
 use ``hm_ram_sp`` with two words per address, read and written on
-alternate clocks.
+alternate clocks. Every RAM read word is registered before it reaches the
+butterfly, because an SRAM macro's slow-corner access time leaves too little
+of the clock period for the adders. The address of each read is known ahead,
+so the read is issued one clock earlier and the stage latency is unchanged.
 
 =======  ========================  =========================  =========
 stage    large build               small build                kind
