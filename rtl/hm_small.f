@@ -38,6 +38,8 @@ detect/hm_detect_window.sv
 detect/hm_detect_metric.sv
 detect/hm_detect_plateau.sv
 detect/hm_detect.sv
+acq/hm_acq_pkg.sv
+acq/hm_acq_twiddle_rom.sv
 acq/hm_acq_twiddle.sv
 acq/hm_acq_capture.sv
 acq/hm_acq_energy.sv
@@ -45,6 +47,9 @@ acq/hm_acq_sdf_stage.sv
 acq/hm_acq_sdf.sv
 acq/hm_acq_lanes.sv
 acq/hm_acq_peak.sv
+acq/hm_acq_schedule.sv
+acq/hm_acq_window.sv
+acq/hm_acq_norm.sv
 acq/hm_acq_engine.sv
 acq/hm_acq_ring.sv
 acq/hm_acq.sv
@@ -53,6 +58,7 @@ nco/hm_nco_sine_rom.sv
 nco/hm_nco.sv
 fft/hm_fft_twiddle_rom.sv
 fft/hm_fft_twiddle.sv
+fft/hm_fft_rotate.sv
 fft/hm_fft_delay.sv
 fft/hm_fft_position.sv
 fft/hm_fft_stage.sv
