@@ -1,31 +1,37 @@
 Pilot tracker
 =============
 
-hm_track measures, for every data symbol, the common phase error from the
-combined pilot pairs that hm_eq hands it, and returns the phasor that
-removes it together with an SNR estimate for the record header. The
-results leave in symbol order, one per data frame, live or replay.
-
-The residual-offset loop to hm_nco, the pilot-pair offset estimate and the
-pilot phase slope are not built yet. Their ports are in place,
-``upd_valid_o`` is held low and the ``slope`` field of every correction is
-0. The rules they will follow are given at the end of this section.
+hm_track works on the combined pilot pairs that hm_eq hands it after every
+data frame. For every frame it returns a correction with the common phase
+phasor, the sampling-offset phase slope and an SNR estimate. Across frames
+it closes the residual-offset loop to hm_nco and orders window shifts from
+the frame scheduler when the sampling clock drifts. Results leave in the
+order in which the frames' pilots arrived, one per data frame, live or
+replay.
 
 Ports
 -----
 
+The type parameters are ``pilot_t`` (``hm_pilot_t``), ``desc_t``
+(``hm_desc_t``), ``corr_t`` (``hm_track_corr_t``), ``upd_t``
+(``hm_nco_update_t``) and ``shift_t`` (``hm_window_shift_t``).
+
 ========================  =====================  ===  ========================================================
 port                      width                  dir  meaning
 ========================  =====================  ===  ========================================================
-``cfg_slots_i``           ``hm_cfg_slots_t``     in   committed configuration slots (for the offset loop)
+``clk_i``                 1                      in   clock
+``rst_ni``                1                      in   asynchronous reset, active low
+``cfg_slots_i``           ``hm_cfg_slots_t``     in   committed configuration slots
 ``pilot_valid_i``         1                      in   pilot beat valid
-``pilot_i``               ``pilot_t``            in   combined pilot pair (``hm_pilot_t``)
+``pilot_i``               ``pilot_t``            in   combined pilot pair
 ``pilot_desc_valid_i``    1                      in   descriptor valid, beside the first pilot beat
-``pilot_desc_i``          ``desc_t``             in   descriptor of the data frame (``hm_desc_t``)
-``corr_valid_o``          1                      out  correction valid, one clock per data symbol
-``corr_o``                ``corr_t``             out  correction (``hm_track_corr_t``)
-``upd_valid_o``           1                      out  frequency update valid, held low
-``upd_o``                 ``upd_t``              out  frequency update (``hm_nco_update_t``), held at 0
+``pilot_desc_i``          ``desc_t``             in   descriptor of the data frame
+``corr_valid_o``          1                      out  correction valid, one clock per data frame
+``corr_o``                ``corr_t``             out  correction
+``upd_valid_o``           1                      out  frequency update valid, to hm_nco
+``upd_o``                 ``upd_t``              out  frequency update
+``shift_valid_o``         1                      out  window shift order valid, to the frame scheduler
+``shift_o``               ``shift_t``            out  window shift order
 ========================  =====================  ===  ========================================================
 
 Input
@@ -48,6 +54,23 @@ one and the phasor in its last bits.
 Pair i carries +p(d) on k_i and -p(d) on k_i + 1, where p(d) = 1 - 2 q(d)
 and q(d) is output number d of the air interface's sequence generator.
 The generator has period 127, so q(d) = q(d mod 127).
+
+The rules below also use these fields of the frame's descriptor and of its
+configuration slot c = ``cfg_slots_i[desc.slot]``, which must not change
+while the frame is in the unit:
+
+=============  ==============================================================
+name           value
+=============  ==============================================================
+P              number of beats of the frame (1 to 16)
+F_d            ``desc.freq``, the word hm_nco derotated the frame with
+T_d            ``desc.first_time``
+n, N           ``c.fft_log2`` and N = 2^n
+L              N + ``c.cp_len``, the symbol period in samples
+M              ``c.track_period`` (2 to 8)
+k_i            ``c.pilot_bin[pair]`` as an 11-bit two's complement number
+x_i            2 k_i + 1, the centre of pair i in half subcarriers
+=============  ==============================================================
 
 Common phase error
 ------------------
@@ -128,51 +151,293 @@ offset this caps the estimate near 24 dB. With one pilot pair the estimate
 rests on two real degrees of freedom and scatters widely from symbol to
 symbol.
 
-Output and latency
-------------------
+Pilot-pair estimate
+-------------------
 
-``corr_valid_o`` is high for one clock, exactly 57 clocks after the clock
-of a frame's last pilot beat. ``corr_o`` carries ``replay``, ``burst_id``
-and ``symbol`` from the descriptor, the phasor, ``slope`` = 0 and the SNR
-code. The last beats of two frames must be at least 64 clocks apart, which
-every data frame of N n_act >= 128 beats satisfies.
+A pair of opposite polarity is balanced only without a carrier offset.
+The estimator of the opposite-polarity subcarrier-pair offset paper
+(section 2), F = Re[(Z_l + Z_u) / (Z_l - Z_u)], is close to -ε for a
+residual offset ε in subcarriers. It is limited to \|F\| <= 1 as the paper proposes
+in section 3, because a small difference Z_l - Z_u is far more often noise
+than a large offset. The value does not depend on a common gain or phase of
+the pair, nor on the phase slope.
 
-Reset
------
+For every beat, with Δ_i and Σ_i as above,
 
-``rst_ni`` drops every beat and result in flight. ``corr_valid_o`` is low
-during reset and until a frame's last beat has been received after it.
+.. math::
+
+   n_i = \Sigma_{i,re} \Delta_{i,re} + \Sigma_{i,im} \Delta_{i,im}, \quad
+   e_i = \Delta_{i,re}^2 + \Delta_{i,im}^2
+
+are exact (e_i < 2^33). The limited estimate f_i in Q1.14 is:
+
+#. f_i = 0 when e_i = 0.
+#. f_i = 16384 sign(n_i) when \|n_i\| >= e_i.
+#. Otherwise, with z = 33 - bitlength(e_i), the divisor
+   D = floor(e_i 2^z / 2^17) has its top bit at 15, m = floor(n_i 2^z / 2^17)
+   (arithmetic, \|m\| < 2^16), q is ``hm_recip`` of D with ``Width`` 16,
+   and f_i = clamp(floor(m q / 2^18), -16384, 16384).
+
+The frame's sum is Φ_d = Σ_i f_i.
+
+Phase slope
+-----------
+
+A sampling offset moves the symbol against the FFT window. A symbol that
+starts τ samples later than the window rotates subcarrier k by -τ k / N
+turn, so the pilot phases lie on a line across k. The channel estimate
+removes the window position of the channel-estimation symbols, so the
+slope measures the drift since then.
+
+For every beat the pair vector g_i = p(d) Δ_i (18 bits) goes through
+``hm_cordic`` in vectoring mode (``Width`` 18, 12 stages, z_i = 0). Its
+angle, shifted right by 16, gives a_i in units of 2^-16 turn. When
+Δ_i = 0, a_i is set to φ16 instead. With φ16 = φ >> 16 from the common phase
+error φ (0 for an all-zero G), each pair's phase about the common phase is
+
+.. math::
+
+   \delta_i = wrap_{16}(a_i - \varphi_{16})
+
+a signed 16-bit value. The least-squares line through (x_i, δ_i) uses
+
+.. math::
+
+   S_x = \sum x_i, \quad S_{xx} = \sum x_i^2, \quad S_\delta = \sum \delta_i, \quad
+   S_{x\delta} = \sum x_i \delta_i
+
+   Den = P S_{xx} - S_x^2, \quad Num = P S_{x\delta} - S_x S_\delta
+
+Because x_i is in half subcarriers and δ_i in 2^-16 turn, the slope in units
+of 2^-18 turn per subcarrier is 8 Num / Den. It is computed as follows. If
+Den = 0, the measured slope σ_d is 0. Otherwise, with z = 32 -
+bitlength(Den), D = floor(Den 2^z / 2^16) and q = ``hm_recip`` of D with
+``Width`` 16,
+
+.. math::
+
+   \sigma_d = sat_{16}(\lfloor (Num \cdot q + 2^{44-z}) / 2^{45-z} \rfloor)
+
+The fit is valid while every pilot's phase stays within half a turn of the
+common phase. The window shift below keeps the drift against the window
+under one sample, and the occupied band is narrower than N, so this holds
+for every pilot map.
+
+Contexts
+--------
+
+hm_track keeps two contexts, live (``desc.replay`` = 0) and replay
+(``desc.replay`` = 1). A data frame loads its context when the context has
+not been loaded since reset, when ``desc.burst_id`` differs from the
+context's burst or when d = 0. Loading sets
+
+* the burst to ``desc.burst_id`` and the period position j to 0,
+* the commanded word W and the period reference R to F_d,
+* the landed shift count S and the ordered shift count S_o to 0,
+* the slope state s and its growth g to 0,
+
+and the frame is then processed as every other frame. A frame that does not
+load its context first adds the shift it carries to S:
+
+.. math::
+
+   S = S + wrap_{24}(T_d - T_{prev} - L)
+
+where T_prev is T_d of the context's previous frame and wrap_24 takes the
+24-bit difference as a signed number (-1, 0 or +1 for a well-formed burst).
+
+The slope tracking runs in both contexts. The offset loop and the window
+shifts run only in the live context. Replay frames are derotated with the
+final estimate throughout, as block processing in "A Phase Tracking Scheme
+Using Iterative Estimation of Residual Frequency Offset in OFDM Systems"
+(Takayama and Saba, section 4.2) prescribes, and they come from the replay
+store, which holds only the useful samples that the live frames read.
+Note that the slope of a replay frame is right only when the replay gives
+its frames the ``first_time`` of the live frames, so that S counts the same
+shifts.
+
+Slope tracking
+--------------
+
+The sampling offset makes the slope grow linearly from symbol to symbol.
+A single symbol's slope is noisy, so the unit tracks the slope and its
+growth with a second-order (alpha-beta) filter and hands hm_eq the
+filtered slope. The filter works on the slope referred to the unshifted
+window, so the steps of the window shifts never reach it. With the shift
+quantum Q = 2^(18-n), the slope step of a one-sample shift:
+
+#. σ_u = σ_d - S Q, the measured slope as if no shift had landed.
+#. p = s + (g >>> 8), the prediction, with s in units of 2^-26 and g in
+   units of 2^-34 turn per subcarrier (32-bit signed).
+#. e = σ_u 2^8 - p.
+#. s = p + (e >>> 4) and g = g + (e >>> 1). The gains are 1/16 for the
+   slope and 1/512 for its growth per symbol.
+#. σ_s = (s + 128) >>> 8, the filtered slope in 2^-18 turn per subcarrier.
+#. ``slope`` = sat_16(σ_s + S Q).
+
+The last step gives hm_eq the slope of the window that the frame was
+actually read with, so the ramp that hm_eq removes steps together with the
+window and the corrected data shows no step.
+
+Window shift
+------------
+
+The frame scheduler places every window 4 samples into the prefix. At
+20 ppm a burst of 1,023 symbols at N = 2048 and CP = 128 drifts by about
+45 samples, far beyond that margin, so the live context orders the
+scheduler to move the window by one sample whenever the filtered drift
+reaches three quarters of a sample against the window that is already
+ordered. After the filter of the frame of symbol d, with v = σ_s + S_o Q:
+
+* If v <= -3 2^(16-n), a shift with ``later`` = 1 is ordered and S_o
+  = S_o + 1. The symbols arrive later than the window.
+* If v >= 3 2^(16-n), a shift with ``later`` = 0 is ordered and S_o
+  = S_o - 1.
+* Otherwise no order is sent.
+
+The order carries ``replay`` = 0, the burst and ``symbol`` = d + 3. The
+scheduler moves the read position of data frame d + 3 and of every later
+frame of the burst by one sample, so T of consecutive frames then differs
+by L + 1 or L - 1, and hm_track sees the shift in S of frame d + 3. A
+drift of 20 ppm adds 0.044 sample per symbol at N = 2048, so the window
+stays within one sample of the symbol start, and an order is sent about
+every 23 symbols.
 
 Residual-offset loop
 --------------------
 
-This part is not built. The live-pass correction above already removes the
-residual rotation accumulated up to every symbol, so successive-mode data
-is correct with the loop open. Only the inter-carrier interference of the
-residual offset remains, which the loop is meant to remove.
+The live context estimates the residual carrier offset over estimation
+periods of M data symbols, back to back. Period p holds the frames with
+j = 0 to M - 1, counted from the context's load, and yields one frequency
+update. The estimate follows the iterative scheme of Takayama and Saba
+(equation (7)), with one change: every common-phase difference is referred
+to the words that its own two frames were derotated with, so an update
+that lands inside a period does not disturb the period's estimate.
 
-The loop will keep one context for live frames and one for replay frames,
-each tied to a burst. Its estimation periods run back to back, M data
-symbols each (M = ``track_period`` of the burst's slot, 2 to 8). For each
-pair of consecutive symbols m and m + 1 of a period, the measured phase
-difference φ(m+1) - φ(m), wrapped to half a turn, is referred to the
-frequency word of the two frames (``desc.freq``). Adding the phase that
-the word of frame m + 1 removed over one symbol period (N + CP samples)
-turns every difference into an estimate of the full offset, independent of
-any update that landed inside the period. The period's residual offset
-follows the iterative average of "A Phase Tracking Scheme Using Iterative
-Estimation of Residual Frequency Offset in OFDM Systems" (Takayama and
-Saba), equation (7), over its M - 1 differences, and the update is the
-estimate minus the word in use.
+A frame's common phase is taken at the centre of its window, (N - 1) / 2
+samples after T_d. Between the previous frame of the context and the
+current one, hm_nco advanced its phase by F_prev per sample up to T_d and
+by F_d after it. The residual rotation over one symbol period, referred to
+R, is therefore
 
-A phase difference cannot tell offsets apart that differ by N / (N + CP)
-subcarriers. The pilot-pair estimate
-F = Re[(Z_k + Z_k+1) / (Z_k - Z_k+1)], limited to \|F\| <= 1 and averaged
-over the pairs and the period, gives the offset without that ambiguity
-but with more noise. It selects the branch of the phase-difference
-estimate, which then sets the value.
+.. math::
 
-The update is sent on ``upd_valid_o`` as a delta of the 32-bit frequency
-word and reaches hm_nco at the start of the next frame of that context,
-which at full load is the second or third data symbol after the period's
-last one.
+   u = wrap_{32}\left(\varphi - \varphi_{prev}
+       + \left\lfloor \frac{w(F_d - F_{prev})(N - 1)}{2} \right\rfloor
+       + w(F_{prev} - R) L\right)
+
+with every term modulo 2^32, w(x) the 32-bit difference x taken as a
+signed number, φ and φ_prev the common phase errors of the
+two frames (0 for an all-zero G), F_prev the previous frame's F_d, and
+u taken as a signed 32-bit value in 2^-32 turn. Each frame of the context
+is processed as follows:
+
+#. If j = 0, R = F_d, U = 0 and Φ = Φ_d, and the count C of pairs is P.
+#. Otherwise U = U + u, Φ = Φ + Φ_d and C = C + P.
+#. If j = M - 1, the period ends and an update is formed as below.
+#. φ_prev = φ, F_prev = F_d, T_prev = T_d, and j = j + 1, or 0 after
+   j = M - 1.
+
+At the end of a period U holds M - 1 differences. The phase-difference
+estimate of the offset per sample, relative to R, is U / ((M - 1) L). Let
+Dm = (M - 1) L, zm = 16 - bitlength(Dm) and qm = ``hm_recip`` of Dm 2^zm
+with ``Width`` 16. Then
+
+.. math::
+
+   \nu_\theta = \lfloor U q_m / 2^{32 - z_m} \rfloor
+
+A difference of phases cannot tell offsets apart that differ by one turn
+per symbol, 2^32 / L in word units. The pilot-pair estimate, averaged over
+the period's C pairs, has no such ambiguity. With zp = 16 - bitlength(C)
+and qp = ``hm_recip`` of C 2^zp with ``Width`` 16, it is
+
+.. math::
+
+   \nu_F = \lfloor -\Phi q_p / 2^{14 + n - z_p} \rfloor
+
+which is -Φ / C in units of 2^-32 turn per sample. The pair estimate
+chooses the branch and the phase difference sets the value:
+
+.. math::
+
+   B = (M - 1) q_m 2^{z_m}, \quad
+   k = clamp(\lfloor ((\nu_F - \nu_\theta) L + 2^{31}) / 2^{32} \rfloor, -2, 2)
+
+   \hat\nu = wrap_{32}(R + \nu_\theta + k B)
+
+With the loop gain of 1/2, the update is
+
+.. math::
+
+   \Delta = wrap_{32}(\hat\nu - W) >>> 1, \quad W = W + \Delta
+
+sent with ``replay`` = 0, the burst, ``symbol`` = d + 3 and ``delta`` = Δ.
+Every period sends exactly one update, also when Δ = 0 and also when
+symbol d + 3 is past the end of the burst. Because ν̂ is an estimate of the
+whole offset and not of the remaining error, the delay of three symbols
+before an update lands neither biases the loop nor makes it unstable.
+
+Landing of updates and shifts
+-----------------------------
+
+Both orders carry the data-symbol index from which they apply. The update
+and the shift order formed from the frame of symbol d carry symbol d + 3
+(``HmSymbolCredits``) and leave in the same clock as the correction of
+symbol d. hm_nco applies the update at the start of the context's data frame
+of the same burst whose ``desc.symbol`` equals ``upd.symbol``, with the
+phase kept continuous as the Derotator section states. The scheduler moves
+the read position from data frame d + 3 on. An order whose frame never
+comes, past the last symbol or after the burst is cut, is dropped when the
+context reloads. The symbol-buffer credits guarantee that data frame d + 3
+has not been requested when its order leaves: frames are requested in
+order, each takes one of three credits, and the credit that frame d + 3
+needs is freed only after the readout of symbol d, which waits for this
+correction.
+
+Final estimate for block mode
+-----------------------------
+
+In block mode the live pass runs the loop exactly as in successive mode.
+Its final estimate, with which the replay derotates, is the live context's
+commanded word W after the burst's last update, that is F_d of the first
+data frame plus every Δ sent for the burst. The updates whose symbol lies
+past the burst's end are part of it, although hm_nco drops them.
+
+Output and latency
+------------------
+
+``corr_valid_o`` is high for one clock, exactly 100 clocks after the clock
+of a frame's last pilot beat. ``corr_o`` carries ``replay``, ``burst_id``
+and ``symbol`` from the descriptor, the phasor, ``slope`` and the SNR code.
+``upd_valid_o`` and ``shift_valid_o`` are high only in such a clock, for the
+frame whose correction leaves. The last beats of two frames must be at
+least 64 clocks apart, which every data frame of N n_act >= 128 beats
+satisfies.
+
+Reset
+-----
+
+``rst_ni`` drops every beat and result in flight and marks both contexts
+unloaded. ``corr_valid_o``, ``upd_valid_o`` and ``shift_valid_o`` are low
+during reset and until a frame's last beat has been received after it. The
+first frame of a context after reset loads it, whatever its symbol.
+
+Error bounds
+------------
+
+These bounds compare the fixed-point results with a float64 evaluation of
+the same formulas on the same integer pilots. They are checked by the unit
+tests.
+
+==================  =======================================================
+result              bound
+==================  =======================================================
+f_i                 within 2^-12 of the float ratio limited to [-1, 1]
+σ_d                 within 1 + 8 E Σ\|x_i - x̄\| / Σ(x_i - x̄)^2 LSB of 8 Num / Den on the exact angles, where E = 7.2 is the CORDIC angle error of one pair and the two truncations, in 2^-16 turn
+ν_θ                 within 2^-14 \|U\| / Dm + 1 of U / Dm
+ν_F                 within 2^-14 \|Φ\| 2^(18-n) / C + 1 of the float value
+==================  =======================================================
+
+The update adds the truncation of the gain (half an LSB of the word) and
+k B, whose error is within (M - 1) 2^zm LSB.
