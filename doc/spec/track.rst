@@ -234,7 +234,7 @@ context's burst or when d = 0. Loading sets
 * the burst to ``desc.burst_id`` and the period position j to 0,
 * the commanded word W and the period reference R to F_d,
 * the landed shift count S and the ordered shift count S_o to 0,
-* the slope state s and its growth g to 0,
+* the slope state s, its growth g and the frame count h to 0,
 
 and the frame is then processed as every other frame. A frame that does not
 load its context first adds the shift it carries to S:
@@ -260,18 +260,29 @@ Slope tracking
 --------------
 
 The sampling offset makes the slope grow linearly from symbol to symbol.
-A single symbol's slope is noisy, so the unit tracks the slope and its
-growth with a second-order (alpha-beta) filter and hands hm_eq the
-filtered slope. The filter works on the slope referred to the unshifted
-window, so the steps of the window shifts never reach it. With the shift
-quantum Q = 2^(18-n), the slope step of a one-sample shift:
+A single symbol's slope is noisy, so the unit fits a line to the slopes
+of the context's frames and hands hm_eq the fitted value. The fit is a
+second-order (alpha-beta) filter whose gains follow a least-squares line
+fit with growing memory over the first 64 frames and then stay fixed. The
+channel-estimation symbols count as the fit's first point, with slope 0.
+The filter works on the slope referred to the unshifted window, so the
+steps of the window shifts never reach it. With the shift quantum
+Q = 2^(18-n), the slope step of a one-sample shift, and h the number of
+frames since the load, this frame included, limited to 64:
 
 #. σ_u = σ_d - S Q, the measured slope as if no shift had landed.
 #. p = s + (g >>> 8), the prediction, with s in units of 2^-26 and g in
-   units of 2^-34 turn per subcarrier (32-bit signed).
-#. e = σ_u 2^8 - p.
-#. s = p + (e >>> 4) and g = g + (e >>> 1). The gains are 1/16 for the
-   slope and 1/512 for its growth per symbol.
+   units of 2^-34 turn per subcarrier (32-bit signed, wrapping).
+#. e = sat_27(σ_u 2^8 - p).
+#. s = p + ((e a_h) >>> 16) and g = g + ((e b_h) >>> 8), with the gains
+   in Q1.16 from a constant table,
+
+   .. math::
+
+      a_h = round\left(\frac{2 (2h + 1) 2^{16}}{(h + 1)(h + 2)}\right), \quad
+      b_h = round\left(\frac{6 \cdot 2^{16}}{(h + 1)(h + 2)}\right)
+
+   so a_1 = b_1 = 65536 and a_64 = 3941, b_64 = 92.
 #. σ_s = (s + 128) >>> 8, the filtered slope in 2^-18 turn per subcarrier.
 #. ``slope`` = sat_16(σ_s + S Q).
 
