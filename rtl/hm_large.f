@@ -58,6 +58,12 @@ eq/hm_eq_pilots.sv
 eq/hm_eq_slots.sv
 eq/hm_eq_readout.sv
 eq/hm_eq.sv
+track/hm_track_pkg.sv
+track/hm_track_snr.sv
+track/hm_track_pair.sv
+track/hm_track_slope.sv
+track/hm_track_drift.sv
+track/hm_track_offset.sv
 track/hm_track.sv
 demap/hm_demap.sv
 top/hm_top.sv

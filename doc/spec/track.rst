@@ -385,7 +385,9 @@ With the loop gain of 1/2, the update is
 
 sent with ``replay`` = 0, the burst, ``symbol`` = d + 3 and ``delta`` = Δ.
 Every period sends exactly one update, also when Δ = 0 and also when
-symbol d + 3 is past the end of the burst. Because ν̂ is an estimate of the
+symbol d + 3 is past the end of the burst, with one exception: an order of
+either kind whose symbol d + 3 does not fit the 10-bit index (d >= 1021)
+is not sent, because no burst has such a symbol. Because ν̂ is an estimate of the
 whole offset and not of the remaining error, the delay of three symbols
 before an update lands neither biases the loop nor makes it unstable.
 

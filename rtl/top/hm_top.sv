@@ -129,6 +129,11 @@ module hm_top
   hm_track_corr_t                                                              corr;
   logic                                                                        upd_valid;
   hm_nco_update_t                                                              upd;
+  // Window shift orders from hm_track to the frame scheduler
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                                        window_shift_valid;
+  hm_window_shift_t                                                            window_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                                        rec_valid;
   logic                                                                        rec_ready;
   hm_eq_rec_t                                                                  rec;
@@ -440,7 +445,9 @@ module hm_top
       .corr_valid_o      (corr_valid),
       .corr_o            (corr),
       .upd_valid_o       (upd_valid),
-      .upd_o             (upd)
+      .upd_o             (upd),
+      .shift_valid_o     (window_shift_valid),
+      .shift_o           (window_shift)
   );
 
   // Soft demapping and output stream

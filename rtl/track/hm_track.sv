@@ -3,19 +3,21 @@
 module hm_track
   import hm_pkg::*;
   import hm_chest_pkg::*;
+  import hm_track_pkg::*;
 #(
-    // Kept for the offset loop, whose contexts depend on the build
+    // Both builds share one tracker
     /* verilator lint_off UNUSEDPARAM */
     parameter hm_build_t Build   = HmBuildLarge,
     /* verilator lint_on UNUSEDPARAM */
     parameter type       pilot_t = hm_pilot_t,
     parameter type       desc_t  = hm_desc_t,
     parameter type       corr_t  = hm_track_corr_t,
-    parameter type       upd_t   = hm_nco_update_t
+    parameter type       upd_t   = hm_nco_update_t,
+    parameter type       shift_t = hm_window_shift_t
 ) (
     input  logic          clk_i,
     input  logic          rst_ni,
-    // Read by the residual-offset loop, which is not built yet
+    // Only the geometry, the period and the pilot map of a slot are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  hm_cfg_slots_t cfg_slots_i,
     input  logic          pilot_valid_i,
@@ -26,111 +28,30 @@ module hm_track
     output logic          corr_valid_o,
     output corr_t         corr_o,
     output logic          upd_valid_o,
-    output upd_t          upd_o
+    output upd_t          upd_o,
+    output logic          shift_valid_o,
+    output shift_t        shift_o
 );
 
-  localparam int unsigned PartWidth = HmEqWidth + 1;
+  localparam int unsigned PartWidth = HmTrackPartWidth;
   localparam int unsigned VectorWidth = PartWidth + hm_clog2(HmMaxPilotPairs);
-  localparam int unsigned SquareWidth = 2 * PartWidth;
-  localparam int unsigned PowerWidth = SquareWidth + 1 + hm_clog2(HmMaxPilotPairs);
-  localparam int unsigned RatioWidth = PowerWidth + 1;
-  localparam int unsigned ZeroWidth = hm_clog2(RatioWidth + 1);
-  localparam int unsigned LogWidth = 13;
-  localparam int unsigned FracBits = 6;
-  localparam int unsigned ScaleBits = 12;
-  localparam int unsigned ScaleWidth = 11;
-  localparam int unsigned ProductWidth = LogWidth + ScaleWidth + 1;
   localparam int unsigned CpeStages = 12;
-  localparam int unsigned MultLatency = 2;
-  localparam int unsigned MinSpacing = 64;
   localparam int unsigned SpacingWidth = 7;
-  localparam logic [ScaleWidth:0] DbScale = 12'd771;
-  localparam logic [HmSnrWidth-1:0] SnrMax = '1;
   localparam logic signed [HmEqWidth-1:0] PhasorOne = 16'sd16384;
 
-  // log2(1 + (j + 0.5) / 64) in units of 1/64
-  localparam logic [FracBits:0] LogTable[2**FracBits] = '{
-      7'd1,
-      7'd2,
-      7'd4,
-      7'd5,
-      7'd6,
-      7'd8,
-      7'd9,
-      7'd10,
-      7'd12,
-      7'd13,
-      7'd14,
-      7'd15,
-      7'd16,
-      7'd18,
-      7'd19,
-      7'd20,
-      7'd21,
-      7'd22,
-      7'd23,
-      7'd25,
-      7'd26,
-      7'd27,
-      7'd28,
-      7'd29,
-      7'd30,
-      7'd31,
-      7'd32,
-      7'd33,
-      7'd34,
-      7'd35,
-      7'd36,
-      7'd37,
-      7'd38,
-      7'd39,
-      7'd40,
-      7'd41,
-      7'd42,
-      7'd43,
-      7'd43,
-      7'd44,
-      7'd45,
-      7'd46,
-      7'd47,
-      7'd48,
-      7'd49,
-      7'd50,
-      7'd50,
-      7'd51,
-      7'd52,
-      7'd53,
-      7'd54,
-      7'd55,
-      7'd55,
-      7'd56,
-      7'd57,
-      7'd58,
-      7'd58,
-      7'd59,
-      7'd60,
-      7'd61,
-      7'd61,
-      7'd62,
-      7'd63,
-      7'd64
-  };
-
-  // Fields of a frame that travel with its phasor
+  // Fields of a frame kept from its descriptor
   typedef struct packed {
     logic replay;
     logic [HmBurstIdWidth-1:0] burst_id;
+    logic [HmSlotWidth-1:0] slot;
     logic [HmSymIdxWidth-1:0] symbol;
+    logic signed [HmFreqWidth-1:0] freq;
+    logic [HmTimeWidth-1:0] first_time;
   } meta_t;
 
   typedef struct packed {
-    logic signed [PartWidth-1:0] re;
-    logic signed [PartWidth-1:0] im;
-  } part_t;
-
-  typedef struct packed {
-    meta_t meta;
-    logic  no_pilot;
+    logic bank;
+    logic no_pilot;
   } phasor_user_t;
 
   // Hold the descriptor of the frame in flight
@@ -143,7 +64,10 @@ module hm_track
       '{
           replay: pilot_desc_i.replay,
           burst_id: pilot_desc_i.burst_id,
-          symbol: pilot_desc_i.symbol
+          slot: pilot_desc_i.slot,
+          symbol: pilot_desc_i.symbol,
+          freq: pilot_desc_i.freq,
+          first_time: pilot_desc_i.first_time
       }
       : meta_q;
   assign negative = pilot_desc_valid_i ? seq_bit(HmBinWidth'(pilot_desc_i.symbol)) : negative_q;
@@ -158,14 +82,35 @@ module hm_track
     end
   end
 
+  // Alternate the result banks from frame to frame
+  logic bank_q;
+  logic frame_end;
+
+  assign frame_end = pilot_valid_i && pilot_i.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_q <= 1'b0;
+    end else if (frame_end) begin
+      bank_q <= !bank_q;
+    end
+  end
+
+  // Keep the descriptor with its bank
+  meta_t meta_bank_q[2];
+
+  always_ff @(posedge clk_i) begin
+    if (frame_end) begin
+      meta_bank_q[bank_q] <= meta;
+    end
+  end
+
   // Difference and sum of each pair
-  logic  beat_valid_q;
-  logic  beat_first_q;
-  logic  beat_last_q;
-  logic  beat_negative_q;
-  meta_t beat_meta_q;
-  part_t delta_q;
-  part_t sum_q;
+  logic beat_valid_q;
+  hm_track_beat_t beat_q;
+  logic signed [HmBinWidth-1:0] pilot_bin;
+
+  assign pilot_bin = cfg_slots_i[meta.slot].pilot_bin[pilot_i.pair[HmPilotCountWidth-2:0]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,14 +121,15 @@ module hm_track
   end
 
   always_ff @(posedge clk_i) begin
-    beat_first_q <= pilot_i.first;
-    beat_last_q <= pilot_i.last;
-    beat_negative_q <= negative;
-    beat_meta_q <= meta;
-    delta_q.re <= PartWidth'(pilot_i.lower_re) - PartWidth'(pilot_i.upper_re);
-    delta_q.im <= PartWidth'(pilot_i.lower_im) - PartWidth'(pilot_i.upper_im);
-    sum_q.re <= PartWidth'(pilot_i.lower_re) + PartWidth'(pilot_i.upper_re);
-    sum_q.im <= PartWidth'(pilot_i.lower_im) + PartWidth'(pilot_i.upper_im);
+    beat_q.first <= pilot_i.first;
+    beat_q.last <= pilot_i.last;
+    beat_q.bank <= bank_q;
+    beat_q.negative <= negative;
+    beat_q.center <= (HmTrackCenterWidth'(pilot_bin) <<< 1) + 1'b1;
+    beat_q.delta.re <= PartWidth'(pilot_i.lower_re) - PartWidth'(pilot_i.upper_re);
+    beat_q.delta.im <= PartWidth'(pilot_i.lower_im) - PartWidth'(pilot_i.upper_im);
+    beat_q.total.re <= PartWidth'(pilot_i.lower_re) + PartWidth'(pilot_i.upper_re);
+    beat_q.total.im <= PartWidth'(pilot_i.lower_im) + PartWidth'(pilot_i.upper_im);
   end
 
   // Pilot vector, signed by the polarity
@@ -192,18 +138,18 @@ module hm_track
   logic signed [VectorWidth-1:0] vector_next_re;
   logic signed [VectorWidth-1:0] vector_next_im;
   logic launch_q;
-  meta_t launch_meta_q;
+  logic launch_bank_q;
 
-  assign vector_next_re = (beat_first_q ? '0 : vector_re_q) +
-      (beat_negative_q ? -VectorWidth'(delta_q.re) : VectorWidth'(delta_q.re));
-  assign vector_next_im = (beat_first_q ? '0 : vector_im_q) +
-      (beat_negative_q ? -VectorWidth'(delta_q.im) : VectorWidth'(delta_q.im));
+  assign vector_next_re = (beat_q.first ? '0 : vector_re_q) +
+      (beat_q.negative ? -VectorWidth'(beat_q.delta.re) : VectorWidth'(beat_q.delta.re));
+  assign vector_next_im = (beat_q.first ? '0 : vector_im_q) +
+      (beat_q.negative ? -VectorWidth'(beat_q.delta.im) : VectorWidth'(beat_q.delta.im));
 
   always_ff @(posedge clk_i) begin
     if (beat_valid_q) begin
       vector_re_q   <= vector_next_re;
       vector_im_q   <= vector_next_im;
-      launch_meta_q <= beat_meta_q;
+      launch_bank_q <= beat_q.bank;
     end
   end
 
@@ -211,7 +157,7 @@ module hm_track
     if (!rst_ni) begin
       launch_q <= 1'b0;
     end else begin
-      launch_q <= beat_valid_q && beat_last_q;
+      launch_q <= beat_valid_q && beat_q.last;
     end
   end
 
@@ -219,12 +165,12 @@ module hm_track
   phasor_user_t launch_user;
   logic phasor_valid;
   phasor_user_t phasor_user;
-  logic signed [31:0] phasor_angle_unused;
+  logic signed [HmPhaseWidth-1:0] phasor_angle;
   logic signed [HmEqWidth-1:0] phasor_cos;
   logic signed [HmEqWidth-1:0] phasor_sin;
 
   // Mark a zero pilot vector, whose CORDIC angle is meaningless
-  assign launch_user = '{meta: launch_meta_q, no_pilot: vector_re_q == '0 && vector_im_q == '0};
+  assign launch_user = '{bank: launch_bank_q, no_pilot: vector_re_q == '0 && vector_im_q == '0};
 
   hm_phasor #(
       .InWidth(VectorWidth),
@@ -240,292 +186,278 @@ module hm_track
       .im_i       (vector_im_q),
       .out_valid_o(phasor_valid),
       .out_user_o (phasor_user),
-      .angle_o    (phasor_angle_unused),
+      .angle_o    (phasor_angle),
       .cos_o      (phasor_cos),
       .sin_o      (phasor_sin)
   );
 
-  // Pilot and noise powers
-  logic [SquareWidth-1:0] square[4];
-  logic power_valid;
-  logic power_first;
-  logic power_last;
-  logic [PowerWidth-1:0] pilot_power_q;
-  logic [PowerWidth-1:0] noise_power_q;
-  logic [PowerWidth-1:0] pilot_next;
-  logic [PowerWidth-1:0] noise_next;
-  logic powers_done_q;
+  // SNR estimate
+  logic snr_valid;
+  logic snr_bank;
+  logic [HmSnrWidth-1:0] snr;
 
-  hm_mult #(
-      .AWidth(PartWidth),
-      .BWidth(PartWidth)
-  ) u_square_delta_re (
-      .clk_i(clk_i),
-      .a_i  (delta_q.re),
-      .b_i  (delta_q.re),
-      .p_o  (square[0])
+  hm_track_snr #(
+      .beat_t(hm_track_beat_t)
+  ) u_snr (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .beat_valid_i(beat_valid_q),
+      .beat_i      (beat_q),
+      .snr_valid_o (snr_valid),
+      .snr_bank_o  (snr_bank),
+      .snr_o       (snr)
   );
 
-  hm_mult #(
-      .AWidth(PartWidth),
-      .BWidth(PartWidth)
-  ) u_square_delta_im (
-      .clk_i(clk_i),
-      .a_i  (delta_q.im),
-      .b_i  (delta_q.im),
-      .p_o  (square[1])
+  // Pair estimate summed over the frame
+  logic pair_valid;
+  logic pair_bank;
+  logic signed [HmTrackPairSumWidth-1:0] pair_sum;
+  logic [HmTrackCountWidth-1:0] pair_count;
+
+  hm_track_pair #(
+      .beat_t(hm_track_beat_t)
+  ) u_pair (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .beat_valid_i(beat_valid_q),
+      .beat_i      (beat_q),
+      .pair_valid_o(pair_valid),
+      .pair_bank_o (pair_bank),
+      .pair_sum_o  (pair_sum),
+      .pair_count_o(pair_count)
   );
 
-  hm_mult #(
-      .AWidth(PartWidth),
-      .BWidth(PartWidth)
-  ) u_square_sum_re (
-      .clk_i(clk_i),
-      .a_i  (sum_q.re),
-      .b_i  (sum_q.re),
-      .p_o  (square[2])
-  );
-
-  hm_mult #(
-      .AWidth(PartWidth),
-      .BWidth(PartWidth)
-  ) u_square_sum_im (
-      .clk_i(clk_i),
-      .a_i  (sum_q.im),
-      .b_i  (sum_q.im),
-      .p_o  (square[3])
-  );
-
-  hm_valid_delay #(
-      .Width(1),
-      .Depth(MultLatency)
-  ) u_power_valid (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (beat_valid_q),
-      .q_o   (power_valid)
-  );
-
-  hm_delay #(
-      .Width(2),
-      .Depth(MultLatency)
-  ) u_power_flags (
-      .clk_i(clk_i),
-      .d_i  ({beat_first_q, beat_last_q}),
-      .q_o  ({power_first, power_last})
-  );
-
-  assign pilot_next = (power_first ? '0 : pilot_power_q) + PowerWidth'(square[0]) +
-      PowerWidth'(square[1]);
-  assign noise_next = (power_first ? '0 : noise_power_q) + PowerWidth'(square[2]) +
-      PowerWidth'(square[3]);
+  // Keep the early results with their bank
+  logic [HmSnrWidth-1:0] snr_bank_q[2];
+  logic signed [HmTrackPairSumWidth-1:0] pair_sum_bank_q[2];
+  logic [HmTrackCountWidth-1:0] pair_count_bank_q[2];
+  logic signed [HmEqWidth-1:0] cos_bank_q[2];
+  logic signed [HmEqWidth-1:0] sin_bank_q[2];
 
   always_ff @(posedge clk_i) begin
-    if (power_valid) begin
-      pilot_power_q <= pilot_next;
-      noise_power_q <= noise_next;
+    if (snr_valid) begin
+      snr_bank_q[snr_bank] <= snr;
+    end
+    if (pair_valid) begin
+      pair_sum_bank_q[pair_bank]   <= pair_sum;
+      pair_count_bank_q[pair_bank] <= pair_count;
+    end
+    if (phasor_valid) begin
+      cos_bank_q[phasor_user.bank] <= phasor_user.no_pilot ? PhasorOne : phasor_cos;
+      sin_bank_q[phasor_user.bank] <= phasor_user.no_pilot ? '0 : phasor_sin;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      powers_done_q <= 1'b0;
-    end else begin
-      powers_done_q <= power_valid && power_last;
-    end
-  end
-
-  // Ratio terms of the SNR
-  logic ratio_valid_q;
-  logic signed [RatioWidth-1:0] numerator;
-  logic [RatioWidth-1:0] numerator_q;
-  logic [RatioWidth-1:0] denominator_q;
-  logic no_signal_q;
-  logic no_noise_q;
-
-  assign numerator = RatioWidth'(pilot_power_q) - RatioWidth'(noise_power_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ratio_valid_q <= 1'b0;
-    end else begin
-      ratio_valid_q <= powers_done_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    numerator_q <= (numerator > 0) ? RatioWidth'(numerator) : '0;
-    denominator_q <= RatioWidth'(noise_power_q) << 1;
-    no_signal_q <= numerator <= 0;
-    no_noise_q <= noise_power_q == '0;
-  end
-
-  // Logarithms of both terms
-  logic log_valid;
-  logic [1:0] log_flags;
-  logic [RatioWidth-1:0] numerator_norm;
-  logic [RatioWidth-1:0] denominator_norm;
-  logic [ZeroWidth-1:0] numerator_zeros;
-  logic [ZeroWidth-1:0] denominator_zeros;
-  logic log_valid_q;
-  logic no_signal_log_q;
-  logic no_noise_log_q;
-  logic [LogWidth-1:0] numerator_log_q;
-  logic [LogWidth-1:0] denominator_log_q;
-
-  hm_normalize #(
-      .Width(RatioWidth),
-      .T    (logic [1:0])
-  ) u_norm_numerator (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ratio_valid_q),
-      .in_user_i  ({no_signal_q, no_noise_q}),
-      .value_i    (numerator_q),
-      .out_valid_o(log_valid),
-      .out_user_o (log_flags),
-      .norm_o     (numerator_norm),
-      .shift_o    (numerator_zeros)
-  );
-
-  // Valid and flags travel with the numerator
+  // Hand the frame to the context stages at its common phase
+  meta_t phase_meta;
+  // Only the geometry and the period of the slot are read here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic denominator_valid_unused;
-  logic [1:0] denominator_flags_unused;
+  hm_cfg_t phase_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic phase_load;
+  logic [HmPhaseWidth-1:0] phase_angle;
+  hm_track_frame_t frame;
+  logic context_loaded_q[2];
+  logic [HmBurstIdWidth-1:0] context_burst_q[2];
+  logic stage_bank_q;
 
-  hm_normalize #(
-      .Width(RatioWidth),
-      .T    (logic [1:0])
-  ) u_norm_denominator (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ratio_valid_q),
-      .in_user_i  ('0),
-      .value_i    (denominator_q),
-      .out_valid_o(denominator_valid_unused),
-      .out_user_o (denominator_flags_unused),
-      .norm_o     (denominator_norm),
-      .shift_o    (denominator_zeros)
-  );
+  assign phase_meta = meta_bank_q[phasor_user.bank];
+  assign phase_cfg = cfg_slots_i[phase_meta.slot];
+  assign phase_load = !context_loaded_q[phase_meta.replay] ||
+      context_burst_q[phase_meta.replay] != phase_meta.burst_id || phase_meta.symbol == '0;
+  assign phase_angle = phasor_user.no_pilot ? '0 : phasor_angle;
+
+  assign frame = '{
+          bank: phasor_user.bank,
+          replay: phase_meta.replay,
+          load: phase_load,
+          burst_id: phase_meta.burst_id,
+          symbol: phase_meta.symbol,
+          freq: phase_meta.freq,
+          first_time: phase_meta.first_time,
+          angle: phase_angle,
+          fft_log2: phase_cfg.fft_log2,
+          length:
+          (
+          HmTrackLengthWidth'(1) << phase_cfg.fft_log2
+          ) +
+          HmTrackLengthWidth
+          '(
+          phase_cfg.cp_len
+          ),
+          period: phase_cfg.track_period,
+          pair_sum: pair_sum_bank_q[phasor_user.bank],
+          pair_count: pair_count_bank_q[phasor_user.bank]
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      log_valid_q <= 1'b0;
-    end else begin
-      log_valid_q <= log_valid;
+      context_loaded_q <= '{default: 1'b0};
+      context_burst_q  <= '{default: '0};
+      stage_bank_q     <= 1'b0;
+    end else if (phasor_valid) begin
+      context_loaded_q[phase_meta.replay] <= 1'b1;
+      context_burst_q[phase_meta.replay]  <= phase_meta.burst_id;
+      stage_bank_q                        <= phasor_user.bank;
     end
   end
 
+  // Phase slope of the frame
+  logic measured_valid;
+  logic signed [HmTrackSlopeWidth-1:0] measured_slope;
+
+  hm_track_slope #(
+      .beat_t(hm_track_beat_t)
+  ) u_slope (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .beat_valid_i (beat_valid_q),
+      .beat_i       (beat_q),
+      .phase_valid_i(phasor_valid),
+      .phase_bank_i (phasor_user.bank),
+      .phase_i      (phase_angle[HmPhaseWidth-1-:16]),
+      .slope_valid_o(measured_valid),
+      .slope_o      (measured_slope)
+  );
+
+  // Slope tracking and window shifts
+  logic drift_valid;
+  logic signed [HmTrackSlopeWidth-1:0] drift_slope;
+  logic order_valid;
+  shift_t order;
+
+  hm_track_drift #(
+      .frame_t(hm_track_frame_t),
+      .shift_t(shift_t)
+  ) u_drift (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .frame_valid_i (phasor_valid),
+      .frame_i       (frame),
+      .slope_valid_i (measured_valid),
+      .slope_i       (measured_slope),
+      .result_valid_o(drift_valid),
+      .result_slope_o(drift_slope),
+      .shift_valid_o (order_valid),
+      .shift_o       (order)
+  );
+
+  // Residual-offset loop
+  logic update_valid;
+  upd_t update;
+
+  hm_track_offset #(
+      .frame_t(hm_track_frame_t),
+      .upd_t  (upd_t)
+  ) u_offset (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .frame_valid_i(phasor_valid),
+      .frame_i      (frame),
+      .upd_valid_o  (update_valid),
+      .upd_o        (update)
+  );
+
+  // Keep the late results with their bank
+  logic signed [HmTrackSlopeWidth-1:0] slope_bank_q[2];
+  logic update_pending_q[2];
+  upd_t update_bank_q[2];
+  logic order_pending_q[2];
+  shift_t order_bank_q[2];
+  logic out_valid;
+  logic out_bank;
+
   always_ff @(posedge clk_i) begin
-    no_signal_log_q <= log_flags[1];
-    no_noise_log_q <= log_flags[0];
-    numerator_log_q <= log_value(numerator_norm, numerator_zeros);
-    denominator_log_q <= log_value(denominator_norm, denominator_zeros);
-  end
-
-  // Only the six bits below the leading one enter the table
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [LogWidth-1:0] log_value(input logic [RatioWidth-1:0] norm,
-                                                    input logic [ZeroWidth-1:0] zeros);
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [LogWidth-1:0] whole;
-    whole = LogWidth'(RatioWidth - 1) - LogWidth'(zeros);
-    return (whole << FracBits) + LogWidth'(LogTable[norm[RatioWidth-2-:FracBits]]);
-  endfunction
-
-  // Difference times 10 log10(2) in quarter decibels
-  logic signed [LogWidth-1:0] log_difference_q;
-  logic difference_valid_q;
-  logic no_signal_difference_q;
-  logic no_noise_difference_q;
-  logic signed [ProductWidth-1:0] scaled;
-  logic scaled_valid;
-  logic [1:0] scaled_flags;
-  logic signed [ProductWidth-1:0] rounded;
-  logic [HmSnrWidth-1:0] snr_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      difference_valid_q <= 1'b0;
-    end else begin
-      difference_valid_q <= log_valid_q;
+    if (drift_valid) begin
+      slope_bank_q[stage_bank_q] <= drift_slope;
+    end
+    if (update_valid) begin
+      update_bank_q[stage_bank_q] <= update;
+    end
+    if (order_valid) begin
+      order_bank_q[stage_bank_q] <= order;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    log_difference_q <= numerator_log_q - denominator_log_q;
-    no_signal_difference_q <= no_signal_log_q;
-    no_noise_difference_q <= no_noise_log_q;
-  end
-
-  hm_mult #(
-      .AWidth(LogWidth),
-      .BWidth(ScaleWidth + 1)
-  ) u_db (
-      .clk_i(clk_i),
-      .a_i  (log_difference_q),
-      .b_i  (DbScale),
-      .p_o  (scaled)
-  );
-
-  hm_valid_delay #(
-      .Width(1),
-      .Depth(MultLatency)
-  ) u_db_valid (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (difference_valid_q),
-      .q_o   (scaled_valid)
-  );
-
-  hm_delay #(
-      .Width(2),
-      .Depth(MultLatency)
-  ) u_db_flags (
-      .clk_i(clk_i),
-      .d_i  ({no_signal_difference_q, no_noise_difference_q}),
-      .q_o  (scaled_flags)
-  );
-
-  assign rounded = (scaled + ProductWidth'(2 ** (ScaleBits - 1))) >>> ScaleBits;
-
-  // Hold the code until the phasor of the same frame is ready
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snr_q <= '0;
-    end else if (scaled_valid) begin
-      if (scaled_flags[1]) begin
-        snr_q <= '0;
-      end else if (scaled_flags[0]) begin
-        snr_q <= SnrMax;
-      end else if (rounded < 0) begin
-        snr_q <= '0;
-      end else if (rounded > ProductWidth'(SnrMax)) begin
-        snr_q <= SnrMax;
-      end else begin
-        snr_q <= HmSnrWidth'(rounded);
+      update_pending_q <= '{default: 1'b0};
+      order_pending_q  <= '{default: 1'b0};
+    end else begin
+      if (phasor_valid) begin
+        update_pending_q[phasor_user.bank] <= 1'b0;
+        order_pending_q[phasor_user.bank]  <= 1'b0;
+      end
+      if (update_valid) begin
+        update_pending_q[stage_bank_q] <= 1'b1;
+      end
+      if (order_valid) begin
+        order_pending_q[stage_bank_q] <= 1'b1;
+      end
+      if (out_valid) begin
+        update_pending_q[out_bank] <= 1'b0;
+        order_pending_q[out_bank]  <= 1'b0;
       end
     end
   end
 
-  // Correction
-  always_comb begin
-    corr_o = '0;
-    corr_o.replay = phasor_user.meta.replay;
-    corr_o.burst_id = phasor_user.meta.burst_id;
-    corr_o.symbol = phasor_user.meta.symbol;
-    corr_o.cpe_cos = phasor_user.no_pilot ? PhasorOne : phasor_cos;
-    corr_o.cpe_sin = phasor_user.no_pilot ? '0 : phasor_sin;
-    corr_o.slope = '0;
-    corr_o.snr = snr_q;
+  // Release every result of a frame together, a fixed time after its last beat
+  logic   corr_valid_q;
+  corr_t  corr_q;
+  logic   upd_valid_q;
+  upd_t   upd_q;
+  logic   shift_valid_q;
+  shift_t shift_q;
+
+  // Drop an order whose landing symbol does not fit the index, which is past every burst's end
+  logic   order_fits;
+
+  assign order_fits = 32'(meta_bank_q[out_bank].symbol) + HmTrackLead < 2 ** HmSymIdxWidth;
+
+  hm_valid_delay #(
+      .Width(2),
+      .Depth(HmTrackLatency - 1)
+  ) u_release (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   ({frame_end, bank_q}),
+      .q_o   ({out_valid, out_bank})
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corr_valid_q  <= 1'b0;
+      upd_valid_q   <= 1'b0;
+      shift_valid_q <= 1'b0;
+    end else begin
+      corr_valid_q  <= out_valid;
+      upd_valid_q   <= out_valid && update_pending_q[out_bank] && order_fits;
+      shift_valid_q <= out_valid && order_pending_q[out_bank] && order_fits;
+    end
   end
 
-  assign corr_valid_o = phasor_valid;
+  always_ff @(posedge clk_i) begin
+    if (out_valid) begin
+      corr_q <= '{
+          replay: meta_bank_q[out_bank].replay,
+          burst_id: meta_bank_q[out_bank].burst_id,
+          symbol: meta_bank_q[out_bank].symbol,
+          cpe_cos: cos_bank_q[out_bank],
+          cpe_sin: sin_bank_q[out_bank],
+          slope: slope_bank_q[out_bank],
+          snr: snr_bank_q[out_bank]
+      };
+      upd_q <= update_bank_q[out_bank];
+      shift_q <= order_bank_q[out_bank];
+    end
+  end
 
-  // The residual-offset loop is not built, so no update leaves
-  assign upd_valid_o = 1'b0;
-  assign upd_o = '0;
+  assign corr_valid_o  = corr_valid_q;
+  assign corr_o        = corr_q;
+  assign upd_valid_o   = upd_valid_q;
+  assign upd_o         = upd_q;
+  assign shift_valid_o = shift_valid_q;
+  assign shift_o       = shift_q;
 
 `ifndef SYNTHESIS
   // Waived because disable iff and reset checks sample rst_ni at the clock
@@ -536,28 +468,49 @@ module hm_track
   assign checks_off = !rst_ni || $time == 0;
 
   logic [SpacingWidth-1:0] since_last_q;
+  logic [SpacingWidth-1:0] since_phase_q;
+  logic [SpacingWidth-1:0] since_drift_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      since_last_q <= '1;
-    end else if (pilot_valid_i && pilot_i.last) begin
-      since_last_q <= '0;
-    end else if (since_last_q != '1) begin
-      since_last_q <= since_last_q + 1'b1;
+      since_last_q  <= '1;
+      since_phase_q <= '1;
+      since_drift_q <= '1;
+    end else begin
+      since_last_q <= frame_end ? '0 : (since_last_q != '1) ? since_last_q + 1'b1 : since_last_q;
+      since_phase_q <= phasor_valid ? '0 :
+          (since_phase_q != '1) ? since_phase_q + 1'b1 : since_phase_q;
+      since_drift_q <= drift_valid ? '0 :
+          (since_drift_q != '1) ? since_drift_q + 1'b1 : since_drift_q;
     end
   end
 
   a_desc_with_first :
-  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) pilot_desc_valid_i == (pilot_valid_i &&
-                                                                                  pilot_i.first));
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      pilot_desc_valid_i == (pilot_valid_i && pilot_i.first));
+
   a_frame_spacing :
-  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) pilot_valid_i && pilot_i.last |->
-                   32'(since_last_q) >= MinSpacing - 1);
-  a_no_update :
-  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) !upd_valid_o);
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      frame_end |-> 32'(since_last_q) >= HmTrackFrameSpacing - 1);
+
   a_pair_range :
-  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) pilot_valid_i |->
-                   32'(pilot_i.pair) < HmMaxPilotPairs);
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      pilot_valid_i |-> 32'(pilot_i.pair) < HmMaxPilotPairs);
+
+  // Every result of a frame is in its bank before the release
+  a_results_in_time :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      out_valid |-> since_phase_q < 7'(HmTrackLatency) && since_drift_q < 7'(HmTrackLatency) &&
+      since_phase_q > since_drift_q);
+
+  a_orders_with_correction :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (upd_valid_o || shift_valid_o) |-> corr_valid_o && !corr_o.replay);
+
+  a_order_symbol :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      upd_valid_o |-> upd_o.symbol == corr_o.symbol + HmSymIdxWidth'(HmTrackLead) &&
+      upd_o.burst_id == corr_o.burst_id);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -10,6 +10,7 @@ UNIT_PHASOR = 1 << 14
 LOG_TABLE = [round(64 * math.log2(1 + (j + 0.5) / 64)) for j in range(64)]
 PAIR_ONE = 1 << 14
 SHIFT_LEAD = 3
+SYMBOL_LIMIT = 1 << 10
 SLOPE_FRACTION = 8
 GROWTH_FRACTION = 16
 GAIN_FRACTION = 16
@@ -245,6 +246,8 @@ class Tracker:
         context.previous = {"angle": cpe_angle, "freq": freq, "time": desc["first_time"]}
         context.position = 0 if context.position == period - 1 else context.position + 1
         info["word"] = context.word
+        if symbol + SHIFT_LEAD >= SYMBOL_LIMIT:
+            update = shift = None
         return fields, update, shift, info
 
     @staticmethod

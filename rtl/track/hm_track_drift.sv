@@ -1,0 +1,321 @@
+// Slope tracking and window shift orders
+
+module hm_track_drift
+  import hm_pkg::*;
+  import hm_track_pkg::*;
+#(
+    parameter type frame_t = hm_track_frame_t,
+    parameter type shift_t = hm_window_shift_t
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                frame_valid_i,
+    // The offset fields of the frame belong to the offset loop
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  frame_t                              frame_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                slope_valid_i,
+    input  logic signed [HmTrackSlopeWidth-1:0] slope_i,
+    output logic                                result_valid_o,
+    output logic signed [HmTrackSlopeWidth-1:0] result_slope_o,
+    output logic                                shift_valid_o,
+    output shift_t                              shift_o
+);
+
+  localparam int unsigned Contexts = 2;
+  localparam int unsigned CountWidth = 8;
+  localparam int unsigned StateWidth = 32;
+  localparam int unsigned SlopeFraction = 8;
+  localparam int unsigned GrowthFraction = 16;
+  localparam int unsigned GainFraction = 16;
+  localparam int unsigned GainWidth = GainFraction + 1;
+  localparam int unsigned GainSteps = 64;
+  localparam int unsigned StepWidth = hm_clog2(GainSteps + 1);
+  localparam int unsigned ErrorWidth = 27;
+  localparam int unsigned ProductWidth = ErrorWidth + GainWidth + 1;
+  localparam int unsigned QuantumBase = 18;
+  localparam int unsigned LimitBase = 16;
+  localparam int unsigned WideWidth = 24;
+  localparam int unsigned MultLatency = 2;
+
+  typedef logic [GainSteps:0][GainWidth-1:0] gain_table_t;
+
+  // Line-fit gains 2(2h+1)/((h+1)(h+2)) and 6/((h+1)(h+2)) in Q1.16, rounded half up
+  function automatic gain_table_t gain_table(input bit growth);
+    gain_table_t table_value;
+    table_value[0] = '0;
+    for (int unsigned h = 1; h <= GainSteps; h++) begin
+      int unsigned scale;
+      int unsigned numerator;
+      scale = (h + 1) * (h + 2);
+      numerator = (growth ? 6 : 2 * (2 * h + 1)) << GainFraction;
+      table_value[h] = GainWidth'((2 * numerator + scale) / (2 * scale));
+    end
+    return table_value;
+  endfunction
+
+  localparam gain_table_t SlopeGain = gain_table(1'b0);
+  localparam gain_table_t GrowthGain = gain_table(1'b1);
+  localparam logic signed [ErrorWidth-1:0] ErrorMax = {1'b0, {(ErrorWidth - 1) {1'b1}}};
+  localparam logic signed [ErrorWidth-1:0] ErrorMin = {1'b1, {(ErrorWidth - 1) {1'b0}}};
+  localparam logic signed [HmTrackSlopeWidth-1:0] SlopeMax = {
+    1'b0, {(HmTrackSlopeWidth - 1) {1'b1}}
+  };
+  localparam logic signed [HmTrackSlopeWidth-1:0] SlopeMin = {
+    1'b1, {(HmTrackSlopeWidth - 1) {1'b0}}
+  };
+
+  // Context state
+  logic signed [CountWidth-1:0] landed_q[Contexts];
+  logic signed [CountWidth-1:0] ordered_q[Contexts];
+  logic [HmTimeWidth-1:0] time_q[Contexts];
+  logic signed [StateWidth-1:0] fit_q[Contexts];
+  logic signed [StateWidth-1:0] growth_q[Contexts];
+  logic [StepWidth-1:0] steps_q[Contexts];
+
+  // Frame in this stage
+  logic context_q;
+  logic [HmFftLog2Width-1:0] fft_log2_q;
+  logic [HmBurstIdWidth-1:0] burst_q;
+  logic [HmSymIdxWidth-1:0] symbol_q;
+
+  // Filter results and orders, written back into the context
+  logic signed [StateWidth-1:0] fit_next;
+  logic signed [StateWidth-1:0] growth_next;
+  logic product_valid;
+  logic update_valid_q;
+  logic order_valid;
+  logic order_later;
+
+  // Shift carried by the frame's window
+  logic ctx;
+  logic [HmTimeWidth-1:0] time_step;
+
+  assign ctx = frame_i.replay;
+  assign time_step = frame_i.first_time - time_q[ctx] - HmTimeWidth'(frame_i.length);
+
+  // Filter step one: prediction and error
+  logic [4:0] quantum_shift;
+  logic signed [WideWidth-1:0] landed_slope;
+  logic signed [WideWidth-1:0] unshifted;
+  logic signed [StateWidth-1:0] predicted;
+  logic signed [StateWidth:0] error_wide;
+  logic [StepWidth-1:0] steps_next;
+  logic error_valid_q;
+  logic signed [ErrorWidth-1:0] error_q;
+  logic signed [StateWidth-1:0] predicted_q;
+  logic [GainWidth-1:0] slope_gain_q;
+  logic [GainWidth-1:0] growth_gain_q;
+
+  assign quantum_shift = 5'(QuantumBase) - 5'(fft_log2_q);
+  assign landed_slope = WideWidth'(landed_q[context_q]) <<< quantum_shift;
+  assign unshifted = WideWidth'(slope_i) - landed_slope;
+  assign predicted = fit_q[context_q] + (growth_q[context_q] >>> (GrowthFraction - SlopeFraction));
+  assign error_wide = ((StateWidth + 1)'(unshifted) <<< SlopeFraction) - (StateWidth + 1)'(predicted);
+  assign steps_next = (steps_q[context_q] == StepWidth'(GainSteps)) ? steps_q[context_q] :
+      steps_q[context_q] + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      landed_q      <= '{default: '0};
+      ordered_q     <= '{default: '0};
+      time_q        <= '{default: '0};
+      fit_q         <= '{default: '0};
+      growth_q      <= '{default: '0};
+      steps_q       <= '{default: '0};
+      context_q     <= 1'b0;
+      fft_log2_q    <= '0;
+      burst_q       <= '0;
+      symbol_q      <= '0;
+      error_valid_q <= 1'b0;
+    end else begin
+      error_valid_q <= slope_valid_i;
+
+      // Load or count the window shift, at the common phase
+      if (frame_valid_i) begin
+        context_q <= ctx;
+        fft_log2_q <= frame_i.fft_log2;
+        burst_q <= frame_i.burst_id;
+        symbol_q <= frame_i.symbol;
+        time_q[ctx] <= frame_i.first_time;
+        if (frame_i.load) begin
+          landed_q[ctx]  <= '0;
+          ordered_q[ctx] <= '0;
+          fit_q[ctx]     <= '0;
+          growth_q[ctx]  <= '0;
+          steps_q[ctx]   <= '0;
+        end else begin
+          landed_q[ctx] <= landed_q[ctx] + CountWidth'(time_step);
+        end
+      end
+
+      // Count the frames of the fit
+      if (slope_valid_i) begin
+        steps_q[context_q] <= steps_next;
+      end
+
+      // Write back the filter state
+      if (product_valid) begin
+        fit_q[context_q] <= fit_next;
+        growth_q[context_q] <= growth_next;
+      end
+
+      // Count the orders
+      if (order_valid) begin
+        ordered_q[context_q] <= ordered_q[context_q] + (order_later ? 8'sd1 : -8'sd1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (error_wide > (StateWidth + 1)'(ErrorMax)) begin
+      error_q <= ErrorMax;
+    end else if (error_wide < (StateWidth + 1)'(ErrorMin)) begin
+      error_q <= ErrorMin;
+    end else begin
+      error_q <= ErrorWidth'(error_wide);
+    end
+    predicted_q   <= predicted;
+    slope_gain_q  <= SlopeGain[steps_next];
+    growth_gain_q <= GrowthGain[steps_next];
+  end
+
+  // Filter step two: weight the error
+  logic signed [ProductWidth-1:0] slope_product;
+  logic signed [ProductWidth-1:0] growth_product;
+  logic signed [  StateWidth-1:0] predicted_late;
+
+  hm_mult #(
+      .AWidth(ErrorWidth),
+      .BWidth(GainWidth + 1)
+  ) u_slope_gain (
+      .clk_i(clk_i),
+      .a_i  (error_q),
+      .b_i  ({1'b0, slope_gain_q}),
+      .p_o  (slope_product)
+  );
+
+  hm_mult #(
+      .AWidth(ErrorWidth),
+      .BWidth(GainWidth + 1)
+  ) u_growth_gain (
+      .clk_i(clk_i),
+      .a_i  (error_q),
+      .b_i  ({1'b0, growth_gain_q}),
+      .p_o  (growth_product)
+  );
+
+  hm_valid_delay #(
+      .Width(1),
+      .Depth(MultLatency)
+  ) u_product_valid (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (error_valid_q),
+      .q_o   (product_valid)
+  );
+
+  hm_delay #(
+      .Width(StateWidth),
+      .Depth(MultLatency)
+  ) u_predicted_delay (
+      .clk_i(clk_i),
+      .d_i  (predicted_q),
+      .q_o  (predicted_late)
+  );
+
+  // Filter step three: new state
+  logic signed [StateWidth-1:0] fit_new_q;
+
+  assign fit_next = predicted_late + StateWidth'(slope_product >>> GainFraction);
+  assign growth_next = growth_q[context_q] +
+      StateWidth'(growth_product >>> (GainFraction - SlopeFraction));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_valid_q <= 1'b0;
+    end else begin
+      update_valid_q <= product_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (product_valid) begin
+      fit_new_q <= fit_next;
+    end
+  end
+
+  // Filtered slope, the window's slope and the shift decision
+  logic signed [StateWidth-SlopeFraction-1:0] filtered;
+  logic signed [WideWidth-1:0] ordered_slope;
+  logic signed [WideWidth-1:0] lead;
+  logic signed [WideWidth-1:0] frame_slope;
+  logic signed [WideWidth-1:0] limit;
+  logic result_valid_q;
+  logic signed [HmTrackSlopeWidth-1:0] result_slope_q;
+  logic shift_valid_q;
+  shift_t shift_q;
+
+  assign filtered = (StateWidth - SlopeFraction)'(
+      ((StateWidth + 1)'(fit_new_q) + (StateWidth + 1)'(1 << (SlopeFraction - 1))) >>> SlopeFraction);
+  assign ordered_slope = WideWidth'(ordered_q[context_q]) <<< quantum_shift;
+  assign lead = WideWidth'(filtered) + ordered_slope;
+  assign frame_slope = WideWidth'(filtered) + landed_slope;
+  assign limit = WideWidth'(3) <<< (5'(LimitBase) - 5'(fft_log2_q));
+  assign order_valid = update_valid_q && !context_q && (lead <= -limit || lead >= limit);
+  assign order_later = lead <= -limit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q <= 1'b0;
+      shift_valid_q  <= 1'b0;
+    end else begin
+      result_valid_q <= update_valid_q;
+      shift_valid_q  <= order_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (frame_slope > WideWidth'(SlopeMax)) begin
+      result_slope_q <= SlopeMax;
+    end else if (frame_slope < WideWidth'(SlopeMin)) begin
+      result_slope_q <= SlopeMin;
+    end else begin
+      result_slope_q <= HmTrackSlopeWidth'(frame_slope);
+    end
+    shift_q <= '{
+        replay: 1'b0,
+        burst_id: burst_q,
+        symbol: symbol_q + HmSymIdxWidth'(HmTrackLead),
+        later: order_later
+    };
+  end
+
+  assign result_valid_o = result_valid_q;
+  assign result_slope_o = result_slope_q;
+  assign shift_valid_o  = shift_valid_q;
+  assign shift_o        = shift_q;
+
+`ifndef SYNTHESIS
+  // Waived because disable iff and reset checks sample rst_ni at the clock
+  /* verilator lint_off SYNCASYNCNET */
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
+
+  // The slope of a frame arrives before the next frame reaches this stage
+  a_one_frame :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      frame_valid_i |-> !error_valid_q && !product_valid && !update_valid_q);
+
+  // A well-formed burst moves its window by at most one sample per frame
+  a_shift_step :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      frame_valid_i && !frame_i.load |->
+      time_step == '0 || time_step == HmTimeWidth'(1) || time_step == '1);
+
+  a_replay_orders_nothing :
+  assert property (@(posedge clk_i) disable iff (checks_off) shift_valid_o |-> !shift_o.replay);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,56 @@
+// Pilot tracker types
+
+package hm_track_pkg;
+  import hm_pkg::*;
+
+  // Widths
+  localparam int unsigned HmTrackPartWidth = HmEqWidth + 1;
+  localparam int unsigned HmTrackCenterWidth = HmBinWidth + 1;
+  localparam int unsigned HmTrackPairSumWidth = 20;
+  localparam int unsigned HmTrackCountWidth = HmPilotCountWidth;
+  localparam int unsigned HmTrackLengthWidth = HmBinWidth + 2;
+  localparam int unsigned HmTrackSlopeWidth = HmEqWidth;
+
+  // Clocks between the last beat of a frame and its correction
+  localparam int unsigned HmTrackLatency = 100;
+
+  // Shortest distance between the last beats of two frames
+  localparam int unsigned HmTrackFrameSpacing = 64;
+
+  // Orders land this many data symbols after the frame they come from
+  localparam int unsigned HmTrackLead = HmSymbolCredits;
+
+  typedef struct packed {
+    logic signed [HmTrackPartWidth-1:0] re;
+    logic signed [HmTrackPartWidth-1:0] im;
+  } hm_track_part_t;
+
+  // Pilot pair after the difference and sum stage
+  typedef struct packed {
+    logic first;
+    logic last;
+    logic bank;
+    logic negative;
+    logic signed [HmTrackCenterWidth-1:0] center;
+    hm_track_part_t delta;
+    hm_track_part_t total;
+  } hm_track_beat_t;
+
+  // Frame handed to the context stages once its common phase is known
+  typedef struct packed {
+    logic bank;
+    logic replay;
+    logic load;
+    logic [HmBurstIdWidth-1:0] burst_id;
+    logic [HmSymIdxWidth-1:0] symbol;
+    logic signed [HmFreqWidth-1:0] freq;
+    logic [HmTimeWidth-1:0] first_time;
+    logic [HmPhaseWidth-1:0] angle;
+    logic [HmFftLog2Width-1:0] fft_log2;
+    logic [HmTrackLengthWidth-1:0] length;
+    logic [HmTrackPeriodWidth-1:0] period;
+    logic signed [HmTrackPairSumWidth-1:0] pair_sum;
+    logic [HmTrackCountWidth-1:0] pair_count;
+  } hm_track_frame_t;
+
+endpackage
