@@ -113,7 +113,10 @@ First review
      - Each descriptor carries the frequency word its frame was derotated
        with, so every common-phase difference is referred to its own word
        and periods run back to back.
-     - not built: the residual-offset loop is not in the design yet
+     - ``unit/track`` ``period_two`` (M = 2, 60 symbols, 2% residual, no
+       noise: 30 updates, each at symbol d + 3, residual below 2e-4 of a
+       subcarrier at the end). Convergence against the float model at the
+       top level is not run yet
    * - R10
      - Two clustered pilot pairs at N = 256. The per-symbol slope error
        gave 0.5 rad of ramp error at the band edge.
@@ -121,8 +124,10 @@ First review
      - The validator requires the pilot pairs to span at least half of the
        occupied band. Slope tracking smooths the slope over symbols.
      - ``unit/ctrl`` ``test_validator_rules`` (clustered map rejected);
-       ``top/test_top.py::test_commit_validation``. Slope tracking is not
-       built
+       ``top/test_top.py::test_commit_validation``; ``unit/track``
+       ``slope_and_smoothing`` (no drift at 25 dB: the filtered slope's rms
+       is below half the measured one). The band-edge EVM comparison with
+       the ramp bypassed is not run yet
    * - R11
      - A coarse start 20 samples late at N = 512 misses every symmetry centre
        of the window.
@@ -168,10 +173,13 @@ Second review
        next symbol.
      - serious
      - Every window starts four samples inside the prefix, which absorbs
-       the allowed timing error and moderate drift. Shifting the window as
-       drift accumulates belongs to slope tracking, which is not built.
-     - partly: the window advance is in every top-level test. Shifting the
-       window with drift is not built
+       the allowed timing error and moderate drift. hm_track orders a
+       one-sample shift of the later windows whenever the tracked drift
+       reaches three quarters of a sample.
+     - ``unit/track`` ``shift_orders`` (N = 2048, CP = 128, 20 ppm, 1023
+       symbols: 44 orders, drift against the window within -0.12 and +0.88
+       sample). The frame scheduler's side and a top-level run are not
+       covered here
    * - S4
      - A false candidate in mid-burst ended a good burst before acquisition
        could reject it.

@@ -134,6 +134,11 @@ test_eq_division_error_bound                division within 2 LSB and correction
 test_eq_weight_scale                        1/sigma^2 from the noise code within 0.1%
 test_track_phase_and_snr                    common phase within 1e-3 rad, SNR code within 0.225 dB
 test_track_zero_pilot_sum                   an all-zero pilot sum gives angle 0 and exactly (16384, 0)
+unit/track period_two                       M = 2 over 60 symbols: 30 updates, each at symbol d + 3
+unit/track pair_limit, shift_orders         branch choice up to 0.9 subcarrier, limited pairs, drift
+                                            within a sample at 20 ppm over 1023 symbols
+unit/track test_error_bounds                pair estimate, slope and period rates within the stated
+                                            bounds against float64
 test_detect_restart_soon_after_refill       a restart less than N vectors after a refill waits for the
                                             refilled line, and the sums restart at the restart vector
 test_ingress_freeze_latency                 the first frozen sample is 29 clocks after the last sample of
@@ -375,16 +380,17 @@ Not covered yet
 
 The following are not run, and the reason is given for each.
 
-* Target 3 and the EVM comparison with the float model need pilot tracking
-  and the residual-offset loop, which are not built (R9, R10 slope part).
+* Target 3 and the EVM comparison with the float model need the model of
+  the residual-offset loop and the slope at the top level, which is not
+  written yet (R9, R10 slope part).
 * Target 4 over 300 bursts with commits at random cycles, the preemption
   sweep of R3 and the gap sweep of R2 are not written. test_full_load_latency
   checks the latency bound of target 4 for one burst at N = 512 only.
 * Replay store exactly full and one sample over (R4, R5 replay part, S5)
   need the replay path, which is not built.
-* The residual-offset loop, the pilot-pair estimate and the phase slope of
-  hm_track are not built, so the model sends no frequency update and every
-  slope is 0.
+* The residual-offset loop, the pilot-pair estimate, the phase slope and
+  the window shift of hm_track are tested bit-exactly at the unit level
+  only. The top-level model does not follow them yet.
 * The AGC loop runs open: the channel model applies a fixed gain and does
   not follow ``agc_gain``.
 
