@@ -157,9 +157,9 @@ Pilot-pair estimate
 A pair of opposite polarity is balanced only without a carrier offset.
 The estimator of the opposite-polarity subcarrier-pair offset paper
 (section 2), F = Re[(Z_l + Z_u) / (Z_l - Z_u)], is close to -ε for a
-residual offset ε in subcarriers. It is limited to \|F\| <= 1 as the paper proposes
-in section 3, because a small difference Z_l - Z_u is far more often noise
-than a large offset. The value does not depend on a common gain or phase of
+residual offset ε in subcarriers. It is limited to \|F\| <= 1 as the
+paper proposes in section 3, because a small difference Z_l - Z_u is far
+more often noise than a large offset. The value does not depend on a common gain or phase of
 the pair, nor on the phase slope.
 
 For every beat, with Δ_i and Σ_i as above,
@@ -252,9 +252,8 @@ final estimate throughout, as block processing in "A Phase Tracking Scheme
 Using Iterative Estimation of Residual Frequency Offset in OFDM Systems"
 (Takayama and Saba, section 4.2) prescribes, and they come from the replay
 store, which holds only the useful samples that the live frames read.
-Note that the slope of a replay frame is right only when the replay gives
-its frames the ``first_time`` of the live frames, so that S counts the same
-shifts.
+The replay gives every frame the ``first_time`` of its live frame, so S
+counts the same shifts in both contexts.
 
 Slope tracking
 --------------
@@ -287,8 +286,16 @@ frames since the load, this frame included, limited to 64:
 #. ``slope`` = sat_16(σ_s + S Q).
 
 The last step gives hm_eq the slope of the window that the frame was
-actually read with, so the ramp that hm_eq removes steps together with the
-window and the corrected data shows no step.
+actually read with. In the frame that carries a shift the ``slope`` field
+steps by exactly Q, as the data's own ramp does, so the corrected data
+shows no step and the filter sees none either.
+
+Note that the phasor removes the common phase at the centre of the pilot
+map, k_c = S_x / (2P), while hm_eq pivots the ramp at DC. With a map whose
+centre is off DC, the corrected data keeps a common phase error of
+2π σ_s k_c 2^-18 rad, and every window shift steps the common phase of
+the loop's differences by k_c / N turn. Place the pilot pairs
+symmetrically about DC to avoid both.
 
 Window shift
 ------------
@@ -413,9 +420,10 @@ Final estimate for block mode
 
 In block mode the live pass runs the loop exactly as in successive mode.
 Its final estimate, with which the replay derotates, is the live context's
-commanded word W after the burst's last update, that is F_d of the first
-data frame plus every Δ sent for the burst. The updates whose symbol lies
-past the burst's end are part of it, although hm_nco drops them.
+word in hm_nco after the last update that landed in the burst, which is
+``desc.freq`` of the burst's last live frame. The updates whose symbol lies
+past the burst's end are not part of it, so the last one or two periods of
+a burst only refine the internal word W.
 
 Output and latency
 ------------------
@@ -435,6 +443,26 @@ Reset
 unloaded. ``corr_valid_o``, ``upd_valid_o`` and ``shift_valid_o`` are low
 during reset and until a frame's last beat has been received after it. The
 first frame of a context after reset loads it, whatever its symbol.
+
+Formats
+-------
+
+=================  ========  ==========================================================
+value              bits      unit
+=================  ========  ==========================================================
+φ, u               32        2^-32 turn, wrapping
+a_i, δ_i           16        2^-16 turn, wrapping
+f_i                16        2^-14 (Q1.14), limited to ±16384
+Φ, Φ_d             24, 20    2^-14
+σ_d, ``slope``     16        2^-18 turn per subcarrier, saturated
+s                  32        2^-26 turn per subcarrier, wrapping
+g                  32        2^-34 turn per subcarrier per frame, wrapping
+e                  27        2^-26 turn per subcarrier, saturated
+U                  36        2^-32 turn
+ν_θ, ν_F, B        34        2^-32 turn per sample
+F_d, R, W, Δ, ν̂    32        2^-32 turn per sample, wrapping (the frequency word)
+S, S_o             8         samples, wrapping
+=================  ========  ==========================================================
 
 Error bounds
 ------------
