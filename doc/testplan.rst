@@ -380,17 +380,16 @@ Not covered yet
 
 The following are not run, and the reason is given for each.
 
-* Target 3 and the EVM comparison with the float model need the model of
-  the residual-offset loop and the slope at the top level, which is not
-  written yet (R9, R10 slope part).
+* Target 3 and the EVM comparison with the float model need pilot tracking
+  and the residual-offset loop, which are not built (R9, R10 slope part).
 * Target 4 over 300 bursts with commits at random cycles, the preemption
   sweep of R3 and the gap sweep of R2 are not written. test_full_load_latency
   checks the latency bound of target 4 for one burst at N = 512 only.
 * Replay store exactly full and one sample over (R4, R5 replay part, S5)
   need the replay path, which is not built.
-* The residual-offset loop, the pilot-pair estimate, the phase slope and
-  the window shift of hm_track are tested bit-exactly at the unit level
-  only. The top-level model does not follow them yet.
+* The residual-offset loop, the pilot-pair estimate and the phase slope of
+  hm_track are not built, so the model sends no frequency update and every
+  slope is 0.
 * The AGC loop runs open: the channel model applies a fixed gain and does
   not follow ``agc_gain``.
 
