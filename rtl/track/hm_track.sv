@@ -39,7 +39,7 @@ module hm_track
   localparam int unsigned SpacingWidth = 7;
   localparam logic signed [HmEqWidth-1:0] PhasorOne = 16'sd16384;
 
-  // Fields of a frame kept from its descriptor
+  // Fields kept from a frame descriptor
   typedef struct packed {
     logic replay;
     logic [HmBurstIdWidth-1:0] burst_id;
@@ -105,7 +105,7 @@ module hm_track
     end
   end
 
-  // Difference and sum of each pair
+  // Form the difference and sum of each pair
   logic beat_valid_q;
   hm_track_beat_t beat_q;
   logic signed [HmBinWidth-1:0] pilot_bin;
@@ -132,7 +132,7 @@ module hm_track
     beat_q.total.im <= PartWidth'(pilot_i.lower_im) + PartWidth'(pilot_i.upper_im);
   end
 
-  // Pilot vector, signed by the polarity
+  // Sum the pilot vector, signed by the polarity
   logic signed [VectorWidth-1:0] vector_re_q;
   logic signed [VectorWidth-1:0] vector_im_q;
   logic signed [VectorWidth-1:0] vector_next_re;
@@ -161,7 +161,7 @@ module hm_track
     end
   end
 
-  // Common phase error and its correcting phasor
+  // Find the common phase error and its correcting phasor
   phasor_user_t launch_user;
   logic phasor_valid;
   phasor_user_t phasor_user;
@@ -191,7 +191,7 @@ module hm_track
       .sin_o      (phasor_sin)
   );
 
-  // SNR estimate
+  // Estimate the SNR
   logic snr_valid;
   logic snr_bank;
   logic [HmSnrWidth-1:0] snr;
@@ -208,7 +208,7 @@ module hm_track
       .snr_o       (snr)
   );
 
-  // Pair estimate summed over the frame
+  // Sum the pair estimates over the frame
   logic pair_valid;
   logic pair_bank;
   logic signed [HmTrackPairSumWidth-1:0] pair_sum;
@@ -302,7 +302,7 @@ module hm_track
     end
   end
 
-  // Phase slope of the frame
+  // Measure the phase slope
   logic measured_valid;
   logic signed [HmTrackSlopeWidth-1:0] measured_slope;
 
@@ -320,7 +320,7 @@ module hm_track
       .slope_o      (measured_slope)
   );
 
-  // Slope tracking and window shifts
+  // Track the slope and order window shifts
   logic drift_valid;
   logic signed [HmTrackSlopeWidth-1:0] drift_slope;
   logic order_valid;
@@ -342,7 +342,7 @@ module hm_track
       .shift_o       (order)
   );
 
-  // Residual-offset loop
+  // Close the residual-offset loop
   logic update_valid;
   upd_t update;
 
@@ -409,7 +409,7 @@ module hm_track
   logic   shift_valid_q;
   shift_t shift_q;
 
-  // Drop an order whose landing symbol does not fit the index, which is past every burst's end
+  // Drop an order whose landing symbol does not fit the index. No burst reaches it.
   logic   order_fits;
 
   assign order_fits = 32'(meta_bank_q[out_bank].symbol) + HmTrackLead < 2 ** HmSymIdxWidth;

@@ -65,7 +65,7 @@ module hm_track_drift
     1'b1, {(HmTrackSlopeWidth - 1) {1'b0}}
   };
 
-  // Context state
+  // Hold the context state
   logic signed [CountWidth-1:0] landed_q[Contexts];
   logic signed [CountWidth-1:0] ordered_q[Contexts];
   logic [HmTimeWidth-1:0] time_q[Contexts];
@@ -73,13 +73,13 @@ module hm_track_drift
   logic signed [StateWidth-1:0] growth_q[Contexts];
   logic [StepWidth-1:0] steps_q[Contexts];
 
-  // Frame in this stage
+  // Hold the frame in this stage
   logic context_q;
   logic [HmFftLog2Width-1:0] fft_log2_q;
   logic [HmBurstIdWidth-1:0] burst_q;
   logic [HmSymIdxWidth-1:0] symbol_q;
 
-  // Filter results and orders, written back into the context
+  // Write back filter results and orders
   logic signed [StateWidth-1:0] fit_next;
   logic signed [StateWidth-1:0] growth_next;
   logic product_valid;
@@ -87,14 +87,14 @@ module hm_track_drift
   logic order_valid;
   logic order_later;
 
-  // Shift carried by the frame's window
+  // Find the shift carried by the frame's window
   logic ctx;
   logic [HmTimeWidth-1:0] time_step;
 
   assign ctx = frame_i.replay;
   assign time_step = frame_i.first_time - time_q[ctx] - HmTimeWidth'(frame_i.length);
 
-  // Filter step one: prediction and error
+  // Predict the slope and form the error
   logic [4:0] quantum_shift;
   logic signed [WideWidth-1:0] landed_slope;
   logic signed [WideWidth-1:0] unshifted;
@@ -180,7 +180,7 @@ module hm_track_drift
     growth_gain_q <= GrowthGain[steps_next];
   end
 
-  // Filter step two: weight the error
+  // Weight the error
   logic signed [ProductWidth-1:0] slope_product;
   logic signed [ProductWidth-1:0] growth_product;
   logic signed [  StateWidth-1:0] predicted_late;
@@ -224,7 +224,7 @@ module hm_track_drift
       .q_o  (predicted_late)
   );
 
-  // Filter step three: new state
+  // Form the new state
   logic signed [StateWidth-1:0] fit_new_q;
 
   assign fit_next = predicted_late + StateWidth'(slope_product >>> GainFraction);
@@ -245,7 +245,7 @@ module hm_track_drift
     end
   end
 
-  // Filtered slope, the window's slope and the shift decision
+  // Round the slope, refer it to the window and decide on a shift
   logic signed [StateWidth-SlopeFraction-1:0] filtered;
   logic signed [WideWidth-1:0] ordered_slope;
   logic signed [WideWidth-1:0] lead;

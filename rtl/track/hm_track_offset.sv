@@ -42,7 +42,7 @@ module hm_track_offset
   localparam int unsigned EstimateStart = MultLatency + NormLatency + RecipLatency;
   localparam int unsigned PairRecipLatency = NormLatency + RecipLatency;
 
-  // Context state
+  // Hold the context state
   logic [PeriodWidth-1:0] position_q;
   logic signed [WordWidth-1:0] word_q;
   logic signed [WordWidth-1:0] reference_q;
@@ -52,7 +52,7 @@ module hm_track_offset
   logic signed [PairSumWidth-1:0] pair_sum_q;
   logic [PairCountWidth-1:0] pair_count_q;
 
-  // Update of a finished period, written back into the word
+  // Write back the update of a finished period
   logic signed [WordWidth-1:0] delta;
   logic estimate_ready_q;
 
@@ -69,7 +69,7 @@ module hm_track_offset
   assign period_end = position == frame_i.period - 1'b1;
   assign pair_count_next = (first ? '0 : pair_count_q) + PairCountWidth'(frame_i.pair_count);
 
-  // Frame registers of the difference step
+  // Register the frame for the difference step
   logic take_q;
   logic first_q;
   logic load_q;
@@ -109,7 +109,7 @@ module hm_track_offset
     end
   end
 
-  // Word change across the window centre, (F_d - F_prev)(N - 1) / 2
+  // Take the word change across the window centre, (F_d - F_prev)(N - 1) / 2
   // The words wrap modulo 2^32, so only the low bits of these terms are used
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [StepWidth-1:0] step_wide;
@@ -131,7 +131,7 @@ module hm_track_offset
     step_q <= WordWidth'(step_wide);
   end
 
-  // Previous word against the reference, over one symbol period
+  // Refer the previous word to the reference over one symbol period
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [HeldWidth-1:0] held;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -146,7 +146,7 @@ module hm_track_offset
       .p_o  (held)
   );
 
-  // Residual rotation of the difference and the period sums
+  // Add the residual rotation to the period sums
   logic [WordWidth-1:0] rotation;
 
   assign rotation = angle_q - previous_angle_q + step_q + WordWidth'(held);
@@ -187,7 +187,7 @@ module hm_track_offset
     end
   end
 
-  // Reciprocal of the period's pair count
+  // Invert the period's pair count
   logic pair_norm_valid;
   logic [DivisorWidth-1:0] pair_norm;
   logic [ShiftWidth-1:0] pair_shift;
@@ -239,7 +239,7 @@ module hm_track_offset
       .q_o  (pair_shift_late)
   );
 
-  // Reciprocal of (M - 1) L
+  // Invert (M - 1) L
   // (M - 1) L stays below 2^15
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [PeriodWidth+LengthWidth+1:0] span;
@@ -323,7 +323,7 @@ module hm_track_offset
       .q_o  ({pair_recip_late, pair_shift_aligned})
   );
 
-  // Period end flag beside the reciprocals
+  // Carry the period end beside the reciprocals
   logic estimate_start;
   logic estimate_end;
 
@@ -338,7 +338,7 @@ module hm_track_offset
       .q_o  (estimate_end)
   );
 
-  // Both estimates of the offset per sample
+  // Scale both estimates to the offset per sample
   logic signed [PhaseProductWidth-1:0] phase_product;
   logic signed [PairProductWidth-1:0] pair_product;
   logic signed [StepProductWidth-1:0] branch_step_product;
@@ -419,7 +419,7 @@ module hm_track_offset
     branch_step_q <= RateWidth'(branch_step_product) <<< span_shift_rate;
   end
 
-  // Branch chosen by the pair estimate
+  // Choose the branch by the pair estimate
   logic signed [BranchProductWidth-1:0] branch_product;
   logic branch_valid;
   logic signed [BranchProductWidth-1:0] branch_rounded;
@@ -463,7 +463,7 @@ module hm_track_offset
   assign branch_wide = branch_rounded >>> WordWidth;
   assign branch = (branch_wide > 2) ? 3'sd2 : (branch_wide < -2) ? -3'sd2 : 3'(branch_wide);
 
-  // Whole-offset estimate
+  // Form the whole-offset estimate
   logic signed [WordWidth-1:0] estimate_q;
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [RateWidth-1:0] branch_offset;
@@ -493,7 +493,7 @@ module hm_track_offset
     end
   end
 
-  // Update with loop gain 1/2
+  // Send the update with loop gain 1/2
   logic upd_valid_q;
   upd_t upd_q;
 

@@ -54,7 +54,7 @@ module hm_track_pair
     logic signed [NumeratorWidth-1:0] numerator;
   } norm_user_t;
 
-  // Cross and energy terms of the pair
+  // Multiply out the cross and energy terms
   logic signed [ProductWidth-1:0] product[4];
   logic product_valid;
   flags_t product_flags;
@@ -174,7 +174,7 @@ module hm_track_pair
       .shift_o    (energy_shift)
   );
 
-  // Scale the numerator by the same shift; only a ratio below one is kept
+  // Scale the numerator by the same shift. Only a ratio below one is kept.
   logic signed [  WideWidth-1:0] numerator_wide;
   logic signed [ScaledWidth-1:0] scaled_q;
 
@@ -184,7 +184,7 @@ module hm_track_pair
     scaled_q <= ScaledWidth'(numerator_wide >>> DivisorDrop);
   end
 
-  // Reciprocal of the energy; a zero energy takes 1/2, whose result is never used
+  // Invert the energy. A zero energy takes 1/2, whose result is never used.
   logic [DivisorWidth-1:0] divisor;
   logic recip_valid;
   case_t recip_case;
@@ -217,7 +217,7 @@ module hm_track_pair
       .q_o  (scaled_late)
   );
 
-  // Ratio of numerator to energy
+  // Divide the numerator by the energy
   logic signed [QuotientWidth-1:0] quotient;
   logic quotient_valid;
   case_t quotient_case;

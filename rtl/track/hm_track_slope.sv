@@ -56,7 +56,7 @@ module hm_track_slope
     logic signed [CenterWidth-1:0] center;
   } angle_user_t;
 
-  // Pair index within the frame
+  // Count the pairs within the frame
   logic [IndexWidth-1:0] index_q;
   logic [IndexWidth-1:0] index;
 
@@ -70,7 +70,7 @@ module hm_track_slope
     end
   end
 
-  // Pair vector signed by the polarity
+  // Sign the pair vector by the polarity
   logic vector_valid_q;
   logic signed [VectorWidth-1:0] vector_re_q;
   logic signed [VectorWidth-1:0] vector_im_q;
@@ -96,7 +96,7 @@ module hm_track_slope
     };
   end
 
-  // Angle of each pair
+  // Take the angle of each pair
   logic angle_valid;
   angle_user_t angle_user;
   // Only the top bits of each angle are kept
@@ -126,7 +126,7 @@ module hm_track_slope
       .z_o        (angle)
   );
 
-  // Store the pairs of two frames; a frame's pass ends before the frame after next writes
+  // Store the pairs of two frames. A frame's pass ends before the frame after next writes.
   logic [AngleWidth-1:0] angle_q[2][Pairs];
   logic zero_q[2][Pairs];
   logic signed [CenterWidth-1:0] center_q[2][Pairs];
@@ -148,7 +148,7 @@ module hm_track_slope
     end
   end
 
-  // Centre sums of the frame
+  // Sum the pair centres
   logic signed [SquareWidth-1:0] square;
   logic square_valid;
   logic [2:0] square_flags;
@@ -205,7 +205,7 @@ module hm_track_slope
     end
   end
 
-  // Denominator of the line fit, P Sxx - Sx^2
+  // Form the denominator of the line fit, P Sxx - Sx^2
   logic signed [SquareSumWidth+CountWidth+1:0] weighted_squares;
   logic signed [2*CenterSumWidth-1:0] center_square;
   logic den_valid;
@@ -269,7 +269,7 @@ module hm_track_slope
     center_sum_den_q <= center_sum_late;
   end
 
-  // Reciprocal of the denominator
+  // Invert the denominator
   typedef struct packed {
     logic bank;
     logic signed [CenterSumWidth-1:0] center_sum;
@@ -364,7 +364,7 @@ module hm_track_slope
     end
   end
 
-  // Phase of each pair about the common phase
+  // Refer the phase of each pair to the common phase
   logic pair_used;
   logic read_valid_q;
   logic read_first_q;
@@ -390,7 +390,7 @@ module hm_track_slope
     read_center_q <= pair_used ? center_q[pass_bank_q][pass_index_q] : '0;
   end
 
-  // Sums over the pairs
+  // Sum over the pairs
   logic signed [CrossWidth-1:0] cross_term;
   logic cross_valid;
   logic cross_first;
@@ -444,7 +444,7 @@ module hm_track_slope
     end
   end
 
-  // Numerator of the line fit, P Sxd - Sx Sd
+  // Form the numerator of the line fit, P Sxd - Sx Sd
   logic signed [CountWidth+CrossSumWidth:0] weighted_cross;
   logic signed [CenterSumWidth+AngleSumWidth-1:0] center_offset;
   logic num_valid;
@@ -493,7 +493,7 @@ module hm_track_slope
     num_q <= NumWidth'(weighted_cross) - NumWidth'(center_offset);
   end
 
-  // Slope 8 Num / Den in 2^-18 turn per subcarrier
+  // Scale the slope 8 Num / Den to 2^-18 turn per subcarrier
   logic signed [ProductWidth-1:0] product;
   logic product_valid;
   logic product_ready_q;

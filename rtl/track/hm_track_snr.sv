@@ -100,7 +100,7 @@ module hm_track_snr
       7'd64
   };
 
-  // Bank of the frame in flight, which ends long before the next frame's last beat
+  // Latch the bank of the frame. Its code is out long before the next frame's last beat.
   logic bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -111,7 +111,7 @@ module hm_track_snr
     end
   end
 
-  // Pilot and noise powers
+  // Sum the pilot and noise powers
   logic [SquareWidth-1:0] square[4];
   logic power_valid;
   logic power_first;
@@ -201,7 +201,7 @@ module hm_track_snr
     end
   end
 
-  // Ratio terms of the SNR
+  // Form the ratio terms
   logic ratio_valid_q;
   logic signed [RatioWidth-1:0] numerator;
   logic [RatioWidth-1:0] numerator_q;
@@ -226,7 +226,7 @@ module hm_track_snr
     no_noise_q <= noise_power_q == '0;
   end
 
-  // Logarithms of both terms
+  // Take the logarithms of both terms
   logic log_valid;
   logic [1:0] log_flags;
   logic [RatioWidth-1:0] numerator_norm;
@@ -300,7 +300,7 @@ module hm_track_snr
     return (whole << FracBits) + LogWidth'(LogTable[norm[RatioWidth-2-:FracBits]]);
   endfunction
 
-  // Difference times 10 log10(2) in quarter decibels
+  // Scale the difference by 10 log10(2) to quarter decibels
   logic signed [LogWidth-1:0] log_difference_q;
   logic difference_valid_q;
   logic no_signal_difference_q;
@@ -357,7 +357,7 @@ module hm_track_snr
 
   assign rounded = (scaled + ProductWidth'(2 ** (ScaleBits - 1))) >>> ScaleBits;
 
-  // Code of the frame, held in its bank by the caller
+  // Saturate the code
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snr_valid_q <= 1'b0;
