@@ -15,10 +15,7 @@ module hm_nco
     input  logic  desc_valid_i,
     input  desc_t desc_i,
     input  logic  upd_valid_i,
-    // The landing symbol of an update is not read yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input  upd_t  upd_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic  rot_valid_o,
     output rot_t  rot_o,
     output logic  desc_valid_o,
@@ -41,6 +38,7 @@ module hm_nco
   localparam int unsigned CmultLatency = 4;
   localparam int unsigned Latency = TrigLatency + CmultLatency;
   localparam int unsigned MinFrameGap = 8;
+  localparam int unsigned PendingDepth = 2;
   localparam int unsigned BeatWidth = $bits(beat_t);
   localparam int unsigned TagWidth = 2 + HmAntIdxWidth;
   localparam logic [HmPhaseWidth-1:0] IndexRound = HmPhaseWidth'(1) << (IndexShift - 1);
@@ -49,18 +47,22 @@ module hm_nco
   typedef logic [HmPhaseWidth-1:0] phase_t;
   typedef logic [HmFreqWidth-1:0] freq_t;
   typedef logic [HmTimeWidth-1:0] time_t;
+  typedef logic [HmSymIdxWidth-1:0] symbol_t;
 
   // Contexts
   logic [NumContexts-1:0] ctx_loaded_q;
   logic [NumContexts-1:0][HmBurstIdWidth-1:0] ctx_burst_q;
   freq_t [NumContexts-1:0] ctx_freq_q;
-  freq_t [NumContexts-1:0] ctx_pending_q;
+  logic [NumContexts-1:0][PendingDepth-1:0] pend_valid_q;
+  symbol_t [NumContexts-1:0][PendingDepth-1:0] pend_symbol_q;
+  freq_t [NumContexts-1:0][PendingDepth-1:0] pend_delta_q;
   phase_t [NumContexts-1:0] ctx_phase_q;
   time_t [NumContexts-1:0] ctx_time_q;
 
   // Frame start pipeline
   logic start_sel;
   logic start_load;
+  logic start_apply;
   time_t start_time_diff;
   freq_t start_freq;
   // Only the low 32 bits of the advance matter, because phase wraps at one turn
@@ -109,8 +111,12 @@ module hm_nco
   assign start_load = (desc_i.kind == HmFrameCes1) || !ctx_loaded_q[start_sel] ||
       (desc_i.burst_id != ctx_burst_q[start_sel]);
   assign start_time_diff = desc_i.first_time - ctx_time_q[start_sel];
+
+  // Land the oldest pending update on the data frame it names
+  assign start_apply = !start_load && (desc_i.kind == HmFrameData) &&
+      pend_valid_q[start_sel][0] && (pend_symbol_q[start_sel][0] == desc_i.symbol);
   assign start_freq = start_load ? freq_t'(desc_i.freq) :
-      ctx_freq_q[start_sel] + ctx_pending_q[start_sel];
+      ctx_freq_q[start_sel] + (start_apply ? pend_delta_q[start_sel][0] : '0);
 
   // Advance of the old word since the reference time
   hm_mult #(
@@ -123,27 +129,67 @@ module hm_nco
       .p_o  (advance)
   );
 
-  // Update the frequency word, pending deltas and burst of each context
+  // Update the frequency word, pending updates and burst of each context
   for (genvar c = 0; c < NumContexts; c++) begin : g_context
     logic starts;
     logic loads;
+    logic lands;
     logic [HmBurstIdWidth-1:0] burst_next;
     logic takes_update;
-    freq_t pending_base;
+    logic [PendingDepth-1:0] kept_valid;
+    symbol_t [PendingDepth-1:0] kept_symbol;
+    freq_t [PendingDepth-1:0] kept_delta;
+    logic [PendingDepth-1:0] pend_valid_next;
+    symbol_t [PendingDepth-1:0] pend_symbol_next;
+    freq_t [PendingDepth-1:0] pend_delta_next;
 
     assign starts = desc_valid_i && (start_sel == 1'(c));
     assign loads = starts && start_load;
+    assign lands = starts && start_apply;
     assign burst_next = loads ? desc_i.burst_id : ctx_burst_q[c];
     assign takes_update = upd_valid_i && (upd_i.replay == 1'(c)) && (ctx_loaded_q[c] || loads) &&
         (upd_i.burst_id == burst_next);
-    assign pending_base = starts ? '0 : ctx_pending_q[c];
+
+    // Drop the queue on a load, pop the landed entry
+    always_comb begin
+      kept_valid  = pend_valid_q[c];
+      kept_symbol = pend_symbol_q[c];
+      kept_delta  = pend_delta_q[c];
+      if (loads) begin
+        kept_valid = '0;
+      end else if (lands) begin
+        kept_valid     = {1'b0, pend_valid_q[c][1]};
+        kept_symbol[0] = pend_symbol_q[c][1];
+        kept_delta[0]  = pend_delta_q[c][1];
+      end
+    end
+
+    // Append the new update behind the kept ones
+    always_comb begin
+      pend_valid_next  = kept_valid;
+      pend_symbol_next = kept_symbol;
+      pend_delta_next  = kept_delta;
+      if (takes_update) begin
+        if (!kept_valid[0]) begin
+          pend_valid_next[0]  = 1'b1;
+          pend_symbol_next[0] = upd_i.symbol;
+          pend_delta_next[0]  = freq_t'(upd_i.delta);
+        end else begin
+          pend_valid_next[1]  = 1'b1;
+          pend_symbol_next[1] = upd_i.symbol;
+          pend_delta_next[1]  = freq_t'(upd_i.delta);
+        end
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ctx_loaded_q[c]  <= 1'b0;
         ctx_burst_q[c]   <= '0;
         ctx_freq_q[c]    <= '0;
-        ctx_pending_q[c] <= '0;
+        pend_valid_q[c]  <= '0;
+        pend_symbol_q[c] <= '0;
+        pend_delta_q[c]  <= '0;
       end else begin
         if (loads) begin
           ctx_loaded_q[c] <= 1'b1;
@@ -152,9 +198,24 @@ module hm_nco
         if (starts) begin
           ctx_freq_q[c] <= start_freq;
         end
-        ctx_pending_q[c] <= pending_base + (takes_update ? freq_t'(upd_i.delta) : '0);
+        pend_valid_q[c]  <= pend_valid_next;
+        pend_symbol_q[c] <= pend_symbol_next;
+        pend_delta_q[c]  <= pend_delta_next;
       end
     end
+
+`ifndef SYNTHESIS
+    // Queue never overflows
+    a_pending_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
+        takes_update |-> !(&kept_valid));
+
+    // A pending update is never overtaken by a later data frame of its burst
+    a_not_overtaken :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
+        starts && !start_load && (desc_i.kind == HmFrameData) && pend_valid_q[c][0] |->
+        desc_i.symbol <= pend_symbol_q[c][0]);
+`endif
   end
 
   // Carry the frame start to the product
@@ -404,6 +465,21 @@ module hm_nco
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) rot_valid_o |-> !$isunknown(
       rot_o
   ));
+
+  // Phase continuous across every frame start: the old word brings the phase to the first time
+  freq_t [StartLatency-1:1] check_freq_q;
+  time_t [StartLatency-1:1] check_diff_q;
+
+  always_ff @(posedge clk_i) begin
+    check_freq_q <= {check_freq_q[StartLatency-2:1], ctx_freq_q[start_sel]};
+    check_diff_q <= {check_diff_q[StartLatency-2:1], start_time_diff};
+  end
+
+  a_phase_continuous :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      start_valid_q[StartLatency-1] && !start_load_q[StartLatency-1] |->
+      frame_phase == start_ref_q[StartLatency-1] +
+      phase_t'(check_freq_q[StartLatency-1] * check_diff_q[StartLatency-1]));
 
   // Loaded context after a frame start
   a_loaded :

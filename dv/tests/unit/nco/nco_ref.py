@@ -41,13 +41,17 @@ class Context:
         self.loaded = False
         self.burst = 0
         self.freq = 0
-        self.pending = 0
+        self.pending = []
         self.phase = 0
         self.time = 0
 
 
 class NcoModel:
-    """Two contexts, updated in cycle order: a frame start before an update of the same cycle."""
+    """Two contexts, updated in cycle order: a frame start before an update of the same cycle.
+
+    An update waits in its context until the data frame of its burst whose symbol it names
+    starts, and a load drops whatever is still waiting.
+    """
 
     def __init__(self):
         self.contexts = [Context(), Context()]
@@ -60,12 +64,17 @@ class NcoModel:
             ctx.loaded = True
             ctx.burst = desc["burst_id"]
             ctx.freq = desc["freq"] % PHASE_MOD
+            ctx.pending = []
             phase = 0
         else:
             elapsed = (desc["first_time"] - ctx.time) % TIME_MOD
             phase = (ctx.phase + ctx.freq * elapsed) % PHASE_MOD
-            ctx.freq = (ctx.freq + ctx.pending) % PHASE_MOD
-        ctx.pending = 0
+            if desc["kind"] == 2 and ctx.pending:
+                symbol, delta = ctx.pending[0]
+                assert desc["symbol"] <= symbol, f"update for symbol {symbol} overtaken by {desc['symbol']}"
+                if symbol == desc["symbol"]:
+                    ctx.freq = (ctx.freq + delta) % PHASE_MOD
+                    ctx.pending.pop(0)
         ctx.phase = phase
         ctx.time = desc["first_time"]
         return phase, ctx.freq
@@ -73,7 +82,8 @@ class NcoModel:
     def update(self, upd):
         ctx = self.contexts[upd["replay"]]
         if ctx.loaded and upd["burst_id"] == ctx.burst:
-            ctx.pending = (ctx.pending + upd["delta"]) % PHASE_MOD
+            assert len(ctx.pending) < 2, "more than two updates pending"
+            ctx.pending.append((upd["symbol"], upd["delta"] % PHASE_MOD))
 
     def frame(self, start, beats):
         """Expected derotated beats and descriptor frequency of one frame from its start."""

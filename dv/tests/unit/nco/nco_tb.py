@@ -151,45 +151,122 @@ def random_burst(rng, replay, burst_id, first_time, period, symbols, mask):
     return descs
 
 
+def place_update(schedule, rng, low, high, upd):
+    """Put an update on a free cycle in [low, high]; return False when every cycle is taken."""
+    cycles = [c for c in range(max(0, low), high + 1) if "upd" not in schedule[c]]
+    if not cycles:
+        return False
+    schedule[rng.choice(cycles)]["upd"] = upd
+    return True
+
+
+def legal_updates(schedule, rng, frames, starts):
+    """Updates that keep the landing rule: each one arrives after the data frame two symbols
+    before its own has started and before its own frame starts, at least two symbols apart.
+    Some name a symbol past the burst's end, and some a burst that is not loaded."""
+    bursts = {}
+    for index, (desc, _) in enumerate(frames):
+        bursts.setdefault((desc["replay"], desc["burst_id"]), []).append((desc, starts[index]))
+    placed = 0
+    for (replay, burst_id), members in bursts.items():
+        load_cycle = members[0][1]
+        data = {desc["symbol"]: cycle for desc, cycle in members if desc["kind"] == KIND_DATA}
+        last_chosen = -2
+        for symbol in sorted(data):
+            if symbol - last_chosen < 2 or rng.random() < 0.4:
+                continue
+            low = data.get(symbol - 2, load_cycle) + 1 if symbol >= 2 else load_cycle
+            upd = dict(replay=replay, burst_id=burst_id, symbol=symbol, delta=rng.randint(-(1 << 20), 1 << 20))
+            if place_update(schedule, rng, low, data[symbol] - 1, upd):
+                last_chosen = symbol
+                placed += 1
+        last_cycle = members[-1][1]
+        beyond = dict(replay=replay, burst_id=burst_id, symbol=max(data) + 2, delta=rng.randint(1, 1 << 20))
+        placed += place_update(schedule, rng, last_cycle + 1, last_cycle + 6, beyond)
+        stray = dict(replay=replay, burst_id=burst_id ^ 0x40, symbol=min(data), delta=77777)
+        placed += place_update(schedule, rng, load_cycle, data[min(data)] - 1, stray)
+    return placed
+
+
 @cocotb.test()
 async def random_frames(dut):
-    """Live and replay bursts with updates at random cycles, bit-exact against the reference."""
+    """Live and replay bursts with updates that wait for their symbol, bit-exact against the reference."""
     rng = random.Random(11)
     bench = Bench(dut)
     await bench.start()
     frames = []
     bursts = [
-        random_burst(rng, 0, 5, 0xFFFF00, 40, 6, 0b1111),
-        random_burst(rng, 1, 5, 0xFFFF00, 40, 4, 0b1111),
-        random_burst(rng, 0, 6, 1000, 24, 6, 0b0101),
-        random_burst(rng, 0, 7, 5000, 20, 5, 0b0001),
+        random_burst(rng, 0, 5, 0xFFFF00, 40, 9, 0b1111),
+        random_burst(rng, 1, 5, 0xFFFF00, 40, 7, 0b1111),
+        random_burst(rng, 0, 6, 1000, 24, 8, 0b0101),
+        random_burst(rng, 0, 7, 5000, 20, 7, 0b0001),
     ]
     vectors = {0b1111: 16, 0b0101: 8, 0b0001: 12}
     order = [(0, 0), (0, 1), (1, 0), (0, 2), (1, 1), (0, 3), (1, 2), (0, 4), (1, 3), (0, 5)]
-    order += [(2, m) for m in range(6)] + [(3, m) for m in range(5)]
+    order += [(1, 4), (0, 6), (1, 5), (0, 7), (1, 6), (0, 8)]
+    order += [(2, m) for m in range(8)] + [(3, m) for m in range(7)]
     for b, m in order:
         desc = bursts[b][m]
         frames.append((desc, make_frame(rng, desc, vectors[desc["ant_use"]])))
     schedule, starts = build_schedule(frames, [], lambda: rng.choice([0, 0, 1, 3]))
-    updates = []
-    for start in starts[1:]:
-        for offset in (-5, -1, 0, 7):
-            if rng.random() < 0.5 and start + offset >= 0:
-                replay = rng.randint(0, 1)
-                burst_id = rng.choice([5, 5, 6, 7, 9])
-                updates.append((start + offset, dict(replay=replay, burst_id=burst_id,
-                                                     delta=rng.randint(-(1 << 20), 1 << 20))))
-    for cycle, upd in updates:
-        while len(schedule) <= cycle:
-            schedule.append({})
-        schedule[cycle]["upd"] = upd
-    dut._log.info("driving %d frames and %d updates", len(frames), len(updates))
+    schedule += [{} for _ in range(8)]
+    placed = legal_updates(schedule, rng, frames, starts)
+    dut._log.info("driving %d frames and %d updates", len(frames), placed)
     await bench.run(schedule)
     check(bench.outputs, expected_from(schedule), dut._log)
     first_in = [i for i, step in enumerate(schedule) if "desc" in step]
     first_out = [beat["cycle"] for beat in bench.outputs if beat["first"]]
     assert [o - i for i, o in zip(first_in, first_out)] == [LATENCY] * len(first_in), "latency differs"
     dut._log.info("latency %d clocks on every frame", LATENCY)
+
+
+def frame_words(outputs):
+    """Frequency word of every output frame, in order."""
+    return [beat["desc"]["freq"] for beat in outputs if beat["first"]]
+
+
+@cocotb.test()
+async def landing_symbol(dut):
+    """Updates land exactly on their data symbol in both contexts, and one past the end is dropped."""
+    rng = random.Random(23)
+    bench = Bench(dut)
+    await bench.start()
+    live = random_burst(rng, 0, 9, 100, 24, 10, 0b0001)
+    replay = random_burst(rng, 1, 9, 100, 24, 7, 0b0001)
+    follow = random_burst(rng, 0, 10, 900, 24, 26, 0b0001)
+    order = []
+    for m in range(10):
+        order.append(live[m])
+        if m < 7:
+            order.append(replay[m])
+    order += follow
+    frames = [(desc, make_frame(rng, desc, 16)) for desc in order]
+    schedule, starts = build_schedule(frames, [], lambda: 1)
+    start_of = {(d["replay"], d["burst_id"], d["kind"], d["symbol"]): starts[i] for i, (d, _) in enumerate(frames)}
+    live_deltas = {3: 50_000, 5: -70_000}
+    replay_deltas = {2: 90_000}
+    follow_deltas = {1: 33_333}
+    # Live symbol 3 sent during CES2, symbol 5 one clock before data frame 3 starts, so two wait
+    schedule[start_of[(0, 9, KIND_CES2, 0)] + 3]["upd"] = dict(replay=0, burst_id=9, symbol=3, delta=live_deltas[3])
+    schedule[start_of[(0, 9, KIND_DATA, 3)] - 1]["upd"] = dict(replay=0, burst_id=9, symbol=5, delta=live_deltas[5])
+    # Replay symbol 2 sent at the replay CES1, beside a live update of the same burst id
+    schedule[start_of[(1, 9, KIND_CES1, 0)]]["upd"] = dict(replay=1, burst_id=9, symbol=2, delta=replay_deltas[2])
+    # Live symbol 20 never comes for burst 9, and burst 10 reaches symbol 20 without it
+    schedule[start_of[(0, 9, KIND_DATA, 7)] + 2]["upd"] = dict(replay=0, burst_id=9, symbol=20, delta=1_000_000)
+    # An update for the new burst in the clock of its CES1 is taken after the load
+    schedule[start_of[(0, 10, KIND_CES1, 0)]]["upd"] = dict(replay=0, burst_id=10, symbol=1, delta=follow_deltas[1])
+    await bench.run(schedule)
+    check(bench.outputs, expected_from(schedule), dut._log)
+
+    # Compare every descriptor word with the landing rule directly
+    words = frame_words(bench.outputs)
+    for index, (desc, _) in enumerate(frames):
+        deltas = {(0, 9): live_deltas, (1, 9): replay_deltas, (0, 10): follow_deltas}[(desc["replay"], desc["burst_id"])]
+        want = desc["freq"]
+        if desc["kind"] == KIND_DATA:
+            want += sum(delta for symbol, delta in deltas.items() if desc["symbol"] >= symbol)
+        assert words[index] == want, f"frame {index} ({desc['replay']}, {desc['kind']}, {desc['symbol']}): word {words[index]} vs {want}"
+    dut._log.info("%d frames carry the word of the landing rule", len(frames))
 
 
 @cocotb.test()
@@ -211,13 +288,13 @@ async def tone_continuity(dut):
     frames = []
     for m in range(8):
         kind = KIND_CES1 if m == 0 else KIND_CES2 if m == 1 else KIND_DATA
-        desc = dict(replay=0, burst_id=3, kind=kind, ant_use=0b0011, freq=wrong,
+        desc = dict(replay=0, burst_id=3, kind=kind, symbol=max(0, m - 2), ant_use=0b0011, freq=wrong,
                     first_time=start + m * (n + cp) + cp)
         frames.append((desc, make_frame(rng, desc, n, samples=tone)))
     schedule, starts = build_schedule(frames, [], lambda: 2)
-    update_cycle = starts[4] - 10
-    schedule[update_cycle]["upd"] = dict(replay=0, burst_id=3, delta=true_freq - wrong)
-    dut._log.info("update lands at frame 4 (first_time %d)", frames[4][0]["first_time"])
+    update_cycle = starts[2] + 5
+    schedule[update_cycle]["upd"] = dict(replay=0, burst_id=3, symbol=2, delta=true_freq - wrong)
+    dut._log.info("update sent in frame 2 lands at frame 4 (first_time %d)", frames[4][0]["first_time"])
     await bench.run(schedule)
     check(bench.outputs, expected_from(schedule), dut._log)
 
@@ -259,8 +336,8 @@ async def reset_mid_frame(dut):
     descs = random_burst(rng, 0, 2, 900, 40, 3, 0b0011)
     frames = [(desc, make_frame(rng, desc, 16)) for desc in descs]
     schedule, _ = build_schedule(frames, [], lambda: 2)
-    schedule[0]["upd"] = dict(replay=0, burst_id=1, delta=12345)
-    schedule[30]["upd"] = dict(replay=0, burst_id=2, delta=-4000)
+    schedule[0]["upd"] = dict(replay=0, burst_id=1, symbol=0, delta=12345)
+    schedule[30]["upd"] = dict(replay=0, burst_id=2, symbol=0, delta=-4000)
     dut._log.info("reset at cycle %d inside a frame, restarting with a new burst", cut)
     await bench.run(schedule)
     check(bench.outputs, expected_from(schedule), dut._log)
