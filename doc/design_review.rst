@@ -168,10 +168,13 @@ Second review
        next symbol.
      - serious
      - Every window starts four samples inside the prefix, which absorbs
-       the allowed timing error and moderate drift. Shifting the window as
-       drift accumulates belongs to slope tracking, which is not built.
-     - partly: the window advance is in every top-level test. Shifting the
-       window with drift is not built
+       the allowed timing error. hm_track orders a one-sample window shift
+       as drift accumulates, and the scheduler moves data frame d + 3 and
+       every later frame of the burst. The FFT section derives the
+       supported drift, at least 20 ppm either way at every geometry.
+     - partly: ``unit/fft`` ``test_fft_sched.py`` (shifts both ways, under
+       backpressure, dropped with their burst, reset). No top-level test
+       drives a drifting sample clock
    * - S4
      - A false candidate in mid-burst ended a good burst before acquisition
        could reject it.

@@ -215,7 +215,9 @@ test_small_build_smoke                 the smoke burst on the small build (two a
 
 Counts in parentheses are those of ``HM_FULL=1``. The window advance of four
 samples (S3) is exercised by every top-level test, because every record
-passes through it, but drift that exceeds it is not tested.
+passes through it. The window shift for larger drift is tested at the
+scheduler's ports (``dv/tests/unit/fft/test_fft_sched.py``), not at the top
+level.
 
 The commit sweep places each commit from the known burst timing. The
 testbench notes the clock at which every sample vector is complete at the

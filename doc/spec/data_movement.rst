@@ -31,6 +31,7 @@ credit               hm_eq       hm_fft                   one-cycle pulse per fr
 pilots               hm_eq       hm_track                 ``hm_pilot_t`` valid-only, one beat per pair
 correction           hm_track    hm_eq                    ``hm_track_corr_t`` once per data symbol
 frequency update     hm_track    hm_nco                   ``hm_nco_update_t``
+window shift         hm_track    hm_fft                   ``hm_window_shift_t`` with a one-cycle valid
 records              hm_eq       hm_demap                 ``hm_eq_rec_t``, valid and ready
 burst end            hm_eq       hm_ctrl                  burst id, slot and SNR with a one-cycle valid
 overflow             hm_acq      hm_ctrl                  pulse with the descriptor of the frame that missed the input ring
@@ -54,13 +55,18 @@ it. The advance absorbs a late coarse timing of up to two samples and a
 moderate drift of the transmitter's sample clock.
 
 A long burst can drift further than the advance allows. At 20 ppm a burst
-of 1,023 symbols at N = 2048 and CP = 128 ends about 45 samples early, and a
-fixed window would then take in part of the next symbol. hm_track will
-therefore shift the read position of later frames by whole samples as the
-tracked pilot slope accumulates a drift of one sample, and will correct the
-phase ramp of every shift. This shift is not built yet. Until it is, a burst
-is received correctly only while its accumulated drift stays within the
-advance of four samples minus the timing error.
+of 1,023 symbols at N = 2048 and CP = 128 ends about 45 samples early or
+late. hm_track therefore orders the scheduler to move a burst's windows by
+one sample whenever the drift it tracks reaches its threshold. The order
+(``hm_window_shift_t``) formed with the correction of data symbol d carries
+``symbol`` = d + 3, and the scheduler moves data frame d + 3 and every later
+frame of that burst by one sample, later when ``later`` is 1 and earlier
+when it is 0. The shift shows only in ``first_time``: across a shift, two
+consecutive data frames of a burst are N + CP + 1 or N + CP - 1 samples
+apart instead of N + CP. hm_nco takes the phase from the time index, so it
+needs no further field. The FFT section gives the queue, the timing of a
+landing and the supported drift, which is at least 20 ppm either way at
+every legal geometry.
 
 The beats of one frame follow each other at one per clock in time order, the
 antennas of one time index consecutive. The descriptor travels beside the
@@ -79,6 +85,27 @@ after the frame starts. The scheduler starts it N + 160 clocks after CES2's
 last beat entered the FFT, provided hm_chest holds a bank for the burst and
 every other held bank is ready. Otherwise it waits until the burst's bank
 is ready. The exact rule is in the FFT section.
+
+Landing of updates and shifts
+-----------------------------
+
+A frequency update (``hm_nco_update_t``) and a window shift order
+(``hm_window_shift_t``) each name the data symbol from which they apply.
+hm_track forms both from the frames up to data symbol d and gives them
+``symbol`` = d + 3. hm_nco applies the update at the start of the data frame
+of that context and burst whose ``desc.symbol`` equals ``symbol``, and the
+scheduler moves the window of that frame and of every later one. The
+landing symbol is fixed whatever the load, so a model can follow the loop
+exactly.
+
+hm_track sends an update or an order no later than the clock in which the
+correction of symbol d leaves for hm_eq. At that time data frame d + 3 has
+not been requested, because frames are requested in order, each takes one
+of the three credits, and the credit that frame d + 3 needs comes back only
+after the readout of symbol d, which waits for that correction. Both units
+assert that a waiting update or order is never overtaken by a later frame
+of its burst. One whose frame never comes, past the last symbol or after a
+cut, is dropped when the context or the scheduler starts the next burst.
 
 Burst end
 ---------
@@ -102,18 +129,30 @@ clocks of the last training sample.
 
 The FFT emits one bin per clock, so a burst that follows a burst with a
 larger frame must wait until the old burst's last frame has left the
-transform. That frame leaves D_old clocks after its last beat, with D_old
-from the FFT section (8,232 clocks at N = 2048 and n_act = 4). The latency
-target holds for the new burst when its first training sample arrives at
-least
+transform. That frame's last beat enters the transform B_old clocks after
+the old burst's last sample, and the frame leaves D_old clocks after that
+beat, with D_old from the FFT section (8,232 clocks at N = 2048 and
+n_act = 4). B_old is the backlog that the old burst still carries on its
+last frame. The first data frame of a burst can start up to
+B_1 = 3N + 8 CP + 470 clocks late, the backlog that the latency budget
+above allows after acquisition, and every later symbol reduces the backlog
+by (N + CP) R - N n_act clocks (CP R at full load), so
 
 .. math::
 
-   G_{min} = D_{old} - 2 N R - (2 N + 20\,CP + 470)
+   B_{old} = \max(0,\; 3N + 8\,CP + 470 - (S - 1)((N + CP) R - N\,n_{act}))
 
-clocks after the last sample of the old burst, with N, CP and R those of the
-new burst. From N = 2048 to N = 128 at full load with CP = 8 this is about
-6,300 clocks. A burst that arrives sooner is still received correctly, only
-later. Frames of one geometry run back to back, so bursts with the same N
-and antenna count need no gap. This gap rule has not been run at the top
-level.
+with N, CP, R, n_act and S of the old burst. The latency target holds for
+the new burst when its first training sample arrives at least
+
+.. math::
+
+   G_{min} = B_{old} + D_{old} - 2 N R - (2 N + 20\,CP + 470)
+
+clocks after the last sample of the old burst, with N, CP and R in the last
+two terms those of the new burst. From N = 2048, CP = 128 to N = 128,
+CP = 8 at full load this is 13,960 clocks after an old burst of one data
+symbol and 6,322 clocks after one of 16 or more symbols, whose backlog is
+gone. A burst that arrives sooner is still received correctly, only later.
+Frames of one geometry run back to back, so bursts with the same N and
+antenna count need no gap.

@@ -24,6 +24,8 @@ port                       type or width          dir  meaning
 ``now_time_i``             24                     in   time index of the last complete vector in the input ring
 ``ant_dropped_i``          4                      in   antennas that hm_ingress reports dropped
 ``credit_i``               1                      in   one symbol-buffer credit returned by hm_eq
+``shift_valid_i``          1                      in   window shift order valid (one-cycle pulse)
+``shift_i``                ``shift_t``            in   window shift order (``hm_window_shift_t``)
 ``chest_bank_valid_i``     2                      in   per hm_chest bank: bank held by a burst
 ``chest_bank_ready_i``     2                      in   per hm_chest bank: estimate ready
 ``chest_bank_burst_i``     2 x 8                  in   per bank: burst id of the estimate
@@ -63,10 +65,13 @@ useful samples starting at
 
 .. math::
 
-   f_m = s + 2N + m (N + CP) + CP - 4 \pmod{2^{24}}
+   f_m = s + 2N + m (N + CP) + CP - 4 + \sigma_m \pmod{2^{24}}
 
 which is the air interface's window moved ``HmWindowAdvance`` samples into
-the prefix. The frames of a burst are m = 0 to S + 1, in order.
+the prefix. σ_m is the sum of the window shifts that have landed on frames
+0 to m of the burst (+1 for each shift with ``later`` = 1, -1 for each with
+``later`` = 0), and is 0 while no shift has landed. The frames of a burst
+are m = 0 to S + 1, in order.
 
 Frame request
 ~~~~~~~~~~~~~
@@ -76,7 +81,7 @@ field                      value
 =========================  ===============================================================
 ``replay``                 0
 ``first_sample``           f_m
-``prefix_skipped``         CP - 4 for m = 0, CP otherwise
+``prefix_skipped``         CP - 4 for m = 0, CP + σ_m - σ_(m-1) otherwise
 ``fft_log2``               c.fft_log2
 ``ant_mask``               c.ant_mask with the bits of ``ant_dropped_i`` cleared
 ``desc.replay``            0
@@ -144,6 +149,8 @@ Frame m of the oldest burst is requested when all of these hold.
 #. Geometry. If (fft_log2, n_act) differs from that of the previous
    request, every frame requested so far has left the transform.
 #. Cut. The frame is not beyond the burst's cut.
+#. Shift. No queued shift order names frame m (it lands first), and no
+   order arrives in this clock.
 
 The request is raised between 3 and 5 clocks after the cycle in which every
 condition first holds, because the conditions are evaluated through
@@ -157,6 +164,91 @@ A cut with ``replay`` = 0 that names an alive burst limits its frames to m
 ``none_valid`` is set. A burst whose frames are all requested or removed
 leaves the scheduler. A request already raised is still completed. A cut
 for a burst that is not alive is ignored.
+
+Window shift
+~~~~~~~~~~~~
+
+hm_track moves the windows of a burst when the sampling clock drifts. An
+order (``shift_valid_i``, ``shift_i``) formed with the correction of data
+symbol d carries ``symbol`` = d + 3 and names frame m_s = ``symbol`` + 2.
+The scheduler takes it when all of these hold:
+
+* ``replay`` is 0,
+* ``burst_id`` is that of the burst whose frames are being requested,
+* ``symbol`` is at least 3 (``HmSymbolCredits``).
+
+Other orders are ignored. A symbol below 3 cannot come from the landing
+rule, because d + 3 >= 3, so it is a symbol above 1023 that wrapped in the
+10-bit field and its frame never comes. Replay frames take no orders.
+
+A taken order waits in a queue of two entries. It lands when frame m_s is
+the next frame to be requested: f of that frame and of every later frame
+of the burst moves by one sample, later when ``later`` is 1 and earlier
+when it is 0. Two orders that name the same frame both land on it. The
+shift is visible outside the scheduler only through ``first_sample`` and
+``desc.first_time``, which are equal, and through ``prefix_skipped``, which
+keeps f_m = f_(m-1) + N + ``prefix_skipped``. hm_nco takes the phase from
+the time index, so a moved frame is derotated correctly without further
+action.
+
+A landing takes one clock and restarts the settling of the start
+conditions, so the time rule is always evaluated on the moved position. A
+frame moved later waits one more sample, one moved earlier may start one
+sample sooner, and neither reads a sample before it has entered the input
+ring. The landing normally falls in the settling clocks after the previous
+request and delays nothing.
+
+The landing rule guarantees that an order arrives before its frame is
+requested. Data frame d + 3 needs a credit that hm_eq frees only after the
+readout of symbol d, and that readout waits for the correction with which
+the order is sent. An order that names a frame already requested is
+ignored and fires an assertion. An order whose frame never comes (a symbol
+past the burst's last, or a cut) stays queued until the next burst starts
+and is then dropped. ``rst_ni`` empties the queue.
+
+At most two orders wait at once when hm_track's orders are at least two
+symbols apart, which holds for every drift in the table below. An order
+into a full queue fires an assertion.
+
+Supported drift
+~~~~~~~~~~~~~~~
+
+Let δ be the offset between the transmitter's and the receiver's sample
+clocks. Against a fixed window a symbol moves by u = δ (N + CP) samples per
+symbol, so a burst of S symbols moves by S u in all. The window of frame m
+starts A = ``HmWindowAdvance`` = 4 samples before the useful part of its
+symbol, less three errors:
+
+* the acquisition timing error, at most 2 samples (target 1),
+* the drift that hm_track has not yet ordered away, at most 3/4 sample by
+  its shift threshold plus the lag of its slope filter, and
+* the drift of the 3 symbols between the correction that forms an order
+  and the frame it moves, 3 u.
+
+The slope filter of the Pilot tracker section (gains 1/16 and 1/512)
+lags a constant drift by at most 9.74 u, which a ramp run through its
+equations from rest reaches 25 symbols after the first data symbol. The
+window stays inside the prefix while
+
+.. math::
+
+   2 + 0.75 + 9.74\,u + 3\,u \le A = 4, \quad\text{so}\quad
+   |\delta| \le \frac{0.098}{N + CP}
+
+============================  ======  =======  ============  =================================  =====================
+geometry                      N + CP  bound    u at 20 ppm   drift over 1023 symbols at 20 ppm  worst error at 20 ppm
+============================  ======  =======  ============  =================================  =====================
+N = 2048, CP = 128            2176    45 ppm   0.044 sample  44.5 samples                       1.30 samples
+N = 2048, CP = 512 (longest)  2560    38 ppm   0.051 sample  52.4 samples                       1.40 samples
+N = 128, CP = 8               136     720 ppm  0.003 sample  2.8 samples                        0.78 sample
+============================  ======  =======  ============  =================================  =====================
+
+The worst error is 0.75 + 12.74 u. Every legal geometry therefore supports
+at least 20 ppm either way. At N = 2048, CP = 128 and 20 ppm, a burst of
+1,023 symbols needs 44 or 45 shifts, one about every 23 symbols, and its
+windows start at least 4 - 2 - 1.30 = 0.70 sample before the useful part.
+The window can also lie up to 4 + 2 + 1.30 samples inside the prefix, so
+the channel's delay spread must fit in the rest of the prefix.
 
 Transform
 ---------

@@ -10,6 +10,7 @@ module hm_fft
     parameter type rot_t = hm_rot_beat_t,
     parameter type desc_t = hm_desc_t,
     parameter type bin_t = hm_bin_t,
+    parameter type shift_t = hm_window_shift_t,
     parameter int unsigned NumBanks = 2
 ) (
     input  logic                                                  clk_i,
@@ -22,6 +23,8 @@ module hm_fft
     input  logic          [  HmTimeWidth-1:0]                     now_time_i,
     input  logic          [HmMaxAntennas-1:0]                     ant_dropped_i,
     input  logic                                                  credit_i,
+    input  logic                                                  shift_valid_i,
+    input  shift_t                                                shift_i,
     input  logic          [     NumBanks-1:0]                     chest_bank_valid_i,
     input  logic          [     NumBanks-1:0]                     chest_bank_ready_i,
     input  logic          [     NumBanks-1:0][HmBurstIdWidth-1:0] chest_bank_burst_i,
@@ -47,6 +50,7 @@ module hm_fft
       .cut_t   (cut_t),
       .req_t   (req_t),
       .desc_t  (desc_t),
+      .shift_t (shift_t),
       .NumBanks(NumBanks)
   ) u_sched (
       .clk_i             (clk_i),
@@ -59,6 +63,8 @@ module hm_fft
       .now_time_i        (now_time_i),
       .ant_dropped_i     (ant_dropped_i),
       .credit_i          (credit_i),
+      .shift_valid_i     (shift_valid_i),
+      .shift_i           (shift_i),
       .chest_bank_valid_i(chest_bank_valid_i),
       .chest_bank_ready_i(chest_bank_ready_i),
       .chest_bank_burst_i(chest_bank_burst_i),

@@ -8,6 +8,7 @@ module hm_fft_sched
     parameter type cut_t = hm_cut_t,
     parameter type req_t = hm_frame_req_t,
     parameter type desc_t = hm_desc_t,
+    parameter type shift_t = hm_window_shift_t,
     parameter int unsigned NumBanks = 2
 ) (
     input  logic                                                  clk_i,
@@ -20,6 +21,8 @@ module hm_fft_sched
     input  logic          [  HmTimeWidth-1:0]                     now_time_i,
     input  logic          [HmMaxAntennas-1:0]                     ant_dropped_i,
     input  logic                                                  credit_i,
+    input  logic                                                  shift_valid_i,
+    input  shift_t                                                shift_i,
     input  logic          [     NumBanks-1:0]                     chest_bank_valid_i,
     input  logic          [     NumBanks-1:0]                     chest_bank_ready_i,
     input  logic          [     NumBanks-1:0][HmBurstIdWidth-1:0] chest_bank_burst_i,
@@ -57,6 +60,9 @@ module hm_fft_sched
   // ready bank by about 45 clocks.
   localparam int unsigned ChestWait = 160;
   localparam int unsigned ChestWaitWidth = HmMaxFftLog2 + 2;
+  localparam int unsigned ShiftDepth = 2;
+  localparam int unsigned StepWidth = 3;
+  localparam logic signed [StepWidth-1:0] StepLimit = 2;
 
   typedef struct packed {
     burst_t burst;
@@ -79,6 +85,16 @@ module hm_fft_sched
   logic [LaneWidth-1:0] geometry_lanes_q;
   logic req_valid_q;
   req_t req_q;
+
+  // Window shift orders of the head burst
+  logic [ShiftDepth-1:0] shift_valid_q;
+  logic [ShiftDepth-1:0][FrameWidth-1:0] shift_frame_q;
+  logic [ShiftDepth-1:0] shift_later_q;
+  logic signed [StepWidth-1:0] step_shift_q;
+  logic [FrameWidth-1:0] shift_frame;
+  logic shift_take;
+  logic shift_due;
+  logic [ShiftDepth-1:0] shift_kept;
 
   entry_t head;
   // Only a few fields of a slot are read here
@@ -198,6 +214,11 @@ module hm_fft_sched
         next_first_q <= next_first_q + HmTimeWidth'(size) + HmTimeWidth'(head_cfg.cp_len);
       end
 
+      // Move the next window by one sample
+      if (shift_due) begin
+        next_first_q <= shift_later_q[0] ? next_first_q + 1'b1 : next_first_q - 1'b1;
+      end
+
       // Limit a cut burst
       if (cut_hit) begin
         for (int unsigned e = 0; e < NumEntries; e++) begin
@@ -217,6 +238,55 @@ module hm_fft_sched
           entry_q[divider_entry_q].burst.burst_id == divider_burst_q) begin
         entry_q[divider_entry_q].quotient_valid <= 1'b1;
         entry_q[divider_entry_q].quotient <= divider_quotient;
+      end
+    end
+  end
+
+  // Queue the window shift orders of the head burst
+  assign shift_frame = FrameWidth'(shift_i.symbol) + FrameWidth'(CesFrames);
+  assign shift_take = shift_valid_i && !shift_i.replay && head_ready &&
+      (shift_i.burst_id == head.burst.burst_id) && (shift_i.symbol >= HmSymIdxWidth'(HmSymbolCredits)) &&
+      (shift_frame >= next_frame_q);
+  assign shift_due = head_ready && shift_valid_q[0] && (shift_frame_q[0] == next_frame_q);
+
+  always_comb begin
+    shift_kept = shift_valid_q;
+    if (load) begin
+      shift_kept = '0;
+    end else if (shift_due) begin
+      shift_kept = {1'b0, shift_valid_q[1]};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_valid_q <= '0;
+      shift_frame_q <= '0;
+      shift_later_q <= '0;
+      step_shift_q  <= '0;
+    end else begin
+      shift_valid_q <= shift_kept;
+      if (shift_due) begin
+        shift_frame_q[0] <= shift_frame_q[1];
+        shift_later_q[0] <= shift_later_q[1];
+      end
+      if (shift_take) begin
+        if (!shift_kept[0]) begin
+          shift_valid_q[0] <= 1'b1;
+          shift_frame_q[0] <= shift_frame;
+          shift_later_q[0] <= shift_i.later;
+        end else begin
+          shift_valid_q[1] <= 1'b1;
+          shift_frame_q[1] <= shift_frame;
+          shift_later_q[1] <= shift_i.later;
+        end
+      end
+
+      // Count the shift since the last request for its prefix
+      if (load || raise) begin
+        step_shift_q <= '0;
+      end else if (shift_due) begin
+        step_shift_q <= shift_later_q[0] ? step_shift_q + 1'b1 : step_shift_q - 1'b1;
       end
     end
   end
@@ -355,14 +425,14 @@ module hm_fft_sched
   end
 
   // Raise the request
-  assign go = decide_valid_q && decide_ok_q && (settle_q == '0) && !req_valid_q &&
-      (decide_diff_q >= HmTimeWidth'(decide_threshold_q));
+  assign go = decide_valid_q && decide_ok_q && (settle_q == '0) && !req_valid_q && !shift_due &&
+      !shift_valid_i && (decide_diff_q >= HmTimeWidth'(decide_threshold_q));
   assign raise = go;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settle_q <= SettleClocks;
-    end else if (raise || take || load || head_done || admit || cut_hit) begin
+    end else if (raise || take || load || head_done || admit || cut_hit || shift_due) begin
       settle_q <= SettleClocks;
     end else if (settle_q != '0) begin
       settle_q <= settle_q - 1'b1;
@@ -386,7 +456,8 @@ module hm_fft_sched
         req_q.replay <= 1'b0;
         req_q.first_sample <= next_first_q;
         req_q.prefix_skipped       <= (next_frame_q == '0) ?
-            head_cfg.cp_len - HmCpWidth'(HmWindowAdvance) : head_cfg.cp_len;
+            head_cfg.cp_len - HmCpWidth'(HmWindowAdvance) :
+            head_cfg.cp_len + HmCpWidth'(step_shift_q);
         req_q.fft_log2 <= head_cfg.fft_log2;
         req_q.ant_mask <= decide_ant_use_q;
         req_q.desc.replay <= 1'b0;
@@ -453,6 +524,37 @@ module hm_fft_sched
   // At most two bursts alive
   a_admit_room :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) burst_valid_i |-> !(&entry_valid_q));
+
+  // Shift orders arrive before their frame is requested, and the queue never overflows
+  a_shift_in_time :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      shift_valid_i && !shift_i.replay && head_ready && (shift_i.burst_id == head.burst.burst_id) &&
+      (shift_i.symbol >= HmSymIdxWidth'(HmSymbolCredits)) |-> shift_frame >= next_frame_q);
+  a_shift_room :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) shift_take |-> !(&shift_kept));
+  a_shift_step :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      shift_due |-> (step_shift_q >= -StepLimit) && (step_shift_q <= StepLimit));
+
+  // Read position follows the frame index and the landed shifts
+  logic signed [HmTimeWidth-1:0] shift_total_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_total_q <= '0;
+    end else if (load) begin
+      shift_total_q <= '0;
+    end else if (shift_due) begin
+      shift_total_q <= shift_later_q[0] ? shift_total_q + 1'b1 : shift_total_q - 1'b1;
+    end
+  end
+
+  a_read_position :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) head_ready && $past(
+      head_ready
+  ) |-> next_first_q == head.burst.start + HmTimeWidth'(size << 1) + HmTimeWidth'(head_cfg.cp_len) -
+      HmTimeWidth'(HmWindowAdvance) + HmTimeWidth'(next_frame_q) *
+      (HmTimeWidth'(size) + HmTimeWidth'(head_cfg.cp_len)) + shift_total_q);
 
   // Lead within the frame
   a_threshold_range :

@@ -147,8 +147,9 @@ module hm_nco
     assign loads = starts && start_load;
     assign lands = starts && start_apply;
     assign burst_next = loads ? desc_i.burst_id : ctx_burst_q[c];
+    // A symbol below the credit count can only be one past 1023 that wrapped
     assign takes_update = upd_valid_i && (upd_i.replay == 1'(c)) && (ctx_loaded_q[c] || loads) &&
-        (upd_i.burst_id == burst_next);
+        (upd_i.burst_id == burst_next) && (upd_i.symbol >= HmSymIdxWidth'(HmSymbolCredits));
 
     // Drop the queue on a load, pop the landed entry
     always_comb begin

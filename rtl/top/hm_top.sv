@@ -109,6 +109,8 @@ module hm_top
   logic                                                                        bin_desc_valid;
   hm_desc_t                                                                    bin_desc;
   logic                                                                        credit;
+  logic                                                                        window_shift_valid;
+  hm_window_shift_t                                                            window_shift;
 
   // Back end
   logic           [                 1:0]                                       bank_valid;
@@ -339,6 +341,8 @@ module hm_top
       .now_time_i        (now_time),
       .ant_dropped_i     (HmMaxAntennas'(ant_dropped)),
       .credit_i          (credit),
+      .shift_valid_i     (window_shift_valid),
+      .shift_i           (window_shift),
       .chest_bank_valid_i(bank_valid),
       .chest_bank_ready_i(bank_ready),
       .chest_bank_burst_i(bank_burst),
@@ -442,6 +446,10 @@ module hm_top
       .upd_valid_o       (upd_valid),
       .upd_o             (upd)
   );
+
+  // hm_track does not order window shifts yet
+  assign window_shift_valid = 1'b0;
+  assign window_shift       = '0;
 
   // Soft demapping and output stream
   hm_demap #(

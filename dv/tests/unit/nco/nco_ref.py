@@ -50,7 +50,8 @@ class NcoModel:
     """Two contexts, updated in cycle order: a frame start before an update of the same cycle.
 
     An update waits in its context until the data frame of its burst whose symbol it names
-    starts, and a load drops whatever is still waiting.
+    starts, and a load drops whatever is still waiting. Symbols below 3 are ones past 1023
+    that wrapped, and are ignored.
     """
 
     def __init__(self):
@@ -81,7 +82,7 @@ class NcoModel:
 
     def update(self, upd):
         ctx = self.contexts[upd["replay"]]
-        if ctx.loaded and upd["burst_id"] == ctx.burst:
+        if ctx.loaded and upd["burst_id"] == ctx.burst and upd["symbol"] >= 3:
             assert len(ctx.pending) < 2, "more than two updates pending"
             ctx.pending.append((upd["symbol"], upd["delta"] % PHASE_MOD))
 

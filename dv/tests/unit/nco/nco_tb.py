@@ -173,7 +173,7 @@ def legal_updates(schedule, rng, frames, starts):
         data = {desc["symbol"]: cycle for desc, cycle in members if desc["kind"] == KIND_DATA}
         last_chosen = -2
         for symbol in sorted(data):
-            if symbol - last_chosen < 2 or rng.random() < 0.4:
+            if symbol < 3 or symbol - last_chosen < 2 or rng.random() < 0.4:
                 continue
             low = data.get(symbol - 2, load_cycle) + 1 if symbol >= 2 else load_cycle
             upd = dict(replay=replay, burst_id=burst_id, symbol=symbol, delta=rng.randint(-(1 << 20), 1 << 20))
@@ -183,7 +183,7 @@ def legal_updates(schedule, rng, frames, starts):
         last_cycle = members[-1][1]
         beyond = dict(replay=replay, burst_id=burst_id, symbol=max(data) + 2, delta=rng.randint(1, 1 << 20))
         placed += place_update(schedule, rng, last_cycle + 1, last_cycle + 6, beyond)
-        stray = dict(replay=replay, burst_id=burst_id ^ 0x40, symbol=min(data), delta=77777)
+        stray = dict(replay=replay, burst_id=burst_id ^ 0x40, symbol=max(data), delta=77777)
         placed += place_update(schedule, rng, load_cycle, data[min(data)] - 1, stray)
     return placed
 
@@ -244,17 +244,19 @@ async def landing_symbol(dut):
     schedule, starts = build_schedule(frames, [], lambda: 1)
     start_of = {(d["replay"], d["burst_id"], d["kind"], d["symbol"]): starts[i] for i, (d, _) in enumerate(frames)}
     live_deltas = {3: 50_000, 5: -70_000}
-    replay_deltas = {2: 90_000}
-    follow_deltas = {1: 33_333}
+    replay_deltas = {3: 90_000}
+    follow_deltas = {4: 33_333}
     # Live symbol 3 sent during CES2, symbol 5 one clock before data frame 3 starts, so two wait
     schedule[start_of[(0, 9, KIND_CES2, 0)] + 3]["upd"] = dict(replay=0, burst_id=9, symbol=3, delta=live_deltas[3])
     schedule[start_of[(0, 9, KIND_DATA, 3)] - 1]["upd"] = dict(replay=0, burst_id=9, symbol=5, delta=live_deltas[5])
-    # Replay symbol 2 sent at the replay CES1, beside a live update of the same burst id
-    schedule[start_of[(1, 9, KIND_CES1, 0)]]["upd"] = dict(replay=1, burst_id=9, symbol=2, delta=replay_deltas[2])
+    # Replay symbol 3 sent at the replay CES1, beside a live update of the same burst id
+    schedule[start_of[(1, 9, KIND_CES1, 0)]]["upd"] = dict(replay=1, burst_id=9, symbol=3, delta=replay_deltas[3])
+    # Symbol 1 can only be 1025 wrapped, so it is ignored and never counts as overtaken
+    schedule[start_of[(0, 9, KIND_DATA, 0)] + 4]["upd"] = dict(replay=0, burst_id=9, symbol=1, delta=4_000_000)
     # Live symbol 20 never comes for burst 9, and burst 10 reaches symbol 20 without it
     schedule[start_of[(0, 9, KIND_DATA, 7)] + 2]["upd"] = dict(replay=0, burst_id=9, symbol=20, delta=1_000_000)
     # An update for the new burst in the clock of its CES1 is taken after the load
-    schedule[start_of[(0, 10, KIND_CES1, 0)]]["upd"] = dict(replay=0, burst_id=10, symbol=1, delta=follow_deltas[1])
+    schedule[start_of[(0, 10, KIND_CES1, 0)]]["upd"] = dict(replay=0, burst_id=10, symbol=4, delta=follow_deltas[4])
     await bench.run(schedule)
     check(bench.outputs, expected_from(schedule), dut._log)
 
@@ -293,15 +295,15 @@ async def tone_continuity(dut):
         frames.append((desc, make_frame(rng, desc, n, samples=tone)))
     schedule, starts = build_schedule(frames, [], lambda: 2)
     update_cycle = starts[2] + 5
-    schedule[update_cycle]["upd"] = dict(replay=0, burst_id=3, symbol=2, delta=true_freq - wrong)
-    dut._log.info("update sent in frame 2 lands at frame 4 (first_time %d)", frames[4][0]["first_time"])
+    schedule[update_cycle]["upd"] = dict(replay=0, burst_id=3, symbol=3, delta=true_freq - wrong)
+    dut._log.info("update sent in frame 2 lands at frame 5 (first_time %d)", frames[5][0]["first_time"])
     await bench.run(schedule)
     check(bench.outputs, expected_from(schedule), dut._log)
 
     # Walk the output phase in time order and compare with the continuous ideal
     per_frame = 2 * n
     tolerance = 0.01
-    t_update = frames[4][0]["first_time"]
+    t_update = frames[5][0]["first_time"]
     t_ces1 = frames[0][0]["first_time"]
     for m, (desc, _) in enumerate(frames):
         beats = bench.outputs[m * per_frame:(m + 1) * per_frame:2]
@@ -333,11 +335,11 @@ async def reset_mid_frame(dut):
         assert not int(dut.rot_valid_o.value), "beat out during reset"
     dut.rst_ni.value = 1
     bench.outputs = []
-    descs = random_burst(rng, 0, 2, 900, 40, 3, 0b0011)
+    descs = random_burst(rng, 0, 2, 900, 40, 6, 0b0011)
     frames = [(desc, make_frame(rng, desc, 16)) for desc in descs]
     schedule, _ = build_schedule(frames, [], lambda: 2)
-    schedule[0]["upd"] = dict(replay=0, burst_id=1, symbol=0, delta=12345)
-    schedule[30]["upd"] = dict(replay=0, burst_id=2, symbol=0, delta=-4000)
+    schedule[0]["upd"] = dict(replay=0, burst_id=1, symbol=3, delta=12345)
+    schedule[30]["upd"] = dict(replay=0, burst_id=2, symbol=3, delta=-4000)
     dut._log.info("reset at cycle %d inside a frame, restarting with a new burst", cut)
     await bench.run(schedule)
     check(bench.outputs, expected_from(schedule), dut._log)
