@@ -173,13 +173,16 @@ Second review
        next symbol.
      - serious
      - Every window starts four samples inside the prefix, which absorbs
-       the allowed timing error and moderate drift. hm_track orders a
-       one-sample shift of the later windows whenever the tracked drift
-       reaches three quarters of a sample.
-     - ``unit/track`` ``shift_orders`` (N = 2048, CP = 128, 20 ppm, 1023
-       symbols: 44 orders, drift against the window within -0.12 and +0.88
-       sample). The frame scheduler's side and a top-level run are not
-       covered here
+       the allowed timing error. hm_track orders a one-sample shift of the
+       later windows whenever the tracked drift reaches three quarters of a
+       sample, and the scheduler moves data frame d + 3 and every later
+       frame of the burst. The FFT section derives the supported drift, at
+       least 20 ppm either way at every geometry.
+     - partly: ``unit/track`` ``shift_orders`` (N = 2048, CP = 128, 20 ppm,
+       1023 symbols: 44 orders, drift against the window within -0.12 and
+       +0.88 sample) and ``unit/fft`` ``test_fft_sched.py`` (shifts both
+       ways, under backpressure, dropped with their burst, reset). No
+       top-level test drives a drifting sample clock
    * - S4
      - A false candidate in mid-burst ended a good burst before acquisition
        could reject it.
