@@ -25,5 +25,6 @@ combines the antennas by maximal ratio and delivers 6-bit LLRs for BPSK to
    spec/track
    spec/demap
    spec/ctrl
+   spec/replay
    design_review
    testplan

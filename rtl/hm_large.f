@@ -60,4 +60,9 @@ eq/hm_eq_readout.sv
 eq/hm_eq.sv
 track/hm_track.sv
 demap/hm_demap.sv
+replay/hm_replay_pkg.sv
+replay/hm_replay_alloc.sv
+replay/hm_replay_writer.sv
+replay/hm_replay_reader.sv
+replay/hm_replay.sv
 top/hm_top.sv

@@ -319,4 +319,22 @@ package hm_pkg;
     return (value <= 1) ? 1 : $clog2(value);
   endfunction
 
+  // Replay store
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned HmReplayEntries = 4;
+  localparam int unsigned HmReplayEntryWidth = 2;
+  localparam int unsigned HmReplayMinFrame = 128;
+  localparam int unsigned HmReplayFreeWidth = 15;
+  localparam int unsigned HmFrameIdxWidth = HmSymIdxWidth + 1;
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Replay aborted by its timeout
+  typedef struct packed {
+    logic [HmBurstIdWidth-1:0] burst_id;
+    logic [HmSlotWidth-1:0] slot;
+    logic [HmSymIdxWidth-1:0] last_valid;
+    logic none_valid;
+    logic [HmSymCountWidth-1:0] dropped;
+  } hm_replay_abort_t;
+
 endpackage
