@@ -44,9 +44,10 @@ taken modulo the depth, starting where the previous entry ended, and 2 + S
 consecutive table entries in the same way. Entries are released in
 admission order, so the free space is always one contiguous range. An entry
 that a cut drops keeps its space until every older entry has been released.
-For an admission in cycle c, ``store_free_o`` is lowered from cycle c + 2.
-Two admissions must be at least 3 clocks apart, which the burst sequencer
-always satisfies.
+For an admission in cycle c, the entry takes live frames whose first beat
+arrives in cycle c + 2 or later, ``store_free_o`` is lowered from cycle
+c + 2 and ``replay_pending_o`` is high from cycle c + 3. Two admissions must
+be at least 3 clocks apart, which the burst sequencer always satisfies.
 
 Frame m of an entry (m = 0 for CES1, 1 for CES2 and d + 2 for data symbol
 d) starts at store address
@@ -128,10 +129,12 @@ The first offer of an entry is valid in cycle t + 9 when the last beat of
 live frame L arrived in cycle t, or in cycle r + 7 when the descriptor of
 that frame left hm_nco in cycle r, whichever is later, provided that no
 older entry is still held. Every later offer is valid in cycle c + 3 when
-the previous one was taken in cycle c. The offer does not change while ``req_valid_i``
-is high. When a cut lowers L below the next frame, or drops the entry,
-while no request is pending, the offer is withdrawn and the entry is
-released once its last frame has been read.
+the previous one was taken in cycle c. The replay of an entry starts two
+clocks before its first offer is valid. The offer does not change while
+``req_valid_i`` is high. When a cut in cycle x lowers L below the next
+frame, or drops the entry, the offer is withdrawn from cycle x + 2, or from
+the clock after a pending request has been taken, and the entry is released
+once its last frame has been read.
 
 Reader
 ~~~~~~
@@ -166,7 +169,8 @@ Replay timeout
 ``replay_timeout_i`` (the REPLAY_TIMEOUT register) bounds the time that a
 replay may go without progress. A counter runs in every clock in which the
 oldest entry's live pass has ended, its replay has not finished, the reader
-is idle and ``req_valid_i`` is low. It restarts at every take and at the
+is idle and ``req_valid_i`` is low. The reader is busy with a frame taken
+in cycle c in cycles c + 1 to c + N n, and idle otherwise. It restarts at every take and at the
 start of each entry's replay. The replay is aborted in the T-th
 consecutive clock that the counter runs, where T is ``replay_timeout_i``. A
 value of 0 disables the timeout.
@@ -303,3 +307,36 @@ and the timeout, and drops every beat in flight. The store and the tables
 are not cleared, because a location is read only after it has been written
 for the entry that reads it. An admission in the first clock after the
 release is taken.
+
+Unit testbench
+--------------
+
+The testbench in dv/tests/unit/replay/ runs on both builds with
+``pytest dv/tests/unit/replay``. It plays hm_ctrl, the input ring, hm_nco
+and the frame scheduler around the unit. Every offer, descriptor, beat,
+abort and the free store are compared with a transaction model of this
+section (``replay_ref.py``), and the bench checks the cycle numbers given
+above.
+
+=====================  ==============================================================
+test                   what it checks
+=====================  ==============================================================
+exact_fill             a burst of exactly the store depth is stored and replayed
+                       whole, ``store_free_o`` is 0 while it is held, and a burst
+                       that needs more than the free store is admitted in
+                       successive mode and not stored
+frames_and_drops       every N of the build and several antenna sets, an antenna
+                       dropped in mid burst, random scheduler delays
+back_to_back           frames at one beat per clock with no gap, first offer at
+                       t + 9, later offers at c + 3, first beat at c + 3
+release_timing         ``store_free_o`` rises three clocks after the last read
+cuts                   a cut at a symbol, a cut with none valid, a cut after the
+                       last stored frame
+late_cut               a cut after the live pass withdraws the offer
+timeout                abort with none valid, abort after two data frames, no abort
+                       with the timeout at 0
+reset_mid_replay       ``rst_n`` inside a replay frame, ports closed in the first
+                       clock after it, an admission in that clock
+random_traffic         random geometry, cuts, drops and scheduler delays on a fixed
+                       seed (12 bursts, 40 with ``HM_FULL=1``)
+=====================  ==============================================================

@@ -164,7 +164,7 @@ module hm_replay_alloc
       next_base_q  <= '0;
       next_table_q <= '0;
       free_q       <= DepthSize;
-      store_free_q <= '0;
+      store_free_q <= HmReplayFreeWidth'(Depth);
       pending_q    <= 1'b0;
     end else begin
       count_q <= count_next;
