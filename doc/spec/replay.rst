@@ -335,8 +335,13 @@ cuts                   a cut at a symbol, a cut with none valid, a cut after the
 late_cut               a cut after the live pass withdraws the offer
 timeout                abort with none valid, abort after two data frames, no abort
                        with the timeout at 0
+entries_full           four held entries give ``store_free_o`` = 0 with space left,
+                       and the first release opens the store again
+drop_held              a dropped entry keeps its space until the older one leaves,
+                       and an offer of a dropped head goes down in cycle x + 2
 reset_mid_replay       ``rst_n`` inside a replay frame, ports closed in the first
                        clock after it, an admission in that clock
 random_traffic         random geometry, cuts, drops and scheduler delays on a fixed
-                       seed (12 bursts, 40 with ``HM_FULL=1``)
+                       seed (16 bursts, 40 with ``HM_FULL=1``), with live writes
+                       and replay reads in the same clocks
 =====================  ==============================================================

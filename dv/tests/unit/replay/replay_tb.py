@@ -105,6 +105,7 @@ class Bench:
         self.last_live_cycle = 0
         self.last_rot_cycle = 0
         self.live_hold = 0
+        self.overlap = 0
 
     async def start(self):
         dut = self.dut
@@ -193,10 +194,12 @@ class Bench:
         if offer_valid:
             offer = unpack_req(dut.offer_o.value.to_unsigned())
             expected = self.model.offer()
-            if self.cycle > self.grace_until or expected is not None:
+            # The offer may still show the old frame up to two clocks after a cut
+            if self.cycle > self.grace_until:
                 assert expected is not None, f"cycle {self.cycle}: offer while the model has none: {offer}"
                 assert offer == expected, f"cycle {self.cycle}: offer {offer} expected {expected}"
         if int(dut.beat_valid_o.value):
+            self.overlap += int(dut.live_beat_valid_i.value)
             beat = BEAT.unpack(dut.beat_o.value.to_unsigned())
             if self.current is None:
                 assert self.expected, f"cycle {self.cycle}: beat with no frame taken"
@@ -614,24 +617,86 @@ async def test_reset_mid_replay(dut):
 
 
 @cocotb.test()
+async def test_entries_full(dut):
+    """Four held entries close the store even with space left, a release opens it again."""
+    bench = Bench(dut, seed=19)
+    await bench.start()
+    cfg = default_cfg(fft_log2=7, cp_len=16, ant_mask=1, num_symbols=1)
+    bench.slots[0] = cfg
+    bench.drive_slots()
+    bench.taking = False
+    size = replay_need(cfg, ANTENNAS)
+    bursts = []
+    for index in range(4):
+        burst = bench.new_burst(cfg)
+        bench.admit(bench.cycle + 1, burst)
+        bench.queue_frames(burst, gap=(0, 2))
+        bursts.append(burst)
+        await bench.run(4)
+        expected = 0 if index == 3 else DEPTH - (index + 1) * size
+        assert bench.store_free == expected, f"store_free_o {bench.store_free} with {index + 1} entries"
+    log(dut, f"entries full: store_free_o 0 with {DEPTH - 4 * size} samples unused")
+    await bench.run_until(lambda: bench.offer_valid, 20000, "the first offer")
+    bench.taking = True
+    await bench.run_until(lambda: bench.store_free == DEPTH - 3 * size, 20000, "the first release")
+    await bench.drain()
+    assert bench.frames_done == 4 * 3
+
+
+@cocotb.test()
+async def test_drop_held(dut):
+    """A cut with none valid drops a held entry whose offer is up, and a younger one keeps its space."""
+    bench = Bench(dut, seed=20)
+    await bench.start()
+    cfg = default_cfg(fft_log2=7, cp_len=16, ant_mask=1, num_symbols=3)
+    bench.slots[0] = cfg
+    bench.drive_slots()
+    bench.taking = False
+    size = replay_need(cfg, ANTENNAS)
+    first = bench.new_burst(cfg)
+    second = bench.new_burst(cfg)
+    third = bench.new_burst(cfg)
+    bench.admit(3, first)
+    bench.admit(8, second)
+    bench.admit(13, third)
+    bench.queue_frames(first, gap=(0, 2))
+    bench.queue_frames(second, gap=(0, 2), frames=range(0, 2))
+    bench.cut(400, second.burst_id, none_valid=1)
+    bench.queue_frames(third, gap=(0, 2))
+    await bench.run_until(lambda: bench.offer_valid, 20000, "the first offer")
+    await bench.run(3000)
+    assert bench.store_free == DEPTH - 3 * size, "a dropped entry gave back its space before the older one"
+    # Drop the head while its offer is up
+    bench.cut(bench.cycle + 1, first.burst_id, none_valid=1)
+    await bench.run(2)
+    assert bench.offer_valid, "offer withdrawn before cycle x + 2"
+    await bench.step()
+    assert not bench.offer_valid, "offer of a dropped entry still up in cycle x + 2"
+    bench.taking = True
+    await bench.drain()
+    assert bench.frames_done == len(third.frames), f"{bench.frames_done} frames replayed"
+    log(dut, "dropped entries: no frame of them replayed, the third burst whole")
+
+
+@cocotb.test()
 async def test_random_traffic(dut):
     """Random bursts, cuts and scheduler delays on fixed seeds."""
     seed = int(os.environ.get("HM_REPLAY_SEED", "5"))
-    rounds = 40 if os.environ.get("HM_FULL") else 12
+    rounds = 40 if os.environ.get("HM_FULL") else 16
     bench = Bench(dut, seed=seed)
     rng = bench.rng
     await bench.start()
     bench.take_delay = (0, 200)
     expected_frames = 0
     for round_index in range(rounds):
-        log2 = rng.randint(7, MAX_LOG2)
+        log2 = rng.choice((7, 7, 8, 9, rng.randint(7, MAX_LOG2)))
         mask = rng.randint(1, ALL_ANTENNAS)
         n_act = ones(mask)
         most = DEPTH // ((1 << log2) * n_act) - 2
         if most < 1:
             mask, n_act = 1, 1
             most = DEPTH // (1 << log2) - 2
-        symbols = rng.randint(1, min(most, 12))
+        symbols = rng.randint(1, min(most, rng.choice((3, 12))))
         slot = round_index % 4
         cfg = default_cfg(fft_log2=log2, cp_len=(1 << log2) // rng.choice((4, 8, 16)), ant_mask=mask,
                           num_symbols=symbols)
@@ -669,4 +734,6 @@ async def test_random_traffic(dut):
                  f"{'stored' if stored else 'fallback'}{', cut' if cut and stored else ''}")
     await bench.drain(2000000)
     assert bench.frames_done == expected_frames, f"{bench.frames_done} of {expected_frames} frames"
-    log(dut, f"random traffic: {bench.frames_done} frames replayed")
+    assert bench.overlap > 0, "no replay beat left while a live frame was written"
+    log(dut, f"random traffic: {bench.frames_done} frames replayed, {bench.overlap} clocks with a live "
+             "write and a replay read together")
