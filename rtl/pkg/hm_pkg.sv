@@ -326,6 +326,7 @@ package hm_pkg;
   localparam int unsigned HmReplayMinFrame = 128;
   localparam int unsigned HmReplayFreeWidth = 15;
   localparam int unsigned HmFrameIdxWidth = HmSymIdxWidth + 1;
+  localparam int unsigned HmReplayTimeoutWidth = 24;
   /* verilator lint_on UNUSEDPARAM */
 
   // Replay aborted by its timeout

@@ -13,7 +13,7 @@ module hm_replay_reader
     localparam int unsigned TableWidth    = hm_pkg::hm_clog2(Build.replay_depth / HmReplayMinFrame),
     localparam int unsigned WordWidth     = 2 * HmSampleWidth,
     localparam int unsigned TimeWordWidth = HmTimeWidth + HmMaxAntennas,
-    localparam int unsigned TimeoutWidth  = 24
+    localparam int unsigned TimeoutWidth  = HmReplayTimeoutWidth
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
