@@ -66,7 +66,9 @@ First review
      - A set that differs in N, CP, R or the antenna mask is not activated
        while a replay is pending, and the validator's slot check guarantees
        a replay slot in every symbol period.
-     - not built: block processing and replay are not in the design yet
+     - ``unit/replay`` ``exact_fill`` (store exactly full, fallback when
+       over). The top-level sequence is not run: the scheduler's replay
+       frames and hm_ctrl's fit and activation rule are not built
    * - R5
      - Replay at one antenna and N = 128. Replay frames overtake the
        natural-order readout of the symbol buffer and LLRs are silently

@@ -381,7 +381,9 @@ The following are not run, and the reason is given for each.
   sweep of R3 and the gap sweep of R2 are not written. test_full_load_latency
   checks the latency bound of target 4 for one burst at N = 512 only.
 * Replay store exactly full and one sample over (R4, R5 replay part, S5)
-  need the replay path, which is not built.
+  run only in the replay unit test (``unit/replay`` ``exact_fill``). At the
+  top level they need the frame scheduler's replay frames, hm_ctrl's fit
+  rule and the hm_top wiring of hm_replay, which are not built.
 * The residual-offset loop, the pilot-pair estimate and the phase slope of
   hm_track are not built, so the model sends no frequency update and every
   slope is 0.
