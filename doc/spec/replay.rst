@@ -308,6 +308,22 @@ are not cleared, because a location is read only after it has been written
 for the entry that reads it. An admission in the first clock after the
 release is taken.
 
+Memories and timing
+-------------------
+
+The store of the large build maps to 16 two-port macros of 1024 x 32
+words, of which 24 bits are used, and the small build to 4. The two tables
+stay in flops (3,584 and 4,096 bits in the large build). The store word
+passes from the macro through the wrapper's bank multiplexer straight into
+the beat register, which is the critical path of the unit.
+
+``make -C syn synth-units UNITS=hm_replay`` on the large build gave a cell
+area of 5.09 mm² including the macros and a worst setup slack of +1.83 ns
+at the slow corner (macro read to ``beat_o``), before placement and without
+wire delay. The fast corner showed hold violations of up to 0.50 ns on the
+write inputs of the macros, which the layout flow repairs. No layout of the
+unit has been run.
+
 Unit testbench
 --------------
 
