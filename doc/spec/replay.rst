@@ -312,7 +312,8 @@ Memories and timing
 -------------------
 
 The store of the large build maps to 16 two-port macros of 1024 x 32
-words, of which 24 bits are used, and the small build to 4. The two tables
+words, of which 24 bits are used. The small build needs 4 of them by the
+same rule, which has not been synthesized. The two tables
 stay in flops (3,584 and 4,096 bits in the large build). The store word
 passes from the macro through the wrapper's bank multiplexer straight into
 the beat register, which is the critical path of the unit.
@@ -321,8 +322,8 @@ the beat register, which is the critical path of the unit.
 area of 5.09 mm² including the macros and a worst setup slack of +1.83 ns
 at the slow corner (macro read to ``beat_o``), before placement and without
 wire delay. The fast corner showed hold violations of up to 0.50 ns on the
-write inputs of the macros, which the layout flow repairs. No layout of the
-unit has been run.
+write inputs of the macros, which are left to the hold repair of the
+layout flow. No layout of the unit has been run.
 
 Unit testbench
 --------------
