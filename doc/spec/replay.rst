@@ -172,8 +172,9 @@ oldest entry's live pass has ended, its replay has not finished, the reader
 is idle and ``req_valid_i`` is low. The reader is busy with a frame taken
 in cycle c in cycles c + 1 to c + N n, and idle otherwise. It restarts at every take and at the
 start of each entry's replay. The replay is aborted in the T-th
-consecutive clock that the counter runs, where T is ``replay_timeout_i``. A
-value of 0 disables the timeout.
+consecutive clock that the counter runs, where T is ``replay_timeout_i``,
+or in the next such clock if T is lowered below the count. A value of 0
+disables the timeout.
 
 An abort withdraws the offer and releases the entry, so ``store_free_o``
 rises one clock after ``abort_valid_o``. ``abort_valid_o`` is high for one

@@ -119,7 +119,7 @@ module hm_replay_reader
   // Time the replay out while nothing moves
   assign counting = (state_q == OfferStart || state_q == OfferFetch || state_q == OfferValid) &&
       !active_q && !req_valid_i;
-  assign expired = counting && replay_timeout_i != '0 && timer_q + 1'b1 == replay_timeout_i;
+  assign expired = counting && replay_timeout_i != '0 && timer_q + 1'b1 >= replay_timeout_i;
   assign withdraw = state_q == OfferValid && !req_valid_i &&
       (record.state == EntryDropped || frame_q > record.limit);
 

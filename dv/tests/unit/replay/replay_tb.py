@@ -576,13 +576,25 @@ async def test_timeout(dut):
     await bench.run_until(lambda: len(bench.aborts) == 2, 1000, "the second abort")
     assert bench.aborts[1][1] == dict(burst_id=second.burst_id, slot=0, last_valid=1, none_valid=0, dropped=4)
 
+    # A timeout lowered below the running count fires in the next counted clock
+    bench.timeout = 1 << 20
+    fourth = bench.new_burst(cfg)
+    bench.admit(bench.cycle + 1, fourth)
+    bench.queue_frames(fourth, gap=(0, 0))
+    await bench.run_until(lambda: bench.offer_rises and bench.offer_rises[-1] > last_take + 200, 20000,
+                          "the offer of the fourth burst")
+    await bench.run(300)
+    bench.timeout = 100
+    bench.expected_aborts.append(bench.cycle + 2)
+    await bench.run_until(lambda: len(bench.aborts) == 3, 10, "the third abort")
+
     # A timeout of 0 never fires
     bench.timeout = 0
     third = bench.new_burst(cfg)
     bench.admit(bench.cycle + 1, third)
     bench.queue_frames(third, gap=(0, 0))
     await bench.run(3000)
-    assert len(bench.aborts) == 2
+    assert len(bench.aborts) == 3
     bench.taking = True
     await bench.drain()
     log(dut, "timeout: abort with none valid, abort after symbol 1, no abort with the timeout off")
