@@ -122,7 +122,7 @@ hm_nco, that is the live context's word after the last update that landed
 in the burst. An update whose landing symbol lies beyond L is not part of
 it. hm_nco loads the replay context with this word at the replayed CES1,
 with phase 0. Because every replayed frame carries the first_time of its
-live frame, the phase then steps by f (N + CP) from one symbol to the next,
+live frame, the phase then steps by F (N + CP) from one symbol to the next,
 window shifts included, as the derotator specification defines.
 
 The first offer of an entry is valid in cycle t + 9 when the last beat of
@@ -147,7 +147,8 @@ c, the first beat in cycle c + 3), and the frame's N n beats follow on
 consecutive clocks, where n is the number of ones in ``ant_mask``. Frames
 can follow each other with no gap. This is the timing of the input ring, so
 hm_top can join the two beat streams without a gap or an overlap. The
-descriptor leaves beside the first beat and equals ``req_i.desc``.
+descriptor leaves beside the first beat and equals the ``desc`` field of the
+offer that was taken.
 
 Within a vector the antennas follow in ascending order, as they did in the
 live pass. The store word is taken straight from the RAM wrapper into the
@@ -169,9 +170,9 @@ Replay timeout
 ``replay_timeout_i`` (the REPLAY_TIMEOUT register) bounds the time that a
 replay may go without progress. A counter runs in every clock in which the
 oldest entry's live pass has ended, its replay has not finished, the reader
-is idle and ``req_valid_i`` is low. The reader is busy with a frame taken
-in cycle c in cycles c + 1 to c + N n, and idle otherwise. It restarts at every take and at the
-start of each entry's replay. The replay is aborted in the T-th
+is idle and ``req_valid_i`` is low. The counter restarts at every take and
+at the start of each entry's replay. The reader is busy with a frame taken
+in cycle c in cycles c + 1 to c + N n, and idle otherwise. The replay is aborted in the T-th
 consecutive clock that the counter runs, where T is ``replay_timeout_i``,
 or in the next such clock if T is lowered below the count. A value of 0
 disables the timeout.
@@ -357,6 +358,8 @@ entries_full           four held entries give ``store_free_o`` = 0 with space le
                        and the first release opens the store again
 drop_held              a dropped entry keeps its space until the older one leaves,
                        and an offer of a dropped head goes down in cycle x + 2
+drop_while_fetching    a cut with none valid one or two clocks after a take leaves
+                       no offer from cycle x + 2 on
 reset_mid_replay       ``rst_n`` inside a replay frame, ports closed in the first
                        clock after it, an admission in that clock
 random_traffic         random geometry, cuts, drops and scheduler delays on a fixed

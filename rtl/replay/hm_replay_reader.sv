@@ -80,6 +80,7 @@ module hm_replay_reader
   logic take;
   logic counting;
   logic expired;
+  logic stale;
   logic withdraw;
   logic [HmFrameIdxWidth-1:0] taken_data;
 
@@ -120,8 +121,8 @@ module hm_replay_reader
   assign counting = (state_q == OfferStart || state_q == OfferFetch || state_q == OfferValid) &&
       !active_q && !req_valid_i;
   assign expired = counting && replay_timeout_i != '0 && timer_q + 1'b1 >= replay_timeout_i;
-  assign withdraw = state_q == OfferValid && !req_valid_i &&
-      (record.state == EntryDropped || frame_q > record.limit);
+  assign stale = record.state == EntryDropped || frame_q > record.limit;
+  assign withdraw = state_q == OfferValid && !req_valid_i && stale;
 
   always_comb begin
     state_next = state_q;
@@ -133,8 +134,8 @@ module hm_replay_reader
           state_next = OfferRelease;
         end
       end
-      OfferStart: state_next = OfferFetch;
-      OfferFetch: state_next = OfferValid;
+      OfferStart: state_next = stale ? OfferDrain : OfferFetch;
+      OfferFetch: state_next = stale ? OfferDrain : OfferValid;
       OfferValid: begin
         if (take) begin
           state_next = frame_q >= record.limit ? OfferDrain : OfferStart;

@@ -691,6 +691,32 @@ async def test_drop_held(dut):
 
 
 @cocotb.test()
+async def test_drop_while_fetching(dut):
+    """A cut with none valid just after a take leaves no offer from two clocks after the cut."""
+    bench = Bench(dut, seed=21)
+    await bench.start()
+    cfg = default_cfg(fft_log2=7, cp_len=16, ant_mask=1, num_symbols=3)
+    bench.slots[0] = cfg
+    bench.drive_slots()
+    for delay in (1, 2):
+        burst = bench.new_burst(cfg)
+        bench.admit(bench.cycle + 1, burst)
+        bench.queue_frames(burst, gap=(0, 0))
+        bench.taking = True
+        await bench.run_until(lambda: bench.expected, 20000, "the first take")
+        bench.taking = False
+        cut_cycle = bench.cycle + delay
+        bench.cut(cut_cycle, burst.burst_id, none_valid=1)
+        await bench.run(delay + 1)
+        for _ in range(400):
+            await bench.step()
+            assert not bench.offer_valid, f"offer of a dropped entry in cycle {bench.cycle}, cut in {cut_cycle}"
+        await bench.drain()
+    assert bench.frames_done == 2
+    log(dut, "drop while fetching: no offer from two clocks after the cut, the taken frame left whole")
+
+
+@cocotb.test()
 async def test_random_traffic(dut):
     """Random bursts, cuts and scheduler delays on fixed seeds."""
     seed = int(os.environ.get("HM_REPLAY_SEED", "5"))
