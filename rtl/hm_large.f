@@ -79,4 +79,9 @@ track/hm_track_drift.sv
 track/hm_track_offset.sv
 track/hm_track.sv
 demap/hm_demap.sv
+replay/hm_replay_pkg.sv
+replay/hm_replay_alloc.sv
+replay/hm_replay_writer.sv
+replay/hm_replay_reader.sv
+replay/hm_replay.sv
 top/hm_top.sv
