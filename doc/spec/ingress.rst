@@ -24,6 +24,7 @@ port                   width      dir     meaning
 ``clip_limit_i``       12         in      clipped samples allowed per symbol period
 ``agc_enable_i``       1          in      AGC loop enable
 ``agc_target_i``       16         in      AGC target in ``power_o`` units
+``agc_step_i``         4          in      largest gain-code change per update (AGC.STEP)
 ``smp_valid_o``        1          out     sample stream valid
 ``smp_o``              sample_t   out     sample (``hm_sample_t``)
 ``agc_gain_o``         7          out     RF gain code, higher is more gain
@@ -155,10 +156,10 @@ AGC loop
 ``agc_gain_o`` is 64 after reset. At the end of every power window, when
 ``agc_enable_i`` is high and ``burst_active_i`` is low, the loop compares
 the peak P of the new ``power_o`` values over the active antennas that are
-not stalled with the target T. The first rule that holds applies:
+not stalled with the target T. The first rule that holds gives the change c:
 
 =================  =========
-condition          change
+condition          c
 =================  =========
 P >= 4 T           -4
 4 P >= 5 T         -1
@@ -167,10 +168,14 @@ P >= 4 T           -4
 otherwise          0
 =================  =========
 
-The code saturates at 0 and 127. The loop assumes roughly 1 dB of RF gain
-per code step, so the coarse step stays below the 6 dB that a factor of
-four in power means. The window that follows a change mixes two gains,
-which only delays the next step.
+The change is clamped to the STEP field of the AGC register (``agc_step_i``,
+S), so the code moves by max(-S, min(S, c)) and then saturates at 0 and 127.
+S = 0 holds the code, and S of 4 or more applies the table as it stands.
+The loop reads S at the clock of the window end, so a write to AGC takes
+effect at the first window that ends after its access phase. The loop
+assumes roughly 1 dB of RF gain per code step, so the coarse step stays
+below the 6 dB that a factor of four in power means. The window that
+follows a change mixes two gains, which only delays the next step.
 
 Stalls
 ------

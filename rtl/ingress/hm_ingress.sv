@@ -8,7 +8,8 @@ module hm_ingress
     localparam int unsigned AxisWidth  = 2 * HmAdcWidth,
     localparam int unsigned StallWidth = 16,
     localparam int unsigned ClipWidth  = 12,
-    localparam int unsigned PowerWidth = 16
+    localparam int unsigned PowerWidth = 16,
+    localparam int unsigned StepWidth  = 4
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
@@ -22,6 +23,7 @@ module hm_ingress
     input  logic          [  ClipWidth-1:0]                 clip_limit_i,
     input  logic                                            agc_enable_i,
     input  logic          [ PowerWidth-1:0]                 agc_target_i,
+    input  logic          [  StepWidth-1:0]                 agc_step_i,
     output logic                                            smp_valid_o,
     output sample_t                                         smp_o,
     output logic          [ HmAgcWidth-1:0]                 agc_gain_o,
@@ -291,13 +293,15 @@ module hm_ingress
   // Gain code
   hm_ingress_agc #(
       .NumAnt    (NumAnt),
-      .PowerWidth(PowerWidth)
+      .PowerWidth(PowerWidth),
+      .StepWidth (StepWidth)
   ) u_agc (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .enable_i      (agc_enable_i),
       .burst_active_i(burst_active_i),
       .target_i      (agc_target_i),
+      .step_i        (agc_step_i),
       .window_end_i  (window_end),
       .mask_i        (include_mask),
       .power_i       (power_o),
@@ -332,9 +336,9 @@ module hm_ingress
   // low has no falling edge in simulation and its flops clear only at a
   // clock edge
   a_tready_in_reset :
-  assert property (@(posedge clk_i) !rst_ni [*3] |-> s_tready_o == '0);
+  assert property (@(posedge clk_i) !rst_ni [* 3] |-> s_tready_o == '0);
   a_quiet_in_reset :
-  assert property (@(posedge clk_i) !rst_ni [*3] |-> !smp_valid_o);
+  assert property (@(posedge clk_i) !rst_ni [* 3] |-> !smp_valid_o);
 
   // AXI4-Stream rules on every input
   for (genvar a = 0; a < NumAnt; a++) begin : g_axis_check

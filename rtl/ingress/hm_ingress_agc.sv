@@ -3,24 +3,25 @@ module hm_ingress_agc
   import hm_pkg::*;
 #(
     parameter int unsigned NumAnt     = 4,
-    parameter int unsigned PowerWidth = 16
+    parameter int unsigned PowerWidth = 16,
+    parameter int unsigned StepWidth  = 4
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
     input  logic                                  enable_i,
     input  logic                                  burst_active_i,
     input  logic [PowerWidth-1:0]                 target_i,
+    input  logic [ StepWidth-1:0]                 step_i,
     input  logic                                  window_end_i,
     input  logic [    NumAnt-1:0]                 mask_i,
     input  logic [    NumAnt-1:0][PowerWidth-1:0] power_i,
     output logic [HmAgcWidth-1:0]                 gain_o
 );
   localparam int unsigned ScaledWidth = PowerWidth + 3;
-  localparam int unsigned StepWidth = HmAgcWidth + 2;
+  localparam int unsigned SumWidth = HmAgcWidth + 2;
   localparam logic [HmAgcWidth-1:0] GainReset = HmAgcWidth'(64);
-  localparam logic signed [StepWidth-1:0] GainTop = StepWidth'((1 << HmAgcWidth) - 1);
-  localparam logic signed [StepWidth-1:0] CoarseStep = StepWidth'(4);
-  localparam logic signed [StepWidth-1:0] FineStep = StepWidth'(1);
+  localparam logic signed [SumWidth-1:0] GainTop = SumWidth'((1 << HmAgcWidth) - 1);
+  localparam int unsigned CoarseChange = 4;
 
   logic [PowerWidth-1:0] peak;
   logic [ScaledWidth-1:0] peak_x4;
@@ -28,8 +29,10 @@ module hm_ingress_agc
   logic [ScaledWidth-1:0] target_x3;
   logic [ScaledWidth-1:0] target_x4;
   logic [ScaledWidth-1:0] target_x5;
-  logic signed [StepWidth-1:0] step;
-  logic signed [StepWidth-1:0] gain_sum;
+  logic signed [SumWidth-1:0] coarse_step;
+  logic signed [SumWidth-1:0] fine_step;
+  logic signed [SumWidth-1:0] step;
+  logic signed [SumWidth-1:0] gain_sum;
   logic [HmAgcWidth-1:0] gain_q;
 
   // Find the strongest antenna in use
@@ -43,28 +46,32 @@ module hm_ingress_agc
   end
 
   // Compare against the target without a divider
-  assign peak_x4   = ScaledWidth'(peak) << 2;
+  assign peak_x4 = ScaledWidth'(peak) << 2;
   assign target_x1 = ScaledWidth'(target_i);
   assign target_x3 = (ScaledWidth'(target_i) << 1) + ScaledWidth'(target_i);
   assign target_x4 = ScaledWidth'(target_i) << 2;
   assign target_x5 = target_x4 + ScaledWidth'(target_i);
 
+  // Clamp the table's changes to the largest step allowed
+  assign coarse_step = (step_i > StepWidth'(CoarseChange)) ? SumWidth'(CoarseChange) : SumWidth'(step_i);
+  assign fine_step = SumWidth'(step_i != '0);
+
   always_comb begin
     if (ScaledWidth'(peak) >= target_x4) begin
-      step = -CoarseStep;
+      step = -coarse_step;
     end else if (peak_x4 >= target_x5) begin
-      step = -FineStep;
+      step = -fine_step;
     end else if (peak_x4 < target_x1) begin
-      step = CoarseStep;
+      step = coarse_step;
     end else if (peak_x4 < target_x3) begin
-      step = FineStep;
+      step = fine_step;
     end else begin
       step = '0;
     end
   end
 
   // Step and saturate the code
-  assign gain_sum = StepWidth'(gain_q) + step;
+  assign gain_sum = SumWidth'(gain_q) + step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -106,7 +113,9 @@ module hm_ingress_agc
       gain_q
   ) : $past(
       gain_q
-  ) - gain_q) <= 4);
+  ) - gain_q) <= HmAgcWidth'($past(
+      step_i
+  )));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -11,6 +11,7 @@ POWER_SHIFT = 15
 POWER_MAX = 65535
 AGC_RESET = 64
 AGC_MAX = 127
+AGC_STEP_FULL = 4
 
 # DC freeze timing, counted from the clock in which the last sample of a
 # vector is on smp_o. The detector shows the candidate 27 clocks later, the
@@ -125,8 +126,8 @@ def power_windows(y_re, y_im):
     return np.minimum(sums >> POWER_SHIFT, POWER_MAX)
 
 
-def agc_step(code, peak, target):
-    """One AGC update from the peak window power P and the target T."""
+def agc_step(code, peak, target, step=AGC_STEP_FULL):
+    """One AGC update from the peak window power P and the target T, clamped to +-AGC.STEP."""
     if peak >= 4 * target:
         change = -4
     elif 4 * peak >= 5 * target:
@@ -137,16 +138,17 @@ def agc_step(code, peak, target):
         change = 1
     else:
         change = 0
+    change = max(-step, min(step, change))
     return min(max(code + change, 0), AGC_MAX)
 
 
-def agc_codes(powers, target, frozen=None, code=AGC_RESET):
+def agc_codes(powers, target, frozen=None, code=AGC_RESET, step=AGC_STEP_FULL):
     """Gain code after every window, from the per-antenna window powers (antennas x windows)."""
     powers = np.asarray(powers, dtype=np.int64)
     codes = []
     for window in range(powers.shape[1]):
         if frozen is None or not frozen[window]:
-            code = agc_step(code, int(powers[:, window].max()), target)
+            code = agc_step(code, int(powers[:, window].max()), target, step)
         codes.append(code)
     return codes
 

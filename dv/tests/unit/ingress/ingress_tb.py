@@ -25,7 +25,7 @@ class Bench:
         self.clip_events = [0] * ANTENNAS
         self.sources = []
 
-    async def start(self, stall_timeout=0, clip_limit=4095, agc_target=1000, agc_enable=0):
+    async def start(self, stall_timeout=0, clip_limit=4095, agc_target=1000, agc_enable=0, agc_step=4):
         dut = self.dut
         dut.rst_ni.value = 0
         dut.clk_i.value = 0
@@ -36,6 +36,7 @@ class Bench:
         dut.clip_limit_i.value = clip_limit
         dut.agc_enable_i.value = agc_enable
         dut.agc_target_i.value = agc_target
+        dut.agc_step_i.value = agc_step
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
         self.sources = [
@@ -464,6 +465,35 @@ async def agc_loop(dut):
         gains.append(dut.agc_gain_o.value.to_unsigned())
     dut._log.info("gain after each window: %s", gains)
     assert gains == [60, 56, 52, 52, 52], f"gain sequence {gains}"
+
+
+@cocotb.test()
+async def agc_step_register(dut):
+    """STEP clamps the table's change: coarse moves by min(STEP, 4), fine by min(STEP, 1), 0 holds."""
+    rng = random.Random(6)
+    bench = Bench(dut, 0b0001)
+    await bench.start(agc_enable=1, agc_target=1000, agc_step=3)
+
+    # Pick the rule by the target: 1000 is far below the window power, 2500 within 4x of it
+    plan = [(3, 1000, "coarse"), (3, 2500, "fine"), (0, 1000, "coarse"), (9, 1000, "coarse"),
+            (1, 1000, "coarse"), (15, 2500, "fine")]
+    gain = dut.agc_gain_o.value.to_unsigned()
+    for step, target, rule in plan:
+        dut.agc_step_i.value = step
+        dut.agc_target_i.value = target
+        bench.send(0, random_samples(rng, 256, spread=600))
+        await bench.wait_sent(extra=20)
+        power = dut.power_o.value.to_unsigned() & 0xFFFF
+        now = dut.agc_gain_o.value.to_unsigned()
+        dut._log.info("step %d, target %d, window power %d: gain %d -> %d", step, target, power, gain, now)
+        if rule == "coarse":
+            assert power >= 4 * target, f"window power {power} misses the coarse rule"
+            change = -min(step, 4)
+        else:
+            assert 4 * power >= 5 * target and power < 4 * target, f"window power {power} misses the fine rule"
+            change = -min(step, 1)
+        assert now - gain == change, f"step {step}, power {power}: change {now - gain}, expected {change}"
+        gain = now
 
 
 @cocotb.test()
