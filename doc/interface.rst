@@ -183,11 +183,13 @@ offset  register             access  reset       content
 0x114   CNT_ANT_DROPS        RO      rst_n       antennas dropped from a burst
 0x118   CNT_OVERFLOWS        RO      rst_n       input ring overflows
 0x11C   CNT_REJECTS          RO      rst_n       rejected commits
+0x120   CNT_CLIPS0..3        RO      rst_n       clipped samples of antenna i at 0x120 + 4i
 0x140   LB_ID                RO      rst_n       last burst: id, slot, tag
 0x144   LB_START             RO      rst_n       last burst: start time
 0x148   LB_COARSE            RO      rst_n       last burst: coarse offset
 0x14C   LB_FREQ              RO      rst_n       last burst: frequency word
 0x150   LB_RESULT            RO      rst_n       last burst: symbols, cause, flags, SNR
+0x160   ANT_POWER0..3        RO      rst_n       window power of antenna i at 0x160 + 4i
 ======  ===================  ======  ==========  ==================================================
 
 Every counter is 32 bits wide and saturates at 2^32 - 1.
@@ -296,9 +298,26 @@ LB_RESULT  [31:24]  0            SNR of the burst's last record, 0.25 dB per LSB
 =========  =======  ===========  ==================================================================
 
 CNT_ANT_DROPS counts each antenna each time its drop flag rises.
+CNT_CLIPSi counts every sample of antenna i that arrives clipped (raw I or
+Q at -2048 or 2047), inside and outside bursts. A read does not clear it.
+ANT_POWERi holds in bits [15:0] the mean power of antenna i over the last
+power window of 256 sample vectors, in the units of the ingress
+specification. It changes at the end of every window, reads 0 until the
+first window after ``rst_n`` has ended and for an antenna outside the
+active mask. Antennas that the build lacks read 0 in both registers.
 CNT_DROPPED_SYMBOLS adds, for every cut, the data symbols that the burst
 will not deliver. CLEAR in CTRL sets every counter to zero. A counter
 event in the same cycle as CLEAR counts on top of the zero.
+
+Open bursts
+-----------
+
+A burst is open from its admission until its last record or its abort
+record has left. At most 8 bursts can be open. A candidate that locks while
+8 bursts are open is not admitted. It is dropped like a missing lock, so
+CNT_MISSING_LOCKS counts it and MISSING_LOCK is set, and it cuts no other
+burst. Open bursts pile up only while the LLR output is held off for
+several bursts, because the records of every burst then wait.
 
 Configuration commit
 --------------------
@@ -332,7 +351,8 @@ bit  name              set when
 0    COMMIT_APPLIED    a committed set becomes active
 1    COMMIT_REJECTED   a commit is rejected
 2    BURST_ADMITTED    a burst is admitted
-3    MISSING_LOCK      a candidate is dropped for a missing lock or a newer candidate
+3    MISSING_LOCK      a candidate is dropped for a missing lock, a newer candidate or
+                       because eight bursts are open
 4    FALSE_ALARM       the detector reports a false alarm
 5    BURST_ABORT       a burst is cut
 6    ANT_DROP          an antenna's drop flag rises

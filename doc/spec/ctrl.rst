@@ -23,9 +23,11 @@ configuration from ``cfg_slots[desc.slot]``.
 A slot is held while a burst refers to it. A burst refers to the slot that
 was active in the cycle of its candidate and keeps that reference until
 hm_eq reports its end (``burst_done_i``), or until the candidate is dropped
-as a false alarm, a missing lock or a superseded candidate. The reference
-count of each slot is 4 bits wide, so at most 15 bursts can hold one slot
-at a time. An assertion checks that it never wraps.
+as a false alarm, a missing lock or a superseded candidate. At most
+``HmMaxOpenBursts`` (8) admitted bursts are open, that is not yet reported
+by ``burst_done_i``, and at most one candidate is in acquisition, so a slot
+has at most 9 references. The reference count of each slot is 4 bits wide,
+and an assertion checks that it never wraps.
 
 A slot is free when it is not the active slot and no burst refers to it.
 When a commit is applied, the pending set is written into the lowest-numbered
@@ -119,7 +121,7 @@ ACQUIRE    acquisition result, not locked               IDLE         release the
 ACQUIRE    acquisition result, locked                   FINE         keep start and coarse offset, start the
                                                                      cut search
 FINE       candidate                                    ACQUIRE      as in ACQUIRE
-FINE       fine estimate out of range                   IDLE         release the slot, count a missing lock
+FINE       fine estimate out of range or 8 bursts open  IDLE         release the slot, count a missing lock
 FINE       fine estimate in range, cut search done      IDLE         admit the burst
 FINE       fine estimate in range, cut search running   ADMIT
 ADMIT      cut search done                              IDLE         admit the burst
@@ -134,6 +136,12 @@ ignored. A result that arrives outside its state is ignored. A candidate in
 ADMIT is dropped and counted as a false alarm. ADMIT lasts at most a few
 clocks, because the cut search has at most a handful of steps and runs
 while hm_fine works.
+
+The sequencer counts the open bursts, up by one at each admission and down
+by one at each ``burst_done_i``. A fine estimate in range that arrives while
+8 bursts are open is treated as out of range. The candidate is dropped
+before its cut search has any effect, so no other burst is cut for it.
+This bound is what sizes the cut table of hm_eq.
 
 Admission pulses ``burst_valid_o`` with the next burst id, the latched
 slot, the start from the acquisition result, the frequency word from the

@@ -34,14 +34,22 @@ ADDRESS = {
     "CNT_ANT_DROPS": 0x114,
     "CNT_OVERFLOWS": 0x118,
     "CNT_REJECTS": 0x11C,
+    "CNT_CLIPS0": 0x120,
+    "CNT_CLIPS1": 0x124,
+    "CNT_CLIPS2": 0x128,
+    "CNT_CLIPS3": 0x12C,
     "LB_ID": 0x140,
     "LB_START": 0x144,
     "LB_COARSE": 0x148,
     "LB_FREQ": 0x14C,
     "LB_RESULT": 0x150,
+    "ANT_POWER0": 0x160,
+    "ANT_POWER1": 0x164,
+    "ANT_POWER2": 0x168,
+    "ANT_POWER3": 0x16C,
 }
 PILOT_BASE = 0x080
-READ_ONLY = ("ID", "BUILD", "STATUS", *[n for n in ADDRESS if n.startswith("CNT_") or n.startswith("LB_")])
+READ_ONLY = ("ID", "BUILD", "STATUS", *[n for n in ADDRESS if n.startswith(("CNT_", "LB_", "ANT_POWER"))])
 
 # Shadow fields as register, lsb, width
 SHADOW = {
@@ -266,7 +274,7 @@ async def check_reset_values(tb, build):
     for address, value in shadow_words(default_config(build)).items():
         expected[address] = value
     for name in ADDRESS:
-        if name.startswith("CNT_") or name.startswith("LB_"):
+        if name.startswith(("CNT_", "LB_")):
             expected[name] = 0
     for name, value in expected.items():
         got = await read(tb, name)
@@ -278,4 +286,4 @@ async def check_reset_values(tb, build):
 
 def unmapped_addresses():
     """A sample of addresses outside the map, misaligned ones included."""
-    return [0x001, 0x002, 0x018, 0x01C, 0x034, 0x060, 0x07C, 0x0C0, 0x120, 0x13C, 0x154, 0x200, 0x7FC, 0xFFC]
+    return [0x001, 0x002, 0x018, 0x01C, 0x034, 0x060, 0x07C, 0x0C0, 0x130, 0x13C, 0x154, 0x170, 0x200, 0x7FC, 0xFFC]

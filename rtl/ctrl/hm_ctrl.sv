@@ -15,54 +15,56 @@ module hm_ctrl
     parameter type cut_t = hm_cut_t,
     localparam int unsigned NumAntennas = Build.num_antennas
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              presetn_i,
-    input  logic                              psel_i,
-    input  logic                              penable_i,
-    input  logic                              pwrite_i,
-    input  logic       [  HmApbAddrWidth-1:0] paddr_i,
-    input  logic       [  HmApbDataWidth-1:0] pwdata_i,
-    input  logic       [  HmApbStrbWidth-1:0] pstrb_i,
-    input  logic       [                 2:0] pprot_i,
-    output logic       [  HmApbDataWidth-1:0] prdata_o,
-    output logic                              pready_o,
-    output logic                              pslverr_o,
-    output logic                              irq_o,
-    output cfg_t       [      HmNumSlots-1:0] cfg_slots_o,
-    output logic       [     HmSlotWidth-1:0] active_slot_o,
-    output logic                              det_restart_o,
-    output logic                              agc_enable_o,
-    output logic       [HmAgcTargetWidth-1:0] agc_target_o,
-    output logic       [  HmAgcStepWidth-1:0] agc_step_o,
-    output logic       [    HmStallWidth-1:0] stall_timeout_o,
-    output logic       [     HmClipWidth-1:0] clip_limit_o,
-    output logic       [     HmLockWidth-1:0] acq_lock_threshold_o,
-    output logic       [  HmTimeoutWidth-1:0] replay_timeout_o,
-    input  logic                              sample_valid_i,
-    input  sample_t                           sample_i,
-    input  logic                              cand_valid_i,
-    input  candidate_t                        cand_i,
-    input  logic                              false_alarm_i,
-    input  logic                              armed_i,
-    input  logic                              acq_valid_i,
-    input  acq_t                              acq_i,
-    input  logic                              fine_valid_i,
-    input  fine_t                             fine_i,
-    output logic                              burst_valid_o,
-    output burst_t                            burst_o,
-    output logic                              cut_valid_o,
-    output cut_t                              cut_o,
-    output logic                              burst_active_o,
-    input  logic                              burst_done_i,
-    input  logic       [  HmBurstIdWidth-1:0] done_burst_id_i,
-    input  logic       [     HmSlotWidth-1:0] done_slot_i,
-    input  logic       [      HmSnrWidth-1:0] done_snr_i,
-    input  logic                              overflow_i,
-    input  desc_t                             overflow_desc_i,
-    input  logic       [     NumAntennas-1:0] ant_dropped_i,
-    input  logic       [     NumAntennas-1:0] ant_stalled_i,
-    input  logic                              replay_pending_i
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  logic                                                presetn_i,
+    input  logic                                                psel_i,
+    input  logic                                                penable_i,
+    input  logic                                                pwrite_i,
+    input  logic       [  HmApbAddrWidth-1:0]                   paddr_i,
+    input  logic       [  HmApbDataWidth-1:0]                   pwdata_i,
+    input  logic       [  HmApbStrbWidth-1:0]                   pstrb_i,
+    input  logic       [                 2:0]                   pprot_i,
+    output logic       [  HmApbDataWidth-1:0]                   prdata_o,
+    output logic                                                pready_o,
+    output logic                                                pslverr_o,
+    output logic                                                irq_o,
+    output cfg_t       [      HmNumSlots-1:0]                   cfg_slots_o,
+    output logic       [     HmSlotWidth-1:0]                   active_slot_o,
+    output logic                                                det_restart_o,
+    output logic                                                agc_enable_o,
+    output logic       [HmAgcTargetWidth-1:0]                   agc_target_o,
+    output logic       [  HmAgcStepWidth-1:0]                   agc_step_o,
+    output logic       [    HmStallWidth-1:0]                   stall_timeout_o,
+    output logic       [     HmClipWidth-1:0]                   clip_limit_o,
+    output logic       [     HmLockWidth-1:0]                   acq_lock_threshold_o,
+    output logic       [  HmTimeoutWidth-1:0]                   replay_timeout_o,
+    input  logic                                                sample_valid_i,
+    input  sample_t                                             sample_i,
+    input  logic                                                cand_valid_i,
+    input  candidate_t                                          cand_i,
+    input  logic                                                false_alarm_i,
+    input  logic                                                armed_i,
+    input  logic                                                acq_valid_i,
+    input  acq_t                                                acq_i,
+    input  logic                                                fine_valid_i,
+    input  fine_t                                               fine_i,
+    output logic                                                burst_valid_o,
+    output burst_t                                              burst_o,
+    output logic                                                cut_valid_o,
+    output cut_t                                                cut_o,
+    output logic                                                burst_active_o,
+    input  logic                                                burst_done_i,
+    input  logic       [  HmBurstIdWidth-1:0]                   done_burst_id_i,
+    input  logic       [     HmSlotWidth-1:0]                   done_slot_i,
+    input  logic       [      HmSnrWidth-1:0]                   done_snr_i,
+    input  logic                                                overflow_i,
+    input  desc_t                                               overflow_desc_i,
+    input  logic       [     NumAntennas-1:0]                   ant_dropped_i,
+    input  logic       [     NumAntennas-1:0]                   ant_stalled_i,
+    input  logic       [     NumAntennas-1:0]                   clip_event_i,
+    input  logic       [     NumAntennas-1:0][HmPowerWidth-1:0] ant_power_i,
+    input  logic                                                replay_pending_i
 );
 
   // APB reset, both edges synchronized, joined with the block reset
@@ -95,6 +97,7 @@ module hm_ctrl
   hm_ctrl_status_t status;
   logic [HmNumCounters-1:0][HmCounterWidth-1:0] counters;
   logic [HmNumLastBurst-1:0][HmCounterWidth-1:0] last_burst;
+  logic [HmMaxAntennas-1:0][HmApbDataWidth-1:0] power_words;
   logic [HmIrqWidth-1:0] irq_events;
 
   hm_ctrl_regs #(
@@ -122,6 +125,7 @@ module hm_ctrl
       .status_i    (status),
       .counters_i  (counters),
       .last_burst_i(last_burst),
+      .power_i     (power_words),
       .irq_events_i(irq_events),
       .irq_o       (irq_o)
   );
@@ -263,6 +267,17 @@ module hm_ctrl
     increments[HmCntAntDrops] = HmIncrementWidth'(ant_rises);
     increments[HmCntOverflows] = HmIncrementWidth'(overflow_i);
     increments[HmCntRejects] = HmIncrementWidth'(rejects);
+    for (int a = 0; a < NumAntennas; a++) begin
+      increments[HmCntClips+a] = HmIncrementWidth'(clip_event_i[a]);
+    end
+  end
+
+  // Window power of each antenna, zero past the build's antennas
+  always_comb begin
+    power_words = '0;
+    for (int a = 0; a < NumAntennas; a++) begin
+      power_words[a] = HmApbDataWidth'(ant_power_i[a]);
+    end
   end
 
   // Statistics
@@ -284,6 +299,7 @@ module hm_ctrl
       .cut_cause_i    (cut_cause),
       .cut_delivered_i(cut_delivered),
       .ant_drop_i     (ant_rises != '0),
+      .ant_dropped_i  (ant_dropped != '0),
       .burst_done_i   (burst_done_i),
       .done_burst_id_i(done_burst_id_i),
       .done_snr_i     (done_snr_i),

@@ -21,6 +21,7 @@ package hm_ctrl_pkg;
   localparam logic [HmApbAddrWidth-1:0] HmRegCfgPilot = 12'h080;
   localparam logic [HmApbAddrWidth-1:0] HmRegCounter = 12'h100;
   localparam logic [HmApbAddrWidth-1:0] HmRegLastBurst = 12'h140;
+  localparam logic [HmApbAddrWidth-1:0] HmRegAntPower = 12'h160;
 
   // Identification
   localparam logic [15:0] HmIdCode = 16'h484D;
@@ -98,7 +99,7 @@ package hm_ctrl_pkg;
 
   // Counters
   localparam int unsigned HmCounterWidth = 32;
-  localparam int unsigned HmNumCounters = 8;
+  localparam int unsigned HmNumCounters = 8 + HmMaxAntennas;
   localparam int unsigned HmCntBursts = 0;
   localparam int unsigned HmCntFalseAlarms = 1;
   localparam int unsigned HmCntMissingLocks = 2;
@@ -107,12 +108,16 @@ package hm_ctrl_pkg;
   localparam int unsigned HmCntAntDrops = 5;
   localparam int unsigned HmCntOverflows = 6;
   localparam int unsigned HmCntRejects = 7;
+  localparam int unsigned HmCntClips = 8;
 
   // Largest increment of one counter in one clock
   localparam int unsigned HmIncrementWidth = HmSymCountWidth + 1;
 
   // Last-burst registers
   localparam int unsigned HmNumLastBurst = 5;
+
+  // Antenna power registers
+  localparam int unsigned HmPowerWidth = 16;
 
   // Timeout widths
   localparam int unsigned HmTimeoutWidth = 24;

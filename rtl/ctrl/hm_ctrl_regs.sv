@@ -28,6 +28,7 @@ module hm_ctrl_regs
     input  hm_ctrl_status_t                              status_i,
     input  logic              [ HmNumCounters-1:0][31:0] counters_i,
     input  logic              [HmNumLastBurst-1:0][31:0] last_burst_i,
+    input  logic              [ HmMaxAntennas-1:0][31:0] power_i,
     input  logic              [    HmIrqWidth-1:0]       irq_events_i,
     output logic                                         irq_o
 );
@@ -37,6 +38,10 @@ module hm_ctrl_regs
   localparam logic [HmApbAddrWidth-1:0] PilotSpan = HmApbAddrWidth'(4 * HmMaxPilotPairs);
   localparam logic [HmApbAddrWidth-1:0] CounterSpan = HmApbAddrWidth'(4 * HmNumCounters);
   localparam logic [HmApbAddrWidth-1:0] LastBurstSpan = HmApbAddrWidth'(4 * HmNumLastBurst);
+  localparam logic [HmApbAddrWidth-1:0] PowerSpan = HmApbAddrWidth'(4 * HmMaxAntennas);
+  localparam int unsigned CounterIndexWidth = $clog2(HmNumCounters);
+  localparam int unsigned LastIndexWidth = $clog2(HmNumLastBurst);
+  localparam int unsigned PowerIndexWidth = $clog2(HmMaxAntennas);
   localparam int unsigned ReplayLog2 = $clog2(Build.replay_depth);
   localparam int unsigned RingLog2 = $clog2(Build.ring_depth);
   localparam int unsigned SettingIndexWidth = $clog2(HmNumSettingWords);
@@ -63,10 +68,12 @@ module hm_ctrl_regs
   logic [HmApbAddrWidth-1:0] pilot_offset;
   logic [HmApbAddrWidth-1:0] counter_offset;
   logic [HmApbAddrWidth-1:0] last_offset;
+  logic [HmApbAddrWidth-1:0] power_offset;
   logic setting_hit;
   logic shadow_hit;
   logic counter_hit;
   logic last_hit;
+  logic power_hit;
   logic [SettingIndexWidth-1:0] setting_index;
   logic [ShadowIndexWidth-1:0] shadow_index;
 
@@ -79,9 +86,11 @@ module hm_ctrl_regs
   assign pilot_offset = paddr_i - HmRegCfgPilot;
   assign counter_offset = paddr_i - HmRegCounter;
   assign last_offset = paddr_i - HmRegLastBurst;
+  assign power_offset = paddr_i - HmRegAntPower;
   assign setting_hit = aligned && (paddr_i >= HmRegAgc) && (setting_offset < SettingSpan);
   assign counter_hit = aligned && (paddr_i >= HmRegCounter) && (counter_offset < CounterSpan);
   assign last_hit = aligned && (paddr_i >= HmRegLastBurst) && (last_offset < LastBurstSpan);
+  assign power_hit = aligned && (paddr_i >= HmRegAntPower) && (power_offset < PowerSpan);
   assign setting_index = setting_offset[2+:SettingIndexWidth];
 
   // Map the configuration and pilot words onto one index
@@ -143,9 +152,11 @@ module hm_ctrl_regs
         end else if (shadow_hit) begin
           read_word = shadow_q[shadow_index];
         end else if (counter_hit) begin
-          read_word = counters_i[counter_offset[4:2]];
+          read_word = counters_i[counter_offset[2+:CounterIndexWidth]];
         end else if (last_hit) begin
-          read_word = last_burst_i[last_offset[4:2]];
+          read_word = last_burst_i[last_offset[2+:LastIndexWidth]];
+        end else if (power_hit) begin
+          read_word = power_i[power_offset[2+:PowerIndexWidth]];
         end else begin
           mapped = 1'b0;
         end

@@ -61,6 +61,7 @@ module hm_ctrl_seq
 );
 
   localparam int unsigned SizeWidth = HmMaxFftLog2 + 4;
+  localparam int unsigned OpenWidth = $clog2(HmMaxOpenBursts + 1);
   localparam int unsigned RiseWidth = $clog2(HmMaxAntennas) + 1;
   localparam logic [HmMaxAntennas-1:0] BuildMask = HmMaxAntennas'((1 << Build.num_antennas) - 1);
 
@@ -74,6 +75,7 @@ module hm_ctrl_seq
   logic signed [HmCoarseWidth-1:0] front_coarse_q;
   logic signed [HmFreqWidth-1:0] front_freq_q;
   logic [HmBurstIdWidth-1:0] next_id_q;
+  logic [OpenWidth-1:0] open_count_q;
 
   // Stream record
   logic stream_valid_q;
@@ -119,6 +121,7 @@ module hm_ctrl_seq
   count_t admit_symbols_q;
 
   logic candidate;
+  logic room;
   logic live;
   logic open_record;
   logic walk_up;
@@ -140,7 +143,10 @@ module hm_ctrl_seq
   assign candidate = cand_valid_i && enable_i;
   assign open_record = stream_valid_q && !stream_cut_q;
   assign live = open_record && (stream_count_q < stream_symbols_q);
-  assign fine_lock = (state_q == HmSeqFine) && fine_valid_i && fine_i.in_range;
+  assign room = open_count_q < OpenWidth'(HmMaxOpenBursts);
+
+  // A lock with every open place taken is dropped like a fine estimate out of range
+  assign fine_lock = (state_q == HmSeqFine) && fine_valid_i && fine_i.in_range && room;
 
   // Step the cut search towards the new start
   assign walk_up = (walk_count_q < stream_symbols_q) && time_before(walk_end_q, front_start_q);
@@ -320,6 +326,17 @@ module hm_ctrl_seq
     end
   end
 
+  // Count the bursts that have not closed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_count_q <= '0;
+    end else if (admit && !burst_done_i) begin
+      open_count_q <= open_count_q + OpenWidth'(1);
+    end else if (!admit && burst_done_i) begin
+      open_count_q <= open_count_q - OpenWidth'(1);
+    end
+  end
+
   // Search for the cut point from the tracker's position
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -456,6 +473,13 @@ module hm_ctrl_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit |=> next_id_q == $past(
       next_id_q
   ) + HmBurstIdWidth'(1));
+
+  // Open bursts stay within the limit and every close names an open one
+  a_open_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      open_count_q <= OpenWidth'(HmMaxOpenBursts));
+  a_close_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_done_i |-> open_count_q != '0);
 
   // Admission only from a lock
   a_admit_from_lock :

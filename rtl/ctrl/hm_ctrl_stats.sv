@@ -24,6 +24,7 @@ module hm_ctrl_stats
     input  hm_cut_cause_e                                             cut_cause_i,
     input  logic          [HmSymCountWidth-1:0]                       cut_delivered_i,
     input  logic                                                      ant_drop_i,
+    input  logic                                                      ant_dropped_i,
     input  logic                                                      burst_done_i,
     input  logic          [ HmBurstIdWidth-1:0]                       done_burst_id_i,
     input  logic          [     HmSnrWidth-1:0]                       done_snr_i,
@@ -93,7 +94,8 @@ module hm_ctrl_stats
       last_symbols_q <= admit_symbols_i;
       last_cause_q <= HmCutNone;
       last_fallback_q <= burst_i.fallback;
-      last_ant_drop_q <= 1'b0;
+      // A drop that rose before admission already leaves the antenna out of the burst's frames
+      last_ant_drop_q <= ant_dropped_i;
       last_done_q <= 1'b0;
       last_snr_q <= '0;
     end else if (last_valid_q) begin

@@ -306,6 +306,10 @@ package hm_pkg;
     logic [HmReliabilityWidth-1:0] reliability;
   } hm_eq_rec_t;
 
+  // Bursts admitted and not yet closed by their final record. hm_ctrl admits
+  // no more, and hm_eq sizes its table of pending cuts from it.
+  localparam int unsigned HmMaxOpenBursts = 8;
+
   // Build chosen by the file list
 `ifdef HM_BUILD_SMALL
   localparam hm_build_t HmBuildDefault = HmBuildSmall;

@@ -73,9 +73,8 @@ module hm_top
   hm_sample_t                                                                  smp;
   logic           [        Antennas-1:0]                                       ant_stalled;
   logic           [        Antennas-1:0]                                       ant_dropped;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic           [        Antennas-1:0]                                       clip_event;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [        Antennas-1:0][              15:0]                   ant_power;
   logic                                                                        cand_valid;
   hm_candidate_t                                                               cand;
   logic                                                                        false_alarm;
@@ -139,7 +138,6 @@ module hm_top
 
   // Status that no register reads yet
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [        Antennas-1:0][              15:0]                   ant_power;
   logic                                                                        acq_busy;
   logic           [        Antennas-1:0]                                       fine_pair_valid;
   hm_pair_t       [        Antennas-1:0]                                       fine_pair;
@@ -150,13 +148,13 @@ module hm_top
   logic                                                                        chest_error;
   logic           [                 1:0][      Antennas-1:0][  HmExpWidth-1:0] bank_exp;
   logic                                                                        burst_done_replay;
-  logic           [                 3:0]                                       agc_step;
   logic           [                23:0]                                       replay_timeout;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [                 3:0]                                       agc_step;
   logic                                                                        agc_enable;
   logic           [                15:0]                                       agc_target;
   logic           [                15:0]                                       stall_timeout;
   logic           [                 7:0]                                       clip_limit;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic           [HmThresholdWidth-1:0]                                       acq_lock_threshold;
 
   // Registers, configuration and burst sequencer
@@ -210,6 +208,8 @@ module hm_top
       .overflow_desc_i     (overflow_desc),
       .ant_dropped_i       (ant_dropped),
       .ant_stalled_i       (ant_stalled),
+      .clip_event_i        (clip_event),
+      .ant_power_i         (ant_power),
       .replay_pending_i    (1'b0)
   );
 
@@ -232,6 +232,7 @@ module hm_top
       .clip_limit_i   (12'(clip_limit)),
       .agc_enable_i   (agc_enable),
       .agc_target_i   (agc_target),
+      .agc_step_i     (agc_step),
       .smp_valid_o    (smp_valid),
       .smp_o          (smp),
       .agc_gain_o     (agc_gain),

@@ -34,11 +34,13 @@
 #define HM_REG_CNT_ANT_DROPS       0x114u
 #define HM_REG_CNT_OVERFLOWS       0x118u
 #define HM_REG_CNT_REJECTS         0x11Cu
+#define HM_REG_CNT_CLIPS(i)        (0x120u + 4u * (unsigned)(i))
 #define HM_REG_LB_ID               0x140u
 #define HM_REG_LB_START            0x144u
 #define HM_REG_LB_COARSE           0x148u
 #define HM_REG_LB_FREQ             0x14Cu
 #define HM_REG_LB_RESULT           0x150u
+#define HM_REG_ANT_POWER(i)        (0x160u + 4u * (unsigned)(i))
 
 #define HM_PILOT_PAIRS_MAX 16u
 
@@ -261,6 +263,10 @@
 #define HM_LB_RESULT_DONE_MASK      0x1u
 #define HM_LB_RESULT_SNR_SHIFT      24u
 #define HM_LB_RESULT_SNR_MASK       0xFFu
+
+/* ANT_POWERi */
+#define HM_ANT_POWER_SHIFT 0u
+#define HM_ANT_POWER_MASK  0xFFFFu
 
 /* LB_RESULT.CAUSE values */
 #define HM_CUT_NONE     0u

@@ -27,6 +27,7 @@ REPLAY_TIMEOUT = 0x02C
 ACQ_LOCK = 0x030
 CNT = 0x100
 LB = 0x140
+POWER = 0x160
 
 # Counter indices
 CNT_BURSTS = 0
@@ -37,6 +38,9 @@ CNT_DROPPED = 4
 CNT_ANT_DROPS = 5
 CNT_OVERFLOWS = 6
 CNT_REJECTS = 7
+CNT_CLIPS = 8
+NUM_COUNTERS = 12
+OPEN_LIMIT = 8
 
 # Interrupt bits
 IRQ_APPLIED = 1 << 0
@@ -54,7 +58,7 @@ INPUTS = (
     "psel penable pwrite paddr pwdata pstrb pprot sample_valid sample_last sample_time "
     "cand_valid cand_start false_alarm armed acq_valid acq_locked acq_start acq_coarse "
     "fine_valid fine_in_range fine_freq burst_done done_id done_slot done_snr overflow "
-    "overflow_id overflow_kind overflow_symbol ant_dropped ant_stalled replay_pending"
+    "overflow_id overflow_kind overflow_symbol ant_dropped ant_stalled clip_event ant_power replay_pending"
 ).split()
 
 
@@ -303,10 +307,12 @@ def reset_table(build):
     }
     for i in range(16):
         table[0x080 + 4 * i] = h.get(f"HM_CFG_PILOT{i}_RESET", 0)
-    for i in range(8):
+    for i in range(NUM_COUNTERS):
         table[CNT + 4 * i] = 0
     for i in range(5):
         table[LB + 4 * i] = 0
+    for i in range(4):
+        table[POWER + 4 * i] = 0
     # The header and the documented default configuration must agree
     defaults = dict(model.register_words(model.default_config(build)))
     for addr, value in defaults.items():
@@ -333,7 +339,8 @@ RW_MASKS = {
 }
 for _i in range(16):
     RW_MASKS[0x080 + 4 * _i] = 0x7FF
-READ_ONLY = [ID, BUILD, STATUS] + [CNT + 4 * i for i in range(8)] + [LB + 4 * i for i in range(5)]
+READ_ONLY = [ID, BUILD, STATUS] + [CNT + 4 * i for i in range(NUM_COUNTERS)] + [LB + 4 * i for i in range(5)]
+READ_ONLY += [POWER + 4 * i for i in range(4)]
 
 
 @watched(20_000)
@@ -1185,3 +1192,113 @@ async def test_random_traffic(dut):
     assert await env.counter(CNT_REJECTS) == 0
     assert (await env.rd(STATUS)) >> 28 == 0, "every slot must be free after the last burst end"
     log(dut, f"{len(env.bursts)} bursts over {state['commits']} commits, {len(env.cuts)} cuts, one set per burst")
+
+
+@watched(20_000)
+async def test_power_and_clip_registers(dut):
+    """ANT_POWERi follows the meter, CNT_CLIPSi counts clip events and clears with CLEAR."""
+    env = await setup(dut)
+    rng = random.Random(5)
+    antennas = env.build.num_antennas
+
+    # Read the window power of every antenna
+    for _ in range(3):
+        powers = [rng.getrandbits(16) for _ in range(antennas)]
+        dut.ant_power.value = sum(p << (16 * a) for a, p in enumerate(powers))
+        await env.clocks(1)
+        for a in range(4):
+            got = await env.rd(POWER + 4 * a)
+            want = powers[a] if a < antennas else 0
+            assert got == want, f"ANT_POWER{a} reads {got}, expected {want}"
+    log(dut, f"ANT_POWER0..3 read the meter of {antennas} antennas, the rest read 0")
+
+    # Count clip pulses, several antennas in one clock too
+    counts = [0] * antennas
+    for _ in range(200):
+        bits = rng.getrandbits(antennas) if rng.random() < 0.5 else 0
+        dut.clip_event.value = bits
+        for a in range(antennas):
+            counts[a] += bits >> a & 1
+        await env.clocks(1)
+    dut.clip_event.value = 0
+    await env.clocks(1)
+    for a in range(4):
+        got = await env.counter(CNT_CLIPS + a)
+        want = counts[a] if a < antennas else 0
+        assert got == want, f"CNT_CLIPS{a} reads {got}, expected {want}"
+    log(dut, f"clip counters read {counts}")
+
+    # A read leaves the count, CLEAR zeroes it, and an event in the CLEAR cycle counts
+    assert await env.counter(CNT_CLIPS) == counts[0]
+    await env.apb_raw(CTRL, 0x4, write=True, during=dict(clip_event=1))
+    assert await env.counter(CNT_CLIPS) == 1
+    for a in range(1, antennas):
+        assert await env.counter(CNT_CLIPS + a) == 0
+    log(dut, "CLEAR zeroes the clip counters, an event in the same cycle counts on top")
+
+
+@watched(60_000)
+async def test_open_burst_limit(dut):
+    """With eight bursts open a ninth lock is dropped as a missing lock, and a close makes room."""
+    env = await setup(dut, enable=True, samples=True)
+    await env.wr(IRQ_ENABLE, IRQ_MISSING)
+    held = []
+    for _ in range(OPEN_LIMIT):
+        held.append(await env.lock_burst(env.now - 300))
+    slots = (await env.rd(STATUS)) >> 28
+    log(dut, f"{OPEN_LIMIT} bursts open, slot held mask 0x{slots:x}")
+    assert int(dut.irq.value) == 0
+
+    # Lock a ninth burst with every place taken
+    count = len(env.bursts)
+    start = env.now - 300
+    await env.candidate(start)
+    await env.clocks(20)
+    await env.acq(start)
+    await env.clocks(20)
+    await env.fine(0x55)
+    await env.clocks(4)
+    assert len(env.bursts) == count, "a ninth open burst was admitted"
+    assert await env.counter(CNT_MISSING_LOCKS) == 1
+    assert (await env.rd(IRQ_STATUS)) & IRQ_MISSING
+    assert (await env.rd(STATUS)) >> 16 & 7 == 0
+    log(dut, "ninth lock dropped and counted as a missing lock")
+
+    # Close the oldest and lock again
+    await env.done(held.pop(0))
+    held.append(await env.lock_burst(env.now - 300))
+    assert held[-1]["id"] == OPEN_LIMIT
+    for burst in held:
+        await env.done(burst)
+    await env.clocks(2)
+    assert (await env.rd(STATUS)) >> 28 == 0, "every slot must be free after the last close"
+    assert await env.counter(CNT_BURSTS) == OPEN_LIMIT + 1
+    log(dut, "a close made room for the next burst, every slot freed at the end")
+    env.samples_on = False
+
+
+@watched(20_000)
+async def test_drop_before_admission(dut):
+    """An antenna dropped at the candidate, before admission, sets LB_RESULT.ANT_DROP of that burst."""
+    env = await setup(dut, enable=True, samples=True)
+    start = env.now - 300
+    await env.candidate(start)
+    dut.ant_dropped.value = 1
+    await env.clocks(20)
+    await env.acq(start)
+    await env.clocks(20)
+    await env.fine(0x77)
+    await env.clocks(4)
+    assert env.bursts, "burst not admitted"
+    result = await env.rd(LB + 16)
+    assert result >> 20 & 1 == 1, f"LB_RESULT 0x{result:08x} misses ANT_DROP"
+    assert await env.counter(CNT_ANT_DROPS) == 1
+    log(dut, "drop that rose before admission is kept in LB_RESULT.ANT_DROP")
+    dut.ant_dropped.value = 0
+    await env.done(env.bursts[-1])
+
+    # A later burst without a drop starts clean
+    second = await env.lock_burst(env.now - 300)
+    assert (await env.rd(LB + 16)) >> 20 & 1 == 0
+    await env.done(second)
+    env.samples_on = False

@@ -45,6 +45,8 @@ module hm_ctrl_tb
     input  logic [ HmSymIdxWidth-1:0]                 overflow_symbol,
     input  logic [   NumAntennas-1:0]                 ant_dropped,
     input  logic [   NumAntennas-1:0]                 ant_stalled,
+    input  logic [   NumAntennas-1:0]                 clip_event,
+    input  logic [16*NumAntennas-1:0]                 ant_power,
     input  logic                                      replay_pending,
     output logic                                      burst_valid,
     output logic [HmBurstIdWidth-1:0]                 burst_id,
@@ -150,6 +152,8 @@ module hm_ctrl_tb
       .overflow_desc_i     (overflow_desc),
       .ant_dropped_i       (ant_dropped),
       .ant_stalled_i       (ant_stalled),
+      .clip_event_i        (clip_event),
+      .ant_power_i         (ant_power),
       .replay_pending_i    (replay_pending)
   );
 
