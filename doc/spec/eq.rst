@@ -240,14 +240,15 @@ twice for one burst.
 The cut is kept in a table until a live CES1 frame with the same burst id
 arrives, or until its entry is needed for a newer cut. An entry is pending
 from the cut until its abort record enters the readout. Every pending entry
-belongs to a different burst that has not yet raised ``burst_done_o`` and
-so still holds a reference to its configuration slot in hm_ctrl. hm_ctrl
-counts at most 15 such references per slot, so at most 4 x 15 = 60 entries
-are ever pending. The table has 64 entries. The 4 spare entries keep
-finished cuts for frames of the burst that are still in flight, of which
-there are at most ``HmSymbolCredits``. A new cut replaces the first entry
-that is not pending, searching from the one after the entry last replaced,
-so the oldest finished cuts go first.
+belongs to a different burst that has not yet raised ``burst_done_o``, that
+is an open burst of hm_ctrl, and hm_ctrl keeps at most ``HmMaxOpenBursts``
+(8) bursts open, so at most 8 entries are pending. The table has 12
+entries. The 4 spare entries keep finished cuts for frames of the burst
+that are still in flight, of which there are at most ``HmSymbolCredits``.
+A new cut replaces the first entry that is not pending, searching from the
+one after the entry last replaced, so the oldest finished cuts go first.
+The unit test cuts 8 bursts behind a held output twice over and checks that
+every abort record leaves once.
 
 hm_chest bank release
 ---------------------
@@ -267,8 +268,12 @@ buffer is 41 clocks (ramp multiplier, 16-stage CORDIC, complex multiplier).
 These figures follow from the pipeline structure and have not yet been
 measured by a test.
 
-The readout runs ahead of the output into a 64-entry buffer, so it keeps
-one beat per clock while hm_demap takes one.
+The readout runs ahead of the output into a 48-entry buffer, so it keeps
+one beat per clock while hm_demap takes one. The symbol buffer is read 35
+clocks after the token, when the phasor for that subcarrier is nearly
+ready, so only the 13-bit address travels down the CORDIC pipeline and not
+the 48-bit entry. The read word is registered once before the complex
+multiplier.
 
 Credits
 -------

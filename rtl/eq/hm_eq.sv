@@ -124,6 +124,8 @@ module hm_eq
   hm_rec_header_t tok_abort_hdr;
   logic tok_abort_replay;
   logic [HmSlotWidth-1:0] tok_abort_slot;
+  logic [AddrWidth-1:0] tok_raddr;
+  logic ram_ren;
   logic [AddrWidth-1:0] ram_raddr;
   logic [EntryWidth-1:0] ram_rdata;
   logic space;
@@ -137,6 +139,30 @@ module hm_eq
   logic release_slot;
   logic [SlotWidth-1:0] released_slot;
   logic final_done;
+
+  // Cut table and issue
+  logic cut_take;
+  logic order_valid;
+  logic [SlotWidth-1:0] order_head;
+  logic order_ready;
+  logic order_drop;
+  logic [HmSlotWidth-1:0] order_cfg_slot;
+  logic [SlotWidth-1:0] issue_slot;
+  logic [HmSlotWidth-1:0] issue_cfg_slot;
+  logic [HmBurstIdWidth-1:0] issue_burst;
+  logic [HmSymIdxWidth-1:0] issue_symbol;
+  logic issue_replay;
+  logic drop_release;
+  logic start_slot;
+  logic start_abort;
+  logic issue_end;
+  logic abort_found;
+  logic [HmBurstIdWidth-1:0] abort_burst;
+  logic [HmSymIdxWidth-1:0] abort_last;
+  logic abort_none;
+  logic abort_fallback;
+  logic abort_replay;
+  logic [HmSlotWidth-1:0] abort_cfg_slot;
 
   hm_eq_weights #(
       .Build(Build)
@@ -235,7 +261,7 @@ module hm_eq
       .wen_i  (x_valid && write_ok[x_user.slot]),
       .waddr_i({x_user.slot, x_user.bin[NMaxLog2-1:0]}),
       .wdata_i({x_re, x_im, reliability}),
-      .ren_i  (tok_valid),
+      .ren_i  (ram_ren),
       .raddr_i(ram_raddr),
       .rdata_o(ram_rdata)
   );
@@ -265,36 +291,117 @@ module hm_eq
       .pilot_desc_o      (pilot_desc_o)
   );
 
+  hm_eq_cuts #(
+      .desc_t(desc_t),
+      .cut_t (cut_t)
+  ) u_cuts (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .active_slot_i   (active_slot_i),
+      .frame_valid_i   (frame_valid),
+      .frame_desc_i    (frame_desc),
+      .frame_discard_o (alloc_discard),
+      .query_burst_i   (query_burst),
+      .query_hit_o     (query_hit),
+      .query_none_o    (query_none),
+      .query_last_o    (query_last),
+      .cut_valid_i     (cut_valid_i),
+      .cut_i           (cut_i),
+      .cut_take_o      (cut_take),
+      .issued_i        (issue_end),
+      .issued_burst_i  (issue_burst),
+      .issued_symbol_i (issue_symbol),
+      .issued_replay_i (issue_replay),
+      .done_i          (final_done),
+      .done_burst_i    (burst_done_id_o),
+      .done_replay_i   (burst_done_replay_o),
+      .abort_take_i    (start_abort),
+      .abort_found_o   (abort_found),
+      .abort_burst_o   (abort_burst),
+      .abort_last_o    (abort_last),
+      .abort_none_o    (abort_none),
+      .abort_fallback_o(abort_fallback),
+      .abort_replay_o  (abort_replay),
+      .abort_cfg_slot_o(abort_cfg_slot)
+  );
+
   hm_eq_slots #(
-      .Build (Build),
       .desc_t(desc_t),
       .corr_t(corr_t),
       .cut_t (cut_t)
   ) u_slots (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_slots_i     (cfg_slots_i),
+      .frame_valid_i   (frame_valid),
+      .frame_desc_i    (frame_desc),
+      .alloc_slot_o    (alloc_slot),
+      .alloc_discard_i (alloc_discard),
+      .alloc_no_bank_i (frame_no_bank),
+      .ces_credit_i    (ces_credit),
+      .fill_done_i     (x_valid && x_user.frame_last),
+      .fill_slot_i     (x_user.slot),
+      .write_ok_o      (write_ok),
+      .discard_o       (slot_discard),
+      .pilot_start_o   (pilot_start),
+      .pilot_slot_o    (pilot_slot),
+      .corr_valid_i    (corr_valid_i),
+      .corr_i          (corr_i),
+      .cut_take_i      (cut_take),
+      .cut_i           (cut_i),
+      .order_valid_o   (order_valid),
+      .order_head_o    (order_head),
+      .order_ready_o   (order_ready),
+      .order_drop_o    (order_drop),
+      .order_cfg_slot_o(order_cfg_slot),
+      .issue_slot_i    (issue_slot),
+      .issue_cfg_slot_o(issue_cfg_slot),
+      .issue_burst_o   (issue_burst),
+      .issue_symbol_o  (issue_symbol),
+      .issue_replay_o  (issue_replay),
+      .drop_release_i  (drop_release),
+      .start_slot_i    (start_slot),
+      .tok_slot_i      (tok_slot),
+      .tok_cpe_re_o    (tok_cpe_re),
+      .tok_cpe_im_o    (tok_cpe_im),
+      .tok_slope_o     (tok_slope),
+      .head_slot_i     (head_slot),
+      .head_hdr_o      (head_hdr),
+      .head_mod_o      (head_mod),
+      .head_replay_o   (head_replay),
+      .head_cfg_slot_o (head_cfg_slot),
+      .head_discard_o  (head_discard),
+      .release_i       (release_slot),
+      .release_slot_i  (released_slot),
+      .credit_o        (credit_o)
+  );
+
+  hm_eq_issue #(
+      .Build(Build)
+  ) u_issue (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .cfg_slots_i       (cfg_slots_i),
-      .active_slot_i     (active_slot_i),
-      .frame_valid_i     (frame_valid),
-      .frame_desc_i      (frame_desc),
-      .alloc_slot_o      (alloc_slot),
-      .alloc_discard_o   (alloc_discard),
-      .alloc_no_bank_i   (frame_no_bank),
-      .query_burst_i     (query_burst),
-      .query_hit_o       (query_hit),
-      .query_none_o      (query_none),
-      .query_last_o      (query_last),
-      .ces_credit_i      (ces_credit),
-      .fill_done_i       (x_valid && x_user.frame_last),
-      .fill_slot_i       (x_user.slot),
-      .write_ok_o        (write_ok),
-      .discard_o         (slot_discard),
-      .pilot_start_o     (pilot_start),
-      .pilot_slot_o      (pilot_slot),
-      .corr_valid_i      (corr_valid_i),
-      .corr_i            (corr_i),
-      .cut_valid_i       (cut_valid_i),
-      .cut_i             (cut_i),
+      .order_valid_i     (order_valid),
+      .order_head_i      (order_head),
+      .head_ready_i      (order_ready),
+      .head_drop_i       (order_drop),
+      .head_cfg_slot_i   (order_cfg_slot),
+      .issue_slot_o      (issue_slot),
+      .issue_cfg_slot_i  (issue_cfg_slot),
+      .abort_found_i     (abort_found),
+      .abort_burst_i     (abort_burst),
+      .abort_last_i      (abort_last),
+      .abort_none_i      (abort_none),
+      .abort_fallback_i  (abort_fallback),
+      .abort_replay_i    (abort_replay),
+      .abort_cfg_slot_i  (abort_cfg_slot),
+      .space_i           (space),
+      .abort_busy_i      (abort_busy),
+      .drop_release_o    (drop_release),
+      .start_slot_o      (start_slot),
+      .start_abort_o     (start_abort),
+      .issue_end_o       (issue_end),
       .tok_valid_o       (tok_valid),
       .tok_header_o      (tok_header),
       .tok_data_o        (tok_data),
@@ -303,31 +410,15 @@ module hm_eq
       .tok_abort_o       (tok_abort),
       .tok_slot_o        (tok_slot),
       .tok_k_o           (tok_k),
-      .tok_cpe_re_o      (tok_cpe_re),
-      .tok_cpe_im_o      (tok_cpe_im),
-      .tok_slope_o       (tok_slope),
       .tok_abort_hdr_o   (tok_abort_hdr),
       .tok_abort_replay_o(tok_abort_replay),
       .tok_abort_slot_o  (tok_abort_slot),
-      .ram_raddr_o       (ram_raddr),
-      .space_i           (space),
-      .abort_busy_i      (abort_busy),
-      .head_slot_i       (head_slot),
-      .head_hdr_o        (head_hdr),
-      .head_mod_o        (head_mod),
-      .head_replay_o     (head_replay),
-      .head_cfg_slot_o   (head_cfg_slot),
-      .head_discard_o    (head_discard),
-      .release_i         (release_slot),
-      .release_slot_i    (released_slot),
-      .done_i            (final_done),
-      .done_burst_i      (burst_done_id_o),
-      .done_replay_i     (burst_done_replay_o),
-      .credit_o          (credit_o)
+      .ram_raddr_o       (tok_raddr)
   );
 
   hm_eq_readout #(
-      .rec_t(rec_t)
+      .rec_t    (rec_t),
+      .AddrWidth(AddrWidth)
   ) u_readout (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -347,6 +438,9 @@ module hm_eq
       .tok_abort_slot_i   (tok_abort_slot),
       .space_o            (space),
       .abort_busy_o       (abort_busy),
+      .tok_raddr_i        (tok_raddr),
+      .ram_ren_o          (ram_ren),
+      .ram_raddr_o        (ram_raddr),
       .ram_rdata_i        (ram_rdata),
       .head_slot_o        (head_slot),
       .head_hdr_i         (head_hdr),

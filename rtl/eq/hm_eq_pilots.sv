@@ -29,15 +29,19 @@ module hm_eq_pilots
 
   localparam int unsigned Pairs = HmMaxPilotPairs;
   localparam int unsigned PairWidth = hm_clog2(Pairs);
+  localparam int unsigned NumFiles = 2;
 
   typedef struct packed {
     logic signed [HmEqWidth-1:0] re;
     logic signed [HmEqWidth-1:0] im;
   } value_t;
 
-  desc_t desc_q[NumSlots];
-  value_t lower_q[NumSlots][Pairs];
-  value_t upper_q[NumSlots][Pairs];
+  desc_t desc_q[NumFiles];
+  value_t lower_q[NumFiles][Pairs];
+  value_t upper_q[NumFiles][Pairs];
+  logic [NumSlots-1:0] file_of_slot_q;
+  logic next_file_q;
+  logic capture_file;
   // Only the pilot map and the FFT size are read here
   /* verilator lint_off UNUSEDSIGNAL */
   hm_cfg_t capture_cfg;
@@ -47,20 +51,34 @@ module hm_eq_pilots
   logic [Pairs-1:0] upper_hit;
 
   logic sending_q;
-  logic [SlotWidth-1:0] send_slot_q;
+  logic send_file_q;
   logic [HmPilotCountWidth-1:0] send_pair_q;
   logic [HmPilotCountWidth-1:0] send_last;
   logic first_q;
 
-  // Descriptor of every data frame by slot
+  // Give each data frame the other register file than the frame before
+  // Two files are enough, because the pilots of a frame leave within 16
+  // clocks of its last bin and the frame after next starts at least 128
+  // bins later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_file_q <= 1'b0;
+      file_of_slot_q <= '0;
+    end else if (alloc_i) begin
+      next_file_q <= !next_file_q;
+      file_of_slot_q[alloc_slot_i] <= next_file_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
-      desc_q[alloc_slot_i] <= alloc_desc_i;
+      desc_q[next_file_q] <= alloc_desc_i;
     end
   end
 
   // Match the combined bin against the frame's pilot map
-  assign capture_cfg = cfg_slots_i[desc_q[bin_slot_i].slot];
+  assign capture_file = file_of_slot_q[bin_slot_i];
+  assign capture_cfg = cfg_slots_i[desc_q[capture_file].slot];
   assign bin_mask = HmBinWidth'((2 ** capture_cfg.fft_log2) - 1);
 
   always_comb begin
@@ -75,26 +93,26 @@ module hm_eq_pilots
   always_ff @(posedge clk_i) begin
     for (int unsigned p = 0; p < Pairs; p++) begin
       if (bin_valid_i && lower_hit[p]) begin
-        lower_q[bin_slot_i][p] <= '{re: x_re_i, im: x_im_i};
+        lower_q[capture_file][p] <= '{re: x_re_i, im: x_im_i};
       end
       if (bin_valid_i && upper_hit[p]) begin
-        upper_q[bin_slot_i][p] <= '{re: x_re_i, im: x_im_i};
+        upper_q[capture_file][p] <= '{re: x_re_i, im: x_im_i};
       end
     end
   end
 
   // Send the pairs in ascending order, one per clock
-  assign send_last = cfg_slots_i[desc_q[send_slot_q].slot].pilot_pairs - 1'b1;
+  assign send_last = cfg_slots_i[desc_q[send_file_q].slot].pilot_pairs - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sending_q   <= 1'b0;
-      send_slot_q <= '0;
+      send_file_q <= 1'b0;
       send_pair_q <= '0;
       first_q     <= 1'b0;
     end else if (start_i) begin
       sending_q   <= 1'b1;
-      send_slot_q <= start_slot_i;
+      send_file_q <= file_of_slot_q[start_slot_i];
       send_pair_q <= '0;
       first_q     <= 1'b1;
     end else if (sending_q) begin
@@ -112,15 +130,15 @@ module hm_eq_pilots
     pilot_o.first = first_q;
     pilot_o.last = send_pair_q == send_last;
     pilot_o.pair = send_pair_q;
-    pilot_o.lower_re = lower_q[send_slot_q][PairWidth'(send_pair_q)].re;
-    pilot_o.lower_im = lower_q[send_slot_q][PairWidth'(send_pair_q)].im;
-    pilot_o.upper_re = upper_q[send_slot_q][PairWidth'(send_pair_q)].re;
-    pilot_o.upper_im = upper_q[send_slot_q][PairWidth'(send_pair_q)].im;
+    pilot_o.lower_re = lower_q[send_file_q][PairWidth'(send_pair_q)].re;
+    pilot_o.lower_im = lower_q[send_file_q][PairWidth'(send_pair_q)].im;
+    pilot_o.upper_re = upper_q[send_file_q][PairWidth'(send_pair_q)].re;
+    pilot_o.upper_im = upper_q[send_file_q][PairWidth'(send_pair_q)].im;
   end
 
   assign pilot_valid_o = sending_q;
   assign pilot_desc_valid_o = sending_q && first_q;
-  assign pilot_desc_o = desc_q[send_slot_q];
+  assign pilot_desc_o = desc_q[send_file_q];
 
 `ifndef SYNTHESIS
   // Waived because disable iff and reset checks sample rst_ni at the clock

@@ -7,7 +7,8 @@ module hm_eq_readout
     localparam int unsigned NumSlots   = HmSymbolCredits,
     localparam int unsigned SlotWidth  = hm_clog2(NumSlots),
     localparam int unsigned KWidth     = HmBinWidth + 1,
-    localparam int unsigned EntryWidth = 2 * HmEqWidth + HmReliabilityWidth
+    localparam int unsigned EntryWidth = 2 * HmEqWidth + HmReliabilityWidth,
+    parameter  int unsigned AddrWidth  = 13
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -27,6 +28,9 @@ module hm_eq_readout
     input  logic           [   HmSlotWidth-1:0] tok_abort_slot_i,
     output logic                                space_o,
     output logic                                abort_busy_o,
+    input  logic           [     AddrWidth-1:0] tok_raddr_i,
+    output logic                                ram_ren_o,
+    output logic           [     AddrWidth-1:0] ram_raddr_o,
     input  logic           [    EntryWidth-1:0] ram_rdata_i,
     output logic           [     SlotWidth-1:0] head_slot_o,
     input  hm_rec_header_t                      head_hdr_i,
@@ -47,7 +51,7 @@ module hm_eq_readout
     output logic                                final_done_o
 );
 
-  localparam int unsigned Depth = 64;
+  localparam int unsigned Depth = 48;
   localparam int unsigned CountWidth = hm_clog2(Depth + 1);
   localparam int unsigned CordicStages = 16;
   localparam int unsigned CordicLatency = 2 * CordicStages + 2;
@@ -194,9 +198,31 @@ module hm_eq_readout
       .z_o        (phasor_angle)
   );
 
+  // Read the buffer late instead of delaying the read word, because the
+  // address is much narrower. The read word is registered once before the
+  // multiplier, to cover the macro's clock-to-output time.
+  hm_valid_delay #(
+      .Width(1),
+      .Depth(PhasorStage - 2)
+  ) u_ren_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (tok_valid_i),
+      .q_o   (ram_ren_o)
+  );
+
+  hm_delay #(
+      .Width(AddrWidth),
+      .Depth(PhasorStage - 2)
+  ) u_raddr_delay (
+      .clk_i(clk_i),
+      .d_i  (tok_raddr_i),
+      .q_o  (ram_raddr_o)
+  );
+
   hm_delay #(
       .Width(EntryWidth),
-      .Depth(PhasorStage - 1)
+      .Depth(1)
   ) u_entry_delay (
       .clk_i(clk_i),
       .d_i  (ram_rdata_i),
@@ -441,7 +467,7 @@ module hm_eq_readout
   // low has no falling edge in simulation and its flops clear only at a
   // clock edge
   a_no_rec_in_reset :
-  assert property (@(posedge clk_i) !rst_ni [*3] |-> !rec_valid_o);
+  assert property (@(posedge clk_i) !rst_ni [* 3] |-> !rec_valid_o);
 
   // A dropped beat was never offered, and every burst end names one record
   a_drop_not_offered :

@@ -1,33 +1,25 @@
-// Symbol-buffer slots, cuts and readout order
+// Symbol-buffer slots, corrections and credits
 
 module hm_eq_slots
   import hm_pkg::*;
 #(
-    parameter  hm_build_t   Build     = HmBuildLarge,
     parameter  type         desc_t    = hm_desc_t,
     parameter  type         corr_t    = hm_track_corr_t,
     parameter  type         cut_t     = hm_cut_t,
     localparam int unsigned NumSlots  = HmSymbolCredits,
-    localparam int unsigned SlotWidth = hm_clog2(NumSlots),
-    localparam int unsigned KWidth    = HmBinWidth + 1,
-    localparam int unsigned AddrWidth = hm_clog2(NumSlots * (2 ** Build.fft_max_log2))
+    localparam int unsigned SlotWidth = hm_clog2(NumSlots)
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
     input  hm_cfg_slots_t                       cfg_slots_i,
-    input  logic           [   HmSlotWidth-1:0] active_slot_i,
     // Frames entering the unit
     input  logic                                frame_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input  desc_t                               frame_desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic           [     SlotWidth-1:0] alloc_slot_o,
-    output logic                                alloc_discard_o,
+    input  logic                                alloc_discard_i,
     input  logic                                alloc_no_bank_i,
-    input  logic           [HmBurstIdWidth-1:0] query_burst_i,
-    output logic                                query_hit_o,
-    output logic                                query_none_o,
-    output logic           [ HmSymIdxWidth-1:0] query_last_o,
     input  logic                                ces_credit_i,
     // Combined frames
     input  logic                                fill_done_i,
@@ -39,26 +31,27 @@ module hm_eq_slots
     // Corrections and cuts
     input  logic                                corr_valid_i,
     input  corr_t                               corr_i,
-    input  logic                                cut_valid_i,
+    input  logic                                cut_take_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  cut_t                                cut_i,
-    // Readout tokens
-    output logic                                tok_valid_o,
-    output logic                                tok_header_o,
-    output logic                                tok_data_o,
-    output logic                                tok_skip_o,
-    output logic                                tok_end_o,
-    output logic                                tok_abort_o,
-    output logic           [     SlotWidth-1:0] tok_slot_o,
-    output logic signed    [        KWidth-1:0] tok_k_o,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Readout order and issue
+    output logic                                order_valid_o,
+    output logic           [     SlotWidth-1:0] order_head_o,
+    output logic                                order_ready_o,
+    output logic                                order_drop_o,
+    output logic           [   HmSlotWidth-1:0] order_cfg_slot_o,
+    input  logic           [     SlotWidth-1:0] issue_slot_i,
+    output logic           [   HmSlotWidth-1:0] issue_cfg_slot_o,
+    output logic           [HmBurstIdWidth-1:0] issue_burst_o,
+    output logic           [ HmSymIdxWidth-1:0] issue_symbol_o,
+    output logic                                issue_replay_o,
+    input  logic                                drop_release_i,
+    input  logic                                start_slot_i,
+    input  logic           [     SlotWidth-1:0] tok_slot_i,
     output logic signed    [     HmEqWidth-1:0] tok_cpe_re_o,
     output logic signed    [     HmEqWidth-1:0] tok_cpe_im_o,
     output logic signed    [     HmEqWidth-1:0] tok_slope_o,
-    output hm_rec_header_t                      tok_abort_hdr_o,
-    output logic                                tok_abort_replay_o,
-    output logic           [   HmSlotWidth-1:0] tok_abort_slot_o,
-    output logic           [     AddrWidth-1:0] ram_raddr_o,
-    input  logic                                space_i,
-    input  logic                                abort_busy_i,
     // Record metadata and release
     input  logic           [     SlotWidth-1:0] head_slot_i,
     output hm_rec_header_t                      head_hdr_o,
@@ -68,20 +61,9 @@ module hm_eq_slots
     output logic                                head_discard_o,
     input  logic                                release_i,
     input  logic           [     SlotWidth-1:0] release_slot_i,
-    input  logic                                done_i,
-    input  logic           [HmBurstIdWidth-1:0] done_burst_i,
-    input  logic                                done_replay_i,
     output logic                                credit_o
 );
 
-  localparam int unsigned NMaxLog2 = Build.fft_max_log2;
-  // Every pending cut belongs to a burst that still holds a reference to its
-  // configuration slot, and hm_ctrl counts at most 15 such bursts per slot.
-  // The spare entries keep finished cuts for frames still in flight.
-  localparam int unsigned OpenPerSlot = 15;
-  localparam int unsigned MaxPending = HmNumSlots * OpenPerSlot;
-  localparam int unsigned NumCuts = MaxPending + NumSlots + 1;
-  localparam int unsigned CutWidth = hm_clog2(NumCuts);
   localparam int unsigned CreditWidth = hm_clog2(NumSlots + 2);
   localparam int unsigned QueueDepth = NumSlots + 1;
   localparam int unsigned QueueCountWidth = hm_clog2(QueueDepth + 1);
@@ -97,12 +79,6 @@ module hm_eq_slots
     SlotRead,
     SlotDrop
   } slot_state_e;
-
-  typedef enum logic [1:0] {
-    IssueIdle,
-    IssueBody,
-    IssueEnd
-  } issue_state_e;
 
   typedef struct packed {
     logic replay;
@@ -122,57 +98,24 @@ module hm_eq_slots
     logic [HmSnrWidth-1:0] snr;
   } slot_corr_t;
 
-  typedef struct packed {
-    logic valid;
-    logic pending;
-    logic satisfied;
-    logic replay;
-    logic [HmBurstIdWidth-1:0] burst_id;
-    logic none_valid;
-    logic [HmSymIdxWidth-1:0] last_valid;
-    logic [HmSlotWidth-1:0] cfg_slot;
-    logic fallback;
-  } cut_entry_t;
-
-  typedef struct packed {
-    logic valid;
-    logic [HmBurstIdWidth-1:0] burst_id;
-    logic [HmSlotWidth-1:0] cfg_slot;
-    logic fallback;
-  } seen_t;
-
-  typedef struct packed {
-    logic valid;
-    logic [HmBurstIdWidth-1:0] burst_id;
-    logic [HmSymIdxWidth-1:0] symbol;
-  } issued_t;
-
   slot_state_e state_q[NumSlots];
   logic [NumSlots-1:0] discard_q;
   slot_meta_t meta_q[NumSlots];
   slot_corr_t corr_q[NumSlots];
-  cut_entry_t cut_q[NumCuts];
-  logic [CutWidth-1:0] victim_q;
-  seen_t seen_q[2];
-  issued_t issued_q[2];
-  seen_t done_q[2];
   logic [CreditWidth-1:0] credits_q;
 
   logic alloc;
   logic [NumSlots-1:0] free;
   logic alloc_found;
-  logic frame_discard;
-  // Only a few fields of the descriptor, configuration and correction are used here
+  logic [NumSlots-1:0] cut_hits;
+  // Only a few fields of the configuration and correction are used here
   /* verilator lint_off UNUSEDSIGNAL */
   hm_cfg_t alloc_cfg;
-  hm_cfg_t issue_cfg;
   corr_t corr_late;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic order_valid;
-  logic [SlotWidth-1:0] order_head;
   logic order_pop;
-  logic order_ready;
+  logic order_room;
   logic corr_queue_valid;
   logic [SlotWidth-1:0] corr_queue_head;
   logic corr_queue_ready;
@@ -184,42 +127,6 @@ module hm_eq_slots
   logic [SlotWidth-1:0] corr_late_slot;
   logic signed [ScaleWidth-1:0] scaled_re;
   logic signed [ScaleWidth-1:0] scaled_im;
-
-  logic cut_hit;
-  logic [CutWidth-1:0] cut_index;
-  logic cut_free_found;
-  logic [CutWidth-1:0] cut_free_index;
-  logic cut_spare_found;
-  logic [CutWidth-1:0] cut_spare_index;
-  logic cut_closed;
-  logic cut_take;
-  cut_entry_t cut_new;
-
-  issue_state_e issue_state_q;
-  logic [SlotWidth-1:0] issue_slot_q;
-  logic signed [KWidth-1:0] issue_k_q;
-  logic signed [KWidth-1:0] issue_half;
-  logic issue_pilot;
-  logic drop_release;
-  logic start_slot;
-  logic start_abort;
-  logic issue_data;
-  logic issue_end;
-  logic abort_found;
-  logic [CutWidth-1:0] abort_index;
-
-  logic tok_valid_q;
-  logic tok_header_q;
-  logic tok_data_q;
-  logic tok_skip_q;
-  logic tok_end_q;
-  logic tok_abort_q;
-  logic [SlotWidth-1:0] tok_slot_q;
-  logic signed [KWidth-1:0] tok_k_q;
-  logic [AddrWidth-1:0] raddr_q;
-  hm_rec_header_t abort_hdr_q;
-  logic abort_replay_q;
-  logic [HmSlotWidth-1:0] abort_slot_q;
 
   // Find the lowest free slot
   always_comb begin
@@ -238,119 +145,6 @@ module hm_eq_slots
 
   assign alloc = frame_valid_i && frame_desc_i.kind == HmFrameData;
 
-  // Discard check against the table and a cut in the same cycle
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic cut_drops(input cut_entry_t entry,
-                                     input logic [HmBurstIdWidth-1:0] burst,
-                                     input logic [HmSymIdxWidth-1:0] symbol);
-    return entry.valid && entry.burst_id == burst &&
-        (entry.none_valid || symbol > entry.last_valid);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    cut_new = '{
-        valid: 1'b1,
-        pending: 1'b1,
-        satisfied: 1'b0,
-        replay: cut_i.replay,
-        burst_id: cut_i.burst_id,
-        none_valid: cut_i.none_valid,
-        last_valid: cut_i.none_valid ? '0 : cut_i.last_valid,
-        cfg_slot: active_slot_i,
-        fallback: 1'b0
-    };
-    for (int c = 1; c >= 0; c--) begin
-      if (seen_q[c].valid && seen_q[c].burst_id == cut_i.burst_id) begin
-        cut_new.cfg_slot = seen_q[c].cfg_slot;
-        cut_new.fallback = seen_q[c].fallback;
-      end
-    end
-    for (int unsigned c = 0; c < 2; c++) begin
-      if (cut_i.none_valid || (issued_q[c].valid && issued_q[c].burst_id == cut_i.burst_id &&
-                               issued_q[c].symbol >= cut_i.last_valid)) begin
-        cut_new.satisfied = 1'b1;
-      end
-    end
-    if (issue_end && meta_q[issue_slot_q].burst_id == cut_i.burst_id &&
-        meta_q[issue_slot_q].symbol >= cut_i.last_valid) begin
-      cut_new.satisfied = 1'b1;
-    end
-  end
-
-  // Ignore a cut that comes after the burst's final record has left
-  always_comb begin
-    cut_closed = 1'b0;
-    for (int unsigned c = 0; c < 2; c++) begin
-      if (done_q[c].valid && done_q[c].burst_id == cut_i.burst_id) begin
-        cut_closed = 1'b1;
-      end
-    end
-    if (done_i && done_burst_i == cut_i.burst_id) begin
-      cut_closed = 1'b1;
-    end
-  end
-
-  assign cut_take = cut_valid_i && !cut_closed;
-
-  always_comb begin
-    frame_discard = cut_take && cut_drops(cut_new, frame_desc_i.burst_id, frame_desc_i.symbol);
-    for (int unsigned c = 0; c < NumCuts; c++) begin
-      if (cut_drops(cut_q[c], frame_desc_i.burst_id, frame_desc_i.symbol)) begin
-        frame_discard = 1'b1;
-      end
-    end
-  end
-
-  assign alloc_discard_o = frame_discard;
-
-  // Cut lookup for the bank release in the intake
-  always_comb begin
-    query_hit_o  = 1'b0;
-    query_none_o = 1'b0;
-    query_last_o = '0;
-    for (int c = NumCuts - 1; c >= 0; c--) begin
-      if (cut_q[c].valid && cut_q[c].burst_id == query_burst_i) begin
-        query_hit_o  = 1'b1;
-        query_none_o = cut_q[c].none_valid;
-        query_last_o = cut_q[c].last_valid;
-      end
-    end
-  end
-
-  // Table entry for a new cut
-  always_comb begin
-    cut_hit = 1'b0;
-    cut_index = '0;
-    cut_free_found = 1'b0;
-    cut_free_index = '0;
-    for (int c = NumCuts - 1; c >= 0; c--) begin
-      if (cut_q[c].valid && cut_q[c].burst_id == cut_i.burst_id) begin
-        cut_hit   = 1'b1;
-        cut_index = CutWidth'(c);
-      end
-      if (!cut_q[c].valid) begin
-        cut_free_found = 1'b1;
-        cut_free_index = CutWidth'(c);
-      end
-    end
-    if (!cut_hit) begin
-      cut_index = cut_free_found ? cut_free_index : cut_spare_index;
-    end
-  end
-
-  // Replace the oldest finished entry, starting the search at the victim pointer
-  always_comb begin
-    cut_spare_found = 1'b0;
-    cut_spare_index = victim_q;
-    for (int offset = NumCuts - 1; offset >= 0; offset--) begin
-      if (!cut_q[(32'(victim_q)+offset)%NumCuts].pending) begin
-        cut_spare_found = 1'b1;
-        cut_spare_index = CutWidth'((32'(victim_q) + offset) % NumCuts);
-      end
-    end
-  end
-
   // Order of readout and of the corrections owed
   hm_fifo #(
       .T    (logic [SlotWidth-1:0]),
@@ -359,11 +153,11 @@ module hm_eq_slots
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (alloc),
-      .in_ready_o (order_ready),
+      .in_ready_o (order_room),
       .in_data_i  (alloc_slot_o),
-      .out_valid_o(order_valid),
+      .out_valid_o(order_valid_o),
       .out_ready_i(order_pop),
-      .out_data_o (order_head),
+      .out_data_o (order_head_o),
       .count_o    (order_count)
   );
 
@@ -427,149 +221,27 @@ module hm_eq_slots
       .q_o  ({corr_late_slot, corr_late})
   );
 
-  // Readout issue
-  assign issue_cfg  = cfg_slots_i[meta_q[issue_slot_q].cfg_slot];
-  assign issue_half = KWidth'(issue_cfg.occ_half);
+  // Head of the readout order for the issue
+  assign order_pop = drop_release_i || start_slot_i;
+  assign order_ready_o = state_q[order_head_o] == SlotReady;
+  assign order_drop_o = state_q[order_head_o] == SlotDrop;
+  assign order_cfg_slot_o = meta_q[order_head_o].cfg_slot;
+  assign issue_cfg_slot_o = meta_q[issue_slot_i].cfg_slot;
+  assign issue_burst_o = meta_q[issue_slot_i].burst_id;
+  assign issue_symbol_o = meta_q[issue_slot_i].symbol;
+  assign issue_replay_o = meta_q[issue_slot_i].replay;
 
+  assign tok_cpe_re_o = corr_q[tok_slot_i].cpe_re;
+  assign tok_cpe_im_o = corr_q[tok_slot_i].cpe_im;
+  assign tok_slope_o = corr_q[tok_slot_i].slope;
+
+  // Slots that a cut in this cycle discards, also one whose record is being read
   always_comb begin
-    issue_pilot = 1'b0;
-    for (int unsigned p = 0; p < HmMaxPilotPairs; p++) begin
-      if (p < 32'(issue_cfg.pilot_pairs) && (issue_k_q == KWidth'($signed(
-              issue_cfg.pilot_bin[p]
-          )) || issue_k_q == KWidth'($signed(
-              issue_cfg.pilot_bin[p]
-          )) + 1)) begin
-        issue_pilot = 1'b1;
-      end
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      cut_hits[s] = cut_take_i && state_q[s] != SlotFree && meta_q[s].burst_id == cut_i.burst_id &&
+          (cut_i.none_valid || meta_q[s].symbol > cut_i.last_valid);
     end
   end
-
-  always_comb begin
-    abort_found = 1'b0;
-    abort_index = '0;
-    for (int c = NumCuts - 1; c >= 0; c--) begin
-      if (cut_q[c].valid && cut_q[c].pending && cut_q[c].satisfied) begin
-        abort_found = 1'b1;
-        abort_index = CutWidth'(c);
-      end
-    end
-  end
-
-  always_comb begin
-    drop_release = 1'b0;
-    start_slot = 1'b0;
-    start_abort = 1'b0;
-    issue_data = 1'b0;
-    issue_end = 1'b0;
-    unique case (issue_state_q)
-      IssueIdle: begin
-        if (abort_found && !abort_busy_i && !(tok_valid_q && tok_abort_q) && space_i) begin
-          start_abort = 1'b1;
-        end else if (order_valid && state_q[order_head] == SlotDrop) begin
-          drop_release = 1'b1;
-        end else if (order_valid && state_q[order_head] == SlotReady && space_i) begin
-          start_slot = 1'b1;
-        end
-      end
-      IssueBody: begin
-        issue_data = space_i;
-      end
-      IssueEnd: begin
-        issue_end = space_i;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  assign order_pop = drop_release || start_slot;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_state_q <= IssueIdle;
-      issue_slot_q  <= '0;
-      issue_k_q     <= '0;
-    end else begin
-      unique case (issue_state_q)
-        IssueIdle: begin
-          if (start_slot) begin
-            issue_state_q <= IssueBody;
-            issue_slot_q  <= order_head;
-            issue_k_q     <= -KWidth'(cfg_slots_i[meta_q[order_head].cfg_slot].occ_half);
-          end
-        end
-        IssueBody: begin
-          if (issue_data) begin
-            issue_k_q <= issue_k_q + 1'b1;
-            if (issue_k_q == issue_half) begin
-              issue_state_q <= IssueEnd;
-            end
-          end
-        end
-        IssueEnd: begin
-          if (issue_end) begin
-            issue_state_q <= IssueIdle;
-          end
-        end
-        default: begin
-          issue_state_q <= IssueIdle;
-        end
-      endcase
-    end
-  end
-
-  // Token register
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tok_valid_q <= 1'b0;
-    end else begin
-      tok_valid_q <= start_slot || start_abort || issue_data || issue_end;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    tok_header_q <= start_slot;
-    tok_data_q   <= issue_data;
-    tok_skip_q   <= issue_k_q == '0 || issue_pilot;
-    tok_end_q    <= issue_end;
-    tok_abort_q  <= start_abort;
-    tok_slot_q   <= start_slot ? order_head : issue_slot_q;
-    tok_k_q      <= issue_k_q;
-    raddr_q      <= {issue_slot_q, NMaxLog2'(issue_k_q) & NMaxLog2'((2 ** issue_cfg.fft_log2) - 1)};
-    if (start_abort) begin
-      abort_hdr_q <= '{
-          burst_id: cut_q[abort_index].burst_id,
-          symbol: cut_q[abort_index].last_valid,
-          tag: cfg_slots_i[cut_q[abort_index].cfg_slot].tag,
-          snr: '0,
-          flags: '{
-              first: cut_q[abort_index].none_valid,
-              last: 1'b1,
-              aborted: 1'b1,
-              fallback: cut_q[abort_index].fallback,
-              ant_drop: 1'b0
-          }
-      };
-      abort_replay_q <= cut_q[abort_index].replay;
-      abort_slot_q <= cut_q[abort_index].cfg_slot;
-    end
-  end
-
-  assign tok_valid_o = tok_valid_q;
-  assign tok_header_o = tok_header_q;
-  assign tok_data_o = tok_data_q;
-  assign tok_skip_o = tok_skip_q;
-  assign tok_end_o = tok_end_q;
-  assign tok_abort_o = tok_abort_q;
-  assign tok_slot_o = tok_slot_q;
-  assign tok_k_o = tok_k_q;
-  assign tok_cpe_re_o = corr_q[tok_slot_q].cpe_re;
-  assign tok_cpe_im_o = corr_q[tok_slot_q].cpe_im;
-  assign tok_slope_o = corr_q[tok_slot_q].slope;
-  assign tok_abort_hdr_o = abort_hdr_q;
-  assign tok_abort_replay_o = abort_replay_q;
-  assign tok_abort_slot_o = abort_slot_q;
-  assign ram_raddr_o = raddr_q;
 
   // Slot states
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -584,7 +256,7 @@ module hm_eq_slots
           SlotFree: begin
             if (alloc && alloc_slot_o == SlotWidth'(s)) begin
               state_q[s]   <= SlotFill;
-              discard_q[s] <= frame_discard || alloc_no_bank_i;
+              discard_q[s] <= alloc_discard_i || alloc_no_bank_i;
             end
           end
           SlotFill: begin
@@ -598,7 +270,7 @@ module hm_eq_slots
             end
           end
           SlotReady: begin
-            if (start_slot && order_head == SlotWidth'(s)) begin
+            if (start_slot_i && order_head_o == SlotWidth'(s)) begin
               state_q[s] <= SlotRead;
             end else if (discard_q[s]) begin
               state_q[s] <= SlotDrop;
@@ -610,7 +282,7 @@ module hm_eq_slots
             end
           end
           SlotDrop: begin
-            if (drop_release && order_head == SlotWidth'(s)) begin
+            if (drop_release_i && order_head_o == SlotWidth'(s)) begin
               state_q[s] <= SlotFree;
             end
           end
@@ -619,10 +291,7 @@ module hm_eq_slots
           end
         endcase
 
-        // Discard frames beyond a cut, also a slot whose record is being read
-        if (cut_take && state_q[s] != SlotFree && cut_drops(
-                cut_new, meta_q[s].burst_id, meta_q[s].symbol
-            )) begin
+        if (cut_hits[s]) begin
           discard_q[s] <= 1'b1;
         end
       end
@@ -657,87 +326,12 @@ module hm_eq_slots
     end
   end
 
-  // Cut table, last descriptors seen and last records issued
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned c = 0; c < NumCuts; c++) begin
-        cut_q[c] <= '0;
-      end
-      for (int unsigned c = 0; c < 2; c++) begin
-        seen_q[c]   <= '0;
-        issued_q[c] <= '0;
-        done_q[c]   <= '0;
-      end
-      victim_q <= '0;
-    end else begin
-      // Retire an entry when its burst id comes back as a new live burst
-      if (frame_valid_i && frame_desc_i.kind == HmFrameCes1 && !frame_desc_i.replay) begin
-        for (int unsigned c = 0; c < NumCuts; c++) begin
-          if (cut_q[c].burst_id == frame_desc_i.burst_id && !cut_q[c].pending) begin
-            cut_q[c].valid <= 1'b0;
-          end
-        end
-      end
-
-      // Mark aborts whose last valid record has been issued
-      if (issue_end) begin
-        for (int unsigned c = 0; c < NumCuts; c++) begin
-          if (cut_q[c].valid && cut_q[c].burst_id == meta_q[issue_slot_q].burst_id &&
-              meta_q[issue_slot_q].symbol >= cut_q[c].last_valid) begin
-            cut_q[c].satisfied <= 1'b1;
-          end
-        end
-        issued_q[meta_q[issue_slot_q].replay] <= '{
-            valid: 1'b1,
-            burst_id: meta_q[issue_slot_q].burst_id,
-            symbol: meta_q[issue_slot_q].symbol
-        };
-      end
-
-      if (start_abort) begin
-        cut_q[abort_index].pending <= 1'b0;
-      end
-
-      if (cut_take) begin
-        cut_q[cut_index] <= cut_new;
-        if (!cut_hit && !cut_free_found) begin
-          victim_q <= (32'(cut_spare_index) == NumCuts - 1) ? '0 : cut_spare_index + 1'b1;
-        end
-      end
-
-      // Forget a finished burst once its id is reused
-      for (int unsigned c = 0; c < 2; c++) begin
-        if (frame_valid_i && frame_desc_i.burst_id == done_q[c].burst_id) begin
-          done_q[c].valid <= 1'b0;
-        end
-      end
-
-      if (done_i) begin
-        done_q[done_replay_i] <= '{
-            valid: 1'b1,
-            burst_id: done_burst_i,
-            cfg_slot: '0,
-            fallback: 1'b0
-        };
-      end
-
-      if (frame_valid_i) begin
-        seen_q[frame_desc_i.replay] <= '{
-            valid: 1'b1,
-            burst_id: frame_desc_i.burst_id,
-            cfg_slot: frame_desc_i.slot,
-            fallback: frame_desc_i.fallback
-        };
-      end
-    end
-  end
-
   // Credits, one pulse per freed slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credits_q <= '0;
     end else begin
-      credits_q <= credits_q + CreditWidth'(ces_credit_i) + CreditWidth'(drop_release) +
+      credits_q <= credits_q + CreditWidth'(ces_credit_i) + CreditWidth'(drop_release_i) +
           CreditWidth'(release_i) - CreditWidth'(credits_q != '0);
     end
   end
@@ -779,14 +373,6 @@ module hm_eq_slots
   assign checks_off = !rst_ni || $time == 0;
 
   logic [CreditWidth:0] held_credits;
-  logic [CutWidth:0] pending_count;
-  always_comb begin
-    pending_count = '0;
-    for (int unsigned c = 0; c < NumCuts; c++) begin
-      pending_count = pending_count + (CutWidth + 1)'(cut_q[c].pending);
-    end
-  end
-
   always_comb begin
     held_credits = (CreditWidth + 1)'(credits_q);
     for (int unsigned s = 0; s < NumSlots; s++) begin
@@ -797,7 +383,7 @@ module hm_eq_slots
   // Every data frame finds a free slot, and the queues never overflow
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
-      alloc |-> alloc_found && order_ready);
+      alloc |-> alloc_found && order_room);
   a_corr_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       corr_valid_i |-> corr_queue_valid);
@@ -830,12 +416,6 @@ module hm_eq_slots
   a_correction_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       corr_late_valid |-> state_q[corr_late_slot] == SlotWait);
-  a_cut_pending_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
-      cut_take && !cut_hit && !cut_free_found |-> cut_spare_found);
-  a_cut_pending_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
-      32'(pending_count) <= MaxPending);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

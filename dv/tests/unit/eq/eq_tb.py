@@ -516,6 +516,57 @@ async def aborts_back_to_back(dut):
 
 
 @cocotb.test()
+async def open_burst_limit_aborts(dut):
+    """Eight bursts cut with the output held, twice over: every abort record leaves once, in its own burst."""
+    rng = random.Random(45)
+    bench = Bench(dut, rng)
+    await bench.start()
+    open_limit = 8
+    for round_index, first in enumerate((20, 40)):
+        bench.ready_rate = 0.0
+        bursts = list(range(first, first + open_limit))
+        for burst in bursts:
+            await send_cut(bench, burst, 0, 1)
+            for _ in range(rng.randint(0, 3)):
+                await FallingEdge(dut.clk_i)
+        for _ in range(300):
+            await FallingEdge(dut.clk_i)
+        assert len(bench.records) == round_index * open_limit, "a record left while the output was held"
+        dut._log.info("round %d: %d cuts pending behind the held output", round_index, open_limit)
+        bench.ready_rate = 1.0
+        for _ in range(2000):
+            await FallingEdge(dut.clk_i)
+            if len(bench.records) == (round_index + 1) * open_limit:
+                break
+        for _ in range(50):
+            await FallingEdge(dut.clk_i)
+        got = sorted((r["burst"], r["abort"], r["first"], len(r["beats"]))
+                     for r in bench.records[round_index * open_limit:])
+        assert got == [(b, 1, 1, 0) for b in bursts], got
+        dut._log.info("round %d: %d abort records left, one per burst", round_index, open_limit)
+    assert sorted(d["burst"] for d in bench.done) == list(range(20, 28)) + list(range(40, 48)), bench.done
+
+    # Run a whole burst past the table of finished cuts
+    bench.records = []
+    bench.pilot_frames = []
+    bench.set_bank(1, make_channel(rng, bench.n, [8000] * ANTENNAS), [(12 << 11) | 1000] * ANTENNAS)
+    await Timer(1000, unit="ns")
+    symbols = 3
+    full = (1 << ANTENNAS) - 1
+    masks = [full] * symbols
+    cpes = [(16384, 0)] * symbols
+    slopes = [0] * symbols
+    exps = [(1, 1, 1, 1)] * symbols
+    frames = await run_burst(bench, symbols, masks, cpes, slopes, exps)
+    for _ in range(4000):
+        await FallingEdge(dut.clk_i)
+        if len(bench.records) == symbols and bench.credits == 3:
+            break
+    check_records(bench, frames, masks, cpes, slopes, exps, symbols)
+    dut._log.info("a later burst of %d symbols passed the table of finished cuts untouched", symbols)
+
+
+@cocotb.test()
 async def ces_credit(dut):
     """A channel-estimation frame passes and returns its credit."""
     rng = random.Random(2)
