@@ -117,8 +117,10 @@ class BurstResult:
 class Receiver:
     """Ideal receiver: same algorithms as the design, no quantization."""
 
-    def __init__(self, cfg, advance=4, track=True, use_slope=False, detect_threshold=0.5):
+    def __init__(self, cfg, advance=4, track=True, use_slope=False, detect_threshold=0.5, landing=None, loop=None):
         self.cfg = cfg
+        self.landing = landing
+        self.loop = loop or mean_difference
         self.n_fft = airif.fft_size(cfg)
         self.cp = cfg["cp_len"]
         self.advance = advance
@@ -141,10 +143,14 @@ class Receiver:
         rotation = np.exp(-1j * (phase + 2 * np.pi * freq * t / self.n_fft))
         return np.array([np.fft.fft(x[first : first + self.n_fft] * rotation)[self.bins] for x in rx])
 
-    def run(self, rx, start=None, epsilon=None):
-        """Receive the burst in `rx`; timing and offset are estimated unless given."""
+    def run(self, rx, start=None, epsilon=None, coarse=None):
+        """Receive the burst in `rx`; timing and offset are estimated unless given.
+
+        A `coarse` start replaces the detector and leaves acquisition and the fine estimate to run.
+        """
         n_fft, cp = self.n_fft, self.cp
-        coarse = coarse_start(rx, n_fft, self.detect_threshold) if start is None else start
+        if coarse is None:
+            coarse = coarse_start(rx, n_fft, self.detect_threshold) if start is None else start
         if coarse is None:
             return None
         if start is None:
@@ -181,18 +187,24 @@ class Receiver:
 
         # Combine, track and demap every data symbol
         weight = np.sum(np.abs(chan) ** 2 / noise[:, None], axis=0)
+        result.weight = weight
         polarity = airif.pilot_polarity(self.cfg["num_symbols"])
         period = self.cfg["track_period"]
-        estimates = []
-        previous = None
+        history = []
+        pending = {}
         slopes = []
         for d in range(self.cfg["num_symbols"]):
+            # Land an update at its own data frame, or at once without a landing delay
+            if d in pending:
+                freq = pending.pop(d)
             symbol_start = start + 2 * n_fft + (d + 2) * (n_fft + cp)
             used_freq = freq
             y = frame(symbol_start)
             z = np.sum(np.conj(chan) * y / noise[:, None], axis=0) / weight
-            pilots = polarity[d] * (z[self.pilot_lower] - z[self.pilot_upper]) / 2
+            lower, upper = z[self.pilot_lower], z[self.pilot_upper]
+            pilots = polarity[d] * (lower - upper) / 2
             cpe = np.angle(np.sum(pilots))
+            pair = np.clip(np.real((lower + upper) / (lower - upper)), -1.0, 1.0)
             z = z * np.exp(-1j * cpe)
             if self.use_slope:
                 phases = np.angle(pilots * np.exp(-1j * cpe))
@@ -203,18 +215,38 @@ class Receiver:
                 else:
                     slope = slopes[-1]
                 z = z * np.exp(-1j * slope * self.occ)
-            if self.track and previous is not None:
-                step = np.angle(np.exp(1j * (cpe - previous[0])))
-                estimates.append(previous[1] + step * n_fft / (2 * np.pi * (n_fft + cp)))
-                if (d + 1) % period == 0 and estimates:
-                    freq = float(np.mean(estimates))
-                    estimates = []
-            previous = (cpe, used_freq)
+            history.append(Measure(cpe=cpe, freq=used_freq, pair=float(np.mean(pair))))
+
+            # Close the estimation period and schedule its update
+            if self.track and (d + 1) % period == 0:
+                estimate = self.loop(history[d + 1 - period : d + 1], n_fft, cp)
+                if self.landing is None:
+                    freq = estimate
+                elif d + self.landing < self.cfg["num_symbols"]:
+                    pending[d + self.landing] = estimate
             points = z[self.data]
             rel = weight[self.data]
             llr = max_log_llr(points, rel, self.cfg["modulation"])
             result.symbols.append(SymbolResult(symbol=d, points=points, reliability=rel, llr=llr, cpe=cpe, freq=used_freq))
         return result
+
+
+@dataclass
+class Measure:
+    """What the tracker keeps of one data symbol."""
+
+    cpe: float
+    freq: float
+    pair: float
+
+
+def mean_difference(measures, n_fft, cp):
+    """Full offset from the mean of the period's phase differences, each referred to its own word."""
+    estimates = []
+    for first, second in zip(measures, measures[1:]):
+        step = np.angle(np.exp(1j * (second.cpe - first.cpe)))
+        estimates.append(first.freq + step * n_fft / (2 * np.pi * (n_fft + cp)))
+    return float(np.mean(estimates))
 
 
 def smooth_rows(values, span):
