@@ -117,10 +117,11 @@ class BurstResult:
 class Receiver:
     """Ideal receiver: same algorithms as the design, no quantization."""
 
-    def __init__(self, cfg, advance=4, track=True, use_slope=False, detect_threshold=0.5, landing=None, loop=None):
+    def __init__(self, cfg, advance=4, track=True, use_slope=False, detect_threshold=0.5, landing=None, loop=None, spec=False):
         self.cfg = cfg
         self.landing = landing
         self.loop = loop or mean_difference
+        self.spec = spec
         self.n_fft = airif.fft_size(cfg)
         self.cp = cfg["cp_len"]
         self.advance = advance
@@ -193,10 +194,12 @@ class Receiver:
         history = []
         pending = {}
         slopes = []
+        loop = OffsetLoop(epsilon, n_fft, cp)
+        slope_filter = SlopeFilter()
         for d in range(self.cfg["num_symbols"]):
             # Land an update at its own data frame, or at once without a landing delay
             if d in pending:
-                freq = pending.pop(d)
+                freq = freq + pending.pop(d) if self.spec else pending.pop(d)
             symbol_start = start + 2 * n_fft + (d + 2) * (n_fft + cp)
             used_freq = freq
             y = frame(symbol_start)
@@ -206,7 +209,10 @@ class Receiver:
             cpe = np.angle(np.sum(pilots))
             pair = np.clip(np.real((lower + upper) / (lower - upper)), -1.0, 1.0)
             z = z * np.exp(-1j * cpe)
-            if self.use_slope:
+            if self.spec:
+                slope = slope_filter.step(pair_slope(pilots, cpe, self.pilot_k))
+                z = z * np.exp(-2j * np.pi * slope * self.occ)
+            elif self.use_slope:
                 phases = np.angle(pilots * np.exp(-1j * cpe))
                 slopes.append(np.polyfit(self.pilot_k, phases, 1)[0])
                 if len(slopes) >= 2:
@@ -215,10 +221,14 @@ class Receiver:
                 else:
                     slope = slopes[-1]
                 z = z * np.exp(-1j * slope * self.occ)
-            history.append(Measure(cpe=cpe, freq=used_freq, pair=float(np.mean(pair))))
+            history.append(Measure(cpe=cpe, freq=used_freq, pair=float(np.mean(pair)), pairs=len(pair)))
 
             # Close the estimation period and schedule its update
-            if self.track and (d + 1) % period == 0:
+            if self.track and self.spec and (d + 1) % period == 0:
+                delta = loop.update(history[d + 1 - period : d + 1])
+                if d + self.landing < self.cfg["num_symbols"]:
+                    pending[d + self.landing] = pending.get(d + self.landing, 0.0) + delta
+            elif self.track and (d + 1) % period == 0:
                 estimate = self.loop(history[d + 1 - period : d + 1], n_fft, cp)
                 if self.landing is None:
                     freq = estimate
@@ -238,6 +248,63 @@ class Measure:
     cpe: float
     freq: float
     pair: float
+    pairs: int = 1
+
+
+class OffsetLoop:
+    """Residual-offset loop of the pilot tracker in float, offsets in subcarriers."""
+
+    def __init__(self, freq, n_fft, cp):
+        self.commanded = freq
+        self.n_fft = n_fft
+        self.length = n_fft + cp
+
+    def update(self, measures):
+        """Delta of the frequency word that one estimation period sends."""
+        n_fft, length = self.n_fft, self.length
+        reference = measures[0].freq
+        total = 0.0
+        for prev, this in zip(measures, measures[1:]):
+            rotation = (
+                this.cpe - prev.cpe
+                + np.pi * (this.freq - prev.freq) * (n_fft - 1) / n_fft
+                + 2 * np.pi * (prev.freq - reference) * length / n_fft
+            )
+            total += np.angle(np.exp(1j * rotation))
+        nu_theta = total / ((len(measures) - 1) * length) * n_fft / (2 * np.pi)
+        nu_pair = -sum(m.pair * m.pairs for m in measures) / sum(m.pairs for m in measures)
+        branch = n_fft / length
+        k = int(np.clip(np.floor((nu_pair - nu_theta) / branch + 0.5), -2, 2))
+        estimate = reference + nu_theta + k * branch
+        delta = (estimate - self.commanded) / 2
+        self.commanded += delta
+        return delta
+
+
+class SlopeFilter:
+    """Alpha-beta line fit of the pair-phase slope, growing memory over the first 64 frames."""
+
+    def __init__(self):
+        self.state = 0.0
+        self.growth = 0.0
+        self.frames = 0
+
+    def step(self, measured):
+        self.frames = min(self.frames + 1, 64)
+        h = self.frames
+        predicted = self.state + self.growth
+        error = measured - predicted
+        self.state = predicted + 2 * (2 * h + 1) / ((h + 1) * (h + 2)) * error
+        self.growth = self.growth + 6 / ((h + 1) * (h + 2)) * error
+        return self.state
+
+
+def pair_slope(pilots, cpe, centres):
+    """Least-squares slope of the pair phases about the common phase, in turns per subcarrier."""
+    phases = np.angle(pilots * np.exp(-1j * cpe)) / (2 * np.pi)
+    if len(phases) < 2:
+        return 0.0
+    return float(np.polyfit(centres, phases, 1)[0])
 
 
 def mean_difference(measures, n_fft, cp):

@@ -21,7 +21,11 @@ def cos_sin(phase):
 
 
 class Context:
-    """One derotator context (live or replay)."""
+    """One derotator context (live or replay).
+
+    An update with a landing symbol applies at the data frame of that symbol;
+    one without applies at the next frame.
+    """
 
     def __init__(self):
         self.loaded = False
@@ -29,24 +33,28 @@ class Context:
         self.phase = 0
         self.time = 0
         self.burst_id = None
-        self.pending = 0
+        self.pending = []
 
-    def update(self, burst_id, delta):
+    def update(self, burst_id, delta, symbol=None):
         if self.loaded and burst_id == self.burst_id:
-            self.pending = (self.pending + delta) & PHASE_MASK
+            self.pending.append((symbol, delta))
 
-    def frame(self, kind_ces1, burst_id, freq, first_time):
-        """Start phase and word of a frame whose first useful sample is `first_time`."""
+    def frame(self, kind_ces1, burst_id, freq, first_time, symbol=None):
+        """Start phase and word of a frame whose first useful sample is `first_time`.
+
+        `symbol` is the data-symbol index of a data frame and None for the channel-estimation frames.
+        """
         if kind_ces1 or not self.loaded or burst_id != self.burst_id:
             self.loaded = True
             self.freq = freq & PHASE_MASK
             self.burst_id = burst_id
-            self.pending = 0
+            self.pending = []
             start = 0
         else:
             start = (self.phase + self.freq * ((first_time - self.time) & TIME_MASK)) & PHASE_MASK
-            self.freq = (self.freq + self.pending) & PHASE_MASK
-            self.pending = 0
+            due = [delta for landing, delta in self.pending if landing is None or landing == symbol]
+            self.pending = [(landing, delta) for landing, delta in self.pending if landing is not None and landing != symbol]
+            self.freq = (self.freq + sum(due)) & PHASE_MASK
         self.phase = start
         self.time = first_time & TIME_MASK
         return start, self.freq

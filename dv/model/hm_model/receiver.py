@@ -58,6 +58,7 @@ class BurstTrace:
     victim: "BurstTrace" = None
     chest: chest.Estimate = None
     symbols: list = field(default_factory=list)
+    orders: list = field(default_factory=list)
 
     @property
     def admitted(self):
@@ -287,11 +288,14 @@ class Receiver:
             records.extend(self.back_end(trace, y_re, y_im, antennas))
         return Run(records, traces, alarms, conditioned)
 
-    def frame(self, trace, m, y_re, y_im, antennas, context):
-        """Derotated FFT bins (build antennas x N, natural order), exponents and ant_use of frame m."""
+    def frame(self, trace, m, y_re, y_im, antennas, context, shift=0):
+        """Derotated FFT bins (build antennas x N, natural order), exponents and ant_use of frame m.
+
+        `shift` moves the window by whole samples. The frame's first_time and word are kept in `self.placed`.
+        """
         cfg = trace.cfg
         n_fft = airif.fft_size(cfg)
-        first = frame_first(trace.start, cfg, m)
+        first = frame_first(trace.start, cfg, m) + shift
         request = request_vector(first, cfg)
         use = [a for i, a in enumerate(antennas) if trace.drops[i] is None or trace.drops[i] >= request]
         positions = [antennas.index(a) for a in use]
@@ -304,7 +308,8 @@ class Receiver:
         for column, p in enumerate(positions):
             beats_re[inside, column] = y_re[p][vectors[inside]]
             beats_im[inside, column] = y_im[p][vectors[inside]]
-        start, freq = context.frame(m == 0, trace.burst_id, trace.freq, first)
+        start, freq = context.frame(m == 0, trace.burst_id, trace.freq, first, m - 2 if m >= 2 else None)
+        self.placed = (first, freq)
         d_re, d_im = nco.derotate(beats_re.reshape(-1), beats_im.reshape(-1), len(use), start, freq)
         d_re = d_re.reshape(n_fft, len(use))
         d_im = d_im.reshape(n_fft, len(use))
@@ -335,14 +340,24 @@ class Receiver:
         bins = airif.occupied(cfg) % n_fft
         subcarriers = airif.data_subcarriers(cfg)
         records = []
+        tracker = track.TrackContext()
+        shifts = {}
         for d in range(count):
-            y_bins_re, y_bins_im, exponents, mask = self.frame(trace, d + 2, y_re, y_im, antennas, context)
+            shift = sum(step for landing, step in shifts.items() if landing <= d)
+            y_bins_re, y_bins_im, exponents, mask = self.frame(trace, d + 2, y_re, y_im, antennas, context, shift)
             use = [a for a in range(num) if (mask >> a) & 1]
             z_re, z_im, dd = eq.combine(
                 y_bins_re[:, bins], y_bins_im[:, bins], exponents, bank.h_re, bank.h_im, bank.exponent, weights, use
             )
             x_re, x_im, rel = eq.divide(z_re, z_im, dd)
-            corr = track.correction(x_re[lower], x_im[lower], x_re[upper], x_im[upper], d)
+            first, freq = self.placed
+            tracked = tracker.frame(cfg, trace.burst_id, d, freq, first, x_re[lower], x_im[lower], x_re[upper], x_im[upper])
+            corr = tracked.correction
+            if tracked.update is not None:
+                context.update(trace.burst_id, tracked.update[2], tracked.update[1])
+            if tracked.shift is not None:
+                shifts[tracked.shift[1]] = shifts.get(tracked.shift[1], 0) + (1 if tracked.shift[2] else -1)
+            trace.orders.append((d, tracked.update, tracked.shift))
             out_re, out_im = eq.correct(x_re[data], x_im[data], corr.cpe_cos, corr.cpe_sin, corr.slope, subcarriers)
             llr = demap.llr(out_re, out_im, rel[data], cfg["modulation"])
             trace.symbols.append(SymbolTrace(d, mask, exponents, x_re, x_im, rel, out_re, out_im, corr))

@@ -20,6 +20,7 @@ SNR_SCALE = 771
 LOG_STEPS = 64
 LOG_TABLE = [round(64 * np.log2(1 + (j + 0.5) / 64)) for j in range(LOG_STEPS)]
 POLARITY = airif.prbs(127)
+TIME_MASK_24 = (1 << 24) - 1
 
 
 @dataclass
@@ -86,3 +87,201 @@ def correction(lower_re, lower_im, upper_re, upper_im, symbol):
     delta_power = int(np.sum(d_re * d_re + d_im * d_im))
     sum_power = int(np.sum(s_re * s_re + s_im * s_im))
     return Correction(cpe_cos, cpe_sin, 0, snr_code(delta_power, sum_power), angle)
+
+
+# Residual-offset loop, pilot-pair estimate, slope tracking and window shifts
+
+WORD_MASK = (1 << 32) - 1
+PAIR_ONE = 1 << 14
+SLOPE_HISTORY = 64
+SLOPE_ERROR_BITS = 27
+SLOPE_BITS = 16
+LANDING_SYMBOLS = 3
+
+
+def wrap_int(value, bits):
+    half = 1 << (bits - 1)
+    return ((int(value) + half) & ((1 << bits) - 1)) - half
+
+
+def saturate_int(value, bits):
+    top = (1 << (bits - 1)) - 1
+    return max(-top - 1, min(top, int(value)))
+
+
+def recip16(d):
+    return int(common.recip(int(d), 16))
+
+
+def slope_gains(h):
+    """Alpha-beta gains of frame h since the load, in Q1.16."""
+    a = round(2 * (2 * h + 1) * 65536 / ((h + 1) * (h + 2)))
+    b = round(6 * 65536 / ((h + 1) * (h + 2)))
+    return a, b
+
+
+def pair_estimate(d_re, d_im, s_re, s_im):
+    """Limited opposite-polarity pair estimate f_i in Q1.14 from the pair's difference and sum."""
+    n = s_re * d_re + s_im * d_im
+    e = d_re * d_re + d_im * d_im
+    if e == 0:
+        return 0
+    if abs(n) >= e:
+        return PAIR_ONE if n > 0 else -PAIR_ONE
+    z = 33 - e.bit_length()
+    divisor = (e << z) >> 17
+    m = (n << z) >> 17
+    return max(-PAIR_ONE, min(PAIR_ONE, (m * recip16(divisor)) >> 18))
+
+
+def measured_slope(pairs_x, deltas):
+    """Least-squares slope of the pair phases in 2^-18 turn per subcarrier, sigma_d."""
+    count = len(pairs_x)
+    sx = sum(pairs_x)
+    sxx = sum(x * x for x in pairs_x)
+    sd = sum(deltas)
+    sxd = sum(x * d for x, d in zip(pairs_x, deltas))
+    den = count * sxx - sx * sx
+    num = count * sxd - sx * sd
+    if den == 0:
+        return 0
+    z = 32 - den.bit_length()
+    q = recip16((den << z) >> 16)
+    return saturate_int((num * q + (1 << (44 - z))) >> (45 - z), SLOPE_BITS)
+
+
+@dataclass
+class FrameResult:
+    correction: Correction
+    update: tuple = None
+    shift: tuple = None
+    pair_sum: int = 0
+    measured_slope: int = 0
+
+
+class TrackContext:
+    """Loop, slope and shift state of one hm_track context."""
+
+    def __init__(self, replay=0):
+        self.replay = replay
+        self.loaded = False
+        self.burst_id = None
+
+    def load(self, burst_id, freq):
+        self.loaded = True
+        self.burst_id = burst_id
+        self.period_index = 0
+        self.commanded = freq
+        self.reference = freq
+        self.landed_shifts = 0
+        self.ordered_shifts = 0
+        self.slope_state = 0
+        self.slope_growth = 0
+        self.frames = 0
+        self.phase_sum = 0
+        self.pair_sum = 0
+        self.pair_count = 0
+        self.prev_phase = 0
+        self.prev_freq = freq
+        self.prev_time = 0
+
+    def frame(self, cfg, burst_id, symbol, freq, first_time, lower_re, lower_im, upper_re, upper_im):
+        """Correction, update and shift order of one data frame (pilots as Q3.12 integers)."""
+        n = cfg["fft_log2"]
+        n_fft = 1 << n
+        length = n_fft + cfg["cp_len"]
+        period = cfg["track_period"]
+        freq &= WORD_MASK
+        first_time &= TIME_MASK_24
+        corr = correction(lower_re, lower_im, upper_re, upper_im, symbol)
+        phase = corr.angle & WORD_MASK
+
+        # Load the context, or count the shift this frame carries
+        if not self.loaded or burst_id != self.burst_id or symbol == 0:
+            self.load(burst_id, freq)
+        else:
+            self.landed_shifts += wrap_int(first_time - self.prev_time - length, 24)
+
+        # Pilot-pair estimate and pair phases
+        polarity = 1 - 2 * int(POLARITY[symbol % 127])
+        pair_sum = 0
+        deltas = []
+        phase16 = (phase >> 16) & 0xFFFF
+        xs = []
+        for k, l_re, l_im, u_re, u_im in zip(cfg["pilot_bin"], lower_re, lower_im, upper_re, upper_im):
+            d_re, d_im = int(l_re) - int(u_re), int(l_im) - int(u_im)
+            s_re, s_im = int(l_re) + int(u_re), int(l_im) + int(u_im)
+            pair_sum += pair_estimate(d_re, d_im, s_re, s_im)
+            if d_re == 0 and d_im == 0:
+                angle16 = phase16
+            else:
+                angle = int(common.cordic(polarity * d_re, polarity * d_im, 0, VECTOR_BITS, CORDIC_STAGES, vectoring=True)[2])
+                angle16 = ((angle & WORD_MASK) >> 16) & 0xFFFF
+            deltas.append(wrap_int(angle16 - phase16, 16))
+            xs.append(2 * wrap_int(k, 11) + 1)
+        sigma_d = measured_slope(xs, deltas)
+
+        # Track the slope against the unshifted window
+        quantum = 1 << (18 - n)
+        self.frames = min(self.frames + 1, SLOPE_HISTORY)
+        gain_a, gain_b = slope_gains(self.frames)
+        sigma_u = sigma_d - self.landed_shifts * quantum
+        predicted = wrap_int(self.slope_state + (self.slope_growth >> 8), 32)
+        error = saturate_int(sigma_u * 256 - predicted, SLOPE_ERROR_BITS)
+        self.slope_state = wrap_int(predicted + ((error * gain_a) >> 16), 32)
+        self.slope_growth = wrap_int(self.slope_growth + ((error * gain_b) >> 8), 32)
+        sigma_s = (self.slope_state + 128) >> 8
+        corr.slope = saturate_int(sigma_s + self.landed_shifts * quantum, SLOPE_BITS)
+        result = FrameResult(corr, pair_sum=pair_sum, measured_slope=sigma_d)
+
+        if not self.replay:
+            # Order a window shift once the drift reaches three quarters of a sample
+            drift = sigma_s + self.ordered_shifts * quantum
+            edge = 3 << (16 - n)
+            if drift <= -edge:
+                self.ordered_shifts += 1
+                result.shift = (burst_id, symbol + LANDING_SYMBOLS, 1)
+            elif drift >= edge:
+                self.ordered_shifts -= 1
+                result.shift = (burst_id, symbol + LANDING_SYMBOLS, 0)
+
+            # Accumulate the period's phase differences and pair estimates
+            if self.period_index == 0:
+                self.reference = freq
+                self.phase_sum = 0
+                self.pair_sum = pair_sum
+                self.pair_count = len(xs)
+            else:
+                step_freq = wrap_int(freq - self.prev_freq, 32)
+                rotation = (
+                    phase - self.prev_phase
+                    + ((step_freq * (n_fft - 1)) >> 1)
+                    + wrap_int(self.prev_freq - self.reference, 32) * length
+                )
+                self.phase_sum += wrap_int(rotation, 32)
+                self.pair_sum += pair_sum
+                self.pair_count += len(xs)
+
+            # Close the period with one update
+            if self.period_index == period - 1:
+                result.update = (burst_id, symbol + LANDING_SYMBOLS, self.period_update(n, length, period))
+        self.prev_phase = phase
+        self.prev_freq = freq
+        self.prev_time = first_time
+        self.period_index = (self.period_index + 1) % period if not self.replay else 0
+        return result
+
+    def period_update(self, n, length, period):
+        span = (period - 1) * length
+        zm = 16 - span.bit_length()
+        qm = recip16(span << zm)
+        nu_theta = (self.phase_sum * qm) >> (32 - zm)
+        zp = 16 - self.pair_count.bit_length()
+        qp = recip16(self.pair_count << zp)
+        nu_pair = (-self.pair_sum * qp) >> (14 + n - zp)
+        branch = (period - 1) * qm << zm
+        k = max(-2, min(2, ((nu_pair - nu_theta) * length + (1 << 31)) >> 32))
+        estimate = wrap_int(self.reference + nu_theta + k * branch, 32)
+        delta = wrap_int(estimate - self.commanded, 32) >> 1
+        self.commanded = wrap_int(self.commanded + delta, 32)
+        return delta

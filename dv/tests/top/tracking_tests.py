@@ -9,12 +9,16 @@ from cocotb.triggers import ClockCycles
 import hm_regs
 from hm_env import ExpectedBurst, Testbench
 from hm_model import airif, channel, stimulus
-from hm_monitors import DerotatorMonitor, check_update_periods, track_taps
+from hm_model import float as reference
+from hm_monitors import DerotatorMonitor, check_update_periods, equalized_points, track_taps
 
 BUILD = int(os.environ.get("HM_BUILD", "0"))
 FULL = os.environ.get("HM_FULL") == "1"
 HIGH_SNR_DB = 30.0
 LATENCY_MARGIN = 600
+
+# Data symbols from the end of an estimation period to the frame its update lands on
+LANDING_SYMBOLS = 3
 
 
 def env_int(name, default):
@@ -55,8 +59,9 @@ async def bench(dut, seed, records=False, ports=False, watchdog_cycles=200_000):
     tb.taps = track_taps(dut, records=records)
     if ports:
         tb.taps.watch_ports(tb.num_antennas)
-    cocotb.start_soon(tb.nco.run())
-    cocotb.start_soon(tb.taps.run())
+    if os.environ.get("HM_MONITORS", "1") == "1":
+        cocotb.start_soon(tb.nco.run())
+        cocotb.start_soon(tb.taps.run())
     return tb
 
 
@@ -76,7 +81,7 @@ def check_monitors(tb, bursts):
 
 async def send_bursts(tb, cfg, scenarios, gap=600):
     """Send bursts of one configuration and check every record bit-exactly against the model."""
-    stream = stimulus.burst_stream([cfg] * len(scenarios), scenarios, tb.num_antennas, tb.rng, gap=gap, lead=lead_vectors(cfg))
+    stream = stimulus.burst_stream([cfg] * len(scenarios), scenarios, tb.num_antennas, tb.rng, gap=lead_vectors(cfg), lead=lead_vectors(cfg))
     for placed in stream.bursts:
         tb.scoreboard.expect(ExpectedBurst(cfg, placed.burst))
     count = cfg["num_symbols"] * len(scenarios)
@@ -134,3 +139,132 @@ async def full_load_latency_2048(dut):
             failures.append(f"symbol {d}: {latency} clocks, bound {bound}")
     tb.log.info("R1 latency at N=2048 CP=128: worst %d clocks over %d symbols, bound %d", worst, symbols, bound)
     assert not failures, f"{len(failures)} of {symbols} symbols late, first: {failures[0]}"
+
+
+# Tracking under target 3's conditions
+
+TARGET3_SNR_DB = 30.0
+TARGET3_DRIFT = 0.02
+TARGET3_PHASE_NOISE_DB = -30.0
+TARGET3_BOUND_DB = 0.5
+
+
+def tracking_config(fft_log2, **fields):
+    """64-QAM, 60 data symbols, a prefix of N/4 and M = 4, successive mode."""
+    n_fft = 1 << fft_log2
+    fields.setdefault("num_symbols", 60)
+    fields.setdefault("modulation", airif.QAM64)
+    fields.setdefault("track_period", 4)
+    fields.setdefault("block_mode", 0)
+    return sized_config(fft_log2, n_fft // 4, **fields)
+
+
+def float_receiver(tb, cfg, stream, placed):
+    """Float64 receiver of the specification's algorithms on the same ADC codes, from the true coarse start."""
+    rx = [(np.asarray(stream.re[a], dtype=float) + 1j * np.asarray(stream.im[a], dtype=float)) / 2048.0 for a in range(tb.num_antennas)]
+    rx = [rx[a] for a in airif.antennas(cfg)]
+    return reference.Receiver(cfg, landing=LANDING_SYMBOLS).run(rx, coarse=placed.start)
+
+
+def evm_parts(points, sent):
+    error = float(np.sum(np.abs(points - sent) ** 2))
+    return error, float(np.sum(np.abs(sent) ** 2))
+
+
+async def tracking_run(tb, cfg, scenarios):
+    """Send the bursts with the bit-exact comparison off and wait for every record."""
+    tb.bit_exact = False
+    stream = stimulus.burst_stream([cfg] * len(scenarios), scenarios, tb.num_antennas, tb.rng, lead=lead_vectors(cfg))
+    for placed in stream.bursts:
+        tb.scoreboard.expect(ExpectedBurst(cfg, placed.burst))
+    count = cfg["num_symbols"] * len(scenarios)
+    tb.log.info("sending %d bursts of N=%d CP=%d S=%d M=%d, %d vectors", len(scenarios), airif.fft_size(cfg), cfg["cp_len"], cfg["num_symbols"], cfg["track_period"], stream.length)
+    tb.send(stream.re, stream.im)
+    await tb.drain_inputs()
+    got = await tb.wait_records(count, 4 * symbol_period(cfg) * 12 + 40_000)
+    await ClockCycles(tb.dut.clk, 100)
+    tb.log.info("received %d of %d records, %d bit errors in %d bits", got, count, tb.scoreboard.bit_errors, tb.scoreboard.bits)
+    tb.assert_clean()
+    return stream
+
+
+@cocotb.test()
+async def target3_evm(dut):
+    """Post-equalization EVM of hm_eq's records within 0.5 dB of the float64 model at target 3's conditions."""
+    fft_log2 = env_int("HM_FFT_LOG2", 9)
+    bursts = env_int("HM_BURSTS", 1)
+    tb = await bench(dut, seed=300 + fft_log2, records=True, watchdog_cycles=400_000)
+    cfg = tracking_config(fft_log2, tag=0x30 + fft_log2)
+    status = await hm_regs.configure(tb, cfg)
+    assert status == 0, f"rejected with reason {status}"
+    scenarios = [
+        channel.Scenario(
+            epsilon=stimulus.random_offset(cfg, tb.rng),
+            snr_db=TARGET3_SNR_DB,
+            multipath=True,
+            drift=TARGET3_DRIFT,
+            phase_noise_db=TARGET3_PHASE_NOISE_DB,
+        )
+        for _ in range(bursts)
+    ]
+    stream = await tracking_run(tb, cfg, scenarios)
+    check_monitors(tb, [(b, cfg) for b in range(bursts)])
+
+    # Compare the EVM of the records with the float model's, burst by burst and in total
+    rtl = equalized_points(tb.taps)
+    totals = np.zeros(4)
+    for number, placed in enumerate(stream.bursts):
+        result = float_receiver(tb, cfg, stream, placed)
+        parts = np.zeros(4)
+        early = np.zeros(2)
+        late = np.zeros(2)
+        for d, sym in enumerate(result.symbols):
+            sent = placed.burst.points[d]
+            mine = evm_parts(rtl[(number, d)], sent)
+            ideal = evm_parts(sym.points, sent)
+            parts += (*mine, *ideal)
+            if d < 8:
+                early += (mine[0], ideal[0])
+            elif d >= len(result.symbols) - 8:
+                late += (mine[0], ideal[0])
+        totals += parts
+        tb.log.info(
+            "burst %d: offset %+.3f, RTL EVM %.2f dB, float %.2f dB (first 8 symbols %+.2f dB apart, last 8 %+.2f dB)",
+            number, placed.scenario.epsilon, 10 * np.log10(parts[0] / parts[1]), 10 * np.log10(parts[2] / parts[3]),
+            10 * np.log10(early[0] / early[1]), 10 * np.log10(late[0] / late[1]),
+        )
+    rtl_db = 10 * np.log10(totals[0] / totals[1])
+    float_db = 10 * np.log10(totals[2] / totals[3])
+    tb.log.info("target 3 at N=%d: RTL EVM %.2f dB, float64 model %.2f dB, difference %+.2f dB, bound %.1f dB", airif.fft_size(cfg), rtl_db, float_db, rtl_db - float_db, TARGET3_BOUND_DB)
+    assert abs(rtl_db - float_db) <= TARGET3_BOUND_DB, f"EVM {rtl_db:.2f} dB against the float model's {float_db:.2f} dB"
+
+
+@cocotb.test()
+async def combined_snr(dut):
+    """Record-header SNR at 2% residual offset, N = 128, 30 dB and unequal antenna gains, against ideal MRC."""
+    tb = await bench(dut, seed=81)
+    cfg = tracking_config(7, tag=0x38)
+    status = await hm_regs.configure(tb, cfg)
+    assert status == 0, f"rejected with reason {status}"
+    gains = [0.0, -3.0, -6.0, 2.0][: tb.num_antennas]
+    scenario = channel.Scenario(epsilon=stimulus.random_offset(cfg, tb.rng), snr_db=HIGH_SNR_DB, multipath=True, drift=TARGET3_DRIFT, gains_db=gains)
+    stream = await tracking_run(tb, cfg, [scenario])
+    check_monitors(tb, [(0, cfg)])
+
+    # Ideal combined SNR at the pilots is the harmonic mean of the float model's MRC gain there
+    placed = stream.bursts[0]
+    result = float_receiver(tb, cfg, stream, placed)
+    index = np.concatenate([tracking_pilot_index(cfg, 0), tracking_pilot_index(cfg, 1)])
+    ideal_db = 10 * np.log10(len(index) / np.sum(1.0 / result.weight[index]))
+    codes = [r.header["snr"] for r in tb.decoder.records if not r.header["abort"]]
+    half = len(codes) // 2
+    measured_db = 0.25 * float(np.mean(codes[half:]))
+    tb.log.info("R8: header SNR over symbols %d to %d %.2f dB (first half %.2f dB), ideal MRC at the pilots %.2f dB, error %+.2f dB",
+                half, len(codes) - 1, measured_db, 0.25 * float(np.mean(codes[:half])), ideal_db, measured_db - ideal_db)
+    assert abs(measured_db - ideal_db) <= 0.5, f"header SNR {measured_db:.2f} dB, ideal {ideal_db:.2f} dB"
+
+
+def tracking_pilot_index(cfg, side):
+    """Positions in the occupied band of the lower (side 0) or upper (side 1) pilot subcarriers."""
+    index = {k: i for i, k in enumerate(airif.occupied(cfg))}
+    return np.array([index[pair[side]] for pair in airif.pilot_subcarriers(cfg)])
