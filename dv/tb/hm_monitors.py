@@ -193,7 +193,7 @@ class DerotatorMonitor:
                     f"the continuous phase gives ({int(want_re[i])}, {int(want_im[i])})"
                 )
                 break
-        self.words[(desc["replay"], desc["burst_id"], desc["kind"], desc["symbol"])] = nco.signed_word(frame.freq)
+        self.words[(desc["replay"], desc["burst_id"], desc["kind"], desc["symbol"])] = (nco.signed_word(frame.freq), desc["first_time"])
         self.frames_checked += 1
 
     async def run(self):

@@ -112,6 +112,7 @@ class BurstResult:
     peak: float
     noise_var: np.ndarray = None
     symbols: list = field(default_factory=list)
+    commanded: list = field(default_factory=list)
 
 
 class Receiver:
@@ -226,6 +227,7 @@ class Receiver:
             # Close the estimation period and schedule its update
             if self.track and self.spec and (d + 1) % period == 0:
                 delta = loop.update(history[d + 1 - period : d + 1])
+                result.commanded.append((d, loop.commanded))
                 if d + self.landing < self.cfg["num_symbols"]:
                     pending[d + self.landing] = pending.get(d + self.landing, 0.0) + delta
             elif self.track and (d + 1) % period == 0:

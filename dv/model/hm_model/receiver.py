@@ -26,6 +26,7 @@ class Options:
     idle_lag: int = ingress.IDLE_LAG_CLOCKS
     num_antennas: int = 4
     enabled: bool = True
+    track_loop: bool = True
 
 
 @dataclass
@@ -351,7 +352,10 @@ class Receiver:
             )
             x_re, x_im, rel = eq.divide(z_re, z_im, dd)
             first, freq = self.placed
-            tracked = tracker.frame(cfg, trace.burst_id, d, freq, first, x_re[lower], x_im[lower], x_re[upper], x_im[upper])
+            if self.options.track_loop:
+                tracked = tracker.frame(cfg, trace.burst_id, d, freq, first, x_re[lower], x_im[lower], x_re[upper], x_im[upper])
+            else:
+                tracked = track.FrameResult(track.correction(x_re[lower], x_im[lower], x_re[upper], x_im[upper], d))
             corr = tracked.correction
             if tracked.update is not None:
                 context.update(trace.burst_id, tracked.update[2], tracked.update[1])

@@ -54,7 +54,8 @@ def test_fullcount_latency_2048():
     run_tracking("full_load_latency_2048", 0, "latency_2048", HM_SYMBOLS=30)
 
 
-def test_latency_2048_short():
+@full_only
+def test_fullcount_latency_2048_short():
     run_tracking("full_load_latency_2048", 0, "latency_2048_short", HM_SYMBOLS=6)
 
 
@@ -67,3 +68,20 @@ def test_target3_evm(fft_log2):
 
 def test_combined_snr():
     run_tracking("combined_snr", 0, "combined_snr")
+
+
+def test_update_period():
+    run_tracking("update_period", 0, "update_period")
+
+
+def test_pilot_span_ramp():
+    run_tracking("pilot_span_ramp", 0, "pilot_span_ramp")
+
+
+def test_window_drift_scaled():
+    run_tracking("window_drift", 0, "window_drift_128", HM_FFT_LOG2=7, HM_SYMBOLS=1023, HM_PPM=320)
+
+
+@full_only
+def test_fullcount_window_drift_2048():
+    run_tracking("window_drift", 0, "window_drift_2048", HM_FFT_LOG2=11, HM_SYMBOLS=1023, HM_PPM=20)

@@ -8,7 +8,7 @@ from cocotb.triggers import ClockCycles
 
 import hm_regs
 from hm_env import ExpectedBurst, Testbench
-from hm_model import airif, channel, stimulus
+from hm_model import airif, channel, receiver, stimulus
 from hm_model import float as reference
 from hm_monitors import DerotatorMonitor, check_update_periods, equalized_points, track_taps
 
@@ -55,6 +55,13 @@ async def bench(dut, seed, records=False, ports=False, watchdog_cycles=200_000):
     """Testbench with the derotator monitor and the stream taps running."""
     tb = Testbench(dut, build=BUILD, seed=seed, watchdog_cycles=watchdog_cycles)
     await tb.start()
+
+    # Follow the open-loop tracker while hm_top lacks the window-shift wires of the closed loop
+    tb.track_loop = hasattr(dut.u_top, "window_shift_valid")
+    options = receiver.Options(num_antennas=tb.num_antennas, track_loop=tb.track_loop)
+    evaluate = tb.stream.evaluate
+    tb.stream.evaluate = lambda: evaluate(options)
+    tb.log.info("model with the residual-offset loop %s", "closed" if tb.track_loop else "open, as hm_top has no window-shift wires")
     tb.nco = DerotatorMonitor(dut, tb.log)
     tb.taps = track_taps(dut, records=records)
     if ports:
@@ -159,11 +166,19 @@ def tracking_config(fft_log2, **fields):
     return sized_config(fft_log2, n_fft // 4, **fields)
 
 
-def float_receiver(tb, cfg, stream, placed):
-    """Float64 receiver of the specification's algorithms on the same ADC codes, from the true coarse start."""
+def float_receiver(tb, cfg, stream, burst_id):
+    """Float64 receiver of the specification's algorithms on the same ADC codes.
+
+    It starts from the burst start and frequency word that the design acquired
+    (CES1's descriptor at hm_nco), so both track from the same initial error.
+    """
+    n_fft, cp = airif.fft_size(cfg), cfg["cp_len"]
+    word, first_time = tb.nco.words[(0, burst_id, 0, 0)]
+    start = first_time - 2 * n_fft - cp + 4
     rx = [(np.asarray(stream.re[a], dtype=float) + 1j * np.asarray(stream.im[a], dtype=float)) / 2048.0 for a in range(tb.num_antennas)]
     rx = [rx[a] for a in airif.antennas(cfg)]
-    return reference.Receiver(cfg, landing=LANDING_SYMBOLS).run(rx, coarse=placed.start)
+    model = reference.Receiver(cfg, landing=LANDING_SYMBOLS, spec=True)
+    return model.run(rx, start=start, epsilon=word / 2**32 * n_fft)
 
 
 def evm_parts(points, sent):
@@ -214,7 +229,7 @@ async def target3_evm(dut):
     rtl = equalized_points(tb.taps)
     totals = np.zeros(4)
     for number, placed in enumerate(stream.bursts):
-        result = float_receiver(tb, cfg, stream, placed)
+        result = float_receiver(tb, cfg, stream, number)
         parts = np.zeros(4)
         early = np.zeros(2)
         late = np.zeros(2)
@@ -253,7 +268,7 @@ async def combined_snr(dut):
 
     # Ideal combined SNR at the pilots is the harmonic mean of the float model's MRC gain there
     placed = stream.bursts[0]
-    result = float_receiver(tb, cfg, stream, placed)
+    result = float_receiver(tb, cfg, stream, 0)
     index = np.concatenate([tracking_pilot_index(cfg, 0), tracking_pilot_index(cfg, 1)])
     ideal_db = 10 * np.log10(len(index) / np.sum(1.0 / result.weight[index]))
     codes = [r.header["snr"] for r in tb.decoder.records if not r.header["abort"]]
@@ -268,3 +283,99 @@ def tracking_pilot_index(cfg, side):
     """Positions in the occupied band of the lower (side 0) or upper (side 1) pilot subcarriers."""
     index = {k: i for i, k in enumerate(airif.occupied(cfg))}
     return np.array([index[pair[side]] for pair in airif.pilot_subcarriers(cfg)])
+
+
+@cocotb.test()
+async def update_period(dut):
+    """M = 2, 60 symbols, 2% residual offset, no noise: one update every M symbols, converging as fast as the float model."""
+    tb = await bench(dut, seed=91)
+    cfg = tracking_config(7, track_period=2, tag=0x39)
+    n_fft = airif.fft_size(cfg)
+    scenario = channel.Scenario(epsilon=stimulus.random_offset(cfg, tb.rng), drift=TARGET3_DRIFT)
+    stream = await send_bursts(tb, cfg, [scenario])
+    check_monitors(tb, [(0, cfg)])
+    updates = [(u["symbol"], u["delta"]) for _, u in tb.taps.seen["upd"]]
+    assert updates, "no frequency update was sent"
+
+    # Every update equals the model's
+    trace = tb.stream.run.bursts[0]
+    expected = [(u[1], u[2]) for _, u, _ in trace.orders if u is not None]
+    assert updates == expected, f"updates {updates[:4]}, model {expected[:4]}"
+
+    # Residual of the commanded word after every period, against the float model's
+    truth = scenario.epsilon + TARGET3_DRIFT
+    word, _ = tb.nco.words[(0, 0, 0, 0)]
+    commanded = (word + np.cumsum([delta for _, delta in updates])) / 2**32 * n_fft
+    result = float_receiver(tb, cfg, stream, 0)
+    ideal = np.array([c for _, c in result.commanded])
+    rtl_error = np.abs(commanded[: len(ideal)] - truth)
+    float_error = np.abs(ideal - truth)
+
+    def settled(errors):
+        above = np.nonzero(errors > 0.1 * TARGET3_DRIFT)[0]
+        return 0 if len(above) == 0 else int(above[-1]) + 1
+
+    tb.log.info("residual after each period (subcarriers): RTL %s", np.array2string(rtl_error[:12], precision=4))
+    tb.log.info("                                          float %s", np.array2string(float_error[:12], precision=4))
+    tb.log.info("R9: %d updates for %d periods, settled within 10%% of the drift after %d periods (float model %d), final error %.5f (float %.5f)",
+                len(updates), cfg["num_symbols"] // cfg["track_period"], settled(rtl_error), settled(float_error), rtl_error[-1], float_error[-1])
+    assert settled(rtl_error) <= settled(float_error) + 1, "the loop settles later than the float model"
+    assert rtl_error[-1] <= max(2 * float_error[-1], 1e-3), "final residual above the float model's"
+
+
+@cocotb.test()
+async def pilot_span_ramp(dut):
+    """Two pairs at the minimum legal span, N = 256, 25 dB, no sampling offset: band-edge EVM with the ramp within 0.2 dB of the ramp bypassed."""
+    tb = await bench(dut, seed=101, records=True)
+    half = int(0.4 * 256)
+    pairs = [-(half // 2) - 1, half // 2]
+    cfg = tracking_config(8, pilot_bin=pairs, modulation=airif.QAM16, num_symbols=40, tag=0x3A)
+    assert pairs[-1] + 1 - pairs[0] - half <= 1, "not the minimum span"
+    scenario = channel.Scenario(epsilon=stimulus.random_offset(cfg, tb.rng), snr_db=25.0, multipath=True)
+    stream = await send_bursts(tb, cfg, [scenario])
+    check_monitors(tb, [(0, cfg)])
+
+    # Undo each symbol's ramp at the band edge and compare the EVM both ways
+    points = equalized_points(tb.taps)
+    slopes = {c["symbol"]: c["slope"] for _, c in tb.taps.seen["corr"]}
+    subcarriers = airif.data_subcarriers(cfg)
+    edge = np.abs(subcarriers) >= 0.8 * half
+    applied, bypassed, worst = np.zeros(2), np.zeros(2), 0.0
+    for d in range(cfg["num_symbols"]):
+        sent = stream.bursts[0].burst.points[d][edge]
+        ramp = np.exp(2j * np.pi * slopes[d] * subcarriers[edge] / 2**18)
+        applied += evm_parts(points[(0, d)][edge], sent)
+        bypassed += evm_parts(points[(0, d)][edge] * ramp, sent)
+        worst = max(worst, abs(slopes[d]) * half / 2**18 * 2 * np.pi)
+    difference = 10 * np.log10(applied[0] / applied[1]) - 10 * np.log10(bypassed[0] / bypassed[1])
+    tb.log.info("R10: pairs %s, band-edge EVM %.2f dB with the ramp, %.2f dB without, difference %+.2f dB, largest ramp at the edge %.4f rad",
+                pairs, 10 * np.log10(applied[0] / applied[1]), 10 * np.log10(bypassed[0] / bypassed[1]), difference, worst)
+    assert difference <= 0.2, f"the ramp costs {difference:.2f} dB at the band edge"
+
+
+@cocotb.test()
+async def window_drift(dut):
+    """Sampling clock drift of HM_PPM over HM_SYMBOLS symbols: the window follows it one sample at a time, records bit-exact."""
+    fft_log2 = env_int("HM_FFT_LOG2", 7)
+    n_fft = 1 << fft_log2
+    symbols = env_int("HM_SYMBOLS", 1023)
+    ppm = float(os.environ.get("HM_PPM", "320"))
+    tb = await bench(dut, seed=111, watchdog_cycles=400_000)
+    cfg = sized_config(fft_log2, n_fft // 16, num_symbols=symbols, modulation=airif.QPSK, ant_mask=0x1, tag=0x3B)
+    status = await hm_regs.configure(tb, cfg)
+    assert status == 0, f"rejected with reason {status}"
+    scenario = channel.Scenario(epsilon=stimulus.random_offset(cfg, tb.rng), snr_db=HIGH_SNR_DB, ppm=ppm)
+    await send_bursts(tb, cfg, [scenario])
+    check_monitors(tb, [(0, cfg)])
+
+    # Compare the landed shifts with the drift
+    shifts = tb.taps.seen.get("shift", [])
+    length = n_fft + cfg["cp_len"]
+    drift = ppm * 1e-6 * (2 * n_fft + (symbols + 2) * length)
+    moved = [tb.nco.words[(0, 0, 2, d)][1] - tb.nco.words[(0, 0, 2, 0)][1] - d * length for d in range(symbols)]
+    # A receiver clock that runs fast sees every symbol early, so the window must move earlier
+    lag = [-ppm * 1e-6 * (2 * n_fft + (d + 2) * length + cfg["cp_len"]) - m for d, m in enumerate(moved)]
+    tb.log.info("S3: %.1f samples of drift over %d symbols, %d shift orders, window %d samples moved, largest lag %.2f samples, %d bit errors",
+                drift, symbols, len(shifts), moved[-1], max(np.abs(lag)), tb.scoreboard.bit_errors)
+    assert max(np.abs(lag)) <= 2.0, f"the window lags the symbols by {max(np.abs(lag)):.2f} samples"
+    assert tb.scoreboard.bit_errors == 0, f"{tb.scoreboard.bit_errors} bit errors"
