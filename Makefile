@@ -42,7 +42,7 @@ test:
 
 # Full-count target runs
 test-full:
-	HM_FULL=1 $(PYTEST) -n $(JOBS) --dist loadfile -q -s dv/tests/top -k "target"
+	HM_FULL=1 $(PYTEST) -n $(JOBS) --dist loadfile -q -s dv/tests/top -k "target or fullcount"
 
 # Deliberate test bugs from the mutant table
 mutants:

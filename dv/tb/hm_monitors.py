@@ -363,22 +363,19 @@ def equalized_points(taps):
 def check_update_periods(updates, corrections, burst_id, period, symbols):
     """Errors of the update stream of one burst against one update per period of `period` symbols.
 
-    The period ending at data symbol d sends one update with symbol d + 3 no
-    later than the correction of d. A period whose landing symbol is past the
-    burst may send its update or not.
+    The period ending at data symbol d sends exactly one update with symbol
+    d + 3, also when d + 3 is past the burst, in the clock of the correction
+    of d.
     """
     errors = []
     mine = [(clock, u) for clock, u in updates if u["burst_id"] == burst_id and not u["replay"]]
     corr_clock = {c["symbol"]: clock for clock, c in corrections if c["burst_id"] == burst_id and not c["replay"]}
     expected = [d + 3 for d in range(period - 1, symbols, period)]
-    required = [s for s in expected if s < symbols]
     got = [u["symbol"] for _, u in mine]
-    if got[: len(required)] != required:
-        errors.append(f"burst {burst_id}: update symbols {got[:12]}, expected {required[:12]} for M = {period}")
-    if any(s not in expected for s in got) or len(got) != len(set(got)):
-        errors.append(f"burst {burst_id}: update symbols {got} are not one per period of {period}")
+    if got != expected:
+        errors.append(f"burst {burst_id}: update symbols {got[:12]}, expected {expected[:12]} for M = {period}")
     for clock, u in mine:
         d = u["symbol"] - 3
-        if d in corr_clock and clock > corr_clock[d]:
-            errors.append(f"burst {burst_id}: update for symbol {u['symbol']} at clock {clock}, after the correction of symbol {d} at {corr_clock[d]}")
+        if d in corr_clock and clock != corr_clock[d]:
+            errors.append(f"burst {burst_id}: update for symbol {u['symbol']} at clock {clock}, the correction of symbol {d} at {corr_clock[d]}")
     return errors

@@ -21,20 +21,20 @@ def size_id(build, fft_log2, cp):
     return f"{'large' if build == 0 else 'small'}-N{1 << fft_log2}-CP{cp}"
 
 
-def run_tracking(testcase, build=0, name=None, **env):
-    """Build one build into its own area and run one test of tracking_tests on it."""
+def run_tracking(testcase, build=0, name=None, area="track", **env):
+    """Build one build into the area of its test file and run one test of tracking_tests on it."""
     extra = {"HM_BUILD": str(build), **{key: str(value) for key, value in env.items()}}
     if FULL:
         extra["HM_FULL"] = "1"
     run_cocotb(
-        area=f"track/{'large' if build == 0 else 'small'}",
+        area=f"{area}/{'large' if build == 0 else 'small'}",
         toplevel="hm_tb_top",
         sources=top_sources(build),
         test_module="tracking_tests",
         parameters={"Build": build},
         testcase=testcase,
         extra_env=extra,
-        test_dir=BUILD / "track" / f"run_{name or testcase}",
+        test_dir=BUILD / area / f"run_{name or testcase}",
     )
 
 
@@ -65,23 +65,3 @@ def test_target3_evm(fft_log2):
         pytest.skip("N = 128 and 2048 run in make test-full")
     run_tracking("target3_evm", 0, f"target3_{fft_log2}", HM_FFT_LOG2=fft_log2, HM_BURSTS=2 if FULL else 1)
 
-
-def test_combined_snr():
-    run_tracking("combined_snr", 0, "combined_snr")
-
-
-def test_update_period():
-    run_tracking("update_period", 0, "update_period")
-
-
-def test_pilot_span_ramp():
-    run_tracking("pilot_span_ramp", 0, "pilot_span_ramp")
-
-
-def test_window_drift_scaled():
-    run_tracking("window_drift", 0, "window_drift_128", HM_FFT_LOG2=7, HM_SYMBOLS=1023, HM_PPM=320)
-
-
-@full_only
-def test_fullcount_window_drift_2048():
-    run_tracking("window_drift", 0, "window_drift_2048", HM_FFT_LOG2=11, HM_SYMBOLS=1023, HM_PPM=20)
