@@ -136,6 +136,8 @@ def pair_estimate(d_re, d_im, s_re, s_im):
 
 def measured_slope(pairs_x, deltas):
     """Least-squares slope of the pair phases in 2^-18 turn per subcarrier, sigma_d."""
+    pairs_x = [int(x) for x in pairs_x]
+    deltas = [int(d) for d in deltas]
     count = len(pairs_x)
     sx = sum(pairs_x)
     sxx = sum(x * x for x in pairs_x)

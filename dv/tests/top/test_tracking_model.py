@@ -1,0 +1,103 @@
+"""Self-tests of the tracking models: landing rule, pair estimate, slope, closed loop against float64."""
+
+import numpy as np
+import pytest
+
+from hm_model import airif, channel, nco, receiver, stimulus, track
+from hm_model import float as reference
+
+
+def small_config(**fields):
+    fields.setdefault("num_symbols", 60)
+    return airif.make_config(
+        fft_log2=7, cp_len=32, occ_half=51, pilot_bin=[-45, -19, 6, 32], det_plateau=8, modulation=airif.QAM64, **fields
+    )
+
+
+def closed_loop_run(cfg, scenario, seed):
+    rng = np.random.default_rng(seed)
+    n_fft = airif.fft_size(cfg)
+    stream = stimulus.burst_stream([cfg], [scenario], 4, rng, lead=2 * n_fft + 600)
+    run = receiver.run_stream(stream.re, stream.im, cfg, receiver.Options(num_antennas=4))
+    trace = run.bursts[0]
+    rx = [(np.asarray(r, dtype=float) + 1j * np.asarray(i, dtype=float)) / 2048.0 for r, i in zip(stream.re, stream.im)]
+    epsilon = nco.signed_word(trace.freq) / 2**32 * n_fft
+    ideal = reference.Receiver(cfg, landing=track.LANDING_SYMBOLS, spec=True).run(rx, start=trace.start, epsilon=epsilon)
+    return stream, trace, ideal, epsilon
+
+
+def evm_db(points, sent):
+    error = sum(float(np.sum(np.abs(p - s) ** 2)) for p, s in zip(points, sent))
+    power = sum(float(np.sum(np.abs(s) ** 2)) for s in sent)
+    return 10 * np.log10(error / power)
+
+
+def test_landing_rule():
+    """An update lands on the data frame it names, with the phase continuous there."""
+    context = nco.Context()
+    word = nco.freq_word(3.3, 256)
+    context.frame(True, 7, word, 1000)
+    context.update(7, 4321, 3)
+    start, freq = context.frame(False, 7, word, 1300, 0)
+    assert freq == word
+    for d, time in ((1, 1600), (2, 1900)):
+        start, freq = context.frame(False, 7, word, time, d)
+        assert freq == word
+    start, freq = context.frame(False, 7, word, 2200, 3)
+    assert start == (1200 * word) & nco.PHASE_MASK
+    assert freq == (word + 4321) & nco.PHASE_MASK
+
+
+def test_pair_estimate_within_bound():
+    """f_i within 2^-12 of the float ratio limited to [-1, 1]."""
+    rng = np.random.default_rng(3)
+    worst = 0.0
+    for _ in range(2000):
+        d_re, d_im, s_re, s_im = (int(v) for v in rng.integers(-40000, 40000, 4))
+        if rng.random() < 0.5:
+            s_re, s_im = s_re // 20, s_im // 20
+        f = track.pair_estimate(d_re, d_im, s_re, s_im)
+        e = d_re * d_re + d_im * d_im
+        exact = 0.0 if e == 0 else float(np.clip((s_re * d_re + s_im * d_im) / e, -1, 1))
+        worst = max(worst, abs(f / 16384 - exact))
+    print(f"largest pair-estimate error {worst * 4096:.2f} x 2^-12")
+    assert worst <= 2**-12
+
+
+def test_measured_slope_on_a_line():
+    """A pure phase ramp across the pilots gives its slope within one LSB plus the CORDIC error."""
+    pilots = [-45, -19, 6, 32]
+    x = np.array([2 * k + 1 for k in pilots])
+    for slope in (-300, -17, 0, 40, 512):
+        phase = slope / 2**18 * x / 2
+        deltas = [int(np.round(p * 2**16)) for p in phase - phase.mean()]
+        measured = track.measured_slope(list(x), deltas)
+        assert abs(measured - slope) <= 2, f"slope {slope}: measured {measured}"
+
+
+def test_closed_loop_converges_like_float():
+    """M = 2, 2% residual offset, no noise: one update per period and the commanded word settles as in float64."""
+    cfg = small_config(track_period=2)
+    scenario = channel.Scenario(epsilon=11.84, drift=0.02)
+    _, trace, ideal, epsilon = closed_loop_run(cfg, scenario, 5)
+    updates = [u for _, u, _ in trace.orders if u is not None]
+    assert [u[1] for u in updates] == [d + 3 for d in range(1, 60, 2)]
+    commanded = epsilon + np.cumsum([u[2] for u in updates]) / 2**32 * 128
+    floating = np.array([c for _, c in ideal.commanded])
+    truth = scenario.epsilon + scenario.drift
+    print(f"residual after 5, 10, 29 periods: {np.abs(commanded[[4, 9, 28]] - truth)} (float {np.abs(floating[[4, 9, 28]] - truth)})")
+    assert abs(commanded[-1] - truth) < 1e-3
+    assert np.all(np.abs(commanded[10:] - floating[10:]) < 1e-3)
+
+
+@pytest.mark.parametrize("seed", [1, 2])
+def test_target3_model_against_float(seed):
+    """Target 3's conditions at N = 128: the bit-exact closed loop within 0.3 dB of the float64 EVM from the same start."""
+    cfg = small_config(track_period=4)
+    scenario = channel.Scenario(epsilon=5.3 * seed, drift=0.02, phase_noise_db=-30.0, multipath=True, snr_db=30.0)
+    stream, trace, ideal, _ = closed_loop_run(cfg, scenario, 10 + seed)
+    sent = stream.bursts[0].burst.points
+    fixed = evm_db([(s.corrected_re + 1j * s.corrected_im) / 4096 for s in trace.symbols], sent)
+    floating = evm_db([s.points for s in ideal.symbols], sent)
+    print(f"bit-exact model EVM {fixed:.2f} dB, float64 {floating:.2f} dB")
+    assert abs(fixed - floating) <= 0.3
