@@ -215,7 +215,8 @@ test_small_build_smoke                 the smoke burst on the small build (two a
 
 Counts in parentheses are those of ``HM_FULL=1``. The window advance of four
 samples (S3) is exercised by every top-level test, because every record
-passes through it, but drift that exceeds it is not tested.
+passes through it. Drift that exceeds it is tested under Tracking, FFT sizes
+and full load.
 
 The commit sweep places each commit from the known burst timing. The
 testbench notes the clock at which every sample vector is complete at the
@@ -230,6 +231,85 @@ The coarse start is not visible in a register, so target 1 takes each
 burst's coarse-start error from the model's detector, run on that burst's
 own stream led by 2N zero vectors. The timing error is LB_START against the
 true start.
+
+Tracking, FFT sizes and full load
+---------------------------------
+
+These cocotb tests are in ``dv/tests/top/tracking_tests.py``. The pytest
+nodes in ``dv/tests/top/test_tracking.py`` run the FFT sizes, the full-load
+latency and target 3, and those in ``dv/tests/top/test_tracking_loop.py``
+run the offset loop, the slope and the window shift, each file on its own
+Verilator build. Nodes named ``test_fullcount_*`` and the N = 128 and 2048
+cases of target 3 are skipped in ``make test`` and run in ``make
+test-full``. ``dv/tests/top/test_tracking_model.py`` holds the plain-pytest
+self-tests of the tracking models.
+
+Every test runs two monitors of ``dv/tb/hm_monitors.py`` on the unit
+boundaries inside ``hm_top``. The derotator monitor keeps its own copy of
+both hm_nco contexts, fed by the frame descriptors into hm_nco and by the
+frequency update stream, and applies each update at the data frame that
+its ``symbol`` names. For every frame it derotates the first four vectors
+and the last vector of the input beats with the phase that continuity
+demands and compares them bit for bit with hm_nco's output, checks the word
+in the output descriptor, and fails when a data frame overtakes a pending
+update. The stream taps log the update, correction, window-shift and record
+streams. After each burst the update stream must hold exactly one update per
+estimation period of M symbols, with ``symbol`` = d + 3 for the period
+ending at d, in the clock of the correction of d (R9).
+
+The tests follow the closed loop when ``hm_top`` carries the
+``window_shift_valid`` wire, and otherwise the open loop that the design
+had before the loop was built (no update, slope 0). The bit-exact model
+(``track.TrackContext``) and the float64 model (``float.Receiver`` with
+``spec=True``) follow the Pilot tracker section: pair estimate, slope
+filter, window shifts, and the offset loop with its branch choice and loop
+gain of 1/2. Updates land three data symbols after their period in both.
+
+=============================  ======================================================================  ======
+test                           what it checks                                                          review
+=============================  ======================================================================  ======
+test_fft_size                  two bursts at N = 128, CP = 32, every record bit-exact with the model,
+                               phase continuity at every frame
+test_fullcount_fft_size        the same for N = 128 to 2048 on the large build and 128 to 512 on the
+                               small build, each with CP = N/16 and N/4, six symbols per burst
+test_fullcount_latency_2048    full load at N = 2048, CP = 128, W = 16, four antennas, S = 30: every   R1
+                               data symbol's last LLR within 2(N + CP)R + 600 clocks of its last
+                               sample, records bit-exact (``_short``: S = 6)
+test_target3_evm               target 3 at N = 512 (128, 512 and 2048): EVM of hm_eq's records
+                               within 0.5 dB of the float64 model
+test_combined_snr              N = 128, 30 dB, 2% drift, antenna gains 0, -3, -6 and +2 dB: mean       R8
+                               header SNR of the second half of the burst within 0.5 dB of the
+                               float model's ideal MRC SNR at the pilots
+test_update_period             N = 128, M = 2, 60 symbols, 2% drift, no noise: 30 updates, each       R9
+                               equal to the model's, and the commanded word settles within one
+                               period of the float model
+test_pilot_span_ramp           N = 256, two pairs at the minimum legal span, 25 dB AWGN, no sampling   R10
+                               offset: band-edge EVM with the ramp within 0.2 dB of the ramp undone
+test_window_drift_scaled       N = 128, CP = 8, one antenna, 1,023 symbols at 320 ppm (44 samples,    S3
+                               as many shifts as 20 ppm at N = 2048): window within 2 samples of the
+                               symbols, records bit-exact, no bit error
+test_fullcount_window_drift    N = 2048, CP = 128, one antenna, 1,023 symbols at 20 ppm                S3
+=============================  ======================================================================  ======
+
+Target 3 uses the phase-noise model of "A Phase Tracking Scheme Using
+Iterative Estimation of Residual Frequency Offset in OFDM Systems"
+(Takayama and Saba), Section 2, equations (1) to (4), at -30 dB with the
+3 dB bandwidth times sample time of its Table 1 (50 kHz times 0.1 us), one
+phase-noise process shared by the antennas. That letter simulates an
+11-path channel, so the tests use the four-tap delays of "Frequency Offset
+Estimation With Fast Acquisition in OFDM System", Section IV, with the
+project's path gains of 0, -5, -9 and -12 dB, because the letter's gains
+are illegible in the available copy (see Channel profile). The 2% residual
+offset is a step of the transmitter's carrier by 0.02 subcarrier after the
+training block, so acquisition sees none of it. The other conditions are
+64-QAM, 60 data symbols, CP = N/4, M = 4, successive mode, four antennas
+and 30 dB SNR per antenna. The requirement names no SNR, and 30 dB keeps
+the EVM dominated by the offset and the phase noise. The float64 model
+runs on the same ADC codes and starts from the burst start and frequency
+word that the design acquired (CES1's descriptor at hm_nco), so both track
+from the same initial error. EVM is the error power of the records' points
+(Q3.12, 1.0 = 4096, as the Equalizer section states) against the sent
+points, over all data subcarriers and symbols.
 
 Top-level results
 -----------------
@@ -375,16 +455,14 @@ Not covered yet
 
 The following are not run, and the reason is given for each.
 
-* Target 3 and the EVM comparison with the float model need pilot tracking
-  and the residual-offset loop, which are not built (R9, R10 slope part).
+* Target 3, R9, R10 and S3 need the residual-offset loop, the slope and the
+  window shift, which are not in the design yet. Their tests are in the
+  suite and listed under Known failing tests.
 * Target 4 over 300 bursts with commits at random cycles, the preemption
   sweep of R3 and the gap sweep of R2 are not written. test_full_load_latency
   checks the latency bound of target 4 for one burst at N = 512 only.
 * Replay store exactly full and one sample over (R4, R5 replay part, S5)
   need the replay path, which is not built.
-* The residual-offset loop, the pilot-pair estimate and the phase slope of
-  hm_track are not built, so the model sends no frequency update and every
-  slope is 0.
 * The AGC loop runs open: the channel model applies a fixed gain and does
   not follow ``agc_gain``.
 

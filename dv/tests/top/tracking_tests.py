@@ -72,6 +72,14 @@ async def bench(dut, seed, records=False, ports=False, watchdog_cycles=200_000):
     return tb
 
 
+async def configure(tb, cfg):
+    """Commit `cfg`; a set applied before any sample replaces the earlier ones in the model's list."""
+    status = await hm_regs.configure(tb, cfg)
+    if status == 0 and tb.stream.vectors == 0:
+        tb.stream.activations = tb.stream.activations[-1:]
+    return status
+
+
 def check_monitors(tb, bursts):
     """Phase continuity at every frame, and one update per estimation period of every burst."""
     tb.log.info("derotator: %s", tb.nco.summary())
@@ -111,7 +119,7 @@ async def fft_size(dut):
     symbols = env_int("HM_SYMBOLS", 4)
     tb = await bench(dut, seed=100 + 8 * fft_log2 + (cp_len > (1 << fft_log2) // 16))
     cfg = sized_config(fft_log2, cp_len, num_symbols=symbols, modulation=airif.QAM16, tag=fft_log2)
-    status = await hm_regs.configure(tb, cfg)
+    status = await configure(tb, cfg)
     assert status == 0, f"N={1 << fft_log2} CP={cp_len} rejected with reason {status}"
     # Keep to AWGN, because the four-tap channel can drop the lock metric under its threshold
     scenario = channel.Scenario(epsilon=stimulus.random_offset(cfg, tb.rng), snr_db=HIGH_SNR_DB)
@@ -125,7 +133,7 @@ async def full_load_latency_2048(dut):
     symbols = env_int("HM_SYMBOLS", 30)
     tb = await bench(dut, seed=61, ports=True, watchdog_cycles=400_000)
     cfg = sized_config(11, 128, num_symbols=symbols, modulation=airif.QPSK, acq_window=16, tag=0x21)
-    status = await hm_regs.configure(tb, cfg)
+    status = await configure(tb, cfg)
     assert status == 0, f"rejected with reason {status}"
     stream = await send_bursts(tb, cfg, [channel.Scenario(epsilon=stimulus.random_offset(cfg, tb.rng), snr_db=HIGH_SNR_DB)])
     check_monitors(tb, [(0, cfg)])
@@ -211,7 +219,7 @@ async def target3_evm(dut):
     bursts = env_int("HM_BURSTS", 1)
     tb = await bench(dut, seed=300 + fft_log2, records=True, watchdog_cycles=400_000)
     cfg = tracking_config(fft_log2, tag=0x30 + fft_log2)
-    status = await hm_regs.configure(tb, cfg)
+    status = await configure(tb, cfg)
     assert status == 0, f"rejected with reason {status}"
     scenarios = [
         channel.Scenario(
@@ -260,7 +268,7 @@ async def combined_snr(dut):
     """Record-header SNR at 2% residual offset, N = 128, 30 dB and unequal antenna gains, against ideal MRC."""
     tb = await bench(dut, seed=81)
     cfg = tracking_config(7, tag=0x38)
-    status = await hm_regs.configure(tb, cfg)
+    status = await configure(tb, cfg)
     assert status == 0, f"rejected with reason {status}"
     gains = [0.0, -3.0, -6.0, 2.0][: tb.num_antennas]
     scenario = channel.Scenario(epsilon=stimulus.random_offset(cfg, tb.rng), snr_db=HIGH_SNR_DB, multipath=True, drift=TARGET3_DRIFT, gains_db=gains)
@@ -292,6 +300,8 @@ async def update_period(dut):
     tb = await bench(dut, seed=91)
     cfg = tracking_config(7, track_period=2, tag=0x39)
     n_fft = airif.fft_size(cfg)
+    status = await configure(tb, cfg)
+    assert status == 0, f"rejected with reason {status}"
     scenario = channel.Scenario(epsilon=stimulus.random_offset(cfg, tb.rng), drift=TARGET3_DRIFT)
     stream = await send_bursts(tb, cfg, [scenario])
     check_monitors(tb, [(0, cfg)])
@@ -329,10 +339,12 @@ async def pilot_span_ramp(dut):
     """Two pairs at the minimum legal span, N = 256, 25 dB, no sampling offset: band-edge EVM with the ramp within 0.2 dB of the ramp bypassed."""
     tb = await bench(dut, seed=101, records=True)
     half = int(0.4 * 256)
-    pairs = [-(half // 2) - 1, half // 2]
+    pairs = [-(half // 2), half - half // 2 - 1]
     cfg = tracking_config(8, pilot_bin=pairs, modulation=airif.QAM16, num_symbols=40, tag=0x3A)
-    assert pairs[-1] + 1 - pairs[0] - half <= 1, "not the minimum span"
-    scenario = channel.Scenario(epsilon=stimulus.random_offset(cfg, tb.rng), snr_db=25.0, multipath=True)
+    assert pairs[-1] + 1 - pairs[0] == half, "not the minimum span"
+    status = await configure(tb, cfg)
+    assert status == 0, f"rejected with reason {status}"
+    scenario = channel.Scenario(epsilon=stimulus.random_offset(cfg, tb.rng), snr_db=25.0)
     stream = await send_bursts(tb, cfg, [scenario])
     check_monitors(tb, [(0, cfg)])
 
@@ -363,7 +375,7 @@ async def window_drift(dut):
     ppm = float(os.environ.get("HM_PPM", "320"))
     tb = await bench(dut, seed=111, watchdog_cycles=400_000)
     cfg = sized_config(fft_log2, n_fft // 16, num_symbols=symbols, modulation=airif.QPSK, ant_mask=0x1, tag=0x3B)
-    status = await hm_regs.configure(tb, cfg)
+    status = await configure(tb, cfg)
     assert status == 0, f"rejected with reason {status}"
     scenario = channel.Scenario(epsilon=stimulus.random_offset(cfg, tb.rng), snr_db=HIGH_SNR_DB, ppm=ppm)
     await send_bursts(tb, cfg, [scenario])
