@@ -80,6 +80,11 @@ async def configure(tb, cfg):
     return status
 
 
+def require_loop(tb):
+    """Fail at once when the closed loop is not wired, rather than after a long run."""
+    assert tb.track_loop, "hm_top has no window-shift wires, so the residual-offset loop and the window shift cannot be tested"
+
+
 def check_monitors(tb, bursts):
     """Phase continuity at every frame, and one update per estimation period of every burst."""
     tb.log.info("derotator: %s", tb.nco.summary())
@@ -218,6 +223,7 @@ async def target3_evm(dut):
     fft_log2 = env_int("HM_FFT_LOG2", 9)
     bursts = env_int("HM_BURSTS", 1)
     tb = await bench(dut, seed=300 + fft_log2, records=True, watchdog_cycles=400_000)
+    require_loop(tb)
     cfg = tracking_config(fft_log2, tag=0x30 + fft_log2)
     status = await configure(tb, cfg)
     assert status == 0, f"rejected with reason {status}"
@@ -298,6 +304,7 @@ def tracking_pilot_index(cfg, side):
 async def update_period(dut):
     """M = 2, 60 symbols, 2% residual offset, no noise: one update every M symbols, converging as fast as the float model."""
     tb = await bench(dut, seed=91)
+    require_loop(tb)
     cfg = tracking_config(7, track_period=2, tag=0x39)
     n_fft = airif.fft_size(cfg)
     status = await configure(tb, cfg)
@@ -374,6 +381,7 @@ async def window_drift(dut):
     symbols = env_int("HM_SYMBOLS", 1023)
     ppm = float(os.environ.get("HM_PPM", "320"))
     tb = await bench(dut, seed=111, watchdog_cycles=400_000)
+    require_loop(tb)
     cfg = sized_config(fft_log2, n_fft // 16, num_symbols=symbols, modulation=airif.QPSK, ant_mask=0x1, tag=0x3B)
     status = await configure(tb, cfg)
     assert status == 0, f"rejected with reason {status}"
