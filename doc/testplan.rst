@@ -134,6 +134,11 @@ test_eq_division_error_bound                division within 2 LSB and correction
 test_eq_weight_scale                        1/sigma^2 from the noise code within 0.1%
 test_track_phase_and_snr                    common phase within 1e-3 rad, SNR code within 0.225 dB
 test_track_zero_pilot_sum                   an all-zero pilot sum gives angle 0 and exactly (16384, 0)
+unit/track period_two                       M = 2 over 60 symbols: 30 updates, each at symbol d + 3
+unit/track pair_limit, shift_orders         branch choice up to 0.9 subcarrier, limited pairs, drift
+                                            within a sample at 20 ppm over 1023 symbols
+unit/track test_error_bounds                pair estimate, slope and period rates within the stated
+                                            bounds against float64
 test_detect_restart_soon_after_refill       a restart less than N vectors after a refill waits for the
                                             refilled line, and the sums restart at the restart vector
 test_ingress_freeze_latency                 the first frozen sample is 29 clocks after the last sample of
