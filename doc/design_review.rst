@@ -43,8 +43,10 @@ First review
      - The FFT emits one bin per clock, so this is a physical limit. The
        specification states the minimum gap after a burst with a larger
        frame for which the latency target holds.
-     - the gap is stated in the data movement section. No top-level run of
-       bursts with different N is done yet
+     - ``top/test_reconfig.py::test_r2_minimum_gap`` (N = 2048 to N = 128
+       at the stated gap, known failure: the new burst misses the bound) and
+       ``test_r2_short_gap`` (a gap of 2,224 clocks, every record whole and
+       exactly once). The 2048 to 512 case and a gap sweep are not run
    * - R3
      - A new burst cuts in just after a symbol boundary of a full-load
        2048-point burst. The old burst ran one more frame made of the new
@@ -56,8 +58,10 @@ First review
        valid symbol.
      - ``unit/ctrl`` ``test_preemption`` (cut point from the rule);
        ``unit/chest`` ``banks_and_cuts``; ``unit/eq`` ``cut_and_abort``,
-       ``cut_after_frame_3``. The full-load 2048-point preemption at the
-       top level is not yet run
+       ``cut_after_frame_3``; ``top/test_reconfig.py::test_r3_preempt_after_boundary``
+       (full load, N = 2048, cut 4 vectors after a symbol boundary). Other
+       phases of the symbol are cut at random in the target-4 run. Preemption
+       with a replay pending needs replay
    * - R4
      - Block burst with the replay store exactly full, then a commit to a
        set with another geometry. No free slot ever fits a replay frame and
@@ -86,7 +90,10 @@ First review
        The detector keeps its delay line and restarts its sums only when N,
        R, the antenna mask or a detection field changes.
      - ``unit/ctrl`` ``test_activation_rules``, ``test_random_traffic``;
-       ``top/test_top.py::test_commit_one_cycle_before_burst``
+       ``top/test_top.py::test_commit_one_cycle_before_burst``;
+       ``top/test_reconfig.py::test_target4_reconfiguration`` (commits at
+       random cycles, every record under its burst's tag) and
+       ``test_corner_cases`` (a commit one cycle before a candidate)
    * - R7
      - rst_n alone inside a 400-beat record. No tlast follows and the
        decoder reads the next record as part of the cut one.
@@ -94,7 +101,8 @@ First review
      - The header beat is marked by tuser. A decoder that sees a header
        before tlast discards the cut record. Burst ids restart at 0.
      - ``top/test_top.py::test_rst_n_mid_traffic``; ``unit/demap``
-       reset in mid-record
+       reset in mid-record. The reconfiguration tests check that their
+       decoder never sees a cut record or a beat outside a record
    * - R8
      - Two percent residual offset at N = 128 and 30 dB. The rotation
        between the two channel-estimation symbols entered the noise variance,
@@ -154,7 +162,10 @@ Second review
        again, and every antenna FIFO is flushed at the rejoin.
      - ``unit/ingress`` ``dead_antenna_later_bursts``,
        ``rejoin_after_burst``, ``rejoin_skewed_stream``;
-       ``top/test_top.py::test_stalled_antenna``
+       ``top/test_top.py::test_stalled_antenna``;
+       ``top/test_reconfig.py::test_antenna_drop`` (a stall and clipping on
+       each antenna, in mid-burst and between bursts, and the next burst
+       using the antenna again)
    * - S2
      - Two symbol-buffer credits allow one frame per 9,281 clocks at
        N = 2048, CP = 128, while a symbol arrives every 8,704 clocks.

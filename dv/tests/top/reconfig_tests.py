@@ -1,0 +1,1147 @@
+"""Top-level tests of reconfiguration, antenna drop, timeouts and statistics."""
+
+import os
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.utils import get_sim_time
+from cocotbext.axi import AxiStreamFrame
+
+import hm_regs
+from hm_env import CLOCK_NS, Testbench
+from hm_model import airif, channel, ingress, receiver, stimulus
+from hm_reconfig import (
+    ACQ_MARGIN,
+    PlannedBurst,
+    SetScoreboard,
+    describe,
+    illegal_set,
+    kept_symbols,
+    latency_bound,
+    random_set,
+    symbol_end,
+    validate,
+)
+
+BUILD = int(os.environ.get("HM_BUILD", "0"))
+FULL = os.environ.get("HM_FULL") == "1"
+SNR_DB = 35.0
+BACKOFF_DB = 12.0
+TIME_MASK = (1 << 24) - 1
+
+IRQ_BITS = {
+    "COMMIT_APPLIED": 0,
+    "COMMIT_REJECTED": 1,
+    "BURST_ADMITTED": 2,
+    "MISSING_LOCK": 3,
+    "FALSE_ALARM": 4,
+    "BURST_ABORT": 5,
+    "ANT_DROP": 6,
+    "OVERFLOW": 7,
+    "FALLBACK": 8,
+    "BURST_DONE": 9,
+}
+IRQ_ALL = (1 << len(IRQ_BITS)) - 1
+
+# An APB write call returns before its access phase ends, and irq follows one clock later
+IRQ_SETTLE = 5
+COUNTERS = ("CNT_BURSTS", "CNT_FALSE_ALARMS", "CNT_MISSING_LOCKS", "CNT_ABORTS", "CNT_DROPPED_SYMBOLS",
+            "CNT_ANT_DROPS", "CNT_OVERFLOWS", "CNT_REJECTS")
+CAUSE = {"none": 0, "preemption": 1, "overflow": 2, "antennas": 3, "timeout": 4}
+
+
+def irq_mask(*names):
+    return sum(1 << IRQ_BITS[n] for n in names)
+
+
+def signed(value, bits):
+    return value - (1 << bits) if value >> (bits - 1) & 1 else value
+
+
+def full_load_config(log2, cp, **fields):
+    """Four antennas at R = 4 with pilots spread over the band; two antennas on the small build."""
+    n_fft = 1 << log2
+    half = fields.pop("occ_half", 7 * n_fft // 16 - 1)
+    pairs = fields.pop("pairs", 8)
+    bins = [int(k) for k in np.linspace(-half, half - 2, pairs).round()]
+    bins = [k if k not in (0, -1) else k - 2 for k in bins]
+    fields.setdefault("ant_mask", 0xF if BUILD == 0 else 0x3)
+    fields.setdefault("modulation", airif.QPSK)
+    fields.setdefault("det_plateau", max(n_fft // 16, 8))
+    return airif.make_config(fft_log2=log2, cp_len=cp, occ_half=half, pilot_bin=bins, **fields)
+
+
+def paced(period, holds=()):
+    """Pause flags for one source: one sample every `period` clocks, with (after, clocks) holds."""
+    holds = sorted(holds)
+    sent = 0
+    while True:
+        while holds and holds[0][0] == sent:
+            for _ in range(holds.pop(0)[1]):
+                yield True
+        for _ in range(period - 1):
+            yield True
+        yield False
+        sent += 1
+
+
+class Harness:
+    """Sends chunks of ADC codes at a chosen pacing and ties records to planned bursts."""
+
+    def __init__(self, tb, max_bit_error_rate=0.0):
+        self.tb = tb
+        self.dut = tb.dut
+        self.log = tb.log
+        self.rng = tb.rng
+        self.cursor = 0
+        self.board = SetScoreboard(tb.log, self.arrival_clock, max_bit_error_rate)
+        self.expected = dict.fromkeys(COUNTERS, 0)
+        self.slot = 0
+        self.chunk_starts = {}
+        tb.bit_exact = False
+        tb.scoreboard = self
+
+    async def start(self, cfg):
+        """Commit the first set and start counting clocks from the next edge."""
+        await RisingEdge(self.dut.clk)
+        self.origin_ns = get_sim_time("ns")
+        self.tb.track_arrivals()
+        assert await hm_regs.configure(self.tb, cfg) == 0, "first set rejected"
+        self.active = cfg
+        self.slot = await self.active_slot()
+
+    # Clocks
+
+    def now(self):
+        return round((get_sim_time("ns") - self.origin_ns) / CLOCK_NS)
+
+    def arrival_clock(self, vector):
+        return self.tb.arrivals[vector] if vector < len(self.tb.arrivals) else None
+
+    # Record hook of the testbench
+
+    def set_model(self, run, stream=None):
+        """The bit-exact whole-stream model is not used here."""
+
+    def check(self, record):
+        self.board.check(record, round((record.time_ns - self.origin_ns) / CLOCK_NS))
+
+    # Stimulus
+
+    def noise(self, count):
+        """Gap noise at the level the channel model adds around bursts."""
+        re, im = [], []
+        scale = 10.0 ** (-BACKOFF_DB / 20.0)
+        for _ in range(self.tb.num_antennas):
+            x = channel.awgn(np.zeros(count, dtype=complex), SNR_DB, self.rng) * scale
+            r, i = channel.adc(x)
+            re.append(r)
+            im.append(i)
+        return re, im
+
+    def send(self, re, im, period, holds=None, skips=None):
+        """Queue one chunk on every antenna with aligned pacing; return the vector of its first sample.
+
+        `holds` maps an antenna to (after, clocks) pauses, and `skips` maps an
+        antenna to (first, count) samples that its ADC loses during a pause.
+        """
+        holds = holds or {}
+        skips = skips or {}
+        first = self.cursor
+        for a, source in enumerate(self.tb.sources[: self.tb.num_antennas]):
+            keep = np.ones(len(re[a]), dtype=bool)
+            for begin, count in skips.get(a, ()):
+                keep[begin : begin + count] = False
+            words = [channel.pack_sample(r, i) for r, i in zip(re[a][keep], im[a][keep])]
+            source.set_pause_generator(paced(period, holds.get(a, ())))
+            source.send_nowait(AxiStreamFrame(words))
+        self.cursor += len(re[0])
+        self.chunk_clock = self.now()
+        self.chunk_period = period
+        return first
+
+    async def wait_vector(self, vector, extra=0):
+        """Wait until the chunk's vector `vector` (global index) should have arrived, plus `extra` clocks."""
+        target = self.chunk_clock + (vector - self.chunk_first) * self.chunk_period + extra
+        if target > self.now():
+            await ClockCycles(self.dut.clk, target - self.now())
+
+    async def drain(self):
+        await self.tb.drain_inputs()
+
+    def burst_chunk(self, cfgs, scenarios=None, gap=None, lead=None, tail=300):
+        """Bursts of `cfgs` with noise around them, planned on the scoreboard."""
+        n_max = max(airif.fft_size(c) for c in cfgs)
+        if scenarios is None:
+            scenarios = [channel.Scenario(epsilon=stimulus.random_offset(c, self.rng), snr_db=SNR_DB) for c in cfgs]
+        lead = 2 * n_max + 300 if lead is None else lead
+        stream = stimulus.burst_stream(cfgs, scenarios, self.tb.num_antennas, self.rng,
+                                       gap=gap if gap is not None else lead, tail=tail, lead=lead)
+        return stream
+
+    def plan(self, stream, first, **kwargs):
+        items = []
+        for placed in stream.bursts:
+            item = PlannedBurst(placed.burst.cfg, placed.burst, first + placed.start, **kwargs)
+            item.epsilon = placed.scenario.epsilon
+            item.stream = stream
+            items.append(self.board.plan(item))
+        return items
+
+    def release(self, items):
+        """Drop the samples of bursts that decoded without error."""
+        for item in items:
+            if not item.bit_errors:
+                item.stream = None
+
+    def model_errors(self, item):
+        """Hard-decision errors of the model on the same burst's ADC codes, run on its own stream.
+
+        The model starts from a fresh DC state, so this compares error counts, not LLRs.
+        """
+        cfg = item.cfg
+        lead = 2 * airif.fft_size(cfg)
+        offset = item.start - self.chunk_starts[id(item.stream)]
+        end = min(item.stream.length, offset + symbol_end(0, cfg, cfg["num_symbols"] - 1) + 200)
+        re = [np.concatenate([np.zeros(lead, dtype=np.int64), r[:end]]) for r in item.stream.re]
+        im = [np.concatenate([np.zeros(lead, dtype=np.int64), i[:end]]) for i in item.stream.im]
+        run = receiver.run_stream(re, im, [(0, cfg)], receiver.Options(num_antennas=self.tb.num_antennas))
+        bits = airif.BITS_PER_SYMBOL[cfg["modulation"]]
+        errors = 0
+        for record in run.records:
+            if not record.header["abort"] and record.header["symbol"] < len(item.burst.bits):
+                sent = item.burst.bits[record.header["symbol"]].reshape(-1, bits)
+                errors += int(np.count_nonzero((record.llr < 0).astype(np.int64) != sent))
+        return errors
+
+    def send_stream(self, stream, period=None, **kwargs):
+        period = period or stream.bursts[0].burst.cfg["sample_period"]
+        first = self.send(stream.re, stream.im, period, **kwargs)
+        self.chunk_first = first
+        self.chunk_starts[id(stream)] = first
+        return first
+
+    async def wait_complete(self, items, clocks):
+        """Wait until every item has left whole or been closed, or `clocks` passed."""
+        for _ in range(clocks // 200 + 1):
+            if all(item.complete for item in items) or self.tb.watchdog.failed:
+                return True
+            await ClockCycles(self.dut.clk, 200)
+        return all(item.complete for item in items)
+
+    # Registers
+
+    async def active_slot(self):
+        return hm_regs.field(await hm_regs.read(self.tb, "STATUS"), 12, 2)
+
+    async def check_counters(self, label):
+        for name in COUNTERS:
+            value = await hm_regs.read(self.tb, name)
+            if value != self.expected[name]:
+                self.board.error(f"{label}: {name} reads {value}, expected {self.expected[name]}")
+
+    async def check_last_burst(self, item, label, cause=0, ant_drop=0):
+        """LB_* registers against the last admitted burst."""
+        ident = await hm_regs.read(self.tb, "LB_ID")
+        start = await hm_regs.read(self.tb, "LB_START")
+        coarse = signed(await hm_regs.read(self.tb, "LB_COARSE"), 32)
+        freq = signed(await hm_regs.read(self.tb, "LB_FREQ"), 32)
+        result = await hm_regs.read(self.tb, "LB_RESULT")
+        n_fft = airif.fft_size(item.cfg)
+        problems = []
+        want_id = (item.burst_id or 0) | item.slot << 8 | item.cfg["tag"] << 16 | 1 << 31
+        if ident != want_id:
+            problems.append(f"LB_ID 0x{ident:08x}, expected 0x{want_id:08x}")
+        timing = signed((start - item.start) & TIME_MASK, 24)
+        if abs(timing) > 2:
+            problems.append(f"LB_START {start} is {timing:+d} vectors from the burst start {item.start & TIME_MASK}")
+        if abs(coarse - 2 * item.epsilon) > 1.5:
+            problems.append(f"LB_COARSE {coarse} for an offset of {item.epsilon:+.3f}")
+        estimate = freq * n_fft / 2.0**32
+        if abs(estimate - item.epsilon) > 0.1:
+            problems.append(f"LB_FREQ gives {estimate:+.3f} for an offset of {item.epsilon:+.3f}")
+        symbols = item.expected_symbols
+        want = symbols | cause << 16 | item.cfg["block_mode"] << 19 | ant_drop << 20 | 1 << 21
+        if result & 0x00FFFFFF != want:
+            problems.append(f"LB_RESULT 0x{result:08x}, expected 0x{want:06x} in bits 23:0")
+        last = item.last_snr
+        if last is not None and result >> 24 != last:
+            problems.append(f"LB_RESULT SNR {result >> 24}, last record {last}")
+        for text in problems:
+            self.board.error(f"{label}: {text}")
+
+    async def check_irq(self, expected, label):
+        """IRQ_STATUS holds exactly `expected`, irq follows it, and W1C clears it."""
+        pending = await hm_regs.read(self.tb, "IRQ_STATUS")
+        if pending != expected:
+            names = [n for n, b in IRQ_BITS.items() if (pending ^ expected) >> b & 1]
+            self.board.error(f"{label}: IRQ_STATUS 0x{pending:03x}, expected 0x{expected:03x} (differ in {names})")
+        await ClockCycles(self.dut.clk, IRQ_SETTLE)
+        if int(self.dut.irq.value) != int(pending != 0):
+            self.board.error(f"{label}: irq {int(self.dut.irq.value)} with IRQ_STATUS 0x{pending:03x} enabled")
+        await hm_regs.write(self.tb, "IRQ_STATUS", pending)
+        await ClockCycles(self.dut.clk, IRQ_SETTLE)
+        left = await hm_regs.read(self.tb, "IRQ_STATUS")
+        if left:
+            self.board.error(f"{label}: IRQ_STATUS 0x{left:03x} after W1C")
+
+    def finish(self, allow_latency=False):
+        """Fail on any scoreboard error or a missed latency bound; return the figures."""
+        lost, duplicated = self.board.finish()
+        tb = self.tb
+        assert tb.watchdog.failed is None, tb.watchdog.failed
+        assert tb.decoder.orphan_beats == 0, f"{tb.decoder.orphan_beats} LLR beats outside any record"
+        worst = self.board.worst
+        if worst:
+            self.log.info("worst latency %d clocks against its bound %d (%s)", *worst)
+        bits = sum(i.bits for i in self.board.planned)
+        errors = sum(i.bit_errors for i in self.board.planned)
+        self.log.info("%d planned bursts, %d records, %d symbols lost, %d duplicated, %d of %d bits wrong, %d cut records",
+                      len(self.board.planned), self.board.records, lost, duplicated, errors, bits, tb.decoder.cut)
+        assert not self.board.errors, f"{len(self.board.errors)} scoreboard errors, first: {self.board.errors[0]}"
+        if not allow_latency:
+            failures = self.board.latency_failures
+            assert not failures, f"{len(failures)} symbols over the latency bound, first: {failures[0]}"
+        return lost, duplicated
+
+
+def note_snr(harness):
+    """Keep the SNR of each burst's last record for LB_RESULT."""
+    board = harness.board
+    check = board.check
+
+    def wrapped(record, end_clock=None):
+        check(record, end_clock)
+        item = board.by_id.get(record.header["burst_id"])
+        if item is None:
+            item = next((i for i in reversed(board.planned) if i.burst_id == record.header["burst_id"]), None)
+        if item is not None and not record.header["abort"]:
+            if record.header["symbol"] == item.cfg["num_symbols"] - 1:
+                item.last_snr = record.header["snr"]
+
+    board.check = wrapped
+
+
+async def bench(dut, seed, watchdog_cycles=400_000, max_bit_error_rate=0.0):
+    tb = Testbench(dut, build=BUILD, seed=seed, watchdog_cycles=watchdog_cycles)
+    await tb.start()
+    harness = Harness(tb, max_bit_error_rate)
+    note_snr(harness)
+    await hm_regs.write(tb, "IRQ_ENABLE", IRQ_ALL)
+    return tb, harness
+
+
+# A record decoded on another set than its own gets about half its hard decisions
+# wrong, so one percent separates a mixed set from the rare error of a one-antenna
+# 256-QAM burst at the test's SNR.
+MIXED_SET_ERROR_RATE = 0.01
+
+# Bit errors above the model's that a burst may show, for the model's fresh DC state
+MODEL_ERROR_MARGIN = 2
+
+
+@cocotb.test()
+async def target4_reconfiguration(dut):
+    """Target 4: commits of legal and illegal sets at random cycles never mix sets, lose or repeat symbols."""
+    count = int(os.environ.get("HM_TARGET4_BURSTS", 300 if FULL else 8))
+    tb, h = await bench(dut, seed=41, watchdog_cycles=2_000_000, max_bit_error_rate=MIXED_SET_ERROR_RATE)
+    rng = tb.rng
+    tag = 1
+    first = random_set(rng, BUILD, tag, max_symbols=4)
+    await h.start(first)
+    h.log.info("target 4: %d bursts, first set %s", count, describe(first))
+    await h.check_irq(irq_mask("COMMIT_APPLIED"), "first commit")
+    stats = {"applied": 1, "rejected": 0, "busy": 0, "gap": 0, "inside": 0, "cut": 0, "block": 0}
+    burst_number = 0
+    step = 0
+    while burst_number < count:
+        step += 1
+        tag += 1
+        legal = rng.random() > 0.25
+        if legal:
+            nxt = random_set(rng, BUILD, tag, max_symbols=4 if not FULL else 5)
+            reason = 0
+        else:
+            nxt, reason = illegal_set(rng, BUILD, random_set(rng, BUILD, tag))
+        mode = "gap" if rng.random() < 0.3 and step != 3 else "inside"
+
+        # Make sure the short run has a second commit while one waits
+        busy = mode == "inside" and (rng.random() < 0.1 or step == 3)
+        stats[mode] += 1
+        await hm_regs.write_shadow(tb, nxt)
+        expected_irq = 0
+
+        # Commit in the noise ahead of the burst, so the burst runs on the new set
+        if mode == "gap":
+            period = h.active["sample_period"]
+            length = int(rng.integers(200, 600))
+            re, im = h.noise(length)
+            h.chunk_first = h.send(re, im, period)
+            await ClockCycles(dut.clk, int(rng.integers(1, length * period - 40)))
+            await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE | hm_regs.CTRL_COMMIT)
+            got = await hm_regs.commit_result(tb)
+            await h.drain()
+            if got != reason:
+                h.board.error(f"step {step}: commit of {describe(nxt)} gave reason {got}, expected {reason}")
+            if legal:
+                h.active = nxt
+                h.slot = await h.active_slot()
+            expected_irq |= irq_mask("COMMIT_APPLIED" if legal else "COMMIT_REJECTED")
+
+        # Send the step's burst, or two when the second preempts the first. The cut
+        # lands at least three symbols before the end, because a burst whose last
+        # record has left before the new burst locks is not cut.
+        cfg = h.active
+        preempt = mode == "inside" and cfg["num_symbols"] >= 3 and (rng.random() < 0.15 or not stats["cut"])
+        if preempt:
+            n_fft, cp = airif.fft_size(cfg), cfg["cp_len"]
+            cut_symbol = int(rng.integers(0, cfg["num_symbols"] - 2))
+            one = h.burst_chunk([cfg], tail=0)
+            two = h.burst_chunk([cfg], lead=0)
+            cut = one.bursts[0].start + 2 * n_fft + (cut_symbol + 2) * (n_fft + cp) + int(rng.integers(0, n_fft + cp))
+            re = [np.concatenate([a[:cut], b]) for a, b in zip(one.re, two.re)]
+            im = [np.concatenate([a[:cut], b]) for a, b in zip(one.im, two.im)]
+            stream = stimulus.Stream(re, im, [one.bursts[0], stimulus.PlacedBurst(two.bursts[0].burst, two.bursts[0].scenario, cut)])
+        else:
+            stream = h.burst_chunk([cfg])
+        first_vector = h.send_stream(stream)
+        items = h.plan(stream, first_vector)
+        for item in items:
+            item.slot = h.slot
+        if preempt:
+            items[0].kept = kept_symbols(items[0].start, cfg, items[1].start)
+            if items[0].kept >= cfg["num_symbols"]:
+                items[0].kept = None
+        cut_items = [i for i in items if i.kept is not None]
+        stats["cut"] += len(cut_items)
+        stats["block"] += sum(i.cfg["block_mode"] for i in items)
+        burst_number += len(items)
+
+        # Commit at a random cycle after the last burst's candidate, so the set waits for its end
+        if mode == "inside":
+            last = items[-1]
+            n_fft = airif.fft_size(cfg)
+            earliest = last.start + 2 * n_fft + n_fft // 2 + 40
+            await h.wait_vector(earliest)
+            room = max((h.chunk_first + stream.length - earliest) * cfg["sample_period"] - 60, 2)
+            await ClockCycles(dut.clk, int(rng.integers(1, room)))
+            await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE | hm_regs.CTRL_COMMIT)
+            if busy:
+                await ClockCycles(dut.clk, 8)
+                waiting = hm_regs.field(await hm_regs.read(tb, "STATUS"), 1, 1)
+                if waiting:
+                    await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE | hm_regs.CTRL_COMMIT)
+                    await ClockCycles(dut.clk, 8)
+                    status = await hm_regs.read(tb, "STATUS")
+                    if hm_regs.field(status, 4, 5) != hm_regs.REASONS["BUSY"] or not hm_regs.field(status, 1, 1):
+                        h.board.error(f"step {step}: second commit while one waits gave STATUS 0x{status:08x}")
+                    stats["busy"] += 1
+                    h.expected["CNT_REJECTS"] += 1
+                    expected_irq |= irq_mask("COMMIT_REJECTED")
+            got = await hm_regs.commit_result(tb)
+            if got != reason:
+                h.board.error(f"step {step}: commit of {describe(nxt)} gave reason {got}, expected {reason}")
+            expected_irq |= irq_mask("COMMIT_APPLIED" if legal else "COMMIT_REJECTED")
+        await h.drain()
+        done = await h.wait_complete(items, 4 * max(latency_bound(i.cfg) for i in items) + 40_000)
+        if not done:
+            h.board.error(f"step {step}: bursts {[i.burst_id for i in items]} did not finish")
+        h.release(items)
+        if mode == "inside" and legal:
+            h.active = nxt
+            h.slot = await h.active_slot()
+        stats["applied" if legal else "rejected"] += 1
+
+        # Check counters, last-burst registers and interrupts against the scoreboard
+        h.expected["CNT_BURSTS"] += len(items)
+        h.expected["CNT_REJECTS"] += 0 if legal else 1
+        h.expected["CNT_ABORTS"] += len(cut_items)
+        h.expected["CNT_DROPPED_SYMBOLS"] += sum(i.cfg["num_symbols"] - i.kept for i in cut_items)
+        expected_irq |= irq_mask("BURST_ADMITTED", "BURST_DONE")
+        if any(i.cfg["block_mode"] for i in items):
+            expected_irq |= irq_mask("FALLBACK")
+        if cut_items:
+            expected_irq |= irq_mask("BURST_ABORT")
+        label = f"step {step} ({mode}{', preempted' if preempt else ''}, {'legal' if legal else f'reason {reason}'})"
+        await h.check_counters(label)
+        await h.check_last_burst(items[-1], label)
+        await h.check_irq(expected_irq, label)
+        status = await hm_regs.read(tb, "STATUS")
+        want_result = 1 if legal else 2
+        if hm_regs.field(status, 0, 2) or hm_regs.field(status, 2, 2) != want_result or hm_regs.field(status, 4, 5) != reason \
+                or hm_regs.field(status, 16, 16):
+            h.board.error(f"{label}: STATUS 0x{status:08x} after the step")
+        tb.log.info("%s: %d bursts so far, %s, records %d, errors %d", label, burst_number, describe(h.active),
+                    h.board.records, len(h.board.errors))
+    for item in h.board.planned:
+        if item.bit_errors:
+            model = h.model_errors(item)
+            tb.log.info("burst %d (%s): %d of %d bits wrong, the model on the same samples %d",
+                        item.burst_id, describe(item.cfg), item.bit_errors, item.bits, model)
+            if item.bit_errors > model + MODEL_ERROR_MARGIN:
+                h.board.error(f"burst {item.burst_id}: {item.bit_errors} bit errors, the model {model}")
+    lost, duplicated = h.finish()
+    tb.log.info("target 4: %s", stats)
+    tb.log.info("target 4: %d bursts, %d records, %d symbols lost, %d duplicated, worst latency %s",
+                burst_number, h.board.records, lost, duplicated, h.board.worst)
+
+
+class RequestProbe:
+    """Clock and first useful sample of every frame request the scheduler issues."""
+
+    def __init__(self, harness):
+        self.harness = harness
+        self.requests = []
+        top = harness.dut.u_top
+        self.valid, self.ready, self.request = top.req_valid, top.req_ready, top.req
+        self.shift = len(self.request) - 25
+
+    async def run(self):
+        clk = self.harness.dut.clk
+        while True:
+            await RisingEdge(clk)
+            if int(self.valid.value) and int(self.ready.value):
+                self.requests.append((self.harness.now(), int(self.request.value) >> self.shift & TIME_MASK))
+
+    def clock_of(self, first_sample):
+        return next((c for c, t in self.requests if t == first_sample & TIME_MASK), None)
+
+
+# Output span of the transform after the last beat of a frame, N = 2048 and four antennas
+DRAIN_2048 = 8232
+
+
+def minimum_gap(new):
+    """Clocks from the old 2048-point burst's last sample to the new burst's first training sample."""
+    n_fft, cp, period = airif.fft_size(new), new["cp_len"], new["sample_period"]
+    return DRAIN_2048 - 2 * n_fft * period - (2 * n_fft + 20 * cp + ACQ_MARGIN)
+
+
+async def large_to_small(dut, short):
+    """A full-load 2048-point burst followed by a 128-point burst at the minimum gap or a shorter one."""
+    tb, h = await bench(dut, seed=51 if not short else 52)
+    large = full_load_config(11, 128, tag=0x20, num_symbols=1)
+    small = full_load_config(7, 8, tag=0x21, num_symbols=8, occ_half=52, pairs=4)
+    await h.start(large)
+    await h.check_irq(irq_mask("COMMIT_APPLIED"), "first commit")
+    probe = RequestProbe(h)
+    cocotb.start_soon(probe.run())
+    period = large["sample_period"]
+    gap_clocks = minimum_gap(small)
+    if short:
+        gap_clocks = 2 * airif.fft_size(small) * period + 1200
+    gap = -(-gap_clocks // period)
+    tb.log.info("R2: N=2048 then N=128 at full load, minimum gap %d clocks, sending a gap of %d vectors (%d clocks)",
+                minimum_gap(small), gap, gap * period)
+
+    # Send both bursts in one stream and commit the small set inside the large burst's data
+    stream = h.burst_chunk([large, small], gap=gap, lead=2 * 2048 + 300)
+    first = h.send_stream(stream, period)
+    old, new = h.plan(stream, first)
+    await hm_regs.write_shadow(tb, small)
+    await h.wait_vector(old.start + 2 * 2048 + 2 * (2048 + 128) + 100)
+    await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE | hm_regs.CTRL_COMMIT)
+    assert await hm_regs.commit_result(tb) == 0, "small set rejected"
+    await h.drain()
+    await h.wait_complete([old, new], 100_000)
+
+    # Report the new burst's latency symbol by symbol
+    bound = latency_bound(small)
+    gap_seen = h.arrival_clock(new.start) - h.arrival_clock(symbol_end(old.start, large, large["num_symbols"] - 1))
+    latencies = []
+    for record in tb.decoder.records:
+        if record.header["burst_id"] == new.burst_id and not record.header["abort"]:
+            d = record.header["symbol"]
+            latencies.append(round((record.time_ns - h.origin_ns) / CLOCK_NS) - h.arrival_clock(symbol_end(new.start, small, d)))
+    old_end = h.arrival_clock(symbol_end(old.start, large, large["num_symbols"] - 1))
+    tb.log.info("R2: gap at the ports %d clocks, new burst latencies %s, bound %d", gap_seen, latencies, bound)
+    tb.log.info("R2: frame requests after the old burst's last sample (clock, first sample): %s",
+                [(c - old_end, t) for c, t in probe.requests if c >= old_end - 10_000])
+    tb.log.info("R2: new burst training ends %d clocks after the old burst's last sample",
+                h.arrival_clock(new.start + 2 * 128 - 1) - old_end)
+    tb.log.info("R2: %d of %d symbols over the bound, worst %d", sum(1 for x in latencies if x > bound), len(latencies), max(latencies))
+    h.finish(allow_latency=short)
+
+
+@cocotb.test()
+async def r2_minimum_gap(dut):
+    """R2: from N = 2048 to N = 128 at full load with the minimum gap, every symbol inside the latency bound."""
+    await large_to_small(dut, short=False)
+
+
+@cocotb.test()
+async def r2_short_gap(dut):
+    """R2: the same with a shorter gap, every record still correct and leaving exactly once."""
+    await large_to_small(dut, short=True)
+
+
+@cocotb.test()
+async def r3_preempt_after_boundary(dut):
+    """R3: a 2048-point burst cut just after a symbol boundary; the new CES1 meets its deadline."""
+    tb, h = await bench(dut, seed=53)
+    cfg = full_load_config(11, 128, tag=0x30, num_symbols=5)
+    await h.start(cfg)
+    probe = RequestProbe(h)
+    cocotb.start_soon(probe.run())
+    n_fft, cp = 2048, 128
+    boundary = 1
+    delays = [3]
+    for delay in delays:
+        one = h.burst_chunk([cfg], tail=0)
+        two = h.burst_chunk([cfg], lead=0)
+        cut = symbol_end(one.bursts[0].start, cfg, boundary) + 1 + delay
+        re = [np.concatenate([a[:cut], b]) for a, b in zip(one.re, two.re)]
+        im = [np.concatenate([a[:cut], b]) for a, b in zip(one.im, two.im)]
+        stream = stimulus.Stream(re, im, [one.bursts[0], stimulus.PlacedBurst(two.bursts[0].burst, two.bursts[0].scenario, cut)])
+        first = h.send_stream(stream, cfg["sample_period"])
+        old, new = h.plan(stream, first)
+        old.kept = kept_symbols(old.start, cfg, new.start)
+        tb.log.info("R3: new burst %d vectors after the end of data symbol %d, old burst keeps %d symbols", delay + 1, boundary, old.kept)
+        await h.drain()
+        await h.wait_complete([old, new], 200_000)
+
+        # Check the new burst's CES1 request against the acquisition deadline
+        training_end = h.arrival_clock(new.start + 2 * n_fft - 1)
+        ces1 = probe.clock_of(new.start + 2 * n_fft + cp - 4)
+        deadline = 2 * n_fft + 20 * cp + ACQ_MARGIN
+        waited = None if ces1 is None else ces1 - training_end
+        tb.log.info("R3: new CES1 request %s clocks after its last training sample, deadline %d; abort records %s; %d records beyond the cut",
+                    waited, deadline, [(a["symbol"], a["none_valid"]) for a in old.aborts], old.beyond)
+        if waited is None or waited > deadline:
+            h.board.error(f"R3: new burst's CES1 request {waited} clocks after training, deadline {deadline}")
+        h.expected.update(CNT_BURSTS=h.expected["CNT_BURSTS"] + 2, CNT_ABORTS=h.expected["CNT_ABORTS"] + 1)
+        h.expected["CNT_DROPPED_SYMBOLS"] += cfg["num_symbols"] - old.kept
+        await h.check_counters("R3")
+        await h.check_last_burst(new, "R3")
+        await h.check_irq(irq_mask("BURST_ADMITTED", "BURST_DONE", "BURST_ABORT"), "R3")
+    h.finish()
+
+
+def clip_samples(stream, antenna, first, count):
+    """Drive `count` samples of one antenna to full scale from vector `first` of the stream."""
+    stream.re[antenna][first : first + count] = 2047
+    stream.im[antenna][first : first + count] = 2047
+
+
+async def status_bits(tb):
+    status = await hm_regs.read(tb, "STATUS")
+    return hm_regs.field(status, 20, 4), hm_regs.field(status, 24, 4)
+
+
+@cocotb.test()
+async def antenna_drop(dut):
+    """S1: each antenna dropped by a stall and by clipping, in mid-burst and between bursts."""
+    antennas = [int(a) for a in os.environ.get("HM_DROP_ANTENNAS", "0 1 2 3").split()]
+    tb, h = await bench(dut, seed=61 + antennas[0])
+    cfg = full_load_config(7, 16, tag=0x40, num_symbols=4, occ_half=52, pairs=4)
+    await h.start(cfg)
+    await h.check_irq(irq_mask("COMMIT_APPLIED"), "first commit")
+    n_fft, cp, period = 128, 16, cfg["sample_period"]
+    symbol = n_fft + cp
+    timeout = 256
+    for antenna in antennas:
+        for case in ("stall in burst", "stall between bursts", "clip in burst", "clip between bursts"):
+            stream = h.burst_chunk([cfg], lead=2 * n_fft + 200, tail=200)
+            start = stream.bursts[0].start
+            data = start + 2 * n_fft + 2 * symbol
+            holds, skips = {}, {}
+            drop_symbol = None
+            if case == "stall in burst":
+                # Stop the ADC for three symbols from the middle of data symbol 1
+                begin, count = data + symbol + symbol // 2, 3 * symbol
+                holds[antenna] = [(begin, count * period)]
+                skips[antenna] = [(begin, count)]
+                edge = 1 + (symbol // 2 + timeout // period) // symbol
+                drop_symbol = edge + 1
+            elif case == "stall between bursts":
+                begin = start - 150
+                count = stream.length - begin - 40
+                holds[antenna] = [(begin, count * period)]
+                skips[antenna] = [(begin, count)]
+                drop_symbol = 0
+            elif case == "clip in burst":
+                clip_samples(stream, antenna, data + symbol + symbol // 2, 24)
+                drop_symbol = 2
+            else:
+                clip_samples(stream, antenna, start - 120, 24)
+            first = h.send_stream(stream, period, holds=holds, skips=skips)
+            (item,) = h.plan(stream, first, latency_checked=False)
+            item.ant_drop = () if drop_symbol is None else (drop_symbol,)
+            item.drop_edges = (edge,) if case == "stall in burst" else ()
+            item.slot = h.slot
+
+            # Look at the live flags in the middle of the burst's last symbol
+            await h.wait_vector(first + start + 2 * n_fft + 5 * symbol + symbol // 2)
+            dropped, stalled = await status_bits(tb)
+            await h.drain()
+            await h.wait_complete([item], 40_000)
+            label = f"antenna {antenna}, {case}"
+            want_dropped = 0 if drop_symbol is None else 1 << antenna
+            want_stalled = (1 << antenna) if case.startswith("stall") else 0
+            flags = [r.header["ant_drop"] for r in tb.decoder.records if r.header["burst_id"] == item.burst_id]
+            tb.log.info("%s: ANT_DROPPED 0x%x ANT_STALLED 0x%x late in the burst, record flags %s", label, dropped, stalled, flags)
+            if dropped != want_dropped or stalled != want_stalled:
+                h.board.error(f"{label}: ANT_DROPPED 0x{dropped:x} ANT_STALLED 0x{stalled:x}, expected 0x{want_dropped:x} 0x{want_stalled:x}")
+
+            # Check the counters and interrupt, and that the flags clear once the burst is over
+            await ClockCycles(dut.clk, 400)
+            h.expected["CNT_BURSTS"] += 1
+            h.expected["CNT_ANT_DROPS"] += 0 if drop_symbol is None else 1
+            await h.check_counters(label)
+            result = await hm_regs.read(tb, "LB_RESULT")
+            if hm_regs.field(result, 20, 1) != int(drop_symbol is not None) or hm_regs.field(result, 16, 3):
+                h.board.error(f"{label}: LB_RESULT 0x{result:08x}")
+            expected_irq = irq_mask("BURST_ADMITTED", "BURST_DONE")
+            expected_irq |= 0 if drop_symbol is None else irq_mask("ANT_DROP")
+            await h.check_irq(expected_irq, label)
+            dropped, stalled = await status_bits(tb)
+            if dropped or stalled:
+                h.board.error(f"{label}: ANT_DROPPED 0x{dropped:x} ANT_STALLED 0x{stalled:x} after the burst")
+    h.finish()
+
+
+async def first_status_change(tb, lsb, width, want, limit):
+    """Poll STATUS back to back; return the clock at which the field first reads `want`, or None."""
+    harness = tb.scoreboard
+    end = harness.now() + limit
+    while harness.now() < end:
+        if hm_regs.field(await hm_regs.read(tb, "STATUS"), lsb, width) == want:
+            return harness.now()
+    return None
+
+
+@cocotb.test()
+async def timeouts(dut):
+    """Stall and burst timeouts fire at their programmed counts, with cut cause, counters and interrupts."""
+    tb, h = await bench(dut, seed=71)
+    cfg = full_load_config(7, 16, tag=0x50, num_symbols=6, occ_half=52, pairs=4)
+    await h.start(cfg)
+    await h.check_irq(irq_mask("COMMIT_APPLIED"), "first commit")
+    n_fft, period = 128, cfg["sample_period"]
+    symbol = n_fft + cfg["cp_len"]
+
+    # Burst timeout: every source stops inside the prefix of data symbol 3, before
+    # its frame can start. This part runs first, because a stall loses samples and
+    # the vector count of the test no longer matches the time index afterwards.
+    timeout = 3000
+    await hm_regs.write(tb, "BURST_TIMEOUT", timeout)
+    for inside_frame in (False, True):
+        stream = h.burst_chunk([cfg], lead=2 * n_fft + 200, tail=0)
+        start = stream.bursts[0].start
+        stop = start + 2 * n_fft + 5 * symbol + (cfg["cp_len"] - 8 if not inside_frame else cfg["cp_len"] + 24)
+        stream = stimulus.Stream([r[:stop] for r in stream.re], [i[:stop] for i in stream.im], stream.bursts)
+        first = h.send_stream(stream, period)
+        (item,) = h.plan(stream, first)
+        item.slot = h.slot
+        item.kept = 3
+        tb.idle_allowed = True
+        await h.wait_vector(first + stop - 1)
+        while h.arrival_clock(first + stop - 1) is None:
+            await RisingEdge(dut.clk)
+        last = h.arrival_clock(first + stop - 1)
+        fell = await first_status_change(tb, 19, 1, 0, timeout + 2000)
+        waited = None if fell is None else fell - last
+        await h.wait_complete([item], 40_000)
+        tb.idle_allowed = False
+        label = "input stopped inside a frame" if inside_frame else "burst timeout"
+        tb.log.info("%s: STREAMING fell %s clocks after the last sample, timeout %d", label, waited, timeout)
+
+        # A frame that reads a vector not yet written is an overflow, which cuts the burst first
+        if inside_frame:
+            cause = CAUSE["overflow"]
+            h.expected["CNT_OVERFLOWS"] += 1
+            irq = irq_mask("BURST_ADMITTED", "BURST_DONE", "BURST_ABORT", "OVERFLOW")
+            if waited is None or waited > timeout:
+                h.board.error(f"{label}: STREAMING fell after {waited} clocks")
+        else:
+            cause = CAUSE["timeout"]
+            irq = irq_mask("BURST_ADMITTED", "BURST_DONE", "BURST_ABORT")
+            if waited is None or not timeout <= waited <= timeout + 16:
+                h.board.error(f"{label}: STREAMING fell after {waited} clocks")
+        h.expected.update(CNT_BURSTS=h.expected["CNT_BURSTS"] + 1, CNT_ABORTS=h.expected["CNT_ABORTS"] + 1)
+        h.expected["CNT_DROPPED_SYMBOLS"] += cfg["num_symbols"] - item.kept
+        await h.check_counters(label)
+        await h.check_last_burst(item, label, cause=cause)
+        await h.check_irq(irq, label)
+    await hm_regs.write(tb, "BURST_TIMEOUT", 65536)
+
+    # Stall timeout outside bursts: ANT_STALLED rises the programmed count after the antenna stops
+    for antenna, timeout in ((1, 40), (3, 200)):
+        await hm_regs.write(tb, "DROP", timeout | 8 << 16)
+        re, im = h.noise(600)
+        begin = 200
+        h.chunk_first = h.send(re, im, period, holds={antenna: [(begin, 300 * period)]}, skips={antenna: [(begin, 300)]})
+        stopped = h.chunk_clock + begin * period
+        await ClockCycles(dut.clk, begin * period - 4)
+        seen = await first_status_change(tb, 24 + antenna, 1, 1, 4 * timeout + 400)
+        waited = None if seen is None else seen - stopped
+        tb.log.info("stall timeout %d on antenna %d: ANT_STALLED rose %s clocks after the antenna stopped", timeout, antenna, waited)
+        if waited is None or not timeout <= waited <= timeout + period + 12:
+            h.board.error(f"stall timeout {timeout}: ANT_STALLED after {waited} clocks")
+        await h.drain()
+        await ClockCycles(dut.clk, 300)
+        stalled = hm_regs.field(await hm_regs.read(tb, "STATUS"), 24, 4)
+        if stalled:
+            h.board.error(f"stall timeout {timeout}: ANT_STALLED 0x{stalled:x} after the antenna flows again")
+    await h.check_counters("stall outside bursts")
+    await h.check_irq(0, "stall outside bursts")
+    await hm_regs.write(tb, "DROP", 256 | 8 << 16)
+
+    # Antenna loss: antenna 1 stalls and antenna 0 clips in a two-antenna burst, which cuts it
+    pair = full_load_config(7, 16, tag=0x51, num_symbols=6, occ_half=52, pairs=4, ant_mask=0x3)
+    assert await hm_regs.configure(tb, pair) == 0
+    h.slot = await h.active_slot()
+    stream = h.burst_chunk([pair], lead=2 * n_fft + 200, tail=200)
+    start = stream.bursts[0].start
+    data = start + 2 * n_fft + 2 * symbol
+    stall_at = data + symbol // 4
+    clip_samples(stream, 0, data + 3 * symbol + symbol // 2, 24)
+    first = h.send_stream(stream, period, holds={1: [(stall_at, (stream.length - stall_at - 20) * period)]},
+                          skips={1: [(stall_at, stream.length - stall_at - 20)]})
+    (item,) = h.plan(stream, first, latency_checked=False)
+    item.slot = h.slot
+    item.kept = 3
+    item.ant_drop = (1,)
+    item.drop_edges = (0, 1)
+    await h.drain()
+    await h.wait_complete([item], 40_000)
+    await ClockCycles(dut.clk, 400)
+    h.expected.update(CNT_BURSTS=h.expected["CNT_BURSTS"] + 1, CNT_ABORTS=h.expected["CNT_ABORTS"] + 1)
+    h.expected["CNT_DROPPED_SYMBOLS"] += pair["num_symbols"] - item.kept
+    h.expected["CNT_ANT_DROPS"] += 2
+    h.expected["CNT_REJECTS"] += 0
+    await h.check_counters("antenna loss")
+    result = await hm_regs.read(tb, "LB_RESULT")
+    want = item.kept | CAUSE["antennas"] << 16 | 1 << 20 | 1 << 21
+    tb.log.info("antenna loss: LB_RESULT 0x%08x, abort records %s", result, [(a["symbol"], a["none_valid"]) for a in item.aborts])
+    if result & 0xFFFFFF != want:
+        h.board.error(f"antenna loss: LB_RESULT 0x{result:08x}, expected 0x{want:06x} in bits 23:0")
+    await h.check_irq(irq_mask("COMMIT_APPLIED", "BURST_ADMITTED", "BURST_DONE", "BURST_ABORT", "ANT_DROP"), "antenna loss")
+    tb.log.info("replay timeout not tested, because replay is not built")
+    h.finish()
+
+
+def held_off():
+    while True:
+        yield True
+
+
+@cocotb.test()
+async def interrupt_causes(dut):
+    """Every interrupt cause is raised, masked and cleared, and every counter follows its events."""
+    tb, h = await bench(dut, seed=81, watchdog_cycles=1_000_000)
+    cfg = full_load_config(7, 16, tag=0x60, num_symbols=3, occ_half=52, pairs=4)
+    await h.start(cfg)
+    await hm_regs.write(tb, "IRQ_ENABLE", 0)
+    await hm_regs.write(tb, "IRQ_STATUS", IRQ_ALL)
+    n_fft, period = 128, cfg["sample_period"]
+    raised = set()
+
+    async def burst(config=None, plan=True, **kwargs):
+        config = config or cfg
+        stream = h.burst_chunk([config], lead=2 * n_fft + 200, tail=200)
+        first = h.send_stream(stream, period)
+        items = h.plan(stream, first, **kwargs) if plan else []
+        for item in items:
+            item.slot = h.slot
+        await h.drain()
+        if items:
+            await h.wait_complete(items, 60_000)
+        await ClockCycles(dut.clk, 300)
+        return stream, items
+
+    async def observe(names, label):
+        """Check each bit with its enable clear, set and cleared again, then W1C it."""
+        bits = irq_mask(*names)
+        pending = await hm_regs.read(tb, "IRQ_STATUS")
+        if pending & bits != bits:
+            h.board.error(f"{label}: IRQ_STATUS 0x{pending:03x} lacks 0x{bits:03x}")
+        await hm_regs.write(tb, "IRQ_STATUS", pending & ~bits)
+        for name in names:
+            bit = irq_mask(name)
+            await ClockCycles(dut.clk, IRQ_SETTLE)
+            masked = int(dut.irq.value)
+            await hm_regs.write(tb, "IRQ_ENABLE", bit)
+            await ClockCycles(dut.clk, IRQ_SETTLE)
+            enabled = int(dut.irq.value)
+            await hm_regs.write(tb, "IRQ_ENABLE", IRQ_ALL & ~bits)
+            await ClockCycles(dut.clk, IRQ_SETTLE)
+            others = int(dut.irq.value)
+            await hm_regs.write(tb, "IRQ_ENABLE", bit)
+            await hm_regs.write(tb, "IRQ_STATUS", bit)
+            await ClockCycles(dut.clk, IRQ_SETTLE)
+            cleared = int(dut.irq.value)
+            left = await hm_regs.read(tb, "IRQ_STATUS") & bit
+            await hm_regs.write(tb, "IRQ_ENABLE", 0)
+            tb.log.info("%s: %s raised; irq masked %d, enabled %d, other enables %d, after W1C %d", label, name, masked, enabled, others, cleared)
+            if (masked, enabled, others, cleared, left) != (0, 1, 0, 0, 0):
+                h.board.error(f"{label}: {name} gives irq masked {masked}, enabled {enabled}, other enables {others}, after W1C {cleared}, bit left {left}")
+            raised.add(name)
+        await h.check_counters(label)
+
+    # Commits
+    assert await hm_regs.configure(tb, dict(cfg, tag=0x61)) == 0
+    cfg = dict(cfg, tag=0x61)
+    h.slot = await h.active_slot()
+    await observe(["COMMIT_APPLIED"], "legal commit")
+    bad = dict(cfg, smooth_span=2)
+    assert await hm_regs.configure(tb, bad, wait=False) == validate(bad, BUILD)
+    h.expected["CNT_REJECTS"] += 1
+    await observe(["COMMIT_REJECTED"], "illegal commit")
+
+    # A whole burst
+    await burst()
+    h.expected["CNT_BURSTS"] += 1
+    await observe(["BURST_ADMITTED", "BURST_DONE"], "burst")
+
+    # A lock threshold above every metric drops the candidate
+    await hm_regs.write(tb, "ACQ_LOCK", 0xFFFF)
+    await burst(plan=False)
+    await hm_regs.write(tb, "ACQ_LOCK", 0x4000)
+    h.expected["CNT_MISSING_LOCKS"] += 1
+    await observe(["MISSING_LOCK"], "missing lock")
+
+    # A plateau length far beyond a 128-point training block makes a false alarm
+    long_plateau = dict(cfg, tag=0x62, det_plateau=255)
+    assert await hm_regs.configure(tb, long_plateau) == 0
+    await hm_regs.write(tb, "IRQ_STATUS", IRQ_ALL)
+    await burst(long_plateau, plan=False)
+    h.expected["CNT_FALSE_ALARMS"] += 1
+    await observe(["FALSE_ALARM"], "false alarm")
+    assert await hm_regs.configure(tb, cfg) == 0
+    h.slot = await h.active_slot()
+
+    # Clipping one antenna drops it
+    stream = h.burst_chunk([cfg], lead=2 * n_fft + 200, tail=200)
+    clip_samples(stream, 2, stream.bursts[0].start + 2 * n_fft + 2 * 144 + 50, 24)
+    first = h.send_stream(stream, period)
+    (item,) = h.plan(stream, first, latency_checked=False)
+    item.ant_drop = (1,)
+    item.slot = h.slot
+    await h.drain()
+    await h.wait_complete([item], 40_000)
+    await ClockCycles(dut.clk, 300)
+    h.expected["CNT_BURSTS"] += 1
+    h.expected["CNT_ANT_DROPS"] += 1
+    await observe(["ANT_DROP"], "clipped antenna")
+
+    # A burst that cuts in on another
+    one = h.burst_chunk([cfg], tail=0)
+    two = h.burst_chunk([cfg], lead=0)
+    cut = symbol_end(one.bursts[0].start, cfg, 0) + 20
+    re = [np.concatenate([a[:cut], b]) for a, b in zip(one.re, two.re)]
+    im = [np.concatenate([a[:cut], b]) for a, b in zip(one.im, two.im)]
+    stream = stimulus.Stream(re, im, [one.bursts[0], stimulus.PlacedBurst(two.bursts[0].burst, two.bursts[0].scenario, cut)])
+    first = h.send_stream(stream, period)
+    old, new = h.plan(stream, first)
+    old.kept = kept_symbols(old.start, cfg, new.start)
+    old.slot = new.slot = h.slot
+    await h.drain()
+    await h.wait_complete([old, new], 60_000)
+    h.expected.update(CNT_BURSTS=h.expected["CNT_BURSTS"] + 2, CNT_ABORTS=h.expected["CNT_ABORTS"] + 1)
+    h.expected["CNT_DROPPED_SYMBOLS"] += cfg["num_symbols"] - old.kept
+    await observe(["BURST_ABORT"], "preemption")
+
+    # Holding the LLR output off overflows the input ring
+    long_burst = dict(cfg, tag=0x63, num_symbols=48)
+    assert await hm_regs.configure(tb, long_burst) == 0
+    h.slot = await h.active_slot()
+    tb.sink.set_pause_generator(held_off())
+    tb.idle_allowed = True
+    stream = h.burst_chunk([long_burst], lead=2 * n_fft + 200, tail=200)
+    first = h.send_stream(stream, period)
+    (item,) = h.plan(stream, first, latency_checked=False, kept=-1)
+    item.slot = h.slot
+    await h.drain()
+    await ClockCycles(dut.clk, 2000)
+    tb.set_backpressure("none")
+    await h.wait_complete([item], 100_000)
+    tb.idle_allowed = False
+    await ClockCycles(dut.clk, 300)
+    tb.log.info("overflow: the burst kept %s of %d symbols, %d records beyond the cut", item.kept, long_burst["num_symbols"], item.beyond)
+    h.expected.update(CNT_BURSTS=h.expected["CNT_BURSTS"] + 1, CNT_ABORTS=h.expected["CNT_ABORTS"] + 1,
+                      CNT_OVERFLOWS=h.expected["CNT_OVERFLOWS"] + 1)
+    if item.kept is not None and item.kept >= 0:
+        h.expected["CNT_DROPPED_SYMBOLS"] += long_burst["num_symbols"] - item.kept
+    result = await hm_regs.read(tb, "LB_RESULT")
+    if hm_regs.field(result, 16, 3) != CAUSE["overflow"]:
+        h.board.error(f"overflow: LB_RESULT 0x{result:08x} does not name the overflow")
+    await observe(["OVERFLOW", "BURST_ABORT"], "overflow")
+
+    # A block-mode set runs in successive mode with the fallback flag
+    block = dict(cfg, tag=0x64, block_mode=1, ant_mask=0x3 if BUILD == 0 else 0x1)
+    assert validate(block, BUILD) == 0
+    assert await hm_regs.configure(tb, block) == 0
+    h.slot = await h.active_slot()
+    await burst(block)
+    h.expected["CNT_BURSTS"] += 1
+    await observe(["FALLBACK"], "block mode")
+
+    # CLEAR zeroes every counter
+    await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE | hm_regs.CTRL_CLEAR)
+    h.expected = dict.fromkeys(COUNTERS, 0)
+    await h.check_counters("after CLEAR")
+    missing = set(IRQ_BITS) - raised
+    tb.log.info("interrupt causes raised: %d of %d", len(raised), len(IRQ_BITS))
+    assert not missing, f"causes never raised: {sorted(missing)}"
+    h.finish()
+
+
+# Clocks from the port transfer that completes a vector to the candidate at hm_ctrl
+CANDIDATE_LATENCY = 34
+
+
+def model_candidate(cfg, stream, num_antennas):
+    """Vector of the model detector's candidate in `stream`, with the detector's blind 2N vectors in front."""
+    lead = 2 * airif.fft_size(cfg)
+    re = [np.concatenate([np.zeros(lead, dtype=np.int64), r]) for r in stream.re]
+    im = [np.concatenate([np.zeros(lead, dtype=np.int64), i]) for i in stream.im]
+    traces = receiver.Receiver(receiver.Options(num_antennas=num_antennas)).front_end(re, im, [(0, cfg)])[0]
+    return traces[0].candidate.time - lead if traces else None
+
+
+@cocotb.test()
+async def corner_cases(dut):
+    """Commits one cycle before a candidate, training blocks cut off, and offsets midway and at the edge."""
+    tb, h = await bench(dut, seed=91)
+    rng = tb.rng
+    old = full_load_config(8, 32, tag=0x70, num_symbols=3, occ_half=100, pairs=6)
+    await h.start(old)
+    repeats = 4 if FULL else 2
+
+    # Measure the clocks from a write call to the end of its access phase
+    called = tb.cycle
+    await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE | hm_regs.CTRL_COMMIT)
+    await ClockCycles(dut.clk, 4)
+    write_lead = tb.commit_cycles[-1] - called
+    assert await hm_regs.commit_result(tb) == 0
+    h.slot = await h.active_slot()
+
+    # A commit one cycle before the candidate waits for the burst's end
+    tag = 0x71
+    for number in range(repeats):
+        new = dict(old, tag=tag, modulation=int(rng.integers(0, 5)), track_period=int(rng.integers(2, 9)))
+        tag += 1
+        await hm_regs.write_shadow(tb, new)
+        stream = h.burst_chunk([old], lead=int(rng.integers(2 * 256 + 100, 2 * 256 + 900)), tail=200)
+        candidate = model_candidate(old, stream, tb.num_antennas)
+        assert candidate is not None, "the model finds no candidate"
+        first = h.send_stream(stream, old["sample_period"])
+        (item,) = h.plan(stream, first)
+        item.slot = h.slot
+        await h.wait_vector(first + candidate - 8)
+        while h.arrival_clock(first + candidate) is None:
+            await RisingEdge(dut.clk)
+        predicted = h.arrival_clock(first + candidate) + CANDIDATE_LATENCY
+        landed = await hm_regs.commit_at(tb, predicted - 1, write_lead)
+        assert await hm_regs.commit_result(tb) == 0
+        await h.drain()
+        await h.wait_complete([item], 40_000)
+        tb.log.info("commit ended %s clocks from the predicted candidate, burst left under tag 0x%02x",
+                    None if landed is None else landed - predicted, old["tag"])
+        h.slot = await h.active_slot()
+        old = new
+    stream = h.burst_chunk([old], tail=200)
+    first = h.send_stream(stream, old["sample_period"])
+    (item,) = h.plan(stream, first)
+    item.slot = h.slot
+    await h.drain()
+    await h.wait_complete([item], 40_000)
+
+    # A training block cut off by a new burst at a random point
+    n_fft = airif.fft_size(old)
+    for number in range(repeats):
+        one = h.burst_chunk([old], tail=0)
+        two = h.burst_chunk([old], lead=0)
+        cut = one.bursts[0].start + int(rng.integers(n_fft // 2, 2 * n_fft))
+        re = [np.concatenate([a[:cut], b]) for a, b in zip(one.re, two.re)]
+        im = [np.concatenate([a[:cut], b]) for a, b in zip(one.im, two.im)]
+        stream = stimulus.Stream(re, im, [one.bursts[0], stimulus.PlacedBurst(two.bursts[0].burst, two.bursts[0].scenario, cut)])
+        first = h.send_stream(stream, old["sample_period"])
+        cut_off, whole = h.plan(stream, first)
+        cut_off.optional = True
+        cut_off.kept = 0
+        cut_off.slot = whole.slot = h.slot
+        await h.drain()
+        await h.wait_complete([whole], 40_000)
+        tb.log.info("training block cut %d vectors in: %s", cut - one.bursts[0].start,
+                    "the cut-off burst was admitted and closed" if cut_off.burst_id is not None else "the cut-off burst was not admitted")
+        await h.check_last_burst(whole, "training block cut off")
+
+    # Offsets midway between grid points and at the edge of the guaranteed range
+    for number in range(repeats):
+        for log2 in (7, 9):
+            cfg = full_load_config(log2, (1 << log2) // 8, tag=tag, num_symbols=2)
+            tag += 1
+            assert await hm_regs.configure(tb, cfg) == 0
+            h.slot = await h.active_slot()
+            quarter = (1 << log2) // 4
+            for epsilon in (int(rng.integers(-2 * quarter, 2 * quarter)) / 2 + 0.25, rng.choice((-1, 1)) * (quarter - 0.5)):
+                scenario = channel.Scenario(epsilon=float(epsilon), snr_db=SNR_DB)
+                stream = h.burst_chunk([cfg], [scenario], lead=2 * (1 << log2) + int(rng.integers(100, 900)), tail=200)
+                first = h.send_stream(stream, cfg["sample_period"])
+                (item,) = h.plan(stream, first)
+                item.slot = h.slot
+                await h.drain()
+                await h.wait_complete([item], 40_000)
+                await h.check_last_burst(item, f"offset {epsilon:+.2f} at N={1 << log2}")
+                tb.log.info("offset %+.2f at N=%d: burst %s", epsilon, 1 << log2, "left whole" if item.complete else "incomplete")
+    h.finish()
+
+
+def agc_codes(re, im, target, steps, windows_per_step):
+    """Distinct gain codes for noise that raises no candidate, with STEP changed every few windows."""
+    y_re, y_im = ingress.condition(re, im, list(range(len(re))), 4)
+    powers = np.array([ingress.power_windows(r, i) for r, i in zip(y_re, y_im)])
+    code = ingress.AGC_RESET
+    codes = [code]
+    for window in range(powers.shape[1]):
+        step = steps[min(window // windows_per_step, len(steps) - 1)]
+        change = ingress.agc_step(ingress.AGC_RESET, int(powers[:, window].max()), target) - ingress.AGC_RESET
+        code = min(max(code + max(-step, min(step, change)), 0), ingress.AGC_MAX)
+        if code != codes[-1]:
+            codes.append(code)
+    return codes
+
+
+@cocotb.test()
+async def agc_loop(dut):
+    """The gain code follows the model's AGC rule, with the STEP field limiting every change."""
+    tb = Testbench(dut, build=BUILD, seed=95)
+    await tb.start()
+    seen = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            value = int(dut.agc_gain.value)
+            if not seen or seen[-1] != value:
+                seen.append(value)
+
+    cocotb.start_soon(watch())
+    target = 0x1000
+    levels = (1.0, 0.5, 0.35, 0.25, 0.1)
+    windows = 6
+    steps = (1, 2, 4, 3)
+    sent_re = [[] for _ in range(tb.num_antennas)]
+    sent_im = [[] for _ in range(tb.num_antennas)]
+    for step in steps:
+        # Change STEP only while no sample flows, so that every window has one STEP
+        await hm_regs.write(tb, "AGC", target | step << 16 | 1 << 31)
+        tb.log.info("AGC STEP %d, gain code %d", step, int(dut.agc_gain.value))
+        for level in levels:
+            for a in range(tb.num_antennas):
+                x = channel.awgn(np.zeros(windows * ingress.POWER_WINDOW, dtype=complex), 0.0, tb.rng) * level
+                re, im = channel.adc(x)
+                sent_re[a].append(re)
+                sent_im[a].append(im)
+                tb.sources[a].set_pause_generator(paced(4))
+                tb.sources[a].send_nowait(AxiStreamFrame([channel.pack_sample(r, i) for r, i in zip(re, im)]))
+            await tb.drain_inputs()
+            await ClockCycles(dut.clk, 64)
+    expected = agc_codes([np.concatenate(v) for v in sent_re], [np.concatenate(v) for v in sent_im],
+                         target, steps, len(levels) * windows)
+    tb.log.info("AGC codes seen  %s", seen)
+    tb.log.info("AGC codes model %s", expected)
+    assert seen == expected, "the gain code does not follow the AGC rule with its STEP limit"
