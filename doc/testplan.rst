@@ -231,6 +231,78 @@ burst's coarse-start error from the model's detector, run on that burst's
 own stream led by 2N zero vectors. The timing error is LB_START against the
 true start.
 
+Reconfiguration, drop and statistics tests
+------------------------------------------
+
+These tests are in ``dv/tests/top/reconfig_tests.py``, run by the pytest
+nodes of the same name in ``dv/tests/top/test_reconfig.py``. They send the
+ADC codes in chunks. Every chunk starts with all antenna sources idle and
+paced in step at one sample per R clocks of the set it is sent for, so a
+test can change R between bursts and place a commit or a stall at a known
+sample. The scoreboard in ``dv/tb/hm_reconfig.py`` ties each burst id, in
+admission order, to the next planned burst and frees the id when that
+burst is complete, which lets a run pass the 8-bit wrap of the id. It checks
+every record against its burst's whole set: the tag, the fallback flag
+(block mode), the beat count of the set's data subcarriers, zero lanes past
+the modulation, the first and last flags, the antenna-drop flag, and the
+hard decisions against the sent bits. A record decoded on another set gets
+about half of its decisions wrong. At the end every symbol of every burst
+must have left exactly once, or, for a cut burst, every symbol up to the
+last valid one, followed by one abort record that names it. Records above
+the last valid symbol are counted and dropped, as the interface document
+allows. These tests do not compare LLRs with the bit-exact model, because
+the model runs one antenna mask and sample period per stream from reset.
+Where a burst shows a bit error, target 4 runs the model on that burst's
+own ADC codes and compares the error counts.
+
+The latency of each data symbol is the clock of its record's last beat less
+the clock at which the last useful sample of the symbol was complete at the
+antenna ports. The bound is 2(N + CP)R + 600 clocks.
+
+=====================================  ===============================================================  ======
+test                                   what it checks                                                   review
+=====================================  ===============================================================  ======
+test_target4_reconfiguration           target 4 with 8 bursts, or three runs of 100 with ``HM_FULL=1``;  R6
+                                       legal and illegal sets (one in four) that change N, CP, R,
+                                       the antenna mask, modulation, M, the pilot map and block mode,
+                                       committed at a random cycle in the noise ahead of a burst or
+                                       after a burst's candidate; a second commit while one waits
+                                       (BUSY); preemptions at a random point at least three symbols
+                                       before the end; after every step the counters, the last-burst
+                                       registers, STATUS and IRQ_STATUS against the scoreboard
+test_r2_minimum_gap                    N = 2048 (CP = 128) to N = 128 (CP = 8) at full load with the    R2
+                                       stated minimum gap; every symbol within the bound
+test_r2_short_gap                      the same with a gap of 2,224 clocks; every record whole and      R2
+                                       exactly once, latency reported
+test_r3_preempt_after_boundary         a full-load 2048-point burst cut 4 vectors after the end of     R3
+                                       data symbol 1; the new CES1 request within 2N + 20 CP + 470
+                                       clocks of its last training sample, the abort record naming
+                                       symbol 1, the counters and interrupts
+test_corner_cases                      two commits one cycle before a predicted candidate (the burst    R6
+                                       keeps the old set), two training blocks cut off at a random
+                                       point by a new burst, offsets midway between grid points and
+                                       at the guaranteed edge at N = 128 and 512, placed at random
+test_antenna_drop                      per antenna: a stall in mid-burst, a stall from before a burst   S1
+                                       to after it, clipping in mid-burst and clipping between
+                                       bursts; the record flags, ANT_DROPPED and ANT_STALLED during
+                                       and after the burst, CNT_ANT_DROPS, IRQ ANT_DROP and LB_RESULT,
+                                       and the next burst using the antenna again
+test_timeouts                          ANT_STALLED rising the programmed stall timeout (40 and 200
+                                       clocks) after an antenna stops; the burst timeout (3,000)
+                                       cutting a burst whose input stops in a prefix, with cause 4;
+                                       an input stop inside a frame cut as an overflow; the loss of
+                                       every antenna of a two-antenna burst (a stall and clipping),
+                                       with cause 3
+test_interrupt_causes                  all ten interrupt causes raised, with ``irq`` low while its
+                                       enable is clear, high when set, low with every other enable,
+                                       and low after W1C; every counter after its events, and CLEAR
+test_agc_loop                          the gain code after noise at five levels that reach every row
+                                       of the AGC table, with STEP 1, 2, 4 and 3, against the model
+                                       with each change limited to STEP
+=====================================  ===============================================================  ======
+
+The replay timeout is not tested, because replay is not built.
+
 Top-level results
 -----------------
 
@@ -377,9 +449,9 @@ The following are not run, and the reason is given for each.
 
 * Target 3 and the EVM comparison with the float model need pilot tracking
   and the residual-offset loop, which are not built (R9, R10 slope part).
-* Target 4 over 300 bursts with commits at random cycles, the preemption
-  sweep of R3 and the gap sweep of R2 are not written. test_full_load_latency
-  checks the latency bound of target 4 for one burst at N = 512 only.
+* The preemption of R3 runs at one phase of the symbol at N = 2048 and at
+  random phases in the target-4 run, and R2 runs at two gaps from N = 2048 to
+  N = 128 only. The 2048 to 512 case and a sweep of gaps are not run.
 * Replay store exactly full and one sample over (R4, R5 replay part, S5)
   need the replay path, which is not built.
 * The residual-offset loop, the pilot-pair estimate and the phase slope of

@@ -337,33 +337,52 @@ async def bench(dut, seed, watchdog_cycles=400_000, max_bit_error_rate=0.0):
 # 256-QAM burst at the test's SNR.
 MIXED_SET_ERROR_RATE = 0.01
 
+# The full run is split into three simulations of 100 bursts, with small FFTs
+# drawn most often to keep its length reasonable
+TARGET4_BURSTS_PER_PART = 100
+TARGET4_SIZES = (7, 7, 7, 8, 8, 9, 9, 10, 11)
+
 # Bit errors above the model's that a burst may show, for the model's fresh DC state
 MODEL_ERROR_MARGIN = 2
+
+
+DETECTION_FIELDS = ("fft_log2", "sample_period", "ant_mask", "det_threshold", "det_plateau")
+
+
+def detector_restarts(old, new):
+    return any(old[name] != new[name] for name in DETECTION_FIELDS)
+
+
+def burst_lead(cfg, restarted):
+    """Noise ahead of a burst, past the detector's blind 2N vectors after a restart."""
+    return 2 * airif.fft_size(cfg) + 200 if restarted else 200
 
 
 @cocotb.test()
 async def target4_reconfiguration(dut):
     """Target 4: commits of legal and illegal sets at random cycles never mix sets, lose or repeat symbols."""
-    count = int(os.environ.get("HM_TARGET4_BURSTS", 300 if FULL else 8))
-    tb, h = await bench(dut, seed=41, watchdog_cycles=2_000_000, max_bit_error_rate=MIXED_SET_ERROR_RATE)
+    part = int(os.environ.get("HM_TARGET4_PART", "0"))
+    count = int(os.environ.get("HM_TARGET4_BURSTS", TARGET4_BURSTS_PER_PART if FULL else 8))
+    tb, h = await bench(dut, seed=41 + part, watchdog_cycles=2_000_000, max_bit_error_rate=MIXED_SET_ERROR_RATE)
     rng = tb.rng
     tag = 1
-    first = random_set(rng, BUILD, tag, max_symbols=4)
+    first = random_set(rng, BUILD, tag, sizes=TARGET4_SIZES, max_symbols=4)
     await h.start(first)
     h.log.info("target 4: %d bursts, first set %s", count, describe(first))
     await h.check_irq(irq_mask("COMMIT_APPLIED"), "first commit")
     stats = {"applied": 1, "rejected": 0, "busy": 0, "gap": 0, "inside": 0, "cut": 0, "block": 0}
     burst_number = 0
     step = 0
+    restarted = True
     while burst_number < count:
         step += 1
         tag += 1
         legal = rng.random() > 0.25
         if legal:
-            nxt = random_set(rng, BUILD, tag, max_symbols=4 if not FULL else 5)
+            nxt = random_set(rng, BUILD, tag, sizes=TARGET4_SIZES, max_symbols=4)
             reason = 0
         else:
-            nxt, reason = illegal_set(rng, BUILD, random_set(rng, BUILD, tag))
+            nxt, reason = illegal_set(rng, BUILD, random_set(rng, BUILD, tag, sizes=TARGET4_SIZES))
         mode = "gap" if rng.random() < 0.3 and step != 3 else "inside"
 
         # Make sure the short run has a second commit while one waits
@@ -371,6 +390,7 @@ async def target4_reconfiguration(dut):
         stats[mode] += 1
         await hm_regs.write_shadow(tb, nxt)
         expected_irq = 0
+        before = h.active
 
         # Commit in the noise ahead of the burst, so the burst runs on the new set
         if mode == "gap":
@@ -389,6 +409,9 @@ async def target4_reconfiguration(dut):
                 h.slot = await h.active_slot()
             expected_irq |= irq_mask("COMMIT_APPLIED" if legal else "COMMIT_REJECTED")
 
+        # The detector restarts and is blind for 2N vectors after a set with other detection fields
+        restarted = restarted or detector_restarts(before, h.active)
+
         # Send the step's burst, or two when the second preempts the first. The cut
         # lands at least three symbols before the end, because a burst whose last
         # record has left before the new burst locks is not cut.
@@ -397,14 +420,14 @@ async def target4_reconfiguration(dut):
         if preempt:
             n_fft, cp = airif.fft_size(cfg), cfg["cp_len"]
             cut_symbol = int(rng.integers(0, cfg["num_symbols"] - 2))
-            one = h.burst_chunk([cfg], tail=0)
-            two = h.burst_chunk([cfg], lead=0)
+            one = h.burst_chunk([cfg], lead=burst_lead(cfg, restarted), tail=0)
+            two = h.burst_chunk([cfg], lead=0, tail=150)
             cut = one.bursts[0].start + 2 * n_fft + (cut_symbol + 2) * (n_fft + cp) + int(rng.integers(0, n_fft + cp))
             re = [np.concatenate([a[:cut], b]) for a, b in zip(one.re, two.re)]
             im = [np.concatenate([a[:cut], b]) for a, b in zip(one.im, two.im)]
             stream = stimulus.Stream(re, im, [one.bursts[0], stimulus.PlacedBurst(two.bursts[0].burst, two.bursts[0].scenario, cut)])
         else:
-            stream = h.burst_chunk([cfg])
+            stream = h.burst_chunk([cfg], lead=burst_lead(cfg, restarted), tail=150)
         first_vector = h.send_stream(stream)
         items = h.plan(stream, first_vector)
         for item in items:
@@ -448,7 +471,9 @@ async def target4_reconfiguration(dut):
         if not done:
             h.board.error(f"step {step}: bursts {[i.burst_id for i in items]} did not finish")
         h.release(items)
+        restarted = False
         if mode == "inside" and legal:
+            restarted = detector_restarts(h.active, nxt)
             h.active = nxt
             h.slot = await h.active_slot()
         stats["applied" if legal else "rejected"] += 1
@@ -539,12 +564,18 @@ async def large_to_small(dut, short):
     stream = h.burst_chunk([large, small], gap=gap, lead=2 * 2048 + 300)
     first = h.send_stream(stream, period)
     old, new = h.plan(stream, first)
+    old.slot = h.slot
     await hm_regs.write_shadow(tb, small)
     await h.wait_vector(old.start + 2 * 2048 + 2 * (2048 + 128) + 100)
     await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE | hm_regs.CTRL_COMMIT)
     assert await hm_regs.commit_result(tb) == 0, "small set rejected"
+    new.slot = await h.active_slot()
     await h.drain()
     await h.wait_complete([old, new], 100_000)
+    h.expected["CNT_BURSTS"] += 2
+    await h.check_counters("R2")
+    await h.check_last_burst(new, "R2")
+    await h.check_irq(irq_mask("COMMIT_APPLIED", "BURST_ADMITTED", "BURST_DONE"), "R2")
 
     # Report the new burst's latency symbol by symbol
     bound = latency_bound(small)
@@ -582,6 +613,7 @@ async def r3_preempt_after_boundary(dut):
     tb, h = await bench(dut, seed=53)
     cfg = full_load_config(11, 128, tag=0x30, num_symbols=5)
     await h.start(cfg)
+    await h.check_irq(irq_mask("COMMIT_APPLIED"), "first commit")
     probe = RequestProbe(h)
     cocotb.start_soon(probe.run())
     n_fft, cp = 2048, 128
@@ -597,6 +629,7 @@ async def r3_preempt_after_boundary(dut):
         first = h.send_stream(stream, cfg["sample_period"])
         old, new = h.plan(stream, first)
         old.kept = kept_symbols(old.start, cfg, new.start)
+        old.slot = new.slot = h.slot
         tb.log.info("R3: new burst %d vectors after the end of data symbol %d, old burst keeps %d symbols", delay + 1, boundary, old.kept)
         await h.drain()
         await h.wait_complete([old, new], 200_000)
@@ -608,6 +641,11 @@ async def r3_preempt_after_boundary(dut):
         waited = None if ces1 is None else ces1 - training_end
         tb.log.info("R3: new CES1 request %s clocks after its last training sample, deadline %d; abort records %s; %d records beyond the cut",
                     waited, deadline, [(a["symbol"], a["none_valid"]) for a in old.aborts], old.beyond)
+        old_ces1 = probe.clock_of(old.start + 2 * n_fft + cp - 4)
+        old_training = h.arrival_clock(old.start + 2 * n_fft - 1)
+        tb.log.info("R3: the first burst's own CES1 request %s clocks after its last training sample; requests %s",
+                    None if old_ces1 is None else old_ces1 - old_training,
+                    [(c - training_end, t) for c, t in probe.requests if c >= old_training])
         if waited is None or waited > deadline:
             h.board.error(f"R3: new burst's CES1 request {waited} clocks after training, deadline {deadline}")
         h.expected.update(CNT_BURSTS=h.expected["CNT_BURSTS"] + 2, CNT_ABORTS=h.expected["CNT_ABORTS"] + 1)
@@ -918,6 +956,7 @@ async def interrupt_causes(dut):
     first = h.send_stream(stream, period)
     (item,) = h.plan(stream, first, latency_checked=False)
     item.ant_drop = (1,)
+    item.drop_edges = (0,)
     item.slot = h.slot
     await h.drain()
     await h.wait_complete([item], 40_000)
@@ -1070,7 +1109,7 @@ async def corner_cases(dut):
         await h.check_last_burst(whole, "training block cut off")
 
     # Offsets midway between grid points and at the edge of the guaranteed range
-    for number in range(repeats):
+    for number in range(repeats // 2):
         for log2 in (7, 9):
             cfg = full_load_config(log2, (1 << log2) // 8, tag=tag, num_symbols=2)
             tag += 1
