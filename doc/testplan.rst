@@ -419,7 +419,21 @@ run took 12 minutes. The 600-burst target 2 run took 36 minutes at commit
 Known failing tests
 -------------------
 
-No top-level test is expected to fail. Seed 12 of test_random_initial_state
+These reconfiguration tests fail and are marked as expected failures that
+do not fail CI. Each one has a case with its owner.
+
+* test_r2_minimum_gap: after a 2048-point frame the 128-point burst's CES1
+  is requested about two frame drains later, so all its symbols miss the
+  bound at the stated minimum gap (about 9,100 clocks against 1,688).
+* test_r3_preempt_after_boundary: the CES1 of the burst that cuts in is
+  requested 14,897 clocks after its last training sample (deadline 7,126),
+  and its symbols miss the bound. The abort record is right.
+* test_antenna_drop: LB_RESULT.ANT_DROP stays 0 for an antenna that stalls
+  before the burst, and a clip drop in data symbol 1 flags the records of
+  symbols 0 and 1, whose frames were requested before it.
+* test_agc_loop: the STEP field does not limit the gain-code change yet.
+
+Apart from these, no top-level test is expected to fail. Seed 12 of test_random_initial_state
 failed until the assertions that check ports in reset waited for the third
 clock edge in reset, and the release check of the reset synchronizer waited
 for two edges after the reset was seen. A reset net that powers up low has no
