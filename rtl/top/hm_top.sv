@@ -130,11 +130,6 @@ module hm_top
   hm_track_corr_t                                                              corr;
   logic                                                                        upd_valid;
   hm_nco_update_t                                                              upd;
-  // Window shift orders from hm_track to the frame scheduler
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                                        window_shift_valid;
-  hm_window_shift_t                                                            window_shift;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                                        rec_valid;
   logic                                                                        rec_ready;
   hm_eq_rec_t                                                                  rec;
@@ -454,10 +449,6 @@ module hm_top
       .shift_valid_o     (window_shift_valid),
       .shift_o           (window_shift)
   );
-
-  // hm_track does not order window shifts yet
-  assign window_shift_valid = 1'b0;
-  assign window_shift       = '0;
 
   // Soft demapping and output stream
   hm_demap #(
