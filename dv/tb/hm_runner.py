@@ -1,5 +1,6 @@
 """Build and run one cocotb testbench on Verilator."""
 
+import fcntl
 import os
 from pathlib import Path
 
@@ -57,28 +58,33 @@ def run_cocotb(
     runner = get_runner("verilator")
     threads = os.environ.get("HM_VERILATOR_JOBS", "2")
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(threads)
-    runner.build(
-        sources=[Path(s) for s in sources],
-        includes=[RTL / "pkg"],
-        hdl_toplevel=toplevel,
-        parameters=parameters or {},
-        defines=defines or {},
-        build_args=[
-            "--assert",
-            "--x-assign",
-            "unique",
-            "--x-initial",
-            "unique",
-            "-Wno-fatal",
-            "--timescale",
-            "1ns/1ps",
-            "-j",
-            threads,
-            *build_args,
-        ],
-        build_dir=build_dir,
-        always=False,
-    )
+
+    # Build one area at a time, because several pytest workers can share it
+    build_dir.mkdir(parents=True, exist_ok=True)
+    with open(build_dir.parent / f".{build_dir.name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=[Path(s) for s in sources],
+            includes=[RTL / "pkg"],
+            hdl_toplevel=toplevel,
+            parameters=parameters or {},
+            defines=defines or {},
+            build_args=[
+                "--assert",
+                "--x-assign",
+                "unique",
+                "--x-initial",
+                "unique",
+                "-Wno-fatal",
+                "--timescale",
+                "1ns/1ps",
+                "-j",
+                threads,
+                *build_args,
+            ],
+            build_dir=build_dir,
+            always=False,
+        )
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
