@@ -218,6 +218,10 @@ twiddle w = w_re + j w_im:
    \mathrm{im} = \lfloor (v_{re} w_{im} + v_{im} w_{re} + 2^{13}) / 2^{14}
    \rfloor
 
+The products are formed with three multipliers, w_re (v_re + v_im),
+v_re (w_im - w_re) and v_im (w_re + w_im), whose sums and differences give
+the two numerators above exactly, so the result is the same as with four.
+
 T_M^e means the table twiddle W(e 2048 / M) described below. The word
 width grows by one bit per stage, from 15 bits at the first stage of the
 large build to 26 bits at its output (24 in the small build). An input
@@ -331,8 +335,9 @@ Memories
 ~~~~~~~~
 
 Each stage keeps its delay line of 2^(n_max - 1 - j) x 4 words (large
-build) of twice its data width. A delay line of at most 4096 bits is held in
-flops. Larger ones of at most 1024 words use ``hm_ram_1r1w``, and the rest
+build) of twice its data width. A delay line of at most 4096 bits is a
+shift register of flops. Its length is always n_act times the stage's span,
+so it is read at one of four taps. Larger ones of at most 1024 words use ``hm_ram_1r1w``, and the rest
 use ``hm_ram_sp`` with two words per address, read and written on
 alternate clocks. Every RAM read word is registered before it reaches the
 butterfly, because an SRAM macro's slow-corner access time leaves too little

@@ -3,6 +3,7 @@
 module hm_fft_delay #(
     parameter  int unsigned Width       = 32,
     parameter  int unsigned MaxLength   = 64,
+    parameter  int unsigned Unit        = 1,
     localparam int unsigned LengthWidth = hm_pkg::hm_clog2(MaxLength + 1)
 ) (
     input  logic                   clk_i,
@@ -18,33 +19,29 @@ module hm_fft_delay #(
   localparam bit UseTwoPort = !UseFlops && (MaxLength <= TwoPortDepth);
 
   if (UseFlops) begin : g_flops
-    localparam int unsigned PointerWidth = hm_pkg::hm_clog2(MaxLength);
+    localparam int unsigned Taps = MaxLength / Unit;
+    localparam int unsigned TapWidth = hm_pkg::hm_clog2(Taps);
+    localparam int unsigned UnitLog2 = $clog2(Unit);
 
     logic [Width-1:0] line_q[MaxLength];
-    logic [PointerWidth-1:0] pointer_q;
-    logic [PointerWidth-1:0] pointer;
-    logic wrap;
+    logic [Width-1:0] tap_word[Taps];
+    logic [TapWidth-1:0] tap;
 
-    // Step the pointer through the run-time length. A pointer left beyond
-    // a shorter new length restarts at zero in the same clock, so the first
-    // word after a length change is not lost.
-    assign pointer = (LengthWidth'(pointer_q) < length_i) ? pointer_q : '0;
-    assign wrap = (LengthWidth'(pointer) + 1'b1) >= length_i;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        pointer_q <= '0;
-      end else begin
-        pointer_q <= wrap ? '0 : pointer + 1'b1;
+    // Shift every clock. The length is always a multiple of Unit, so only
+    // one word per multiple is tapped and the read mux stays small.
+    always_ff @(posedge clk_i) begin
+      line_q[0] <= in_i;
+      for (int unsigned i = 1; i < MaxLength; i++) begin
+        line_q[i] <= line_q[i-1];
       end
     end
 
-    // Read the oldest word, then overwrite it
-    always_ff @(posedge clk_i) begin
-      line_q[pointer] <= in_i;
+    for (genvar t = 0; t < Taps; t++) begin : g_tap
+      assign tap_word[t] = line_q[(t+1)*Unit-1];
     end
 
-    assign out_o = line_q[pointer];
+    assign tap   = TapWidth'((length_i >> UnitLog2) - 1'b1);
+    assign out_o = tap_word[tap];
 
   end else if (UseTwoPort) begin : g_two_port
     localparam int unsigned PointerWidth = hm_pkg::hm_clog2(MaxLength);
@@ -166,12 +163,17 @@ module hm_fft_delay #(
   initial begin
     assert (MaxLength >= 1)
     else $fatal(1, "hm_fft_delay: MaxLength must be at least 1");
+    assert (Unit >= 1 && (Unit & (Unit - 1)) == 0 && MaxLength % Unit == 0)
+    else $fatal(1, "hm_fft_delay: Unit must be a power of two dividing MaxLength");
   end
 
   // Run-time length within the line
   a_length_range :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       length_i >= 1 && 32'(length_i) <= MaxLength);
+  a_length_unit :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      32'(length_i) % Unit == 0);
   if (!UseFlops) begin : g_ram_checks
     a_ram_length :
     assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) length_i >= 4 && !length_i[0]);

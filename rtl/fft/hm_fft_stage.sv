@@ -118,7 +118,8 @@ module hm_fft_stage #(
 
   hm_fft_delay #(
       .Width    ($bits(word_t)),
-      .MaxLength(MaxLength)
+      .MaxLength(MaxLength),
+      .Unit     (1 << SpanLog2)
   ) u_line (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
