@@ -17,10 +17,10 @@ export SYNTH_ARGS         = -noabc
 export ABC_CLOCK_PERIOD_IN_PS = 10416
 
 # Allow the constant tables past the memory limit. The largest is the NCO's
-# quarter-wave sine table of 14 kbit, and the twiddle octants are 15 kbit
-# with their unused codes. They become logic, and every RAM over 4,096 bits
-# is already a macro behind the RAM wrapper.
-export SYNTH_MEMORY_MAX_BITS = 16384
+# sine table (28 kbit as Yosys infers it, 2,048 x 14 bits), and the twiddle
+# octants are 15 kbit. They become logic, and every RAM over 4,096 bits is
+# already a macro behind the RAM wrapper.
+export SYNTH_MEMORY_MAX_BITS = 32768
 
 # SRAM macros
 HM_SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
