@@ -22,11 +22,18 @@ ctrl/hm_ctrl_stats.sv
 ctrl/hm_ctrl.sv
 chest/hm_chest_pkg.sv
 chest/hm_phasor.sv
+chest/hm_chest_phasor.sv
+chest/hm_chest_noise.sv
 chest/hm_chest_smooth.sv
+chest/hm_chest_rotation.sv
+chest/hm_chest_store.sv
 chest/hm_chest.sv
 ingress/hm_ingress_agc.sv
 ingress/hm_ingress_cond.sv
 ingress/hm_ingress.sv
+detect/hm_detect_pkg.sv
+detect/hm_detect_lag.sv
+detect/hm_detect_window.sv
 detect/hm_detect_metric.sv
 detect/hm_detect_plateau.sv
 detect/hm_detect.sv
@@ -61,9 +68,22 @@ eq/hm_eq_weights.sv
 eq/hm_eq_intake.sv
 eq/hm_eq_combine.sv
 eq/hm_eq_pilots.sv
+eq/hm_eq_cuts.sv
 eq/hm_eq_slots.sv
+eq/hm_eq_issue.sv
 eq/hm_eq_readout.sv
 eq/hm_eq.sv
+track/hm_track_pkg.sv
+track/hm_track_snr.sv
+track/hm_track_pair.sv
+track/hm_track_slope.sv
+track/hm_track_drift.sv
+track/hm_track_offset.sv
 track/hm_track.sv
 demap/hm_demap.sv
+replay/hm_replay_pkg.sv
+replay/hm_replay_alloc.sv
+replay/hm_replay_writer.sv
+replay/hm_replay_reader.sv
+replay/hm_replay.sv
 top/hm_top.sv

@@ -103,11 +103,17 @@ CES2 streams in:
 
 It is kept exactly (46 bits signed per part). C is shifted right (floor)
 by the least s >= 0 that brings both parts into [-2^17, 2^17), and
-``hm_cordic`` in vectoring mode (18-bit input, 16 stages) returns its angle
-θ in units of 2^-32 turn. A second ``hm_cordic`` in rotation mode (16-bit
-input, 16 stages) rotates the vector (9949, 0) by θ. 9949 is
+a CORDIC in vectoring mode (18-bit input, 16 stages) returns its angle
+θ in units of 2^-32 turn. A CORDIC in rotation mode (16-bit input, 16
+stages) then rotates the vector (9949, 0) by θ. 9949 is
 round(2^14 / G), with G = 1.646760 the gain of 16 stages. The two outputs,
 saturated to 16 bits, are the phasor r = (r_c, r_s), with 1.0 at 2^14.
+
+Only one phasor is needed per burst, so both CORDIC passes run on a single
+micro-rotation stage that is used 32 times. Each micro-rotation takes two
+clocks and the arithmetic is that of ``hm_cordic``, so the results and the
+timing are those of two pipelined CORDICs. The pass over both takes 71
+clocks, and the next CES2 frame ends at least 128 clocks later.
 
 Derotation, average and noise
 -----------------------------
@@ -254,6 +260,15 @@ estimate through the other port. In the large build that is 16 arrays of
 2048 x 32 bits, 1 Mbit in all, each placed as two IHP 1024x32 macros
 (two-port or single-port). The small build uses 8 arrays of 512 x 32 bits,
 each one 512x32 macro.
+
+Every read word of these arrays is registered before any arithmetic or
+output port sees it, because the macros' read words arrive late in the
+clock (up to 7.4 ns at the slow corner). The read port sends the request to
+the arrays in clock t and drives ``ch_rd_data_o`` from a register in clock
+t + 2. The pass and
+the CES2 correlation register the words they read and align them to the
+common exponent in the next clock, just ahead of the multiplier input
+registers, so none of the latencies above grows.
 
 Reset
 -----
