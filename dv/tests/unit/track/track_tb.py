@@ -333,11 +333,15 @@ async def pair_limit(dut):
     for offset in (0.7, -0.9, 0.45):
         burst = Burst(rng, size=256, prefix=64, period=3, offset=offset, snr_db=35.0,
                       bins=spread_bins(256, 6), burst_id=20 + len(checker.expected) % 200)
+        start = len(checker.expected)
         await run_bursts(bench, checker, [burst], 30)
-        branches = [e[3].get("branch") for e in checker.expected if e[1] is not None]
+        branches = [e[3].get("branch") for e in checker.expected[start:] if e[1] is not None]
         print(f"offset {offset:+.2f}: residual after 30 symbols {burst.residual():+.5f}, "
-              f"branches {branches[-6:]}", flush=True)
+              f"branches {branches}", flush=True)
         assert abs(burst.residual()) < 0.01
+        # One turn per symbol is 0.8 subcarrier here, so the first period needs the pair estimate
+        if abs(offset) > 0.4:
+            assert branches[0] == (1 if offset > 0 else -1), f"first branch {branches[0]}"
     # Pairs with nearly equal values give |F| far above one before the limit
     limited = 0
     for symbol in range(12):
