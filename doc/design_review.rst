@@ -136,8 +136,9 @@ First review
      - ``unit/ctrl`` ``test_validator_rules`` (clustered map rejected);
        ``top/test_top.py::test_commit_validation``; ``unit/track``
        ``slope_and_smoothing`` (no drift at 25 dB: the filtered slope's rms
-       is below half the measured one). The band-edge EVM comparison with
-       the ramp bypassed is not run yet
+       is below half the measured one). ``top/test_tracking_loop.py``
+       ``test_pilot_span_ramp`` fails: the ramp costs 0.65 dB at the band
+       edge against the 0.2 dB allowed, a known issue
    * - R11
      - A coarse start 20 samples late at N = 512 misses every symmetry centre
        of the window.
