@@ -151,10 +151,15 @@ Frame m of the oldest burst is requested when all of these hold.
 #. Cut. The frame is not beyond the burst's cut.
 #. Shift. No queued shift order names frame m (it lands first), and no
    order arrives in this clock.
+#. Source. ``req_ready_i`` is high, so the request is taken in the next
+   clock unless the source drops its ready. A request that waited behind
+   a frame still being read from the input ring could not be withdrawn by
+   a cut, and it would delay the next burst's CES1 by up to one frame.
 
 The request is raised between 3 and 5 clocks after the cycle in which every
-condition first holds, because the conditions are evaluated through
-registers. Two requests are at least 4 clocks apart.
+condition other than the source's first holds, because those conditions
+are evaluated through registers, or in the first later clock with
+``req_ready_i`` high. Two requests are at least 4 clocks apart.
 
 Cuts
 ~~~~
@@ -162,8 +167,9 @@ Cuts
 A cut with ``replay`` = 0 that names an alive burst limits its frames to m
 <= ``last_valid`` + 2, or removes every frame not yet requested when
 ``none_valid`` is set. A burst whose frames are all requested or removed
-leaves the scheduler. A request already raised is still completed. A cut
-for a burst that is not alive is ignored.
+leaves the scheduler. A request raised before the cut is still completed,
+and so is a frame that the input ring is already reading. A cut for a
+burst that is not alive is ignored.
 
 Window shift
 ~~~~~~~~~~~~

@@ -425,8 +425,10 @@ module hm_fft_sched
   end
 
   // Raise the request
-  assign go = decide_valid_q && decide_ok_q && (settle_q == '0) && !req_valid_q && !shift_due &&
-      !shift_valid_i && (decide_diff_q >= HmTimeWidth'(decide_threshold_q));
+  // Raise only when the source takes the request in the next clock. A request left waiting
+  // behind a long ring read could not be withdrawn by a cut and would delay the next burst.
+  assign go = decide_valid_q && decide_ok_q && (settle_q == '0) && !req_valid_q && req_ready_i &&
+      !shift_due && !shift_valid_i && (decide_diff_q >= HmTimeWidth'(decide_threshold_q));
   assign raise = go;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -503,6 +505,11 @@ module hm_fft_sched
 
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
+  // Request taken in the clock after it is raised, when the source keeps its ready
+  a_req_prompt :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      raise ##1 req_ready_i |-> take);
+
   // Request held until taken
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
