@@ -146,6 +146,8 @@ module tb_hm_fft
       .now_time_i        (now_time_i),
       .ant_dropped_i     (ant_dropped_i),
       .credit_i          (credit_i),
+      .shift_valid_i     (1'b0),
+      .shift_i           ('0),
       .chest_bank_valid_i(chest_valid_i),
       .chest_bank_ready_i(chest_ready_i),
       .chest_bank_burst_i(chest_burst_i),
