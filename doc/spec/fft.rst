@@ -221,40 +221,46 @@ Supported drift
 
 Let δ be the offset between the transmitter's and the receiver's sample
 clocks. Against a fixed window a symbol moves by u = δ (N + CP) samples per
-symbol, so a burst of S symbols moves by S u in all. The window of frame m
+symbol, so a burst of S symbols moves by S u in all. The window of a frame
 starts A = ``HmWindowAdvance`` = 4 samples before the useful part of its
-symbol, less three errors:
+symbol, less two errors:
 
-* the acquisition timing error, at most 2 samples (target 1),
-* the drift that hm_track has not yet ordered away, at most 3/4 sample by
-  its shift threshold plus the lag of its slope filter, and
-* the drift of the 3 symbols between the correction that forms an order
-  and the frame it moves, 3 u.
+* the acquisition timing error, at most 2 samples (target 1), and
+* the drift that no landed shift has removed yet.
 
-The slope filter of the Pilot tracker section (gains 1/16 and 1/512)
-lags a constant drift by at most 9.74 u, which a ramp run through its
-equations from rest reaches 25 symbols after the first data symbol. The
-window stays inside the prefix while
+hm_track orders a shift when its filtered drift reaches 3/4 sample against
+the shifts already ordered (Pilot tracker section, Window shift). Its slope
+filter is a least-squares line fit, which follows a constant drift without
+lag, so the filtered drift of the frame of symbol d that sends an order is
+at most 0.75 + u. Frames d + 1 and d + 2 are still read unmoved, and frame
+d + 3 is moved. The largest drift left in a window is therefore
+0.75 + 3u, in frame d + 2, and the window stays inside the prefix while
 
 .. math::
 
-   2 + 0.75 + 9.74\,u + 3\,u \le A = 4, \quad\text{so}\quad
-   |\delta| \le \frac{0.098}{N + CP}
+   2 + 0.75 + 3\,u \le A = 4, \quad\text{so}\quad
+   |\delta| \le \frac{5}{12\,(N + CP)}
 
-============================  ======  =======  ============  =================================  =====================
-geometry                      N + CP  bound    u at 20 ppm   drift over 1023 symbols at 20 ppm  worst error at 20 ppm
-============================  ======  =======  ============  =================================  =====================
-N = 2048, CP = 128            2176    45 ppm   0.044 sample  44.5 samples                       1.30 samples
-N = 2048, CP = 512 (longest)  2560    38 ppm   0.051 sample  52.4 samples                       1.40 samples
-N = 128, CP = 8               136     720 ppm  0.003 sample  2.8 samples                        0.78 sample
-============================  ======  =======  ============  =================================  =====================
+This bound also keeps consecutive orders at least two symbols apart, so
+the queue of two orders never overflows. The estimation noise of the
+filtered drift comes on top and is not part of the bound. The bound covers
+the window position only, and the offset loop and the slope fit have their
+own limits (Pilot tracker section).
 
-The worst error is 0.75 + 12.74 u. Every legal geometry therefore supports
-at least 20 ppm either way. At N = 2048, CP = 128 and 20 ppm, a burst of
-1,023 symbols needs 44 or 45 shifts, one about every 23 symbols, and its
-windows start at least 4 - 2 - 1.30 = 0.70 sample before the useful part.
-The window can also lie up to 4 + 2 + 1.30 samples inside the prefix, so
-the channel's delay spread must fit in the rest of the prefix.
+============================  ======  =========  ============  =================================  =====================
+geometry                      N + CP  bound      u at 20 ppm   drift over 1023 symbols at 20 ppm  worst error at 20 ppm
+============================  ======  =========  ============  =================================  =====================
+N = 2048, CP = 128            2176    191 ppm    0.044 sample  44.5 samples                       0.88 sample
+N = 2048, CP = 512 (longest)  2560    163 ppm    0.051 sample  52.4 samples                       0.90 sample
+N = 128, CP = 8               136     3,060 ppm  0.003 sample  2.8 samples                        0.76 sample
+============================  ======  =========  ============  =================================  =====================
+
+Every legal geometry therefore supports at least 20 ppm either way, with a
+wide margin. At N = 2048, CP = 128 and 20 ppm, a burst of 1,023 symbols
+needs 44 or 45 shifts, one about every 23 symbols, and its windows start at
+least 4 - 2 - 0.88 = 1.12 samples before the useful part. A window can also
+lie up to 4 + 2 + 0.88 samples inside the prefix, so the channel's delay
+spread must fit in the rest of the prefix.
 
 Transform
 ---------
