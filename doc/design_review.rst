@@ -194,8 +194,10 @@ Second review
      - partly: ``unit/track`` ``shift_orders`` (N = 2048, CP = 128, 20 ppm,
        1023 symbols: 44 orders, drift against the window within -0.12 and
        +0.88 sample) and ``unit/fft`` ``test_fft_sched.py`` (shifts both
-       ways, under backpressure, dropped with their burst, reset). No
-       top-level test drives a drifting sample clock
+       ways, under backpressure, dropped with their burst, reset), and
+       ``top/test_tracking_loop.py`` ``test_window_drift_scaled`` (N = 128,
+       CP = 8, 1023 symbols at 320 ppm: 44 orders, every record
+       bit-exact). The 20 ppm run at N = 2048 is in ``make test-full``
    * - S4
      - A false candidate in mid-burst ended a good burst before acquisition
        could reject it.
