@@ -204,19 +204,6 @@ module hm_nco
         pend_delta_q[c]  <= pend_delta_next;
       end
     end
-
-`ifndef SYNTHESIS
-    // Queue never overflows
-    a_pending_room :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
-        takes_update |-> !(&kept_valid));
-
-    // A pending update is never overtaken by a later data frame of its burst
-    a_not_overtaken :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
-        starts && !start_load && (desc_i.kind == HmFrameData) && pend_valid_q[c][0] |->
-        desc_i.symbol <= pend_symbol_q[c][0]);
-`endif
   end
 
   // Carry the frame start to the product
@@ -481,6 +468,19 @@ module hm_nco
       start_valid_q[StartLatency-1] && !start_load_q[StartLatency-1] |->
       frame_phase == start_ref_q[StartLatency-1] +
       phase_t'(check_freq_q[StartLatency-1] * check_diff_q[StartLatency-1]));
+
+  for (genvar c = 0; c < NumContexts; c++) begin : g_context_checks
+    // Pending queue never overflows
+    a_pending_room :
+    assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+        g_context[c].takes_update |-> !(&g_context[c].kept_valid));
+
+    // A pending update is never overtaken by a later data frame of its burst
+    a_not_overtaken :
+    assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+        g_context[c].starts && !start_load && (desc_i.kind == HmFrameData) &&
+        pend_valid_q[c][0] |-> desc_i.symbol <= pend_symbol_q[c][0]);
+  end
 
   // Loaded context after a frame start
   a_loaded :
