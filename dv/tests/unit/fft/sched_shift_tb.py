@@ -214,9 +214,10 @@ async def shift_later_and_earlier(dut):
     """Orders one sample later and earlier land on their data frame and every later one."""
     cfg = slot(7, 16, 40)
     shifts = {5: +1, 12: -1, 20: +1, 21: +1}
-    # Orders go out as the request of symbol d = symbol - 3 is taken; 20 and 21 wait together
+    # Most orders go out as the request of symbol d = symbol - 3 is taken, the one for symbol 12
+    # only after the frame before its own, and 20 and 21 wait together
     orders = [(5 - 3 + 2 + 1, dict(burst_id=3, symbol=5, later=1)),
-              (12 - 3 + 2 + 1, dict(burst_id=3, symbol=12, later=0)),
+              (12 + 2, dict(burst_id=3, symbol=12, later=0)),
               (17 - 3 + 2 + 1, dict(burst_id=3, symbol=20, later=1)),
               (17 - 3 + 2 + 1, dict(burst_id=3, symbol=21, later=1)),
               (30, dict(burst_id=4, symbol=35, later=1)),
@@ -271,7 +272,8 @@ async def shift_dropped_with_burst(dut):
 
 @watched(400_000)
 async def shift_reset_mid_burst(dut):
-    """Reset with an order pending: the same burst id after reset reads unmoved windows."""
+    """Reset with an order pending: the same burst id, admitted in the first clock after the
+    release, reads unmoved windows."""
     cfg = slot(7, 16, 20)
     bench = Bench(dut)
     await bench.start()
@@ -289,11 +291,43 @@ async def shift_reset_mid_burst(dut):
     for _ in range(3):
         await FallingEdge(dut.clk_i)
         assert not int(dut.req_valid_o.value), "request raised in reset"
-    dut.rst_ni.value = 1
+    # Admit the same burst id in the first clock after the release
     bench.requests = []
     bench.returns = []
     restart = bench.now_time(bench.cycle) + 50
-    await bench.admit(5, 2, restart)
+    dut.rst_ni.value = 1
+    dut.burst_valid_i.value = 1
+    dut.burst_i.value = BURST.pack(burst_id=5, slot=2, start=restart, freq=0x1234567, emit=1)
+    await FallingEdge(dut.clk_i)
+    dut.burst_valid_i.value = 0
     await bench.wait_requests(22, 300_000)
     ours = check_burst(dut._log, bench.requests, 5, restart, cfg, {})
+    check_time_rule(dut._log, bench, ours, cfg)
+
+
+@watched(600_000)
+async def shift_near_decision(dut):
+    """Orders that arrive in the clocks around their frame's start decision still move it."""
+    cfg = slot(7, 16, 30)
+    start = 2000
+    bench = Bench(dut)
+    await bench.start()
+    dut.cfg_slots_i.value = pack_slots([cfg, cfg, cfg, cfg])
+    bench.set_chest(6)
+    await bench.admit(6, 0, start)
+    size = 1 << cfg["fft_log2"]
+    threshold = size - 1 - lead(size, cfg["sample_period"], lanes_of(cfg["ant_mask"]))
+    shifts = {}
+    plan = []
+    for index, offset in enumerate(range(-6, 2)):
+        symbol = 3 + 3 * index
+        later = index % 2 == 0
+        shifts[symbol] = +1 if later else -1
+        # Send the order this many clocks from the one in which the unmoved frame may start
+        unmoved = expected_first(start, cfg, symbol + 2, {k: v for k, v in shifts.items() if k != symbol})
+        plan.append(((unmoved + threshold) * bench.period + offset, dict(burst_id=6, symbol=symbol, later=int(later))))
+    dut._log.info("orders from 6 clocks before to 1 clock after the start decision of their frames")
+    bench.shifts = sorted(plan, key=lambda item: item[0])
+    await bench.wait_requests(cfg["num_symbols"] + 2, 300_000)
+    ours = check_burst(dut._log, bench.requests, 6, start, cfg, shifts)
     check_time_rule(dut._log, bench, ours, cfg)

@@ -17,6 +17,7 @@ SHIFT_TESTS = [
     "shift_under_backpressure",
     "shift_dropped_with_burst",
     "shift_reset_mid_burst",
+    "shift_near_decision",
 ]
 
 
