@@ -498,6 +498,26 @@ sched_geometry_wait             new geometry raised only after the old frames le
 sched_reset_mid_burst           reset in mid burst, admission in the first clock after it
 ==============================  ===============================================================
 
+The window shift is tested on hm_fft_sched alone with
+``pytest dv/tests/unit/fft/test_fft_sched.py``. Every request is compared
+with f_m and ``prefix_skipped`` as given above, and every start with the
+time rule.
+
+========================  ===============================================================
+test                      what it checks
+========================  ===============================================================
+shift_later_and_earlier   orders both ways land on their frame and every later one, two
+                          orders waiting at once, an order just before its frame, ignored
+                          orders (other burst, replay, wrapped symbol, past the end),
+                          start rule on moved windows
+shift_under_backpressure  orders both ways with ``req_ready_i`` high in one clock of five
+shift_dropped_with_burst  an order past the last symbol never moves the next burst
+shift_reset_mid_burst     reset with an order pending, admission in the first clock after
+                          it
+shift_near_decision       orders from 6 clocks before to 1 clock after the start decision
+                          of their frame
+========================  ===============================================================
+
 With ``HM_FULL=1`` the size sweep adds a Gaussian frame per size and
 antenna set, and the geometry test runs 40 frames instead of 10.
 
