@@ -233,7 +233,7 @@ async def shift_later_and_earlier(dut):
 
 @watched(600_000)
 async def shift_under_backpressure(dut):
-    """Orders land right while requests are held off and frames fall behind the ring."""
+    """Orders land right while the source takes a request in only one clock of five."""
     cfg = slot(8, 32, 30)
     shifts = {4: -1, 6: -1, 15: +1, 27: +1}
     orders = [(3, dict(burst_id=7, symbol=4, later=0)),
