@@ -123,6 +123,14 @@ that burst whose symbol index is above the last valid one. Such a record can
 leave before the abort record, because a burst is cut only when the burst
 that cuts in has locked.
 
+A new burst cuts the burst before it only while that burst's last record
+has not left when the new burst locks, about 2.75 N sample vectors after
+the new burst's start. A burst that starts inside the last data symbols of
+the burst before it can therefore leave that burst uncut. Its last records
+are then built partly from the new burst's training samples and carry no
+abort flag. To avoid this, a transmitter must not start a burst before the
+previous burst has ended.
+
 A record can end without ``tlast`` after ``rst_n``, and also when a burst is
 cut while its record is leaving. A decoder that sees a header beat before
 ``tlast`` must discard the cut record.
@@ -184,6 +192,7 @@ offset  register             access  reset       content
 0x118   CNT_OVERFLOWS        RO      rst_n       input ring overflows
 0x11C   CNT_REJECTS          RO      rst_n       rejected commits
 0x120   CNT_CLIPS0..3        RO      rst_n       clipped samples of antenna i at 0x120 + 4i
+0x130   CNT_REPLAY_TIMEOUTS  RO      rst_n       replays aborted by the replay timeout
 0x140   LB_ID                RO      rst_n       last burst: id, slot, tag
 0x144   LB_START             RO      rst_n       last burst: start time
 0x148   LB_COARSE            RO      rst_n       last burst: coarse offset
@@ -240,7 +249,7 @@ AGC             [31]     RW      1            ENABLE, AGC loop runs while set
 DROP            [15:0]   RW      256          STALL_TIMEOUT in clocks, at most 64 R
 DROP            [23:16]  RW      8            CLIP_LIMIT, clipped samples per symbol and antenna
 BURST_TIMEOUT   [23:0]   RW      65536        clocks without input before a streaming burst is cut, 0 off
-REPLAY_TIMEOUT  [23:0]   RW      65536        clocks without replay progress before a replay is aborted
+REPLAY_TIMEOUT  [23:0]   RW      65536        clocks without replay progress before a replay is aborted, 0 off
 ACQ_LOCK        [15:0]   RW      0x4000       lock threshold of the normalized acquisition metric
 ==============  =======  ======  ===========  ==============================================================
 
@@ -290,7 +299,8 @@ LB_START   [23:0]   0            burst start, time index in sample vectors
 LB_COARSE  [31:0]   0            coarse offset from acquisition, sign-extended from 12 bits
 LB_FREQ    [31:0]   0            frequency word from the fine estimate
 LB_RESULT  [9:0]    0            data symbols delivered (S, or last valid + 1 after a cut)
-LB_RESULT  [18:16]  0            CAUSE of a cut (0 none, 1 preemption, 2 overflow, 3 antennas, 4 timeout)
+LB_RESULT  [18:16]  0            CAUSE of a cut (0 none, 1 preemption, 2 overflow, 3 antennas, 4 timeout,
+                                 5 replay timeout)
 LB_RESULT  [19]     0            FALLBACK
 LB_RESULT  [20]     0            ANT_DROP, an antenna dropped during the burst
 LB_RESULT  [21]     0            DONE, the burst's last record has left
@@ -305,6 +315,14 @@ power window of 256 sample vectors, in the units of the ingress
 specification. It changes at the end of every window, reads 0 until the
 first window after ``rst_n`` has ended and for an antenna outside the
 active mask. Antennas that the build lacks read 0 in both registers.
+A burst whose input stops is cut by the burst timeout (CAUSE 4) when the
+input stops where no frame is reading, for example in a prefix. When every
+antenna stops inside the useful part of a data symbol, that symbol's frame
+reads samples that have not arrived, and the burst is cut as an overflow
+(CAUSE 2, CNT_OVERFLOWS, OVERFLOW) as soon as the frame gets there, which is
+usually well before the timeout. The cut keeps the symbols before that
+frame in both cases.
+
 CNT_DROPPED_SYMBOLS adds, for every cut, the data symbols that the burst
 will not deliver. CLEAR in CTRL sets every counter to zero. A counter
 event in the same cycle as CLEAR counts on top of the zero.
@@ -381,4 +399,6 @@ CLEAR and counter event in one cycle      the counter becomes the event's increm
                                           while its interrupt bit is lost if it is set during reset
 two cut causes in one cycle               the first in the order preemption, overflow, antennas,
                                           timeout names the cut
+live cut and replay abort in one cycle    the live cut goes out first and the replay cut one clock
+                                          later
 ========================================  ==========================================================

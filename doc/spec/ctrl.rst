@@ -74,9 +74,9 @@ code  name              the set is rejected when
 ====  ================  ==========================================================
 
 The minimum half-width 2P keeps at least half of the occupied subcarriers
-for data. In this version a block-mode burst runs in successive mode with
-the fallback flag set. The two replay rules are checked all the same, so a
-set accepted now stays legal when replay is added.
+for data. The two replay rules make sure that a block-mode set can be
+stored and replayed at all. Whether one burst is stored is decided at its
+admission, as described under Burst sequencer.
 
 Activation
 ----------
@@ -91,12 +91,10 @@ An accepted set is applied in the first cycle in which all of these hold:
 * ``replay_pending_i`` is low, or the pending set has the same fft_log2,
   cp_len, sample_period and ant_mask as the active one.
 
-When replay is added, steady block-mode traffic could keep a replay pending
-for ever and so block a set with another geometry. While such a set waits
-for the replay to drain, every new burst will therefore run in successive
-mode with the fallback flag set, so that no further replay becomes pending.
-This version runs every burst in successive mode, so the rule has no effect
-yet.
+Steady block-mode traffic could keep a replay pending for ever and so block
+a set with another geometry. While such a set waits, every new block-mode
+burst is therefore admitted in successive mode with the fallback flag set,
+so that no further replay becomes pending.
 
 ``active_slot_o`` takes the new value on the next clock edge. In the same
 edge ``det_restart_o`` pulses for one clock if the new set differs from the
@@ -144,14 +142,29 @@ before its cut search has any effect, so no other burst is cut for it.
 This bound is what sizes the cut table of hm_eq.
 
 Admission pulses ``burst_valid_o`` with the next burst id, the latched
-slot, the start from the acquisition result, the frequency word from the
-fine estimate, emit = 1 and fallback = block_mode. Burst ids start at 0
-after ``rst_n`` and wrap at 256. The admitted burst becomes the stream
+slot, the start from the acquisition result and the frequency word from the
+fine estimate. Burst ids start at 0 after ``rst_n`` and wrap at 256. A
+block-mode burst is stored for replay, with emit = 0 and fallback = 0, when
+(2 + S) N n_act <= ``store_free_i`` in the admission cycle and no set of
+another geometry waits for activation. n_act counts the ones of the slot's
+ant_mask. Any other block-mode burst gets emit = 1 and fallback = 1, and a
+burst in successive mode gets emit = 1 and fallback = 0. hm_top ties
+``store_free_i`` to 0 until hm_replay is connected, so every block-mode
+burst falls back in this version. The admitted burst becomes the stream
 record. The record is dropped when hm_eq reports the end of its burst, so a
 burst whose last record has left is never cut.
 
 ``burst_valid_o`` and ``cut_valid_o`` are registered. Each pulses for one
 clock, on the clock after the input that causes it.
+
+A replay abort from hm_replay (``replay_abort_valid_i`` with its burst id,
+last valid symbol, none-valid flag and dropped count) becomes a cut with
+``replay`` = 1 that names that burst and symbol. It adds the dropped count
+to CNT_DROPPED_SYMBOLS, counts one abort and one replay timeout, sets
+BURST_ABORT and records cause 5 in LB_RESULT when the burst is the last
+admitted one. It is allowed for a burst that was already cut in its live
+pass. When a live cut and a replay abort meet in one clock, the live cut
+goes out first and the replay cut follows one clock later.
 
 Symbol tracking
 ---------------

@@ -64,7 +64,13 @@ module hm_ctrl
     input  logic       [     NumAntennas-1:0]                   ant_stalled_i,
     input  logic       [     NumAntennas-1:0]                   clip_event_i,
     input  logic       [     NumAntennas-1:0][HmPowerWidth-1:0] ant_power_i,
-    input  logic                                                replay_pending_i
+    input  logic                                                replay_pending_i,
+    input  logic       [HmStoreFreeWidth-1:0]                   store_free_i,
+    input  logic                                                replay_abort_valid_i,
+    input  logic       [  HmBurstIdWidth-1:0]                   replay_abort_burst_i,
+    input  logic       [   HmSymIdxWidth-1:0]                   replay_abort_last_i,
+    input  logic                                                replay_abort_none_i,
+    input  logic       [ HmSymCountWidth-1:0]                   replay_abort_dropped_i
 );
 
   // APB reset, both edges synchronized, joined with the block reset
@@ -154,6 +160,7 @@ module hm_ctrl
   logic [HmSlotWidth-1:0] release_slot;
   logic applied;
   logic [1:0] rejects;
+  logic geometry_wait;
 
   hm_ctrl_slots #(
       .Build(Build),
@@ -178,6 +185,7 @@ module hm_ctrl
       .det_restart_o    (det_restart_o),
       .commit_busy_o    (status.commit_busy),
       .commit_waiting_o (status.commit_waiting),
+      .geometry_wait_o  (geometry_wait),
       .result_o         (status.result),
       .reason_o         (status.reason),
       .slot_held_o      (status.slot_held),
@@ -207,47 +215,54 @@ module hm_ctrl
       .burst_t(burst_t),
       .cut_t(cut_t)
   ) u_seq (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .enable_i       (enable),
-      .cfg_slots_i    (cfg_slots_o),
-      .active_slot_i  (active_slot_o),
-      .burst_timeout_i(settings.burst_timeout),
-      .sample_valid_i (sample_valid_i),
-      .sample_i       (sample_i),
-      .cand_valid_i   (cand_valid_i),
-      .cand_i         (cand_i),
-      .false_alarm_i  (false_alarm_i),
-      .armed_i        (armed_i),
-      .acq_valid_i    (acq_valid_i),
-      .acq_i          (acq_i),
-      .fine_valid_i   (fine_valid_i),
-      .fine_i         (fine_i),
-      .overflow_i     (overflow_i),
-      .overflow_desc_i(overflow_desc_i),
-      .ant_dropped_i  (ant_dropped),
-      .burst_done_i   (burst_done_i),
-      .done_burst_id_i(done_burst_id_i),
-      .burst_valid_o  (burst_valid_o),
-      .burst_o        (burst_o),
-      .cut_valid_o    (cut_valid_o),
-      .cut_o          (cut_o),
-      .burst_active_o (burst_active_o),
-      .front_quiet_o  (front_quiet),
-      .take_o         (take),
-      .release_o      (release_front),
-      .release_slot_o (release_slot),
-      .state_o        (status.seq_state),
-      .streaming_o    (status.streaming),
-      .admit_coarse_o (admit_coarse),
-      .admit_tag_o    (admit_tag),
-      .admit_symbols_o(admit_symbols),
-      .cut_cause_o    (cut_cause),
-      .cut_delivered_o(cut_delivered),
-      .cut_dropped_o  (cut_dropped),
-      .false_alarms_o (false_alarms),
-      .missing_lock_o (missing_lock),
-      .ant_rises_o    (ant_rises)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .enable_i              (enable),
+      .cfg_slots_i           (cfg_slots_o),
+      .active_slot_i         (active_slot_o),
+      .burst_timeout_i       (settings.burst_timeout),
+      .sample_valid_i        (sample_valid_i),
+      .sample_i              (sample_i),
+      .cand_valid_i          (cand_valid_i),
+      .cand_i                (cand_i),
+      .false_alarm_i         (false_alarm_i),
+      .armed_i               (armed_i),
+      .acq_valid_i           (acq_valid_i),
+      .acq_i                 (acq_i),
+      .fine_valid_i          (fine_valid_i),
+      .fine_i                (fine_i),
+      .overflow_i            (overflow_i),
+      .overflow_desc_i       (overflow_desc_i),
+      .ant_dropped_i         (ant_dropped),
+      .burst_done_i          (burst_done_i),
+      .done_burst_id_i       (done_burst_id_i),
+      .store_free_i          (store_free_i),
+      .geometry_wait_i       (geometry_wait),
+      .replay_abort_valid_i  (replay_abort_valid_i),
+      .replay_abort_burst_i  (replay_abort_burst_i),
+      .replay_abort_last_i   (replay_abort_last_i),
+      .replay_abort_none_i   (replay_abort_none_i),
+      .replay_abort_dropped_i(replay_abort_dropped_i),
+      .burst_valid_o         (burst_valid_o),
+      .burst_o               (burst_o),
+      .cut_valid_o           (cut_valid_o),
+      .cut_o                 (cut_o),
+      .burst_active_o        (burst_active_o),
+      .front_quiet_o         (front_quiet),
+      .take_o                (take),
+      .release_o             (release_front),
+      .release_slot_o        (release_slot),
+      .state_o               (status.seq_state),
+      .streaming_o           (status.streaming),
+      .admit_coarse_o        (admit_coarse),
+      .admit_tag_o           (admit_tag),
+      .admit_symbols_o       (admit_symbols),
+      .cut_cause_o           (cut_cause),
+      .cut_delivered_o       (cut_delivered),
+      .cut_dropped_o         (cut_dropped),
+      .false_alarms_o        (false_alarms),
+      .missing_lock_o        (missing_lock),
+      .ant_rises_o           (ant_rises)
   );
 
   assign status.active_slot = active_slot_o;
@@ -270,6 +285,7 @@ module hm_ctrl
     for (int a = 0; a < NumAntennas; a++) begin
       increments[HmCntClips+a] = HmIncrementWidth'(clip_event_i[a]);
     end
+    increments[HmCntReplayTimeouts] = HmIncrementWidth'(cut_valid_o && cut_o.replay);
   end
 
   // Window power of each antenna, zero past the build's antennas

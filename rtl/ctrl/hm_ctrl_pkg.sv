@@ -81,7 +81,8 @@ package hm_ctrl_pkg;
     HmCutPreempt  = 3'd1,
     HmCutOverflow = 3'd2,
     HmCutAntennas = 3'd3,
-    HmCutTimeout  = 3'd4
+    HmCutTimeout  = 3'd4,
+    HmCutReplay   = 3'd5
   } hm_cut_cause_e;
 
   // Interrupt bits
@@ -99,7 +100,7 @@ package hm_ctrl_pkg;
 
   // Counters
   localparam int unsigned HmCounterWidth = 32;
-  localparam int unsigned HmNumCounters = 8 + HmMaxAntennas;
+  localparam int unsigned HmNumCounters = 9 + HmMaxAntennas;
   localparam int unsigned HmCntBursts = 0;
   localparam int unsigned HmCntFalseAlarms = 1;
   localparam int unsigned HmCntMissingLocks = 2;
@@ -109,6 +110,7 @@ package hm_ctrl_pkg;
   localparam int unsigned HmCntOverflows = 6;
   localparam int unsigned HmCntRejects = 7;
   localparam int unsigned HmCntClips = 8;
+  localparam int unsigned HmCntReplayTimeouts = 8 + HmMaxAntennas;
 
   // Largest increment of one counter in one clock
   localparam int unsigned HmIncrementWidth = HmSymCountWidth + 1;
@@ -126,6 +128,9 @@ package hm_ctrl_pkg;
   localparam int unsigned HmAgcTargetWidth = 16;
   localparam int unsigned HmAgcStepWidth = 4;
   localparam int unsigned HmLockWidth = 16;
+
+  // Free replay store samples reported at admission
+  localparam int unsigned HmStoreFreeWidth = 15;
 
   // Slot reference counts
   localparam int unsigned HmRefWidth = 4;

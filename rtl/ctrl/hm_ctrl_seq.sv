@@ -38,6 +38,13 @@ module hm_ctrl_seq
     input  logic          [      HmMaxAntennas-1:0] ant_dropped_i,
     input  logic                                    burst_done_i,
     input  logic          [     HmBurstIdWidth-1:0] done_burst_id_i,
+    input  logic          [   HmStoreFreeWidth-1:0] store_free_i,
+    input  logic                                    geometry_wait_i,
+    input  logic                                    replay_abort_valid_i,
+    input  logic          [     HmBurstIdWidth-1:0] replay_abort_burst_i,
+    input  logic          [      HmSymIdxWidth-1:0] replay_abort_last_i,
+    input  logic                                    replay_abort_none_i,
+    input  logic          [    HmSymCountWidth-1:0] replay_abort_dropped_i,
     output logic                                    burst_valid_o,
     output burst_t                                  burst_o,
     output logic                                    cut_valid_o,
@@ -62,6 +69,7 @@ module hm_ctrl_seq
 
   localparam int unsigned SizeWidth = HmMaxFftLog2 + 4;
   localparam int unsigned OpenWidth = $clog2(HmMaxOpenBursts + 1);
+  localparam int unsigned NeedWidth = HmSymCountWidth + HmMaxFftLog2 + 3;
   localparam int unsigned RiseWidth = $clog2(HmMaxAntennas) + 1;
   localparam logic [HmMaxAntennas-1:0] BuildMask = HmMaxAntennas'((1 << Build.num_antennas) - 1);
 
@@ -106,6 +114,11 @@ module hm_ctrl_seq
   count_t front_symbols_q;
   logic [HmMaxAntennas-1:0] front_mask_q;
   logic front_block_q;
+  logic [NeedWidth-1:0] front_base_q;
+  logic [NeedWidth-1:0] front_need_q;
+  logic [$clog2(HmMaxAntennas):0] front_lanes;
+  logic fits_store;
+  logic stored;
   logic [HmTagWidth-1:0] front_tag_q;
 
   // Registered outputs
@@ -134,6 +147,17 @@ module hm_ctrl_seq
   logic antennas_lost;
   logic timed_out;
   logic cut;
+  logic replay_hold_q;
+  logic [HmBurstIdWidth-1:0] replay_burst_q;
+  logic [HmSymIdxWidth-1:0] replay_last_q;
+  logic replay_none_q;
+  count_t replay_dropped_q;
+  logic replay_waiting;
+  logic [HmBurstIdWidth-1:0] replay_burst;
+  logic [HmSymIdxWidth-1:0] replay_last;
+  logic replay_none;
+  count_t replay_dropped;
+  logic replay_cut;
   hm_cut_cause_e cause;
   count_t delivered;
   logic [SizeWidth-1:0] size;
@@ -284,7 +308,26 @@ module hm_ctrl_seq
     front_mask_q <= front_cfg.ant_mask & BuildMask;
     front_block_q <= front_cfg.block_mode;
     front_tag_q <= front_cfg.tag;
+    front_base_q <= NeedWidth'(front_cfg.num_symbols + count_t'(2)) << front_cfg.fft_log2;
+    unique case (front_lanes)
+      3'd1: front_need_q <= front_base_q;
+      3'd2: front_need_q <= front_base_q << 1;
+      3'd3: front_need_q <= (front_base_q << 1) + front_base_q;
+      default: front_need_q <= front_base_q << 2;
+    endcase
   end
+
+  // Count the lanes of the front burst
+  always_comb begin
+    front_lanes = '0;
+    for (int a = 0; a < HmMaxAntennas; a++) begin
+      front_lanes = front_lanes + ($clog2(HmMaxAntennas) + 1)'(front_mask_q[a]);
+    end
+  end
+
+  // Store a block-mode burst for replay only when it fits and no set of another geometry waits
+  assign fits_store = front_need_q <= NeedWidth'(store_free_i);
+  assign stored = front_block_q && fits_store && !geometry_wait_i;
 
   // Stream record and symbol tracking
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -385,6 +428,32 @@ module hm_ctrl_seq
     end
   end
 
+  // Hold a replay abort for one clock when a live cut takes the cut bus
+  assign replay_waiting = replay_hold_q || replay_abort_valid_i;
+  assign replay_cut = replay_waiting && !cut;
+  assign replay_burst = replay_hold_q ? replay_burst_q : replay_abort_burst_i;
+  assign replay_last = replay_hold_q ? replay_last_q : replay_abort_last_i;
+  assign replay_none = replay_hold_q ? replay_none_q : replay_abort_none_i;
+  assign replay_dropped = replay_hold_q ? replay_dropped_q : replay_abort_dropped_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_hold_q <= 1'b0;
+      replay_burst_q <= '0;
+      replay_last_q <= '0;
+      replay_none_q <= 1'b0;
+      replay_dropped_q <= '0;
+    end else if (replay_abort_valid_i && (cut || replay_hold_q)) begin
+      replay_hold_q <= 1'b1;
+      replay_burst_q <= replay_abort_burst_i;
+      replay_last_q <= replay_abort_last_i;
+      replay_none_q <= replay_abort_none_i;
+      replay_dropped_q <= replay_abort_dropped_i;
+    end else if (replay_cut) begin
+      replay_hold_q <= 1'b0;
+    end
+  end
+
   // Register the admission and the cut
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -392,7 +461,7 @@ module hm_ctrl_seq
       cut_valid_q   <= 1'b0;
     end else begin
       burst_valid_q <= admit;
-      cut_valid_q   <= cut;
+      cut_valid_q   <= cut || replay_cut;
     end
   end
 
@@ -402,8 +471,8 @@ module hm_ctrl_seq
       burst_q.slot <= front_slot_q;
       burst_q.start <= front_start_q;
       burst_q.freq <= fine_lock ? fine_i.freq : front_freq_q;
-      burst_q.emit <= 1'b1;
-      burst_q.fallback <= front_block_q;
+      burst_q.emit <= !stored;
+      burst_q.fallback <= front_block_q && !stored;
       admit_coarse_q <= front_coarse_q;
       admit_tag_q <= front_tag_q;
       admit_symbols_q <= front_symbols_q;
@@ -416,6 +485,14 @@ module hm_ctrl_seq
       cut_cause_q <= cause;
       cut_delivered_q <= delivered;
       cut_dropped_q <= stream_symbols_q - delivered;
+    end else if (replay_cut) begin
+      cut_q.replay <= 1'b1;
+      cut_q.burst_id <= replay_burst;
+      cut_q.last_valid <= replay_none ? '0 : replay_last;
+      cut_q.none_valid <= replay_none;
+      cut_cause_q <= HmCutReplay;
+      cut_delivered_q <= replay_none ? '0 : count_t'(replay_last) + count_t'(1);
+      cut_dropped_q <= replay_dropped;
     end
   end
 
@@ -473,6 +550,11 @@ module hm_ctrl_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit |=> next_id_q == $past(
       next_id_q
   ) + HmBurstIdWidth'(1));
+
+  // A held replay abort leaves before the next one arrives
+  a_replay_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      replay_hold_q && replay_abort_valid_i |-> !cut);
 
   // Open bursts stay within the limit and every close names an open one
   a_open_bound :

@@ -26,6 +26,7 @@ module hm_ctrl_slots
     output logic                                det_restart_o,
     output logic                                commit_busy_o,
     output logic                                commit_waiting_o,
+    output logic                                geometry_wait_o,
     output hm_commit_result_e                   result_o,
     output hm_reason_e                          reason_o,
     output logic              [ HmNumSlots-1:0] slot_held_o,
@@ -195,6 +196,7 @@ module hm_ctrl_slots
   assign det_restart_o = restart_q;
   assign commit_busy_o = commit_state_q != CommitIdle;
   assign commit_waiting_o = commit_state_q == CommitWait;
+  assign geometry_wait_o = (commit_state_q == CommitWait) && !same_geometry;
   assign result_o = result_q;
   assign reason_o = reason_q;
   assign applied_o = activate;

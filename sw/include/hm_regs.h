@@ -35,6 +35,7 @@
 #define HM_REG_CNT_OVERFLOWS       0x118u
 #define HM_REG_CNT_REJECTS         0x11Cu
 #define HM_REG_CNT_CLIPS(i)        (0x120u + 4u * (unsigned)(i))
+#define HM_REG_CNT_REPLAY_TIMEOUTS 0x130u
 #define HM_REG_LB_ID               0x140u
 #define HM_REG_LB_START            0x144u
 #define HM_REG_LB_COARSE           0x148u
@@ -274,5 +275,6 @@
 #define HM_CUT_OVERFLOW 2u
 #define HM_CUT_ANTENNAS 3u
 #define HM_CUT_TIMEOUT  4u
+#define HM_CUT_REPLAY   5u
 
 #endif

@@ -39,7 +39,8 @@ CNT_ANT_DROPS = 5
 CNT_OVERFLOWS = 6
 CNT_REJECTS = 7
 CNT_CLIPS = 8
-NUM_COUNTERS = 12
+CNT_REPLAY_TIMEOUTS = 12
+NUM_COUNTERS = 13
 OPEN_LIMIT = 8
 
 # Interrupt bits
@@ -58,7 +59,8 @@ INPUTS = (
     "psel penable pwrite paddr pwdata pstrb pprot sample_valid sample_last sample_time "
     "cand_valid cand_start false_alarm armed acq_valid acq_locked acq_start acq_coarse "
     "fine_valid fine_in_range fine_freq burst_done done_id done_slot done_snr overflow "
-    "overflow_id overflow_kind overflow_symbol ant_dropped ant_stalled clip_event ant_power replay_pending"
+    "overflow_id overflow_kind overflow_symbol ant_dropped ant_stalled clip_event ant_power replay_pending "
+    "store_free replay_abort_valid replay_abort_burst replay_abort_last replay_abort_none replay_abort_dropped"
 ).split()
 
 
@@ -77,6 +79,7 @@ class Env:
         self.samples_on = False
         self.bursts = []
         self.cuts = []
+        self.cut_log = []
         self.restarts = 0
         self.cycle = 0
         self.cand_tag = None
@@ -146,13 +149,14 @@ class Env:
                 if self.slot_tag(slot) != tag:
                     self.slot_faults.append((burst_id, slot, tag, self.slot_tag(slot)))
             if dut.cut_valid.value:
-                self.cuts.append(
-                    dict(
-                        id=int(dut.cut_id.value),
-                        last_valid=int(dut.cut_last_valid.value),
-                        none_valid=int(dut.cut_none_valid.value),
-                    )
+                cut = dict(
+                    id=int(dut.cut_id.value),
+                    last_valid=int(dut.cut_last_valid.value),
+                    none_valid=int(dut.cut_none_valid.value),
                 )
+                self.cut_log.append(dict(cut, replay=int(dut.cut_replay.value), cycle=self.cycle))
+                if not dut.cut_replay.value:
+                    self.cuts.append(cut)
             if dut.det_restart.value:
                 self.restarts += 1
 
@@ -1301,4 +1305,88 @@ async def test_drop_before_admission(dut):
     second = await env.lock_burst(env.now - 300)
     assert (await env.rd(LB + 16)) >> 20 & 1 == 0
     await env.done(second)
+    env.samples_on = False
+
+
+@watched(60_000)
+async def test_replay_fit_and_abort(dut):
+    """Block-mode admission against the free store, a replay abort as a cut, and its collision with a live cut."""
+    env = await setup(dut, enable=True, samples=True)
+    await env.wr(IRQ_ENABLE, 0x3FF)
+    cfg = model.default_config(env.build)
+    cfg.tag = 0x31
+    cfg.block_mode = 1
+    cfg.num_symbols = 4
+    cfg.ant_mask = 1
+    await env.program(cfg)
+    await env.commit()
+    while env.active_tag() != 0x31:
+        await env.clocks(16)
+    need = (2 + 4) * 128 * 1
+
+    # Exactly full fits, one sample over does not
+    dut.store_free.value = need
+    stored = await env.lock_burst(env.now - 300)
+    assert (stored["emit"], stored["fallback"]) == (0, 0), stored
+    await env.wr(IRQ_STATUS, 0x3FF)
+    dut.store_free.value = need - 1
+    fallback = await env.lock_burst(env.now - 300)
+    assert (fallback["emit"], fallback["fallback"]) == (1, 1), fallback
+    assert (await env.rd(IRQ_STATUS)) & IRQ_FALLBACK
+    log(dut, f"block burst stored with {need} free samples, falls back with {need - 1}")
+
+    # Turn a replay abort into a cut with replay set
+    aborts = await env.counter(CNT_ABORTS)
+    dropped = await env.counter(CNT_DROPPED)
+    await env.wr(IRQ_STATUS, 0x3FF)
+    await env.pulse(replay_abort_valid=1, replay_abort_burst=stored["id"], replay_abort_last=1,
+                    replay_abort_dropped=2)
+    await env.clocks(2)
+    replay_cuts = [c for c in env.cut_log if c["replay"]]
+    assert replay_cuts and replay_cuts[-1]["id"] == stored["id"], env.cut_log
+    assert (replay_cuts[-1]["last_valid"], replay_cuts[-1]["none_valid"]) == (1, 0)
+    assert await env.counter(CNT_ABORTS) == aborts + 1
+    assert await env.counter(CNT_DROPPED) == dropped + 2
+    assert await env.counter(CNT_REPLAY_TIMEOUTS) == 1
+    assert (await env.rd(IRQ_STATUS)) & IRQ_ABORT
+    log(dut, "replay abort became a replay cut, counted once")
+
+    # Meet a live overflow cut in the same clock: the live cut goes first
+    await env.pulse(overflow=1, overflow_id=fallback["id"], overflow_kind=2, overflow_symbol=1,
+                    replay_abort_valid=1, replay_abort_burst=stored["id"], replay_abort_none=1,
+                    replay_abort_dropped=4)
+    await env.clocks(3)
+    live, replay = env.cut_log[-2], env.cut_log[-1]
+    assert (live["replay"], live["id"]) == (0, fallback["id"]), env.cut_log[-2:]
+    assert (replay["replay"], replay["id"], replay["none_valid"]) == (1, stored["id"], 1), env.cut_log[-2:]
+    assert replay["cycle"] == live["cycle"] + 1, env.cut_log[-2:]
+    result = await env.rd(LB + 16)
+    assert result >> 16 & 7 == 2, f"LB_RESULT 0x{result:08x}"
+    assert await env.counter(CNT_REPLAY_TIMEOUTS) == 2
+    log(dut, "live cut first, replay cut one clock later")
+    await env.done(stored)
+    await env.done(fallback)
+
+    # A set of another geometry waiting behind a replay sends block bursts to successive mode
+    dut.replay_pending.value = 1
+    other = cfg.copy()
+    other.tag = 0x32
+    other.fft_log2 = 8
+    other.cp_len = 32
+    await env.program(other)
+    await env.commit()
+    await env.wait_commit()
+    while env.now < model.symbol_end(fallback["time"], 128, 16, 3) + 4:
+        await env.clocks(16)
+    dut.store_free.value = 0x7FFF
+    waiting = await env.lock_burst(env.now - 300)
+    assert (waiting["emit"], waiting["fallback"]) == (1, 1), waiting
+    assert (await env.rd(STATUS)) & 2, "the set of another geometry must still wait"
+    log(dut, "block burst falls back while a set of another geometry waits")
+    await env.done(waiting)
+    while env.now < model.symbol_end(waiting["time"], 128, 16, 3) + 4:
+        await env.clocks(16)
+    dut.replay_pending.value = 0
+    await env.clocks(4)
+    assert env.active_tag() == 0x32
     env.samples_on = False
