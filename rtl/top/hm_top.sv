@@ -108,6 +108,8 @@ module hm_top
   logic                                                                        bin_desc_valid;
   hm_desc_t                                                                    bin_desc;
   logic                                                                        credit;
+  logic                                                                        window_shift_valid;
+  hm_window_shift_t                                                            window_shift;
 
   // Back end
   logic           [                 1:0]                                       bank_valid;
@@ -346,6 +348,8 @@ module hm_top
       .now_time_i        (now_time),
       .ant_dropped_i     (HmMaxAntennas'(ant_dropped)),
       .credit_i          (credit),
+      .shift_valid_i     (window_shift_valid),
+      .shift_i           (window_shift),
       .chest_bank_valid_i(bank_valid),
       .chest_bank_ready_i(bank_ready),
       .chest_bank_burst_i(bank_burst),
@@ -447,7 +451,9 @@ module hm_top
       .corr_valid_o      (corr_valid),
       .corr_o            (corr),
       .upd_valid_o       (upd_valid),
-      .upd_o             (upd)
+      .upd_o             (upd),
+      .shift_valid_o     (window_shift_valid),
+      .shift_o           (window_shift)
   );
 
   // Soft demapping and output stream
