@@ -169,8 +169,8 @@ Replay timeout
 
 ``replay_timeout_i`` (the REPLAY_TIMEOUT register) bounds the time that a
 replay may go without progress. A counter runs in every clock in which the
-oldest entry's live pass has ended, its replay has not finished, the reader
-is idle and ``req_valid_i`` is low. The counter restarts at every take and
+oldest entry's live pass has ended, the entry has frames left to offer and
+has not been dropped, the reader is idle and ``req_valid_i`` is low. The counter restarts at every take and
 at the start of each entry's replay. The reader is busy with a frame taken
 in cycle c in cycles c + 1 to c + N n, and idle otherwise. The replay is aborted in the T-th
 consecutive clock that the counter runs, where T is ``replay_timeout_i``,

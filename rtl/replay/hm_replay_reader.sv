@@ -120,8 +120,9 @@ module hm_replay_reader
   // Time the replay out while nothing moves
   assign counting = (state_q == OfferStart || state_q == OfferFetch || state_q == OfferValid) &&
       !active_q && !req_valid_i;
-  assign expired = counting && replay_timeout_i != '0 && timer_q + 1'b1 >= replay_timeout_i;
   assign stale = record.state == EntryDropped || frame_q > record.limit;
+  assign expired = counting && !stale && replay_timeout_i != '0 &&
+      timer_q + 1'b1 >= replay_timeout_i;
   assign withdraw = state_q == OfferValid && !req_valid_i && stale;
 
   always_comb begin
