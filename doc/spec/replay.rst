@@ -362,7 +362,7 @@ drop_while_fetching    a cut with none valid one or two clocks after a take leav
                        no offer from cycle x + 2 on
 reset_mid_replay       ``rst_n`` inside a replay frame, ports closed in the first
                        clock after it, an admission in that clock
-random_traffic         random geometry, cuts, drops and scheduler delays on a fixed
-                       seed (16 bursts, 40 with ``HM_FULL=1``), with live writes
-                       and replay reads in the same clocks
+random_traffic         random geometry, cuts, drops and scheduler delays on two
+                       fixed seeds (16 bursts each, 40 with ``HM_FULL=1``), with
+                       live writes and replay reads in the same clocks
 =====================  ==============================================================

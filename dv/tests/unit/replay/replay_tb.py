@@ -719,8 +719,18 @@ async def test_drop_while_fetching(dut):
 @cocotb.test()
 async def test_random_traffic(dut):
     """Random bursts, cuts and scheduler delays on fixed seeds."""
-    seed = int(os.environ.get("HM_REPLAY_SEED", "5"))
+    await random_traffic(dut, int(os.environ.get("HM_REPLAY_SEED", "5")))
+
+
+@cocotb.test()
+async def test_random_traffic_second_seed(dut):
+    """The same traffic on a second seed."""
+    await random_traffic(dut, 9)
+
+
+async def random_traffic(dut, seed):
     rounds = 40 if os.environ.get("HM_FULL") else 16
+    log(dut, f"random traffic: seed {seed}, {rounds} bursts")
     bench = Bench(dut, seed=seed)
     rng = bench.rng
     await bench.start()
