@@ -82,8 +82,8 @@ lowers L to ``last_valid`` + 2, and a cut with ``none_valid`` set drops the
 entry, which then only waits for its release in admission order. Frames
 above L that still arrive are written but never replayed.
 
-Replay
-------
+Replay pass
+-----------
 
 Offer
 ~~~~~
@@ -212,8 +212,8 @@ preemption during a replay             The preemption cuts the live burst only. 
                                        live burst is stored, it is replayed up to its last valid
                                        symbol, and hm_eq closes it with its abort record after that
                                        symbol's record.
-preemption during the live pass        L becomes ``last_valid`` + 2, or the entry is dropped when
-of a stored burst                      none is valid.
+preemption in a stored live pass       L becomes ``last_valid`` + 2, or the entry is dropped when
+                                       none is valid.
 set with another geometry committed    hm_ctrl does not activate it while ``replay_pending_o`` is
                                        high, and while it waits every new burst runs in successive
                                        mode with the fallback flag.
@@ -315,8 +315,8 @@ Memories and timing
 
 The store of the large build maps to 16 two-port macros of 1024 x 32
 words, of which 24 bits are used. The small build needs 4 of them by the
-same rule, which has not been synthesized. The two tables
-stay in flops (3,584 and 4,096 bits in the large build). The store word
+same rule, which has not been synthesized. The two tables stay in flops
+(3,584 and 4,096 bits in the large build). The store word
 passes from the macro through the wrapper's bank multiplexer straight into
 the beat register, which is the critical path of the unit.
 
