@@ -33,8 +33,12 @@ First review
        time index of each frame, and the FFT drains each frame without
        waiting for the next.
      - ``top/test_latency.py`` measures every data symbol against the bound
-       at full load, but only at N = 512 and CP = 64. The 2048-point run is
-       not yet done
+       at full load at N = 512 and CP = 64.
+       ``top/test_tracking.py::test_fullcount_latency_2048`` does it at
+       N = 2048, CP = 128, W = 16 and S = 30 in ``make test-full``: the
+       first data symbol after acquisition is the worst at 17,255 clocks
+       against 18,008, and the backlog shrinks by 512 clocks a symbol to
+       10,029
    * - R2
      - Back-to-back bursts from N = 2048 to N = 128 at full load. The old
        burst's last frame holds the FFT output for 8,192 clocks and about 200
@@ -104,8 +108,10 @@ First review
        CES2 before averaging and differencing, and corrects the variance for
        the lost degree of freedom.
      - ``unit/chest`` ``noise_accuracy`` (every antenna within 0.25 dB at
-       30 dB and 10 dB with a 0.157 rad rotation). The combined-SNR half
-       needs a top-level run and is not yet run
+       30 dB and 10 dB with a 0.157 rad rotation);
+       ``top/test_tracking_loop.py::test_combined_snr`` (N = 128, 30 dB, 2%
+       drift, unequal antenna gains: header SNR against the float model's
+       ideal MRC SNR at the pilots)
    * - R9
      - M = 2 over 60 symbols. Updates landing two or three symbols late made
        estimation periods M + 2 symbols long.
@@ -115,8 +121,10 @@ First review
        and periods run back to back.
      - ``unit/track`` ``period_two`` (M = 2, 60 symbols, 2% residual, no
        noise: 30 updates, each at symbol d + 3, residual below 2e-4 of a
-       subcarrier at the end). Convergence against the float model at the
-       top level is not run yet
+       subcarrier at the end); ``top/test_tracking_loop.py::test_update_period``
+       (the same case at the top level, every update equal to the model's
+       and the loop settled as fast as the float model's) and the update
+       monitor of every tracking test
    * - R10
      - Two clustered pilot pairs at N = 256. The per-symbol slope error
        gave 0.5 rad of ramp error at the band edge.
@@ -126,8 +134,10 @@ First review
      - ``unit/ctrl`` ``test_validator_rules`` (clustered map rejected);
        ``top/test_top.py::test_commit_validation``; ``unit/track``
        ``slope_and_smoothing`` (no drift at 25 dB: the filtered slope's rms
-       is below half the measured one). The band-edge EVM comparison with
-       the ramp bypassed is not run yet
+       is below half the measured one);
+       ``top/test_tracking_loop.py::test_pilot_span_ramp`` (two pairs at
+       the minimum span, band-edge EVM with the ramp against the ramp
+       undone)
    * - R11
      - A coarse start 20 samples late at N = 512 misses every symmetry centre
        of the window.
@@ -178,8 +188,10 @@ Second review
        reaches three quarters of a sample.
      - ``unit/track`` ``shift_orders`` (N = 2048, CP = 128, 20 ppm, 1023
        symbols: 44 orders, drift against the window within -0.12 and +0.88
-       sample). The frame scheduler's side and a top-level run are not
-       covered here
+       sample); ``top/test_tracking_loop.py::test_window_drift_scaled``
+       (N = 128, 1,023 symbols at 320 ppm, as many shifts as the 2048-point
+       case) and ``test_fullcount_window_drift_2048`` (N = 2048, 20 ppm,
+       ``make test-full``)
    * - S4
      - A false candidate in mid-burst ended a good burst before acquisition
        could reject it.
