@@ -306,6 +306,10 @@ package hm_pkg;
     logic [HmReliabilityWidth-1:0] reliability;
   } hm_eq_rec_t;
 
+  // Bursts admitted and not yet closed by their final record. hm_ctrl admits
+  // no more, and hm_eq sizes its table of pending cuts from it.
+  localparam int unsigned HmMaxOpenBursts = 8;
+
   // Build chosen by the file list
 `ifdef HM_BUILD_SMALL
   localparam hm_build_t HmBuildDefault = HmBuildSmall;
@@ -318,5 +322,24 @@ package hm_pkg;
   function automatic int unsigned hm_clog2(input int unsigned value);
     return (value <= 1) ? 1 : $clog2(value);
   endfunction
+
+  // Replay store
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned HmReplayEntries = 4;
+  localparam int unsigned HmReplayEntryWidth = 2;
+  localparam int unsigned HmReplayMinFrame = 128;
+  localparam int unsigned HmReplayFreeWidth = 15;
+  localparam int unsigned HmFrameIdxWidth = HmSymIdxWidth + 1;
+  localparam int unsigned HmReplayTimeoutWidth = 24;
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Replay aborted by its timeout
+  typedef struct packed {
+    logic [HmBurstIdWidth-1:0] burst_id;
+    logic [HmSlotWidth-1:0] slot;
+    logic [HmSymIdxWidth-1:0] last_valid;
+    logic none_valid;
+    logic [HmSymCountWidth-1:0] dropped;
+  } hm_replay_abort_t;
 
 endpackage
