@@ -201,20 +201,37 @@ def evm_parts(points, sent):
 
 
 async def tracking_run(tb, cfg, scenarios):
-    """Send the bursts with the bit-exact comparison off and wait for every record."""
-    tb.bit_exact = False
-    stream = stimulus.burst_stream([cfg] * len(scenarios), scenarios, tb.num_antennas, tb.rng, lead=lead_vectors(cfg))
-    for placed in stream.bursts:
-        tb.scoreboard.expect(ExpectedBurst(cfg, placed.burst))
-    count = cfg["num_symbols"] * len(scenarios)
+    """Send the bursts, compare every record with the model and wait for them.
+
+    Returns (burst id, placed burst) of every burst that the model admits.
+    A burst can miss lock in the four-tap channel, and the model says which.
+    """
+    stream = stimulus.burst_stream([cfg] * len(scenarios), scenarios, tb.num_antennas, tb.rng, gap=lead_vectors(cfg), lead=lead_vectors(cfg))
+    items = [ExpectedBurst(cfg, placed.burst) for placed in stream.bursts]
+    for item in items:
+        tb.scoreboard.expect(item)
     tb.log.info("sending %d bursts of N=%d CP=%d S=%d M=%d, %d vectors", len(scenarios), airif.fft_size(cfg), cfg["cp_len"], cfg["num_symbols"], cfg["track_period"], stream.length)
     tb.send(stream.re, stream.im)
+
+    # Match the model's admitted bursts to the sent ones by their start
+    admitted = [t for t in tb.stream.run.bursts if t.admitted] if tb.stream.run else []
+    locked = []
+    for number, (item, placed) in enumerate(zip(items, stream.bursts)):
+        trace = next((t for t in admitted if abs(t.start - placed.start) <= cfg["acq_window"]), None)
+        item.locks = trace is not None or not admitted
+        if trace is not None:
+            locked.append((trace.burst_id, placed))
+        elif admitted:
+            tb.log.info("burst %d misses lock in the model, so it is left out", number)
+    assert locked, "no burst locked"
+    count = cfg["num_symbols"] * len(locked)
     await tb.drain_inputs()
     got = await tb.wait_records(count, 4 * symbol_period(cfg) * 12 + 40_000)
     await ClockCycles(tb.dut.clk, 100)
-    tb.log.info("received %d of %d records, %d bit errors in %d bits", got, count, tb.scoreboard.bit_errors, tb.scoreboard.bits)
+    tb.log.info("received %d of %d records, %d compared with the model, %d bit errors in %d bits", got, count, tb.scoreboard.model_checked, tb.scoreboard.bit_errors, tb.scoreboard.bits)
     tb.assert_clean()
-    return stream
+    assert tb.scoreboard.model_checked == count, f"{tb.scoreboard.model_checked} of {count} records compared with the model"
+    return stream, locked
 
 
 @cocotb.test()
@@ -237,13 +254,13 @@ async def target3_evm(dut):
         )
         for _ in range(bursts)
     ]
-    stream = await tracking_run(tb, cfg, scenarios)
-    check_monitors(tb, [(b, cfg) for b in range(bursts)])
+    stream, locked = await tracking_run(tb, cfg, scenarios)
+    check_monitors(tb, [(burst_id, cfg) for burst_id, _ in locked])
 
     # Compare the EVM of the records with the float model's, burst by burst and in total
     rtl = equalized_points(tb.taps)
     totals = np.zeros(4)
-    for number, placed in enumerate(stream.bursts):
+    for number, placed in locked:
         result = float_receiver(tb, cfg, stream, number)
         parts = np.zeros(4)
         early = np.zeros(2)
@@ -265,7 +282,7 @@ async def target3_evm(dut):
         )
     rtl_db = 10 * np.log10(totals[0] / totals[1])
     float_db = 10 * np.log10(totals[2] / totals[3])
-    tb.log.info("target 3 at N=%d: RTL EVM %.2f dB, float64 model %.2f dB, difference %+.2f dB, bound %.1f dB", airif.fft_size(cfg), rtl_db, float_db, rtl_db - float_db, TARGET3_BOUND_DB)
+    tb.log.info("target 3 at N=%d over %d of %d bursts: RTL EVM %.2f dB, float64 model %.2f dB, difference %+.2f dB, bound %.1f dB", airif.fft_size(cfg), len(locked), bursts, rtl_db, float_db, rtl_db - float_db, TARGET3_BOUND_DB)
     assert abs(rtl_db - float_db) <= TARGET3_BOUND_DB, f"EVM {rtl_db:.2f} dB against the float model's {float_db:.2f} dB"
 
 
@@ -278,12 +295,11 @@ async def combined_snr(dut):
     assert status == 0, f"rejected with reason {status}"
     gains = [0.0, -3.0, -6.0, 2.0][: tb.num_antennas]
     scenario = channel.Scenario(epsilon=stimulus.random_offset(cfg, tb.rng), snr_db=HIGH_SNR_DB, multipath=True, drift=TARGET3_DRIFT, gains_db=gains)
-    stream = await tracking_run(tb, cfg, [scenario])
+    stream, locked = await tracking_run(tb, cfg, [scenario])
     check_monitors(tb, [(0, cfg)])
 
     # Ideal combined SNR at the pilots is the harmonic mean of the float model's MRC gain there
-    placed = stream.bursts[0]
-    result = float_receiver(tb, cfg, stream, 0)
+    result = float_receiver(tb, cfg, stream, locked[0][0])
     index = np.concatenate([tracking_pilot_index(cfg, 0), tracking_pilot_index(cfg, 1)])
     ideal_db = 10 * np.log10(len(index) / np.sum(1.0 / result.weight[index]))
     codes = [r.header["snr"] for r in tb.decoder.records if not r.header["abort"]]
