@@ -59,11 +59,6 @@ def test_fullcount_latency_2048_short():
     run_tracking("full_load_latency_2048", 0, "latency_2048_short", HM_SYMBOLS=6)
 
 
-# Target 3 needs the closed loop, which hm_track does not have yet
-needs_loop = pytest.mark.xfail(strict=False, reason="the residual-offset loop and window shift of hm_track are not in the design yet")
-
-
-@needs_loop
 @pytest.mark.parametrize("fft_log2", [7, 9, 11])
 def test_target3_evm(fft_log2):
     if fft_log2 != 9 and not FULL:

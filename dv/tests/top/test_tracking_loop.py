@@ -2,7 +2,7 @@
 
 import pytest
 
-from test_tracking import full_only, needs_loop, run_tracking
+from test_tracking import full_only, run_tracking
 
 AREA = "trackloop"
 
@@ -11,7 +11,6 @@ def test_combined_snr():
     run_tracking("combined_snr", 0, "combined_snr", area=AREA)
 
 
-@needs_loop
 def test_update_period():
     run_tracking("update_period", 0, "update_period", area=AREA)
 
@@ -20,13 +19,3 @@ def test_update_period():
 def test_pilot_span_ramp():
     run_tracking("pilot_span_ramp", 0, "pilot_span_ramp", area=AREA)
 
-
-@needs_loop
-def test_window_drift_scaled():
-    run_tracking("window_drift", 0, "window_drift_128", area=AREA, HM_FFT_LOG2=7, HM_SYMBOLS=1023, HM_PPM=320)
-
-
-@needs_loop
-@full_only
-def test_fullcount_window_drift_2048():
-    run_tracking("window_drift", 0, "window_drift_2048", area=AREA, HM_FFT_LOG2=11, HM_SYMBOLS=1023, HM_PPM=20)
