@@ -120,8 +120,8 @@ First review
      - ``unit/chest`` ``noise_accuracy`` (every antenna within 0.25 dB at
        30 dB and 10 dB with a 0.157 rad rotation);
        ``top/test_tracking_loop.py::test_combined_snr`` (N = 128, 30 dB, 2%
-       drift, unequal antenna gains: header SNR against the float model's
-       ideal MRC SNR at the pilots)
+       drift, unequal antenna gains: header SNR 0.32 dB above the float
+       model's ideal MRC SNR at the pilots, bound 0.5 dB)
    * - R9
      - M = 2 over 60 symbols. Updates landing two or three symbols late made
        estimation periods M + 2 symbols long.
@@ -132,8 +132,8 @@ First review
      - ``unit/track`` ``period_two`` (M = 2, 60 symbols, 2% residual, no
        noise: 30 updates, each at symbol d + 3, residual below 2e-4 of a
        subcarrier at the end); ``top/test_tracking_loop.py::test_update_period``
-       (the same case at the top level, every update equal to the model's
-       and the loop settled as fast as the float model's) and the update
+       (the same case at the top level: 30 updates, every one equal to the
+       model's, settled after 3 periods as the float model) and the update
        monitor of every tracking test
    * - R10
      - Two clustered pilot pairs at N = 256. The per-symbol slope error
@@ -146,8 +146,8 @@ First review
        ``slope_and_smoothing`` (no drift at 25 dB: the filtered slope's rms
        is below half the measured one);
        ``top/test_tracking_loop.py::test_pilot_span_ramp`` (two pairs at
-       the minimum span, band-edge EVM with the ramp against the ramp
-       undone)
+       the minimum span: the ramp costs 0.65 dB of band-edge EVM against
+       0.2 dB, in RTL and float64 alike, a known failure)
    * - R11
      - A coarse start 20 samples late at N = 512 misses every symmetry centre
        of the window.
@@ -205,8 +205,9 @@ Second review
        symbols: 44 orders, drift against the window within -0.12 and +0.88
        sample); ``unit/fft`` ``test_fft_sched.py`` (shifts both ways, under
        backpressure, dropped with their burst, reset);
-       ``top/test_tracking_loop.py::test_window_drift_scaled`` (N = 128,
-       1,023 symbols at 320 ppm, as many shifts as the 2048-point case) and
+       ``top/test_tracking_drift.py::test_window_drift_scaled`` (N = 128,
+       1,023 symbols at 320 ppm: 44 shifts, window within one sample of
+       the symbols, records bit-exact) and
        ``test_fullcount_window_drift_2048`` (N = 2048, 20 ppm, ``make
        test-full``)
    * - S4

@@ -243,9 +243,10 @@ Tracking, FFT sizes and full load
 
 These cocotb tests are in ``dv/tests/top/tracking_tests.py``. The pytest
 nodes in ``dv/tests/top/test_tracking.py`` run the FFT sizes, the full-load
-latency and target 3, and those in ``dv/tests/top/test_tracking_loop.py``
-run the offset loop, the slope and the window shift, each file on its own
-Verilator build. Nodes named ``test_fullcount_*`` and the N = 128 and 2048
+latency and target 3, those in ``dv/tests/top/test_tracking_loop.py`` the
+offset loop, the combined SNR and the slope, and those in
+``dv/tests/top/test_tracking_drift.py`` the window shift, each file on its
+own Verilator build so that the three run in parallel. Nodes named ``test_fullcount_*`` and the N = 128 and 2048
 cases of target 3 are skipped in ``make test`` and run in ``make
 test-full``. ``dv/tests/top/test_tracking_model.py`` holds the plain-pytest
 self-tests of the tracking models.
@@ -274,8 +275,8 @@ gain of 1/2. Updates land three data symbols after their period in both.
 =============================  ======================================================================  ======
 test                           what it checks                                                          review
 =============================  ======================================================================  ======
-test_fft_size                  two bursts at N = 128, CP = 32, every record bit-exact with the model,
-                               phase continuity at every frame
+test_fft_size                  two bursts at N = 128, CP = 32, every record bit-exact with the
+                               model, phase continuity at every frame
 test_fullcount_fft_size        the same for N = 128 to 2048 on the large build and 128 to 512 on the
                                small build, each with CP = N/16 and N/4, six symbols per burst
 test_fullcount_latency_2048    full load at N = 2048, CP = 128, W = 16, four antennas, S = 30: every   R1
@@ -286,16 +287,50 @@ test_target3_evm               target 3 at N = 512 (128, 512 and 2048): EVM of h
 test_combined_snr              N = 128, 30 dB, 2% drift, antenna gains 0, -3, -6 and +2 dB: mean       R8
                                header SNR of the second half of the burst within 0.5 dB of the
                                float model's ideal MRC SNR at the pilots
-test_update_period             N = 128, M = 2, 60 symbols, 2% drift, no noise: 30 updates, each       R9
+test_update_period             N = 128, M = 2, 60 symbols, 2% drift, no noise: 30 updates, each        R9
                                equal to the model's, and the commanded word settles within one
                                period of the float model
 test_pilot_span_ramp           N = 256, two pairs at the minimum legal span, 25 dB AWGN, no sampling   R10
                                offset: band-edge EVM with the ramp within 0.2 dB of the ramp undone
-test_window_drift_scaled       N = 128, CP = 8, one antenna, 1,023 symbols at 320 ppm (44 samples,    S3
+test_window_drift_scaled       N = 128, CP = 8, one antenna, 1,023 symbols at 320 ppm (45 samples,     S3
                                as many shifts as 20 ppm at N = 2048): window within 2 samples of the
                                symbols, records bit-exact, no bit error
 test_fullcount_window_drift    N = 2048, CP = 128, one antenna, 1,023 symbols at 20 ppm                S3
 =============================  ======================================================================  ======
+
+Results
+~~~~~~~
+
+Each figure comes from one run on a fixed seed. "main" is the design before
+the residual-offset loop (commit 82c0545), and "loop" is the design with the
+pilot tracker's loop, slope and window shift and the derotator's landing
+rule (commit a77158d, and d3c24e3 for the drift runs).
+
+=============================================  ===========================  ==================  ========================================================  ======
+figure                                         test                         make target         result                                                    design
+=============================================  ===========================  ==================  ========================================================  ======
+records at every size, large build             test_fullcount_fft_size      ``make test-full``  10 of 10 (N = 128 to 2048, CP = N/16 and N/4) bit-exact     main
+records at every size, small build             test_fullcount_fft_size      ``make test-full``  6 of 6 (N = 128 to 512, CP = N/16 and N/4) bit-exact        main
+records at N = 128, CP = 32, closed loop       test_fft_size                ``make test``       8 of 8 bit-exact, 2 updates, phase continuous              loop
+R1, worst data-symbol latency                  test_fullcount_latency_2048  ``make test-full``  17,255 clocks (first symbol) against 18,008; 10,029 at       main
+                                                                                                the end of the 30-symbol burst
+target 3, N = 512                              test_target3_evm[9]          ``make test``       RTL -26.24 dB, float64 -26.21 dB, difference -0.03 dB      loop
+target 3, N = 512, loop open                   test_target3_evm[9]          ``make test``       RTL -23.71 dB, float64 -26.21 dB, difference +2.50 dB      main
+target 3, N = 128                              test_target3_evm[7]          ``make test-full``  RTL -23.39 dB, float64 -23.34 dB, difference -0.05 dB      loop
+                                                                                                (one of two bursts, the other missed lock)
+R8, header SNR against ideal MRC               test_combined_snr            ``make test``       36.44 dB against 36.12 dB, +0.32 dB                        loop
+R9, updates and convergence                    test_update_period           ``make test``       30 updates for 30 periods, each equal to the model's;      loop
+                                                                                                within 10% of the drift after 3 periods (float64 3);
+                                                                                                final error 2e-5 subcarrier (float64 2e-5)
+R10, band-edge EVM with the ramp               test_pilot_span_ramp         ``make test``       -29.81 dB with, -30.47 dB without, +0.65 dB (bound 0.2)    loop
+S3, scaled, N = 128, 1,023 symbols, 320 ppm    test_window_drift_scaled     ``make test``       44.7 samples of drift, 44 shift orders, window within      loop
+                                                                                                1.00 sample of the symbols, 1,023 records bit-exact,
+                                                                                                no bit error
+=============================================  ===========================  ==================  ========================================================  ======
+
+The float64 model of the slope filter on the same samples also loses
+0.63 dB at the band edge in the R10 case, so the design follows its
+specification there and the loss belongs to the algorithm.
 
 Target 3 uses the phase-noise model of "A Phase Tracking Scheme Using
 Iterative Estimation of Residual Frequency Offset in OFDM Systems"
@@ -518,6 +553,9 @@ do not fail CI. Each one has a case with its owner.
   before the burst, and a clip drop in data symbol 1 flags the records of
   symbols 0 and 1, whose frames were requested before it.
 * test_agc_loop: the STEP field does not limit the gain-code change yet.
+* test_pilot_span_ramp (R10): the tracked slope costs 0.65 dB of band-edge
+  EVM against the review's 0.2 dB, and the float64 model of the same slope
+  filter loses as much, so the case asks for a change of the algorithm.
 
 Apart from these, no top-level test is expected to fail. Seed 12 of test_random_initial_state
 failed until the assertions that check ports in reset waited for the third
@@ -547,9 +585,9 @@ Not covered yet
 
 The following are not run, and the reason is given for each.
 
-* Target 3, R9, R10 and S3 need the residual-offset loop, the slope and the
-  window shift, which are not in the design yet. Their tests are in the
-  suite and listed under Known failing tests.
+* Target 3 at N = 2048 and the 2048-point drift run of S3 are in ``make
+  test-full``. Their results are given under Tracking, FFT sizes and full
+  load only where a run finished.
 * Target 4 over 300 bursts with commits at random cycles, the preemption
   sweep of R3 and the gap sweep of R2 are not written. test_full_load_latency
   checks the latency bound of target 4 for one burst at N = 512 only.
