@@ -204,7 +204,7 @@ class TrackContext:
         else:
             self.landed_shifts += wrap_int(first_time - self.prev_time - length, 24)
 
-        # Pilot-pair estimate and pair phases
+        # Form the pair estimates and the pair phases
         polarity = 1 - 2 * int(POLARITY[symbol % 127])
         pair_sum = 0
         deltas = []

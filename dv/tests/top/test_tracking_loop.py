@@ -2,7 +2,7 @@
 
 import pytest
 
-from test_tracking import full_only, run_tracking
+from test_tracking import run_tracking
 
 AREA = "trackloop"
 

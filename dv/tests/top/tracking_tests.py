@@ -143,7 +143,7 @@ async def full_load_latency_2048(dut):
     stream = await send_bursts(tb, cfg, [channel.Scenario(epsilon=stimulus.random_offset(cfg, tb.rng), snr_db=HIGH_SNR_DB)])
     check_monitors(tb, [(0, cfg)])
 
-    # Latency of every data symbol from its last useful sample
+    # Measure every data symbol from its last useful sample
     n_fft, cp = airif.fft_size(cfg), cfg["cp_len"]
     period = symbol_period(cfg)
     bound = 2 * period + LATENCY_MARGIN
@@ -298,7 +298,7 @@ async def combined_snr(dut):
     stream, locked = await tracking_run(tb, cfg, [scenario])
     check_monitors(tb, [(0, cfg)])
 
-    # Ideal combined SNR at the pilots is the harmonic mean of the float model's MRC gain there
+    # Take the ideal combined SNR at the pilots as the harmonic mean of the float model's MRC gain there
     result = float_receiver(tb, cfg, stream, locked[0][0])
     index = np.concatenate([tracking_pilot_index(cfg, 0), tracking_pilot_index(cfg, 1)])
     ideal_db = 10 * np.log10(len(index) / np.sum(1.0 / result.weight[index]))
@@ -331,12 +331,12 @@ async def update_period(dut):
     updates = [(u["symbol"], u["delta"]) for _, u in tb.taps.seen["upd"]]
     assert updates, "no frequency update was sent"
 
-    # Every update equals the model's
+    # Check every update against the model's
     trace = tb.stream.run.bursts[0]
     expected = [(u[1], u[2]) for _, u, _ in trace.orders if u is not None]
     assert updates == expected, f"updates {updates[:4]}, model {expected[:4]}"
 
-    # Residual of the commanded word after every period, against the float model's
+    # Compare the commanded word's residual after every period with the float model's
     truth = scenario.epsilon + TARGET3_DRIFT
     word, _ = tb.nco.words[(0, 0, 0, 0)]
     commanded = (word + np.cumsum([delta for _, delta in updates])) / 2**32 * n_fft
