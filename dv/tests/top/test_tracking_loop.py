@@ -1,4 +1,4 @@
-"""Residual-offset loop, slope and window shift of hm_top on Verilator."""
+"""Residual-offset loop, combined SNR and slope of hm_top on Verilator."""
 
 import pytest
 
