@@ -304,7 +304,7 @@ Results
 Each figure comes from one run on a fixed seed. "main" is the design before
 the residual-offset loop (commit 82c0545), and "loop" is the design with the
 pilot tracker's loop, slope and window shift and the derotator's landing
-rule (commit a77158d, and d3c24e3 for the drift runs).
+rule (commits a099681 to d3c24e3).
 
 =============================================  ===========================  ==================  ========================================================  ======
 figure                                         test                         make target         result                                                    design
