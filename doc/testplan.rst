@@ -245,8 +245,9 @@ These cocotb tests are in ``dv/tests/top/tracking_tests.py``. The pytest
 nodes in ``dv/tests/top/test_tracking.py`` run the FFT sizes, the full-load
 latency and target 3, those in ``dv/tests/top/test_tracking_loop.py`` the
 offset loop, the combined SNR and the slope, and those in
-``dv/tests/top/test_tracking_drift.py`` the window shift, each file on its
-own Verilator build so that the three run in parallel. Nodes named ``test_fullcount_*`` and the N = 128 and 2048
+``dv/tests/top/test_tracking_drift.py`` the window shift. The three files
+share the top-level Verilator build and run in parallel on their own
+workers. Nodes named ``test_fullcount_*`` and the N = 128 and 2048
 cases of target 3 are skipped in ``make test`` and run in ``make
 test-full``. ``dv/tests/top/test_tracking_model.py`` holds the plain-pytest
 self-tests of the tracking models.

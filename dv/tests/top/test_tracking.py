@@ -21,20 +21,20 @@ def size_id(build, fft_log2, cp):
     return f"{'large' if build == 0 else 'small'}-N{1 << fft_log2}-CP{cp}"
 
 
-def run_tracking(testcase, build=0, name=None, area="track", **env):
-    """Build one build into the area of its test file and run one test of tracking_tests on it."""
+def run_tracking(testcase, build=0, name=None, **env):
+    """Build one build into the shared top-level area and run one test of tracking_tests on it."""
     extra = {"HM_BUILD": str(build), **{key: str(value) for key, value in env.items()}}
     if FULL:
         extra["HM_FULL"] = "1"
     run_cocotb(
-        area=f"{area}/{'large' if build == 0 else 'small'}",
+        area=f"top/{'large' if build == 0 else 'small'}",
         toplevel="hm_tb_top",
         sources=top_sources(build),
         test_module="tracking_tests",
         parameters={"Build": build},
         testcase=testcase,
         extra_env=extra,
-        test_dir=BUILD / area / f"run_{name or testcase}",
+        test_dir=BUILD / "top" / f"run_track_{name or testcase}",
     )
 
 

@@ -2,13 +2,11 @@
 
 from test_tracking import full_only, run_tracking
 
-AREA = "trackdrift"
-
 
 def test_window_drift_scaled():
-    run_tracking("window_drift", 0, "window_drift_128", area=AREA, HM_FFT_LOG2=7, HM_SYMBOLS=1023, HM_PPM=320)
+    run_tracking("window_drift", 0, "window_drift_128", HM_FFT_LOG2=7, HM_SYMBOLS=1023, HM_PPM=320)
 
 
 @full_only
 def test_fullcount_window_drift_2048():
-    run_tracking("window_drift", 0, "window_drift_2048", area=AREA, HM_FFT_LOG2=11, HM_SYMBOLS=1023, HM_PPM=20)
+    run_tracking("window_drift", 0, "window_drift_2048", HM_FFT_LOG2=11, HM_SYMBOLS=1023, HM_PPM=20)

@@ -4,18 +4,16 @@ import pytest
 
 from test_tracking import run_tracking
 
-AREA = "trackloop"
-
 
 def test_combined_snr():
-    run_tracking("combined_snr", 0, "combined_snr", area=AREA)
+    run_tracking("combined_snr", 0, "combined_snr")
 
 
 def test_update_period():
-    run_tracking("update_period", 0, "update_period", area=AREA)
+    run_tracking("update_period", 0, "update_period")
 
 
 @pytest.mark.xfail(strict=False, reason="the slope filter costs 0.65 dB of band-edge EVM with two pairs at 25 dB, in RTL and float alike")
 def test_pilot_span_ramp():
-    run_tracking("pilot_span_ramp", 0, "pilot_span_ramp", area=AREA)
+    run_tracking("pilot_span_ramp", 0, "pilot_span_ramp")
 
