@@ -174,6 +174,8 @@ class PlannedBurst:
     epsilon: float = 0.0
     last_snr: int = None
     stream: object = None
+    cut_optional: bool = False
+    beyond_symbols: set = field(default_factory=set)
 
     @property
     def expected_symbols(self):
@@ -184,8 +186,18 @@ class PlannedBurst:
         if self.kept == UNKNOWN_CUT:
             return False
         if self.kept is not None:
-            return bool(self.aborts)
+            return bool(self.aborts) or self.left_whole
         return len(self.symbols) == self.cfg["num_symbols"]
+
+    @property
+    def left_whole(self):
+        """A burst cut in late whose last record left before the new burst locked is not cut."""
+        return self.cut_optional and not self.aborts and \
+            len(self.symbols) + len(self.beyond_symbols) == self.cfg["num_symbols"]
+
+    @property
+    def was_cut(self):
+        return bool(self.aborts)
 
 
 class SetScoreboard:
@@ -288,6 +300,9 @@ class SetScoreboard:
             self.error(f"{name}: record after the abort record")
         if item.kept not in (None, UNKNOWN_CUT) and symbol >= item.kept:
             item.beyond += 1
+            if symbol in item.beyond_symbols:
+                self.error(f"{name}: left twice")
+            item.beyond_symbols.add(symbol)
             return
         item.symbols[symbol] = item.symbols.get(symbol, 0) + 1
         if item.symbols[symbol] > 1:
@@ -342,6 +357,6 @@ class SetScoreboard:
                 self.error(f"planned burst {number} ({describe(item.cfg)}) left no record")
             elif missing:
                 self.error(f"planned burst {number} (id {item.burst_id}): symbols {missing[:8]} never left")
-            if item.kept is not None and item.burst_id is not None and not item.aborts:
+            if item.kept is not None and item.burst_id is not None and not item.aborts and not item.left_whole:
                 self.error(f"planned burst {number} (id {item.burst_id}): no abort record")
         return lost, duplicated

@@ -9,7 +9,7 @@ from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamFrame
 
 import hm_regs
-from hm_env import CLOCK_NS, Testbench
+from hm_env import CLOCK_NS, ExpectedBurst, Testbench
 from hm_model import airif, channel, ingress, receiver, stimulus
 from hm_reconfig import (
     ACQ_MARGIN,
@@ -335,9 +335,10 @@ async def bench(dut, seed, watchdog_cycles=400_000, max_bit_error_rate=0.0):
 
 
 # A record decoded on another set than its own gets about half its hard decisions
-# wrong. 64-QAM and 256-QAM records at N = 128 show about one percent at the test's
-# SNR, so the limit is ten percent, and a burst's error count is compared with the model's.
-MIXED_SET_ERROR_RATE = 0.1
+# wrong. A 256-QAM burst with two pilot pairs on two antennas shows over ten percent
+# at the test's SNR, so the limit is thirty percent, and the error count of every
+# burst with an error is compared with the model's.
+MIXED_SET_ERROR_RATE = 0.3
 
 # The full run is split into three simulations of 100 bursts, with small FFTs
 # drawn most often to keep its length reasonable
@@ -373,7 +374,7 @@ async def target4_reconfiguration(dut):
     await h.start(first)
     h.log.info("target 4: %d bursts, first set %s", count, describe(first))
     await h.check_irq(irq_mask("COMMIT_APPLIED"), "first commit")
-    stats = {"applied": 1, "rejected": 0, "busy": 0, "gap": 0, "inside": 0, "cut": 0, "block": 0}
+    stats = {"applied": 1, "rejected": 0, "busy": 0, "gap": 0, "inside": 0, "preempted": 0, "cut": 0, "left whole": 0, "block": 0}
     burst_number = 0
     step = 0
     restarted = True
@@ -419,7 +420,8 @@ async def target4_reconfiguration(dut):
         # lands at least three symbols before the end, because a burst whose last
         # record has left before the new burst locks is not cut.
         cfg = h.active
-        preempt = mode == "inside" and cfg["num_symbols"] >= 3 and (rng.random() < 0.15 or not stats["cut"])
+        preempt = mode == "inside" and cfg["num_symbols"] >= 3 and (rng.random() < 0.15 or not stats["preempted"])
+        stats["preempted"] += int(preempt)
         if preempt:
             n_fft, cp = airif.fft_size(cfg), cfg["cp_len"]
             cut_symbol = int(rng.integers(0, cfg["num_symbols"] - 2))
@@ -437,10 +439,9 @@ async def target4_reconfiguration(dut):
             item.slot = h.slot
         if preempt:
             items[0].kept = kept_symbols(items[0].start, cfg, items[1].start)
+            items[0].cut_optional = True
             if items[0].kept >= cfg["num_symbols"]:
                 items[0].kept = None
-        cut_items = [i for i in items if i.kept is not None]
-        stats["cut"] += len(cut_items)
         stats["block"] += sum(i.cfg["block_mode"] for i in items)
         burst_number += len(items)
 
@@ -475,6 +476,9 @@ async def target4_reconfiguration(dut):
             h.board.error(f"step {step}: bursts {[i.burst_id for i in items]} did not finish")
         h.release(items)
         restarted = False
+        cut_items = [i for i in items if i.was_cut]
+        stats["cut"] += len(cut_items)
+        stats["left whole"] += sum(1 for i in items if i.left_whole)
         if mode == "inside" and legal:
             restarted = detector_restarts(h.active, nxt)
             h.active = nxt
@@ -1187,3 +1191,36 @@ async def agc_loop(dut):
     tb.log.info("AGC codes seen  %s", seen)
     tb.log.info("AGC codes model %s", expected)
     assert seen == expected, "the gain code does not follow the AGC rule with its STEP limit"
+
+
+PARTIAL_MASK_SETS = (
+    dict(fft_log2=9, cp_len=113, ant_mask=0x4, modulation=airif.QAM256, sample_period=4),
+    dict(fft_log2=7, cp_len=9, ant_mask=0x1, modulation=airif.QAM16, sample_period=5),
+    dict(fft_log2=8, cp_len=40, ant_mask=0xB, modulation=airif.QAM64, sample_period=4),
+)
+
+
+@cocotb.test()
+async def partial_mask_bit_exact(dut):
+    """A burst on fewer than four antennas, every LLR equal to the bit-exact model."""
+    number = int(os.environ.get("HM_MASK_SET", "0"))
+    fields = dict(PARTIAL_MASK_SETS[number])
+    tb = Testbench(dut, build=BUILD, seed=97 + number)
+    await tb.start()
+    log2 = fields.pop("fft_log2")
+    cfg = full_load_config(log2, fields.pop("cp_len"), tag=0x80 + number, num_symbols=3, **fields)
+    await hm_regs.configure(tb, cfg)
+
+    # Start the model at this set, because no sample was sent under the reset set
+    tb.reset_model(cfg)
+    tb.set_pacing(cfg["sample_period"])
+    scenario = channel.Scenario(epsilon=stimulus.random_offset(cfg, tb.rng), snr_db=SNR_DB)
+    stream = stimulus.burst_stream([cfg], [scenario], tb.num_antennas, tb.rng, gap=2 * (1 << log2) + 300, tail=300)
+    tb.scoreboard.expect(ExpectedBurst(cfg, stream.bursts[0].burst))
+    tb.send(stream.re, stream.im)
+    await tb.drain_inputs()
+    await tb.wait_records(cfg["num_symbols"], 200_000)
+    board = tb.scoreboard
+    tb.log.info("%s: %d records compared with the model, %d LLRs differ, %d of %d bits wrong",
+                describe(cfg), board.model_checked, board.llr_mismatches, board.bit_errors, board.bits)
+    tb.assert_clean()

@@ -66,3 +66,8 @@ def test_corner_cases():
 @pytest.mark.xfail(strict=False, reason="the AGC STEP field is not yet wired into the AGC loop, so every change is the table's full step")
 def test_agc_loop():
     run_reconfig("agc_loop")
+
+
+@pytest.mark.parametrize("number", [0, 1, 2])
+def test_partial_mask_bit_exact(number):
+    run_reconfig("partial_mask_bit_exact", extra_env={"HM_MASK_SET": str(number)})
