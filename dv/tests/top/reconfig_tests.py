@@ -553,7 +553,9 @@ def minimum_gap(new):
 async def large_to_small(dut, short):
     """A full-load 2048-point burst followed by a 128-point burst at the minimum gap or a shorter one."""
     tb, h = await bench(dut, seed=51 if not short else 52)
-    large = full_load_config(11, 128, tag=0x20, num_symbols=1)
+    # Make the large burst long enough to work off the acquisition backlog, so that
+    # its last frame ends with its last sample as the gap rule assumes
+    large = full_load_config(11, 128, tag=0x20, num_symbols=16)
     small = full_load_config(7, 8, tag=0x21, num_symbols=8, occ_half=52, pairs=4)
     await h.start(large)
     await h.check_irq(irq_mask("COMMIT_APPLIED"), "first commit")
@@ -573,7 +575,7 @@ async def large_to_small(dut, short):
     old, new = h.plan(stream, first)
     old.slot = h.slot
     await hm_regs.write_shadow(tb, small)
-    await h.wait_vector(old.start + 2 * 2048 + 2 * (2048 + 128) + 100)
+    await h.wait_vector(old.start + 2 * 2048 + 15 * (2048 + 128) + 100)
     await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE | hm_regs.CTRL_COMMIT)
     assert await hm_regs.commit_result(tb) == 0, "small set rejected"
     new.slot = await h.active_slot()
@@ -594,8 +596,8 @@ async def large_to_small(dut, short):
             latencies.append(round((record.time_ns - h.origin_ns) / CLOCK_NS) - h.arrival_clock(symbol_end(new.start, small, d)))
     old_end = h.arrival_clock(symbol_end(old.start, large, large["num_symbols"] - 1))
     tb.log.info("R2: gap at the ports %d clocks, new burst latencies %s, bound %d", gap_seen, latencies, bound)
-    tb.log.info("R2: frame requests after the old burst's last sample (clock, first sample): %s",
-                [(c - old_end, t) for c, t in probe.requests if c >= old_end - 10_000])
+    tb.log.info("R2: frame requests near the old burst's last sample (clock after it, first sample): %s",
+                [(c - old_end, t) for c, t in probe.requests if c >= old_end - 20_000])
     tb.log.info("R2: new burst training ends %d clocks after the old burst's last sample",
                 h.arrival_clock(new.start + 2 * 128 - 1) - old_end)
     tb.log.info("R2: %d of %d symbols over the bound, worst %d", sum(1 for x in latencies if x > bound), len(latencies), max(latencies))
