@@ -299,9 +299,39 @@ test_interrupt_causes                  all ten interrupt causes raised, with ``i
 test_agc_loop                          the gain code after noise at five levels that reach every row
                                        of the AGC table, with STEP 1, 2, 4 and 3, against the model
                                        with each change limited to STEP
+test_partial_mask_bit_exact            one burst each on antenna 2 alone (N = 512, 256-QAM), antenna 0
+                                       alone at R = 5 (N = 128, 16-QAM) and antennas 0, 1 and 3
+                                       (N = 256, 64-QAM), every LLR against the bit-exact model
 =====================================  ===============================================================  ======
 
 The replay timeout is not tested, because replay is not built.
+
+Reconfiguration results
+~~~~~~~~~~~~~~~~~~~~~~~
+
+All figures are from the large build. The target-4 row marked full is the
+sum of the three ``HM_FULL=1`` runs (seeds 41, 42 and 43) of ``make
+test-full``, and every other row is from ``make test``.
+
+=====================================  ==========================================================
+measurement                            result
+=====================================  ==========================================================
+target 4, full                         300 bursts, 896 records, 0 symbols lost, 0 duplicated;
+                                       closest latency 1,693 clocks against a bound of 1,712;
+                                       one-antenna bursts show more bit errors than the model
+target 4, fast run                     8 bursts, 21 records, 0 symbols lost or duplicated, worst
+                                       latency 1,076 clocks against a bound of 1,776
+R2 at the minimum gap (6,328 clocks)   new CES1 900 clocks after its training (deadline 886),
+                                       symbol latencies 1,905 down to 1,681 against 1,688
+R2 at a gap of 2,224 clocks            24 records correct and exactly once, worst latency 6,005
+R3, cut 4 vectors after symbol 1       abort record names symbol 1, new CES1 14,897 clocks after
+                                       its training (deadline 7,126), worst latency 25,768
+                                       against 18,008
+stall timeout 40 and 200 clocks        ANT_STALLED 44 and 206 clocks after the antenna stopped
+burst timeout 3,000 clocks             cut with cause 4 after 3,008 clocks; an input stop inside
+                                       a frame is cut as an overflow after 708 clocks
+interrupt causes                       10 of 10 raised, masked and cleared
+=====================================  ==========================================================
 
 Top-level results
 -----------------
@@ -422,9 +452,12 @@ Known failing tests
 These reconfiguration tests fail and are marked as expected failures that
 do not fail CI. Each one has a case with its owner.
 
-* test_r2_minimum_gap: after a 2048-point frame the 128-point burst's CES1
-  is requested about two frame drains later, so all its symbols miss the
-  bound at the stated minimum gap (about 9,100 clocks against 1,688).
+* test_r2_minimum_gap: at the stated minimum gap the 128-point burst's CES1
+  is served 14 clocks after its deadline and its first seven symbols miss
+  the bound of 1,688 clocks by up to 217 clocks.
+* test_partial_mask_bit_exact (one-antenna sets) and the full target-4 runs:
+  in a one-antenna burst one subcarrier of data symbol 2 leaves with zero
+  LLRs where the model gives up to 31.
 * test_r3_preempt_after_boundary: the CES1 of the burst that cuts in is
   requested 14,897 clocks after its last training sample (deadline 7,126),
   and its symbols miss the bound. The abort record is right.
