@@ -112,13 +112,17 @@ class BurstResult:
     peak: float
     noise_var: np.ndarray = None
     symbols: list = field(default_factory=list)
+    commanded: list = field(default_factory=list)
 
 
 class Receiver:
     """Ideal receiver: same algorithms as the design, no quantization."""
 
-    def __init__(self, cfg, advance=4, track=True, use_slope=False, detect_threshold=0.5):
+    def __init__(self, cfg, advance=4, track=True, use_slope=False, detect_threshold=0.5, landing=None, loop=None, spec=False):
         self.cfg = cfg
+        self.landing = landing
+        self.loop = loop or mean_difference
+        self.spec = spec
         self.n_fft = airif.fft_size(cfg)
         self.cp = cfg["cp_len"]
         self.advance = advance
@@ -141,10 +145,14 @@ class Receiver:
         rotation = np.exp(-1j * (phase + 2 * np.pi * freq * t / self.n_fft))
         return np.array([np.fft.fft(x[first : first + self.n_fft] * rotation)[self.bins] for x in rx])
 
-    def run(self, rx, start=None, epsilon=None):
-        """Receive the burst in `rx`; timing and offset are estimated unless given."""
+    def run(self, rx, start=None, epsilon=None, coarse=None):
+        """Receive the burst in `rx`; timing and offset are estimated unless given.
+
+        A `coarse` start replaces the detector and leaves acquisition and the fine estimate to run.
+        """
         n_fft, cp = self.n_fft, self.cp
-        coarse = coarse_start(rx, n_fft, self.detect_threshold) if start is None else start
+        if coarse is None:
+            coarse = coarse_start(rx, n_fft, self.detect_threshold) if start is None else start
         if coarse is None:
             return None
         if start is None:
@@ -181,20 +189,31 @@ class Receiver:
 
         # Combine, track and demap every data symbol
         weight = np.sum(np.abs(chan) ** 2 / noise[:, None], axis=0)
+        result.weight = weight
         polarity = airif.pilot_polarity(self.cfg["num_symbols"])
         period = self.cfg["track_period"]
-        estimates = []
-        previous = None
+        history = []
+        pending = {}
         slopes = []
+        loop = OffsetLoop(epsilon, n_fft, cp)
+        slope_filter = SlopeFilter()
         for d in range(self.cfg["num_symbols"]):
+            # Land an update at its own data frame, or at once without a landing delay
+            if d in pending:
+                freq = freq + pending.pop(d) if self.spec else pending.pop(d)
             symbol_start = start + 2 * n_fft + (d + 2) * (n_fft + cp)
             used_freq = freq
             y = frame(symbol_start)
             z = np.sum(np.conj(chan) * y / noise[:, None], axis=0) / weight
-            pilots = polarity[d] * (z[self.pilot_lower] - z[self.pilot_upper]) / 2
+            lower, upper = z[self.pilot_lower], z[self.pilot_upper]
+            pilots = polarity[d] * (lower - upper) / 2
             cpe = np.angle(np.sum(pilots))
+            pair = np.clip(np.real((lower + upper) / (lower - upper)), -1.0, 1.0)
             z = z * np.exp(-1j * cpe)
-            if self.use_slope:
+            if self.spec:
+                slope = slope_filter.step(pair_slope(pilots, cpe, self.pilot_k))
+                z = z * np.exp(-2j * np.pi * slope * self.occ)
+            elif self.use_slope:
                 phases = np.angle(pilots * np.exp(-1j * cpe))
                 slopes.append(np.polyfit(self.pilot_k, phases, 1)[0])
                 if len(slopes) >= 2:
@@ -203,18 +222,100 @@ class Receiver:
                 else:
                     slope = slopes[-1]
                 z = z * np.exp(-1j * slope * self.occ)
-            if self.track and previous is not None:
-                step = np.angle(np.exp(1j * (cpe - previous[0])))
-                estimates.append(previous[1] + step * n_fft / (2 * np.pi * (n_fft + cp)))
-                if (d + 1) % period == 0 and estimates:
-                    freq = float(np.mean(estimates))
-                    estimates = []
-            previous = (cpe, used_freq)
+            history.append(Measure(cpe=cpe, freq=used_freq, pair=float(np.mean(pair)), pairs=len(pair)))
+
+            # Close the estimation period and schedule its update
+            if self.track and self.spec and (d + 1) % period == 0:
+                delta = loop.update(history[d + 1 - period : d + 1])
+                result.commanded.append((d, loop.commanded))
+                if d + self.landing < self.cfg["num_symbols"]:
+                    pending[d + self.landing] = pending.get(d + self.landing, 0.0) + delta
+            elif self.track and (d + 1) % period == 0:
+                estimate = self.loop(history[d + 1 - period : d + 1], n_fft, cp)
+                if self.landing is None:
+                    freq = estimate
+                elif d + self.landing < self.cfg["num_symbols"]:
+                    pending[d + self.landing] = estimate
             points = z[self.data]
             rel = weight[self.data]
             llr = max_log_llr(points, rel, self.cfg["modulation"])
             result.symbols.append(SymbolResult(symbol=d, points=points, reliability=rel, llr=llr, cpe=cpe, freq=used_freq))
         return result
+
+
+@dataclass
+class Measure:
+    """What the tracker keeps of one data symbol."""
+
+    cpe: float
+    freq: float
+    pair: float
+    pairs: int = 1
+
+
+class OffsetLoop:
+    """Residual-offset loop of the pilot tracker in float, offsets in subcarriers."""
+
+    def __init__(self, freq, n_fft, cp):
+        self.commanded = freq
+        self.n_fft = n_fft
+        self.length = n_fft + cp
+
+    def update(self, measures):
+        """Delta of the frequency word that one estimation period sends."""
+        n_fft, length = self.n_fft, self.length
+        reference = measures[0].freq
+        total = 0.0
+        for prev, this in zip(measures, measures[1:]):
+            rotation = (
+                this.cpe - prev.cpe
+                + np.pi * (this.freq - prev.freq) * (n_fft - 1) / n_fft
+                + 2 * np.pi * (prev.freq - reference) * length / n_fft
+            )
+            total += np.angle(np.exp(1j * rotation))
+        nu_theta = total / ((len(measures) - 1) * length) * n_fft / (2 * np.pi)
+        nu_pair = -sum(m.pair * m.pairs for m in measures) / sum(m.pairs for m in measures)
+        branch = n_fft / length
+        k = int(np.clip(np.floor((nu_pair - nu_theta) / branch + 0.5), -2, 2))
+        estimate = reference + nu_theta + k * branch
+        delta = (estimate - self.commanded) / 2
+        self.commanded += delta
+        return delta
+
+
+class SlopeFilter:
+    """Alpha-beta line fit of the pair-phase slope, growing memory over the first 64 frames."""
+
+    def __init__(self):
+        self.state = 0.0
+        self.growth = 0.0
+        self.frames = 0
+
+    def step(self, measured):
+        self.frames = min(self.frames + 1, 64)
+        h = self.frames
+        predicted = self.state + self.growth
+        error = measured - predicted
+        self.state = predicted + 2 * (2 * h + 1) / ((h + 1) * (h + 2)) * error
+        self.growth = self.growth + 6 / ((h + 1) * (h + 2)) * error
+        return self.state
+
+
+def pair_slope(pilots, cpe, centres):
+    """Least-squares slope of the pair phases about the common phase, in turns per subcarrier."""
+    phases = np.angle(pilots * np.exp(-1j * cpe)) / (2 * np.pi)
+    if len(phases) < 2:
+        return 0.0
+    return float(np.polyfit(centres, phases, 1)[0])
+
+
+def mean_difference(measures, n_fft, cp):
+    """Full offset from the mean of the period's phase differences, each referred to its own word."""
+    estimates = []
+    for first, second in zip(measures, measures[1:]):
+        step = np.angle(np.exp(1j * (second.cpe - first.cpe)))
+        estimates.append(first.freq + step * n_fft / (2 * np.pi * (n_fft + cp)))
+    return float(np.mean(estimates))
 
 
 def smooth_rows(values, span):
