@@ -544,10 +544,18 @@ class RequestProbe:
 DRAIN_2048 = 8232
 
 
-def minimum_gap(new):
+def backlog(old):
+    """Clocks by which the old burst's last frame ends after its last sample."""
+    n_fft, cp, period = airif.fft_size(old), old["cp_len"], old["sample_period"]
+    n_act = len(airif.antennas(old))
+    first = 3 * n_fft + 8 * cp + ACQ_MARGIN
+    return max(0, first - (old["num_symbols"] - 1) * ((n_fft + cp) * period - n_fft * n_act))
+
+
+def minimum_gap(old, new):
     """Clocks from the old 2048-point burst's last sample to the new burst's first training sample."""
     n_fft, cp, period = airif.fft_size(new), new["cp_len"], new["sample_period"]
-    return DRAIN_2048 - 2 * n_fft * period - (2 * n_fft + 20 * cp + ACQ_MARGIN)
+    return backlog(old) + DRAIN_2048 - 2 * n_fft * period - (2 * n_fft + 20 * cp + ACQ_MARGIN)
 
 
 async def large_to_small(dut, short):
@@ -562,12 +570,12 @@ async def large_to_small(dut, short):
     probe = RequestProbe(h)
     cocotb.start_soon(probe.run())
     period = large["sample_period"]
-    gap_clocks = minimum_gap(small)
+    gap_clocks = minimum_gap(large, small)
     if short:
         gap_clocks = 2 * airif.fft_size(small) * period + 1200
     gap = -(-gap_clocks // period)
     tb.log.info("R2: N=2048 then N=128 at full load, minimum gap %d clocks, sending a gap of %d vectors (%d clocks)",
-                minimum_gap(small), gap, gap * period)
+                minimum_gap(large, small), gap, gap * period)
 
     # Send both bursts in one stream and commit the small set inside the large burst's data
     stream = h.burst_chunk([large, small], gap=gap, lead=2 * 2048 + 300)
