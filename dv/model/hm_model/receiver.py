@@ -6,7 +6,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import acq, airif, chest, demap, detect, eq, fft, fine, ingress, nco, track
+from . import acq, airif, chest, demap, detect, eq, fft, fine, ingress, nco, replay, track
 
 TIME_MASK = (1 << 24) - 1
 ID_MASK = 255
@@ -27,6 +27,7 @@ class Options:
     num_antennas: int = 4
     enabled: bool = True
     track_loop: bool = True
+    replay_decisions: dict = None
 
 
 @dataclass
@@ -60,6 +61,8 @@ class BurstTrace:
     chest: chest.Estimate = None
     symbols: list = field(default_factory=list)
     orders: list = field(default_factory=list)
+    stored: bool = False
+    live: list = field(default_factory=list)
 
     @property
     def admitted(self):
@@ -273,9 +276,11 @@ class Receiver:
         traces, alarms, conditioned, antennas, intervals = self.front_end(re, im, configs)
         y_re, y_im = conditioned
         records = []
+        store = replay.Store(self.options.num_antennas, self.options.replay_decisions)
         for trace in traces:
             if not trace.admitted:
                 continue
+            trace.stored = store.admit(trace)
             cfg = trace.cfg
             period = cfg["sample_period"]
 
@@ -286,10 +291,15 @@ class Receiver:
                 [re[a] for a in antennas], [im[a] for a in antennas], period, airif.fft_size(cfg) + cfg["cp_len"],
                 self.options.clip_limit, begin, trace.end_vector() + 1,
             )
-            records.extend(self.back_end(trace, y_re, y_im, antennas))
+            burst_records = self.back_end(trace, y_re, y_im, antennas)
+
+            # Replace the live pass of a stored burst with its replay
+            if trace.stored:
+                burst_records = self.back_end(trace, y_re, y_im, antennas, replay_of=trace.live)
+            records.extend(burst_records)
         return Run(records, traces, alarms, conditioned)
 
-    def frame(self, trace, m, y_re, y_im, antennas, context, shift=0):
+    def frame(self, trace, m, y_re, y_im, antennas, context, shift=0, word=None):
         """Derotated FFT bins (build antennas x N, natural order), exponents and ant_use of frame m.
 
         `shift` moves the window by whole samples. The frame's first_time and word are kept in `self.placed`.
@@ -309,7 +319,8 @@ class Receiver:
         for column, p in enumerate(positions):
             beats_re[inside, column] = y_re[p][vectors[inside]]
             beats_im[inside, column] = y_im[p][vectors[inside]]
-        start, freq = context.frame(m == 0, trace.burst_id, trace.freq, first, m - 2 if m >= 2 else None)
+        word = trace.freq if word is None else word
+        start, freq = context.frame(m == 0, trace.burst_id, word, first, m - 2 if m >= 2 else None)
         self.placed = (first, freq)
         d_re, d_im = nco.derotate(beats_re.reshape(-1), beats_im.reshape(-1), len(use), start, freq)
         d_re = d_re.reshape(n_fft, len(use))
@@ -325,15 +336,32 @@ class Receiver:
             exponents[a] = e
         return bins_re, bins_im, exponents, mask
 
-    def back_end(self, trace, y_re, y_im, antennas):
-        """Records of one admitted burst, with an abort record after a cut."""
+    def back_end(self, trace, y_re, y_im, antennas, replay_of=None):
+        """Records of one admitted burst, with an abort record after a cut.
+
+        `replay_of` holds the live frames of a stored burst, whose replay then
+        runs with the final word at the live frames' positions.
+        """
         cfg = trace.cfg
         n_fft = airif.fft_size(cfg)
         num = self.options.num_antennas
         context = nco.Context()
         count = cfg["num_symbols"] if trace.kept is None else trace.kept
-        ces1 = self.frame(trace, 0, y_re, y_im, antennas, context)
-        ces2 = self.frame(trace, 1, y_re, y_im, antennas, context)
+        word = None
+        if replay_of is None:
+            trace.live = []
+        elif count:
+            word = replay.final_word(replay_of, count + 1)
+            trace.symbols = []
+        else:
+            # Drop the entry of a burst cut with none valid, so only its abort record leaves
+            return self.back_end(trace, y_re, y_im, antennas)[-1:]
+        ces = []
+        for m in range(replay.TRAINING_FRAMES):
+            ces.append(self.frame(trace, m, y_re, y_im, antennas, context, 0, word))
+            if replay_of is None:
+                trace.live.append(replay.LiveFrame(m, *self.placed, 0))
+        ces1, ces2 = ces
         bank = chest.estimate(ces1, ces2, cfg, num)
         trace.chest = bank
         weights = [eq.weight(int(code)) for code in bank.noise_code]
@@ -341,11 +369,15 @@ class Receiver:
         bins = airif.occupied(cfg) % n_fft
         subcarriers = airif.data_subcarriers(cfg)
         records = []
-        tracker = track.TrackContext()
+        tracker = track.TrackContext(replay=int(replay_of is not None))
         shifts = {}
         for d in range(count):
             shift = sum(step for landing, step in shifts.items() if landing <= d)
-            y_bins_re, y_bins_im, exponents, mask = self.frame(trace, d + 2, y_re, y_im, antennas, context, shift)
+            if replay_of is not None:
+                shift = replay_of[d + 2].shift
+            y_bins_re, y_bins_im, exponents, mask = self.frame(trace, d + 2, y_re, y_im, antennas, context, shift, word)
+            if replay_of is None:
+                trace.live.append(replay.LiveFrame(d + 2, *self.placed, shift))
             use = [a for a in range(num) if (mask >> a) & 1]
             z_re, z_im, dd = eq.combine(
                 y_bins_re[:, bins], y_bins_im[:, bins], exponents, bank.h_re, bank.h_im, bank.exponent, weights, use
@@ -361,7 +393,8 @@ class Receiver:
                 context.update(trace.burst_id, tracked.update[2], tracked.update[1])
             if tracked.shift is not None:
                 shifts[tracked.shift[1]] = shifts.get(tracked.shift[1], 0) + (1 if tracked.shift[2] else -1)
-            trace.orders.append((d, tracked.update, tracked.shift))
+            if replay_of is None:
+                trace.orders.append((d, tracked.update, tracked.shift))
             out_re, out_im = eq.correct(x_re[data], x_im[data], corr.cpe_cos, corr.cpe_sin, corr.slope, subcarriers)
             llr = demap.llr(out_re, out_im, rel[data], cfg["modulation"])
             trace.symbols.append(SymbolTrace(d, mask, exponents, x_re, x_im, rel, out_re, out_im, corr))
@@ -373,7 +406,7 @@ class Receiver:
                 "first": int(d == 0),
                 "last": int(d == cfg["num_symbols"] - 1),
                 "abort": 0,
-                "fallback": int(cfg["block_mode"]),
+                "fallback": int(cfg["block_mode"] and not trace.stored),
                 "ant_drop": int(mask != cfg["ant_mask"]),
                 "none_valid": 0,
             }
@@ -387,7 +420,7 @@ class Receiver:
                 "first": int(count == 0),
                 "last": 1,
                 "abort": 1,
-                "fallback": int(cfg["block_mode"]),
+                "fallback": int(cfg["block_mode"] and not trace.stored),
                 "ant_drop": 0,
                 "none_valid": int(count == 0),
             }
