@@ -71,8 +71,10 @@ First review
        while a replay is pending, and the validator's slot check guarantees
        a replay slot in every symbol period.
      - ``unit/replay`` ``exact_fill`` (store exactly full, fallback when
-       over). The top-level sequence is not run: the scheduler's replay
-       frames and hm_ctrl's fit and activation rule are not built
+       over); ``top/test_replay.py::test_r4_full_store_then_geometry``
+       (that sequence), ``test_store_exact_fill``, ``test_store_one_over``
+       and ``test_live_burst_during_replay``. They fail until the replay
+       frames and the hm_top wiring of hm_replay are built
    * - R5
      - Replay at one antenna and N = 128. Replay frames overtake the
        natural-order readout of the symbol buffer and LLRs are silently
@@ -81,8 +83,10 @@ First review
      - Every frame, live or replay, starts only with a credit from hm_eq's
        symbol buffer, so output backpressure reaches the input ring.
      - ``unit/eq`` ``hold_off`` (credits under output hold-off);
-       ``top/test_top.py::test_output_backpressure``. The replay part is not
-       built
+       ``top/test_top.py::test_output_backpressure``;
+       ``top/test_replay.py::test_r5_replay_backpressure`` (one antenna,
+       N = 128, S = 100, output hold-off), which fails until the replay
+       frames and the hm_top wiring of hm_replay are built
    * - R6
      - A commit that changes only the modulation becomes active during a
        burst's second training copy. The detector restarted its sums and the
@@ -210,7 +214,10 @@ Second review
      - serious
      - While an accepted set waits for a replay to drain, new bursts run in
        successive mode with the fallback flag.
-     - not built: replay is not in the design yet
+     - ``top/test_replay.py::test_s5_commit_under_block_traffic``
+       (N = 128, CP = 32, two antennas, S = 20, bursts 1,000 clocks apart,
+       a commit to N = 256), which fails until the replay frames and the
+       hm_top wiring of hm_replay are built
    * - S6
      - An asynchronous presetn edge just before a commit snapshot could
        capture a mixture of written and reset shadow values.

@@ -387,7 +387,75 @@ test_agc_loop                          the gain code after noise at five levels 
                                        with each change limited to STEP
 =====================================  ===============================================================  ======
 
-The replay timeout is not tested, because replay is not built.
+Replay tests
+------------
+
+These tests are in ``dv/tests/top/replay_tests.py``, run by the pytest nodes
+of the same name in ``dv/tests/top/test_replay.py`` on the large build. The
+model follows a stored burst through its live pass, takes the word that its
+last live frame left hm_nco with, and replays the frames at their live
+positions with that word, phase 0 at CES1, a fresh channel estimate and the
+slope tracking of the replay context. A block-mode burst is stored when
+(2 + S) N n_act fits the store that the model holds free at its admission.
+The model cannot follow the free FFT slots that a replay finds, so it takes
+a held entry as released one frame per symbol period after its live pass.
+Where that matters the tests keep the bursts far enough apart, or read the
+outcome from the records and check it against the rule. Where hm_top
+contains an hm_replay instance, the tests find it by its ports and note the
+clocks of its takes, aborts and the fall of ``replay_pending_o``.
+
+Every legal burst needs a multiple of 128 samples of store, and the
+validator rejects a set that needs more than the whole store, so the
+one-sample-over case at the top level is a burst that needs 128 samples
+more than the store left free by a held entry. The unit test covers the
+single sample.
+
+======================================  ==============================================================  ======
+test                                    what it checks                                                  review
+======================================  ==============================================================  ======
+test_store_exact_fill                   N = 128, CP = 16, two antennas: burst A (S = 30) stored, then
+                                        burst B (S = 30) of the same geometry that needs exactly the
+                                        free store; both replayed, every record bit-exact with fallback
+                                        0, 64 replay frames taken
+test_store_one_over                     the same with B at S = 31, 128 samples over: B in successive
+                                        mode, fallback in every header, LB_RESULT.FALLBACK and the
+                                        FALLBACK interrupt, records bit-exact
+test_r4_full_store_then_geometry        N = 512, two antennas, S = 14 fills the store, then a commit    R4
+                                        to four-antenna 128-point successive traffic: the commit waits
+                                        (COMMIT_WAITING), applies only after ``replay_pending_o`` falls,
+                                        A's 14 records leave once and bit-exact, two 128-point bursts
+                                        follow
+test_r5_replay_backpressure             N = 128, one antenna, S = 100 under output hold-off (5,000      R5
+                                        clocks on, 3,000 off): every LLR bit-exact, records in order,
+                                        none lost (random, bursty and no backpressure in the full run)
+test_s5_commit_under_block_traffic      N = 128, CP = 32, two antennas, R = 4, S = 20, bursts 1,000     S5
+                                        clocks apart (6 bursts, 16 in the full run), a commit to
+                                        N = 256 in the third burst: no burst that starts after the
+                                        commit is stored, every symbol once with no bit error, and
+                                        the set applies within the bound below
+test_live_burst_during_replay           N = 256, CP = 64, two antennas: block burst A, then a          R4
+                                        successive burst B of the same geometry that arrives during
+                                        A's replay; B meets 2(N + CP)R + 600, both bursts bit-exact
+test_replay_timeout                     REPLAY_TIMEOUT = 1,500, output held from A's last sample: one
+                                        abort record after the last data frame taken, LB_RESULT cause
+                                        5, CNT_REPLAY_TIMEOUTS, CNT_ABORTS, CNT_DROPPED_SYMBOLS,
+                                        BURST_ABORT and ``irq``, and the abort in the clock after the
+                                        timeout count from the last take's frame
+test_target3_block                      target 3 in block mode at N = 128, CP = 32, two antennas (the
+                                        store fit allows at most N n_act = 256 for S = 60): EVM of the
+                                        replayed records within 0.5 dB of the float64 model
+======================================  ==============================================================  ======
+
+The activation bound of test_s5 is derived from the rules, because the
+specification gives none. Every burst stored before the commit needs its
+2 + S replay frames, at least one per symbol period, after its live pass or
+after the replay before it. The front end is then idle within one burst and
+its gap. The bound is the end of those replays, plus one burst length and
+gap, plus 600 clocks, counted from the commit.
+
+The float64 model of test_target3_block runs the successive float receiver
+over the live pass, takes its word at the last data symbol, and runs it
+again with the loop off and that word, which is what block processing does.
 
 Top-level results
 -----------------
@@ -559,10 +627,9 @@ The following are not run, and the reason is given for each.
 * The preemption of R3 runs at one phase of the symbol at N = 2048 and at
   random phases in the target-4 run, and R2 runs at two gaps from N = 2048 to
   N = 128 only. The 2048 to 512 case and a sweep of gaps are not run.
-* Replay store exactly full and one sample over (R4, R5 replay part, S5)
-  run only in the replay unit test (``unit/replay`` ``exact_fill``). At the
-  top level they need the frame scheduler's replay frames, hm_ctrl's fit
-  rule and the hm_top wiring of hm_replay, which are not built.
+* The replay tests run against the specification, but the frame
+  scheduler's replay frames and the hm_top wiring of hm_replay are not
+  built, so they are listed under Known failing tests.
 * The AGC loop runs open: the channel model applies a fixed gain and does
   not follow ``agc_gain``.
 

@@ -81,6 +81,19 @@ def queue(tb, cfg, scenarios, lead, tail=600, gap=600, modelled=True):
     return stream, offset
 
 
+async def wait_vector(tb, vector):
+    """Wait until sample vector `vector` is complete at the antenna ports."""
+    while len(tb.taps.vector_clock) <= vector:
+        await ClockCycles(tb.dut.clk, 16)
+
+
+async def configure_after(tb, cfg, stream, offset):
+    """Commit `cfg` once the last burst of `stream` has sent its last useful sample, so it cannot apply earlier."""
+    placed = stream.bursts[-1]
+    await wait_vector(tb, offset + last_useful_vector(placed.burst.cfg, placed.start, placed.burst.cfg["num_symbols"] - 1))
+    await configure(tb, cfg)
+
+
 def scenario(cfg, tb, **fields):
     return channel.Scenario(epsilon=stimulus.random_offset(cfg, tb.rng), snr_db=SNR_DB, **fields)
 
@@ -117,10 +130,10 @@ async def two_bursts_against_store(dut, over):
     depth = replay.STORE_DEPTH[tb.num_antennas]
     tb.log.info("store %d samples: A needs %d, B needs %d, %d over the free store", depth, need_a, need_b, need_a + need_b - depth)
     await configure(tb, cfg_a)
-    queue(tb, cfg_a, [scenario(cfg_a, tb)], lead=tracking.lead_vectors(cfg_a), tail=100)
+    stream_a, offset_a = queue(tb, cfg_a, [scenario(cfg_a, tb)], lead=tracking.lead_vectors(cfg_a), tail=100)
 
     # The same geometry activates while A's replay is pending
-    await configure(tb, cfg_b)
+    await configure_after(tb, cfg_b, stream_a, offset_a)
     queue(tb, cfg_b, [scenario(cfg_b, tb)], lead=100)
     await tb.drain_inputs()
     count = cfg_a["num_symbols"] + cfg_b["num_symbols"]
@@ -189,6 +202,7 @@ async def r4_full_store_then_geometry(dut):
     await finish(tb, count, 200_000)
     assert tb.scoreboard.model_checked == cfg_a["num_symbols"], f"{tb.scoreboard.model_checked} of A's records compared with the model"
     check_flags(tb, 0, 0)
+    assert tb.scoreboard.bit_errors == 0, f"{tb.scoreboard.bit_errors} bit errors in the 128-point bursts"
     assert waited, "the commit never waited, although A's replay was pending"
     if tb.probe is not None:
         fall = tb.probe.pending_falls[0] if tb.probe.pending_falls else None
@@ -218,7 +232,7 @@ async def r5_replay_backpressure(dut):
 
 
 @cocotb.test()
-async def s5_geometry_commit_under_block_traffic(dut):
+async def s5_commit_under_block_traffic(dut):
     """Block traffic at N = 128, CP = 32, two antennas, R = 4, S = 20, 1,000 clocks apart, and a commit to N = 256."""
     bursts = env_int("HM_BURSTS", 8)
     tb = await bench(dut, seed=506, watchdog_cycles=300_000)
@@ -290,8 +304,8 @@ async def live_burst_during_replay(dut):
     cfg_a = block_config(8, 64, 0x3, 20, 0x59)
     cfg_b = dict(cfg_a, block_mode=0, tag=0x5A)
     await configure(tb, cfg_a)
-    queue(tb, cfg_a, [scenario(cfg_a, tb)], lead=tracking.lead_vectors(cfg_a), tail=60)
-    await configure(tb, cfg_b)
+    stream_a, offset_a = queue(tb, cfg_a, [scenario(cfg_a, tb)], lead=tracking.lead_vectors(cfg_a), tail=60)
+    await configure_after(tb, cfg_b, stream_a, offset_a)
     stream_b, offset_b = queue(tb, cfg_b, [scenario(cfg_b, tb)], lead=100)
     await tb.drain_inputs()
     count = cfg_a["num_symbols"] + cfg_b["num_symbols"]
@@ -403,8 +417,6 @@ async def target3_block(dut):
     ]
     stream = await tracking.tracking_run(tb, cfg, scenarios)
     tracking.check_monitors(tb, [(b, cfg) for b in range(bursts)])
-    for b in range(bursts):
-        check_flags(tb, b, 0)
 
     # Float64 block processing: the live pass sets the final word, the replay derotates with it throughout
     rtl = equalized_points(tb.taps)
@@ -430,4 +442,6 @@ async def target3_block(dut):
     float_db = 10 * np.log10(totals[2] / totals[3])
     tb.log.info("target 3 in block mode at N=%d: RTL EVM %.2f dB, float64 model %.2f dB, difference %+.2f dB, bound %.1f dB",
                 n_fft, rtl_db, float_db, rtl_db - float_db, tracking.TARGET3_BOUND_DB)
+    for b in range(bursts):
+        check_flags(tb, b, 0)
     assert abs(rtl_db - float_db) <= tracking.TARGET3_BOUND_DB, f"EVM {rtl_db:.2f} dB against the float model's {float_db:.2f} dB"
