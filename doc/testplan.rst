@@ -586,6 +586,13 @@ do not fail CI. Each one has a case with its owner.
   before the burst, and a clip drop in data symbol 1 flags the records of
   symbols 0 and 1, whose frames were requested before it.
 * test_agc_loop: the STEP field does not limit the gain-code change yet.
+* test_store_exact_fill, test_store_one_over, test_r4_full_store_then_geometry,
+  test_r5_replay_backpressure, test_live_burst_during_replay,
+  test_replay_timeout and test_target3_block: hm_top has no hm_replay
+  instance and the frame scheduler issues no replay frames, so every
+  block-mode burst runs in successive mode with the fallback flag. Their
+  first failure is the fallback flag, or the model's replay SNR, in the
+  header of burst 0.
 
 Apart from these, no top-level test is expected to fail. Seed 12 of test_random_initial_state
 failed until the assertions that check ports in reset waited for the third

@@ -8,7 +8,7 @@ from cocotbext.axi import AxiStreamFrame
 from hm_env import Scoreboard
 from hm_model import channel
 
-REPLAY_PORTS = ("offer_valid_o", "req_ready_o", "abort_valid_o", "replay_pending_o", "store_free_o")
+REPLAY_PORTS = ("offer_valid_o", "req_valid_i", "req_ready_o", "abort_valid_o", "replay_pending_o", "store_free_o")
 
 
 class PartialScoreboard(Scoreboard):
@@ -59,7 +59,7 @@ def find_replay(top):
 
 
 class ReplayProbe:
-    """Clock numbers of replay takes, aborts and the fall of replay_pending_o."""
+    """Clock numbers of replay takes, aborts and the fall of replay_pending_o, and the least free store."""
 
     def __init__(self, dut, replay):
         self.dut = dut
@@ -68,6 +68,7 @@ class ReplayProbe:
         self.takes = []
         self.aborts = []
         self.pending_falls = []
+        self.least_free = None
 
     async def run(self):
         replay = self.replay
@@ -79,6 +80,8 @@ class ReplayProbe:
                 self.takes.append(self.clock)
             if int(replay.abort_valid_o.value):
                 self.aborts.append(self.clock)
+            free = int(replay.store_free_o.value)
+            self.least_free = free if self.least_free is None else min(self.least_free, free)
             now = int(replay.replay_pending_o.value)
             if pending and not now:
                 self.pending_falls.append(self.clock)

@@ -21,11 +21,6 @@ def fits(cfg, free):
     return bool(cfg["block_mode"]) and burst_samples(cfg) <= free
 
 
-def replay_clocks(cfg, frames):
-    """FFT clocks of a replay of `frames` frames run back to back."""
-    return frames * airif.fft_size(cfg) * len(airif.antennas(cfg))
-
-
 @dataclass
 class Entry:
     burst_id: int
@@ -66,9 +61,7 @@ class Store:
         else:
             stored = fits(cfg, self.free(admitted))
         if stored:
-            period = (airif.fft_size(cfg) + cfg["cp_len"]) * cfg["sample_period"]
-            frames = TRAINING_FRAMES + cfg["num_symbols"]
-            span = -(-(frames * period) // cfg["sample_period"])
+            span = (TRAINING_FRAMES + cfg["num_symbols"]) * (airif.fft_size(cfg) + cfg["cp_len"])
             self.entries.append(Entry(trace.burst_id, burst_samples(cfg), trace.end_vector() + span))
         return stored
 
@@ -86,8 +79,3 @@ class LiveFrame:
 def final_word(frames, last):
     """desc.freq of live frame `last` (L), the word the replay derotates with."""
     return frames[last].freq & nco.PHASE_MASK
-
-
-def replay_order(frames, last):
-    """Frames the replay requests, in order: m = 0 to L, each at its live frame's first_time."""
-    return [frames[m] for m in range(last + 1)]

@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles
 import hm_regs
 import tracking_tests as tracking
 from hm_env import ExpectedBurst
-from hm_model import airif, channel, receiver, replay, stimulus
+from hm_model import airif, channel, replay, stimulus
 from hm_model import float as reference
 from hm_monitors import equalized_points
 from hm_replay_env import PartialScoreboard, ReplayProbe, find_replay, hold_output, send_unmodelled
@@ -153,6 +153,8 @@ async def two_bursts_against_store(dut, over):
         tb.log.info("replay frames taken %d, replay_pending fell at %s", len(tb.probe.takes), tb.probe.pending_falls)
         frames = 2 * 2 + cfg_a["num_symbols"] + (0 if over else cfg_b["num_symbols"])
         assert len(tb.probe.takes) == frames, f"{len(tb.probe.takes)} replay frames taken, {frames} expected"
+        tb.log.info("least free store %d samples", tb.probe.least_free)
+        assert over or tb.probe.least_free == 0, f"the store never filled, least free {tb.probe.least_free}"
 
 
 @cocotb.test()
@@ -176,7 +178,7 @@ async def r4_full_store_then_geometry(dut):
     cfg_c = block_config(7, 8, 0xF, 6, 0x55, block_mode=0)
     tb.scoreboard = PartialScoreboard(tb.log, modelled=[0])
     await configure(tb, cfg_a)
-    stream_a, _ = queue(tb, cfg_a, [scenario(cfg_a, tb)], lead=tracking.lead_vectors(cfg_a), tail=40)
+    queue(tb, cfg_a, [scenario(cfg_a, tb)], lead=tracking.lead_vectors(cfg_a), tail=40)
 
     # Commit the other geometry as soon as A's samples are in
     await tb.drain_inputs()
