@@ -147,6 +147,12 @@ test_ingress_release_latency                after a burst the DC update resumes 
                                             sample of its last useful vector
 test_receiver_end_to_end                    two bursts give exactly their records in order, and
                                             decode without error when the DC update is held off
+test_store_fit_exact_and_over               (``test_replay_model.py``) exact fill stored, 128 samples over
+                                            and successive mode not stored
+test_store_entry_limit_and_release          four held entries leave no free store, a release opens it
+test_replay_final_word_at_live_positions    every replayed frame at its live first_time with the word of
+                                            live frame L, phase 0 at CES1
+test_replay_against_fallback                fallback flag in successive mode, replay decodes with no error
 ==========================================  ==================================================================
 
 On the first configuration (N = 512, four antennas) the float receiver
