@@ -416,41 +416,41 @@ one-sample-over case at the top level is a burst that needs 128 samples
 more than the store left free by a held entry. The unit test covers the
 single sample.
 
-======================================  ==============================================================  ======
-test                                    what it checks                                                  review
-======================================  ==============================================================  ======
+======================================  ==================================================================  ======
+test                                    what it checks                                                      review
+======================================  ==================================================================  ======
 test_store_exact_fill                   N = 128, CP = 16, two antennas: burst A (S = 30) stored, then
-                                        burst B (S = 30) of the same geometry that needs exactly the
-                                        free store; both replayed, every record bit-exact with fallback
-                                        0, 64 replay frames taken
-test_store_one_over                     the same with B at S = 31, 128 samples over: B in successive
-                                        mode, fallback in every header, LB_RESULT.FALLBACK and the
-                                        FALLBACK interrupt, records bit-exact
-test_r4_full_store_then_geometry        N = 512, two antennas, S = 14 fills the store, then a commit    R4
-                                        to four-antenna 128-point successive traffic: the commit waits
+                                        burst B (S = 30) of the same geometry that needs exactly the free
+                                        store; both replayed, every record bit-exact with fallback 0, 64
+                                        replay frames taken
+test_store_one_over                     the same with B at S = 31, 128 samples over: B in successive mode,
+                                        fallback in every header, LB_RESULT.FALLBACK and the FALLBACK
+                                        interrupt, records bit-exact
+test_r4_full_store_then_geometry        N = 512, two antennas, S = 14 fills the store, then a commit to     R4
+                                        four-antenna 128-point successive traffic: the commit waits
                                         (COMMIT_WAITING), applies only after ``replay_pending_o`` falls,
                                         A's 14 records leave once and bit-exact, two 128-point bursts
                                         follow
-test_r5_replay_backpressure             N = 128, one antenna, S = 100 under output hold-off (5,000      R5
-                                        clocks on, 3,000 off): every LLR bit-exact, records in order,
-                                        none lost (random, bursty and no backpressure in the full run)
-test_s5_commit_under_block_traffic      N = 128, CP = 32, two antennas, R = 4, S = 20, bursts 1,000     S5
-                                        clocks apart (6 bursts, 16 in the full run), a commit to
-                                        N = 256 in the third burst: no burst that starts after the
-                                        commit is stored, every symbol once with no bit error, and
-                                        the set applies within the bound below
-test_live_burst_during_replay           N = 256, CP = 64, two antennas: block burst A, then a          R4
-                                        successive burst B of the same geometry that arrives during
-                                        A's replay; B meets 2(N + CP)R + 600, both bursts bit-exact
+test_r5_replay_backpressure             N = 128, one antenna, S = 100 under output hold-off (5,000 clocks   R5
+                                        on, 3,000 off): every LLR bit-exact, records in order, none lost
+                                        (random, bursty and no backpressure in the full run)
+test_s5_commit_under_block_traffic      N = 128, CP = 32, two antennas, R = 4, S = 20, bursts 1,000 clocks  S5
+                                        apart (6 bursts, 16 in the full run), a commit to N = 256 in the
+                                        third burst: no burst that starts after the commit is stored,
+                                        every symbol once with no bit error, and the set applies within
+                                        the bound below
+test_live_burst_during_replay           N = 256, CP = 64, two antennas: block burst A, then a successive    R4
+                                        burst B of the same geometry that arrives during A's replay; B
+                                        meets 2(N + CP)R + 600, both bursts bit-exact
 test_replay_timeout                     REPLAY_TIMEOUT = 1,500, output held from A's last sample: one
-                                        abort record after the last data frame taken, LB_RESULT cause
-                                        5, CNT_REPLAY_TIMEOUTS, CNT_ABORTS, CNT_DROPPED_SYMBOLS,
-                                        BURST_ABORT and ``irq``, and the abort in the clock after the
-                                        timeout count from the last take's frame
+                                        abort record after the last data frame taken, LB_RESULT cause 5,
+                                        CNT_REPLAY_TIMEOUTS, CNT_ABORTS, CNT_DROPPED_SYMBOLS, BURST_ABORT
+                                        and ``irq``, and the abort in the clock after the timeout count
+                                        from the last take's frame
 test_target3_block                      target 3 in block mode at N = 128, CP = 32, two antennas (the
                                         store fit allows at most N n_act = 256 for S = 60): EVM of the
                                         replayed records within 0.5 dB of the float64 model
-======================================  ==============================================================  ======
+======================================  ==================================================================  ======
 
 The activation bound of test_s5 is derived from the rules, because the
 specification gives none. Every burst stored before the commit needs its
