@@ -192,6 +192,8 @@ module hm_track
   );
 
   // Estimate the SNR
+  logic [2*PartWidth-1:0] energy_re;
+  logic [2*PartWidth-1:0] energy_im;
   logic snr_valid;
   logic snr_bank;
   logic [HmSnrWidth-1:0] snr;
@@ -199,13 +201,15 @@ module hm_track
   hm_track_snr #(
       .beat_t(hm_track_beat_t)
   ) u_snr (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .beat_valid_i(beat_valid_q),
-      .beat_i      (beat_q),
-      .snr_valid_o (snr_valid),
-      .snr_bank_o  (snr_bank),
-      .snr_o       (snr)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .beat_valid_i     (beat_valid_q),
+      .beat_i           (beat_q),
+      .delta_square_re_i(energy_re),
+      .delta_square_im_i(energy_im),
+      .snr_valid_o      (snr_valid),
+      .snr_bank_o       (snr_bank),
+      .snr_o            (snr)
   );
 
   // Sum the pair estimates over the frame
@@ -221,6 +225,8 @@ module hm_track
       .rst_ni      (rst_ni),
       .beat_valid_i(beat_valid_q),
       .beat_i      (beat_q),
+      .energy_re_o (energy_re),
+      .energy_im_o (energy_im),
       .pair_valid_o(pair_valid),
       .pair_bank_o (pair_bank),
       .pair_sum_o  (pair_sum),
@@ -302,6 +308,31 @@ module hm_track
     end
   end
 
+  // Share one reciprocal between the line fit and the offset loop
+  logic slope_recip_valid;
+  logic [HmTrackDivisorWidth-1:0] slope_divisor;
+  logic offset_recip_valid;
+  logic [HmTrackDivisorWidth-1:0] offset_divisor;
+  logic [HmTrackDivisorWidth:0] recip;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic recip_valid_unused;
+  logic recip_user_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hm_recip #(
+      .Width(HmTrackDivisorWidth),
+      .T    (logic)
+  ) u_recip (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (slope_recip_valid || offset_recip_valid),
+      .in_user_i  (1'b0),
+      .d_i        (slope_recip_valid ? slope_divisor : offset_divisor),
+      .out_valid_o(recip_valid_unused),
+      .out_user_o (recip_user_unused),
+      .q_o        (recip)
+  );
+
   // Measure the phase slope
   logic measured_valid;
   logic signed [HmTrackSlopeWidth-1:0] measured_slope;
@@ -309,15 +340,18 @@ module hm_track
   hm_track_slope #(
       .beat_t(hm_track_beat_t)
   ) u_slope (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .beat_valid_i (beat_valid_q),
-      .beat_i       (beat_q),
-      .phase_valid_i(phasor_valid),
-      .phase_bank_i (phasor_user.bank),
-      .phase_i      (phase_angle[HmPhaseWidth-1-:16]),
-      .slope_valid_o(measured_valid),
-      .slope_o      (measured_slope)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .beat_valid_i   (beat_valid_q),
+      .beat_i         (beat_q),
+      .phase_valid_i  (phasor_valid),
+      .phase_bank_i   (phasor_user.bank),
+      .phase_i        (phase_angle[HmPhaseWidth-1-:16]),
+      .recip_valid_o  (slope_recip_valid),
+      .recip_divisor_o(slope_divisor),
+      .recip_i        (recip),
+      .slope_valid_o  (measured_valid),
+      .slope_o        (measured_slope)
   );
 
   // Track the slope and order window shifts
@@ -350,12 +384,15 @@ module hm_track
       .frame_t(hm_track_frame_t),
       .upd_t  (upd_t)
   ) u_offset (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .frame_valid_i(phasor_valid),
-      .frame_i      (frame),
-      .upd_valid_o  (update_valid),
-      .upd_o        (update)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .frame_valid_i  (phasor_valid),
+      .frame_i        (frame),
+      .recip_valid_o  (offset_recip_valid),
+      .recip_divisor_o(offset_divisor),
+      .recip_i        (recip),
+      .upd_valid_o    (update_valid),
+      .upd_o          (update)
   );
 
   // Keep the late results with their bank
@@ -502,6 +539,11 @@ module hm_track
   assert property (@(posedge clk_i) disable iff (checks_off)
       out_valid |-> since_phase_q < 7'(HmTrackLatency) && since_drift_q < 7'(HmTrackLatency) &&
       since_phase_q > since_drift_q);
+
+  // The line fit asks soon after the last beat and the offset loop after the common phase
+  a_recip_alone :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      !(slope_recip_valid && offset_recip_valid));
 
   a_orders_with_correction :
   assert property (@(posedge clk_i) disable iff (checks_off)

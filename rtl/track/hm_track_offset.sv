@@ -7,15 +7,18 @@ module hm_track_offset
     parameter type frame_t = hm_track_frame_t,
     parameter type upd_t   = hm_nco_update_t
 ) (
-    input  logic   clk_i,
-    input  logic   rst_ni,
-    input  logic   frame_valid_i,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             frame_valid_i,
     // The window fields of the frame belong to the slope tracking
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_t frame_i,
+    input  frame_t                           frame_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic   upd_valid_o,
-    output upd_t   upd_o
+    output logic                             recip_valid_o,
+    output logic   [HmTrackDivisorWidth-1:0] recip_divisor_o,
+    input  logic   [  HmTrackDivisorWidth:0] recip_i,
+    output logic                             upd_valid_o,
+    output upd_t                             upd_o
 );
 
   localparam int unsigned WordWidth = HmFreqWidth;
@@ -26,7 +29,7 @@ module hm_track_offset
   localparam int unsigned PairCountWidth = 8;
   localparam int unsigned StepWidth = WordWidth + HmMaxFftLog2 + 1;
   localparam int unsigned HeldWidth = WordWidth + LengthWidth + 1;
-  localparam int unsigned DivisorWidth = 16;
+  localparam int unsigned DivisorWidth = HmTrackDivisorWidth;
   localparam int unsigned ShiftWidth = hm_clog2(DivisorWidth + 1);
   localparam int unsigned RecipWidth = DivisorWidth + 1;
   localparam int unsigned PhaseProductWidth = PhaseSumWidth + RecipWidth + 1;
@@ -38,7 +41,7 @@ module hm_track_offset
   localparam int unsigned PairShiftBase = 14;
   localparam int unsigned MultLatency = 2;
   localparam int unsigned NormLatency = 2;
-  localparam int unsigned RecipLatency = 10;
+  localparam int unsigned RecipLatency = HmTrackRecipLatency;
   localparam int unsigned EstimateStart = MultLatency + NormLatency + RecipLatency;
   localparam int unsigned PairRecipLatency = NormLatency + RecipLatency;
 
@@ -187,67 +190,22 @@ module hm_track_offset
     end
   end
 
-  // Invert the period's pair count
-  logic pair_norm_valid;
-  logic [DivisorWidth-1:0] pair_norm;
-  logic [ShiftWidth-1:0] pair_shift;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic pair_recip_valid_unused;
-  logic pair_norm_user_unused;
-  logic pair_recip_user_unused;
-  logic span_norm_user_unused;
-  logic span_recip_user_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [RecipWidth-1:0] pair_recip;
-  logic [ShiftWidth-1:0] pair_shift_late;
-
-  hm_normalize #(
-      .Width(DivisorWidth),
-      .T    (logic)
-  ) u_pair_norm (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (take),
-      .in_user_i  (1'b0),
-      .value_i    (DivisorWidth'(pair_count_next)),
-      .out_valid_o(pair_norm_valid),
-      .out_user_o (pair_norm_user_unused),
-      .norm_o     (pair_norm),
-      .shift_o    (pair_shift)
-  );
-
-  hm_recip #(
-      .Width(DivisorWidth),
-      .T    (logic)
-  ) u_pair_recip (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (pair_norm_valid),
-      .in_user_i  (1'b0),
-      .d_i        (pair_norm),
-      .out_valid_o(pair_recip_valid_unused),
-      .out_user_o (pair_recip_user_unused),
-      .q_o        (pair_recip)
-  );
-
-  hm_delay #(
-      .Width(ShiftWidth),
-      .Depth(RecipLatency)
-  ) u_pair_shift (
-      .clk_i(clk_i),
-      .d_i  (pair_shift),
-      .q_o  (pair_shift_late)
-  );
-
-  // Invert (M - 1) L
+  // Invert the period's pair count and (M - 1) L, one clock each in the shared reciprocal
   // (M - 1) L stays below 2^15
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [PeriodWidth+LengthWidth+1:0] span;
   /* verilator lint_on UNUSEDSIGNAL */
   logic span_valid;
-  logic span_norm_valid;
-  logic [DivisorWidth-1:0] span_norm;
-  logic [ShiftWidth-1:0] span_shift;
+  logic divisor_valid;
+  logic [DivisorWidth-1:0] divisor;
+  logic norm_valid;
+  logic norm_span;
+  logic [DivisorWidth-1:0] divisor_norm;
+  logic [ShiftWidth-1:0] divisor_shift;
+  logic recip_valid;
+  logic recip_span;
+  logic [RecipWidth-1:0] recip;
+  logic [ShiftWidth-1:0] shift_late;
   logic span_recip_valid;
   logic [RecipWidth-1:0] span_recip;
   logic [ShiftWidth-1:0] span_shift_late;
@@ -272,45 +230,62 @@ module hm_track_offset
       .q_o   (span_valid)
   );
 
+  // Send the pair count with the frame and the span two clocks later
+  assign divisor_valid = take || span_valid;
+  assign divisor = span_valid ? DivisorWidth'(span) : DivisorWidth'(pair_count_next);
+
   hm_normalize #(
       .Width(DivisorWidth),
       .T    (logic)
-  ) u_span_norm (
+  ) u_norm (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (span_valid),
-      .in_user_i  (1'b0),
-      .value_i    (DivisorWidth'(span)),
-      .out_valid_o(span_norm_valid),
-      .out_user_o (span_norm_user_unused),
-      .norm_o     (span_norm),
-      .shift_o    (span_shift)
+      .in_valid_i (divisor_valid),
+      .in_user_i  (span_valid),
+      .value_i    (divisor),
+      .out_valid_o(norm_valid),
+      .out_user_o (norm_span),
+      .norm_o     (divisor_norm),
+      .shift_o    (divisor_shift)
   );
 
-  hm_recip #(
-      .Width(DivisorWidth),
-      .T    (logic)
-  ) u_span_recip (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (span_norm_valid),
-      .in_user_i  (1'b0),
-      .d_i        (span_norm),
-      .out_valid_o(span_recip_valid),
-      .out_user_o (span_recip_user_unused),
-      .q_o        (span_recip)
+  assign recip_valid_o   = norm_valid;
+  assign recip_divisor_o = divisor_norm;
+  assign recip           = recip_i;
+
+  hm_valid_delay #(
+      .Width(1),
+      .Depth(RecipLatency)
+  ) u_recip_valid (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (norm_valid),
+      .q_o   (recip_valid)
+  );
+
+  hm_delay #(
+      .Width(1),
+      .Depth(RecipLatency)
+  ) u_recip_span (
+      .clk_i(clk_i),
+      .d_i  (norm_span),
+      .q_o  (recip_span)
   );
 
   hm_delay #(
       .Width(ShiftWidth),
       .Depth(RecipLatency)
-  ) u_span_shift (
+  ) u_shift (
       .clk_i(clk_i),
-      .d_i  (span_shift),
-      .q_o  (span_shift_late)
+      .d_i  (divisor_shift),
+      .q_o  (shift_late)
   );
 
-  // Align the pair reciprocal with the span reciprocal
+  assign span_recip_valid = recip_valid && recip_span;
+  assign span_recip = recip;
+  assign span_shift_late = shift_late;
+
+  // Hold the pair reciprocal until the span reciprocal follows
   logic [RecipWidth-1:0] pair_recip_late;
   logic [ShiftWidth-1:0] pair_shift_aligned;
 
@@ -319,7 +294,7 @@ module hm_track_offset
       .Depth(EstimateStart - PairRecipLatency)
   ) u_pair_align (
       .clk_i(clk_i),
-      .d_i  ({pair_recip, pair_shift_late}),
+      .d_i  ({recip, shift_late}),
       .q_o  ({pair_recip_late, pair_shift_aligned})
   );
 
@@ -532,6 +507,11 @@ module hm_track_offset
   assert property (@(posedge clk_i) disable iff (checks_off)
       take |-> !take_q && !take_late_q && !rate_valid && !rate_ready_q && !branch_valid &&
       !estimate_ready_q && !upd_valid_q);
+
+  // The pair count and the span take the reciprocal on separate clocks
+  a_recip_shared :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      take |-> !span_valid && !norm_valid && !recip_valid);
 
   a_period_range :
   assert property (@(posedge clk_i) disable iff (checks_off)

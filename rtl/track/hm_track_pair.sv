@@ -13,6 +13,8 @@ module hm_track_pair
     /* verilator lint_off UNUSEDSIGNAL */
     input  beat_t                                 beat_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic        [ 2*HmTrackPartWidth-1:0] energy_re_o,
+    output logic        [ 2*HmTrackPartWidth-1:0] energy_im_o,
     output logic                                  pair_valid_o,
     output logic                                  pair_bank_o,
     output logic signed [HmTrackPairSumWidth-1:0] pair_sum_o,
@@ -291,6 +293,8 @@ module hm_track_pair
     end
   end
 
+  assign energy_re_o  = product[2];
+  assign energy_im_o  = product[3];
   assign pair_valid_o = done_q;
   assign pair_bank_o  = bank_q;
   assign pair_sum_o   = sum_q;

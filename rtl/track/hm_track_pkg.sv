@@ -10,6 +10,10 @@ package hm_track_pkg;
   localparam int unsigned HmTrackCountWidth = HmPilotCountWidth;
   localparam int unsigned HmTrackLengthWidth = HmBinWidth + 2;
   localparam int unsigned HmTrackSlopeWidth = HmEqWidth;
+  localparam int unsigned HmTrackDivisorWidth = 16;
+
+  // Clocks through the shared reciprocal
+  localparam int unsigned HmTrackRecipLatency = 10;
 
   // Clocks between the last beat of a frame and its correction
   localparam int unsigned HmTrackLatency = 100;

@@ -6,18 +6,21 @@ module hm_track_slope
 #(
     parameter type beat_t = hm_track_beat_t
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                beat_valid_i,
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  beat_valid_i,
     // The pair sum only enters the other estimators
     /* verilator lint_off UNUSEDSIGNAL */
-    input  beat_t                               beat_i,
+    input  beat_t                                 beat_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                phase_valid_i,
-    input  logic                                phase_bank_i,
-    input  logic        [                 15:0] phase_i,
-    output logic                                slope_valid_o,
-    output logic signed [HmTrackSlopeWidth-1:0] slope_o
+    input  logic                                  phase_valid_i,
+    input  logic                                  phase_bank_i,
+    input  logic        [                   15:0] phase_i,
+    output logic                                  recip_valid_o,
+    output logic        [HmTrackDivisorWidth-1:0] recip_divisor_o,
+    input  logic        [  HmTrackDivisorWidth:0] recip_i,
+    output logic                                  slope_valid_o,
+    output logic signed [  HmTrackSlopeWidth-1:0] slope_o
 );
 
   localparam int unsigned Pairs = HmMaxPilotPairs;
@@ -30,7 +33,7 @@ module hm_track_slope
   localparam int unsigned CenterSumWidth = CenterWidth + IndexWidth;
   localparam int unsigned SquareSumWidth = SquareWidth + IndexWidth;
   localparam int unsigned DenWidth = 32;
-  localparam int unsigned DivisorWidth = 16;
+  localparam int unsigned DivisorWidth = HmTrackDivisorWidth;
   localparam int unsigned ShiftWidth = hm_clog2(DenWidth + 1);
   localparam int unsigned CountWidth = HmTrackCountWidth;
   localparam int unsigned CrossWidth = CenterWidth + AngleWidth;
@@ -41,6 +44,7 @@ module hm_track_slope
   localparam int unsigned ProductWidth = NumWidth + RecipWidth + 1;
   localparam int unsigned RoundBase = 44;
   localparam int unsigned MultLatency = 2;
+  localparam int unsigned RecipLatency = HmTrackRecipLatency;
   localparam logic signed [HmTrackSlopeWidth-1:0] SlopeMax = {
     1'b0, {(HmTrackSlopeWidth - 1) {1'b1}}
   };
@@ -299,34 +303,32 @@ module hm_track_slope
       .shift_o    (den_shift)
   );
 
-  // A zero denominator takes 1/2, whose result is never used
-  logic [DivisorWidth-1:0] den_divisor;
-
-  assign den_divisor = den_norm[DenWidth-1] ? den_norm[DenWidth-1-:DivisorWidth] :
+  // Invert the denominator in the shared reciprocal. A zero denominator takes 1/2, whose result
+  // is never used.
+  assign recip_valid_o = den_norm_valid;
+  assign recip_divisor_o = den_norm[DenWidth-1] ? den_norm[DenWidth-1-:DivisorWidth] :
       {1'b1, {(DivisorWidth - 1) {1'b0}}};
 
-  hm_recip #(
-      .Width(DivisorWidth),
-      .T    (den_user_t)
-  ) u_den_recip (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (den_norm_valid),
-      .in_user_i  (den_norm_user),
-      .d_i        (den_divisor),
-      .out_valid_o(den_recip_valid),
-      .out_user_o (den_recip_user),
-      .q_o        (den_recip)
+  hm_valid_delay #(
+      .Width(1),
+      .Depth(RecipLatency)
+  ) u_den_recip_valid (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (den_norm_valid),
+      .q_o   (den_recip_valid)
   );
 
   hm_delay #(
-      .Width(ShiftWidth),
-      .Depth(10)
-  ) u_den_shift (
+      .Width($bits(den_user_t) + ShiftWidth),
+      .Depth(RecipLatency)
+  ) u_den_recip_user (
       .clk_i(clk_i),
-      .d_i  (den_shift),
-      .q_o  (den_shift_late)
+      .d_i  ({den_norm_user, den_shift}),
+      .q_o  ({den_recip_user, den_shift_late})
   );
+
+  assign den_recip = recip_i;
 
   // Keep the fit terms of two frames
   logic [RecipWidth-1:0] fit_recip_q[2];

@@ -6,16 +6,18 @@ module hm_track_snr
 #(
     parameter type beat_t = hm_track_beat_t
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic                   beat_valid_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           beat_valid_i,
     // The pair centre and polarity feed the other estimators
     /* verilator lint_off UNUSEDSIGNAL */
-    input  beat_t                  beat_i,
+    input  beat_t                          beat_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                   snr_valid_o,
-    output logic                   snr_bank_o,
-    output logic  [HmSnrWidth-1:0] snr_o
+    input  logic  [2*HmTrackPartWidth-1:0] delta_square_re_i,
+    input  logic  [2*HmTrackPartWidth-1:0] delta_square_im_i,
+    output logic                           snr_valid_o,
+    output logic                           snr_bank_o,
+    output logic  [        HmSnrWidth-1:0] snr_o
 );
 
   localparam int unsigned PartWidth = HmTrackPartWidth;
@@ -122,25 +124,9 @@ module hm_track_snr
   logic [PowerWidth-1:0] noise_next;
   logic powers_done_q;
 
-  hm_mult #(
-      .AWidth(PartWidth),
-      .BWidth(PartWidth)
-  ) u_square_delta_re (
-      .clk_i(clk_i),
-      .a_i  (beat_i.delta.re),
-      .b_i  (beat_i.delta.re),
-      .p_o  (square[0])
-  );
-
-  hm_mult #(
-      .AWidth(PartWidth),
-      .BWidth(PartWidth)
-  ) u_square_delta_im (
-      .clk_i(clk_i),
-      .a_i  (beat_i.delta.im),
-      .b_i  (beat_i.delta.im),
-      .p_o  (square[1])
-  );
+  // Take the difference squares from the pair estimator, which forms them on the same clock
+  assign square[0] = delta_square_re_i;
+  assign square[1] = delta_square_im_i;
 
   hm_mult #(
       .AWidth(PartWidth),
