@@ -172,7 +172,7 @@ module hm_track
   // Mark a zero pilot vector, whose CORDIC angle is meaningless
   assign launch_user = '{bank: launch_bank_q, no_pilot: vector_re_q == '0 && vector_im_q == '0};
 
-  hm_phasor #(
+  hm_track_phasor #(
       .InWidth(VectorWidth),
       .Stages (CpeStages),
       .Negate (1'b1),

@@ -84,6 +84,7 @@ module hm_track_drift
   logic signed [StateWidth-1:0] growth_next;
   logic product_valid;
   logic update_valid_q;
+  logic growth_valid_q;
   logic order_valid;
   logic order_later;
 
@@ -157,6 +158,8 @@ module hm_track_drift
       // Write back the filter state
       if (product_valid) begin
         fit_q[context_q] <= fit_next;
+      end
+      if (growth_valid_q) begin
         growth_q[context_q] <= growth_next;
       end
 
@@ -168,41 +171,41 @@ module hm_track_drift
   end
 
   always_ff @(posedge clk_i) begin
-    if (error_wide > (StateWidth + 1)'(ErrorMax)) begin
-      error_q <= ErrorMax;
-    end else if (error_wide < (StateWidth + 1)'(ErrorMin)) begin
-      error_q <= ErrorMin;
-    end else begin
-      error_q <= ErrorWidth'(error_wide);
+    if (slope_valid_i) begin
+      if (error_wide > (StateWidth + 1)'(ErrorMax)) begin
+        error_q <= ErrorMax;
+      end else if (error_wide < (StateWidth + 1)'(ErrorMin)) begin
+        error_q <= ErrorMin;
+      end else begin
+        error_q <= ErrorWidth'(error_wide);
+      end
+      predicted_q   <= predicted;
+      slope_gain_q  <= SlopeGain[steps_next];
+      growth_gain_q <= GrowthGain[steps_next];
     end
-    predicted_q   <= predicted;
-    slope_gain_q  <= SlopeGain[steps_next];
-    growth_gain_q <= GrowthGain[steps_next];
   end
 
-  // Weight the error
-  logic signed [ProductWidth-1:0] slope_product;
-  logic signed [ProductWidth-1:0] growth_product;
-  logic signed [  StateWidth-1:0] predicted_late;
+  // Weight the error by both gains in one multiplier, the slope gain first
+  logic signed [ProductWidth-1:0] product;
+  logic signed [StateWidth-1:0] predicted_late;
+  logic growth_turn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      growth_turn_q <= 1'b0;
+    end else begin
+      growth_turn_q <= error_valid_q;
+    end
+  end
 
   hm_mult #(
       .AWidth(ErrorWidth),
       .BWidth(GainWidth + 1)
-  ) u_slope_gain (
+  ) u_gain (
       .clk_i(clk_i),
       .a_i  (error_q),
-      .b_i  ({1'b0, slope_gain_q}),
-      .p_o  (slope_product)
-  );
-
-  hm_mult #(
-      .AWidth(ErrorWidth),
-      .BWidth(GainWidth + 1)
-  ) u_growth_gain (
-      .clk_i(clk_i),
-      .a_i  (error_q),
-      .b_i  ({1'b0, growth_gain_q}),
-      .p_o  (growth_product)
+      .b_i  ({1'b0, growth_turn_q ? growth_gain_q : slope_gain_q}),
+      .p_o  (product)
   );
 
   hm_valid_delay #(
@@ -227,15 +230,16 @@ module hm_track_drift
   // Form the new state
   logic signed [StateWidth-1:0] fit_new_q;
 
-  assign fit_next = predicted_late + StateWidth'(slope_product >>> GainFraction);
-  assign growth_next = growth_q[context_q] +
-      StateWidth'(growth_product >>> (GainFraction - SlopeFraction));
+  assign fit_next = predicted_late + StateWidth'(product >>> GainFraction);
+  assign growth_next = growth_q[context_q] + StateWidth'(product >>> (GainFraction - SlopeFraction));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       update_valid_q <= 1'b0;
+      growth_valid_q <= 1'b0;
     end else begin
       update_valid_q <= product_valid;
+      growth_valid_q <= product_valid;
     end
   end
 
@@ -305,7 +309,7 @@ module hm_track_drift
   // The slope of a frame arrives before the next frame reaches this stage
   a_one_frame :
   assert property (@(posedge clk_i) disable iff (checks_off)
-      frame_valid_i |-> !error_valid_q && !product_valid && !update_valid_q);
+      frame_valid_i |-> !error_valid_q && !growth_turn_q && !product_valid && !growth_valid_q);
 
   // A well-formed burst moves its window by at most one sample per frame
   a_shift_step :

@@ -6,7 +6,6 @@ SOURCES = [
     RTL / "pkg" / "hm_pkg.sv",
     *read_filelist("common.f"),
     RTL / "chest" / "hm_chest_pkg.sv",
-    RTL / "chest" / "hm_phasor.sv",
     *read_filelist("track/track.f"),
 ]
 

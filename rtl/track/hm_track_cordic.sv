@@ -1,0 +1,173 @@
+// CORDIC with the mode chosen per sample
+
+module hm_track_cordic #(
+    parameter  int unsigned Width      = 18,
+    parameter  int unsigned Stages     = 12,
+    parameter  type         T          = logic,
+    localparam int unsigned OutWidth   = Width + 2,
+    localparam int unsigned AngleWidth = 32
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         in_valid_i,
+    input  logic                         in_rotate_i,
+    input  T                             in_user_i,
+    input  logic signed [     Width-1:0] x_i,
+    input  logic signed [     Width-1:0] y_i,
+    input  logic signed [AngleWidth-1:0] z_i,
+    output logic                         out_valid_o,
+    output logic                         out_rotate_o,
+    output T                             out_user_o,
+    output logic signed [  OutWidth-1:0] x_o,
+    output logic signed [  OutWidth-1:0] y_o,
+    output logic signed [AngleWidth-1:0] z_o
+);
+
+  localparam int unsigned MaxStages = 16;
+  localparam int unsigned GuardBits = hm_pkg::hm_clog2(Stages);
+  localparam int unsigned IntWidth = OutWidth + GuardBits;
+  localparam int unsigned Latency = 2 * Stages + 2;
+  localparam int unsigned UserWidth = $bits(T);
+  localparam logic signed [IntWidth-1:0] RoundHalf = IntWidth'(1) <<< (GuardBits - 1);
+
+  // Arctangent of 2^-i in 2^-32 turn, round(2^32 * atan(2^-i) / (2 * pi))
+  localparam logic [AngleWidth-1:0] AtanTable[MaxStages] = '{
+      32'd536870912,
+      32'd316933406,
+      32'd167458907,
+      32'd85004756,
+      32'd42667331,
+      32'd21354465,
+      32'd10679838,
+      32'd5340245,
+      32'd2670163,
+      32'd1335087,
+      32'd667544,
+      32'd333772,
+      32'd166886,
+      32'd83443,
+      32'd41722,
+      32'd20861
+  };
+
+  logic signed [IntWidth-1:0] x_in;
+  logic signed [IntWidth-1:0] y_in;
+  logic flip;
+  logic rotate_q[Stages+1];
+  logic signed [IntWidth-1:0] x_q[Stages+1];
+  logic signed [IntWidth-1:0] y_q[Stages+1];
+  logic signed [AngleWidth-1:0] z_q[Stages+1];
+  logic rotate_out_q;
+  logic signed [OutWidth-1:0] x_out_q;
+  logic signed [OutWidth-1:0] y_out_q;
+  logic signed [AngleWidth-1:0] z_out_q;
+
+  // Turn by half a turn where needed, as the fixed-mode CORDIC does
+  assign x_in = IntWidth'(x_i) <<< GuardBits;
+  assign y_in = IntWidth'(y_i) <<< GuardBits;
+  assign flip = in_rotate_i ? (z_i[AngleWidth-1] ^ z_i[AngleWidth-2]) : x_i[Width-1];
+
+  always_ff @(posedge clk_i) begin
+    rotate_q[0] <= in_rotate_i;
+    x_q[0] <= flip ? -x_in : x_in;
+    y_q[0] <= flip ? -y_in : y_in;
+    z_q[0] <= {z_i[AngleWidth-1] ^ flip, z_i[AngleWidth-2:0]};
+  end
+
+  // Run the micro-rotations, each across two registers
+  for (genvar i = 0; i < Stages; i++) begin : g_stage
+    logic up;
+    logic rotate_a_q;
+    logic signed [IntWidth-1:0] x_a_q;
+    logic signed [IntWidth-1:0] y_a_q;
+    logic signed [AngleWidth-1:0] z_a_q;
+    logic signed [IntWidth-1:0] x_step_q;
+    logic signed [IntWidth-1:0] y_step_q;
+    logic signed [AngleWidth-1:0] z_step_q;
+
+    // Turn counterclockwise for a positive angle or a negative y
+    assign up = rotate_q[i] ? !z_q[i][AngleWidth-1] : y_q[i][IntWidth-1];
+
+    // Shift and negate the terms
+    always_ff @(posedge clk_i) begin
+      rotate_a_q <= rotate_q[i];
+      x_a_q <= x_q[i];
+      y_a_q <= y_q[i];
+      z_a_q <= z_q[i];
+      x_step_q <= up ? -(y_q[i] >>> i) : (y_q[i] >>> i);
+      y_step_q <= up ? (x_q[i] >>> i) : -(x_q[i] >>> i);
+      z_step_q <= up ? -AtanTable[i] : AtanTable[i];
+    end
+
+    // Add the terms
+    always_ff @(posedge clk_i) begin
+      rotate_q[i+1] <= rotate_a_q;
+      x_q[i+1] <= x_a_q + x_step_q;
+      y_q[i+1] <= y_a_q + y_step_q;
+      z_q[i+1] <= z_a_q + z_step_q;
+    end
+  end
+
+  // Round off the guard bits, half up
+  always_ff @(posedge clk_i) begin
+    rotate_out_q <= rotate_q[Stages];
+    x_out_q <= OutWidth'((x_q[Stages] + RoundHalf) >>> GuardBits);
+    y_out_q <= OutWidth'((y_q[Stages] + RoundHalf) >>> GuardBits);
+    z_out_q <= z_q[Stages];
+  end
+
+  assign out_rotate_o = rotate_out_q;
+  assign x_o = x_out_q;
+  assign y_o = y_out_q;
+  assign z_o = z_out_q;
+
+  // Carry valid and user beside the datapath
+  hm_valid_delay #(
+      .Width(1),
+      .Depth(Latency)
+  ) u_valid_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (in_valid_i),
+      .q_o   (out_valid_o)
+  );
+
+  logic [UserWidth-1:0] user_out;
+
+  hm_delay #(
+      .Width(UserWidth),
+      .Depth(Latency)
+  ) u_user_delay (
+      .clk_i(clk_i),
+      .d_i  (UserWidth'(in_user_i)),
+      .q_o  (user_out)
+  );
+
+  assign out_user_o = T'(user_out);
+
+`ifndef SYNTHESIS
+  // Waived because disable iff and reset checks sample rst_ni at the clock
+  /* verilator lint_off SYNCASYNCNET */
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
+
+  initial begin
+    assert (Stages >= 2 && Stages <= MaxStages)
+    else $fatal(1, "hm_track_cordic: Stages must be 2 to %0d", MaxStages);
+    assert (Width >= 4)
+    else $fatal(1, "hm_track_cordic: Width must be at least 4");
+  end
+
+  a_in_known :
+  assert property (@(posedge clk_i) disable iff (checks_off) in_valid_i |-> !$isunknown(
+      {in_rotate_i, x_i, y_i, z_i}
+  ));
+
+  a_out_known :
+  assert property (@(posedge clk_i) disable iff (checks_off) out_valid_o |-> !$isunknown(
+      {out_rotate_o, x_o, y_o, z_o}
+  ));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
