@@ -28,7 +28,6 @@ module hm_track_offset
   localparam int unsigned PairSumWidth = 24;
   localparam int unsigned PairCountWidth = 8;
   localparam int unsigned StepWidth = WordWidth + HmMaxFftLog2 + 1;
-  localparam int unsigned HeldWidth = WordWidth + LengthWidth + 1;
   localparam int unsigned DivisorWidth = HmTrackDivisorWidth;
   localparam int unsigned ShiftWidth = hm_clog2(DivisorWidth + 1);
   localparam int unsigned RecipWidth = DivisorWidth + 1;
@@ -37,6 +36,7 @@ module hm_track_offset
   localparam int unsigned StepProductWidth = PeriodWidth + 1 + RecipWidth + 1;
   localparam int unsigned RateWidth = 34;
   localparam int unsigned BranchProductWidth = RateWidth + LengthWidth + 1;
+  localparam int unsigned ProductWidth = PhaseSumWidth + RecipWidth + 1;
   localparam int unsigned PhaseShiftBase = 32;
   localparam int unsigned PairShiftBase = 14;
   localparam int unsigned MultLatency = 2;
@@ -134,25 +134,18 @@ module hm_track_offset
     step_q <= WordWidth'(step_wide);
   end
 
-  // Refer the previous word to the reference over one symbol period
+  // Refer the previous word to the reference over one symbol period, in the shared multiplier
+  logic signed [WordWidth-1:0] word_gap;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [HeldWidth-1:0] held;
+  logic signed [ProductWidth-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  hm_mult #(
-      .AWidth(WordWidth),
-      .BWidth(LengthWidth + 1)
-  ) u_held (
-      .clk_i(clk_i),
-      .a_i  (previous_freq_q - reference_q),
-      .b_i  ({1'b0, frame_i.length}),
-      .p_o  (held)
-  );
+  assign word_gap = previous_freq_q - reference_q;
 
   // Add the residual rotation to the period sums
   logic [WordWidth-1:0] rotation;
 
-  assign rotation = angle_q - previous_angle_q + step_q + WordWidth'(held);
+  assign rotation = angle_q - previous_angle_q + step_q + WordWidth'(product);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -285,17 +278,16 @@ module hm_track_offset
   assign span_recip = recip;
   assign span_shift_late = shift_late;
 
-  // Hold the pair reciprocal until the span reciprocal follows
-  logic [RecipWidth-1:0] pair_recip_late;
+  // Hold the pair shift until the span reciprocal follows
   logic [ShiftWidth-1:0] pair_shift_aligned;
 
   hm_delay #(
-      .Width(RecipWidth + ShiftWidth),
+      .Width(ShiftWidth),
       .Depth(EstimateStart - PairRecipLatency)
   ) u_pair_align (
       .clk_i(clk_i),
-      .d_i  ({recip, shift_late}),
-      .q_o  ({pair_recip_late, pair_shift_aligned})
+      .d_i  (shift_late),
+      .q_o  (pair_shift_aligned)
   );
 
   // Carry the period end beside the reciprocals
@@ -313,6 +305,70 @@ module hm_track_offset
       .q_o  (estimate_end)
   );
 
+  // Share one multiplier across the steps of a frame. The held word goes in with the frame, the
+  // pair sum with its reciprocal, the phase sum with the span reciprocal and the branch
+  // difference once both rates are known, so no two steps meet.
+  logic pair_turn;
+  logic held_turn;
+  logic branch_turn;
+  logic signed [RateWidth-1:0] rate_gap;
+  logic signed [PhaseSumWidth-1:0] factor;
+  logic [RecipWidth-1:0] scale;
+  logic rate_ready_q;
+  logic signed [RateWidth-1:0] phase_rate_q;
+  logic signed [RateWidth-1:0] pair_rate_q;
+
+  assign held_turn = take;
+  assign pair_turn = recip_valid && !recip_span;
+  assign branch_turn = rate_ready_q;
+  assign rate_gap = pair_rate_q - phase_rate_q;
+
+  always_comb begin
+    if (held_turn) begin
+      factor = PhaseSumWidth'(word_gap);
+      scale  = RecipWidth'(frame_i.length);
+    end else if (pair_turn) begin
+      factor = PhaseSumWidth'(pair_sum_q);
+      scale  = recip;
+    end else if (branch_turn) begin
+      factor = PhaseSumWidth'(rate_gap);
+      scale  = RecipWidth'(length_q);
+    end else begin
+      factor = phase_sum_q;
+      scale  = span_recip;
+    end
+  end
+
+  hm_mult #(
+      .AWidth(PhaseSumWidth),
+      .BWidth(RecipWidth + 1)
+  ) u_mult (
+      .clk_i(clk_i),
+      .a_i  (factor),
+      .b_i  ({1'b0, scale}),
+      .p_o  (product)
+  );
+
+  // Keep the pair product until the phase product follows
+  logic pair_product_valid;
+  logic signed [PairProductWidth-1:0] pair_product_q;
+
+  hm_valid_delay #(
+      .Width(1),
+      .Depth(MultLatency)
+  ) u_pair_product_valid (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (pair_turn),
+      .q_o   (pair_product_valid)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (pair_product_valid) begin
+      pair_product_q <= PairProductWidth'(product);
+    end
+  end
+
   // Scale both estimates to the offset per sample
   logic signed [PhaseProductWidth-1:0] phase_product;
   logic signed [PairProductWidth-1:0] pair_product;
@@ -322,25 +378,8 @@ module hm_track_offset
   logic [ShiftWidth-1:0] span_shift_rate;
   logic [ShiftWidth-1:0] pair_shift_rate;
 
-  hm_mult #(
-      .AWidth(PhaseSumWidth),
-      .BWidth(RecipWidth + 1)
-  ) u_phase_rate (
-      .clk_i(clk_i),
-      .a_i  (phase_sum_q),
-      .b_i  ({1'b0, span_recip}),
-      .p_o  (phase_product)
-  );
-
-  hm_mult #(
-      .AWidth(PairSumWidth),
-      .BWidth(RecipWidth + 1)
-  ) u_pair_rate (
-      .clk_i(clk_i),
-      .a_i  (pair_sum_q),
-      .b_i  ({1'b0, pair_recip_late}),
-      .p_o  (pair_product)
-  );
+  assign phase_product = PhaseProductWidth'(product);
+  assign pair_product  = pair_product_q;
 
   hm_mult #(
       .AWidth(PeriodWidth + 1),
@@ -371,9 +410,6 @@ module hm_track_offset
       .q_o  ({rate_end, span_shift_rate, pair_shift_rate})
   );
 
-  logic rate_ready_q;
-  logic signed [RateWidth-1:0] phase_rate_q;
-  logic signed [RateWidth-1:0] pair_rate_q;
   logic signed [RateWidth-1:0] branch_step_q;
   logic signed [PairProductWidth-1:0] pair_product_negated;
 
@@ -405,15 +441,7 @@ module hm_track_offset
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [RateWidth-1:0] branch_step_late;
 
-  hm_mult #(
-      .AWidth(RateWidth),
-      .BWidth(LengthWidth + 1)
-  ) u_branch (
-      .clk_i(clk_i),
-      .a_i  (pair_rate_q - phase_rate_q),
-      .b_i  ({1'b0, length_q}),
-      .p_o  (branch_product)
-  );
+  assign branch_product = BranchProductWidth'(product);
 
   hm_valid_delay #(
       .Width(1),
@@ -509,6 +537,11 @@ module hm_track_offset
       !estimate_ready_q && !upd_valid_q);
 
   // The pair count and the span take the reciprocal on separate clocks
+  a_mult_shared :
+  assert property (@(posedge clk_i) disable iff (checks_off) $onehot0(
+      {held_turn, pair_turn, branch_turn, span_recip_valid}
+  ));
+
   a_recip_shared :
   assert property (@(posedge clk_i) disable iff (checks_off)
       take |-> !span_valid && !norm_valid && !recip_valid);
