@@ -37,6 +37,7 @@ module hm_track
   localparam int unsigned VectorWidth = PartWidth + hm_clog2(HmMaxPilotPairs);
   localparam int unsigned CpeStages = 12;
   localparam int unsigned SpacingWidth = 7;
+  localparam int unsigned ReleaseWidth = hm_clog2(HmTrackLatency);
   localparam logic signed [HmEqWidth-1:0] PhasorOne = 16'sd16384;
 
   // Fields kept from a frame descriptor
@@ -333,6 +334,25 @@ module hm_track
       .q_o        (recip)
   );
 
+  // Share one multiplier between the line fit and the offset loop
+  logic slope_mult_valid;
+  logic signed [HmTrackFactorWidth-1:0] slope_mult_a;
+  logic signed [HmTrackScaleWidth-1:0] slope_mult_b;
+  logic offset_mult_valid;
+  logic signed [HmTrackFactorWidth-1:0] offset_mult_a;
+  logic signed [HmTrackScaleWidth-1:0] offset_mult_b;
+  logic signed [HmTrackProductWidth-1:0] product;
+
+  hm_mult #(
+      .AWidth(HmTrackFactorWidth),
+      .BWidth(HmTrackScaleWidth)
+  ) u_mult (
+      .clk_i(clk_i),
+      .a_i  (slope_mult_valid ? slope_mult_a : offset_mult_a),
+      .b_i  (slope_mult_valid ? slope_mult_b : offset_mult_b),
+      .p_o  (product)
+  );
+
   // Measure the phase slope
   logic measured_valid;
   logic signed [HmTrackSlopeWidth-1:0] measured_slope;
@@ -350,6 +370,10 @@ module hm_track
       .recip_valid_o  (slope_recip_valid),
       .recip_divisor_o(slope_divisor),
       .recip_i        (recip),
+      .mult_valid_o   (slope_mult_valid),
+      .mult_a_o       (slope_mult_a),
+      .mult_b_o       (slope_mult_b),
+      .product_i      (product),
       .slope_valid_o  (measured_valid),
       .slope_o        (measured_slope)
   );
@@ -391,6 +415,10 @@ module hm_track
       .recip_valid_o  (offset_recip_valid),
       .recip_divisor_o(offset_divisor),
       .recip_i        (recip),
+      .mult_valid_o   (offset_mult_valid),
+      .mult_a_o       (offset_mult_a),
+      .mult_b_o       (offset_mult_b),
+      .product_i      (product),
       .upd_valid_o    (update_valid),
       .upd_o          (update)
   );
@@ -451,15 +479,31 @@ module hm_track
 
   assign order_fits = 32'(meta_bank_q[out_bank].symbol) + HmTrackLead < 2 ** HmSymIdxWidth;
 
-  hm_valid_delay #(
-      .Width(2),
-      .Depth(HmTrackLatency - 1)
-  ) u_release (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   ({frame_end, bank_q}),
-      .q_o   ({out_valid, out_bank})
-  );
+  // Count down the latency in each bank. A bank is free again long before its next frame ends.
+  logic release_active_q[2];
+  logic [ReleaseWidth-1:0] release_count_q[2];
+  logic release_done[2];
+
+  for (genvar b = 0; b < 2; b++) begin : g_release
+    assign release_done[b] = release_active_q[b] && release_count_q[b] == '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        release_active_q[b] <= 1'b0;
+        release_count_q[b]  <= '0;
+      end else if (frame_end && bank_q == 1'(b)) begin
+        release_active_q[b] <= 1'b1;
+        release_count_q[b]  <= ReleaseWidth'(HmTrackLatency - 2);
+      end else if (release_done[b]) begin
+        release_active_q[b] <= 1'b0;
+      end else if (release_active_q[b]) begin
+        release_count_q[b] <= release_count_q[b] - 1'b1;
+      end
+    end
+  end
+
+  assign out_valid = release_done[0] || release_done[1];
+  assign out_bank  = release_done[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -544,6 +588,15 @@ module hm_track
   a_recip_alone :
   assert property (@(posedge clk_i) disable iff (checks_off)
       !(slope_recip_valid && offset_recip_valid));
+
+  // The offset loop and the line fit take the multiplier on fixed clocks after the common phase
+  a_mult_alone :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      !(slope_mult_valid && offset_mult_valid));
+
+  a_release_free :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      frame_end |-> !release_active_q[bank_q]);
 
   a_orders_with_correction :
   assert property (@(posedge clk_i) disable iff (checks_off)

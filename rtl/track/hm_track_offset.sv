@@ -7,18 +7,22 @@ module hm_track_offset
     parameter type frame_t = hm_track_frame_t,
     parameter type upd_t   = hm_nco_update_t
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             frame_valid_i,
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  frame_valid_i,
     // The window fields of the frame belong to the slope tracking
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_t                           frame_i,
+    input  frame_t                                frame_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                             recip_valid_o,
-    output logic   [HmTrackDivisorWidth-1:0] recip_divisor_o,
-    input  logic   [  HmTrackDivisorWidth:0] recip_i,
-    output logic                             upd_valid_o,
-    output upd_t                             upd_o
+    output logic                                  recip_valid_o,
+    output logic        [HmTrackDivisorWidth-1:0] recip_divisor_o,
+    input  logic        [  HmTrackDivisorWidth:0] recip_i,
+    output logic                                  mult_valid_o,
+    output logic signed [ HmTrackFactorWidth-1:0] mult_a_o,
+    output logic signed [  HmTrackScaleWidth-1:0] mult_b_o,
+    input  logic signed [HmTrackProductWidth-1:0] product_i,
+    output logic                                  upd_valid_o,
+    output upd_t                                  upd_o
 );
 
   localparam int unsigned WordWidth = HmFreqWidth;
@@ -36,7 +40,7 @@ module hm_track_offset
   localparam int unsigned StepProductWidth = PeriodWidth + 1 + RecipWidth + 1;
   localparam int unsigned RateWidth = 34;
   localparam int unsigned BranchProductWidth = RateWidth + LengthWidth + 1;
-  localparam int unsigned ProductWidth = PhaseSumWidth + RecipWidth + 1;
+  localparam int unsigned ProductWidth = HmTrackProductWidth;
   localparam int unsigned PhaseShiftBase = 32;
   localparam int unsigned PairShiftBase = 14;
   localparam int unsigned MultLatency = 2;
@@ -305,8 +309,8 @@ module hm_track_offset
       .q_o  (estimate_end)
   );
 
-  // Share one multiplier across the steps of a frame. The held word goes in with the frame, the
-  // pair sum with its reciprocal, the phase sum with the span reciprocal and the branch
+  // Take the shared multiplier for each step of a frame. The held word goes in with the frame,
+  // the pair sum with its reciprocal, the phase sum with the span reciprocal and the branch
   // difference once both rates are known, so no two steps meet.
   logic pair_turn;
   logic held_turn;
@@ -339,15 +343,10 @@ module hm_track_offset
     end
   end
 
-  hm_mult #(
-      .AWidth(PhaseSumWidth),
-      .BWidth(RecipWidth + 1)
-  ) u_mult (
-      .clk_i(clk_i),
-      .a_i  (factor),
-      .b_i  ({1'b0, scale}),
-      .p_o  (product)
-  );
+  assign mult_valid_o = held_turn || pair_turn || branch_turn || span_recip_valid;
+  assign mult_a_o = HmTrackFactorWidth'(factor);
+  assign mult_b_o = HmTrackScaleWidth'({1'b0, scale});
+  assign product = product_i;
 
   // Keep the pair product until the phase product follows
   logic pair_product_valid;

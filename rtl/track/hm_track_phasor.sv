@@ -32,11 +32,6 @@ module hm_track_phasor #(
   localparam logic signed [CordicOutWidth-1:0] OutMax = CordicOutWidth'(2 ** (OutWidth - 1) - 1);
   localparam logic signed [CordicOutWidth-1:0] OutMin = -CordicOutWidth'(2 ** (OutWidth - 1));
 
-  typedef struct packed {
-    T user;
-    logic [AngleWidth-1:0] angle;
-  } job_user_t;
-
   // Find the shift that fits both parts into the vectoring input
   logic signed [WideWidth-1:0] re_wide;
   logic signed [WideWidth-1:0] im_wide;
@@ -85,22 +80,20 @@ module hm_track_phasor #(
   // Send the angle back through the same CORDIC to turn it into a unit vector
   logic cordic_valid;
   logic cordic_rotate;
-  job_user_t cordic_user;
+  T cordic_user;
   logic signed [CordicOutWidth-1:0] cordic_x;
   logic signed [CordicOutWidth-1:0] cordic_y;
   logic signed [AngleWidth-1:0] cordic_z;
   logic turn;
   logic job_valid;
-  job_user_t job_user;
+  T job_user;
   logic signed [VectorWidth-1:0] job_x;
   logic signed [VectorWidth-1:0] job_y;
   logic signed [AngleWidth-1:0] job_z;
 
   assign turn = cordic_valid && !cordic_rotate;
   assign job_valid = turn || norm_valid_q[NormLatency-1];
-  assign job_user = turn ?
-      '{user: cordic_user.user, angle: cordic_z} :
-      '{user: user_q[NormLatency-1], angle: '0};
+  assign job_user = turn ? cordic_user : user_q[NormLatency-1];
   assign job_x = turn ? StartX : vector_re_q;
   assign job_y = turn ? '0 : vector_im_q;
   assign job_z = turn ? (Negate ? -cordic_z : cordic_z) : '0;
@@ -108,7 +101,7 @@ module hm_track_phasor #(
   hm_track_cordic #(
       .Width (VectorWidth),
       .Stages(Stages),
-      .T     (job_user_t)
+      .T     (T)
   ) u_cordic (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -129,13 +122,20 @@ module hm_track_phasor #(
   // Saturate to the phasor format
   logic out_valid_q;
   T out_user_q;
-  logic signed [AngleWidth-1:0] angle_q;
   logic signed [OutWidth-1:0] cos_q;
   logic signed [OutWidth-1:0] sin_q;
 
+  // Hold the angle until the phasor leaves. The next vector comes long after.
+  logic signed [AngleWidth-1:0] angle_hold_q;
+
   always_ff @(posedge clk_i) begin
-    out_user_q <= cordic_user.user;
-    angle_q <= cordic_user.angle;
+    if (turn) begin
+      angle_hold_q <= cordic_z;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_user_q <= cordic_user;
     cos_q <= OutWidth'(saturate(cordic_x));
     sin_q <= OutWidth'(saturate(cordic_y));
   end
@@ -150,7 +150,7 @@ module hm_track_phasor #(
 
   assign out_valid_o = out_valid_q;
   assign out_user_o = out_user_q;
-  assign angle_o = angle_q;
+  assign angle_o = angle_hold_q;
   assign cos_o = cos_q;
   assign sin_o = sin_q;
 

@@ -11,6 +11,9 @@ package hm_track_pkg;
   localparam int unsigned HmTrackLengthWidth = HmBinWidth + 2;
   localparam int unsigned HmTrackSlopeWidth = HmEqWidth;
   localparam int unsigned HmTrackDivisorWidth = 16;
+  localparam int unsigned HmTrackFactorWidth = 38;
+  localparam int unsigned HmTrackScaleWidth = HmTrackDivisorWidth + 2;
+  localparam int unsigned HmTrackProductWidth = HmTrackFactorWidth + HmTrackScaleWidth;
 
   // Clocks through the shared reciprocal
   localparam int unsigned HmTrackRecipLatency = 10;

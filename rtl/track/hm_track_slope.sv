@@ -19,6 +19,10 @@ module hm_track_slope
     output logic                                  recip_valid_o,
     output logic        [HmTrackDivisorWidth-1:0] recip_divisor_o,
     input  logic        [  HmTrackDivisorWidth:0] recip_i,
+    output logic                                  mult_valid_o,
+    output logic signed [ HmTrackFactorWidth-1:0] mult_a_o,
+    output logic signed [  HmTrackScaleWidth-1:0] mult_b_o,
+    input  logic signed [HmTrackProductWidth-1:0] product_i,
     output logic                                  slope_valid_o,
     output logic signed [  HmTrackSlopeWidth-1:0] slope_o
 );
@@ -319,14 +323,13 @@ module hm_track_slope
       .q_o   (den_recip_valid)
   );
 
-  hm_delay #(
-      .Width($bits(den_user_t) + ShiftWidth),
-      .Depth(RecipLatency)
-  ) u_den_recip_user (
-      .clk_i(clk_i),
-      .d_i  ({den_norm_user, den_shift}),
-      .q_o  ({den_recip_user, den_shift_late})
-  );
+  // Hold the fit terms while the reciprocal runs. Only one frame is ever in the reciprocal.
+  always_ff @(posedge clk_i) begin
+    if (den_norm_valid) begin
+      den_recip_user <= den_norm_user;
+      den_shift_late <= den_shift;
+    end
+  end
 
   assign den_recip = recip_i;
 
@@ -463,15 +466,7 @@ module hm_track_slope
       .p_o  (weighted_cross)
   );
 
-  hm_mult #(
-      .AWidth(CenterSumWidth),
-      .BWidth(AngleSumWidth)
-  ) u_center_offset (
-      .clk_i(clk_i),
-      .a_i  (fit_center_sum_q[pass_bank_q]),
-      .b_i  (offset_sum_q),
-      .p_o  (center_offset)
-  );
+  assign center_offset = (CenterSumWidth + AngleSumWidth)'(product_i);
 
   hm_valid_delay #(
       .Width(1),
@@ -507,17 +502,15 @@ module hm_track_slope
   logic signed [HmTrackSlopeWidth-1:0] slope_q;
 
   assign fit_shift = fit_shift_q[pass_bank_q];
-  assign den_zero  = fit_shift == ShiftWidth'(DenWidth);
+  assign den_zero = fit_shift == ShiftWidth'(DenWidth);
 
-  hm_mult #(
-      .AWidth(NumWidth),
-      .BWidth(RecipWidth + 1)
-  ) u_slope (
-      .clk_i(clk_i),
-      .a_i  (num_q),
-      .b_i  ({1'b0, fit_recip_q[pass_bank_q]}),
-      .p_o  (product)
-  );
+  assign product = ProductWidth'(product_i);
+
+  // Send Sx Sd and the slope scaling to the shared multiplier, three clocks apart
+  assign mult_valid_o = pass_done_q || num_ready_q;
+  assign mult_a_o = num_ready_q ? HmTrackFactorWidth'(num_q) : HmTrackFactorWidth'(offset_sum_q);
+  assign mult_b_o = num_ready_q ? HmTrackScaleWidth'({1'b0, fit_recip_q[pass_bank_q]}) :
+      HmTrackScaleWidth'(fit_center_sum_q[pass_bank_q]);
 
   hm_valid_delay #(
       .Width(1),
