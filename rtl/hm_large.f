@@ -81,6 +81,7 @@ track/hm_track_drift.sv
 track/hm_track_offset.sv
 track/hm_track_cordic.sv
 track/hm_track_phasor.sv
+track/hm_track_recip.sv
 track/hm_track.sv
 demap/hm_demap.sv
 replay/hm_replay_pkg.sv

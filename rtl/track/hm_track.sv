@@ -320,7 +320,7 @@ module hm_track
   logic recip_user_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  hm_recip #(
+  hm_track_recip #(
       .Width(HmTrackDivisorWidth),
       .T    (logic)
   ) u_recip (

@@ -47,7 +47,7 @@ module hm_track_offset
   localparam int unsigned NormLatency = 2;
   localparam int unsigned RecipLatency = HmTrackRecipLatency;
   localparam int unsigned EstimateStart = MultLatency + NormLatency + RecipLatency;
-  localparam int unsigned PairRecipLatency = NormLatency + RecipLatency;
+  localparam int unsigned PairRecipLatency = 1 + NormLatency + RecipLatency;
 
   // Hold the context state
   logic [PeriodWidth-1:0] position_q;
@@ -227,9 +227,10 @@ module hm_track_offset
       .q_o   (span_valid)
   );
 
-  // Send the pair count with the frame and the span two clocks later
-  assign divisor_valid = take || span_valid;
-  assign divisor = span_valid ? DivisorWidth'(span) : DivisorWidth'(pair_count_next);
+  // Send the pair count one clock after the frame and the span one clock later. Requests an even
+  // number of clocks apart would meet in the multiplier of the reciprocal.
+  assign divisor_valid = take_q || span_valid;
+  assign divisor = span_valid ? DivisorWidth'(span) : DivisorWidth'(pair_count_q);
 
   hm_normalize #(
       .Width(DivisorWidth),
