@@ -75,7 +75,7 @@ First review
        while a replay is pending, and the validator's slot check guarantees
        a replay slot in every symbol period.
      - ``unit/replay`` ``exact_fill`` (store exactly full, fallback when
-       over); ``top/test_replay.py::test_r4_full_store_then_geometry``
+       over); ``top/test_block_replay.py::test_r4_full_store_then_geometry``
        (that sequence), ``test_store_exact_fill``, ``test_store_one_over``
        and ``test_live_burst_during_replay``. They fail until the replay
        frames and the hm_top wiring of hm_replay are built
@@ -88,7 +88,7 @@ First review
        symbol buffer, so output backpressure reaches the input ring.
      - ``unit/eq`` ``hold_off`` (credits under output hold-off);
        ``top/test_top.py::test_output_backpressure``;
-       ``top/test_replay.py::test_r5_replay_backpressure`` (one antenna,
+       ``top/test_block_replay.py::test_r5_replay_backpressure`` (one antenna,
        N = 128, S = 100, output hold-off), which fails until the replay
        frames and the hm_top wiring of hm_replay are built
    * - R6
@@ -228,7 +228,7 @@ Second review
      - serious
      - While an accepted set waits for a replay to drain, new bursts run in
        successive mode with the fallback flag.
-     - ``top/test_replay.py::test_s5_commit_under_block_traffic``
+     - ``top/test_block_replay.py::test_s5_commit_under_block_traffic``
        (N = 128, CP = 32, two antennas, S = 20, bursts 1,000 clocks apart,
        a commit to N = 256), which fails until the replay frames and the
        hm_top wiring of hm_replay are built

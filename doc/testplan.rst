@@ -436,7 +436,7 @@ Replay tests
 ------------
 
 These tests are in ``dv/tests/top/replay_tests.py``, run by the pytest nodes
-of the same name in ``dv/tests/top/test_replay.py`` on the large build. The
+of the same name in ``dv/tests/top/test_block_replay.py`` on the large build. The
 model follows a stored burst through its live pass, takes the word that its
 last live frame left hm_nco with, and replays the frames at their live
 positions with that word, phase 0 at CES1, a fresh channel estimate and the
