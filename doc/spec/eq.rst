@@ -258,6 +258,13 @@ burst that holds bank b has passed the input of the combiner, or has been
 discarded. After a cut the last frame is the last valid one. The release is
 immediate when that frame has already passed or none is valid.
 
+The release after a last frame comes exactly 2 clocks after the frame's
+last beat at the input ports, when that beat reaches the combiner. The
+estimate of the frame's last bin is read in the clock of its first beat and
+returns 2 clocks later, so with one antenna per bin the read would still be
+in flight at an earlier release, and hm_chest may then free the bank
+before the word is taken.
+
 Latency
 -------
 

@@ -64,6 +64,7 @@ module hm_eq_intake
 
   localparam int unsigned AntWidth = hm_clog2(NumAnt);
   localparam int unsigned DeltaWidth = HmExpWidth + 1;
+  localparam int unsigned ChestLatency = HmChestReadLatency;
   localparam int unsigned ChanGainLog2 = HmBinDataWidth - HmChanWidth;
 
   typedef struct packed {
@@ -125,7 +126,12 @@ module hm_eq_intake
   logic [NumBanks-1:0][HmSymIdxWidth-1:0] last_done_q;
   logic frame_end;
   logic frame_final;
+  logic [NumBanks-1:0] frame_release;
+  logic [NumBanks-1:0] cut_release;
   logic [NumBanks-1:0] release_now;
+  logic [NumBanks-1:0] late_release;
+  logic [ChestLatency-1:0][NumBanks-1:0] late_q;
+  logic [ChestLatency-1:0][NumBanks-1:0][HmBurstIdWidth-1:0] late_burst_q;
 
   // Register the input beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -274,16 +280,35 @@ module hm_eq_intake
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      release_now[b] = 1'b0;
-      if (frame_end && ctx.bank == 1'(b) && frame_final) begin
-        release_now[b] = 1'b1;
-      end
-      if (cut_valid_i && bank_burst_i[b] == cut_i.burst_id &&
+      frame_release[b] = frame_end && ctx.bank == 1'(b) && frame_final;
+      cut_release[b] = cut_valid_i && bank_burst_i[b] == cut_i.burst_id &&
           (cut_i.none_valid || (any_done_q[b] && last_done_q[b] >= cut_i.last_valid)) &&
-          !(in_frame_q && ctx.data && ctx.bank == 1'(b) && ctx.symbol <= cut_i.last_valid)) begin
-        release_now[b] = 1'b1;
+          !(in_frame_q && ctx.data && ctx.bank == 1'(b) && ctx.symbol <= cut_i.last_valid);
+      release_now[b] = (frame_release[b] || cut_release[b]) && bank_valid_i[b] && !released_q[b];
+    end
+  end
+
+  // Hold the release after a last frame until its last estimate read has returned
+  // The read of the frame's last bin leaves in the same clock as its last beat, and
+  // hm_chest may free the bank before the read word is taken.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q <= '0;
+      late_burst_q <= '0;
+    end else begin
+      late_q[0] <= release_now & ~cut_release;
+      late_burst_q[0] <= bank_burst_i;
+      for (int unsigned d = 1; d < ChestLatency; d++) begin
+        late_q[d] <= late_q[d-1];
+        late_burst_q[d] <= late_burst_q[d-1];
       end
-      release_now[b] = release_now[b] && bank_valid_i[b] && !released_q[b];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      late_release[b] = late_q[ChestLatency-1][b] && bank_valid_i[b] &&
+          bank_burst_i[b] == late_burst_q[ChestLatency-1][b];
     end
   end
 
@@ -310,7 +335,7 @@ module hm_eq_intake
     end
   end
 
-  assign bank_release_o = release_now;
+  assign bank_release_o = (release_now & cut_release) | late_release;
 
 `ifndef SYNTHESIS
   // Waived because disable iff and reset checks sample rst_ni at the clock

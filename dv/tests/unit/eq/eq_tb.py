@@ -64,6 +64,7 @@ class Bench:
         self.cut_cycle = None
         self.truncated = []
         self.credit_times = []
+        self.late_reads = 0
 
     async def start(self):
         dut = self.dut
@@ -97,15 +98,26 @@ class Bench:
         dut.noise_var_i.value = ref.pack([(v, 16) for v in reversed(noise)])
 
     async def chest(self):
+        # A read whose word has not returned when its bank is released returns zeros
         pipe = deque([None, None])
         dut = self.dut
         while True:
             await FallingEdge(dut.clk_i)
-            request = int(dut.ch_rd_bin_o.value) if dut.ch_rd_valid_o.value else None
+            request = [int(dut.ch_rd_bin_o.value), int(dut.ch_rd_bank_o.value)] if dut.ch_rd_valid_o.value else None
             pipe.append(request)
             ready = pipe.popleft()
+            released = int(dut.bank_release_o.value)
+            for item in pipe:
+                if item is not None and released >> item[1] & 1:
+                    item.append("released")
+                    self.late_reads += 1
             if ready is not None and self.chan:
-                words = [(ref.pack([(int(self.chan[a][ready].real), 16), (int(self.chan[a][ready].imag), 16)]), 32)
+                if len(ready) > 2:
+                    dut.ch_rd_data_i.value = 0
+                    continue
+                bin_index = ready[0]
+                words = [(ref.pack([(int(self.chan[a][bin_index].real), 16),
+                                    (int(self.chan[a][bin_index].imag), 16)]), 32)
                          for a in reversed(range(ANTENNAS))]
                 dut.ch_rd_data_i.value = ref.pack(words)
 
@@ -564,6 +576,35 @@ async def open_burst_limit_aborts(dut):
             break
     check_records(bench, frames, masks, cpes, slopes, exps, symbols)
     dut._log.info("a later burst of %d symbols passed the table of finished cuts untouched", symbols)
+
+
+@cocotb.test()
+async def single_antenna_release(dut):
+    """One antenna per bin: the bank is released only after the last bin's estimate has been read."""
+    rng = random.Random(31)
+    bench = Bench(dut, rng)
+    await bench.start()
+    bench.set_bank(1, make_channel(rng, bench.n, [9000] * ANTENNAS), [(12 << 11) | 900] * ANTENNAS)
+    await Timer(1000, unit="ns")
+    symbols = 3
+    masks = [0x1] * symbols
+    cpes = [(16384, 0)] * symbols
+    slopes = [0] * symbols
+    exps = [(1, 1, 1, 1)] * symbols
+    frames = []
+    for s in range(symbols):
+        frames.append(random_frame(rng, bench.n))
+        bench.corr_plan[s] = (cpes[s], slopes[s], 30 + s)
+    for s in range(symbols):
+        desc = desc_word(1, s, last=int(s == symbols - 1), ant_use=0x1, exponents=exps[s])
+        await bench.send_frame(desc, frames[s], [0])
+    for _ in range(4000):
+        await FallingEdge(dut.clk_i)
+        if len(bench.records) == symbols and bench.credits == 3:
+            break
+    assert bench.late_reads == 0, f"{bench.late_reads} estimate reads were still in flight at the bank release"
+    check_records(bench, frames, masks, cpes, slopes, exps, symbols)
+    dut._log.info("%d one-antenna records bit-exact, the last bin's estimate read before the release", symbols)
 
 
 @cocotb.test()
