@@ -96,6 +96,17 @@ a set with another geometry. While such a set waits, every new block-mode
 burst is therefore admitted in successive mode with the fallback flag set,
 so that no further replay becomes pending.
 
+This bounds the wait of such a set. Only bursts stored before the commit
+are replayed, each with its 2 + S frames, and the REPLAY_SLOT rule leaves a
+replay slot in every symbol period of the live traffic. Each replay
+therefore ends at most (2 + S)(N + CP) R clocks after its own live pass or
+after the replay before it, whichever is later, with N, CP, R and S of the
+stored burst's set. The set is applied at the first idle front end after
+the last of these replays, that is within one more burst and its gap, or
+earlier when a replay is aborted by its timeout. The bound has not yet been
+measured with replay traffic, because hm_top does not connect hm_replay in
+this version.
+
 ``active_slot_o`` takes the new value on the next clock edge. In the same
 edge ``det_restart_o`` pulses for one clock if the new set differs from the
 old one in fft_log2, sample_period, ant_mask, det_threshold or det_plateau.
