@@ -288,7 +288,7 @@ module hm_ctrl
     increments[HmCntReplayTimeouts] = HmIncrementWidth'(cut_valid_o && cut_o.replay);
   end
 
-  // Window power of each antenna, zero past the build's antennas
+  // Read zero power past the build's antennas
   always_comb begin
     power_words = '0;
     for (int a = 0; a < NumAntennas; a++) begin
