@@ -266,7 +266,13 @@ from the two-port array, and the pass reads CES1 there while it writes the
 estimate through the other port. In the large build that is 16 arrays of
 2048 x 32 bits, 1 Mbit in all, each placed as two IHP 1024x32 macros
 (two-port or single-port). The small build uses 8 arrays of 512 x 32 bits,
-each one 512x32 macro.
+each one 512x32 macro. The macros take about 6.5 mm\ :sup:`2` of the
+unit's 9 mm\ :sup:`2` in the large build. A two-port 1024x32 macro is
+almost twice the size of the single-port one, and only the pass needs both
+ports of the estimate array. A single-port estimate array with two bins per
+word, read and written in alternate clocks during the pass, would save
+about 2 mm\ :sup:`2`, but it needs a write mask for CES1 and a pair buffer
+in the pass and was not built.
 
 Every read word of these arrays is registered before any arithmetic or
 output port sees it, because the macros' read words arrive late in the
