@@ -284,6 +284,18 @@ The threshold is compared in the same Q0.16 format, so a threshold of
 ``round(Lambda_min * 65536)`` locks at Lambda >= Lambda_min. A noise-free
 block gives 65535. The threshold is read when the result is formed.
 
+The reset value of ``ACQ_LOCK`` (0x4000, Lambda_min = 0.25) is chosen for
+target 1, which is in AWGN. A dispersive channel lowers the peak, because
+every echo of the training block is offset from the symmetry centre and
+adds energy to G_b without adding to P_b. In a channel whose strongest path
+carries a share rho of the received energy, a noise-free block gives about
+rho^2. The testbench's four-tap channel (gains 0, -5, -9 and -12 dB, drawn
+per antenna) has rho of about 0.66 on average but far less on some draws,
+so you should program ``ACQ_LOCK`` to 0x2000 (Lambda_min = 0.125) or lower
+for it. That value was derived from this estimate and the peaks reported for
+the channel (10,758 and 18,348 at 30 dB), not measured over a population of
+bursts.
+
 Timing
 ~~~~~~
 
