@@ -24,11 +24,8 @@ setattr -set init 2'b11 hm_fine/w:state_q
 gold-nomatch state_q
 gate-nomatch state_q
 
-[strategy sat]
-use sat
-depth 5
-
-# Use PDR where induction alone is inconclusive
+# Prove with PDR from the init values. A bounded induction does not start
+# from them and can pass a reset value that is observable.
 [strategy pdr]
 use sby
 engine abc pdr
