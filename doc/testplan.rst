@@ -319,6 +319,11 @@ target 3, N = 512                              test_target3_evm[9]          ``ma
 target 3, N = 512, loop open                   test_target3_evm[9]          ``make test``       RTL -23.71 dB, float64 -26.21 dB, difference +2.50 dB      main
 target 3, N = 128                              test_target3_evm[7]          ``make test-full``  RTL -23.39 dB, float64 -23.34 dB, difference -0.05 dB      loop
                                                                                                 (one of two bursts, the other missed lock)
+target 3, N = 512, two bursts                  test_target3_evm[9]          ``make test-full``  RTL -27.60 dB, float64 -27.58 dB, difference -0.02 dB      loop
+target 3, N = 2048, two bursts                 test_target3_evm[11]         ``make test-full``  RTL -27.41 dB, float64 -27.51 dB, difference +0.10 dB;     loop
+                                                                                                120 records bit-exact, 30 updates
+records at N = 1024 and 2048 (large) and       test_fullcount_fft_size      ``make test-full``  4 of 4 bit-exact (N = 1024, CP = 64; N = 2048, CP = 512;   loop
+128 and 512 (small), closed loop                                                                small N = 128, CP = 8; small N = 512, CP = 128)
 R8, header SNR against ideal MRC               test_combined_snr            ``make test``       36.44 dB against 36.12 dB, +0.32 dB                        loop
 R9, updates and convergence                    test_update_period           ``make test``       30 updates for 30 periods, each equal to the model's;      loop
                                                                                                 within 10% of the drift after 3 periods (float64 3);
