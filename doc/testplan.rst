@@ -250,7 +250,11 @@ share the top-level Verilator build and run in parallel on their own
 workers. Nodes named ``test_fullcount_*`` and the N = 128 and 2048
 cases of target 3 are skipped in ``make test`` and run in ``make
 test-full``. ``dv/tests/top/test_tracking_model.py`` holds the plain-pytest
-self-tests of the tracking models.
+self-tests of the tracking models and of the monitors: the landing rule,
+the pair estimate and slope against their bounds, the closed loop and the
+target 3 EVM of the bit-exact model against float64, a phase step and a
+wrong word that the derotator monitor must flag, and late or missing
+updates that the update check must flag.
 
 Every test runs two monitors of ``dv/tb/hm_monitors.py`` on the unit
 boundaries inside ``hm_top``. The derotator monitor keeps its own copy of

@@ -101,3 +101,65 @@ def test_target3_model_against_float(seed):
     floating = evm_db([s.points for s in ideal.symbols], sent)
     print(f"bit-exact model EVM {fixed:.2f} dB, float64 {floating:.2f} dB")
     assert abs(fixed - floating) <= 0.3
+
+
+def monitor_without_design():
+    """A derotator monitor with no simulator behind it, for feeding frames by hand."""
+    import logging
+
+    from hm_monitors import DerotatorMonitor, PhaseContext
+
+    monitor = object.__new__(DerotatorMonitor)
+    monitor.log = logging.getLogger("test")
+    monitor.contexts = [PhaseContext(), PhaseContext()]
+    monitor.errors, monitor.frames, monitor.updates, monitor.words = [], [], [], {}
+    monitor.frames_checked = monitor.ignored_updates = 0
+    return monitor
+
+
+def feed_frame(monitor, desc, start_error=0, word_error=0):
+    """Pass one two-antenna frame of 128 vectors through the monitor, derotated as hm_nco would with the given errors."""
+    from hm_monitors import FRAME_BEAT_FIELDS
+
+    frame = monitor.open_frame(desc)
+    rng = np.random.default_rng(desc["symbol"] + 10 * desc["kind"])
+    re, im = rng.integers(-2000, 2000, 256), rng.integers(-2000, 2000, 256)
+    out_re, out_im = nco.derotate(re, im, 2, (frame.start + start_error) & nco.PHASE_MASK, (frame.freq + word_error) & nco.PHASE_MASK)
+    for i in range(256):
+        beat = dict(zip([f[0] for f in FRAME_BEAT_FIELDS], (int(i == 0), int(i == 255), i % 2, int(re[i]), int(im[i]))))
+        frame.take_input(beat, monitor.EDGE_VECTORS)
+        frame.take_output({"re": int(out_re[i]), "im": int(out_im[i]), "antenna": i % 2, "last": int(i == 255)}, monitor.EDGE_VECTORS)
+    frame.out_desc = dict(desc, freq=nco.signed_word((frame.freq + word_error) & nco.PHASE_MASK))
+    monitor.check_frame(frame)
+
+
+def data_desc(kind, symbol, first_time, freq=1234567):
+    return {"replay": 0, "burst_id": 3, "kind": kind, "symbol": symbol, "first_time": first_time, "freq": freq, "ant_use": 3}
+
+
+def test_derotator_monitor_catches_a_phase_step():
+    """The monitor passes a continuous phase across an update and flags a restart at 0 or a wrong word."""
+    monitor = monitor_without_design()
+    feed_frame(monitor, data_desc(0, 0, 1000))
+    monitor.contexts[0].update({"replay": 0, "burst_id": 3, "symbol": 1, "delta": 777})
+    feed_frame(monitor, data_desc(2, 0, 1200))
+    feed_frame(monitor, data_desc(2, 1, 1400))
+    assert monitor.errors == [], monitor.errors
+    assert monitor.words[(0, 3, 2, 1)][0] == 1234567 + 777
+    feed_frame(monitor, data_desc(2, 2, 1600), start_error=1 << 24)
+    assert len(monitor.errors) == 1
+    feed_frame(monitor, data_desc(2, 3, 1800), word_error=5)
+    assert len(monitor.errors) >= 2
+
+
+def test_update_period_check():
+    """One update per period with symbol d + 3, in the clock of the correction of d."""
+    from hm_monitors import check_update_periods
+
+    corrections = [(100 * d, {"burst_id": 0, "replay": 0, "symbol": d}) for d in range(10)]
+    good = [(100 * d, {"burst_id": 0, "replay": 0, "symbol": d + 3}) for d in (1, 3, 5, 7, 9)]
+    assert check_update_periods(good, corrections, 0, 2, 10) == []
+    late = [(clock + 1, u) for clock, u in good]
+    assert check_update_periods(late, corrections, 0, 2, 10)
+    missing = good[:2] + good[3:]
+    assert check_update_periods(missing, corrections, 0, 2, 10)
