@@ -147,6 +147,12 @@ test_ingress_release_latency                after a burst the DC update resumes 
                                             sample of its last useful vector
 test_receiver_end_to_end                    two bursts give exactly their records in order, and
                                             decode without error when the DC update is held off
+test_store_fit_exact_and_over               (``test_replay_model.py``) exact fill stored, 128 samples over
+                                            and successive mode not stored
+test_store_entry_limit_and_release          four held entries leave no free store, a release opens it
+test_replay_final_word_at_live_positions    every replayed frame at its live first_time with the word of
+                                            live frame L, phase 0 at CES1
+test_replay_against_fallback                fallback flag in successive mode, replay decodes with no error
 ==========================================  ==================================================================
 
 On the first configuration (N = 512, four antennas) the float receiver
@@ -430,9 +436,107 @@ test_interrupt_causes                  all ten interrupt causes raised, with ``i
 test_agc_loop                          the gain code after noise at five levels that reach every row
                                        of the AGC table, with STEP 1, 2, 4 and 3, against the model
                                        with each change limited to STEP
+test_partial_mask_bit_exact            one burst each on antenna 2 alone (N = 512, 256-QAM), antenna 0
+                                       alone at R = 5 (N = 128, 16-QAM) and antennas 0, 1 and 3
+                                       (N = 256, 64-QAM), every LLR against the bit-exact model
 =====================================  ===============================================================  ======
 
-The replay timeout is not tested, because replay is not built.
+Replay tests
+------------
+
+These tests are in ``dv/tests/top/replay_tests.py``, run by the pytest nodes
+of the same name in ``dv/tests/top/test_replay.py`` on the large build. The
+model follows a stored burst through its live pass, takes the word that its
+last live frame left hm_nco with, and replays the frames at their live
+positions with that word, phase 0 at CES1, a fresh channel estimate and the
+slope tracking of the replay context. A block-mode burst is stored when
+(2 + S) N n_act fits the store that the model holds free at its admission.
+The model cannot follow the free FFT slots that a replay finds, so it takes
+a held entry as released one frame per symbol period after its live pass.
+Where that matters the tests keep the bursts far enough apart, or read the
+outcome from the records and check it against the rule. Where hm_top
+contains an hm_replay instance, the tests find it by its ports and note the
+clocks of its takes, aborts and the fall of ``replay_pending_o``.
+
+Every legal burst needs a multiple of 128 samples of store, and the
+validator rejects a set that needs more than the whole store, so the
+one-sample-over case at the top level is a burst that needs 128 samples
+more than the store left free by a held entry. The unit test covers the
+single sample.
+
+======================================  ==================================================================  ======
+test                                    what it checks                                                      review
+======================================  ==================================================================  ======
+test_store_exact_fill                   N = 128, CP = 16, two antennas: burst A (S = 30) stored, then
+                                        burst B (S = 30) of the same geometry that needs exactly the free
+                                        store; both replayed, every record bit-exact with fallback 0, 64
+                                        replay frames taken
+test_store_one_over                     the same with B at S = 31, 128 samples over: B in successive mode,
+                                        fallback in every header, LB_RESULT.FALLBACK and the FALLBACK
+                                        interrupt, records bit-exact
+test_r4_full_store_then_geometry        N = 512, two antennas, S = 14 fills the store, then a commit to     R4
+                                        four-antenna 128-point successive traffic: the commit waits
+                                        (COMMIT_WAITING), applies only after ``replay_pending_o`` falls,
+                                        A's 14 records leave once and bit-exact, two 128-point bursts
+                                        follow
+test_r5_replay_backpressure             N = 128, one antenna, S = 100 under output hold-off (5,000 clocks   R5
+                                        on, 3,000 off): every LLR bit-exact, records in order, none lost
+                                        (random, bursty and no backpressure in the full run)
+test_s5_commit_under_block_traffic      N = 128, CP = 32, two antennas, R = 4, S = 20, bursts 1,000 clocks  S5
+                                        apart (6 bursts, 16 in the full run), a commit to N = 256 in the
+                                        third burst: no burst that starts after the commit is stored,
+                                        every symbol once with no bit error, and the set applies within
+                                        the bound below
+test_live_burst_during_replay           N = 256, CP = 64, two antennas: block burst A, then a successive    R4
+                                        burst B of the same geometry that arrives during A's replay; B
+                                        meets 2(N + CP)R + 600, both bursts bit-exact
+test_replay_timeout                     REPLAY_TIMEOUT = 1,500, output held from A's last sample: one
+                                        abort record after the last data frame taken, LB_RESULT cause 5,
+                                        CNT_REPLAY_TIMEOUTS, CNT_ABORTS, CNT_DROPPED_SYMBOLS, BURST_ABORT
+                                        and ``irq``, and the abort in the clock after the timeout count
+                                        from the last take's frame
+test_target3_block                      target 3 in block mode at N = 128, CP = 32, two antennas (the
+                                        store fit allows at most N n_act = 256 for S = 60): EVM of the
+                                        replayed records within 0.5 dB of the float64 model
+======================================  ==================================================================  ======
+
+The activation bound of test_s5 is derived from the rules, because the
+specification gives none. Every burst stored before the commit needs its
+2 + S replay frames, at least one per symbol period, after its live pass or
+after the replay before it. The front end is then idle within one burst and
+its gap. The bound is the end of those replays, plus one burst length and
+gap, plus 600 clocks, counted from the commit.
+
+The float64 model of test_target3_block runs the successive float receiver
+over the live pass, takes its word at the last data symbol, and runs it
+again with the loop off and that word, which is what block processing does.
+
+Reconfiguration results
+~~~~~~~~~~~~~~~~~~~~~~~
+
+All figures are from the large build. The target-4 row marked full is the
+sum of the three ``HM_FULL=1`` runs (seeds 41, 42 and 43) of ``make
+test-full``, and every other row is from ``make test``.
+
+=====================================  ==========================================================
+measurement                            result
+=====================================  ==========================================================
+target 4, full                         300 bursts, 896 records, 0 symbols lost, 0 duplicated;
+                                       closest latency 1,693 clocks against a bound of 1,712;
+                                       one-antenna bursts show more bit errors than the model
+target 4, fast run                     8 bursts, 21 records, 0 symbols lost or duplicated, worst
+                                       latency 1,076 clocks against a bound of 1,776
+R2 at the minimum gap (6,328 clocks)   new CES1 900 clocks after its training (deadline 886),
+                                       symbol latencies 1,905 down to 1,681 against 1,688
+R2 at a gap of 2,224 clocks            24 records correct and exactly once, worst latency 6,005
+R3, cut 4 vectors after symbol 1       abort record names symbol 1, new CES1 14,897 clocks after
+                                       its training (deadline 7,126), worst latency 25,768
+                                       against 18,008
+stall timeout 40 and 200 clocks        ANT_STALLED 44 and 206 clocks after the antenna stopped
+burst timeout 3,000 clocks             cut with cause 4 after 3,008 clocks; an input stop inside
+                                       a frame is cut as an overflow after 708 clocks
+interrupt causes                       10 of 10 raised, masked and cleared
+=====================================  ==========================================================
 
 Top-level results
 -----------------
@@ -553,9 +657,12 @@ Known failing tests
 These reconfiguration tests fail and are marked as expected failures that
 do not fail CI. Each one has a case with its owner.
 
-* test_r2_minimum_gap: after a 2048-point frame the 128-point burst's CES1
-  is requested about two frame drains later, so all its symbols miss the
-  bound at the stated minimum gap (about 9,100 clocks against 1,688).
+* test_r2_minimum_gap: at the stated minimum gap the 128-point burst's CES1
+  is served 14 clocks after its deadline and its first seven symbols miss
+  the bound of 1,688 clocks by up to 217 clocks.
+* test_partial_mask_bit_exact (one-antenna sets) and the full target-4 runs:
+  in a one-antenna burst one subcarrier of data symbol 2 leaves with zero
+  LLRs where the model gives up to 31.
 * test_r3_preempt_after_boundary: the CES1 of the burst that cuts in is
   requested 14,897 clocks after its last training sample (deadline 7,126),
   and its symbols miss the bound. The abort record is right.
@@ -566,6 +673,14 @@ do not fail CI. Each one has a case with its owner.
 * test_pilot_span_ramp (R10): the tracked slope costs 0.65 dB of band-edge
   EVM against the review's 0.2 dB, and the float64 model of the same slope
   filter loses as much, so the case asks for a change of the algorithm.
+
+* test_store_exact_fill, test_store_one_over, test_r4_full_store_then_geometry,
+  test_r5_replay_backpressure, test_live_burst_during_replay,
+  test_replay_timeout and test_target3_block: hm_top has no hm_replay
+  instance and the frame scheduler issues no replay frames, so every
+  block-mode burst runs in successive mode with the fallback flag. Their
+  first failure is the fallback flag, or the model's replay SNR, in the
+  header of burst 0.
 
 Apart from these, no top-level test is expected to fail. Seed 12 of test_random_initial_state
 failed until the assertions that check ports in reset waited for the third
@@ -607,10 +722,9 @@ The following are not run, and the reason is given for each.
 * The preemption of R3 runs at one phase of the symbol at N = 2048 and at
   random phases in the target-4 run, and R2 runs at two gaps from N = 2048 to
   N = 128 only. The 2048 to 512 case and a sweep of gaps are not run.
-* Replay store exactly full and one sample over (R4, R5 replay part, S5)
-  run only in the replay unit test (``unit/replay`` ``exact_fill``). At the
-  top level they need the frame scheduler's replay frames, hm_ctrl's fit
-  rule and the hm_top wiring of hm_replay, which are not built.
+* The replay tests run against the specification, but the frame
+  scheduler's replay frames and the hm_top wiring of hm_replay are not
+  built, so they are listed under Known failing tests.
 * The AGC loop runs open: the channel model applies a fixed gain and does
   not follow ``agc_gain``.
 
