@@ -69,7 +69,17 @@ async def bench(dut, seed, records=False, ports=False, watchdog_cycles=200_000):
     if os.environ.get("HM_MONITORS", "1") == "1":
         cocotb.start_soon(tb.nco.run())
         cocotb.start_soon(tb.taps.run())
+    cocotb.start_soon(report_progress(tb))
     return tb
+
+
+async def report_progress(tb, every=500_000):
+    """Log the records received so far, because the long runs take many minutes."""
+    clocks = 0
+    while True:
+        await ClockCycles(tb.dut.clk, every)
+        clocks += every
+        tb.log.info("clock %d: %d records received", clocks, len(tb.decoder.records))
 
 
 async def configure(tb, cfg):
