@@ -315,7 +315,8 @@ Results
 Each figure comes from one run on a fixed seed. "main" is the design before
 the residual-offset loop (commit 82c0545), and "loop" is the design with the
 pilot tracker's loop, slope and window shift and the derotator's landing
-rule (commits a099681 to d3c24e3).
+rule (commits a099681 to d3c24e3, and again after merging main at 21c17f8 for
+the N = 512 target 3, R8, R9, R10 and scaled S3 rows).
 
 =============================================  ===========================  ==================  ========================================================  ======
 figure                                         test                         make target         result                                                    design
