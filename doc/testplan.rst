@@ -381,7 +381,9 @@ test_timeouts                          ANT_STALLED rising the programmed stall t
                                        with cause 3
 test_interrupt_causes                  all ten interrupt causes raised, with ``irq`` low while its
                                        enable is clear, high when set, low with every other enable,
-                                       and low after W1C; every counter after its events, and CLEAR
+                                       and low after W1C; every counter after its events, and CLEAR;
+                                       latency is logged but not checked, because target 4 and R2
+                                       check it
 test_agc_loop                          the gain code after noise at five levels that reach every row
                                        of the AGC table, with STEP 1, 2, 4 and 3, against the model
                                        with each change limited to STEP
@@ -397,21 +399,24 @@ Reconfiguration results
 
 All figures are from the large build. The target-4 row marked full is the
 sum of the three ``HM_FULL=1`` runs (seeds 41, 42 and 43) of ``make
-test-full``, and every other row is from ``make test``.
+test-full``, which took 30 to 33 minutes each on a loaded machine, and every
+other row is from ``make test``.
 
 =====================================  ==========================================================
 measurement                            result
 =====================================  ==========================================================
-target 4, full                         300 bursts, 896 records, 0 symbols lost, 0 duplicated;
-                                       closest latency 1,693 clocks against a bound of 1,712;
-                                       one-antenna bursts show more bit errors than the model
+target 4, full                         300 bursts, 896 records, 0 symbols lost, 0 duplicated,
+                                       no mixed set; one symbol over the latency bound (1,736
+                                       clocks against 1,712, N = 128, CP = 11, full load, data
+                                       symbol 0), the next closest 1,623 against 1,776; 1,605 of
+                                       966,892 bits wrong, each burst within its model count
 target 4, fast run                     8 bursts, 21 records, 0 symbols lost or duplicated, worst
-                                       latency 1,076 clocks against a bound of 1,776
+                                       latency 1,119 clocks against a bound of 1,776
 R2 at the minimum gap (6,328 clocks)   new CES1 900 clocks after its training (deadline 886),
-                                       symbol latencies 1,905 down to 1,681 against 1,688
-R2 at a gap of 2,224 clocks            24 records correct and exactly once, worst latency 6,005
+                                       symbol latencies 1,948 down to 1,724 against 1,688
+R2 at a gap of 2,224 clocks            24 records correct and exactly once, worst latency 6,048
 R3, cut 4 vectors after symbol 1       abort record names symbol 1, new CES1 14,897 clocks after
-                                       its training (deadline 7,126), worst latency 25,768
+                                       its training (deadline 7,126), worst latency 25,811
                                        against 18,008
 stall timeout 40 and 200 clocks        ANT_STALLED 44 and 206 clocks after the antenna stopped
 burst timeout 3,000 clocks             cut with cause 4 after 3,008 clocks; an input stop inside
@@ -539,18 +544,15 @@ These reconfiguration tests fail and are marked as expected failures that
 do not fail CI. Each one has a case with its owner.
 
 * test_r2_minimum_gap: at the stated minimum gap the 128-point burst's CES1
-  is served 14 clocks after its deadline and its first seven symbols miss
-  the bound of 1,688 clocks by up to 217 clocks.
-* test_partial_mask_bit_exact (one-antenna sets) and the full target-4 runs:
-  in a one-antenna burst one subcarrier of data symbol 2 leaves with zero
-  LLRs where the model gives up to 31.
+  is served 14 clocks after its deadline and all its symbols miss the bound
+  of 1,688 clocks, the first by 260 clocks.
+* test_target4_reconfiguration, full count: one full-load burst at N = 128
+  and CP = 11 leaves its first data symbol 24 clocks over the bound.
 * test_r3_preempt_after_boundary: the CES1 of the burst that cuts in is
   requested 14,897 clocks after its last training sample (deadline 7,126),
   and its symbols miss the bound. The abort record is right.
-* test_antenna_drop: LB_RESULT.ANT_DROP stays 0 for an antenna that stalls
-  before the burst, and a clip drop in data symbol 1 flags the records of
+* test_antenna_drop: a clip drop in data symbol 1 flags the records of
   symbols 0 and 1, whose frames were requested before it.
-* test_agc_loop: the STEP field does not limit the gain-code change yet.
 
 Apart from these, no top-level test is expected to fail. Seed 12 of test_random_initial_state
 failed until the assertions that check ports in reset waited for the third

@@ -26,19 +26,19 @@ def run_reconfig(testcase, seed=1, extra_env=None):
     )
 
 
-SINGLE_ANTENNA = "one-antenna bursts leave a subcarrier of data symbol 2 with zero LLRs, so they show more bit errors than the model"
+N128_LATENCY = "the first data symbol of a full-load burst at N = 128 and a short prefix can miss the latency bound (1,736 clocks against 1,712 in part 1)"
 
 
 @pytest.mark.parametrize(
     "part",
-    [pytest.param(p, marks=pytest.mark.xfail(strict=False, reason=SINGLE_ANTENNA)) for p in (0, 1, 2)]
+    [pytest.param(p, marks=pytest.mark.xfail(strict=False, reason=N128_LATENCY)) for p in (0, 1, 2)]
     if os.environ.get("HM_FULL") == "1" else [0],
 )
 def test_target4_reconfiguration(part):
     run_reconfig("target4_reconfiguration", seed=1 + part, extra_env={"HM_TARGET4_PART": str(part)})
 
 
-@pytest.mark.xfail(strict=False, reason="at the stated minimum gap the 128-point burst's first seven symbols miss the latency bound by up to 217 clocks")
+@pytest.mark.xfail(strict=False, reason="at the stated minimum gap every symbol of the 128-point burst misses the latency bound, the first by 260 clocks")
 def test_r2_minimum_gap():
     run_reconfig("r2_minimum_gap")
 
@@ -52,7 +52,7 @@ def test_r3_preempt_after_boundary():
     run_reconfig("r3_preempt_after_boundary")
 
 
-@pytest.mark.xfail(strict=False, reason="LB_RESULT.ANT_DROP stays 0 for an antenna stalled before the burst, and a clip drop flags records whose frames were requested before it")
+@pytest.mark.xfail(strict=False, reason="a clip drop flags the records of earlier symbols, whose frames were requested before it")
 @pytest.mark.parametrize("antenna", [0, 1, 2, 3])
 def test_antenna_drop(antenna):
     run_reconfig("antenna_drop", extra_env={"HM_DROP_ANTENNAS": str(antenna)})
@@ -70,15 +70,10 @@ def test_corner_cases():
     run_reconfig("corner_cases")
 
 
-@pytest.mark.xfail(strict=False, reason="the AGC STEP field is not yet wired into the AGC loop, so every change is the table's full step")
 def test_agc_loop():
     run_reconfig("agc_loop")
 
 
-@pytest.mark.parametrize(
-    "number",
-    [pytest.param(0, marks=pytest.mark.xfail(strict=False, reason=SINGLE_ANTENNA)),
-     pytest.param(1, marks=pytest.mark.xfail(strict=False, reason=SINGLE_ANTENNA)), 2],
-)
+@pytest.mark.parametrize("number", [0, 1, 2])
 def test_partial_mask_bit_exact(number):
     run_reconfig("partial_mask_bit_exact", extra_env={"HM_MASK_SET": str(number)})
