@@ -33,8 +33,12 @@ First review
        time index of each frame, and the FFT drains each frame without
        waiting for the next.
      - ``top/test_latency.py`` measures every data symbol against the bound
-       at full load, but only at N = 512 and CP = 64. The 2048-point run is
-       not yet done
+       at full load at N = 512 and CP = 64.
+       ``top/test_tracking.py::test_fullcount_latency_2048`` does it at
+       N = 2048, CP = 128, W = 16 and S = 30 in ``make test-full``: the
+       first data symbol after acquisition is the worst at 17,255 clocks
+       against 18,008, and the backlog shrinks by 512 clocks a symbol to
+       10,029
    * - R2
      - Back-to-back bursts from N = 2048 to N = 128 at full load. The old
        burst's last frame holds the FFT output for 8,192 clocks and about 200
@@ -71,8 +75,10 @@ First review
        while a replay is pending, and the validator's slot check guarantees
        a replay slot in every symbol period.
      - ``unit/replay`` ``exact_fill`` (store exactly full, fallback when
-       over). The top-level sequence is not run: the scheduler's replay
-       frames and hm_ctrl's fit and activation rule are not built
+       over); ``top/test_replay.py::test_r4_full_store_then_geometry``
+       (that sequence), ``test_store_exact_fill``, ``test_store_one_over``
+       and ``test_live_burst_during_replay``. They fail until the replay
+       frames and the hm_top wiring of hm_replay are built
    * - R5
      - Replay at one antenna and N = 128. Replay frames overtake the
        natural-order readout of the symbol buffer and LLRs are silently
@@ -81,8 +87,10 @@ First review
      - Every frame, live or replay, starts only with a credit from hm_eq's
        symbol buffer, so output backpressure reaches the input ring.
      - ``unit/eq`` ``hold_off`` (credits under output hold-off);
-       ``top/test_top.py::test_output_backpressure``. The replay part is not
-       built
+       ``top/test_top.py::test_output_backpressure``;
+       ``top/test_replay.py::test_r5_replay_backpressure`` (one antenna,
+       N = 128, S = 100, output hold-off), which fails until the replay
+       frames and the hm_top wiring of hm_replay are built
    * - R6
      - A commit that changes only the modulation becomes active during a
        burst's second training copy. The detector restarted its sums and the
@@ -114,8 +122,10 @@ First review
        CES2 before averaging and differencing, and corrects the variance for
        the lost degree of freedom.
      - ``unit/chest`` ``noise_accuracy`` (every antenna within 0.25 dB at
-       30 dB and 10 dB with a 0.157 rad rotation). The combined-SNR half
-       needs a top-level run and is not yet run
+       30 dB and 10 dB with a 0.157 rad rotation);
+       ``top/test_tracking_loop.py::test_combined_snr`` (N = 128, 30 dB, 2%
+       drift, unequal antenna gains: header SNR 0.32 dB above the float
+       model's ideal MRC SNR at the pilots, bound 0.5 dB)
    * - R9
      - M = 2 over 60 symbols. Updates landing two or three symbols late made
        estimation periods M + 2 symbols long.
@@ -125,8 +135,10 @@ First review
        and periods run back to back.
      - ``unit/track`` ``period_two`` (M = 2, 60 symbols, 2% residual, no
        noise: 30 updates, each at symbol d + 3, residual below 2e-4 of a
-       subcarrier at the end). Convergence against the float model at the
-       top level is not run yet
+       subcarrier at the end); ``top/test_tracking_loop.py::test_update_period``
+       (the same case at the top level: 30 updates, every one equal to the
+       model's, settled after 3 periods as the float model) and the update
+       monitor of every tracking test
    * - R10
      - Two clustered pilot pairs at N = 256. The per-symbol slope error
        gave 0.5 rad of ramp error at the band edge.
@@ -136,8 +148,10 @@ First review
      - ``unit/ctrl`` ``test_validator_rules`` (clustered map rejected);
        ``top/test_top.py::test_commit_validation``; ``unit/track``
        ``slope_and_smoothing`` (no drift at 25 dB: the filtered slope's rms
-       is below half the measured one). The band-edge EVM comparison with
-       the ramp bypassed is not run yet
+       is below half the measured one);
+       ``top/test_tracking_loop.py::test_pilot_span_ramp`` (two pairs at
+       the minimum span: the ramp costs 0.65 dB of band-edge EVM against
+       0.2 dB, in RTL and float64 alike, a known failure)
    * - R11
      - A coarse start 20 samples late at N = 512 misses every symmetry centre
        of the window.
@@ -191,11 +205,15 @@ Second review
        sample, and the scheduler moves data frame d + 3 and every later
        frame of the burst. The FFT section derives the supported drift, at
        least 20 ppm either way at every geometry.
-     - partly: ``unit/track`` ``shift_orders`` (N = 2048, CP = 128, 20 ppm,
-       1023 symbols: 44 orders, drift against the window within -0.12 and
-       +0.88 sample) and ``unit/fft`` ``test_fft_sched.py`` (shifts both
-       ways, under backpressure, dropped with their burst, reset). No
-       top-level test drives a drifting sample clock
+     - ``unit/track`` ``shift_orders`` (N = 2048, CP = 128, 20 ppm, 1023
+       symbols: 44 orders, drift against the window within -0.12 and +0.88
+       sample); ``unit/fft`` ``test_fft_sched.py`` (shifts both ways, under
+       backpressure, dropped with their burst, reset);
+       ``top/test_tracking_drift.py::test_window_drift_scaled`` (N = 128,
+       1,023 symbols at 320 ppm: 44 shifts, window within one sample of
+       the symbols, records bit-exact) and
+       ``test_fullcount_window_drift_2048`` (N = 2048, 20 ppm, ``make
+       test-full``)
    * - S4
      - A false candidate in mid-burst ended a good burst before acquisition
        could reject it.
@@ -210,7 +228,10 @@ Second review
      - serious
      - While an accepted set waits for a replay to drain, new bursts run in
        successive mode with the fallback flag.
-     - not built: replay is not in the design yet
+     - ``top/test_replay.py::test_s5_commit_under_block_traffic``
+       (N = 128, CP = 32, two antennas, S = 20, bursts 1,000 clocks apart,
+       a commit to N = 256), which fails until the replay frames and the
+       hm_top wiring of hm_replay are built
    * - S6
      - An asynchronous presetn edge just before a commit snapshot could
        capture a mixture of written and reset shadow values.

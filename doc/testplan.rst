@@ -147,6 +147,12 @@ test_ingress_release_latency                after a burst the DC update resumes 
                                             sample of its last useful vector
 test_receiver_end_to_end                    two bursts give exactly their records in order, and
                                             decode without error when the DC update is held off
+test_store_fit_exact_and_over               (``test_replay_model.py``) exact fill stored, 128 samples over
+                                            and successive mode not stored
+test_store_entry_limit_and_release          four held entries leave no free store, a release opens it
+test_replay_final_word_at_live_positions    every replayed frame at its live first_time with the word of
+                                            live frame L, phase 0 at CES1
+test_replay_against_fallback                fallback flag in successive mode, replay decodes with no error
 ==========================================  ==================================================================
 
 On the first configuration (N = 512, four antennas) the float receiver
@@ -243,9 +249,11 @@ Tracking, FFT sizes and full load
 
 These cocotb tests are in ``dv/tests/top/tracking_tests.py``. The pytest
 nodes in ``dv/tests/top/test_tracking.py`` run the FFT sizes, the full-load
-latency and target 3, and those in ``dv/tests/top/test_tracking_loop.py``
-run the offset loop, the slope and the window shift, each file on its own
-Verilator build. Nodes named ``test_fullcount_*`` and the N = 128 and 2048
+latency and target 3, those in ``dv/tests/top/test_tracking_loop.py`` the
+offset loop, the combined SNR and the slope, and those in
+``dv/tests/top/test_tracking_drift.py`` the window shift. The three files
+share the top-level Verilator build and run in parallel on their own
+workers. Nodes named ``test_fullcount_*`` and the N = 128 and 2048
 cases of target 3 are skipped in ``make test`` and run in ``make
 test-full``. ``dv/tests/top/test_tracking_model.py`` holds the plain-pytest
 self-tests of the tracking models.
@@ -274,8 +282,8 @@ gain of 1/2. Updates land three data symbols after their period in both.
 =============================  ======================================================================  ======
 test                           what it checks                                                          review
 =============================  ======================================================================  ======
-test_fft_size                  two bursts at N = 128, CP = 32, every record bit-exact with the model,
-                               phase continuity at every frame
+test_fft_size                  two bursts at N = 128, CP = 32, every record bit-exact with the
+                               model, phase continuity at every frame
 test_fullcount_fft_size        the same for N = 128 to 2048 on the large build and 128 to 512 on the
                                small build, each with CP = N/16 and N/4, six symbols per burst
 test_fullcount_latency_2048    full load at N = 2048, CP = 128, W = 16, four antennas, S = 30: every   R1
@@ -286,16 +294,50 @@ test_target3_evm               target 3 at N = 512 (128, 512 and 2048): EVM of h
 test_combined_snr              N = 128, 30 dB, 2% drift, antenna gains 0, -3, -6 and +2 dB: mean       R8
                                header SNR of the second half of the burst within 0.5 dB of the
                                float model's ideal MRC SNR at the pilots
-test_update_period             N = 128, M = 2, 60 symbols, 2% drift, no noise: 30 updates, each       R9
+test_update_period             N = 128, M = 2, 60 symbols, 2% drift, no noise: 30 updates, each        R9
                                equal to the model's, and the commanded word settles within one
                                period of the float model
 test_pilot_span_ramp           N = 256, two pairs at the minimum legal span, 25 dB AWGN, no sampling   R10
                                offset: band-edge EVM with the ramp within 0.2 dB of the ramp undone
-test_window_drift_scaled       N = 128, CP = 8, one antenna, 1,023 symbols at 320 ppm (44 samples,    S3
+test_window_drift_scaled       N = 128, CP = 8, one antenna, 1,023 symbols at 320 ppm (45 samples,     S3
                                as many shifts as 20 ppm at N = 2048): window within 2 samples of the
                                symbols, records bit-exact, no bit error
 test_fullcount_window_drift    N = 2048, CP = 128, one antenna, 1,023 symbols at 20 ppm                S3
 =============================  ======================================================================  ======
+
+Results
+~~~~~~~
+
+Each figure comes from one run on a fixed seed. "main" is the design before
+the residual-offset loop (commit 82c0545), and "loop" is the design with the
+pilot tracker's loop, slope and window shift and the derotator's landing
+rule (commits a099681 to d3c24e3).
+
+=============================================  ===========================  ==================  ========================================================  ======
+figure                                         test                         make target         result                                                    design
+=============================================  ===========================  ==================  ========================================================  ======
+records at every size, large build             test_fullcount_fft_size      ``make test-full``  10 of 10 (N = 128 to 2048, CP = N/16 and N/4) bit-exact     main
+records at every size, small build             test_fullcount_fft_size      ``make test-full``  6 of 6 (N = 128 to 512, CP = N/16 and N/4) bit-exact        main
+records at N = 128, CP = 32, closed loop       test_fft_size                ``make test``       8 of 8 bit-exact, 2 updates, phase continuous              loop
+R1, worst data-symbol latency                  test_fullcount_latency_2048  ``make test-full``  17,255 clocks (first symbol) against 18,008; 10,029 at       main
+                                                                                                the end of the 30-symbol burst
+target 3, N = 512                              test_target3_evm[9]          ``make test``       RTL -26.24 dB, float64 -26.21 dB, difference -0.03 dB      loop
+target 3, N = 512, loop open                   test_target3_evm[9]          ``make test``       RTL -23.71 dB, float64 -26.21 dB, difference +2.50 dB      main
+target 3, N = 128                              test_target3_evm[7]          ``make test-full``  RTL -23.39 dB, float64 -23.34 dB, difference -0.05 dB      loop
+                                                                                                (one of two bursts, the other missed lock)
+R8, header SNR against ideal MRC               test_combined_snr            ``make test``       36.44 dB against 36.12 dB, +0.32 dB                        loop
+R9, updates and convergence                    test_update_period           ``make test``       30 updates for 30 periods, each equal to the model's;      loop
+                                                                                                within 10% of the drift after 3 periods (float64 3);
+                                                                                                final error 2e-5 subcarrier (float64 2e-5)
+R10, band-edge EVM with the ramp               test_pilot_span_ramp         ``make test``       -29.81 dB with, -30.47 dB without, +0.65 dB (bound 0.2)    loop
+S3, scaled, N = 128, 1,023 symbols, 320 ppm    test_window_drift_scaled     ``make test``       44.7 samples of drift, 44 shift orders, window within      loop
+                                                                                                1.00 sample of the symbols, 1,023 records bit-exact,
+                                                                                                no bit error
+=============================================  ===========================  ==================  ========================================================  ======
+
+The float64 model of the slope filter on the same samples also loses
+0.63 dB at the band edge in the R10 case, so the design follows its
+specification there and the loss belongs to the algorithm.
 
 Target 3 uses the phase-noise model of "A Phase Tracking Scheme Using
 Iterative Estimation of Residual Frequency Offset in OFDM Systems"
@@ -392,7 +434,75 @@ test_partial_mask_bit_exact            one burst each on antenna 2 alone (N = 51
                                        (N = 256, 64-QAM), every LLR against the bit-exact model
 =====================================  ===============================================================  ======
 
-The replay timeout is not tested, because replay is not built.
+Replay tests
+------------
+
+These tests are in ``dv/tests/top/replay_tests.py``, run by the pytest nodes
+of the same name in ``dv/tests/top/test_replay.py`` on the large build. The
+model follows a stored burst through its live pass, takes the word that its
+last live frame left hm_nco with, and replays the frames at their live
+positions with that word, phase 0 at CES1, a fresh channel estimate and the
+slope tracking of the replay context. A block-mode burst is stored when
+(2 + S) N n_act fits the store that the model holds free at its admission.
+The model cannot follow the free FFT slots that a replay finds, so it takes
+a held entry as released one frame per symbol period after its live pass.
+Where that matters the tests keep the bursts far enough apart, or read the
+outcome from the records and check it against the rule. Where hm_top
+contains an hm_replay instance, the tests find it by its ports and note the
+clocks of its takes, aborts and the fall of ``replay_pending_o``.
+
+Every legal burst needs a multiple of 128 samples of store, and the
+validator rejects a set that needs more than the whole store, so the
+one-sample-over case at the top level is a burst that needs 128 samples
+more than the store left free by a held entry. The unit test covers the
+single sample.
+
+======================================  ==================================================================  ======
+test                                    what it checks                                                      review
+======================================  ==================================================================  ======
+test_store_exact_fill                   N = 128, CP = 16, two antennas: burst A (S = 30) stored, then
+                                        burst B (S = 30) of the same geometry that needs exactly the free
+                                        store; both replayed, every record bit-exact with fallback 0, 64
+                                        replay frames taken
+test_store_one_over                     the same with B at S = 31, 128 samples over: B in successive mode,
+                                        fallback in every header, LB_RESULT.FALLBACK and the FALLBACK
+                                        interrupt, records bit-exact
+test_r4_full_store_then_geometry        N = 512, two antennas, S = 14 fills the store, then a commit to     R4
+                                        four-antenna 128-point successive traffic: the commit waits
+                                        (COMMIT_WAITING), applies only after ``replay_pending_o`` falls,
+                                        A's 14 records leave once and bit-exact, two 128-point bursts
+                                        follow
+test_r5_replay_backpressure             N = 128, one antenna, S = 100 under output hold-off (5,000 clocks   R5
+                                        on, 3,000 off): every LLR bit-exact, records in order, none lost
+                                        (random, bursty and no backpressure in the full run)
+test_s5_commit_under_block_traffic      N = 128, CP = 32, two antennas, R = 4, S = 20, bursts 1,000 clocks  S5
+                                        apart (6 bursts, 16 in the full run), a commit to N = 256 in the
+                                        third burst: no burst that starts after the commit is stored,
+                                        every symbol once with no bit error, and the set applies within
+                                        the bound below
+test_live_burst_during_replay           N = 256, CP = 64, two antennas: block burst A, then a successive    R4
+                                        burst B of the same geometry that arrives during A's replay; B
+                                        meets 2(N + CP)R + 600, both bursts bit-exact
+test_replay_timeout                     REPLAY_TIMEOUT = 1,500, output held from A's last sample: one
+                                        abort record after the last data frame taken, LB_RESULT cause 5,
+                                        CNT_REPLAY_TIMEOUTS, CNT_ABORTS, CNT_DROPPED_SYMBOLS, BURST_ABORT
+                                        and ``irq``, and the abort in the clock after the timeout count
+                                        from the last take's frame
+test_target3_block                      target 3 in block mode at N = 128, CP = 32, two antennas (the
+                                        store fit allows at most N n_act = 256 for S = 60): EVM of the
+                                        replayed records within 0.5 dB of the float64 model
+======================================  ==================================================================  ======
+
+The activation bound of test_s5 is derived from the rules, because the
+specification gives none. Every burst stored before the commit needs its
+2 + S replay frames, at least one per symbol period, after its live pass or
+after the replay before it. The front end is then idle within one burst and
+its gap. The bound is the end of those replays, plus one burst length and
+gap, plus 600 clocks, counted from the commit.
+
+The float64 model of test_target3_block runs the successive float receiver
+over the live pass, takes its word at the last data symbol, and runs it
+again with the loop off and that word, which is what block processing does.
 
 Reconfiguration results
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -553,6 +663,17 @@ do not fail CI. Each one has a case with its owner.
   and its symbols miss the bound. The abort record is right.
 * test_antenna_drop: a clip drop in data symbol 1 flags the records of
   symbols 0 and 1, whose frames were requested before it.
+* test_pilot_span_ramp (R10): the tracked slope costs 0.65 dB of band-edge
+  EVM against the review's 0.2 dB, and the float64 model of the same slope
+  filter loses as much, so the case asks for a change of the algorithm.
+
+* test_store_exact_fill, test_store_one_over, test_r4_full_store_then_geometry,
+  test_r5_replay_backpressure, test_live_burst_during_replay,
+  test_replay_timeout and test_target3_block: hm_top has no hm_replay
+  instance and the frame scheduler issues no replay frames, so every
+  block-mode burst runs in successive mode with the fallback flag. Their
+  first failure is the fallback flag, or the model's replay SNR, in the
+  header of burst 0.
 
 Apart from these, no top-level test is expected to fail. Seed 12 of test_random_initial_state
 failed until the assertions that check ports in reset waited for the third
@@ -582,9 +703,9 @@ Not covered yet
 
 The following are not run, and the reason is given for each.
 
-* Target 3, R9, R10 and S3 need the residual-offset loop, the slope and the
-  window shift, which are not in the design yet. Their tests are in the
-  suite and listed under Known failing tests.
+* Target 3 at N = 2048 and the 2048-point drift run of S3 are in ``make
+  test-full``. Their results are given under Tracking, FFT sizes and full
+  load only where a run finished.
 * Target 4 over 300 bursts with commits at random cycles, the preemption
   sweep of R3 and the gap sweep of R2 are not written. test_full_load_latency
   checks the latency bound of target 4 for one burst at N = 512 only.
@@ -594,10 +715,9 @@ The following are not run, and the reason is given for each.
 * The preemption of R3 runs at one phase of the symbol at N = 2048 and at
   random phases in the target-4 run, and R2 runs at two gaps from N = 2048 to
   N = 128 only. The 2048 to 512 case and a sweep of gaps are not run.
-* Replay store exactly full and one sample over (R4, R5 replay part, S5)
-  run only in the replay unit test (``unit/replay`` ``exact_fill``). At the
-  top level they need the frame scheduler's replay frames, hm_ctrl's fit
-  rule and the hm_top wiring of hm_replay, which are not built.
+* The replay tests run against the specification, but the frame
+  scheduler's replay frames and the hm_top wiring of hm_replay are not
+  built, so they are listed under Known failing tests.
 * The AGC loop runs open: the channel model applies a fixed gain and does
   not follow ``agc_gain``.
 
