@@ -650,7 +650,7 @@ run took 12 minutes. The 600-burst target 2 run took 36 minutes at commit
 Known failing tests
 -------------------
 
-These reconfiguration tests fail and are marked as expected failures that
+These tests fail and are marked as expected failures that
 do not fail CI. Each one has a case with its owner.
 
 * test_r2_minimum_gap: at the stated minimum gap the 128-point burst's CES1
