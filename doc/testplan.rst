@@ -509,8 +509,8 @@ Reconfiguration results
 
 All figures are from the large build. The target-4 row marked full is the
 sum of the three ``HM_FULL=1`` runs (seeds 41, 42 and 43) of ``make
-test-full``, which took 30 to 33 minutes each on a loaded machine, and every
-other row is from ``make test``.
+test-full`` at commit 04f23ae, which took 30 to 33 minutes each on a loaded
+machine. Every other row is from ``make test`` at commit c95c827.
 
 =====================================  ==========================================================
 measurement                            result
@@ -522,16 +522,17 @@ target 4, full                         300 bursts, 896 records, 0 symbols lost, 
                                        966,892 bits wrong, each burst within its model count
 target 4, fast run                     8 bursts, 21 records, 0 symbols lost or duplicated, worst
                                        latency 1,119 clocks against a bound of 1,776
-R2 at the minimum gap (6,328 clocks)   new CES1 900 clocks after its training (deadline 886),
-                                       symbol latencies 1,948 down to 1,724 against 1,688
+R2 at the minimum gap (6,328 clocks)   symbol latencies 1,949 down to 1,732 against 1,688
 R2 at a gap of 2,224 clocks            24 records correct and exactly once, worst latency 6,048
-R3, cut 4 vectors after symbol 1       abort record names symbol 1, new CES1 14,897 clocks after
-                                       its training (deadline 7,126), worst latency 25,811
+R3, cut 4 vectors after symbol 1       abort record names symbol 1, new CES1 6,710 clocks after
+                                       its training (deadline 7,126), worst latency 17,625
                                        against 18,008
 stall timeout 40 and 200 clocks        ANT_STALLED 44 and 206 clocks after the antenna stopped
 burst timeout 3,000 clocks             cut with cause 4 after 3,008 clocks; an input stop inside
                                        a frame is cut as an overflow after 708 clocks
-interrupt causes                       10 of 10 raised, masked and cleared
+interrupt causes                       10 of 10 raised, masked and cleared; a full-load burst at
+                                       N = 128, CP = 16 that cuts in takes 1,762 clocks on data
+                                       symbol 0 against 1,752 (logged only)
 =====================================  ==========================================================
 
 Top-level results
@@ -658,11 +659,9 @@ do not fail CI. Each one has a case with its owner.
   of 1,688 clocks, the first by 260 clocks.
 * test_target4_reconfiguration, full count: one full-load burst at N = 128
   and CP = 11 leaves its first data symbol 24 clocks over the bound.
-* test_r3_preempt_after_boundary: the CES1 of the burst that cuts in is
-  requested 14,897 clocks after its last training sample (deadline 7,126),
-  and its symbols miss the bound. The abort record is right.
-* test_antenna_drop: a clip drop in data symbol 1 flags the records of
-  symbols 0 and 1, whose frames were requested before it.
+* test_antenna_drop: the last record of a burst with a mid-burst drop
+  carries antenna drop 0, although the antenna must stay out of combining
+  to the burst's end.
 * test_pilot_span_ramp (R10): the tracked slope costs 0.65 dB of band-edge
   EVM against the review's 0.2 dB, and the float64 model of the same slope
   filter loses as much, so the case asks for a change of the algorithm.

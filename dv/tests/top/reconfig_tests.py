@@ -722,8 +722,10 @@ async def antenna_drop(dut):
                 clip_samples(stream, antenna, start - 120, 24)
             first = h.send_stream(stream, period, holds=holds, skips=skips)
             (item,) = h.plan(stream, first, latency_checked=False)
+            # At full load frames are requested behind the acquisition backlog, so the
+            # frames of the drop symbol and of earlier ones may come after the drop
             item.ant_drop = () if drop_symbol is None else (drop_symbol,)
-            item.drop_edges = (edge,) if case == "stall in burst" else ()
+            item.drop_edges = tuple(range(drop_symbol)) if case.endswith("in burst") else ()
             item.slot = h.slot
 
             # Look at the live flags in the middle of the burst's last symbol
@@ -971,9 +973,9 @@ async def interrupt_causes(dut):
     stream = h.burst_chunk([cfg], lead=2 * n_fft + 200, tail=200)
     clip_samples(stream, 2, stream.bursts[0].start + 2 * n_fft + 2 * 144 + 50, 24)
     first = h.send_stream(stream, period)
+    # Leave the record flags to test_antenna_drop, which checks them exactly
     (item,) = h.plan(stream, first, latency_checked=False)
-    item.ant_drop = (1,)
-    item.drop_edges = (0,)
+    item.ant_drop = None
     item.slot = h.slot
     await h.drain()
     await h.wait_complete([item], 40_000)

@@ -47,12 +47,11 @@ def test_r2_short_gap():
     run_reconfig("r2_short_gap")
 
 
-@pytest.mark.xfail(strict=False, reason="the CES1 of the burst that cuts in is requested about 7,800 clocks after its deadline, so its symbols miss the latency bound")
 def test_r3_preempt_after_boundary():
     run_reconfig("r3_preempt_after_boundary")
 
 
-@pytest.mark.xfail(strict=False, reason="a clip drop flags the records of earlier symbols, whose frames were requested before it")
+@pytest.mark.xfail(strict=False, reason="the last record of a burst with a mid-burst drop carries antenna drop 0")
 @pytest.mark.parametrize("antenna", [0, 1, 2, 3])
 def test_antenna_drop(antenna):
     run_reconfig("antenna_drop", extra_env={"HM_DROP_ANTENNAS": str(antenna)})
