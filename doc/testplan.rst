@@ -390,7 +390,7 @@ antenna ports. The bound is 2(N + CP)R + 600 clocks.
 =====================================  ===============================================================  ======
 test                                   what it checks                                                   review
 =====================================  ===============================================================  ======
-test_target4_reconfiguration           target 4 with 8 bursts, or three runs of 100 with ``HM_FULL=1``;  R6
+test_target4_reconfiguration           target 4 with 8 bursts, or three runs of 100 with HM_FULL=1;     R6
                                        legal and illegal sets (one in four) that change N, CP, R,
                                        the antenna mask, modulation, M, the pilot map and block mode,
                                        committed at a random cycle in the noise ahead of a burst or
@@ -402,7 +402,7 @@ test_r2_minimum_gap                    N = 2048 (CP = 128) to N = 128 (CP = 8) a
                                        stated minimum gap; every symbol within the bound
 test_r2_short_gap                      the same with a gap of 2,224 clocks; every record whole and      R2
                                        exactly once, latency reported
-test_r3_preempt_after_boundary         a full-load 2048-point burst cut 4 vectors after the end of     R3
+test_r3_preempt_after_boundary         a full-load 2048-point burst cut 4 vectors after the end of      R3
                                        data symbol 1; the new CES1 request within 2N + 20 CP + 470
                                        clocks of its last training sample, the abort record naming
                                        symbol 1, the counters and interrupts
