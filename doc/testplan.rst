@@ -400,7 +400,7 @@ antenna ports. The bound is 2(N + CP)R + 600 clocks.
 =====================================  ===============================================================  ======
 test                                   what it checks                                                   review
 =====================================  ===============================================================  ======
-test_target4_reconfiguration           target 4 with 8 bursts, or three runs of 100 with ``HM_FULL=1``;  R6
+test_target4_reconfiguration           target 4 with 8 bursts, or three runs of 100 with HM_FULL=1;     R6
                                        legal and illegal sets (one in four) that change N, CP, R,
                                        the antenna mask, modulation, M, the pilot map and block mode,
                                        committed at a random cycle in the noise ahead of a burst or
@@ -412,7 +412,7 @@ test_r2_minimum_gap                    N = 2048 (CP = 128) to N = 128 (CP = 8) a
                                        stated minimum gap; every symbol within the bound
 test_r2_short_gap                      the same with a gap of 2,224 clocks; every record whole and      R2
                                        exactly once, latency reported
-test_r3_preempt_after_boundary         a full-load 2048-point burst cut 4 vectors after the end of     R3
+test_r3_preempt_after_boundary         a full-load 2048-point burst cut 4 vectors after the end of      R3
                                        data symbol 1; the new CES1 request within 2N + 20 CP + 470
                                        clocks of its last training sample, the abort record naming
                                        symbol 1, the counters and interrupts
@@ -433,7 +433,9 @@ test_timeouts                          ANT_STALLED rising the programmed stall t
                                        with cause 3
 test_interrupt_causes                  all ten interrupt causes raised, with ``irq`` low while its
                                        enable is clear, high when set, low with every other enable,
-                                       and low after W1C; every counter after its events, and CLEAR
+                                       and low after W1C; every counter after its events, and CLEAR;
+                                       latency is logged but not checked, because target 4 and R2
+                                       check it
 test_agc_loop                          the gain code after noise at five levels that reach every row
                                        of the AGC table, with STEP 1, 2, 4 and 3, against the model
                                        with each change limited to STEP
@@ -517,26 +519,30 @@ Reconfiguration results
 
 All figures are from the large build. The target-4 row marked full is the
 sum of the three ``HM_FULL=1`` runs (seeds 41, 42 and 43) of ``make
-test-full``, and every other row is from ``make test``.
+test-full`` at commit 04f23ae, which took 30 to 33 minutes each on a loaded
+machine. Every other row is from ``make test`` at commit c95c827.
 
 =====================================  ==========================================================
 measurement                            result
 =====================================  ==========================================================
-target 4, full                         300 bursts, 896 records, 0 symbols lost, 0 duplicated;
-                                       closest latency 1,693 clocks against a bound of 1,712;
-                                       one-antenna bursts show more bit errors than the model
+target 4, full                         300 bursts, 896 records, 0 symbols lost, 0 duplicated,
+                                       no mixed set; one symbol over the latency bound (1,736
+                                       clocks against 1,712, N = 128, CP = 11, full load, data
+                                       symbol 0), the next closest 1,623 against 1,776; 1,605 of
+                                       966,892 bits wrong, each burst within its model count
 target 4, fast run                     8 bursts, 21 records, 0 symbols lost or duplicated, worst
-                                       latency 1,076 clocks against a bound of 1,776
-R2 at the minimum gap (6,328 clocks)   new CES1 900 clocks after its training (deadline 886),
-                                       symbol latencies 1,905 down to 1,681 against 1,688
-R2 at a gap of 2,224 clocks            24 records correct and exactly once, worst latency 6,005
-R3, cut 4 vectors after symbol 1       abort record names symbol 1, new CES1 14,897 clocks after
-                                       its training (deadline 7,126), worst latency 25,768
+                                       latency 1,119 clocks against a bound of 1,776
+R2 at the minimum gap (6,328 clocks)   symbol latencies 1,949 down to 1,732 against 1,688
+R2 at a gap of 2,224 clocks            24 records correct and exactly once, worst latency 6,048
+R3, cut 4 vectors after symbol 1       abort record names symbol 1, new CES1 6,710 clocks after
+                                       its training (deadline 7,126), worst latency 17,625
                                        against 18,008
 stall timeout 40 and 200 clocks        ANT_STALLED 44 and 206 clocks after the antenna stopped
 burst timeout 3,000 clocks             cut with cause 4 after 3,008 clocks; an input stop inside
                                        a frame is cut as an overflow after 708 clocks
-interrupt causes                       10 of 10 raised, masked and cleared
+interrupt causes                       10 of 10 raised, masked and cleared; a full-load burst at
+                                       N = 128, CP = 16 that cuts in takes 1,762 clocks on data
+                                       symbol 0 against 1,752 (logged only)
 =====================================  ==========================================================
 
 Top-level results
@@ -655,22 +661,17 @@ run took 12 minutes. The 600-burst target 2 run took 36 minutes at commit
 Known failing tests
 -------------------
 
-These reconfiguration tests fail and are marked as expected failures that
+These tests fail and are marked as expected failures that
 do not fail CI. Each one has a case with its owner.
 
 * test_r2_minimum_gap: at the stated minimum gap the 128-point burst's CES1
-  is served 14 clocks after its deadline and its first seven symbols miss
-  the bound of 1,688 clocks by up to 217 clocks.
-* test_partial_mask_bit_exact (one-antenna sets) and the full target-4 runs:
-  in a one-antenna burst one subcarrier of data symbol 2 leaves with zero
-  LLRs where the model gives up to 31.
-* test_r3_preempt_after_boundary: the CES1 of the burst that cuts in is
-  requested 14,897 clocks after its last training sample (deadline 7,126),
-  and its symbols miss the bound. The abort record is right.
-* test_antenna_drop: LB_RESULT.ANT_DROP stays 0 for an antenna that stalls
-  before the burst, and a clip drop in data symbol 1 flags the records of
-  symbols 0 and 1, whose frames were requested before it.
-* test_agc_loop: the STEP field does not limit the gain-code change yet.
+  is served 14 clocks after its deadline and all its symbols miss the bound
+  of 1,688 clocks, the first by 260 clocks.
+* test_target4_reconfiguration, full count: one full-load burst at N = 128
+  and CP = 11 leaves its first data symbol 24 clocks over the bound.
+* test_antenna_drop: the last record of a burst with a mid-burst drop
+  carries antenna drop 0, although the antenna must stay out of combining
+  to the burst's end.
 * test_pilot_span_ramp (R10): the tracked slope costs 0.65 dB of band-edge
   EVM against the review's 0.2 dB, and the float64 model of the same slope
   filter loses as much, so the case asks for a change of the algorithm.
