@@ -442,6 +442,10 @@ test_s5_commit_under_block_traffic      N = 128, CP = 32, two antennas, R = 4, S
 test_live_burst_during_replay           N = 256, CP = 64, two antennas: block burst A, then a successive    R4
                                         burst B of the same geometry that arrives during A's replay; B
                                         meets 2(N + CP)R + 600, both bursts bit-exact
+test_preempted_block_burst              N = 128, CP = 16, two antennas, S = 20: burst A sends 8 data
+                                        symbols and burst B cuts it; A is replayed up to symbol 7 and
+                                        closed by its abort record, B is stored and replayed, every
+                                        record bit-exact, CNT_ABORTS and CNT_DROPPED_SYMBOLS
 test_replay_timeout                     REPLAY_TIMEOUT = 1,500, output held from A's last sample: one
                                         abort record after the last data frame taken, LB_RESULT cause 5,
                                         CNT_REPLAY_TIMEOUTS, CNT_ABORTS, CNT_DROPPED_SYMBOLS, BURST_ABORT
@@ -594,11 +598,11 @@ do not fail CI. Each one has a case with its owner.
 * test_agc_loop: the STEP field does not limit the gain-code change yet.
 * test_store_exact_fill, test_store_one_over, test_r4_full_store_then_geometry,
   test_r5_replay_backpressure, test_live_burst_during_replay,
-  test_replay_timeout and test_target3_block: hm_top has no hm_replay
-  instance and the frame scheduler issues no replay frames, so every
-  block-mode burst runs in successive mode with the fallback flag. Their
-  first failure is the fallback flag, or the model's replay SNR, in the
-  header of burst 0.
+  test_preempted_block_burst, test_replay_timeout and test_target3_block:
+  hm_top has no hm_replay instance and the frame scheduler issues no
+  replay frames, so every block-mode burst runs in successive mode with the
+  fallback flag. Their first failure is the fallback flag, or the model's
+  replay SNR, in the header of burst 0.
 
 Apart from these, no top-level test is expected to fail. Seed 12 of test_random_initial_state
 failed until the assertions that check ports in reset waited for the third

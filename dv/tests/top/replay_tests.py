@@ -333,6 +333,43 @@ async def live_burst_during_replay(dut):
 
 
 @cocotb.test()
+async def preempted_block_burst(dut):
+    """A stored burst cut by the next burst is replayed up to its last valid symbol and closed by its abort record."""
+    kept = 8
+    tb = await bench(dut, seed=510)
+    cfg = block_config(7, 16, 0x3, 20, 0x5D)
+    await configure(tb, cfg)
+
+    # Send A with only its first data symbols, so B cuts it at the last of them
+    stream_a = stimulus.burst_stream([cfg], [scenario(cfg, tb)], tb.num_antennas, tb.rng, lead=tracking.lead_vectors(cfg), tail=40, num_symbols=kept)
+    stream_b = stimulus.burst_stream([cfg], [scenario(cfg, tb)], tb.num_antennas, tb.rng, lead=0)
+    tb.scoreboard.expect(ExpectedBurst(cfg, stream_a.bursts[0].burst))
+    tb.scoreboard.expect(ExpectedBurst(cfg, stream_b.bursts[0].burst))
+    tb.log.info("burst A with %d of %d data symbols, then burst B", kept, cfg["num_symbols"])
+    tb.send([np.concatenate((a, b)) for a, b in zip(stream_a.re, stream_b.re)], [np.concatenate((a, b)) for a, b in zip(stream_a.im, stream_b.im)])
+    await tb.drain_inputs()
+    count = kept + 1 + cfg["num_symbols"]
+    await finish(tb, count, 80 * period_clocks(cfg) + 40_000)
+    trace = model_trace(tb, 0)
+    assert trace.stored and trace.kept == kept, f"the model stored {trace.stored} and kept {trace.kept}"
+    assert tb.scoreboard.model_checked == count, f"{tb.scoreboard.model_checked} of {count} records compared with the model"
+    check_flags(tb, 0, 0)
+    check_flags(tb, 1, 0)
+
+    # A's records stop at its last valid symbol and its abort record closes it
+    records = burst_records(tb, 0)
+    symbols = [r.header["symbol"] for r in records]
+    assert symbols == list(range(kept)) + [kept - 1] and records[-1].header["abort"], f"burst A records {symbols}"
+    dropped = await hm_regs.read(tb, "CNT_DROPPED_SYMBOLS")
+    aborts = await hm_regs.read(tb, "CNT_ABORTS")
+    tb.log.info("burst A: %d records and its abort record, CNT_ABORTS %d, CNT_DROPPED_SYMBOLS %d", kept, aborts, dropped)
+    assert aborts == 1 and dropped == cfg["num_symbols"] - kept, f"CNT_ABORTS {aborts}, CNT_DROPPED_SYMBOLS {dropped}"
+    if tb.probe is not None:
+        frames = 2 + kept + 2 + cfg["num_symbols"]
+        assert len(tb.probe.takes) == frames, f"{len(tb.probe.takes)} replay frames taken, {frames} expected"
+
+
+@cocotb.test()
 async def replay_timeout(dut):
     """Output held during a replay: the replay aborts at REPLAY_TIMEOUT with cause 5, its counter and BURST_ABORT."""
     timeout = env_int("HM_REPLAY_TIMEOUT", 1500)

@@ -71,6 +71,11 @@ def test_live_burst_during_replay():
 
 
 @not_wired
+def test_preempted_block_burst():
+    run_replay("preempted_block_burst")
+
+
+@not_wired
 def test_replay_timeout():
     run_replay("replay_timeout")
 
