@@ -215,12 +215,30 @@ module hm_chest
     end
   end
 
+  // Register the geometry of every slot
+  // A slot is never rewritten while a frame that names it is in flight, so the beats see the
+  // same values as the slot itself and the configuration port is kept off the beat path.
+  logic [HmNumSlots-1:0][  HmFftLog2Width-1:0] slot_log2_q;
+  logic [HmNumSlots-1:0][HmHalfWidthWidth-1:0] slot_half_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_log2_q <= '0;
+      slot_half_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < HmNumSlots; s++) begin
+        slot_log2_q[s] <= cfg_slots_i[s].fft_log2;
+        slot_half_q[s] <= cfg_slots_i[s].occ_half;
+      end
+    end
+  end
+
   // Occupied band and CES value of the beat
-  // Each consumer reads its own fields of a slot
+  // The pass reads its own fields of a slot
   /* verilator lint_off UNUSEDSIGNAL */
-  hm_cfg_t beat_cfg;
   hm_cfg_t pass_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [HmHalfWidthWidth-1:0] beat_half;
   logic [AddrWidth:0] fft_size;
   logic [AddrWidth:0] beat_bin;
   logic [AddrWidth:0] occ_half;
@@ -231,10 +249,10 @@ module hm_chest
   logic signed [ValueWidth-1:0] flipped_im;
   stored_t stored;
 
-  assign beat_cfg = cfg_slots_i[capture_slot];
-  assign fft_size = (AddrWidth + 1)'(1) << beat_cfg.fft_log2;
+  assign beat_half = slot_half_q[capture_slot];
+  assign fft_size = (AddrWidth + 1)'(1) << slot_log2_q[capture_slot];
   assign beat_bin = (AddrWidth + 1)'(beat_q.bin);
-  assign occ_half = (AddrWidth + 1)'(beat_cfg.occ_half);
+  assign occ_half = (AddrWidth + 1)'(beat_half);
   assign beat_occupied = (beat_bin >= 1 && beat_bin <= occ_half) ||
       (beat_bin >= fft_size - occ_half && beat_bin < fft_size);
   assign ces_index = (beat_bin >= (fft_size >> 1)) ?
@@ -285,33 +303,42 @@ module hm_chest
 
   // Common rotation from the CES2 beats and the CES1 words read beside them
   hm_chan_t [NumBanks-1:0][NumAntennas-1:0] est_rdata;
+  logic beat_second;
+  logic beat_counted;
+  logic [HmExpWidth-1:0] beat_shift_first;
+  logic [HmExpWidth-1:0] beat_shift_second;
   logic phasor_valid;
   logic [BankWidth-1:0] phasor_bank;
   logic signed [RotWidth-1:0] phasor_c;
   logic signed [RotWidth-1:0] phasor_s;
 
+  assign beat_second = stored_valid_q && stored_q.second;
+  assign beat_counted = stored_q.occupied && use_first_q[stored_q.bank][stored_q.antenna];
+  assign beat_shift_first = exp_common[stored_q.bank][stored_q.antenna] -
+      exp_first_q[stored_q.bank][stored_q.antenna];
+  assign beat_shift_second = exp_common[stored_q.bank][stored_q.antenna] -
+      exp_second_q[stored_q.bank][stored_q.antenna];
+
   hm_chest_rotation #(
       .Build   (Build),
       .NumBanks(NumBanks)
   ) u_rotation (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .beat_valid_i(stored_valid_q && stored_q.second),
-      .beat_first_i(stored_q.first),
-      .beat_last_i(stored_q.last),
-      .beat_counted_i(stored_q.occupied && use_first_q[stored_q.bank][stored_q.antenna]),
-      .beat_bank_i(stored_q.bank),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .beat_valid_i  (beat_second),
+      .beat_first_i  (stored_q.first),
+      .beat_last_i   (stored_q.last),
+      .beat_counted_i(beat_counted),
+      .beat_bank_i   (stored_q.bank),
       .beat_antenna_i(stored_q.antenna),
-      .beat_value_i(stored_q.value),
-      .shift_first_i (exp_common[stored_q.bank][stored_q.antenna] -
-                      exp_first_q[stored_q.bank][stored_q.antenna]),
-      .shift_second_i(exp_common[stored_q.bank][stored_q.antenna] -
-                      exp_second_q[stored_q.bank][stored_q.antenna]),
-      .first_words_i(est_rdata),
+      .beat_value_i  (stored_q.value),
+      .shift_first_i (beat_shift_first),
+      .shift_second_i(beat_shift_second),
+      .first_words_i (est_rdata),
       .phasor_valid_o(phasor_valid),
-      .phasor_bank_o(phasor_bank),
-      .phasor_c_o(phasor_c),
-      .phasor_s_o(phasor_s)
+      .phasor_bank_o (phasor_bank),
+      .phasor_c_o    (phasor_c),
+      .phasor_s_o    (phasor_s)
   );
 
   // Noise divisor, one division per burst at CES2
@@ -330,7 +357,7 @@ module hm_chest
       use_first_q[wait_bank] & desc_q.ant_use[NumAntennas-1:0]
   ));
   assign divisor = (active_count == '0) ? DivWidth'(1) :
-      DivWidth'(4 * 32'(beat_cfg.occ_half) * 32'(active_count) - 1);
+      DivWidth'(4 * 32'(beat_half) * 32'(active_count) - 1);
   assign dividend = DivWidth'(active_count) <<< ScaleWidth;
 
   hm_divider #(
