@@ -500,7 +500,10 @@ specification gives none. Every burst stored before the commit needs its
 2 + S replay frames, at least one per symbol period, after its live pass or
 after the replay before it. The front end is then idle within one burst and
 its gap. The bound is the end of those replays, plus one burst length and
-gap, plus 600 clocks, counted from the commit.
+gap, plus 600 clocks, counted from the commit. In ``make test`` on the
+large build the set applied 7,544 clocks after the commit against a bound of
+16,704, with no burst stored, because the replay path is not wired at the
+top level yet. That figure shows the front-end wait only.
 
 The float64 model of test_target3_block runs the successive float receiver
 over the live pass, takes its word at the last data symbol, and runs it
