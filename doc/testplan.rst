@@ -477,7 +477,8 @@ test_s5_commit_under_block_traffic      N = 128, CP = 32, two antennas, R = 4, S
                                         apart (6 bursts, 16 in the full run), a commit to N = 256 in the
                                         third burst: no burst that starts after the commit is stored,
                                         every symbol once with no bit error, and the set applies within
-                                        the bound below
+                                        the bound below (the 128-point bursts that arrive after it are
+                                        not detected by the new set and are not checked)
 test_live_burst_during_replay           N = 256, CP = 64, two antennas: block burst A, then a successive    R4
                                         burst B of the same geometry that arrives during A's replay; B
                                         meets 2(N + CP)R + 600, both bursts bit-exact
