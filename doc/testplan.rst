@@ -489,10 +489,15 @@ test_s5_commit_under_block_traffic      N = 128, CP = 32, two antennas, R = 4, S
                                         apart (6 bursts, 16 in the full run), a commit to N = 256 in the
                                         third burst: no burst that starts after the commit is stored,
                                         every symbol once with no bit error, and the set applies within
-                                        the bound below
+                                        the bound below (the 128-point bursts that arrive after it are
+                                        not detected by the new set and are not checked)
 test_live_burst_during_replay           N = 256, CP = 64, two antennas: block burst A, then a successive    R4
                                         burst B of the same geometry that arrives during A's replay; B
                                         meets 2(N + CP)R + 600, both bursts bit-exact
+test_preempted_block_burst              N = 128, CP = 16, two antennas, S = 20: burst A sends 8 data
+                                        symbols and burst B cuts it; A is replayed up to symbol 7 and
+                                        closed by its abort record, B is stored and replayed, every
+                                        record bit-exact, CNT_ABORTS and CNT_DROPPED_SYMBOLS
 test_replay_timeout                     REPLAY_TIMEOUT = 1,500, output held from A's last sample: one
                                         abort record after the last data frame taken, LB_RESULT cause 5,
                                         CNT_REPLAY_TIMEOUTS, CNT_ABORTS, CNT_DROPPED_SYMBOLS, BURST_ABORT
@@ -508,7 +513,10 @@ specification gives none. Every burst stored before the commit needs its
 2 + S replay frames, at least one per symbol period, after its live pass or
 after the replay before it. The front end is then idle within one burst and
 its gap. The bound is the end of those replays, plus one burst length and
-gap, plus 600 clocks, counted from the commit.
+gap, plus 600 clocks, counted from the commit. In ``make test`` on the
+large build the set applied 7,544 clocks after the commit against a bound of
+16,704, with no burst stored, because the replay path is not wired at the
+top level yet. That figure shows the front-end wait only.
 
 The float64 model of test_target3_block runs the successive float receiver
 over the live pass, takes its word at the last data symbol, and runs it
@@ -678,11 +686,11 @@ do not fail CI. Each one has a case with its owner.
 
 * test_store_exact_fill, test_store_one_over, test_r4_full_store_then_geometry,
   test_r5_replay_backpressure, test_live_burst_during_replay,
-  test_replay_timeout and test_target3_block: hm_top has no hm_replay
-  instance and the frame scheduler issues no replay frames, so every
-  block-mode burst runs in successive mode with the fallback flag. Their
-  first failure is the fallback flag, or the model's replay SNR, in the
-  header of burst 0.
+  test_preempted_block_burst, test_replay_timeout and test_target3_block:
+  hm_top has no hm_replay instance and the frame scheduler issues no
+  replay frames, so every block-mode burst runs in successive mode with the
+  fallback flag. Their first failure is the fallback flag, or the model's
+  replay SNR, in the header of burst 0.
 
 Apart from these, no top-level test is expected to fail. Seed 12 of test_random_initial_state
 failed until the assertions that check ports in reset waited for the third
