@@ -256,7 +256,11 @@ share the top-level Verilator build and run in parallel on their own
 workers. Nodes named ``test_fullcount_*`` and the N = 128 and 2048
 cases of target 3 are skipped in ``make test`` and run in ``make
 test-full``. ``dv/tests/top/test_tracking_model.py`` holds the plain-pytest
-self-tests of the tracking models.
+self-tests of the tracking models and of the monitors: the landing rule,
+the pair estimate and slope against their bounds, the closed loop and the
+target 3 EVM of the bit-exact model against float64, a phase step and a
+wrong word that the derotator monitor must flag, and late or missing
+updates that the update check must flag.
 
 Every test runs two monitors of ``dv/tb/hm_monitors.py`` on the unit
 boundaries inside ``hm_top``. The derotator monitor keeps its own copy of
@@ -311,7 +315,8 @@ Results
 Each figure comes from one run on a fixed seed. "main" is the design before
 the residual-offset loop (commit 82c0545), and "loop" is the design with the
 pilot tracker's loop, slope and window shift and the derotator's landing
-rule (commits a099681 to d3c24e3).
+rule (commits a099681 to d3c24e3, and again after merging main at 21c17f8 for
+the N = 512 target 3, R8, R9, R10 and scaled S3 rows).
 
 =============================================  ===========================  ==================  ========================================================  ======
 figure                                         test                         make target         result                                                    design
@@ -325,6 +330,11 @@ target 3, N = 512                              test_target3_evm[9]          ``ma
 target 3, N = 512, loop open                   test_target3_evm[9]          ``make test``       RTL -23.71 dB, float64 -26.21 dB, difference +2.50 dB      main
 target 3, N = 128                              test_target3_evm[7]          ``make test-full``  RTL -23.39 dB, float64 -23.34 dB, difference -0.05 dB      loop
                                                                                                 (one of two bursts, the other missed lock)
+target 3, N = 512, two bursts                  test_target3_evm[9]          ``make test-full``  RTL -27.60 dB, float64 -27.58 dB, difference -0.02 dB      loop
+target 3, N = 2048, two bursts                 test_target3_evm[11]         ``make test-full``  RTL -27.41 dB, float64 -27.51 dB, difference +0.10 dB;     loop
+                                                                                                120 records bit-exact, 30 updates
+records at N = 1024 and 2048 (large) and       test_fullcount_fft_size      ``make test-full``  4 of 4 bit-exact (N = 1024, CP = 64; N = 2048, CP = 512;   loop
+128 and 512 (small), closed loop                                                                small N = 128, CP = 8; small N = 512, CP = 128)
 R8, header SNR against ideal MRC               test_combined_snr            ``make test``       36.44 dB against 36.12 dB, +0.32 dB                        loop
 R9, updates and convergence                    test_update_period           ``make test``       30 updates for 30 periods, each equal to the model's;      loop
                                                                                                 within 10% of the drift after 3 periods (float64 3);
@@ -390,7 +400,7 @@ antenna ports. The bound is 2(N + CP)R + 600 clocks.
 =====================================  ===============================================================  ======
 test                                   what it checks                                                   review
 =====================================  ===============================================================  ======
-test_target4_reconfiguration           target 4 with 8 bursts, or three runs of 100 with ``HM_FULL=1``;  R6
+test_target4_reconfiguration           target 4 with 8 bursts, or three runs of 100 with HM_FULL=1;     R6
                                        legal and illegal sets (one in four) that change N, CP, R,
                                        the antenna mask, modulation, M, the pilot map and block mode,
                                        committed at a random cycle in the noise ahead of a burst or
@@ -402,7 +412,7 @@ test_r2_minimum_gap                    N = 2048 (CP = 128) to N = 128 (CP = 8) a
                                        stated minimum gap; every symbol within the bound
 test_r2_short_gap                      the same with a gap of 2,224 clocks; every record whole and      R2
                                        exactly once, latency reported
-test_r3_preempt_after_boundary         a full-load 2048-point burst cut 4 vectors after the end of     R3
+test_r3_preempt_after_boundary         a full-load 2048-point burst cut 4 vectors after the end of      R3
                                        data symbol 1; the new CES1 request within 2N + 20 CP + 470
                                        clocks of its last training sample, the abort record naming
                                        symbol 1, the counters and interrupts
@@ -423,7 +433,9 @@ test_timeouts                          ANT_STALLED rising the programmed stall t
                                        with cause 3
 test_interrupt_causes                  all ten interrupt causes raised, with ``irq`` low while its
                                        enable is clear, high when set, low with every other enable,
-                                       and low after W1C; every counter after its events, and CLEAR
+                                       and low after W1C; every counter after its events, and CLEAR;
+                                       latency is logged but not checked, because target 4 and R2
+                                       check it
 test_agc_loop                          the gain code after noise at five levels that reach every row
                                        of the AGC table, with STEP 1, 2, 4 and 3, against the model
                                        with each change limited to STEP
@@ -436,7 +448,7 @@ Replay tests
 ------------
 
 These tests are in ``dv/tests/top/replay_tests.py``, run by the pytest nodes
-of the same name in ``dv/tests/top/test_replay.py`` on the large build. The
+of the same name in ``dv/tests/top/test_block_replay.py`` on the large build. The
 model follows a stored burst through its live pass, takes the word that its
 last live frame left hm_nco with, and replays the frames at their live
 positions with that word, phase 0 at CES1, a fresh channel estimate and the
@@ -477,10 +489,15 @@ test_s5_commit_under_block_traffic      N = 128, CP = 32, two antennas, R = 4, S
                                         apart (6 bursts, 16 in the full run), a commit to N = 256 in the
                                         third burst: no burst that starts after the commit is stored,
                                         every symbol once with no bit error, and the set applies within
-                                        the bound below
+                                        the bound below (the 128-point bursts that arrive after it are
+                                        not detected by the new set and are not checked)
 test_live_burst_during_replay           N = 256, CP = 64, two antennas: block burst A, then a successive    R4
                                         burst B of the same geometry that arrives during A's replay; B
                                         meets 2(N + CP)R + 600, both bursts bit-exact
+test_preempted_block_burst              N = 128, CP = 16, two antennas, S = 20: burst A sends 8 data
+                                        symbols and burst B cuts it; A is replayed up to symbol 7 and
+                                        closed by its abort record, B is stored and replayed, every
+                                        record bit-exact, CNT_ABORTS and CNT_DROPPED_SYMBOLS
 test_replay_timeout                     REPLAY_TIMEOUT = 1,500, output held from A's last sample: one
                                         abort record after the last data frame taken, LB_RESULT cause 5,
                                         CNT_REPLAY_TIMEOUTS, CNT_ABORTS, CNT_DROPPED_SYMBOLS, BURST_ABORT
@@ -496,7 +513,10 @@ specification gives none. Every burst stored before the commit needs its
 2 + S replay frames, at least one per symbol period, after its live pass or
 after the replay before it. The front end is then idle within one burst and
 its gap. The bound is the end of those replays, plus one burst length and
-gap, plus 600 clocks, counted from the commit.
+gap, plus 600 clocks, counted from the commit. In ``make test`` on the
+large build the set applied 7,544 clocks after the commit against a bound of
+16,704, with no burst stored, because the replay path is not wired at the
+top level yet. That figure shows the front-end wait only.
 
 The float64 model of test_target3_block runs the successive float receiver
 over the live pass, takes its word at the last data symbol, and runs it
@@ -507,26 +527,30 @@ Reconfiguration results
 
 All figures are from the large build. The target-4 row marked full is the
 sum of the three ``HM_FULL=1`` runs (seeds 41, 42 and 43) of ``make
-test-full``, and every other row is from ``make test``.
+test-full`` at commit 04f23ae, which took 30 to 33 minutes each on a loaded
+machine. Every other row is from ``make test`` at commit c95c827.
 
 =====================================  ==========================================================
 measurement                            result
 =====================================  ==========================================================
-target 4, full                         300 bursts, 896 records, 0 symbols lost, 0 duplicated;
-                                       closest latency 1,693 clocks against a bound of 1,712;
-                                       one-antenna bursts show more bit errors than the model
+target 4, full                         300 bursts, 896 records, 0 symbols lost, 0 duplicated,
+                                       no mixed set; one symbol over the latency bound (1,736
+                                       clocks against 1,712, N = 128, CP = 11, full load, data
+                                       symbol 0), the next closest 1,623 against 1,776; 1,605 of
+                                       966,892 bits wrong, each burst within its model count
 target 4, fast run                     8 bursts, 21 records, 0 symbols lost or duplicated, worst
-                                       latency 1,076 clocks against a bound of 1,776
-R2 at the minimum gap (6,328 clocks)   new CES1 900 clocks after its training (deadline 886),
-                                       symbol latencies 1,905 down to 1,681 against 1,688
-R2 at a gap of 2,224 clocks            24 records correct and exactly once, worst latency 6,005
-R3, cut 4 vectors after symbol 1       abort record names symbol 1, new CES1 14,897 clocks after
-                                       its training (deadline 7,126), worst latency 25,768
+                                       latency 1,119 clocks against a bound of 1,776
+R2 at the minimum gap (6,328 clocks)   symbol latencies 1,949 down to 1,732 against 1,688
+R2 at a gap of 2,224 clocks            24 records correct and exactly once, worst latency 6,048
+R3, cut 4 vectors after symbol 1       abort record names symbol 1, new CES1 6,710 clocks after
+                                       its training (deadline 7,126), worst latency 17,625
                                        against 18,008
 stall timeout 40 and 200 clocks        ANT_STALLED 44 and 206 clocks after the antenna stopped
 burst timeout 3,000 clocks             cut with cause 4 after 3,008 clocks; an input stop inside
                                        a frame is cut as an overflow after 708 clocks
-interrupt causes                       10 of 10 raised, masked and cleared
+interrupt causes                       10 of 10 raised, masked and cleared; a full-load burst at
+                                       N = 128, CP = 16 that cuts in takes 1,762 clocks on data
+                                       symbol 0 against 1,752 (logged only)
 =====================================  ==========================================================
 
 Top-level results
@@ -645,33 +669,28 @@ run took 12 minutes. The 600-burst target 2 run took 36 minutes at commit
 Known failing tests
 -------------------
 
-These reconfiguration tests fail and are marked as expected failures that
+These tests fail and are marked as expected failures that
 do not fail CI. Each one has a case with its owner.
 
 * test_r2_minimum_gap: at the stated minimum gap the 128-point burst's CES1
-  is served 14 clocks after its deadline and its first seven symbols miss
-  the bound of 1,688 clocks by up to 217 clocks.
-* test_partial_mask_bit_exact (one-antenna sets) and the full target-4 runs:
-  in a one-antenna burst one subcarrier of data symbol 2 leaves with zero
-  LLRs where the model gives up to 31.
-* test_r3_preempt_after_boundary: the CES1 of the burst that cuts in is
-  requested 14,897 clocks after its last training sample (deadline 7,126),
-  and its symbols miss the bound. The abort record is right.
-* test_antenna_drop: LB_RESULT.ANT_DROP stays 0 for an antenna that stalls
-  before the burst, and a clip drop in data symbol 1 flags the records of
-  symbols 0 and 1, whose frames were requested before it.
-* test_agc_loop: the STEP field does not limit the gain-code change yet.
+  is served 14 clocks after its deadline and all its symbols miss the bound
+  of 1,688 clocks, the first by 260 clocks.
+* test_target4_reconfiguration, full count: one full-load burst at N = 128
+  and CP = 11 leaves its first data symbol 24 clocks over the bound.
+* test_antenna_drop: the last record of a burst with a mid-burst drop
+  carries antenna drop 0, although the antenna must stay out of combining
+  to the burst's end.
 * test_pilot_span_ramp (R10): the tracked slope costs 0.65 dB of band-edge
   EVM against the review's 0.2 dB, and the float64 model of the same slope
   filter loses as much, so the case asks for a change of the algorithm.
 
 * test_store_exact_fill, test_store_one_over, test_r4_full_store_then_geometry,
   test_r5_replay_backpressure, test_live_burst_during_replay,
-  test_replay_timeout and test_target3_block: hm_top has no hm_replay
-  instance and the frame scheduler issues no replay frames, so every
-  block-mode burst runs in successive mode with the fallback flag. Their
-  first failure is the fallback flag, or the model's replay SNR, in the
-  header of burst 0.
+  test_preempted_block_burst, test_replay_timeout and test_target3_block:
+  hm_top has no hm_replay instance and the frame scheduler issues no
+  replay frames, so every block-mode burst runs in successive mode with the
+  fallback flag. Their first failure is the fallback flag, or the model's
+  replay SNR, in the header of burst 0.
 
 Apart from these, no top-level test is expected to fail. Seed 12 of test_random_initial_state
 failed until the assertions that check ports in reset waited for the third
