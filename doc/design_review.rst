@@ -213,7 +213,8 @@ Second review
        1,023 symbols at 320 ppm: 44 shifts, window within one sample of
        the symbols, records bit-exact) and
        ``test_fullcount_window_drift_2048`` (N = 2048, 20 ppm, ``make
-       test-full``)
+       test-full``: 44 shifts, window within 0.98 sample, 1,023 records
+       bit-exact, no bit error)
    * - S4
      - A false candidate in mid-burst ended a good burst before acquisition
        could reject it.

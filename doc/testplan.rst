@@ -343,6 +343,9 @@ R10, band-edge EVM with the ramp               test_pilot_span_ramp         ``ma
 S3, scaled, N = 128, 1,023 symbols, 320 ppm    test_window_drift_scaled     ``make test``       44.7 samples of drift, 44 shift orders, window within      loop
                                                                                                 1.00 sample of the symbols, 1,023 records bit-exact,
                                                                                                 no bit error
+S3, N = 2048, 1,023 symbols, 20 ppm            test_fullcount_window_drift  ``make test-full``  44.7 samples of drift, 44 shift orders, window within      loop
+                                                                                                0.98 sample of the symbols, 1,023 records bit-exact,
+                                                                                                no bit error (77 minutes)
 =============================================  ===========================  ==================  ========================================================  ======
 
 The float64 model of the slope filter on the same samples also loses
@@ -720,9 +723,6 @@ Not covered yet
 
 The following are not run, and the reason is given for each.
 
-* Target 3 at N = 2048 and the 2048-point drift run of S3 are in ``make
-  test-full``. Their results are given under Tracking, FFT sizes and full
-  load only where a run finished.
 * Target 4 over 300 bursts with commits at random cycles, the preemption
   sweep of R3 and the gap sweep of R2 are not written. test_full_load_latency
   checks the latency bound of target 4 for one burst at N = 512 only.
