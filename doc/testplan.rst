@@ -727,8 +727,6 @@ The following are not run, and the reason is given for each.
   sweep of R3 and the gap sweep of R2 are not written. test_full_load_latency
   checks the latency bound of target 4 for one burst at N = 512 only.
 
-* Target 3 and the EVM comparison with the float model need pilot tracking
-  and the residual-offset loop, which are not built (R9, R10 slope part).
 * The preemption of R3 runs at one phase of the symbol at N = 2048 and at
   random phases in the target-4 run, and R2 runs at two gaps from N = 2048 to
   N = 128 only. The 2048 to 512 case and a sweep of gaps are not run.
