@@ -527,16 +527,16 @@ Reconfiguration results
 
 All figures are from the large build. The target-4 row marked full is the
 sum of the three ``HM_FULL=1`` runs (seeds 41, 42 and 43) of ``make
-test-full`` at commit 04f23ae, which took 30 to 33 minutes each on a loaded
-machine. Every other row is from ``make test`` at commit c95c827.
+test-full`` at commit 79bfa6d, which took 14 to 17 minutes each. Every other
+row is from ``make test`` at commit c95c827.
 
 =====================================  ==========================================================
 measurement                            result
 =====================================  ==========================================================
 target 4, full                         300 bursts, 896 records, 0 symbols lost, 0 duplicated,
-                                       no mixed set; one symbol over the latency bound (1,736
+                                       no mixed set; one symbol over the latency bound (1,737
                                        clocks against 1,712, N = 128, CP = 11, full load, data
-                                       symbol 0), the next closest 1,623 against 1,776; 1,605 of
+                                       symbol 0), the next closest 1,624 against 1,776; 1,605 of
                                        966,892 bits wrong, each burst within its model count
 target 4, fast run                     8 bursts, 21 records, 0 symbols lost or duplicated, worst
                                        latency 1,119 clocks against a bound of 1,776
