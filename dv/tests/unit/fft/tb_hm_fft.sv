@@ -156,8 +156,6 @@ module tb_hm_fft
       .rot_last_i        (rot_last_i),
       .desc_valid_i      (desc_valid_i),
       .desc_i            (desc_in),
-      .shift_valid_i     (1'b0),
-      .shift_i           ('0),
       .req_valid_o       (req_valid_o),
       .req_ready_i       (req_ready_i),
       .req_o             (req)
