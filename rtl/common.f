@@ -11,3 +11,4 @@ common/hm_cordic.sv
 common/hm_normalize.sv
 common/hm_recip.sv
 common/hm_divider.sv
+common/hm_twiddle_rom.sv

@@ -38,7 +38,7 @@ detect/hm_detect_metric.sv
 detect/hm_detect_plateau.sv
 detect/hm_detect.sv
 acq/hm_acq_pkg.sv
-acq/hm_acq_twiddle_rom.sv
+common/hm_twiddle_rom.sv
 acq/hm_acq_twiddle.sv
 acq/hm_acq_capture.sv
 acq/hm_acq_energy.sv
@@ -55,7 +55,6 @@ acq/hm_acq.sv
 fine/hm_fine.sv
 nco/hm_nco_sine_rom.sv
 nco/hm_nco.sv
-fft/hm_fft_twiddle_rom.sv
 fft/hm_fft_twiddle.sv
 fft/hm_fft_rotate.sv
 fft/hm_fft_delay.sv

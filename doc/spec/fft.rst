@@ -356,8 +356,9 @@ q      W re      W im
 =====  ========  ========
 
 which is the rounded value of 16384 exp(-j 2 pi e / 2048). The table is a
-generated constant file, rtl/fft/hm_fft_twiddle_rom.sv, written by the
-script rtl/fft/gen_twiddle_rom.py beside it.
+generated constant file, rtl/common/hm_twiddle_rom.sv, written by the
+script rtl/common/gen_twiddle_rom.py beside it. The acquisition engine
+shares the same table.
 
 Block floating point
 ~~~~~~~~~~~~~~~~~~~~

@@ -1,5 +1,4 @@
 acq/hm_acq_pkg.sv
-acq/hm_acq_twiddle_rom.sv
 acq/hm_acq_twiddle.sv
 acq/hm_acq_capture.sv
 acq/hm_acq_energy.sv

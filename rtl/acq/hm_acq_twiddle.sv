@@ -33,7 +33,7 @@ module hm_acq_twiddle #(
   assign mirrored = RestWidth'(QuarterTurn - {1'b0, rest});
   assign rom_index = (rest <= OctantEnd) ? RomIndexWidth'(rest) : RomIndexWidth'(mirrored);
 
-  hm_acq_twiddle_rom u_rom (
+  hm_twiddle_rom u_rom (
       .index_i(rom_index),
       .cos_o  (rom_cos),
       .sin_o  (rom_sin)

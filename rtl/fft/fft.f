@@ -1,4 +1,3 @@
-fft/hm_fft_twiddle_rom.sv
 fft/hm_fft_twiddle.sv
 fft/hm_fft_rotate.sv
 fft/hm_fft_delay.sv
