@@ -723,10 +723,10 @@ Not covered yet
 
 The following are not run, and the reason is given for each.
 
-* Target 4 over 300 bursts with commits at random cycles, the preemption
-  sweep of R3 and the gap sweep of R2 are not written. test_full_load_latency
-  checks the latency bound of target 4 for one burst at N = 512 only.
-
+* Target 4 checks hard decisions and each set's record shape, and compares
+  LLRs bit for bit only for bursts with bit errors and in
+  test_partial_mask_bit_exact, because the model runs one antenna mask and
+  sample period per stream.
 * The preemption of R3 runs at one phase of the symbol at N = 2048 and at
   random phases in the target-4 run, and R2 runs at two gaps from N = 2048 to
   N = 128 only. The 2048 to 512 case and a sweep of gaps are not run.
