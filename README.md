@@ -30,18 +30,19 @@ runs on one 96 MHz clock, and the reference technology is IHP SG13G2.
 | feature | state |
 |---|---|
 | Two builds from one source: large (4 antennas, N up to 2048) and small (2 antennas, N up to 512) | in RTL |
-| AXI4-Stream antenna inputs with skid buffers, DC removal, clip and stall handling, AGC code | in RTL |
+| AXI4-Stream antenna inputs with skid buffers, DC removal, clip and stall handling, AGC code with a step limit | in RTL |
 | Delay-correlator detection with plateau logic and false-alarm abort | in RTL |
 | Acquisition over half the bandwidth on a 0.5-subcarrier grid, joint timing | in RTL |
 | Maximum-likelihood fine offset with CORDIC and energy-weighted combining | in RTL |
-| Phase-continuous 32-bit derotator | in RTL |
-| Frame scheduler with prefix removal at the read, radix-2^2 SDF FFT with block floating point | in RTL |
+| Phase-continuous 32-bit derotator, frequency updates landing on the data symbol they name | in RTL |
+| Frame scheduler with prefix removal at the read and a one-sample window shift for sampling-clock drift, radix-2^2 SDF FFT with block floating point | in RTL |
 | Channel estimate with CES rotation removal, smoothing and per-antenna noise variance | in RTL |
-| Maximal-ratio combining, Newton reciprocal, common-phase correction | in RTL |
+| Maximal-ratio combining, Newton reciprocal, common-phase and sampling-offset ramp correction | in RTL |
+| Residual-offset loop over M = 2 to 8 symbols, limited pilot-pair estimate as branch check, pilot phase slope with line-fit tracking | in RTL |
 | Max-log Gray LLRs, BPSK to 256-QAM, record output with tuser header | in RTL |
-| APB4 registers, validated atomic commit, four configuration slots, interrupt | in RTL |
-| Residual-offset loop, pilot-pair estimate, sampling-offset slope | not built |
-| Block processing and replay | not built |
+| APB4 registers, validated atomic commit, four configuration slots, per-antenna power and clip counters, interrupt | in RTL |
+| Replay store (hm_replay): fit, live-pass writer, replay reader, timeout | in RTL as a unit, not yet in hm_top |
+| Block processing: replay frames in the scheduler and the hm_top wiring of hm_replay | not built |
 
 ## Using it
 
@@ -57,15 +58,18 @@ register header `sw/include/hm_regs.h`.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys reads both builds and fails on a latch, a loop or a driver fault |
 | `make test` | unit and top-level cocotb tests on Verilator |
-| `make test-full` | target measurements at their full burst counts |
+| `make test-full` | target measurements at their full burst counts (several hours) |
 | `make mutants` | runs the deliberate test bugs of `dv/mutants/mutants.csv` |
 | `make synth`, `make pnr` | synthesis and layout in the OpenROAD flow, outside CI |
 
 The test command that CI runs is `bash .ci/run`, which installs what it
 needs and then runs `make lint`, `make elab`, `make test` and `make mutants`.
-On a clean clone with 8 cores it took 18 minutes: 136 tests passed in 11
-minutes, and all 30 mutant rows passed (27 killed, one proved equivalent by
-eqy, two waived with their reasons in `dv/mutants/mutants.csv`).
+On a clean clone with 8 cores it took 22 minutes. `make test` took 13
+minutes: 172 tests passed, 25 full-count tests were skipped because they
+run in `make test-full`, and the 14 expected failures listed under Known
+issues failed as expected. All 34 mutant rows passed: 30 killed, M10 and M31
+proved equivalent by eqy, and M01 and M09 waived with their reasons in
+`dv/mutants/mutants.csv`.
 
 ## Measured results
 
@@ -79,30 +83,60 @@ named beside it. The test plan (`doc/testplan.rst`) has the per-test detail.
 | 1. acquisition, fast run | same conditions, 24 bursts | 0 missing, 24 of 24 within two samples | `make test` |
 | 2. fine offset at 20 dB | MSE within 2 dB of the Cramer-Rao bound | +0.04 dB (95% interval 0.49 dB, 600 bursts) | `make test-full` |
 | 2. fine offset, fast run | same, 24 bursts | +0.54 dB (95% interval 2.46 dB) | `make test` |
-| 3. tracking EVM | within 0.5 dB of the float model | not measured, the residual-offset loop is not built | none |
-| 4. reconfiguration | no mixed set, no lost symbol, latency bound | not measured as a target | none |
+| 3. tracking EVM, N = 512 | within 0.5 dB of the float64 model (2% residual, -30 dB phase noise, four-tap channel, 64-QAM, 60 symbols, successive mode) | -0.03 dB (RTL -26.24 dB, float64 -26.21 dB) | `make test` |
+| 3. tracking EVM, N = 128 and 2048 | same | -0.05 dB and +0.10 dB | `make test-full` |
+| 3. tracking EVM, block mode | same | not measured, block processing is not wired | none |
+| 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated | 896 records, none lost or duplicated, no mixed set | `make test-full` |
+| 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | missed by one symbol of 896: 1,737 clocks against 1,712 (N = 128, CP = 11, first data symbol) | `make test-full` |
+| 4. reconfiguration, fast run | same, 8 bursts | 21 records, none lost, worst latency 1,119 against 1,776 | `make test` |
 | acquisition deadline, N = 512, CP = 64, full load | 2N + 20 CP + 470 = 2,774 clocks | 1,926 clocks | `make test` |
-| latency of data symbol 0 | 2T + 600 = 5,208 clocks | 4,487 clocks | `make test` |
-| steady-state latency | 2T + 600 = 5,208 clocks (plan: 5N + 130 = 2,690) | 2,639 clocks | `make test` |
+| worst data latency, same burst | 2T + 600 = 5,208 clocks | 4,531 clocks | `make test` |
+| steady-state latency | 2T + 600 = 5,208 clocks (plan: 5N + 130 = 2,690) | 2,682 clocks on the last symbol | `make test` |
+
+The full-count runs of targets 1 and 2 were made before this release folded
+the acquisition twiddle tables, which the acquisition unit tests show to be
+bit-exact, and were not repeated. The 16-geometry FFT-size sweep ran before
+the offset loop was in the design, and four of its geometries were run again
+after it.
+
+Design-review cases measured at the top level:
+
+| case | requirement | measured | make target |
+|---|---|---|---|
+| R1, full load, N = 2048, CP = 128, W = 16, S = 30 | every data symbol within 18,008 clocks | worst 17,255 clocks (first data symbol) | `make test-full` |
+| R2, 2048 to 128 at the stated minimum gap | latency bound held | all eight symbols miss, the first by 261 clocks (known issue) | `make test` |
+| R2, shorter gap | records correct, only later | 24 records correct and once, worst 6,048 clocks | `make test` |
+| R3, preemption after a symbol boundary at N = 2048 | new CES1 by its deadline, abort record names the last valid symbol | CES1 at 6,710 clocks against 7,126, abort names symbol 1 | `make test` |
+| R8, combined SNR at 2% residual, N = 128, 30 dB | within 0.5 dB of ideal MRC | +0.32 dB | `make test` |
+| R9, M = 2, 60 symbols | one update every M symbols | 30 updates for 30 periods, each at d + 3, settled as the float64 model | `make test` |
+| R10, two pilot pairs at the minimum span, 25 dB | band-edge ramp loss within 0.2 dB | 0.65 dB (known issue) | `make test` |
+| S3, N = 128, 1,023 symbols at 320 ppm | window follows the drift | 44 shifts, window within one sample, records bit-exact | `make test` |
+| S3, N = 2048, CP = 128, 1,023 symbols at 20 ppm | window follows the drift | 44 shifts, window within 0.98 sample, records bit-exact | `make test-full` |
+| S5, block traffic at N = 128 with a commit to N = 256 | the new set activates within the Control section's bound | 7,544 clocks against 16,704, no burst stored because replay is not wired | `make test` |
+| every FFT size, both builds, CP = N/16 and N/4 | records bit-exact with the model | 16 geometries bit-exact | `make test-full` |
 
 Synthesis in IHP SG13G2 at 96 MHz (10.416 ns), one unit at a time, after
-rebuffering and before layout, from `make -C syn synth-units`:
+rebuffering and before layout, from `make -C syn synth-units`. Hold slack is
+before hold repair, which the layout flow does.
 
-| unit | cells | area (mm2, with macros) | worst setup slack, slow corner |
-|---|---|---|---|
-| hm_chest | 284,963 | 9.52 | -3.59 ns |
-| hm_eq | 253,502 | 5.85 | +1.19 ns |
-| hm_fft | 203,780 | 4.24 | -2.76 ns |
-| hm_fine | 99,489 | 1.31 | +1.90 ns |
-| hm_detect | 89,270 | 3.46 | -4.18 ns |
-| hm_demap | 40,192 | 0.47 | +2.67 ns |
-| hm_ingress | 39,456 | 0.80 | +2.28 ns |
-| hm_track | 38,712 | 0.62 | +3.32 ns |
-| hm_ctrl | 36,595 | 0.50 | +2.78 ns |
-| hm_nco | 18,736 | 0.24 | +3.66 ns |
+| unit | cells | area (mm2, with macros) | worst setup slack, slow corner | worst hold slack, fast corner |
+|---|---|---|---|---|
+| hm_acq | 1,625,619 | 26.07 | timing run not finished | timing run not finished |
+| hm_chest | 252,228 | 8.97 | +0.68 ns | -0.57 ns |
+| hm_eq | 216,697 | 5.32 | +1.12 ns | -0.44 ns |
+| hm_track | 172,714 | 1.96 | +1.00 ns | +0.06 ns |
+| hm_fft | 144,440 | 3.98 | +0.11 ns | -0.31 ns |
+| hm_fine | 99,489 | 1.32 | +1.90 ns | +0.06 ns |
+| hm_detect | 88,800 | 3.41 | +1.27 ns | -0.57 ns |
+| hm_demap | 40,192 | 0.47 | +2.67 ns | +0.06 ns |
+| hm_ingress | 39,419 | 0.80 | -1.20 ns (input `active_slot_i` to the AGC gain) | +0.06 ns |
+| hm_ctrl | 37,312 | 0.51 | +0.41 ns | +0.06 ns |
+| hm_nco | 17,900 | 0.24 | +1.20 ns | +0.06 ns |
+| hm_replay (not in hm_top) | not recorded | 5.09 | +1.83 ns | -0.50 ns |
 
-hm_acq did not finish synthesis, and the whole design (`make synth`) did not
-leave Yosys's optimization loop, so neither has a figure.
+The whole design (`make synth`) did not finish: the second run passed
+Yosys's optimization loop and was still mapping modules when the work
+stopped, so there is no whole-design figure.
 
 Unit-level figures, all from `make test`:
 
@@ -118,48 +152,75 @@ Unit-level figures, all from `make test`:
 
 Features not yet built:
 
-- The residual-offset loop, the pilot-pair offset estimate and the
-  sampling-offset slope in hm_track. The common phase error is corrected on
-  every symbol, so successive-mode data is still decoded, but target 3 is
-  not measured.
-- Block processing and replay (hm_replay). Block-mode configurations are
-  validated and then run in successive mode with the fallback flag set. The
-  design-review cases on replay (a store exactly full, a replay blocking
-  reconfiguration) have no test yet.
-- Shifting the FFT window as sampling-clock drift accumulates. Every window
-  starts four samples inside the prefix, which covers the allowed timing
-  error and moderate drift only.
-- Target 4 (reconfiguration over 300 bursts), the full-load 2048-point
-  latency and preemption runs, and the gap rule after a burst with a larger
-  FFT are not run at the top level. Only N = 512 is measured there.
+- Block processing at the top level. hm_replay is built and tested as a
+  unit (store, fit, writer, reader, timeout), and hm_ctrl takes a store
+  fit at admission, but hm_top does not instantiate hm_replay and the frame
+  scheduler issues no replay frames. hm_ctrl's free-store input is tied to
+  0, so every block-mode burst runs in successive mode with the fallback
+  flag. The top-level replay tests (exact fill, one over, R4, R5, live
+  burst and preemption during a replay, the replay timeout and target 3 in
+  block mode) fail for that reason and are marked as expected failures.
 - Coverage, formal proofs and layout sign-off are not run.
+
+Missed targets and failing tests (each marked as an expected failure):
+
+- Target 4 latency: one first data symbol of 896 (N = 128, CP = 11, full
+  load) leaves 25 clocks over the bound in the 300-burst run. The cause is
+  not found. The first-symbol backlog budget of the Latency section may not
+  cover the fixed wait for the channel estimate at N = 128.
+- R2: after a 2048-point burst, a 128-point burst at the stated minimum gap
+  misses the latency bound on every symbol, the first by 261 clocks. Its
+  records are correct.
+- R10: with two pilot pairs at the minimum span and 25 dB, the tracked
+  slope costs 0.65 dB of band-edge EVM against the 0.2 dB of the review.
+  The float64 model of the same slope filter loses as much, so the slope
+  filter itself must change. Two attempts did not reach 0.2 dB while still
+  following 20 ppm of drift.
+- After a mid-burst antenna drop, the last record of the burst carries
+  antenna drop 0 (test_antenna_drop).
+- Timing: the whole design (`make synth`) did not finish synthesis, and
+  hm_acq's timing run did not finish. In unit synthesis hm_ingress misses
+  96 MHz by 1.20 ns on an input path (`active_slot_i` to the AGC gain),
+  which depends on the input delay that the unit's constraints assume.
 
 Open faults and weaknesses:
 
-- A record for a symbol past the last valid one can leave whole before its
-  burst is cut, because a burst is cut only when the burst that cuts in has
-  locked. The abort record names the last valid symbol and the decoder must
-  drop the later records (stated in `doc/interface.rst`).
+- hm_acq is 1.6 million cells and 26 mm2 in unit synthesis, because its
+  eight-channel hypothesis engine holds about 300 multipliers. Synthesis of
+  the whole design takes over two hours.
+- hm_track_cordic and hm_track_recip are time-shared copies of the
+  arithmetic of hm_cordic and hm_recip, so a change to either must be made
+  in both.
+- A frame past a preemption cut that the input ring has already started is
+  read in full, so the new burst's CES1 can wait up to N n_act clocks at
+  some cut phases.
+- A burst overlapped by a new burst in its last symbols is delivered uncut
+  when its last record leaves before the new burst locks, so its last
+  records can hold samples of the new training block. The interface
+  document states this.
+- At most eight bursts can be open (admitted and not yet closed). A lock
+  beyond that is dropped as a missing lock, which happens only while the
+  LLR output is held off for several bursts. If hm_eq ever failed to close
+  a burst, the count would stay up until `rst_n`.
 - hm_fine flags a residual beyond half a subcarrier as in range when it
   folds back, so such a missing lock is not detected.
-- During a stall timeout at full load the healthy antennas' samples queue in
-  their lanes until the stalled antenna rejoins, which adds up to 64 R clocks
-  of latency. A second antenna stalling before the rejoin holds off the
-  healthy sources.
+- Some bursts miss lock in the four-tap channel at 30 dB with the default
+  lock threshold. The Acquisition section gives a lower threshold for a
+  dispersive channel, which was not measured over a population of bursts.
+  The tracking tests leave such bursts out.
+- During a stall timeout at full load the healthy antennas' samples queue
+  in their lanes until the stalled antenna rejoins, which adds up to 64 R
+  clocks of latency. A second antenna stalling before the rejoin holds off
+  the healthy sources.
 - The slow DC loop (time constant 65,536 samples) takes milliseconds to
-  follow a DC step, and a large DC offset after reset can raise false alarms
-  until it settles.
-- The pending-cut table of hm_eq relies on hm_ctrl's limit of 15 bursts per
-  configuration slot, which hm_ctrl asserts but does not enforce.
+  follow a DC step, and a large DC offset after reset can raise false
+  alarms until it settles.
 - The detector memories are 2,048-deep two-port arrays, deeper than the
-  largest two-port SRAM macro, so synthesis banks them (about 2.3 mm2).
-- Timing at 96 MHz is not met in three units. In hm_detect, hm_chest and
-  hm_fft an SRAM macro's read data (5 to 7.4 ns clock-to-output at the slow
-  corner) feeds arithmetic in the same cycle. The worst setup slack is
-  -4.18 ns in hm_detect. The fix is a register on each such read word, which
-  changes the units' stated latencies. Full-design synthesis, hm_acq's
-  synthesis, layout to zero DRC violations and the gate-level run are not
-  done.
+  largest two-port SRAM macro, so synthesis banks them.
+- The common-phase phasor works at the pilot centre, while hm_eq pivots
+  the sampling-offset ramp at DC, so a pilot map centred off DC leaves a
+  small phase error. The Pilot tracker section asks for pilots placed
+  symmetrically about DC.
 - The four-tap channel of the testbench uses path gains of 0, -5, -9 and
   -12 dB, because the gains of the reference letter's Section IV are
   illegible in the available copy.
