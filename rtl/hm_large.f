@@ -19,6 +19,7 @@ ctrl/hm_ctrl_regs.sv
 ctrl/hm_ctrl_slots.sv
 ctrl/hm_ctrl_seq.sv
 ctrl/hm_ctrl_stats.sv
+ctrl/hm_ctrl_drops.sv
 ctrl/hm_ctrl.sv
 chest/hm_chest_pkg.sv
 chest/hm_phasor.sv

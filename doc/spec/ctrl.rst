@@ -174,7 +174,9 @@ last valid symbol, none-valid flag and dropped count) becomes a cut with
 to CNT_DROPPED_SYMBOLS, counts one abort and one replay timeout, sets
 BURST_ABORT and records cause 5 in LB_RESULT when the burst is the last
 admitted one. It is allowed for a burst that was already cut in its live
-pass. When a live cut and a replay abort meet in one clock, the live cut
+pass. When it names the burst of the stream record, that record counts as
+cut, so a burst that overlaps the stored burst's last symbols and locks
+later does not cut it again and its symbols are not counted twice. When a live cut and a replay abort meet in one clock, the live cut
 goes out first and the replay cut follows one clock later.
 
 Symbol tracking
@@ -196,7 +198,8 @@ Burst end and cuts
 
 A burst ends normally when hm_eq reports its last record. hm_ctrl ends it
 early with a cut (``cut_valid_o``) that names the last valid data symbol,
-or sets ``none_valid`` when there is none. A burst is cut at most once.
+or sets ``none_valid`` when there is none. A burst is cut at most once by
+the causes below.
 These events cut the stream record, in this order of precedence within one
 cycle:
 
@@ -242,3 +245,45 @@ loads a sample into ``smp_o`` as edge 0.
   ``burst_active_o`` is low right after edge 2. The first sample that
   hm_ingress loads with ``burst_active_i`` low is therefore the one loaded
   at edge 3.
+
+Antenna drops in frames
+-----------------------
+
+hm_ctrl tells the frame scheduler which antennas to leave out of the frame
+it requests next (``frame_drop_o``, connected to ``ant_dropped_i`` of
+hm_fft). The scheduler clears them from the frame's ``ant_use`` when it
+forms the request, and hm_eq marks the record with antenna drop when
+``ant_use`` differs from the slot's mask.
+
+A drop belongs to the period of activity in which it rises, that is the
+time from a rise of ``burst_active_o`` to its next fall. It holds for every
+frame of every burst admitted in that period that is requested after the
+drop, up to the burst's last frame, including the frames requested after
+``burst_active_o`` has fallen. At full load the last frames of a burst are
+requested after the fall, because the backlog of the Latency budget drains
+by only CP R clocks per symbol. These rules follow:
+
+* A frame requested before the drop keeps the antenna.
+* Every frame of the burst requested after the drop leaves it out, whatever
+  the backlog.
+* A burst whose candidate comes after the fall starts with no antenna
+  dropped, so it uses the antenna again, even while frames of the earlier
+  burst are still being requested.
+* Bursts that overlap in one period of activity (a candidate that arrives
+  before the previous burst has streamed to its end) share its drops,
+  because hm_ingress clears its flags only while ``burst_active_i`` is low.
+
+Replayed frames keep the ``ant_use`` of their live frames.
+
+To do this, hm_ctrl follows the two bursts that the scheduler holds. It
+watches the live frame requests that are taken (``frame_req_valid_i`` and
+``frame_req_ready_i`` high with ``replay`` = 0) and counts them for each
+admitted burst against its 2 + S frames. A live cut lowers that number as
+the scheduler does, to last_valid + 3, or to 0 when none is valid. In the
+clock in which ``burst_active_o`` is first low, the drop flags of hm_ingress
+are still those of the period that ends, and hm_ctrl freezes them for every
+burst whose frames have not all been requested. ``frame_drop_o`` is the
+frozen set of the oldest such burst, and the live flags of hm_ingress when
+there is none. A burst leaves the table when its last frame has been
+requested or when hm_eq reports its end. STATUS.ANT_DROPPED,
+CNT_ANT_DROPS and LB_RESULT.ANT_DROP keep showing the live flags.

@@ -202,7 +202,12 @@ either context, whose symbol is beyond the last valid one (or every data
 frame when none is valid) is discarded wherever it is: in the input, in the
 combiner, in a slot waiting for its correction or its readout, and in a
 slot whose record is being read out. A later cut of the same burst replaces
-the earlier one.
+the earlier one, unless the earlier one still waits for its abort record
+and keeps no more symbols than the later one. The later cut is then
+ignored, so a symbol that one cut removed never comes back. A stored burst
+can be cut twice, in its live pass and when its replay times out, and
+without this rule its abort record could wait for a record that never
+comes.
 
 A record of a discarded slot that is already in the readout pipeline or the
 output buffer is removed at the head of the output buffer, one beat per

@@ -228,7 +228,9 @@ within the current symbol period. Symbol periods are N + CP vectors long,
 with N and CP from the active slot, and the first one begins with the first
 vector after ``burst_active_i`` rises. A dropped antenna keeps its samples
 in the stream unless it is also stalled. hm_ctrl removes it from the
-antenna-use mask of the burst's later frames.
+antenna-use mask of every frame of the burst that is requested after the
+drop, also after ``burst_active_i`` has fallen, as the Control unit section
+states under Antenna drops in frames.
 
 Reset
 -----

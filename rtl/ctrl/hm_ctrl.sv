@@ -13,6 +13,7 @@ module hm_ctrl
     parameter type desc_t = hm_desc_t,
     parameter type burst_t = hm_burst_t,
     parameter type cut_t = hm_cut_t,
+    parameter type req_t = hm_frame_req_t,
     localparam int unsigned NumAntennas = Build.num_antennas
 ) (
     input  logic                                                clk_i,
@@ -61,6 +62,10 @@ module hm_ctrl
     input  logic                                                overflow_i,
     input  desc_t                                               overflow_desc_i,
     input  logic       [     NumAntennas-1:0]                   ant_dropped_i,
+    output logic       [     NumAntennas-1:0]                   frame_drop_o,
+    input  logic                                                frame_req_valid_i,
+    input  logic                                                frame_req_ready_i,
+    input  req_t                                                frame_req_i,
     input  logic       [     NumAntennas-1:0]                   ant_stalled_i,
     input  logic       [     NumAntennas-1:0]                   clip_event_i,
     input  logic       [     NumAntennas-1:0][HmPowerWidth-1:0] ant_power_i,
@@ -264,6 +269,37 @@ module hm_ctrl
       .missing_lock_o        (missing_lock),
       .ant_rises_o           (ant_rises)
   );
+
+  // Drop set of the frames the scheduler requests
+  // Antennas past the build's count are never dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [HmMaxAntennas-1:0] frame_drop;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hm_ctrl_drops #(
+      .cfg_t  (cfg_t),
+      .burst_t(burst_t),
+      .cut_t  (cut_t),
+      .req_t  (req_t)
+  ) u_drops (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_slots_i    (cfg_slots_o),
+      .burst_active_i (burst_active_o),
+      .ant_dropped_i  (ant_dropped),
+      .burst_valid_i  (burst_valid_o),
+      .burst_i        (burst_o),
+      .cut_valid_i    (cut_valid_o),
+      .cut_i          (cut_o),
+      .req_valid_i    (frame_req_valid_i),
+      .req_ready_i    (frame_req_ready_i),
+      .req_i          (frame_req_i),
+      .burst_done_i   (burst_done_i),
+      .done_burst_id_i(done_burst_id_i),
+      .frame_drop_o   (frame_drop)
+  );
+
+  assign frame_drop_o = frame_drop[NumAntennas-1:0];
 
   assign status.active_slot = active_slot_o;
   assign status.ant_dropped = ant_dropped;

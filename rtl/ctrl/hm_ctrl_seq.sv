@@ -353,7 +353,8 @@ module hm_ctrl_seq
         stream_end_q <= front_start_q + front_offset_q;
         next_id_q <= next_id_q + HmBurstIdWidth'(1);
       end else begin
-        if (cut) begin
+        // A replay abort ends the burst as well, so no preemption cut may follow it
+        if (cut || (replay_cut && (replay_burst == stream_id_q))) begin
           stream_cut_q <= 1'b1;
         end
         if (burst_done_i && stream_valid_q && (done_burst_id_i == stream_id_q)) begin

@@ -90,6 +90,7 @@ module hm_eq_cuts
   cut_entry_t cut_new;
   logic cut_closed;
   logic cut_hit;
+  logic cut_keep;
   logic [CutWidth-1:0] cut_index;
   logic cut_free_found;
   logic [CutWidth-1:0] cut_free_index;
@@ -197,6 +198,12 @@ module hm_eq_cuts
     end
   end
 
+  // Keep a pending cut that already keeps fewer symbols
+  // A live cut and a replay abort of one stored burst can arrive in either order, and a symbol
+  // that one of them removed must never come back, or the abort record would wait for it.
+  assign cut_keep = cut_hit && cut_q[cut_index].pending && (cut_q[cut_index].none_valid ||
+      (!cut_i.none_valid && cut_q[cut_index].last_valid <= cut_i.last_valid));
+
   // Replace the oldest finished entry, searching from the victim pointer
   always_comb begin
     cut_spare_found = 1'b0;
@@ -273,7 +280,7 @@ module hm_eq_cuts
         cut_q[abort_index].pending <= 1'b0;
       end
 
-      if (cut_take_o) begin
+      if (cut_take_o && !cut_keep) begin
         cut_q[cut_index] <= cut_new;
         if (!cut_hit && !cut_free_found) begin
           victim_q <= (32'(cut_spare_index) == NumCuts - 1) ? '0 : cut_spare_index + 1'b1;

@@ -73,6 +73,7 @@ module hm_top
   hm_sample_t                                                                  smp;
   logic           [        Antennas-1:0]                                       ant_stalled;
   logic           [        Antennas-1:0]                                       ant_dropped;
+  logic           [        Antennas-1:0]                                       frame_drop;
   logic           [        Antennas-1:0]                                       clip_event;
   logic           [        Antennas-1:0][              15:0]                   ant_power;
   logic                                                                        cand_valid;
@@ -209,6 +210,10 @@ module hm_top
       .overflow_i            (overflow),
       .overflow_desc_i       (overflow_desc),
       .ant_dropped_i         (ant_dropped),
+      .frame_drop_o          (frame_drop),
+      .frame_req_valid_i     (req_valid),
+      .frame_req_ready_i     (req_ready),
+      .frame_req_i           (req),
       .ant_stalled_i         (ant_stalled),
       .clip_event_i          (clip_event),
       .ant_power_i           (ant_power),
@@ -346,7 +351,7 @@ module hm_top
       .cut_valid_i       (cut_valid),
       .cut_i             (cut),
       .now_time_i        (now_time),
-      .ant_dropped_i     (HmMaxAntennas'(ant_dropped)),
+      .ant_dropped_i     (HmMaxAntennas'(frame_drop)),
       .credit_i          (credit),
       .shift_valid_i     (window_shift_valid),
       .shift_i           (window_shift),

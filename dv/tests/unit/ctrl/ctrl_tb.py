@@ -60,7 +60,8 @@ INPUTS = (
     "cand_valid cand_start false_alarm armed acq_valid acq_locked acq_start acq_coarse "
     "fine_valid fine_in_range fine_freq burst_done done_id done_slot done_snr overflow "
     "overflow_id overflow_kind overflow_symbol ant_dropped ant_stalled clip_event ant_power replay_pending "
-    "store_free replay_abort_valid replay_abort_burst replay_abort_last replay_abort_none replay_abort_dropped"
+    "store_free replay_abort_valid replay_abort_burst replay_abort_last replay_abort_none replay_abort_dropped "
+    "frame_req_valid frame_req_ready frame_req_replay frame_req_id"
 ).split()
 
 
@@ -85,6 +86,9 @@ class Env:
         self.cand_tag = None
         self.live = {}
         self.slot_faults = []
+        # Frame requests of admitted bursts, taken at once unless a test takes them by hand
+        self.auto_frames = True
+        self.frame_queue = []
 
     async def start(self):
         dut = self.dut
@@ -104,6 +108,7 @@ class Env:
         self.apb.return_int = True
         cocotb.start_soon(self._samples())
         cocotb.start_soon(self._monitor())
+        cocotb.start_soon(self._scheduler())
         for _ in range(4):
             await FallingEdge(dut.clk)
 
@@ -127,6 +132,7 @@ class Env:
             await RisingEdge(dut.clk)
             await ReadOnly()
             if not dut.rst_n.value:
+                self.frame_queue = []
                 continue
             if dut.burst_valid.value:
                 self.bursts.append(
@@ -142,6 +148,9 @@ class Env:
                     )
                 )
                 self.live[self.bursts[-1]["id"]] = (self.bursts[-1]["slot"], self.bursts[-1]["tag"])
+                self.frame_queue.append(
+                    dict(id=self.bursts[-1]["id"], frames=int(dut.burst_symbols.value) + 2, taken=0, cycle=self.cycle)
+                )
             # Record the set that a candidate latches and check that held slots never change
             if dut.cand_valid.value:
                 self.cand_tag = self.active_tag()
@@ -159,6 +168,37 @@ class Env:
                     self.cuts.append(cut)
             if dut.det_restart.value:
                 self.restarts += 1
+
+    async def _scheduler(self):
+        """Take the frames of every admitted burst in admission order, as the frame scheduler does."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if not self.auto_frames:
+                continue
+            dut.frame_req_valid.value = 0
+            dut.frame_req_ready.value = 0
+            while self.frame_queue and self.frame_queue[0]["taken"] >= self.frame_limit(self.frame_queue[0]):
+                self.frame_queue.pop(0)
+            # The scheduler loads a burst in the clock after its admission at the earliest
+            if self.frame_queue and self.frame_queue[0]["cycle"] + 1 < self.cycle:
+                head = self.frame_queue[0]
+                head["taken"] += 1
+                dut.frame_req_valid.value = 1
+                dut.frame_req_ready.value = 1
+                dut.frame_req_id.value = head["id"]
+
+    def frame_limit(self, entry):
+        """Frames the scheduler requests for a burst, shortened by its live cuts."""
+        limit = entry["frames"]
+        for cut in self.cut_log:
+            if not cut["replay"] and cut["id"] == entry["id"] and cut["cycle"] >= entry["cycle"]:
+                limit = 0 if cut["none_valid"] else min(limit, cut["last_valid"] + 3)
+        return limit
+
+    async def take_frame(self, burst_id):
+        """Take one live frame request of a burst by hand."""
+        await self.pulse(frame_req_valid=1, frame_req_ready=1, frame_req_id=burst_id)
 
     def slot_tag(self, slot):
         return (int(self.dut.slot_tag.value) >> (8 * slot)) & 0xFF
@@ -232,6 +272,8 @@ class Env:
 
     async def done(self, burst, snr=0):
         self.live.pop(burst["id"], None)
+        # A closed burst has had all its frames requested
+        self.frame_queue = [entry for entry in self.frame_queue if entry["id"] != burst["id"]]
         await self.pulse(burst_done=1, done_id=burst["id"], done_slot=burst["slot"], done_snr=snr)
 
     async def apb_raw(self, addr, data=0, write=False, strb=0xF, during=None):
@@ -1389,4 +1431,130 @@ async def test_replay_fit_and_abort(dut):
     dut.replay_pending.value = 0
     await env.clocks(4)
     assert env.active_tag() == 0x32
+    env.samples_on = False
+
+
+@watched(40_000)
+async def test_drop_holds_to_burst_end(dut):
+    """A drop holds for every frame of its burst, also for frames requested after the activity ends."""
+    env = await setup(dut, enable=True, samples=True)
+    cfg = model.default_config(env.build)
+    cfg.tag = 0x21
+    cfg.num_symbols = 4
+    await env.program(cfg)
+    await env.commit()
+    while env.active_tag() != 0x21:
+        await env.clocks(16)
+    size, cp, symbols = 128, 16, 4
+    env.auto_frames = False
+
+    # Play the ingress drop flags, cleared in the clock after the activity is seen low
+    drops = dict(value=0)
+
+    async def ingress():
+        seen_low = False
+        while True:
+            await FallingEdge(dut.clk)
+            if seen_low:
+                drops["value"] = 0
+            dut.ant_dropped.value = drops["value"]
+            seen_low = not dut.burst_active.value
+
+    cocotb.start_soon(ingress())
+
+    async def expect_drop(value, what):
+        await ReadOnly()
+        seen = int(dut.frame_drop.value)
+        assert seen == value, f"{what}: frame drop set 0x{seen:x}, expected 0x{value:x}"
+        await FallingEdge(dut.clk)
+
+    # Request the training frames and two data frames, then drop antenna 0
+    first = await env.lock_burst(env.now - 300)
+    for _ in range(4):
+        await env.take_frame(first["id"])
+    await expect_drop(0, "before the drop")
+    drops["value"] = 0x1
+    await env.clocks(2)
+    await expect_drop(0x1, "after the drop")
+
+    # Request data symbol 2 after the activity has ended
+    while env.now < model.symbol_end(first["time"], size, cp, symbols - 1) + 4:
+        await env.clocks(4)
+    await env.clocks(8)
+    assert not dut.burst_active.value and not dut.ant_dropped.value
+    await expect_drop(0x1, "idle, two frames of the burst left")
+    await env.take_frame(first["id"])
+    await expect_drop(0x1, "idle, one frame of the burst left")
+    log(dut, "drop of antenna 0 holds after the activity has ended")
+
+    # Start the next burst after the first one's last sample, before its last frame is requested
+    second = await env.lock_burst(env.now - 5)
+    assert len(env.cuts) == 0, env.cuts
+    assert dut.burst_active.value
+    await expect_drop(0x1, "next burst locked, last frame of the first one left")
+    await env.take_frame(first["id"])
+    await env.clocks(1)
+    await expect_drop(0, "next burst, antenna 0 back")
+    drops["value"] = 0x2
+    await env.clocks(2)
+    await expect_drop(0x2, "next burst, antenna 1 dropped")
+    log(dut, "last frame of the first burst kept the drop, the next burst uses antenna 0 again")
+
+    # Cut the second burst at data symbol 1 with data symbol 0 still to request
+    await env.take_frame(second["id"])
+    await env.take_frame(second["id"])
+    cuts = len(env.cuts)
+    await env.pulse(overflow=1, overflow_id=second["id"], overflow_kind=2, overflow_symbol=1)
+    await env.clocks(4)
+    assert len(env.cuts) == cuts + 1 and env.cuts[-1]["last_valid"] == 0, env.cuts[-3:]
+    assert not dut.burst_active.value
+    await env.clocks(4)
+    await expect_drop(0x2, "cut burst, data symbol 0 left")
+    await env.take_frame(second["id"])
+    await env.clocks(1)
+    await expect_drop(0, "cut burst, every valid frame requested")
+    log(dut, "a cut burst keeps its drop up to its last valid frame")
+
+    await env.done(first)
+    await env.done(second)
+    env.samples_on = False
+
+
+@watched(40_000)
+async def test_replay_abort_then_overlap(dut):
+    """A burst whose replay was aborted is not cut again by a burst that overlaps its last symbols."""
+    env = await setup(dut, enable=True, samples=True)
+    cfg = model.default_config(env.build)
+    cfg.tag = 0x41
+    cfg.block_mode = 1
+    cfg.num_symbols = 4
+    cfg.ant_mask = 1
+    await env.program(cfg)
+    await env.commit()
+    while env.active_tag() != 0x41:
+        await env.clocks(16)
+    size, cp, symbols = 128, 16, 4
+    dut.store_free.value = 0x4000
+    stored = await env.lock_burst(env.now - 300)
+    assert stored["emit"] == 0, stored
+    dut.store_free.value = 0
+
+    # Abort the replay once the live pass is over, with the abort record still to leave
+    while env.now < model.symbol_end(stored["time"], size, cp, symbols - 1) + 4:
+        await env.clocks(4)
+    dropped = await env.counter(CNT_DROPPED)
+    await env.pulse(replay_abort_valid=1, replay_abort_burst=stored["id"], replay_abort_last=0,
+                    replay_abort_dropped=3)
+    await env.clocks(2)
+    assert [c["replay"] for c in env.cut_log] == [1], env.cut_log
+
+    # Lock a burst that started inside the stored burst's last data symbol
+    overlap = await env.lock_burst(model.symbol_end(stored["time"], size, cp, symbols - 2) + 20)
+    await env.clocks(4)
+    assert [c["replay"] for c in env.cut_log] == [1], f"stored burst cut again: {env.cut_log}"
+    assert await env.counter(CNT_DROPPED) == dropped + 3
+    assert await env.counter(CNT_ABORTS) == 1
+    log(dut, "no preemption cut after the replay abort, dropped symbols counted once")
+    await env.done(stored)
+    await env.done(overlap)
     env.samples_on = False

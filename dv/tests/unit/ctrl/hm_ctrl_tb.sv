@@ -44,6 +44,11 @@ module hm_ctrl_tb
     input  logic [                1:0]                 overflow_kind,
     input  logic [  HmSymIdxWidth-1:0]                 overflow_symbol,
     input  logic [    NumAntennas-1:0]                 ant_dropped,
+    output logic [    NumAntennas-1:0]                 frame_drop,
+    input  logic                                       frame_req_valid,
+    input  logic                                       frame_req_ready,
+    input  logic                                       frame_req_replay,
+    input  logic [ HmBurstIdWidth-1:0]                 frame_req_id,
     input  logic [    NumAntennas-1:0]                 ant_stalled,
     input  logic [    NumAntennas-1:0]                 clip_event,
     input  logic [ 16*NumAntennas-1:0]                 ant_power,
@@ -61,6 +66,7 @@ module hm_ctrl_tb
     output logic [    HmFreqWidth-1:0]                 burst_freq,
     output logic                                       burst_emit,
     output logic                                       burst_fallback,
+    output logic [HmSymCountWidth-1:0]                 burst_symbols,
     output logic                                       cut_valid,
     output logic [ HmBurstIdWidth-1:0]                 cut_id,
     output logic [  HmSymIdxWidth-1:0]                 cut_last_valid,
@@ -87,6 +93,7 @@ module hm_ctrl_tb
   hm_burst_t burst;
   hm_cut_t cut;
   hm_cfg_slots_t cfg_slots;
+  hm_frame_req_t frame_req;
 
   // Fill the stream structs from the flat test ports
   always_comb begin
@@ -106,6 +113,10 @@ module hm_ctrl_tb
     overflow_desc.burst_id = overflow_id;
     overflow_desc.kind = hm_frame_kind_e'(overflow_kind);
     overflow_desc.symbol = overflow_symbol;
+    frame_req = '0;
+    frame_req.replay = frame_req_replay;
+    frame_req.desc.replay = frame_req_replay;
+    frame_req.desc.burst_id = frame_req_id;
   end
 
   hm_ctrl #(
@@ -157,6 +168,10 @@ module hm_ctrl_tb
       .overflow_i            (overflow),
       .overflow_desc_i       (overflow_desc),
       .ant_dropped_i         (ant_dropped),
+      .frame_drop_o          (frame_drop),
+      .frame_req_valid_i     (frame_req_valid),
+      .frame_req_ready_i     (frame_req_ready),
+      .frame_req_i           (frame_req),
       .ant_stalled_i         (ant_stalled),
       .clip_event_i          (clip_event),
       .ant_power_i           (ant_power),
@@ -176,6 +191,7 @@ module hm_ctrl_tb
   assign burst_freq = burst.freq;
   assign burst_emit = burst.emit;
   assign burst_fallback = burst.fallback;
+  assign burst_symbols = cfg_slots[burst.slot].num_symbols;
   assign cut_id = cut.burst_id;
   assign cut_last_valid = cut.last_valid;
   assign cut_none_valid = cut.none_valid;

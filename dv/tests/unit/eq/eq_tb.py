@@ -579,6 +579,59 @@ async def open_burst_limit_aborts(dut):
 
 
 @cocotb.test()
+async def replay_cut_then_live_cut(dut):
+    """A stored burst cut by its replay abort keeps that cut when a live cut naming a later symbol follows."""
+    rng = random.Random(52)
+    bench = Bench(dut, rng)
+    await bench.start()
+    bench.set_bank(1, make_channel(rng, bench.n, [8000] * ANTENNAS), [(12 << 11) | 1000] * ANTENNAS)
+    dut.bank_replay_i.value = 1
+    await Timer(1000, unit="ns")
+    symbols = 2
+    full = (1 << ANTENNAS) - 1
+    masks = [full] * symbols
+    cpes = [(16384, 0)] * symbols
+    slopes = [0] * symbols
+    exps = [(1, 1, 1, 1)] * symbols
+
+    async def cut(replay, last_valid):
+        bench.cut_cycle = bench.cycle_now()
+        dut.cut_valid_i.value = 1
+        dut.cut_i.value = ref.pack([(replay, 1), (1, 8), (last_valid, 10), (0, 1)])
+        await FallingEdge(dut.clk_i)
+        dut.cut_valid_i.value = 0
+
+    # Replay symbols 0 and 1 behind a held output, then the replay abort and a late live cut
+    bench.ready_rate = 0.0
+    frames = []
+    for s in range(symbols):
+        frames.append(random_frame(rng, bench.n))
+        bench.corr_plan[s] = (cpes[s], slopes[s], 30 + s)
+    for s in range(symbols):
+        await bench.send_frame(desc_word(1, s, replay=1, ant_use=full, exponents=exps[s]), frames[s],
+                               list(range(ANTENNAS)))
+    for _ in range(100):
+        await FallingEdge(dut.clk_i)
+    await cut(1, 1)
+    await FallingEdge(dut.clk_i)
+    await cut(0, 3)
+    dut._log.info("replay cut at symbol 1, then a live cut at symbol 3, output held")
+
+    bench.ready_rate = 1.0
+    for _ in range(4000):
+        await FallingEdge(dut.clk_i)
+        if bench.records and bench.records[-1]["abort"] and bench.credits == 3:
+            break
+    for _ in range(100):
+        await FallingEdge(dut.clk_i)
+    summary = [(r["symbol"], r["abort"]) for r in bench.records]
+    assert summary == [(0, 0), (1, 0), (1, 1)], summary
+    check_records(bench, frames, masks, cpes, slopes, exps, symbols)
+    assert [d["burst"] for d in bench.done] == [1], bench.done
+    dut._log.info("records 0 and 1, then the abort record of symbol 1, burst closed once")
+
+
+@cocotb.test()
 async def single_antenna_release(dut):
     """One antenna per bin: the bank is released only after the last bin's estimate has been read."""
     rng = random.Random(31)
