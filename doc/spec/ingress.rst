@@ -155,8 +155,10 @@ AGC loop
 
 ``agc_gain_o`` is 64 after reset. At the end of every power window, when
 ``agc_enable_i`` is high and ``burst_active_i`` is low, the loop compares
-the peak P of the new ``power_o`` values over the active antennas that are
-not stalled with the target T. The first rule that holds gives the change c:
+the peak P of the new ``power_o`` values with the target T. The peak is
+taken over the antennas that were active and not stalled one clock before
+the window end, because the set is registered to keep the slot select off
+the gain path. The first rule that holds gives the change c:
 
 =================  =========
 condition          c

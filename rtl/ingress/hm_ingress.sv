@@ -98,6 +98,7 @@ module hm_ingress
 
   // Power meter to AGC
   logic window_end;
+  logic [NumAnt-1:0] agc_mask_q;
 
   // Configuration fields in use
   assign cfg_active  = cfg_slots_i[active_slot_i];
@@ -290,6 +291,17 @@ module hm_ingress
       .power_o       (power_o)
   );
 
+  // Register the AGC's antenna set
+  // The slot select arrives late from hm_ctrl, and through the slot multiplexer it left no time
+  // for the peak search and the gain step in the same clock, so the loop sees the set one clock old.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agc_mask_q <= '0;
+    end else begin
+      agc_mask_q <= include_mask;
+    end
+  end
+
   // Gain code
   hm_ingress_agc #(
       .NumAnt    (NumAnt),
@@ -303,7 +315,7 @@ module hm_ingress
       .target_i      (agc_target_i),
       .step_i        (agc_step_i),
       .window_end_i  (window_end),
-      .mask_i        (include_mask),
+      .mask_i        (agc_mask_q),
       .power_i       (power_o),
       .gain_o        (agc_gain_o)
   );
