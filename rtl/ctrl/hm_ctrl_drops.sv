@@ -68,8 +68,13 @@ module hm_ctrl_drops
   assign cut_live = cut_valid_i && !cut_i.replay;
 
   // Retire an entry once its last frame is requested or its burst has closed
+  // A request raised before a cut is still taken after it, so an entry with a request waiting
+  // stays until the take.
   for (genvar e = 0; e < NumEntries; e++) begin : g_retire
-    assign retire[e] = valid_q[e] && ((entry_q[e].taken >= entry_q[e].frames) ||
+    logic waiting;
+
+    assign waiting = req_valid_i && !req_i.replay && (req_i.desc.burst_id == entry_q[e].burst_id);
+    assign retire[e] = valid_q[e] && (((entry_q[e].taken >= entry_q[e].frames) && !waiting) ||
         (burst_done_i && (done_burst_id_i == entry_q[e].burst_id)));
   end
 

@@ -1434,6 +1434,30 @@ async def test_replay_fit_and_abort(dut):
     env.samples_on = False
 
 
+def play_ingress_drops(dut):
+    """Drive ant_dropped as hm_ingress does: cleared in the clock after the activity is seen low."""
+    drops = dict(value=0)
+
+    async def ingress():
+        seen_low = False
+        while True:
+            await FallingEdge(dut.clk)
+            if seen_low:
+                drops["value"] = 0
+            dut.ant_dropped.value = drops["value"]
+            seen_low = not dut.burst_active.value
+
+    cocotb.start_soon(ingress())
+    return drops
+
+
+async def expect_frame_drop(dut, value, what):
+    await ReadOnly()
+    seen = int(dut.frame_drop.value)
+    assert seen == value, f"{what}: frame drop set 0x{seen:x}, expected 0x{value:x}"
+    await FallingEdge(dut.clk)
+
+
 @watched(40_000)
 async def test_drop_holds_to_burst_end(dut):
     """A drop holds for every frame of its burst, also for frames requested after the activity ends."""
@@ -1448,25 +1472,10 @@ async def test_drop_holds_to_burst_end(dut):
     size, cp, symbols = 128, 16, 4
     env.auto_frames = False
 
-    # Play the ingress drop flags, cleared in the clock after the activity is seen low
-    drops = dict(value=0)
-
-    async def ingress():
-        seen_low = False
-        while True:
-            await FallingEdge(dut.clk)
-            if seen_low:
-                drops["value"] = 0
-            dut.ant_dropped.value = drops["value"]
-            seen_low = not dut.burst_active.value
-
-    cocotb.start_soon(ingress())
+    drops = play_ingress_drops(dut)
 
     async def expect_drop(value, what):
-        await ReadOnly()
-        seen = int(dut.frame_drop.value)
-        assert seen == value, f"{what}: frame drop set 0x{seen:x}, expected 0x{value:x}"
-        await FallingEdge(dut.clk)
+        await expect_frame_drop(dut, value, what)
 
     # Request the training frames and two data frames, then drop antenna 0
     first = await env.lock_burst(env.now - 300)
@@ -1557,4 +1566,43 @@ async def test_replay_abort_then_overlap(dut):
     log(dut, "no preemption cut after the replay abort, dropped symbols counted once")
     await env.done(stored)
     await env.done(overlap)
+    env.samples_on = False
+
+
+@watched(40_000)
+async def test_drop_request_waits_over_cut(dut):
+    """A frame request raised before a cut and taken after it still gets the burst's frozen drop set."""
+    env = await setup(dut, enable=True, samples=True)
+    cfg = model.default_config(env.build)
+    cfg.tag = 0x22
+    cfg.num_symbols = 4
+    await env.program(cfg)
+    await env.commit()
+    while env.active_tag() != 0x22:
+        await env.clocks(16)
+    env.auto_frames = False
+    drops = play_ingress_drops(dut)
+
+    burst = await env.lock_burst(env.now - 300)
+    for _ in range(3):
+        await env.take_frame(burst["id"])
+    drops["value"] = 0x1
+    await env.clocks(2)
+
+    # Hold the request of data symbol 1 while an overflow on it cuts the burst
+    dut.frame_req_valid.value = 1
+    dut.frame_req_id.value = burst["id"]
+    await env.pulse(overflow=1, overflow_id=burst["id"], overflow_kind=2, overflow_symbol=1)
+    await env.clocks(6)
+    assert env.cuts and env.cuts[-1]["last_valid"] == 0, env.cuts
+    assert not dut.burst_active.value and not dut.ant_dropped.value
+    await expect_frame_drop(dut, 0x1, "request waiting past the cut")
+    dut.frame_req_ready.value = 1
+    await env.clocks(1)
+    dut.frame_req_valid.value = 0
+    dut.frame_req_ready.value = 0
+    await env.clocks(1)
+    await expect_frame_drop(dut, 0, "waiting request taken")
+    log(dut, "the request taken after the cut kept the drop, then the burst left the table")
+    await env.done(burst)
     env.samples_on = False
