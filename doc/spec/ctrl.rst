@@ -285,5 +285,7 @@ are still those of the period that ends, and hm_ctrl freezes them for every
 burst whose frames have not all been requested. ``frame_drop_o`` is the
 frozen set of the oldest such burst, and the live flags of hm_ingress when
 there is none. A burst leaves the table when its last frame has been
-requested or when hm_eq reports its end. STATUS.ANT_DROPPED,
+requested or when hm_eq reports its end. A request that was raised before
+a cut is still taken after it, so a burst with a request waiting stays in
+the table until that request is taken. STATUS.ANT_DROPPED,
 CNT_ANT_DROPS and LB_RESULT.ANT_DROP keep showing the live flags.
