@@ -29,8 +29,12 @@ port                       type or width          dir  meaning
 ``chest_bank_valid_i``     2                      in   per hm_chest bank: bank held by a burst
 ``chest_bank_ready_i``     2                      in   per hm_chest bank: estimate ready
 ``chest_bank_burst_i``     2 x 8                  in   per bank: burst id of the estimate
+``chest_bank_replay_i``    2                      in   per bank: bank held by a replay pass
+``chest_bank_free_i``      1                      in   hm_chest has a free bank
+``replay_offer_valid_i``   1                      in   hm_replay offers its next frame
+``replay_offer_i``         ``req_t``              in   offered replay frame request
 ``req_valid_o``            1                      out  frame request valid
-``req_ready_i``            1                      in   frame request taken by hm_acq
+``req_ready_i``            1                      in   frame request taken (both sources ready)
 ``req_o``                  ``req_t``              out  frame request (``hm_frame_req_t``)
 ``rot_valid_i``            1                      in   derotated beat valid
 ``rot_i``                  ``rot_t``              in   derotated beat (``hm_rot_beat_t``)
@@ -128,14 +132,19 @@ Frame m of the oldest burst is requested when all of these hold.
 #. Credit. A credit is free. The scheduler holds ``HmSymbolCredits`` (3)
    credits after reset, takes one when a request is taken and gets one back
    with every ``credit_i`` pulse.
-#. Channel estimate. For m = 2 only, either some bank b has
-   ``chest_bank_ready_i[b]`` set and ``chest_bank_burst_i[b]`` equal to the
-   burst id, or all of the following hold:
+#. Channel estimate. For m = 0, ``chest_bank_free_i`` is high and no CES1
+   frame is on its way to hm_chest. A CES1 frame is on its way from the
+   clock in which its request is taken until the clock after its descriptor
+   leaves the transform. For m = 2, either some bank b has
+   ``chest_bank_ready_i[b]`` set, ``chest_bank_replay_i[b]`` clear and
+   ``chest_bank_burst_i[b]`` equal to the burst id, or all of the following
+   hold:
 
    * at least N + 160 clocks have passed since the last beat of the
      burst's CES2 frame entered the transform (``rot_valid_i`` with
      ``last`` in a frame whose descriptor has kind CES2 and ``replay`` 0),
-   * some bank b has ``chest_bank_valid_i[b]`` set and the burst's id,
+   * some bank b has ``chest_bank_valid_i[b]`` set, the burst's id and
+     ``chest_bank_replay_i[b]`` clear,
    * every other bank with ``chest_bank_valid_i`` set is ready.
 
    The second form lets the first data frame overlap the smoothing pass.
@@ -169,7 +178,65 @@ A cut with ``replay`` = 0 that names an alive burst limits its frames to m
 ``none_valid`` is set. A burst whose frames are all requested or removed
 leaves the scheduler. A request raised before the cut is still completed,
 and so is a frame that the input ring is already reading. A cut for a
-burst that is not alive is ignored.
+burst that is not alive is ignored, and so is every cut with ``replay`` =
+1.
+
+Replay frames
+~~~~~~~~~~~~~
+
+hm_replay presents the next frame of a stored burst as a complete request
+on ``replay_offer_i`` with ``replay_offer_valid_i`` high (Replay section,
+Offer). The scheduler raises an exact copy of it in a clock in which all of
+these hold:
+
+#. Settling. The offer has been valid for 7 clocks, and for 7 clocks no
+   request was raised or taken and no burst was admitted, loaded, retired,
+   cut or moved by a shift.
+#. Live first. No live frame is raised in the same clock.
+#. Slot. No burst is alive, or the head burst's next frame has passed the
+   evaluation of its start conditions and
+
+   .. math::
+
+      (T_h - d - 1)\, R \ge B_r + 4
+
+   where d is the signed (``now_time_i`` - f_m) of the time rule, T_h its
+   threshold N - 1 - L, R the live burst's sample period and B_r = N_r
+   n_r the beats of the replay frame. When the replay frame's (fft_log2,
+   n_act) differs from the live frame's, the right-hand side is 2 B_r + 68,
+   because the live frame must then wait for the replay frame to leave the
+   transform. T_h - d - 1 is clamped to 0 .. 2^15 - 1 and multiplied by R
+   in a two-stage multiplier.
+#. Credit. A credit is free.
+#. Geometry. The rule of the live frames, on the offer's ``fft_log2`` and
+   ``ant_mask``.
+#. Channel estimate. A replay CES1 needs the CES1 condition of the live
+   frames and, in addition, no bank with ``chest_bank_valid_i`` and
+   ``chest_bank_replay_i`` set, so that at most one bank serves a replay.
+   The first replayed data frame (symbol 0) needs a bank with
+   ``chest_bank_valid_i``, ``chest_bank_ready_i`` and
+   ``chest_bank_replay_i`` set and ``chest_bank_burst_i`` equal to its
+   burst id.
+#. Source. ``req_ready_i`` is high.
+
+The slot test is decided on a time index six clocks old, and a live frame
+can be raised in the clock of the replay frame's last read, since both
+sources are then ready. The four clocks of the rule cover both, so a live
+frame that is started just in time is never delayed by a replay frame. Its
+slack is at least (N + CP) R - 2 N n_act, which the validator keeps
+non-negative for a block-mode set, less the 4 clocks of the rule.
+
+A burst admitted while a replay frame is being read waits for that frame,
+at most N n_act clocks of the same geometry, because hm_ctrl does not
+activate a set of another geometry while a replay is pending. A replay
+frame takes a credit like a live one and keeps no credit in reserve for the
+live burst.
+
+A replay request is taken in the clock after it is raised, so an offer
+that hm_replay withdraws from cycle x + 2 after a cut in cycle x can still
+be raised in cycle x + 1. That frame is served whole and counts for
+credits, geometry and CES1 like any other, and hm_eq discards it by the
+cut. Window shift orders and cuts with ``replay`` = 1 are ignored.
 
 Window shift
 ~~~~~~~~~~~~
@@ -504,25 +571,38 @@ sched_geometry_wait             new geometry raised only after the old frames le
 sched_reset_mid_burst           reset in mid burst, admission in the first clock after it
 ==============================  ===============================================================
 
-The window shift is tested on hm_fft_sched alone with
-``pytest dv/tests/unit/fft/test_fft_sched.py``. Every request is compared
-with f_m and ``prefix_skipped`` as given above, and every start with the
-time rule.
+The window shift and the replay frames are tested on hm_fft_sched alone,
+on both builds, with ``pytest dv/tests/unit/fft/test_fft_sched.py``. Every
+request is compared with f_m and ``prefix_skipped`` as given above, every
+start with the time rule, and every replay request with its offer. The
+replay bench plays the input ring and hm_replay as hm_top joins them, and
+hm_chest and hm_eq with fixed delays.
 
-========================  ===============================================================
-test                      what it checks
-========================  ===============================================================
-shift_later_and_earlier   orders both ways land on their frame and every later one, two
-                          orders waiting at once, an order just before its frame, ignored
-                          orders (other burst, replay, wrapped symbol, past the end),
-                          start rule on moved windows
-shift_under_backpressure  orders both ways with ``req_ready_i`` high in one clock of five
-shift_dropped_with_burst  an order past the last symbol never moves the next burst
-shift_reset_mid_burst     reset with an order pending, admission in the first clock after
-                          it
-shift_near_decision       orders from 6 clocks before to 1 clock after the start decision
-                          of their frame
-========================  ===============================================================
+===========================  ===============================================================
+test                         what it checks
+===========================  ===============================================================
+shift_later_and_earlier      orders both ways land on their frame and every later one, two
+                             orders waiting at once, an order just before its frame, ignored
+                             orders (other burst, replay, wrapped symbol, past the end),
+                             start rule on moved windows
+shift_under_backpressure     orders both ways with ``req_ready_i`` high in one clock of five
+shift_dropped_with_burst     an order past the last symbol never moves the next burst
+shift_reset_mid_burst        reset with an order pending, admission in the first clock after
+                             it
+shift_near_decision          orders from 6 clocks before to 1 clock after the start decision
+                             of their frame
+replay_free_slots            24 replay frames between the frames of a 40-symbol live burst
+                             (N = 128, two antennas, R = 4), every live frame within 8
+                             clocks of its time rule
+replay_credit                three replay frames without credits, then one per credit
+replay_bank_wait             CES1 without a free bank, with an older replay bank, while
+                             another CES1 is on its way, and the first data frame on a live
+                             bank of the same burst id
+replay_geometry              a replay frame of another geometry after the frames in flight
+                             have left, same-geometry frames back to back
+replay_withdrawn_after_cut   credit returned around a replay cut in cycle x with the offer
+                             withdrawn from x + 2, and the count of the frames that follow
+===========================  ===============================================================
 
 With ``HM_FULL=1`` the size sweep adds a Gaussian frame per size and
 antenna set, and the geometry test runs 40 frames instead of 10.
@@ -539,8 +619,3 @@ N        uniform    tone    Gaussian
 2048     69.0       82.6    58.8
 =======  =========  ======  ==========
 
-Limitations
------------
-
-The scheduler issues live frames only. It does not yet place replay
-frames in free slots, so ``req_o.replay`` is always 0.

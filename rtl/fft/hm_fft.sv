@@ -28,6 +28,10 @@ module hm_fft
     input  logic          [     NumBanks-1:0]                     chest_bank_valid_i,
     input  logic          [     NumBanks-1:0]                     chest_bank_ready_i,
     input  logic          [     NumBanks-1:0][HmBurstIdWidth-1:0] chest_bank_burst_i,
+    input  logic          [     NumBanks-1:0]                     chest_bank_replay_i,
+    input  logic                                                  chest_bank_free_i,
+    input  logic                                                  replay_offer_valid_i,
+    input  req_t                                                  replay_offer_i,
     output logic                                                  req_valid_o,
     input  logic                                                  req_ready_i,
     output req_t                                                  req_o,
@@ -43,6 +47,10 @@ module hm_fft
 );
 
   logic frame_done;
+  logic ces1_done;
+
+  // Note every CES1 frame that leaves for hm_chest
+  assign ces1_done = desc_valid_o && desc_o.kind == HmFrameCes1;
 
   hm_fft_sched #(
       .Build   (Build),
@@ -53,29 +61,34 @@ module hm_fft
       .shift_t (shift_t),
       .NumBanks(NumBanks)
   ) u_sched (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .cfg_slots_i       (cfg_slots_i),
-      .burst_valid_i     (burst_valid_i),
-      .burst_i           (burst_i),
-      .cut_valid_i       (cut_valid_i),
-      .cut_i             (cut_i),
-      .now_time_i        (now_time_i),
-      .ant_dropped_i     (ant_dropped_i),
-      .credit_i          (credit_i),
-      .shift_valid_i     (shift_valid_i),
-      .shift_i           (shift_i),
-      .chest_bank_valid_i(chest_bank_valid_i),
-      .chest_bank_ready_i(chest_bank_ready_i),
-      .chest_bank_burst_i(chest_bank_burst_i),
-      .frame_done_i      (frame_done),
-      .rot_valid_i       (rot_valid_i),
-      .rot_last_i        (rot_i.last),
-      .desc_valid_i      (desc_valid_i),
-      .desc_i            (desc_i),
-      .req_valid_o       (req_valid_o),
-      .req_ready_i       (req_ready_i),
-      .req_o             (req_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cfg_slots_i         (cfg_slots_i),
+      .burst_valid_i       (burst_valid_i),
+      .burst_i             (burst_i),
+      .cut_valid_i         (cut_valid_i),
+      .cut_i               (cut_i),
+      .now_time_i          (now_time_i),
+      .ant_dropped_i       (ant_dropped_i),
+      .credit_i            (credit_i),
+      .shift_valid_i       (shift_valid_i),
+      .shift_i             (shift_i),
+      .chest_bank_valid_i  (chest_bank_valid_i),
+      .chest_bank_ready_i  (chest_bank_ready_i),
+      .chest_bank_burst_i  (chest_bank_burst_i),
+      .chest_bank_replay_i (chest_bank_replay_i),
+      .chest_bank_free_i   (chest_bank_free_i),
+      .replay_offer_valid_i(replay_offer_valid_i),
+      .replay_offer_i      (replay_offer_i),
+      .frame_done_i        (frame_done),
+      .ces1_done_i         (ces1_done),
+      .rot_valid_i         (rot_valid_i),
+      .rot_last_i          (rot_i.last),
+      .desc_valid_i        (desc_valid_i),
+      .desc_i              (desc_i),
+      .req_valid_o         (req_valid_o),
+      .req_ready_i         (req_ready_i),
+      .req_o               (req_o)
   );
 
   hm_fft_core #(

@@ -26,7 +26,12 @@ module hm_fft_sched
     input  logic          [     NumBanks-1:0]                     chest_bank_valid_i,
     input  logic          [     NumBanks-1:0]                     chest_bank_ready_i,
     input  logic          [     NumBanks-1:0][HmBurstIdWidth-1:0] chest_bank_burst_i,
+    input  logic          [     NumBanks-1:0]                     chest_bank_replay_i,
+    input  logic                                                  chest_bank_free_i,
+    input  logic                                                  replay_offer_valid_i,
+    input  req_t                                                  replay_offer_i,
     input  logic                                                  frame_done_i,
+    input  logic                                                  ces1_done_i,
     input  logic                                                  rot_valid_i,
     input  logic                                                  rot_last_i,
     input  logic                                                  desc_valid_i,
@@ -110,6 +115,12 @@ module hm_fft_sched
   logic take;
   logic raise;
   logic cut_hit;
+  logic replay_ready;
+  logic replay_raise;
+  logic restart;
+  logic ces1_ok;
+  logic ces1_done_q;
+  logic [FlightWidth-1:0] ces1_flight_q;
 
   // Evaluation pipeline
   logic eval_valid_q;
@@ -366,7 +377,7 @@ module hm_fft_sched
     chest_other_busy = 1'b0;
     for (int unsigned b = 0; b < NumBanks; b++) begin
       if (chest_bank_valid_i[b]) begin
-        if (chest_bank_burst_i[b] == head.burst.burst_id) begin
+        if (chest_bank_burst_i[b] == head.burst.burst_id && !chest_bank_replay_i[b]) begin
           chest_own = 1'b1;
         end else if (!chest_bank_ready_i[b]) begin
           chest_other_busy = 1'b1;
@@ -381,9 +392,29 @@ module hm_fft_sched
   always_comb begin
     chest_ok = (next_frame_q != FrameWidth'(CesFrames)) || chest_early;
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      if (chest_bank_ready_i[b] && chest_bank_burst_i[b] == head.burst.burst_id) begin
+      if (chest_bank_ready_i[b] && !chest_bank_replay_i[b] &&
+          chest_bank_burst_i[b] == head.burst.burst_id) begin
         chest_ok = 1'b1;
       end
+    end
+
+    // Start CES1 only into a free bank
+    if (next_frame_q == '0 && !ces1_ok) begin
+      chest_ok = 1'b0;
+    end
+  end
+
+  // Count CES1 frames on their way to hm_chest
+  assign ces1_ok = chest_bank_free_i && (ces1_flight_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ces1_done_q   <= 1'b0;
+      ces1_flight_q <= '0;
+    end else begin
+      ces1_done_q <= ces1_done_i;
+      ces1_flight_q <= ces1_flight_q + FlightWidth'(take && req_q.desc.kind == HmFrameCes1) -
+          FlightWidth'(ces1_done_q);
     end
   end
 
@@ -431,10 +462,48 @@ module hm_fft_sched
       !shift_due && !shift_valid_i && (decide_diff_q >= HmTimeWidth'(decide_threshold_q));
   assign raise = go;
 
+  // Raise a replay frame in a free slot, live frames first
+  assign restart = raise || replay_raise || take || load || head_done || admit || cut_hit ||
+      shift_due;
+  assign replay_raise = replay_ready && !go && !req_valid_q && req_ready_i;
+
+  hm_fft_sched_replay #(
+      .req_t         (req_t),
+      .NumBanks      (NumBanks),
+      .LaneWidth     (LaneWidth),
+      .FlightWidth   (FlightWidth),
+      .CreditWidth   (CreditWidth),
+      .ThresholdWidth(ThresholdWidth)
+  ) u_replay (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .offer_valid_i   (replay_offer_valid_i),
+      .offer_i         (replay_offer_i),
+      .restart_i       (restart),
+      .live_alive_i    (|entry_valid_q),
+      .live_valid_i    (decide_valid_q),
+      .live_diff_i     (decide_diff_q),
+      .live_threshold_i(decide_threshold_q),
+      .live_period_i   (head_cfg.sample_period),
+      .live_log2_i     (head_cfg.fft_log2),
+      .live_lanes_i    (decide_lanes_q),
+      .credits_i       (credits_q),
+      .flight_i        (flight_q),
+      .geometry_valid_i(geometry_valid_q),
+      .geometry_log2_i (geometry_log2_q),
+      .geometry_lanes_i(geometry_lanes_q),
+      .ces1_ok_i       (ces1_ok),
+      .bank_valid_i    (chest_bank_valid_i),
+      .bank_ready_i    (chest_bank_ready_i),
+      .bank_burst_i    (chest_bank_burst_i),
+      .bank_replay_i   (chest_bank_replay_i),
+      .ready_o         (replay_ready)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settle_q <= SettleClocks;
-    end else if (raise || take || load || head_done || admit || cut_hit || shift_due) begin
+    end else if (restart) begin
       settle_q <= SettleClocks;
     end else if (settle_q != '0) begin
       settle_q <= settle_q - 1'b1;
@@ -480,6 +549,13 @@ module hm_fft_sched
         geometry_log2_q <= head_cfg.fft_log2;
         geometry_lanes_q <= decide_lanes_q;
       end
+      if (replay_raise) begin
+        req_valid_q      <= 1'b1;
+        req_q            <= replay_offer_i;
+        geometry_valid_q <= 1'b1;
+        geometry_log2_q  <= replay_offer_i.fft_log2;
+        geometry_lanes_q <= count_ones(replay_offer_i.ant_mask);
+      end
     end
   end
 
@@ -508,7 +584,25 @@ module hm_fft_sched
   // Request taken in the clock after it is raised, when the source keeps its ready
   a_req_prompt :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
-      raise ##1 req_ready_i |-> take);
+      (raise || replay_raise) ##1 req_ready_i |-> take);
+
+  // One request at a time, and a replay request is a copy of a valid offer
+  a_raise_one :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      !(raise && replay_raise));
+  a_replay_offer :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      replay_raise |-> replay_offer_valid_i && replay_offer_i.replay);
+
+  // A live frame that is due is never passed over for a replay frame
+  a_live_first :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      replay_raise && decide_valid_q |-> decide_diff_q < HmTimeWidth'(decide_threshold_q));
+
+  // CES1 frames on their way to hm_chest never underflow
+  a_ces1_flight :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      ces1_done_q |-> ces1_flight_q != '0);
 
   // Request held until taken
   a_req_stable :

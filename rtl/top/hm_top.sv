@@ -146,7 +146,6 @@ module hm_top
   logic                                                                        fine_abort;
   logic                                                                        now_valid;
   logic                                                                        fft_idle;
-  logic                                                                        bank_free;
   logic                                                                        chest_error;
   logic           [                 1:0][      Antennas-1:0][  HmExpWidth-1:0] bank_exp;
   logic                                                                        burst_done_replay;
@@ -158,6 +157,7 @@ module hm_top
   logic           [                15:0]                                       stall_timeout;
   logic           [                 7:0]                                       clip_limit;
   logic           [HmThresholdWidth-1:0]                                       acq_lock_threshold;
+  logic                                                                        bank_free;
 
   // Registers, configuration and burst sequencer
   hm_ctrl #(
@@ -338,33 +338,37 @@ module hm_top
   hm_fft #(
       .Build(Build)
   ) u_fft (
-      .clk_i             (clk),
-      .rst_ni            (rst_core_n),
-      .cfg_slots_i       (cfg_slots),
-      .burst_valid_i     (burst_valid),
-      .burst_i           (burst),
-      .cut_valid_i       (cut_valid),
-      .cut_i             (cut),
-      .now_time_i        (now_time),
-      .ant_dropped_i     (HmMaxAntennas'(ant_dropped)),
-      .credit_i          (credit),
-      .shift_valid_i     (window_shift_valid),
-      .shift_i           (window_shift),
-      .chest_bank_valid_i(bank_valid),
-      .chest_bank_ready_i(bank_ready),
-      .chest_bank_burst_i(bank_burst),
-      .req_valid_o       (req_valid),
-      .req_ready_i       (req_ready),
-      .req_o             (req),
-      .rot_valid_i       (rot_valid),
-      .rot_i             (rot),
-      .desc_valid_i      (rot_desc_valid),
-      .desc_i            (rot_desc),
-      .bin_valid_o       (bin_valid),
-      .bin_o             (bin),
-      .desc_valid_o      (bin_desc_valid),
-      .desc_o            (bin_desc),
-      .idle_o            (fft_idle)
+      .clk_i               (clk),
+      .rst_ni              (rst_core_n),
+      .cfg_slots_i         (cfg_slots),
+      .burst_valid_i       (burst_valid),
+      .burst_i             (burst),
+      .cut_valid_i         (cut_valid),
+      .cut_i               (cut),
+      .now_time_i          (now_time),
+      .ant_dropped_i       (HmMaxAntennas'(ant_dropped)),
+      .credit_i            (credit),
+      .shift_valid_i       (window_shift_valid),
+      .shift_i             (window_shift),
+      .chest_bank_valid_i  (bank_valid),
+      .chest_bank_ready_i  (bank_ready),
+      .chest_bank_burst_i  (bank_burst),
+      .chest_bank_replay_i (bank_replay),
+      .chest_bank_free_i   (bank_free),
+      .replay_offer_valid_i(1'b0),
+      .replay_offer_i      ('0),
+      .req_valid_o         (req_valid),
+      .req_ready_i         (req_ready),
+      .req_o               (req),
+      .rot_valid_i         (rot_valid),
+      .rot_i               (rot),
+      .desc_valid_i        (rot_desc_valid),
+      .desc_i              (rot_desc),
+      .bin_valid_o         (bin_valid),
+      .bin_o               (bin),
+      .desc_valid_o        (bin_desc_valid),
+      .desc_o              (bin_desc),
+      .idle_o              (fft_idle)
   );
 
   // Channel estimate

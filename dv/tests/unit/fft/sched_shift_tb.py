@@ -71,6 +71,7 @@ class Bench:
         self.cycle = 0
         self.requests = []
         self.returns = []
+        self.ces1_returns = []
         self.shifts = []
         self.frame_clocks = 600
 
@@ -89,8 +90,10 @@ class Bench:
         for name in ("burst_valid_i", "cut_valid_i", "credit_i", "shift_valid_i", "frame_done_i",
                      "rot_valid_i", "rot_last_i", "desc_valid_i", "burst_i", "cut_i", "shift_i",
                      "desc_i", "ant_dropped_i", "chest_bank_valid_i", "chest_bank_ready_i",
-                     "chest_bank_burst_i", "now_time_i", "cfg_slots_i"):
+                     "chest_bank_burst_i", "chest_bank_replay_i", "replay_offer_valid_i",
+                     "replay_offer_i", "ces1_done_i", "now_time_i", "cfg_slots_i"):
             getattr(dut, name).value = 0
+        dut.chest_bank_free_i.value = 1
         dut.req_ready_i.value = 1
 
     def now_time(self, cycle):
@@ -112,6 +115,7 @@ class Bench:
             self.returns = [r for r in self.returns if r != self.cycle]
             dut.credit_i.value = int(bool(due))
             dut.frame_done_i.value = int(bool(due))
+            dut.ces1_done_i.value = int(self.cycle in self.ces1_returns)
             if len(due) > 1:
                 self.returns.append(self.cycle + 1)
             dut.shift_valid_i.value = 0
@@ -128,6 +132,8 @@ class Bench:
                 request["now"] = self.now_time(self.cycle)
                 self.requests.append(request)
                 self.returns.append(self.cycle + self.frame_clocks)
+                if request["desc"]["kind"] == KIND_CES1:
+                    self.ces1_returns.append(self.cycle + self.frame_clocks)
 
     def order(self, **fields):
         """Send a shift order at the next free clock."""
@@ -179,9 +185,10 @@ def check_burst(log, requests, burst_id, start, cfg, shifts):
 def check_time_rule(log, bench, requests, cfg):
     """No frame is requested before its last sample can arrive in time, and none waits long."""
     size = 1 << cfg["fft_log2"]
-    threshold = size - 1 - lead(size, cfg["sample_period"], lanes_of(cfg["ant_mask"]))
     latest = 0
     for request in requests:
+        # The lead follows the antennas that the request reads, which the build may limit
+        threshold = size - 1 - lead(size, cfg["sample_period"], lanes_of(request["ant_mask"]))
         margin = (request["now"] - request["first_sample"] + (1 << 23)) % TIME_MOD - (1 << 23)
         assert margin >= threshold, f"frame {request['desc']['symbol']} early: margin {margin} < {threshold}"
         # Clock at which the rule first held, from the ring clock
@@ -294,6 +301,7 @@ async def shift_reset_mid_burst(dut):
     # Admit the same burst id in the first clock after the release
     bench.requests = []
     bench.returns = []
+    bench.ces1_returns = []
     restart = bench.now_time(bench.cycle) + 50
     dut.rst_ni.value = 1
     dut.burst_valid_i.value = 1

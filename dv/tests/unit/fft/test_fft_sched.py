@@ -1,4 +1,4 @@
-"""Build hm_fft_sched alone and run its window shift tests."""
+"""Build hm_fft_sched alone on both builds and run its window shift and replay tests."""
 
 import sys
 from pathlib import Path
@@ -10,7 +10,13 @@ sys.path.insert(0, str(HERE.parents[2] / "tb"))
 
 from hm_runner import RTL, read_filelist, run_cocotb  # noqa: E402
 
-SOURCES = [RTL / "pkg" / "hm_pkg.sv", *read_filelist("common.f"), RTL / "fft" / "hm_fft_sched.sv"]
+SOURCES = [
+    RTL / "pkg" / "hm_pkg.sv",
+    *read_filelist("common.f"),
+    RTL / "fft" / "hm_fft_sched_replay.sv",
+    RTL / "fft" / "hm_fft_sched.sv",
+    HERE / "sched_tb_wrap.sv",
+]
 
 SHIFT_TESTS = [
     "shift_later_and_earlier",
@@ -20,14 +26,36 @@ SHIFT_TESTS = [
     "shift_near_decision",
 ]
 
+REPLAY_TESTS = [
+    "replay_free_slots",
+    "replay_credit",
+    "replay_bank_wait",
+    "replay_geometry",
+    "replay_withdrawn_after_cut",
+]
 
-@pytest.mark.parametrize("testcase", SHIFT_TESTS)
-def test_sched_shift(testcase):
+
+def run(build, module, testcase):
+    small = build == "small"
     run_cocotb(
-        area="fft/sched",
-        toplevel="hm_fft_sched",
+        area=f"fft/sched_{build}",
+        toplevel="tb_hm_fft_sched",
         sources=SOURCES,
-        test_module="sched_shift_tb",
+        test_module=module,
+        parameters={"Small": int(small)},
         testcase=testcase,
         seed=3,
+        extra_env={"HM_SMALL": "1" if small else "0"},
     )
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("testcase", SHIFT_TESTS)
+def test_sched_shift(build, testcase):
+    run(build, "sched_shift_tb", testcase)
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("testcase", REPLAY_TESTS)
+def test_sched_replay(build, testcase):
+    run(build, "sched_replay_tb", testcase)
