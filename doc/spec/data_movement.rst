@@ -18,14 +18,17 @@ false alarm, armed   hm_detect   hm_ctrl                  pulse, and a level tha
 acquisition result   hm_acq      hm_fine, hm_ctrl         ``hm_acq_result_t`` with a one-cycle valid
 training pairs       hm_acq      hm_fine                  ``hm_pair_t`` per antenna, one lag per clock, valid-only
 fine estimate        hm_fine     hm_ctrl                  ``hm_fine_t`` with a one-cycle valid
-admitted burst       hm_ctrl     hm_fft                   ``hm_burst_t`` with a one-cycle valid
-burst cut            hm_ctrl     hm_fft, hm_chest, hm_eq  ``hm_cut_t`` with a one-cycle valid
-frame request        hm_fft      hm_acq                   ``hm_frame_req_t``, valid and ready
-frame beats          hm_acq      hm_nco                   ``hm_frame_beat_t`` valid-only, descriptor beside the first beat
-derotated beats      hm_nco      hm_fft                   ``hm_rot_beat_t`` valid-only, descriptor beside the first beat with its ``freq`` field filled
+admitted burst       hm_ctrl     hm_fft, hm_replay        ``hm_burst_t`` with a one-cycle valid
+burst cut            hm_ctrl     hm_fft, hm_chest, hm_eq  ``hm_cut_t`` with a one-cycle valid, also to hm_replay
+frame request        hm_fft      hm_acq, hm_replay        ``hm_frame_req_t``, valid and ready, to the input ring when ``replay`` is 0 and to hm_replay when it is 1
+frame beats          hm_acq      hm_nco, hm_replay        ``hm_frame_beat_t`` valid-only, descriptor beside the first beat
+replay beats         hm_replay   hm_nco                   ``hm_frame_beat_t`` valid-only, descriptor beside the first beat, joined with the frame beats
+replay offer         hm_replay   hm_fft                   ``hm_frame_req_t`` with a valid, the next replay frame
+replay status        hm_replay   hm_ctrl                  free store samples, replay pending, and a replay abort with a one-cycle valid
+derotated beats      hm_nco      hm_fft                   ``hm_rot_beat_t`` valid-only, descriptor beside the first beat with its ``freq`` field filled (the descriptor also to hm_replay)
 bins                 hm_fft      hm_chest, hm_eq          ``hm_bin_t`` valid-only, bit-reversed bin order, descriptor beside the first beat with exponents
 channel read         hm_eq       hm_chest                 bank and bin in, every antenna's estimate out
-bank status          hm_chest    hm_eq, hm_fft            per bank: valid, ready, burst, exponents, noise variances
+bank status          hm_chest    hm_eq, hm_fft            per bank: valid, ready, burst, replay, exponents, noise variances, and a free bank
 bank release         hm_eq       hm_chest                 one-cycle pulse per bank
 credit               hm_eq       hm_fft                   one-cycle pulse per freed symbol-buffer slot
 pilots               hm_eq       hm_track                 ``hm_pilot_t`` valid-only, one beat per pair
@@ -67,6 +70,15 @@ apart instead of N + CP. hm_nco takes the phase from the time index, so it
 needs no further field. The FFT section gives the queue, the timing of a
 landing and the supported drift, which is at least 20 ppm either way at
 every legal geometry.
+
+Frames come from two sources. Live frames are read from the input ring in
+hm_acq, and replay frames from the replay store in hm_replay. hm_top sends
+each request to both and lets the one named by ``req.replay`` take it, in a
+clock in which both are ready. A source is ready when it is idle or issues
+the last read of its frame, and both deliver the first beat three clocks
+after the take, so the two beat streams join into hm_nco without a gap or
+an overlap. The scheduler places replay frames in the slots that live
+frames leave free (FFT section, Replay frames).
 
 The beats of one frame follow each other at one per clock in time order, the
 antennas of one time index consecutive. The descriptor travels beside the

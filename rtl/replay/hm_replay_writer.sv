@@ -44,6 +44,8 @@ module hm_replay_writer
 );
 
   localparam int unsigned CountWidth = AddrWidth;
+  // Keep only the frame units that reach the store address, which wraps at the depth
+  localparam int unsigned UnitsWidth = (HmReplayUnitsWidth < AddrWidth) ? HmReplayUnitsWidth : AddrWidth;
 
   // Lookup of the live descriptors
   logic live_hit;
@@ -78,7 +80,7 @@ module hm_replay_writer
   logic [HmReplayEntryWidth-1:0] s2_entry_q;
   logic [HmBurstIdWidth-1:0] s2_burst_q;
   logic [HmFrameIdxWidth-1:0] s2_frame_q;
-  logic [HmReplayUnitsWidth-1:0] s2_units_q;
+  logic [UnitsWidth-1:0] s2_units_q;
   // Each stage reads a few fields of the entry
   /* verilator lint_off UNUSEDSIGNAL */
   hm_replay_entry_t s2_record;
@@ -213,7 +215,7 @@ module hm_replay_writer
         s2_entry_q <= s1_entry_q;
         s2_burst_q <= s1_burst_q;
         s2_frame_q <= s1_frame_q;
-        s2_units_q <= s1_units;
+        s2_units_q <= UnitsWidth'(s1_units);
       end else if (s1_valid_q) begin
         s2_count_q <= s2_count_q + 1'b1;
       end

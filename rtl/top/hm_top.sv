@@ -40,6 +40,7 @@ module hm_top
 );
 
   localparam int unsigned Antennas = Build.num_antennas;
+  localparam int unsigned StoreFreeWidth = HmReplayFreeWidth;
 
   // Port handshakes ahead of the reset gating
   logic [Antennas-1:0] ingress_tready;
@@ -92,6 +93,12 @@ module hm_top
   logic                                                                        req_valid;
   logic                                                                        req_ready;
   hm_frame_req_t                                                               req;
+  logic                                                                        ring_req_valid;
+  logic                                                                        ring_req_ready;
+  logic                                                                        ring_beat_valid;
+  hm_frame_beat_t                                                              ring_beat;
+  logic                                                                        ring_desc_valid;
+  hm_desc_t                                                                    ring_desc;
   logic           [     HmTimeWidth-1:0]                                       now_time;
   logic                                                                        overflow;
   hm_desc_t                                                                    overflow_desc;
@@ -110,6 +117,23 @@ module hm_top
   logic                                                                        credit;
   logic                                                                        window_shift_valid;
   hm_window_shift_t                                                            window_shift;
+
+  // Replay store
+  logic           [  StoreFreeWidth-1:0]                                       store_free;
+  logic                                                                        replay_pending;
+  logic                                                                        replay_offer_valid;
+  hm_frame_req_t                                                               replay_offer;
+  logic                                                                        replay_req_valid;
+  logic                                                                        replay_req_ready;
+  logic                                                                        replay_beat_valid;
+  hm_frame_beat_t                                                              replay_beat;
+  logic                                                                        replay_desc_valid;
+  hm_desc_t                                                                    replay_desc;
+  logic                                                                        replay_abort_valid;
+  // The abort's slot is not needed by hm_ctrl
+  /* verilator lint_off UNUSEDSIGNAL */
+  hm_replay_abort_t                                                            replay_abort;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Back end
   logic           [                 1:0]                                       bank_valid;
@@ -149,7 +173,6 @@ module hm_top
   logic                                                                        chest_error;
   logic           [                 1:0][      Antennas-1:0][  HmExpWidth-1:0] bank_exp;
   logic                                                                        burst_done_replay;
-  logic           [                23:0]                                       replay_timeout;
   /* verilator lint_on UNUSEDSIGNAL */
   logic           [                 3:0]                                       agc_step;
   logic                                                                        agc_enable;
@@ -157,6 +180,7 @@ module hm_top
   logic           [                15:0]                                       stall_timeout;
   logic           [                 7:0]                                       clip_limit;
   logic           [HmThresholdWidth-1:0]                                       acq_lock_threshold;
+  logic           [                23:0]                                       replay_timeout;
   logic                                                                        bank_free;
 
   // Registers, configuration and burst sequencer
@@ -212,13 +236,13 @@ module hm_top
       .ant_stalled_i         (ant_stalled),
       .clip_event_i          (clip_event),
       .ant_power_i           (ant_power),
-      .replay_pending_i      (1'b0),
-      .store_free_i          ('0),
-      .replay_abort_valid_i  (1'b0),
-      .replay_abort_burst_i  ('0),
-      .replay_abort_last_i   ('0),
-      .replay_abort_none_i   (1'b0),
-      .replay_abort_dropped_i('0)
+      .replay_pending_i      (replay_pending),
+      .store_free_i          (store_free),
+      .replay_abort_valid_i  (replay_abort_valid),
+      .replay_abort_burst_i  (replay_abort.burst_id),
+      .replay_abort_last_i   (replay_abort.last_valid),
+      .replay_abort_none_i   (replay_abort.none_valid),
+      .replay_abort_dropped_i(replay_abort.dropped)
   );
 
   // Acquisition and fine estimate use the slot that is active while a candidate exists
@@ -286,13 +310,13 @@ module hm_top
       .pair_valid_o        (fine_pair_valid),
       .pair_o              (fine_pair),
       .fine_abort_o        (fine_abort),
-      .req_valid_i         (req_valid),
-      .req_ready_o         (req_ready),
+      .req_valid_i         (ring_req_valid),
+      .req_ready_o         (ring_req_ready),
       .req_i               (req),
-      .beat_valid_o        (beat_valid),
-      .beat_o              (beat),
-      .desc_valid_o        (beat_desc_valid),
-      .desc_o              (beat_desc),
+      .beat_valid_o        (ring_beat_valid),
+      .beat_o              (ring_beat),
+      .desc_valid_o        (ring_desc_valid),
+      .desc_o              (ring_desc),
       .overflow_o          (overflow),
       .overflow_desc_o     (overflow_desc),
       .now_time_o          (now_time),
@@ -315,6 +339,56 @@ module hm_top
       .fine_valid_o(fine_valid),
       .fine_o      (fine)
   );
+
+  // Block-processing store
+  hm_replay #(
+      .Build  (Build),
+      .burst_t(hm_burst_t),
+      .cut_t  (hm_cut_t),
+      .req_t  (hm_frame_req_t),
+      .beat_t (hm_frame_beat_t),
+      .desc_t (hm_desc_t),
+      .abort_t(hm_replay_abort_t)
+  ) u_replay (
+      .clk_i            (clk),
+      .rst_ni           (rst_core_n),
+      .cfg_slots_i      (cfg_slots),
+      .replay_timeout_i (replay_timeout),
+      .burst_valid_i    (burst_valid),
+      .burst_i          (burst),
+      .cut_valid_i      (cut_valid),
+      .cut_i            (cut),
+      .live_beat_valid_i(ring_beat_valid),
+      .live_beat_i      (ring_beat),
+      .live_desc_valid_i(ring_desc_valid),
+      .live_desc_i      (ring_desc),
+      .rot_desc_valid_i (rot_desc_valid),
+      .rot_desc_i       (rot_desc),
+      .store_free_o     (store_free),
+      .replay_pending_o (replay_pending),
+      .offer_valid_o    (replay_offer_valid),
+      .offer_o          (replay_offer),
+      .req_valid_i      (replay_req_valid),
+      .req_ready_o      (replay_req_ready),
+      .req_i            (req),
+      .beat_valid_o     (replay_beat_valid),
+      .beat_o           (replay_beat),
+      .desc_valid_o     (replay_desc_valid),
+      .desc_o           (replay_desc),
+      .abort_valid_o    (replay_abort_valid),
+      .abort_o          (replay_abort)
+  );
+
+  // Route each request to its source, and take it only when both are ready
+  assign ring_req_valid = req_valid && !req.replay && replay_req_ready;
+  assign replay_req_valid = req_valid && req.replay && ring_req_ready;
+  assign req_ready = ring_req_ready && replay_req_ready;
+
+  // Join the ring and replay beats
+  assign beat_valid = ring_beat_valid || replay_beat_valid;
+  assign beat = ring_beat_valid ? ring_beat : replay_beat;
+  assign beat_desc_valid = ring_desc_valid || replay_desc_valid;
+  assign beat_desc = ring_desc_valid ? ring_desc : replay_desc;
 
   // Derotator
   hm_nco #(
@@ -355,8 +429,8 @@ module hm_top
       .chest_bank_burst_i  (bank_burst),
       .chest_bank_replay_i (bank_replay),
       .chest_bank_free_i   (bank_free),
-      .replay_offer_valid_i(1'b0),
-      .replay_offer_i      ('0),
+      .replay_offer_valid_i(replay_offer_valid),
+      .replay_offer_i      (replay_offer),
       .req_valid_o         (req_valid),
       .req_ready_i         (req_ready),
       .req_o               (req),
@@ -475,5 +549,24 @@ module hm_top
       .m_tuser_o  (m_llr_tuser),
       .m_tlast_o  (m_llr_tlast)
   );
+
+`ifndef SYNTHESIS
+  logic checks_off;
+  assign checks_off = !rst_core_n || $time == 0;
+
+  // Waived because disable iff samples the reset at the clock
+  /* verilator lint_off SYNCASYNCNET */
+  // Ring and replay beats never meet
+  a_beats_apart :
+  assert property (@(posedge clk) disable iff (checks_off) !(ring_beat_valid && replay_beat_valid));
+  a_descs_apart :
+  assert property (@(posedge clk) disable iff (checks_off) !(ring_desc_valid && replay_desc_valid));
+
+  // A request goes to exactly one source
+  a_req_routed :
+  assert property (@(posedge clk) disable iff (checks_off)
+      req_valid && req_ready |-> (req.replay ? replay_req_ready : ring_req_ready));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule
