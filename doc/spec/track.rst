@@ -428,8 +428,12 @@ a burst only refine the internal word W.
 Output and latency
 ------------------
 
-``corr_valid_o`` is high for one clock, exactly 100 clocks after the clock
-of a frame's last pilot beat. ``corr_o`` carries ``replay``, ``burst_id``
+``corr_valid_o`` is high for one clock, exactly 66 clocks after the clock
+of a frame's last pilot beat. The slope, the offset loop and the drift
+tracker start from the common phase angle as soon as the vectoring pass
+ends, while the rotation pass forms the phasor beside them, so the last
+result of a frame (the tracked slope) is ready 63 clocks after its last
+beat. ``corr_o`` carries ``replay``, ``burst_id``
 and ``symbol`` from the descriptor, the phasor, ``slope`` and the SNR code.
 ``upd_valid_o`` and ``shift_valid_o`` are high only in such a clock, for the
 frame whose correction leaves. The last beats of two frames must be at

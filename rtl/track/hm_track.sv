@@ -164,9 +164,11 @@ module hm_track
 
   // Find the common phase error and its correcting phasor
   phasor_user_t launch_user;
+  logic angle_valid;
+  phasor_user_t angle_user;
+  logic signed [HmPhaseWidth-1:0] phasor_angle;
   logic phasor_valid;
   phasor_user_t phasor_user;
-  logic signed [HmPhaseWidth-1:0] phasor_angle;
   logic signed [HmEqWidth-1:0] phasor_cos;
   logic signed [HmEqWidth-1:0] phasor_sin;
 
@@ -179,17 +181,19 @@ module hm_track
       .Negate (1'b1),
       .T      (phasor_user_t)
   ) u_phasor (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (launch_q),
-      .in_user_i  (launch_user),
-      .re_i       (vector_re_q),
-      .im_i       (vector_im_q),
-      .out_valid_o(phasor_valid),
-      .out_user_o (phasor_user),
-      .angle_o    (phasor_angle),
-      .cos_o      (phasor_cos),
-      .sin_o      (phasor_sin)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (launch_q),
+      .in_user_i    (launch_user),
+      .re_i         (vector_re_q),
+      .im_i         (vector_im_q),
+      .angle_valid_o(angle_valid),
+      .angle_user_o (angle_user),
+      .angle_o      (phasor_angle),
+      .out_valid_o  (phasor_valid),
+      .out_user_o   (phasor_user),
+      .cos_o        (phasor_cos),
+      .sin_o        (phasor_sin)
   );
 
   // Estimate the SNR
@@ -255,7 +259,8 @@ module hm_track
     end
   end
 
-  // Hand the frame to the context stages at its common phase
+  // Hand the frame to the context stages at its common phase angle. The phasor follows in
+  // parallel, because only the angle is needed there.
   meta_t phase_meta;
   // Only the geometry and the period of the slot are read here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -268,14 +273,14 @@ module hm_track
   logic [HmBurstIdWidth-1:0] context_burst_q[2];
   logic stage_bank_q;
 
-  assign phase_meta = meta_bank_q[phasor_user.bank];
+  assign phase_meta = meta_bank_q[angle_user.bank];
   assign phase_cfg = cfg_slots_i[phase_meta.slot];
   assign phase_load = !context_loaded_q[phase_meta.replay] ||
       context_burst_q[phase_meta.replay] != phase_meta.burst_id || phase_meta.symbol == '0;
-  assign phase_angle = phasor_user.no_pilot ? '0 : phasor_angle;
+  assign phase_angle = angle_user.no_pilot ? '0 : phasor_angle;
 
   assign frame = '{
-          bank: phasor_user.bank,
+          bank: angle_user.bank,
           replay: phase_meta.replay,
           load: phase_load,
           burst_id: phase_meta.burst_id,
@@ -293,8 +298,8 @@ module hm_track
           phase_cfg.cp_len
           ),
           period: phase_cfg.track_period,
-          pair_sum: pair_sum_bank_q[phasor_user.bank],
-          pair_count: pair_count_bank_q[phasor_user.bank]
+          pair_sum: pair_sum_bank_q[angle_user.bank],
+          pair_count: pair_count_bank_q[angle_user.bank]
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -302,10 +307,10 @@ module hm_track
       context_loaded_q <= '{default: 1'b0};
       context_burst_q  <= '{default: '0};
       stage_bank_q     <= 1'b0;
-    end else if (phasor_valid) begin
+    end else if (angle_valid) begin
       context_loaded_q[phase_meta.replay] <= 1'b1;
       context_burst_q[phase_meta.replay]  <= phase_meta.burst_id;
-      stage_bank_q                        <= phasor_user.bank;
+      stage_bank_q                        <= angle_user.bank;
     end
   end
 
@@ -364,8 +369,8 @@ module hm_track
       .rst_ni         (rst_ni),
       .beat_valid_i   (beat_valid_q),
       .beat_i         (beat_q),
-      .phase_valid_i  (phasor_valid),
-      .phase_bank_i   (phasor_user.bank),
+      .phase_valid_i  (angle_valid),
+      .phase_bank_i   (angle_user.bank),
       .phase_i        (phase_angle[HmPhaseWidth-1-:16]),
       .recip_valid_o  (slope_recip_valid),
       .recip_divisor_o(slope_divisor),
@@ -390,7 +395,7 @@ module hm_track
   ) u_drift (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .frame_valid_i (phasor_valid),
+      .frame_valid_i (angle_valid),
       .frame_i       (frame),
       .slope_valid_i (measured_valid),
       .slope_i       (measured_slope),
@@ -410,7 +415,7 @@ module hm_track
   ) u_offset (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .frame_valid_i  (phasor_valid),
+      .frame_valid_i  (angle_valid),
       .frame_i        (frame),
       .recip_valid_o  (offset_recip_valid),
       .recip_divisor_o(offset_divisor),
@@ -449,9 +454,9 @@ module hm_track
       update_pending_q <= '{default: 1'b0};
       order_pending_q  <= '{default: 1'b0};
     end else begin
-      if (phasor_valid) begin
-        update_pending_q[phasor_user.bank] <= 1'b0;
-        order_pending_q[phasor_user.bank]  <= 1'b0;
+      if (angle_valid) begin
+        update_pending_q[angle_user.bank] <= 1'b0;
+        order_pending_q[angle_user.bank]  <= 1'b0;
       end
       if (update_valid) begin
         update_pending_q[stage_bank_q] <= 1'b1;
@@ -549,16 +554,20 @@ module hm_track
   assign checks_off = !rst_ni || $time == 0;
 
   logic [SpacingWidth-1:0] since_last_q;
+  logic [SpacingWidth-1:0] since_angle_q;
   logic [SpacingWidth-1:0] since_phase_q;
   logic [SpacingWidth-1:0] since_drift_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       since_last_q  <= '1;
+      since_angle_q <= '1;
       since_phase_q <= '1;
       since_drift_q <= '1;
     end else begin
       since_last_q <= frame_end ? '0 : (since_last_q != '1) ? since_last_q + 1'b1 : since_last_q;
+      since_angle_q <= angle_valid ? '0 :
+          (since_angle_q != '1) ? since_angle_q + 1'b1 : since_angle_q;
       since_phase_q <= phasor_valid ? '0 :
           (since_phase_q != '1) ? since_phase_q + 1'b1 : since_phase_q;
       since_drift_q <= drift_valid ? '0 :
@@ -582,7 +591,7 @@ module hm_track
   a_results_in_time :
   assert property (@(posedge clk_i) disable iff (checks_off)
       out_valid |-> since_phase_q < 7'(HmTrackLatency) && since_drift_q < 7'(HmTrackLatency) &&
-      since_phase_q > since_drift_q);
+      since_angle_q > since_drift_q && since_angle_q > since_phase_q);
 
   // The line fit asks soon after the last beat and the offset loop after the common phase
   a_recip_alone :

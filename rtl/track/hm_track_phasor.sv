@@ -14,9 +14,11 @@ module hm_track_phasor #(
     input  T                             in_user_i,
     input  logic signed [   InWidth-1:0] re_i,
     input  logic signed [   InWidth-1:0] im_i,
+    output logic                         angle_valid_o,
+    output T                             angle_user_o,
+    output logic signed [AngleWidth-1:0] angle_o,
     output logic                         out_valid_o,
     output T                             out_user_o,
-    output logic signed [AngleWidth-1:0] angle_o,
     output logic signed [  OutWidth-1:0] cos_o,
     output logic signed [  OutWidth-1:0] sin_o
 );
@@ -125,11 +127,23 @@ module hm_track_phasor #(
   logic signed [OutWidth-1:0] cos_q;
   logic signed [OutWidth-1:0] sin_q;
 
-  // Hold the angle until the phasor leaves. The next vector comes long after.
+  // Report the angle at the turn and hold it until the phasor leaves. The next vector comes
+  // long after.
+  logic angle_valid_q;
+  T angle_user_q;
   logic signed [AngleWidth-1:0] angle_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      angle_valid_q <= 1'b0;
+    end else begin
+      angle_valid_q <= turn;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (turn) begin
+      angle_user_q <= cordic_user;
       angle_hold_q <= cordic_z;
     end
   end
@@ -148,9 +162,11 @@ module hm_track_phasor #(
     end
   end
 
+  assign angle_valid_o = angle_valid_q;
+  assign angle_user_o = angle_user_q;
+  assign angle_o = angle_hold_q;
   assign out_valid_o = out_valid_q;
   assign out_user_o = out_user_q;
-  assign angle_o = angle_hold_q;
   assign cos_o = cos_q;
   assign sin_o = sin_q;
 

@@ -19,7 +19,7 @@ package hm_track_pkg;
   localparam int unsigned HmTrackRecipLatency = 10;
 
   // Clocks between the last beat of a frame and its correction
-  localparam int unsigned HmTrackLatency = 100;
+  localparam int unsigned HmTrackLatency = 66;
 
   // Shortest distance between the last beats of two frames
   localparam int unsigned HmTrackFrameSpacing = 64;

@@ -14,7 +14,7 @@ from hm_structs import CFG, CORR, DESC, KIND_DATA, PILOT, Struct
 from track_scene import Burst, spread_bins
 
 CLOCK_NS = 10
-LATENCY = 100
+LATENCY = 66
 SPACING = 64
 SETTLE = LATENCY + 20
 
