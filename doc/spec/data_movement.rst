@@ -120,12 +120,33 @@ record after the record of the last valid symbol.
 Latency
 -------
 
-At full load (n_act = 4, R = 4) a symbol period is T = 4(N + CP) clocks. The
-steady-state path from the last sample of a data symbol to its last LLR is
-the FFT output span 4N, the readout N and a pipeline allowance of 130 clocks,
-5N + 130 in all, against the bound 2T + 600 of the reconfiguration target.
-Acquisition must let the first CES1 frame be served within 2N + 20 CP + 470
-clocks of the last training sample.
+At full load (n_act = 4, R = 4) a symbol period is T = 4(N + CP) clocks. A
+data frame that starts on time is requested 4N + 1 clocks before the
+symbol's last sample arrives, and the symbol's last LLR leaves 4N + K + P
+clocks after that sample. K = 2H - 2 n_p is the number of data subcarriers,
+with H the occupied half-width and n_p the number of pilot pairs. The path is
+made of the FFT output span 4N, the readout of K subcarriers and a pipeline
+P through hm_acq, hm_nco, the transform, hm_eq, hm_track (66 clocks) and
+hm_demap. P is 190 clocks at N = 128 and 216 clocks at N = 512 (larger N
+was not measured), and the budget below takes 216. Against the bound
+2T + 600 of the reconfiguration target, a data frame may therefore start up
+to 4N + 8 CP - K + 384 clocks late.
+
+The first data frames of a burst carry the backlog of acquisition. CES1 and
+CES2 run back to back, and the first data frame is requested N + 163 clocks
+after CES2's last beat enters the transform, because it waits for the
+channel estimate (FFT section, Start conditions). With the CES1 request A
+clocks after the last training sample, the first data frame is therefore
+A + N - 12 CP + 180 clocks late. The latency target holds for the first
+symbol when
+
+.. math::
+
+   A \le A_{max} = 3N + 20\,CP - K + 194
+
+which leaves 10 clocks of margin. The first data frame is then at most
+B_1 = 4N + 8 CP - K + 374 clocks late, and every later symbol reduces the
+backlog by (N + CP) R - N n_act clocks (CP R at full load).
 
 The FFT emits one bin per clock, so a burst that follows a burst with a
 larger frame must wait until the old burst's last frame has left the
@@ -133,26 +154,42 @@ transform. That frame's last beat enters the transform B_old clocks after
 the old burst's last sample, and the frame leaves D_old clocks after that
 beat, with D_old from the FFT section (8,232 clocks at N = 2048 and
 n_act = 4). B_old is the backlog that the old burst still carries on its
-last frame. The first data frame of a burst can start up to
-B_1 = 3N + 8 CP + 470 clocks late, the backlog that the latency budget
-above allows after acquisition, and every later symbol reduces the backlog
-by (N + CP) R - N n_act clocks (CP R at full load), so
+last frame,
 
 .. math::
 
-   B_{old} = \max(0,\; 3N + 8\,CP + 470 - (S - 1)((N + CP) R - N\,n_{act}))
+   B_{old} = \max(0,\; 4N + 8\,CP - K + 374 - (S - 1)((N + CP) R - N\,n_{act}))
 
-with N, CP, R, n_act and S of the old burst. The latency target holds for
+with N, CP, K, R, n_act and S of the old burst. The latency target holds for
 the new burst when its first training sample arrives at least
 
 .. math::
 
-   G_{min} = B_{old} + D_{old} - 2 N R - (2 N + 20\,CP + 470)
+   G_{min} = B_{old} + D_{old} - 2 N R - A_{max}
 
-clocks after the last sample of the old burst, with N, CP and R in the last
-two terms those of the new burst. From N = 2048, CP = 128 to N = 128,
-CP = 8 at full load this is 13,960 clocks after an old burst of one data
-symbol and 6,322 clocks after one of 16 or more symbols, whose backlog is
-gone. A burst that arrives sooner is still received correctly, only later.
-Frames of one geometry run back to back, so bursts with the same N and
-antenna count need no gap.
+clocks after the last sample of the old burst, with A_max and R those of the
+new burst, and when the new burst's own acquisition meets A_max. The table
+gives G_min for an old burst at N = 2048, CP = 128 and K = 1,774 at full
+load, followed by a burst at N = 128, CP = 8 and K = 96 (A_max = 642).
+
+=====================  ==============
+old burst symbols S    G_min (clocks)
+=====================  ==============
+1                      14,382
+16                     6,702
+17 or more             6,566
+=====================  ==============
+
+A burst that arrives sooner is still received correctly, only later, as long
+as its training block reaches the detector after its window is valid again.
+An activation that changes N or the antenna mask refills the detector's raw
+line, and the Detector section (Restart and configuration) gives the first
+vector from which a candidate can be raised. Frames of one geometry run back
+to back, so bursts with the same N and antenna count need no gap.
+
+P at N = 512 is measured by the full-load latency test (``make test``), which
+reports 2,648 clocks for a symbol on time at CP = 64 and K = 384. At
+N = 128, W = 16 and full load the CES1 request comes 760 clocks after the
+last training sample, so a burst with CP = 8 and K = 96 misses A_max by 118
+clocks, and its first symbols can miss the latency bound even with no older
+burst ahead of it.
