@@ -67,7 +67,7 @@ SYNTH_NETLIST := $(SYNTH_WORK)/results/ihp-sg13g2/hm_top/base/1_2_yosys.v
 PNR_WORK      := $(BUILD_DIR)/pnr_$(PNR_TOP)_$(PNR_BUILD)
 PNR_LIST      := $(PNR_WORK)/files.f
 
-.PHONY: synth synth-flow synth-sta synth-units ramlist ramcheck pnr clean
+.PHONY: synth synth-flow synth-sta synth-units ramlist ramcheck gls pnr clean
 
 # Full design through synthesis, then timing at both corners
 synth: synth-flow synth-sta ramlist
@@ -127,6 +127,50 @@ ramcheck:
 	  $(SYN_DIR)/ram/check/hm_ram_check.sv $(SYN_DIR)/ram/check/hm_ram_check_top.sv \
 	  > $(CHECK_DIR).log 2>&1 || { tail -20 $(CHECK_DIR).log; exit 1; }
 	$(CHECK_DIR)/Vhm_ram_check_top
+
+# Netlist of one unit or of the whole design, started from X in Icarus
+GLS_TOP   ?= hm_ctrl
+GLS_WORK  := $(BUILD_DIR)/gls_$(GLS_TOP)
+CELL_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+ifeq ($(GLS_TOP),hm_top)
+GLS_NETLIST ?= $(SYNTH_NETLIST)
+else
+GLS_NETLIST ?= $(UNITS_WORK)/$(GLS_TOP)/results/ihp-sg13g2/$(GLS_TOP)/base/1_2_yosys.v
+endif
+
+# Leave out outputs that carry a payload beside a valid. Their flops have no
+# reset by design, and the valids that qualify them are checked.
+GLS_DATA_PORTS ?= burst_o cut_o m_llr_tdata
+
+# Port patterns of the clock and the active-low resets
+GLS_CLOCK_PATTERN := ^clk(_i)?$$
+GLS_RESET_PATTERN := ^(rst_ni?|presetn(_i)?)$$
+PORT_NAME := s/^ *\(input\|output\) \(\[[^]]*\] \)\{0,1\}\([A-Za-z0-9_]*\);/\3/
+
+gls:
+	@test -f $(GLS_NETLIST) || { echo "syn: no netlist $(GLS_NETLIST)"; exit 1; }
+	@echo "syn: gate-level reset check of $(GLS_NETLIST)"
+	@rm -rf $(GLS_WORK) && mkdir -p $(GLS_WORK)
+	@awk '/^module $(GLS_TOP)\(/,/^endmodule/' $(GLS_NETLIST) | grep -E '^ *(input|output) ' \
+	  > $(GLS_WORK)/ports.txt
+	@sed -e 's/^ *input /  logic /' -e 's/^ *output /  wire /' $(GLS_WORK)/ports.txt \
+	  > $(GLS_WORK)/hm_gls_ports.vh
+	@grep '^ *input ' $(GLS_WORK)/ports.txt | sed '$(PORT_NAME)' | grep -v -E '$(GLS_CLOCK_PATTERN)' \
+	  | sed "s/.*/    & = '0;/" > $(GLS_WORK)/hm_gls_hold.vh
+	@grep '^ *input ' $(GLS_WORK)/ports.txt | sed '$(PORT_NAME)' | grep -E '$(GLS_RESET_PATTERN)' \
+	  | sed "s/.*/    & = 1'b1;/" > $(GLS_WORK)/hm_gls_release.vh
+	@grep '^ *output ' $(GLS_WORK)/ports.txt | sed '$(PORT_NAME)' \
+	  | grep -v -x -F $(foreach port,$(GLS_DATA_PORTS),-e $(port)) \
+	  | sed 's/.*/    check_port("&", ^&);/' > $(GLS_WORK)/hm_gls_check.vh
+	@echo "syn: compiling with Icarus, unchecked payload outputs: $(GLS_DATA_PORTS)"
+	@clock=$$(grep '^ *input ' $(GLS_WORK)/ports.txt | sed '$(PORT_NAME)' | grep -E '$(GLS_CLOCK_PATTERN)'); \
+	  iverilog -g2012 -gno-specify -DFUNCTIONAL -I $(GLS_WORK) -DHM_GLS_TOP=$(GLS_TOP) \
+	    -DHM_GLS_CLOCK=$$clock -s hm_gls_reset_tb -o $(GLS_WORK)/tb.vvp \
+	    $(SYN_DIR)/gls/hm_gls_reset_tb.sv $(GLS_NETLIST) $(wildcard $(SRAM_MODELS)/RM_IHPSG13_*.v) \
+	    $(CELL_MODELS)/sg13g2_stdcell.v $(CELL_MODELS)/sg13g2_udp.v > $(GLS_WORK)/iverilog.log 2>&1 \
+	    || { grep -v "sorry: ifnone" $(GLS_WORK)/iverilog.log | tail -20; exit 1; }
+	@vvp -n $(GLS_WORK)/tb.vvp > $(GLS_WORK)/gls.log 2>&1; cat $(GLS_WORK)/gls.log
+	@grep -q "^gls: PASS" $(GLS_WORK)/gls.log
 
 # One unit through the whole flow to GDS
 pnr:
