@@ -25,7 +25,14 @@ PATH_COUNT ?= 10
 # Keep the hierarchy of the full design above about 1,000 NAND2 gates. Flat,
 # the optimization loop after technology mapping ran for over 40 minutes on
 # the whole receiver without finishing.
-SYNTH_FLOW_ARGS ?= SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000
+#
+# Map the full design with the flow's area script. This Yosys runs ABC on the
+# kept modules one after another, and slang gives every instance a module of
+# its own, so the mapping time grows with all the logic of the receiver. The
+# speed script repeats its mapping five times and then buffers and sizes the
+# result, which took eight times as long on a complex multiplier, and sta.tcl
+# removes those buffers again before it times the netlist.
+SYNTH_FLOW_ARGS ?= SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000 ABC_AREA=1
 
 export FLOW_HOME PDK_ROOT NUM_CORES
 export TMPDIR := /tmp
@@ -67,10 +74,10 @@ SYNTH_NETLIST := $(SYNTH_WORK)/results/ihp-sg13g2/hm_top/base/1_2_yosys.v
 PNR_WORK      := $(BUILD_DIR)/pnr_$(PNR_TOP)_$(PNR_BUILD)
 PNR_LIST      := $(PNR_WORK)/files.f
 
-.PHONY: synth synth-flow synth-sta synth-units ramlist ramcheck gls pnr clean
+.PHONY: synth synth-flow synth-sta synth-breakdown synth-units ramlist ramcheck gls pnr clean
 
 # Full design through synthesis, then timing at both corners
-synth: synth-flow synth-sta ramlist
+synth: synth-flow synth-sta synth-breakdown ramlist
 
 synth-flow:
 	$(call make_filelist,$(SYNTH_FILELIST),$(SYNTH_LIST),$(RAM_FILES),$(SWAP_RAMS))
@@ -81,6 +88,27 @@ synth-sta:
 	@echo "syn: timing $(SYNTH_NETLIST)"
 	HM_TOP=hm_top HM_NETLIST=$(SYNTH_NETLIST) HM_PATH_COUNT=$(PATH_COUNT) \
 	  openroad -no_init -exit $(SYN_DIR)/sta.tcl 2>&1 | tee $(SYNTH_WORK)/sta.log
+
+# Cells and area of every top-level instance of the full netlist
+PLATFORM_LIB := $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+SRAM_LIBS    := $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/*_typ_1p20V_25C.lib)
+
+synth-breakdown:
+	@echo "syn: per-instance statistics of $(SYNTH_NETLIST)"
+	yosys -q -l $(SYNTH_WORK)/breakdown.log -p "$(foreach lib,$(PLATFORM_LIB) $(SRAM_LIBS),read_liberty -lib $(lib);) \
+	  read_verilog $(SYNTH_NETLIST); hierarchy -top hm_top; \
+	  tee -q -o $(SYNTH_WORK)/stat_hierarchy.txt stat -hierarchy \
+	  $(foreach lib,$(PLATFORM_LIB) $(SRAM_LIBS),-liberty $(lib))"
+	@printf "%-12s %10s %12s\n" instance cells "area (mm2)" > $(SYNTH_WORK)/breakdown.txt
+	awk '/^=== / { module = $$2 } \
+	  / cells$$/ && module != "" { cells[module] = $$1 } \
+	  /Chip area for module/ { split($$0, quoted, "\047"); name = quoted[2]; \
+	    sub(/^\\/, "", name); area[name] = $$NF } \
+	  END { for (m in area) if (m ~ /hm_top\.u_[a-z0-9_]+$$/ || m == "hm_top") { \
+	    name = m; sub(/^.*hm_top\./, "", name); \
+	    printf "%-12s %10d %12.3f\n", name, cells[m], area[m] / 1e6 } }' \
+	  $(SYNTH_WORK)/stat_hierarchy.txt | sort -k2 -n -r >> $(SYNTH_WORK)/breakdown.txt
+	@cat $(SYNTH_WORK)/breakdown.txt
 
 # Every unit of the large build synthesized and timed on its own, in order
 UNITS ?= hm_eq hm_track hm_fft hm_chest hm_acq hm_detect hm_fine hm_nco hm_ingress hm_ctrl \
