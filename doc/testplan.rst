@@ -391,14 +391,29 @@ about half of its decisions wrong. At the end every symbol of every burst
 must have left exactly once, or, for a cut burst, every symbol up to the
 last valid one, followed by one abort record that names it. Records above
 the last valid symbol are counted and dropped, as the interface document
-allows. These tests do not compare LLRs with the bit-exact model, because
-the model runs one antenna mask and sample period per stream from reset.
-Where a burst shows a bit error, target 4 runs the model on that burst's
-own ADC codes and compares the error counts.
+allows. A new burst id is placed by its distance from the next expected id,
+because a stored burst's records leave only with its replay, after the
+records of later bursts.
+
+Target 4 also compares every record bit for bit with the model run on the
+record's own chunk with the chunk's whole set, since the model runs one
+antenna mask and sample period per stream. Every burst is led by 2N + 200
+vectors of noise, so the detector's window holds only samples of the chunk
+when the training block arrives. The test follows the DC state of every
+antenna from reset across all chunks. An antenna that joins or leaves the
+mask does so at an activation that the test places only to within a few
+vectors (a few clocks after the commit, or at the end of the last burst),
+so its state is then kept as a range. Where the range covers more than one
+state of a burst's antennas, the model runs from both ends, the burst must
+match one of them, and the state of the run it matched is carried on. A
+block-mode burst is modelled as stored or as fallen back according to the
+flag in its records, and its replayed records are compared in the same way.
 
 The latency of each data symbol is the clock of its record's last beat less
 the clock at which the last useful sample of the symbol was complete at the
-antenna ports. The bound is 2(N + CP)R + 600 clocks.
+antenna ports. The bound is 2(N + CP)R + 600 clocks, and it applies to
+records of successive processing only, so the records of a replay are not
+timed.
 
 =====================================  ===============================================================  ======
 test                                   what it checks                                                   review
@@ -409,12 +424,19 @@ test_target4_reconfiguration           target 4 with 8 bursts, or three runs of 
                                        committed at a random cycle in the noise ahead of a burst or
                                        after a burst's candidate; a second commit while one waits
                                        (BUSY); preemptions at a random point at least three symbols
-                                       before the end; after every step the counters, the last-burst
+                                       before the end; every record bit-exact with the model of its
+                                       chunk and set; after every step the counters, the last-burst
                                        registers, STATUS and IRQ_STATUS against the scoreboard
-test_r2_minimum_gap                    N = 2048 (CP = 128) to N = 128 (CP = 8) at full load with the    R2
-                                       stated minimum gap; every symbol within the bound
-test_r2_short_gap                      the same with a gap of 2,224 clocks; every record whole and      R2
-                                       exactly once, latency reported
+test_r2_minimum_gap                    full load, from N = 2048 (CP = 128) to a smaller burst whose     R2
+                                       training block starts G_min of the Latency section after the
+                                       old burst's last sample, rounded up to a whole vector: to
+                                       N = 128 (CP = 8) after 16 and after one old data symbol (B_old
+                                       0 and 7,638 clocks), and to N = 512 (CP = 32) after 16; every
+                                       symbol within the bound, the new CES1 request logged against
+                                       its deadline
+test_r2_short_gap                      to N = 128 with gaps of 2,224 and 0 clocks and to N = 512 with   R2
+                                       a gap of 0; every record whole, correct and exactly once,
+                                       latency reported
 test_r3_preempt_after_boundary         a full-load 2048-point burst cut 4 vectors after the end of      R3
                                        data symbol 1; the new CES1 request within 2N + 20 CP + 470
                                        clocks of its last training sample, the abort record naming
@@ -423,13 +445,17 @@ test_corner_cases                      two commits one cycle before a predicted 
                                        keeps the old set), two training blocks cut off at a random
                                        point by a new burst, offsets midway between grid points and
                                        at the guaranteed edge at N = 128 and 512, placed at random
-test_antenna_drop                      per antenna: a stall in mid-burst, a stall from before a burst   S1
-                                       to after it, clipping in mid-burst and clipping between
-                                       bursts; the record flags, ANT_DROPPED and ANT_STALLED during
-                                       and after the burst, CNT_ANT_DROPS, IRQ ANT_DROP and LB_RESULT,
-                                       and the next burst using the antenna again
+test_antenna_drop                      per antenna, five bursts: a stall in mid-burst, clipping         S1
+                                       between bursts, a stall from before a burst to after it,
+                                       clipping in mid-burst and a clean burst, so that every drop is
+                                       followed by a burst that must combine the antenna again; the
+                                       record flags, ANT_DROPPED and ANT_STALLED during and after the
+                                       burst, CNT_ANT_DROPS, CNT_CLIPSi, IRQ ANT_DROP and LB_RESULT
 test_timeouts                          ANT_STALLED rising the programmed stall timeout (40 and 200
-                                       clocks) after an antenna stops; the burst timeout (3,000)
+                                       clocks) after an antenna stops outside a burst, and
+                                       ANT_DROPPED with ANT_STALLED 100 clocks after one stops in a
+                                       burst, with CNT_ANT_DROPS, IRQ ANT_DROP and LB_RESULT.ANT_DROP;
+                                       the burst timeout (3,000)
                                        cutting a burst whose input stops in a prefix, with cause 4;
                                        an input stop inside a frame cut as an overflow; the loss of
                                        every antenna of a two-antenna burst (a stall and clipping),
@@ -441,11 +467,57 @@ test_interrupt_causes                  all ten interrupt causes raised, with ``i
                                        check it
 test_agc_loop                          the gain code after noise at five levels that reach every row
                                        of the AGC table, with STEP 1, 2, 4 and 3, against the model
-                                       with each change limited to STEP
+                                       with each change limited to STEP; ANT_POWERi and CNT_CLIPSi
+                                       of every antenna after each level against the ingress model
 test_partial_mask_bit_exact            one burst each on antenna 2 alone (N = 512, 256-QAM), antenna 0
                                        alone at R = 5 (N = 128, 16-QAM) and antennas 0, 1 and 3
                                        (N = 256, 64-QAM), every LLR against the bit-exact model
 =====================================  ===============================================================  ======
+
+Register coverage
+~~~~~~~~~~~~~~~~~
+
+Each row of the register map in the interface document is checked by the
+tests below. "Scoreboard" means that the value is compared with the count or
+field that the scoreboard derives from the stimulus and the records.
+
+=====================  ===================================================================================
+register               checked by
+=====================  ===================================================================================
+ID, BUILD              test_register_access (constant values, PSLVERR on write)
+CTRL                   ENABLE and COMMIT in every top-level test; CLEAR in test_interrupt_and_w1c and
+                       test_interrupt_causes
+STATUS                 COMMIT_BUSY, COMMIT_WAITING, RESULT and REASON in test_register_rules,
+                       test_commit_validation and after every step of test_target4_reconfiguration (BUSY
+                       from a second commit); ACTIVE_SLOT against LB_ID wherever LB_ID is checked;
+                       SEQ_STATE, STREAMING and SLOT_HELD zero between bursts in target 4, STREAMING's fall
+                       timed in test_timeouts; ANT_DROPPED and ANT_STALLED in test_antenna_drop and
+                       test_timeouts
+IRQ_STATUS, IRQ_ENABLE every cause raised, masked and cleared in test_interrupt_causes; the exact set after
+                       every target-4 step; W1C with a byte strobe low in test_interrupt_and_w1c
+AGC                    TARGET, STEP and ENABLE set in test_agc_loop; the loop with ENABLE clear is not run
+                       at the top level
+DROP                   STALL_TIMEOUT 40, 100, 200 and 256 in test_timeouts and test_antenna_drop;
+                       CLIP_LIMIT at its reset value 8 only
+BURST_TIMEOUT          3,000 in test_timeouts; 0 (off) is not run at the top level
+REPLAY_TIMEOUT         test_replay_timeout (replay tests)
+ACQ_LOCK               0xFFFF (every candidate misses lock) and 0x4000 in test_interrupt_causes
+CFG_TAG to CFG_PILOTi  shadow read-back in test_register_access; every field committed and checked in
+                       the records of test_target4_reconfiguration
+CNT_BURSTS to          scoreboard after every step of target 4 and after every case of the other
+CNT_REJECTS            reconfiguration tests; each one after its own event in test_interrupt_causes
+CNT_CLIPSi             against the ingress model after every level of test_agc_loop; scoreboard (clipped
+                       samples sent on active antennas) in every reconfiguration test
+CNT_REPLAY_TIMEOUTS    test_replay_timeout; zero in every reconfiguration test
+LB_ID, LB_START,       scoreboard after every target-4 step and in test_corner_cases, R2 and R3 (id,
+LB_COARSE, LB_FREQ     slot, tag, start within two vectors, coarse offset within 1.5 grid points, frequency
+                       within 0.1 subcarrier); equal to the model in test_target1_acquisition
+LB_RESULT              symbols, CAUSE 0, 2, 3 and 4, FALLBACK, ANT_DROP, DONE and SNR after every target-4
+                       step and in test_timeouts, test_antenna_drop and test_interrupt_causes; CAUSE 5 in
+                       test_replay_timeout. CAUSE 1 is not checked, because a preemption cut comes with
+                       the admission of the burst that cuts in, which is then the last burst
+ANT_POWERi             against the ingress model after every level of test_agc_loop
+=====================  ===================================================================================
 
 Replay tests
 ------------

@@ -176,6 +176,13 @@ class PlannedBurst:
     stream: object = None
     cut_optional: bool = False
     beyond_symbols: set = field(default_factory=set)
+    fallback: int = None
+    records: list = field(default_factory=list)
+
+    @property
+    def replayed(self):
+        """A block-mode burst whose records come from its replay."""
+        return bool(self.cfg["block_mode"]) and self.fallback == 0
 
     @property
     def expected_symbols(self):
@@ -204,7 +211,9 @@ class SetScoreboard:
     """Ties every record to one planned burst and checks it against that burst's whole set.
 
     Burst ids are taken in admission order and freed when their burst is
-    complete, so the check runs past the 8-bit wrap of the id.
+    complete, so the check runs past the 8-bit wrap of the id. A stored
+    burst's records leave only with its replay, after the records of later
+    bursts, so a new id is placed by its distance from the next expected id.
     """
 
     def __init__(self, log, arrival_clock=None, max_bit_error_rate=0.0):
@@ -213,6 +222,7 @@ class SetScoreboard:
         self.max_bit_error_rate = max_bit_error_rate
         self.planned = []
         self.next_index = 0
+        self.next_id = 0
         self.by_id = {}
         self.errors = []
         self.records = 0
@@ -235,13 +245,20 @@ class SetScoreboard:
                 and not (header["abort"] and header["none_valid"]):
             self.next_index += 1
         if item is None:
-            if self.next_index >= len(self.planned):
+            # Reserve the ids of earlier bursts whose records have not appeared yet
+            ahead = (burst_id - self.next_id) & 0xFF
+            if self.next_index < len(self.planned) and self.planned[self.next_index].optional:
+                ahead = 0
+            if ahead >= 128 or self.next_index + ahead >= len(self.planned):
                 self.error(f"records of burst id {burst_id} match no planned burst")
                 return None
-            item = self.planned[self.next_index]
-            self.next_index += 1
-            item.burst_id = burst_id
-            self.by_id[burst_id] = item
+            for step in range(ahead + 1):
+                waiting = self.planned[self.next_index]
+                waiting.burst_id = (self.next_id + step) & 0xFF
+                self.by_id[waiting.burst_id] = waiting
+                self.next_index += 1
+            item = self.by_id[burst_id]
+            self.next_id = (burst_id + 1) & 0xFF
         return item
 
     def check(self, record, end_clock=None):
@@ -250,12 +267,17 @@ class SetScoreboard:
         if item is None:
             return
         self.records += 1
+        item.records.append(record)
         cfg = item.cfg
         name = f"burst {hdr['burst_id']} symbol {hdr['symbol']}"
         if hdr["tag"] != cfg["tag"]:
             self.error(f"{name}: tag 0x{hdr['tag']:02x} but the burst runs on set 0x{cfg['tag']:02x}")
-        if hdr["fallback"] != cfg["block_mode"]:
-            self.error(f"{name}: fallback flag {hdr['fallback']}, block mode {cfg['block_mode']}")
+        if item.fallback is None:
+            item.fallback = hdr["fallback"]
+        if hdr["fallback"] and not cfg["block_mode"]:
+            self.error(f"{name}: fallback flag in successive mode")
+        elif hdr["fallback"] != item.fallback:
+            self.error(f"{name}: fallback flag {hdr['fallback']}, the burst's first record {item.fallback}")
         if hdr["reserved"]:
             self.error(f"{name}: reserved header bits 0x{hdr['reserved']:x}")
         if hdr["abort"]:
@@ -327,7 +349,8 @@ class SetScoreboard:
         item.bits += sent.size
         if errors > self.max_bit_error_rate * sent.size and not edge:
             self.error(f"{name}: {errors} of {sent.size} hard decisions wrong, so the record does not follow its set")
-        if end_clock is not None and self.arrival_clock is not None and item.latency_checked:
+        # The latency bound holds in successive mode only
+        if end_clock is not None and self.arrival_clock is not None and item.latency_checked and not item.replayed:
             last = self.arrival_clock(symbol_end(item.start, cfg, symbol))
             if last is not None:
                 latency = end_clock - last

@@ -79,10 +79,11 @@ def active_mask(count, position, period, intervals):
 class Conditioner:
     """Conditioned samples of every active antenna, recomputed only where the freeze intervals change."""
 
-    def __init__(self, re, im, period):
+    def __init__(self, re, im, period, initial=None):
         self.re = [np.asarray(v, dtype=np.int64) for v in re]
         self.im = [np.asarray(v, dtype=np.int64) for v in im]
         self.period = period
+        self.initial = initial or [(0, 0)] * len(self.re)
         self.state = None
 
     def run(self, intervals, changed_from=0):
@@ -94,8 +95,8 @@ class Conditioner:
         for position, (x_re, x_im) in enumerate(zip(self.re, self.im)):
             frozen = active_mask(len(x_re), position, self.period, intervals)
             if self.state is None:
-                y_re, _, t_re = dc_remove(x_re, frozen)
-                y_im, _, t_im = dc_remove(x_im, frozen)
+                y_re, _, t_re = dc_remove(x_re, frozen, self.initial[position][0])
+                y_im, _, t_im = dc_remove(x_im, frozen, self.initial[position][1])
             else:
                 y_re, t_re, y_im, t_im = self.state[position]
                 first = max(0, -(-(changed_from - position) // self.period))

@@ -28,6 +28,7 @@ class Options:
     enabled: bool = True
     track_loop: bool = True
     replay_decisions: dict = None
+    dc_state: list = None
 
 
 @dataclass
@@ -164,7 +165,9 @@ class Receiver:
         traces = []
         intervals = []
         handled = -1
-        conditioner = ingress.Conditioner(x_re, x_im, period)
+        initial = None if opts.dc_state is None else [opts.dc_state[a] for a in antennas]
+        conditioner = ingress.Conditioner(x_re, x_im, period, initial)
+        self.conditioner = conditioner
         changed = 0
         while True:
             y_re, y_im = conditioner.run(intervals, changed)

@@ -9,10 +9,11 @@ from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamFrame
 
 import hm_regs
-from hm_env import CLOCK_NS, ExpectedBurst, Testbench
+from hm_env import ABORT_FIELDS, CLOCK_NS, MODEL_FIELDS, ExpectedBurst, Testbench
 from hm_model import airif, channel, ingress, receiver, stimulus
 from hm_reconfig import (
     ACQ_MARGIN,
+    UNKNOWN_CUT,
     PlannedBurst,
     SetScoreboard,
     describe,
@@ -46,8 +47,9 @@ IRQ_ALL = (1 << len(IRQ_BITS)) - 1
 
 # An APB write call returns before its access phase ends, and irq follows one clock later
 IRQ_SETTLE = 5
+CLIP_COUNTERS = tuple(f"CNT_CLIPS{a}" for a in range(4))
 COUNTERS = ("CNT_BURSTS", "CNT_FALSE_ALARMS", "CNT_MISSING_LOCKS", "CNT_ABORTS", "CNT_DROPPED_SYMBOLS",
-            "CNT_ANT_DROPS", "CNT_OVERFLOWS", "CNT_REJECTS")
+            "CNT_ANT_DROPS", "CNT_OVERFLOWS", "CNT_REJECTS", *CLIP_COUNTERS, "CNT_REPLAY_TIMEOUTS")
 CAUSE = {"none": 0, "preemption": 1, "overflow": 2, "antennas": 3, "timeout": 4}
 
 
@@ -97,10 +99,158 @@ class Harness:
         self.cursor = 0
         self.board = SetScoreboard(tb.log, self.arrival_clock, max_bit_error_rate)
         self.expected = dict.fromkeys(COUNTERS, 0)
+        self.clips_unknown = set()
+        self.active = None
         self.slot = 0
         self.chunk_starts = {}
         tb.bit_exact = False
         tb.scoreboard = self
+
+    # Chunk model
+
+    def start_model(self):
+        """Follow the DC state of every antenna, so that each burst chunk can be modelled on its own.
+
+        Where the test cannot place an activation to the sample, an antenna
+        that joins or leaves the mask then holds a range of states, lowest
+        and highest.
+        """
+        self.dc_low = [(0, 0)] * self.tb.num_antennas
+        self.dc_high = [(0, 0)] * self.tb.num_antennas
+        self.model_checked = 0
+        self.model_ambiguous = 0
+
+    def switch_vectors(self, first, length, clock):
+        """Chunk positions at which a set that becomes active near `clock` can take effect."""
+        arrivals = self.tb.arrivals
+        position = next((v - first for v in range(first, first + length) if v < len(arrivals) and arrivals[v] + 2 >= clock),
+                        length)
+        return range(max(position - 2, 0), min(position + 8, length) + 1)
+
+    def follow_dc(self, re, im, antennas, low, high, begin=0, end=None):
+        """Unfrozen DC updates of `antennas` over samples `begin` to `end` from both ends of their range."""
+        for a in antennas:
+            for bound, states in ((0, low), (1, high)):
+                d_re, d_im = states[a]
+                x_re, x_im = re[a][begin:end], im[a][begin:end]
+                _, d_re, _ = ingress.dc_remove(x_re, np.zeros(len(x_re), dtype=bool), d_re)
+                _, d_im, _ = ingress.dc_remove(x_im, np.zeros(len(x_im), dtype=bool), d_im)
+                states[a] = (d_re, d_im)
+
+    def switch_dc(self, re, im, before, after, switch, trajectories=None):
+        """DC range after a mask change at one of the positions in `switch`.
+
+        `trajectories` maps a leaving antenna to its states before every sample
+        (low and high runs); otherwise it is followed here without freeze.
+        """
+        for a in range(self.tb.num_antennas):
+            leaving = a in before and a not in after
+            joining = a in after and a not in before
+            if not (leaving or joining):
+                continue
+            ends = []
+            for k in switch:
+                low, high = list(self.dc_low), list(self.dc_high)
+                if leaving and trajectories is not None:
+                    (lo_re, lo_im), (hi_re, hi_im) = trajectories[a]
+                    low[a], high[a] = (int(lo_re[k]), int(lo_im[k])), (int(hi_re[k]), int(hi_im[k]))
+                elif leaving:
+                    self.follow_dc(re, im, [a], low, high, 0, k)
+                else:
+                    self.follow_dc(re, im, [a], low, high, k)
+                ends.extend([low[a], high[a]])
+            self.dc_low[a] = (min(e[0] for e in ends), min(e[1] for e in ends))
+            self.dc_high[a] = (max(e[0] for e in ends), max(e[1] for e in ends))
+
+    def noise_dc(self, re, im, before, after=None, switch=None):
+        """DC range after a noise chunk in which no burst runs, with a mask change at `switch`."""
+        after = before if after is None else after
+        low, high = list(self.dc_low), list(self.dc_high)
+        self.follow_dc(re, im, [a for a in before if a in after], low, high)
+        if switch is not None:
+            self.switch_dc(re, im, before, after, switch)
+        for a in before:
+            if a in after:
+                self.dc_low[a], self.dc_high[a] = low[a], high[a]
+
+    def model_chunk(self, stream, cfg, items, after=None, switch=None):
+        """Compare every record of the chunk's bursts with the model run on the chunk with their whole set."""
+        antennas = airif.antennas(cfg)
+        decisions = {k: int(i.fallback == 0) for k, i in enumerate(items) if i.cfg["block_mode"] and i.fallback is not None}
+        runs = []
+        ranges = [(self.dc_low, "low")]
+        if any(self.dc_low[a] != self.dc_high[a] for a in antennas):
+            ranges.append((self.dc_high, "high"))
+        for states, _ in ranges:
+            options = receiver.Options(num_antennas=self.tb.num_antennas, dc_state=list(states), replay_decisions=decisions)
+            model = receiver.Receiver(options)
+            run = model.run_stream(stream.re, stream.im, [(0, cfg)])
+            runs.append((run, model.conditioner))
+
+        # Check each burst against the runs, and keep the runs that it matches
+        matching = set(range(len(runs)))
+        for k, item in enumerate(items):
+            fits = []
+            for number, (run, _) in enumerate(runs):
+                want = {(r.header["symbol"], r.header["abort"]): r for r in run.records if r.header["burst_id"] == k}
+                fits.append(self.compare(item, want))
+            good = {n for n, problems in enumerate(fits) if not problems}
+            if not good:
+                for text in fits[0][:4]:
+                    self.board.error(f"burst {item.burst_id} ({describe(cfg)}): {text}")
+            else:
+                matching &= good
+                if len(runs) > 1:
+                    self.model_ambiguous += 1
+            self.model_checked += sum(1 for r in item.records if not r.header["abort"])
+
+        # Carry the DC states of the run that every burst matched
+        keep = [runs[n] for n in sorted(matching)] or runs
+        after = antennas if after is None else after
+        trajectories = {}
+        low, high = list(self.dc_low), list(self.dc_high)
+        for position, a in enumerate(antennas):
+            ends = [(int(c.state[position][1][-1]), int(c.state[position][3][-1])) for _, c in keep]
+            low[a] = (min(e[0] for e in ends), min(e[1] for e in ends))
+            high[a] = (max(e[0] for e in ends), max(e[1] for e in ends))
+            first, last = keep[0][1].state[position], keep[-1][1].state[position]
+            trajectories[a] = ((first[1], first[3]), (last[1], last[3]))
+        if switch is not None:
+            self.switch_dc(stream.re, stream.im, antennas, after, switch, trajectories)
+            low = [self.dc_low[a] if a in antennas and a not in after else low[a] for a in range(len(low))]
+            high = [self.dc_high[a] if a in antennas and a not in after else high[a] for a in range(len(high))]
+            for a in after:
+                if a not in antennas:
+                    low[a], high[a] = self.dc_low[a], self.dc_high[a]
+        self.dc_low, self.dc_high = low, high
+
+    @staticmethod
+    def compare(item, want):
+        """Differences between the item's records and the model's, as text."""
+        problems = []
+        for record in item.records:
+            hdr = record.header
+            key = (hdr["symbol"], hdr["abort"])
+            if key not in want:
+                if not hdr["abort"] and item.kept not in (None, UNKNOWN_CUT) and hdr["symbol"] >= item.kept:
+                    continue
+                problems.append(f"symbol {hdr['symbol']} abort {hdr['abort']}: no such record in the model")
+                continue
+            model = want[key]
+            for name in ABORT_FIELDS if hdr["abort"] else MODEL_FIELDS:
+                if hdr[name] != model.header[name]:
+                    problems.append(f"symbol {hdr['symbol']}: header {name} {hdr[name]}, model {model.header[name]}")
+            if hdr["abort"]:
+                continue
+            bits = model.llr.shape[1]
+            if record.llr.shape[0] != model.llr.shape[0]:
+                problems.append(f"symbol {hdr['symbol']}: {record.llr.shape[0]} beats, model {model.llr.shape[0]}")
+                continue
+            bad = np.argwhere(record.llr[:, :bits] != model.llr)
+            if len(bad):
+                problems.append(f"symbol {hdr['symbol']}: {len(bad)} LLRs differ from the model, first at data subcarrier "
+                                f"{bad[0][0]} bit {bad[0][1]}: {record.llr[bad[0][0], bad[0][1]]} vs {model.llr[bad[0][0], bad[0][1]]}")
+        return problems
 
     async def start(self, cfg):
         """Commit the first set and start counting clocks from the next edge."""
@@ -153,6 +303,7 @@ class Harness:
             keep = np.ones(len(re[a]), dtype=bool)
             for begin, count in skips.get(a, ()):
                 keep[begin : begin + count] = False
+            self.count_clips(a, re[a][keep], im[a][keep])
             words = [channel.pack_sample(r, i) for r, i in zip(re[a][keep], im[a][keep])]
             source.set_pause_generator(paced(period, holds.get(a, ())))
             source.send_nowait(AxiStreamFrame(words))
@@ -160,6 +311,18 @@ class Harness:
         self.chunk_clock = self.now()
         self.chunk_period = period
         return first
+
+    def count_clips(self, antenna, re, im):
+        """Expect CNT_CLIPS of an active antenna to count the clipped samples that it delivers."""
+        clips = int(np.count_nonzero(ingress.clipped(re) | ingress.clipped(im)))
+        name = CLIP_COUNTERS[antenna]
+        if self.active is not None and self.active["ant_mask"] >> antenna & 1:
+            self.expected[name] += clips
+        elif clips and name not in self.clips_unknown:
+            # The Ingress section detects clipping after the join, so whether an
+            # antenna outside the mask counts is not stated; stop checking it
+            self.log.info("%s not checked from here on: %d clipped samples on an inactive antenna", name, clips)
+            self.clips_unknown.add(name)
 
     async def wait_vector(self, vector, extra=0):
         """Wait until the chunk's vector `vector` (global index) should have arrived, plus `extra` clocks."""
@@ -239,6 +402,8 @@ class Harness:
 
     async def check_counters(self, label):
         for name in COUNTERS:
+            if name in self.clips_unknown:
+                continue
             value = await hm_regs.read(self.tb, name)
             if value != self.expected[name]:
                 self.board.error(f"{label}: {name} reads {value}, expected {self.expected[name]}")
@@ -264,7 +429,8 @@ class Harness:
         if abs(estimate - item.epsilon) > 0.1:
             problems.append(f"LB_FREQ gives {estimate:+.3f} for an offset of {item.epsilon:+.3f}")
         symbols = item.expected_symbols
-        want = symbols | cause << 16 | item.cfg["block_mode"] << 19 | ant_drop << 20 | 1 << 21
+        fallback = int(bool(item.cfg["block_mode"]) and item.fallback != 0)
+        want = symbols | cause << 16 | fallback << 19 | ant_drop << 20 | 1 << 21
         if result & 0x00FFFFFF != want:
             problems.append(f"LB_RESULT 0x{result:08x}, expected 0x{want:06x} in bits 23:0")
         last = item.last_snr
@@ -358,8 +524,11 @@ def detector_restarts(old, new):
 
 
 def burst_lead(cfg, restarted):
-    """Noise ahead of a burst, past the detector's blind 2N vectors after a restart."""
-    return 2 * airif.fft_size(cfg) + 200 if restarted else 200
+    """Noise ahead of a burst, past the detector's blind 2N vectors after a restart.
+
+    Target 4 leads every burst so, because its model starts each chunk blind.
+    """
+    return 2 * airif.fft_size(cfg) + 200
 
 
 @cocotb.test()
@@ -372,9 +541,10 @@ async def target4_reconfiguration(dut):
     tag = 1
     first = random_set(rng, BUILD, tag, sizes=TARGET4_SIZES, max_symbols=4)
     await h.start(first)
+    h.start_model()
     h.log.info("target 4: %d bursts, first set %s", count, describe(first))
     await h.check_irq(irq_mask("COMMIT_APPLIED"), "first commit")
-    stats = {"applied": 1, "rejected": 0, "busy": 0, "gap": 0, "inside": 0, "preempted": 0, "cut": 0, "left whole": 0, "block": 0}
+    stats = {"applied": 1, "rejected": 0, "busy": 0, "gap": 0, "inside": 0, "preempted": 0, "cut": 0, "left whole": 0, "block": 0, "replayed": 0}
     burst_number = 0
     step = 0
     restarted = True
@@ -406,6 +576,10 @@ async def target4_reconfiguration(dut):
             await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE | hm_regs.CTRL_COMMIT)
             got = await hm_regs.commit_result(tb)
             await h.drain()
+
+            # Follow the DC states over the noise, with the mask changing a few clocks after the commit
+            switch = h.switch_vectors(h.chunk_first, length, tb.commit_cycles[-1] + 6) if legal else None
+            h.noise_dc(re, im, airif.antennas(h.active), airif.antennas(nxt) if legal else None, switch)
             if got != reason:
                 h.board.error(f"step {step}: commit of {describe(nxt)} gave reason {got}, expected {reason}")
             if legal:
@@ -453,6 +627,7 @@ async def target4_reconfiguration(dut):
             await h.wait_vector(earliest)
             room = max((h.chunk_first + stream.length - earliest) * cfg["sample_period"] - 60, 2)
             await ClockCycles(dut.clk, int(rng.integers(1, room)))
+            commits = len(tb.commit_cycles)
             await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE | hm_regs.CTRL_COMMIT)
             if busy:
                 await ClockCycles(dut.clk, 8)
@@ -474,11 +649,21 @@ async def target4_reconfiguration(dut):
         done = await h.wait_complete(items, 4 * max(latency_bound(i.cfg) for i in items) + 40_000)
         if not done:
             h.board.error(f"step {step}: bursts {[i.burst_id for i in items]} did not finish")
+
+        # Compare the chunk with the model on its own set; a set committed inside it
+        # becomes active at the last burst's end or a few clocks after the commit
+        after = switch = None
+        if mode == "inside" and legal:
+            end = h.arrival_clock(symbol_end(items[-1].start, cfg, cfg["num_symbols"] - 1)) or h.now()
+            switch = h.switch_vectors(h.chunk_first, stream.length, max(end + 8, tb.commit_cycles[commits] + 6))
+            after = airif.antennas(nxt)
+        h.model_chunk(stream, cfg, items, after, switch)
         h.release(items)
         restarted = False
         cut_items = [i for i in items if i.was_cut]
         stats["cut"] += len(cut_items)
         stats["left whole"] += sum(1 for i in items if i.left_whole)
+        stats["replayed"] += sum(1 for i in items if i.replayed)
         if mode == "inside" and legal:
             restarted = detector_restarts(h.active, nxt)
             h.active = nxt
@@ -491,7 +676,7 @@ async def target4_reconfiguration(dut):
         h.expected["CNT_ABORTS"] += len(cut_items)
         h.expected["CNT_DROPPED_SYMBOLS"] += sum(i.cfg["num_symbols"] - i.kept for i in cut_items)
         expected_irq |= irq_mask("BURST_ADMITTED", "BURST_DONE")
-        if any(i.cfg["block_mode"] for i in items):
+        if any(i.cfg["block_mode"] and i.fallback != 0 for i in items):
             expected_irq |= irq_mask("FALLBACK")
         if cut_items:
             expected_irq |= irq_mask("BURST_ABORT")
@@ -513,6 +698,8 @@ async def target4_reconfiguration(dut):
                         item.burst_id, describe(item.cfg), item.bit_errors, item.bits, model)
             if item.bit_errors > model * (1 + MODEL_ERROR_SHARE) + MODEL_ERROR_MARGIN:
                 h.board.error(f"burst {item.burst_id}: {item.bit_errors} bit errors, the model {model}")
+    tb.log.info("target 4: %d data records compared with the model run on their chunk and set, %d bursts matched "
+                "with the DC state of an antenna known only as a range", h.model_checked, h.model_ambiguous)
     lost, duplicated = h.finish()
     tb.log.info("target 4: %s", stats)
     tb.log.info("target 4: %d bursts, %d records, %d symbols lost, %d duplicated, worst latency %s",
@@ -540,12 +727,15 @@ class RequestProbe:
         return next((c for c, t in self.requests if t == first_sample & TIME_MASK), None)
 
 
-# Output span of the transform after the last beat of a frame, N = 2048 and four antennas
-DRAIN_2048 = 8232
+def transform_delay(cfg):
+    """Clocks from the last beat of a frame into the transform to its last bin (FFT section, Output)."""
+    log2 = cfg["fft_log2"]
+    n_act = len(airif.antennas(cfg))
+    return (airif.fft_size(cfg) - 1) * n_act + log2 + 6 * ((log2 - 1) // 2) + 3
 
 
 def backlog(old):
-    """Clocks by which the old burst's last frame ends after its last sample."""
+    """Clocks by which the old burst's last frame ends after its last sample, B_old of the Latency section."""
     n_fft, cp, period = airif.fft_size(old), old["cp_len"], old["sample_period"]
     n_act = len(airif.antennas(old))
     first = 3 * n_fft + 8 * cp + ACQ_MARGIN
@@ -553,29 +743,43 @@ def backlog(old):
 
 
 def minimum_gap(old, new):
-    """Clocks from the old 2048-point burst's last sample to the new burst's first training sample."""
+    """G_min: clocks from the old burst's last sample to the new burst's first training sample."""
     n_fft, cp, period = airif.fft_size(new), new["cp_len"], new["sample_period"]
-    return backlog(old) + DRAIN_2048 - 2 * n_fft * period - (2 * n_fft + 20 * cp + ACQ_MARGIN)
+    return backlog(old) + transform_delay(old) - 2 * n_fft * period - (2 * n_fft + 20 * cp + ACQ_MARGIN)
 
 
-async def large_to_small(dut, short):
-    """A full-load 2048-point burst followed by a 128-point burst at the minimum gap or a shorter one."""
-    tb, h = await bench(dut, seed=51 if not short else 52)
-    # Make the large burst long enough to work off the acquisition backlog, so that
-    # its last frame ends with its last sample as the gap rule assumes
-    large = full_load_config(11, 128, tag=0x20, num_symbols=16)
-    small = full_load_config(7, 8, tag=0x21, num_symbols=8, occ_half=52, pairs=4)
+# Old burst's data symbols and new burst's N and CP of each R2 case
+R2_CASES = {
+    "n128_after_s16": (16, 7, 8),
+    "n128_after_s1": (1, 7, 8),
+    "n512_after_s16": (16, 9, 32),
+}
+
+
+async def large_to_small(dut, case, short_gap=None):
+    """A full-load 2048-point burst followed by a smaller burst at the minimum gap or a given shorter one."""
+    old_symbols, log2, cp = R2_CASES[case]
+    seed = {"n128_after_s16": 51, "n128_after_s1": 54, "n512_after_s16": 57}[case]
+    seed += 0 if short_gap is None else {2224: 1, 1000: 3}.get(short_gap, 2)
+    tb, h = await bench(dut, seed=seed)
+    large = full_load_config(11, 128, tag=0x20, num_symbols=old_symbols)
+    if log2 == 7:
+        small = full_load_config(7, cp, tag=0x21, num_symbols=8, occ_half=52, pairs=4)
+    else:
+        small = full_load_config(log2, cp, tag=0x21, num_symbols=8)
     await h.start(large)
     await h.check_irq(irq_mask("COMMIT_APPLIED"), "first commit")
     probe = RequestProbe(h)
     cocotb.start_soon(probe.run())
+
+    # Place the new burst's first training sample the smallest whole number of
+    # vectors at or past the gap after the old burst's last sample
     period = large["sample_period"]
-    gap_clocks = minimum_gap(large, small)
-    if short:
-        gap_clocks = 2 * airif.fft_size(small) * period + 1200
-    gap = -(-gap_clocks // period)
-    tb.log.info("R2: N=2048 then N=128 at full load, minimum gap %d clocks, sending a gap of %d vectors (%d clocks)",
-                minimum_gap(large, small), gap, gap * period)
+    g_min = minimum_gap(large, small)
+    gap_clocks = g_min if short_gap is None else short_gap
+    gap = max(-(-gap_clocks // period) - 1, 0)
+    tb.log.info("R2 %s: backlog %d, transform delay %d, G_min %d clocks, sending %d vectors of gap (%d clocks at the ports)",
+                case, backlog(large), transform_delay(large), g_min, gap, (gap + 1) * period)
 
     # Send both bursts in one stream and commit the small set inside the large burst's data
     stream = h.burst_chunk([large, small], gap=gap, lead=2 * 2048 + 300)
@@ -583,45 +787,53 @@ async def large_to_small(dut, short):
     old, new = h.plan(stream, first)
     old.slot = h.slot
     await hm_regs.write_shadow(tb, small)
-    await h.wait_vector(old.start + 2 * 2048 + 15 * (2048 + 128) + 100)
+    await h.wait_vector(old.start + 2 * 2048 + (max(old_symbols - 3, 0) + 2) * (2048 + 128) + 100)
     await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE | hm_regs.CTRL_COMMIT)
     assert await hm_regs.commit_result(tb) == 0, "small set rejected"
     new.slot = await h.active_slot()
     await h.drain()
-    await h.wait_complete([old, new], 100_000)
+    await h.wait_complete([old, new], 150_000)
     h.expected["CNT_BURSTS"] += 2
     await h.check_counters("R2")
     await h.check_last_burst(new, "R2")
     await h.check_irq(irq_mask("COMMIT_APPLIED", "BURST_ADMITTED", "BURST_DONE"), "R2")
 
-    # Report the new burst's latency symbol by symbol
+    # Report the new burst's CES1 request and latency symbol by symbol
+    n_new = airif.fft_size(small)
     bound = latency_bound(small)
-    gap_seen = h.arrival_clock(new.start) - h.arrival_clock(symbol_end(old.start, large, large["num_symbols"] - 1))
+    old_end = h.arrival_clock(symbol_end(old.start, large, old_symbols - 1))
+    gap_seen = h.arrival_clock(new.start) - old_end
+    training_end = h.arrival_clock(new.start + 2 * n_new - 1)
+    ces1 = probe.clock_of(new.start + 2 * n_new + cp - 4)
+    deadline = 2 * n_new + 20 * cp + ACQ_MARGIN
+    old_last = probe.clock_of(receiver.frame_first(old.start, large, old_symbols + 1))
     latencies = []
     for record in tb.decoder.records:
         if record.header["burst_id"] == new.burst_id and not record.header["abort"]:
             d = record.header["symbol"]
             latencies.append(round((record.time_ns - h.origin_ns) / CLOCK_NS) - h.arrival_clock(symbol_end(new.start, small, d)))
-    old_end = h.arrival_clock(symbol_end(old.start, large, large["num_symbols"] - 1))
-    tb.log.info("R2: gap at the ports %d clocks, new burst latencies %s, bound %d", gap_seen, latencies, bound)
-    tb.log.info("R2: frame requests near the old burst's last sample (clock after it, first sample): %s",
-                [(c - old_end, t) for c, t in probe.requests if c >= old_end - 20_000])
-    tb.log.info("R2: new burst training ends %d clocks after the old burst's last sample",
-                h.arrival_clock(new.start + 2 * 128 - 1) - old_end)
-    tb.log.info("R2: %d of %d symbols over the bound, worst %d", sum(1 for x in latencies if x > bound), len(latencies), max(latencies))
-    h.finish(allow_latency=short)
+    tb.log.info("R2 %s: gap at the ports %d clocks (G_min %d), new CES1 request %s clocks after its last training sample (deadline %d)",
+                case, gap_seen, g_min, None if ces1 is None else ces1 - training_end, deadline)
+    tb.log.info("R2 %s: the old burst's last frame requested %s clocks after its last sample",
+                case, None if old_last is None else old_last - old_end)
+    tb.log.info("R2 %s: new burst latencies %s, bound %d", case, latencies, bound)
+    tb.log.info("R2 %s: frame requests near the old burst's last sample (clock after it, first sample): %s",
+                case, [(c - old_end, t) for c, t in probe.requests if c >= old_end - 20_000])
+    tb.log.info("R2 %s: %d of %d symbols over the bound, worst %s", case, sum(1 for x in latencies if x > bound),
+                len(latencies), max(latencies, default=None))
+    h.finish(allow_latency=short_gap is not None)
 
 
 @cocotb.test()
 async def r2_minimum_gap(dut):
-    """R2: from N = 2048 to N = 128 at full load with the minimum gap, every symbol inside the latency bound."""
-    await large_to_small(dut, short=False)
+    """R2: a smaller burst G_min after a full-load 2048-point burst, every symbol inside the latency bound."""
+    await large_to_small(dut, os.environ.get("HM_R2_CASE", "n128_after_s16"))
 
 
 @cocotb.test()
 async def r2_short_gap(dut):
-    """R2: the same with a shorter gap, every record still correct and leaving exactly once."""
-    await large_to_small(dut, short=True)
+    """R2: the same below G_min, every record still correct and leaving exactly once, only later."""
+    await large_to_small(dut, os.environ.get("HM_R2_CASE", "n128_after_s16"), int(os.environ.get("HM_R2_GAP", "2224")))
 
 
 @cocotb.test()
@@ -696,7 +908,8 @@ async def antenna_drop(dut):
     symbol = n_fft + cp
     timeout = 256
     for antenna in antennas:
-        for case in ("stall in burst", "stall between bursts", "clip in burst", "clip between bursts"):
+        # Follow every drop with a burst that must use the antenna again
+        for case in ("stall in burst", "clip between bursts", "stall between bursts", "clip in burst", "clean"):
             stream = h.burst_chunk([cfg], lead=2 * n_fft + 200, tail=200)
             start = stream.bursts[0].start
             data = start + 2 * n_fft + 2 * symbol
@@ -718,7 +931,7 @@ async def antenna_drop(dut):
             elif case == "clip in burst":
                 clip_samples(stream, antenna, data + symbol + symbol // 2, 24)
                 drop_symbol = 2
-            else:
+            elif case == "clip between bursts":
                 clip_samples(stream, antenna, start - 120, 24)
             first = h.send_stream(stream, period, holds=holds, skips=skips)
             (item,) = h.plan(stream, first, latency_checked=False)
@@ -843,6 +1056,38 @@ async def timeouts(dut):
             h.board.error(f"stall timeout {timeout}: ANT_STALLED 0x{stalled:x} after the antenna flows again")
     await h.check_counters("stall outside bursts")
     await h.check_irq(0, "stall outside bursts")
+    await hm_regs.write(tb, "DROP", 256 | 8 << 16)
+
+    # Stall timeout inside a burst: the antenna is stalled and dropped the programmed count after it stops
+    timeout = 100
+    await hm_regs.write(tb, "DROP", timeout | 8 << 16)
+    stream = h.burst_chunk([cfg], lead=2 * n_fft + 200, tail=200)
+    start = stream.bursts[0].start
+    begin = start + 2 * n_fft + 3 * symbol + 40
+    count = stream.length - begin - 40
+    first = h.send_stream(stream, period, holds={2: [(begin, count * period)]}, skips={2: [(begin, count)]})
+    (item,) = h.plan(stream, first, latency_checked=False)
+    item.slot = h.slot
+    item.ant_drop = None
+    stopped = h.chunk_clock + begin * period
+    await ClockCycles(dut.clk, begin * period - 4)
+    seen = await first_status_change(tb, 22, 1, 1, 4 * timeout + 400)
+    waited = None if seen is None else seen - stopped
+    stalled = hm_regs.field(await hm_regs.read(tb, "STATUS"), 24, 4)
+    tb.log.info("stall timeout %d in a burst: ANT_DROPPED rose %s clocks after antenna 2 stopped, ANT_STALLED 0x%x",
+                timeout, waited, stalled)
+    if waited is None or not timeout <= waited <= timeout + period + 12 or stalled != 1 << 2:
+        h.board.error(f"stall timeout {timeout} in a burst: ANT_DROPPED after {waited} clocks, ANT_STALLED 0x{stalled:x}")
+    await h.drain()
+    await h.wait_complete([item], 40_000)
+    await ClockCycles(dut.clk, 400)
+    h.expected["CNT_BURSTS"] += 1
+    h.expected["CNT_ANT_DROPS"] += 1
+    await h.check_counters("stall in a burst")
+    result = await hm_regs.read(tb, "LB_RESULT")
+    if result & 0xFFFFFF != cfg["num_symbols"] | 1 << 20 | 1 << 21:
+        h.board.error(f"stall in a burst: LB_RESULT 0x{result:08x}")
+    await h.check_irq(irq_mask("BURST_ADMITTED", "BURST_DONE", "ANT_DROP"), "stall in a burst")
     await hm_regs.write(tb, "DROP", 256 | 8 << 16)
 
     # Antenna loss: antenna 1 stalls and antenna 0 clips in a two-antenna burst, which cuts it
@@ -1188,6 +1433,7 @@ async def agc_loop(dut):
     steps = (1, 2, 4, 3)
     sent_re = [[] for _ in range(tb.num_antennas)]
     sent_im = [[] for _ in range(tb.num_antennas)]
+    readings = []
     for step in steps:
         # Change STEP only while no sample flows, so that every window has one STEP
         await hm_regs.write(tb, "AGC", target | step << 16 | 1 << 31)
@@ -1202,11 +1448,31 @@ async def agc_loop(dut):
                 tb.sources[a].send_nowait(AxiStreamFrame([channel.pack_sample(r, i) for r, i in zip(re, im)]))
             await tb.drain_inputs()
             await ClockCycles(dut.clk, 64)
+
+            # Read the window powers and clip counters once every level has ended its windows
+            powers = [await hm_regs.read(tb, f"ANT_POWER{a}") for a in range(4)]
+            clips = [await hm_regs.read(tb, f"CNT_CLIPS{a}") for a in range(4)]
+            readings.append((sum(len(x) for x in sent_re[0]), powers, clips))
     expected = agc_codes([np.concatenate(v) for v in sent_re], [np.concatenate(v) for v in sent_im],
                          target, steps, len(levels) * windows)
     tb.log.info("AGC codes seen  %s", seen)
     tb.log.info("AGC codes model %s", expected)
+
+    # Compare ANT_POWER and CNT_CLIPS after every level with the ingress model over everything sent
+    all_re = [np.concatenate(v) for v in sent_re]
+    all_im = [np.concatenate(v) for v in sent_im]
+    y_re, y_im = ingress.condition(all_re, all_im, list(range(tb.num_antennas)), 4)
+    windows = np.array([ingress.power_windows(r, i) for r, i in zip(y_re, y_im)])
+    flags = [ingress.clipped(r) | ingress.clipped(i) for r, i in zip(all_re, all_im)]
+    wrong = []
+    for count, powers, clips in readings:
+        want_power = [int(windows[a, count // ingress.POWER_WINDOW - 1]) if a < tb.num_antennas else 0 for a in range(4)]
+        want_clips = [int(np.count_nonzero(flags[a][:count])) if a < tb.num_antennas else 0 for a in range(4)]
+        tb.log.info("after %d vectors: ANT_POWER %s (model %s), CNT_CLIPS %s (model %s)", count, powers, want_power, clips, want_clips)
+        if powers != want_power or clips != want_clips:
+            wrong.append(count)
     assert seen == expected, "the gain code does not follow the AGC rule with its STEP limit"
+    assert not wrong, f"ANT_POWER or CNT_CLIPS differ from the model after {wrong[0]} vectors"
 
 
 PARTIAL_MASK_SETS = (

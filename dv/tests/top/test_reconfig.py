@@ -9,6 +9,8 @@ from test_top import top_sources
 
 
 def run_reconfig(testcase, seed=1, extra_env=None):
+    # Give every parameter set its own run folder, because workers run them side by side
+    suffix = "".join(f"_{value}" for value in (extra_env or {}).values())
     env = {"HM_BUILD": "0"}
     if os.environ.get("HM_FULL"):
         env["HM_FULL"] = os.environ["HM_FULL"]
@@ -22,7 +24,7 @@ def run_reconfig(testcase, seed=1, extra_env=None):
         testcase=testcase,
         seed=seed,
         extra_env=env,
-        test_dir=BUILD / "top" / f"run_{testcase}_{seed}",
+        test_dir=BUILD / "top" / f"run_{testcase}_{seed}{suffix}",
     )
 
 
@@ -38,13 +40,41 @@ def test_target4_reconfiguration(part):
     run_reconfig("target4_reconfiguration", seed=1 + part, extra_env={"HM_TARGET4_PART": str(part)})
 
 
-@pytest.mark.xfail(strict=False, reason="at the stated minimum gap every symbol of the 128-point burst misses the latency bound, the first by 260 clocks")
-def test_r2_minimum_gap():
-    run_reconfig("r2_minimum_gap")
+# The first data symbol after a CES1 served at its deadline carries more backlog than the Latency section allows
+R2_LATENCY = {
+    "n128_after_s16": "at G_min the 128-point burst's CES1 is requested 18 clocks after its deadline and all 8 data "
+                      "symbols miss the latency bound, the first by 265 clocks",
+    "n128_after_s1": "CES1 is requested 126 clocks before its deadline, yet 4 of 8 data symbols miss the latency bound, "
+                     "the first by 121 clocks",
+    "n512_after_s16": "at G_min the 512-point burst's CES1 is requested 18 clocks after its deadline and 2 of 8 data "
+                      "symbols miss the latency bound, the first by 235 clocks",
+}
 
 
-def test_r2_short_gap():
-    run_reconfig("r2_short_gap")
+@pytest.mark.parametrize(
+    "case",
+    [pytest.param(case, marks=pytest.mark.xfail(strict=False, reason=reason)) for case, reason in R2_LATENCY.items()],
+)
+def test_r2_minimum_gap(case):
+    run_reconfig("r2_minimum_gap", extra_env={"HM_R2_CASE": case})
+
+
+# A change of N refills the detector's line at the activation, which comes at the old burst's end
+R2_NO_GAP = ("a burst whose training block follows the old burst's last sample at once is not detected, although "
+             "the Latency section says that it is received, only later")
+
+
+@pytest.mark.parametrize(
+    "case, gap",
+    [
+        ("n128_after_s16", 2224),
+        ("n128_after_s16", 1000),
+        pytest.param("n128_after_s16", 0, marks=pytest.mark.xfail(strict=False, reason=R2_NO_GAP)),
+        pytest.param("n512_after_s16", 0, marks=pytest.mark.xfail(strict=False, reason=R2_NO_GAP)),
+    ],
+)
+def test_r2_short_gap(case, gap):
+    run_reconfig("r2_short_gap", extra_env={"HM_R2_CASE": case, "HM_R2_GAP": str(gap)})
 
 
 def test_r3_preempt_after_boundary():
