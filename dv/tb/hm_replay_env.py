@@ -59,16 +59,18 @@ def find_replay(top):
 
 
 class ReplayProbe:
-    """Clock numbers of replay takes, aborts and the fall of replay_pending_o, and the least free store."""
+    """Clock numbers of replay takes, cuts, aborts and the fall of replay_pending_o, and the least free store."""
 
     def __init__(self, dut, replay):
         self.dut = dut
         self.replay = replay
         self.clock = 0
         self.takes = []
+        self.cuts = []
         self.aborts = []
         self.pending_falls = []
         self.least_free = None
+        self.has_cut = hasattr(replay, "cut_valid_i")
 
     async def run(self):
         replay = self.replay
@@ -78,6 +80,8 @@ class ReplayProbe:
             self.clock += 1
             if int(replay.req_valid_i.value) and int(replay.req_ready_o.value):
                 self.takes.append(self.clock)
+            if self.has_cut and int(replay.cut_valid_i.value):
+                self.cuts.append(self.clock)
             if int(replay.abort_valid_o.value):
                 self.aborts.append(self.clock)
             free = int(replay.store_free_o.value)

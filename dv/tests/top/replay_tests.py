@@ -4,12 +4,12 @@ import os
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 import hm_regs
 import tracking_tests as tracking
-from hm_env import ExpectedBurst
-from hm_model import airif, channel, replay, stimulus
+from hm_env import CLOCK_NS, ExpectedBurst
+from hm_model import airif, channel, nco, replay, stimulus
 from hm_model import float as reference
 from hm_monitors import equalized_points
 from hm_replay_env import PartialScoreboard, ReplayProbe, find_replay, hold_output, send_unmodelled
@@ -23,6 +23,12 @@ IRQ_BURST_ABORT = 1 << 5
 IRQ_FALLBACK = 1 << 8
 CAUSE_REPLAY_TIMEOUT = 5
 REPLAY_TIMEOUTS_ADDRESS = hm_regs.ADDRESS.get("CNT_REPLAY_TIMEOUTS", 0x130)
+
+# Frame kinds of the descriptor
+KIND_CES1 = 0
+KIND_DATA = 2
+
+COUNTERS = ("CNT_BURSTS", "CNT_MISSING_LOCKS", "CNT_ABORTS", "CNT_DROPPED_SYMBOLS", "CNT_OVERFLOWS", "CNT_REPLAY_TIMEOUTS")
 
 
 def env_int(name, default):
@@ -121,6 +127,76 @@ def model_trace(tb, burst_id):
     return next(t for t in tb.stream.run.bursts if t.admitted and t.burst_id == burst_id)
 
 
+def stored_ids(tb):
+    return [t.burst_id for t in tb.stream.run.bursts if t.admitted and t.stored] if tb.stream.run else []
+
+
+def check_delivery(tb, cut_records=0):
+    """Records of every burst in symbol order, each symbol once, an abort record only at the end."""
+    by_burst = {}
+    for record in tb.decoder.records:
+        by_burst.setdefault(record.header["burst_id"], []).append(record)
+    for burst_id, records in sorted(by_burst.items()):
+        symbols = [r.header["symbol"] for r in records if not r.header["abort"]]
+        aborts = [i for i, r in enumerate(records) if r.header["abort"]]
+        assert symbols == list(range(len(symbols))), f"burst {burst_id}: records of symbols {symbols[:16]} left out of order, twice or with a gap"
+        assert aborts in ([], [len(records) - 1]), f"burst {burst_id}: abort records at positions {aborts} of {len(records)}"
+        if aborts:
+            abort = records[-1].header
+            last = -1 if abort["none_valid"] else abort["symbol"]
+            assert len(symbols) == last + 1, f"burst {burst_id}: {len(symbols)} records, abort record names last valid {last}"
+    assert tb.decoder.cut == cut_records, f"{tb.decoder.cut} records cut by a header before tlast, {cut_records} expected"
+    assert tb.decoder.orphan_beats == 0, f"{tb.decoder.orphan_beats} LLR beats outside any record"
+    tb.log.info("delivery: %d records of %d bursts, each in symbol order and once, %d cut", len(tb.decoder.records), len(by_burst), tb.decoder.cut)
+
+
+def check_replay_order(tb, burst_ids):
+    """Stored bursts replay oldest first, so the records of one never overtake those of an older one."""
+    arrival = {}
+    for index, record in enumerate(tb.decoder.records):
+        first, _ = arrival.get(record.header["burst_id"], (index, index))
+        arrival[record.header["burst_id"]] = (first, index)
+    for older, newer in zip(burst_ids, burst_ids[1:]):
+        if older in arrival and newer in arrival:
+            assert arrival[older][1] < arrival[newer][0], f"a record of stored burst {newer} left before the last record of stored burst {older}"
+
+
+async def check_counters(tb, **expected):
+    """Read the counters of the Control section and compare the named ones."""
+    values = {name: await hm_regs.read(tb, REPLAY_TIMEOUTS_ADDRESS if name == "CNT_REPLAY_TIMEOUTS" else name) for name in COUNTERS}
+    tb.log.info("counters: %s", ", ".join(f"{name} {value}" for name, value in values.items()))
+    wrong = {name: (values[name], want) for name, want in expected.items() if values[name] != want}
+    assert not wrong, f"counters (read, expected): {wrong}"
+    return values
+
+
+async def check_last_burst(tb, symbols, cause, fallback):
+    """LB_RESULT of the last admitted burst once its last record has left."""
+    result = await hm_regs.read(tb, "LB_RESULT")
+    seen = {"symbols": result & 0x3FF, "cause": (result >> 16) & 7, "fallback": (result >> 19) & 1, "done": (result >> 21) & 1}
+    tb.log.info("LB_RESULT 0x%08x: %s", result, seen)
+    want = {"symbols": symbols, "cause": cause, "fallback": fallback, "done": 1}
+    assert seen == want, f"LB_RESULT fields {seen}, expected {want}"
+    return result
+
+
+def check_replay_words(tb, burst_id, last_frame):
+    """Every replay frame m = 0 to L at its live first_time, derotated with desc.freq of live frame L, which is the model's word."""
+    words = tb.nco.words
+    expected = nco.signed_word(replay.final_word(model_trace(tb, burst_id).live, last_frame))
+    live_last = words.get((0, burst_id, KIND_DATA, last_frame - 2))
+    assert live_last is not None and live_last[0] == expected, f"burst {burst_id}: live frame L left hm_nco with {live_last}, model word {expected}"
+    for m in range(last_frame + 1):
+        key = (m, 0) if m < 2 else (KIND_DATA, m - 2)
+        live = words.get((0, burst_id, *key))
+        again = words.get((1, burst_id, *key))
+        assert again is not None, f"burst {burst_id}: replay frame {m} never left hm_nco"
+        assert again == (expected, live[1]), f"burst {burst_id}: replay frame {m} word and first_time {again}, live frame L word and live first_time {(expected, live[1])}"
+    extra = [key for key in words if key[0] == 1 and key[1] == burst_id and (key[2] == KIND_DATA and key[3] > last_frame - 2)]
+    assert not extra, f"burst {burst_id}: replay frames past L left hm_nco: {extra}"
+    tb.log.info("burst %d: %d replay frames with the word %d of live frame L at their live positions", burst_id, last_frame + 1, expected)
+
+
 async def two_bursts_against_store(dut, over):
     """Block burst A stored, then a burst B of the same geometry that needs the free store exactly, or 128 samples more."""
     tb = await bench(dut, seed=501 + over)
@@ -129,10 +205,11 @@ async def two_bursts_against_store(dut, over):
     need_a, need_b = replay.burst_samples(cfg_a), replay.burst_samples(cfg_b)
     depth = replay.STORE_DEPTH[tb.num_antennas]
     tb.log.info("store %d samples: A needs %d, B needs %d, %d over the free store", depth, need_a, need_b, need_a + need_b - depth)
+    await hm_regs.write(tb, "IRQ_ENABLE", IRQ_FALLBACK)
     await configure(tb, cfg_a)
     stream_a, offset_a = queue(tb, cfg_a, [scenario(cfg_a, tb)], lead=tracking.lead_vectors(cfg_a), tail=100)
 
-    # The same geometry activates while A's replay is pending
+    # Activate the same geometry while A's replay is pending
     await configure_after(tb, cfg_b, stream_a, offset_a)
     queue(tb, cfg_b, [scenario(cfg_b, tb)], lead=100)
     await tb.drain_inputs()
@@ -140,21 +217,32 @@ async def two_bursts_against_store(dut, over):
     await finish(tb, count, 40 * period_clocks(cfg_a) * 2 + 40_000)
     assert tb.scoreboard.model_checked == count, f"{tb.scoreboard.model_checked} of {count} records compared with the model"
     assert model_trace(tb, 0).stored and model_trace(tb, 1).stored == (not over), "the model's fit differs from the test's plan"
+    check_delivery(tb)
+    check_replay_order(tb, stored_ids(tb))
 
-    # Records, LB_RESULT and the interrupt say which burst fell back
+    # Check the fallback flag in records, LB_RESULT and the interrupt
     check_flags(tb, 0, 0)
     check_flags(tb, 1, over)
-    result = await hm_regs.read(tb, "LB_RESULT")
+    await check_last_burst(tb, cfg_b["num_symbols"], 0, over)
     status = await hm_regs.read(tb, "IRQ_STATUS")
-    tb.log.info("LB_RESULT 0x%08x, FALLBACK %d, IRQ_STATUS 0x%03x", result, (result >> 19) & 1, status)
-    assert (result >> 19) & 1 == over, f"LB_RESULT.FALLBACK {(result >> 19) & 1} for burst B"
+    tb.log.info("IRQ_STATUS 0x%03x, irq %d", status, int(dut.irq.value))
     assert bool(status & IRQ_FALLBACK) == bool(over), f"IRQ_STATUS.FALLBACK {int(bool(status & IRQ_FALLBACK))}"
-    if tb.probe is not None:
-        tb.log.info("replay frames taken %d, replay_pending fell at %s", len(tb.probe.takes), tb.probe.pending_falls)
-        frames = 2 * 2 + cfg_a["num_symbols"] + (0 if over else cfg_b["num_symbols"])
-        assert len(tb.probe.takes) == frames, f"{len(tb.probe.takes)} replay frames taken, {frames} expected"
-        tb.log.info("least free store %d samples", tb.probe.least_free)
-        assert over or tb.probe.least_free == 0, f"the store never filled, least free {tb.probe.least_free}"
+    assert int(dut.irq.value) == over, f"irq {int(dut.irq.value)} with only FALLBACK enabled"
+    await check_counters(tb, CNT_BURSTS=2, CNT_MISSING_LOCKS=0, CNT_ABORTS=0, CNT_DROPPED_SYMBOLS=0, CNT_OVERFLOWS=0, CNT_REPLAY_TIMEOUTS=0)
+
+    # Check the replay frames and the store through hm_replay's ports
+    assert tb.probe is not None, "hm_top has no hm_replay instance"
+    check_replay_words(tb, 0, cfg_a["num_symbols"] + 1)
+    if not over:
+        check_replay_words(tb, 1, cfg_b["num_symbols"] + 1)
+    frames = 2 + cfg_a["num_symbols"] + (0 if over else 2 + cfg_b["num_symbols"])
+    tb.log.info("replay frames taken %d of %d, least free store %d samples, replay_pending fell at %s", len(tb.probe.takes), frames, tb.probe.least_free, tb.probe.pending_falls)
+    assert len(tb.probe.takes) == frames, f"{len(tb.probe.takes)} replay frames taken, {frames} expected"
+    if over:
+        assert tb.probe.least_free == depth - need_a, f"least free store {tb.probe.least_free}, A alone leaves {depth - need_a}"
+    else:
+        assert tb.probe.least_free == 0, f"the store never filled, least free {tb.probe.least_free}"
+    assert int(tb.probe.replay.store_free_o.value) == depth, "the store is not empty after both bursts"
 
 
 @cocotb.test()
@@ -195,23 +283,43 @@ async def r4_full_store_then_geometry(dut):
             applied = tb.taps.clock
             break
     assert applied is not None, "the commit was not applied within 120,000 clocks"
-    tb.log.info("R4: commit at clock %d, applied at %d (%d clocks later), COMMIT_WAITING seen %d", committed, applied, applied - committed, waited)
+    a_records = len(burst_records(tb, 0))
+    tb.log.info("R4: commit at clock %d, applied at %d (%d clocks later), COMMIT_WAITING seen %d, %d of A's records out by then",
+                committed, applied, applied - committed, waited, a_records)
 
     # Run the new geometry back to back once it is active
-    queue(tb, cfg_c, [scenario(cfg_c, tb) for _ in range(2)], lead=300, gap=300, modelled=False)
+    stream_c, offset_c = queue(tb, cfg_c, [scenario(cfg_c, tb) for _ in range(2)], lead=300, gap=300, modelled=False)
     await tb.drain_inputs()
     count = cfg_a["num_symbols"] + 2 * cfg_c["num_symbols"]
     await finish(tb, count, 200_000)
     assert tb.scoreboard.model_checked == cfg_a["num_symbols"], f"{tb.scoreboard.model_checked} of A's records compared with the model"
+    check_delivery(tb)
     check_flags(tb, 0, 0)
+    check_flags(tb, 1, 0)
+    check_flags(tb, 2, 0)
     assert tb.scoreboard.bit_errors == 0, f"{tb.scoreboard.bit_errors} bit errors in the 128-point bursts"
     assert waited, "the commit never waited, although A's replay was pending"
-    if tb.probe is not None:
-        fall = tb.probe.pending_falls[0] if tb.probe.pending_falls else None
-        tb.log.info("R4: replay_pending fell at clock %s, the set applied at %d", fall, applied)
-        assert fall is not None and applied >= fall, "the set activated while the replay was pending"
-    last_a = max(r.time_ns for r in burst_records(tb, 0)) / 10
-    tb.log.info("R4: A's 14 records left by clock %d, every symbol once", int(last_a))
+    await check_counters(tb, CNT_BURSTS=3, CNT_MISSING_LOCKS=0, CNT_ABORTS=0, CNT_DROPPED_SYMBOLS=0, CNT_OVERFLOWS=0, CNT_REPLAY_TIMEOUTS=0)
+    await check_last_burst(tb, cfg_c["num_symbols"], 0, 0)
+
+    # Log the latency of the 128-point bursts, which the latency tests bound
+    bound = 2 * period_clocks(cfg_c) + LATENCY_MARGIN
+    clocks = tb.taps.vector_clock
+    latencies = [tb.taps.record_end[(b + 1, d)] - clocks[last_useful_vector(cfg_c, offset_c + p.start, d)]
+                 for b, p in enumerate(stream_c.bursts) for d in range(cfg_c["num_symbols"])]
+    tb.log.info("R4: 128-point bursts after the activation, worst latency %d clocks, bound %d (logged only)", max(latencies), bound)
+
+    # The set waits until every symbol of A was read from the store and the entry is released
+    assert tb.probe is not None, "hm_top has no hm_replay instance"
+    frames = 2 + cfg_a["num_symbols"]
+    fall = tb.probe.pending_falls[0] if tb.probe.pending_falls else None
+    tb.log.info("R4: %d replay frames taken, the last at clock %s, replay_pending fell at %s, the set applied at %d",
+                len(tb.probe.takes), tb.probe.takes[-1] if tb.probe.takes else None, fall, applied)
+    assert len(tb.probe.takes) == frames, f"{len(tb.probe.takes)} replay frames taken, {frames} expected"
+    assert tb.probe.least_free == 0, f"the store never filled, least free {tb.probe.least_free}"
+    assert not tb.probe.aborts, "A's replay timed out"
+    assert fall is not None and tb.probe.takes[-1] < fall <= applied, "the set activated before A's last frame was read and the entry released"
+    check_replay_words(tb, 0, frames - 1)
 
 
 @cocotb.test()
@@ -222,15 +330,39 @@ async def r5_replay_backpressure(dut):
     cfg = block_config(7, 16, 0x1, env_int("HM_SYMBOLS", 100), 0x56, modulation=airif.QAM64)
     await configure(tb, cfg)
     tb.set_backpressure(pattern)
+    held = {"clocks": 0, "longest": 0, "run": 0}
+
+    async def count_hold_off():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.m_llr_tvalid.value) and not int(dut.m_llr_tready.value):
+                held["clocks"] += 1
+                held["run"] += 1
+                held["longest"] = max(held["longest"], held["run"])
+            else:
+                held["run"] = 0
+
+    cocotb.start_soon(count_hold_off())
     queue(tb, cfg, [scenario(cfg, tb)], lead=tracking.lead_vectors(cfg))
     await tb.drain_inputs()
     count = cfg["num_symbols"]
     await finish(tb, count, 40 * count * period_clocks(cfg) + 100_000)
     assert tb.scoreboard.model_checked == count, f"{tb.scoreboard.model_checked} of {count} records compared with the model"
+    check_delivery(tb)
     check_flags(tb, 0, 0)
-    order = [r.header["symbol"] for r in tb.decoder.records]
-    assert order == sorted(order), "a record overtook another"
-    tb.log.info("R5: %d records under %s backpressure, %d cut records, in order, %d LLRs differ", len(order), pattern, tb.decoder.cut, tb.scoreboard.llr_mismatches)
+    first_clock = min(r.time_ns for r in tb.decoder.records) / CLOCK_NS
+    last_clock = max(r.time_ns for r in tb.decoder.records) / CLOCK_NS
+    tb.log.info("R5: %d records under %s backpressure in order, %d cut, %d LLRs differ; output held %d clocks with valid high, longest %d; records from clock %d to %d",
+                count, pattern, tb.decoder.cut, tb.scoreboard.llr_mismatches, held["clocks"], held["longest"], first_clock, last_clock)
+    await check_counters(tb, CNT_BURSTS=1, CNT_MISSING_LOCKS=0, CNT_ABORTS=0, CNT_DROPPED_SYMBOLS=0, CNT_OVERFLOWS=0, CNT_REPLAY_TIMEOUTS=0)
+    await check_last_burst(tb, count, 0, 0)
+    assert tb.probe is not None, "hm_top has no hm_replay instance"
+    takes = tb.probe.takes
+    tb.log.info("R5: %d replay frames taken from clock %s to %s, closest two %s clocks apart",
+                len(takes), takes[0] if takes else None, takes[-1] if takes else None, min(np.diff(takes)) if len(takes) > 1 else None)
+    assert len(takes) == count + 2, f"{len(takes)} replay frames taken, {count + 2} expected"
+    assert not tb.probe.aborts, "the replay timed out"
+    check_replay_words(tb, 0, count + 1)
 
 
 @cocotb.test()
@@ -265,35 +397,42 @@ async def s5_commit_under_block_traffic(dut):
     await tb.drain_inputs()
     await ClockCycles(dut.clk, 20_000)
 
-    # Bursts that started after the commit and before the activation must not be stored
+    # Sort the received bursts by start against the commit and the activation
     received = sorted({r.header["burst_id"] for r in tb.decoder.records})
     flags = {b: {r.header["fallback"] for r in burst_records(tb, b)} for b in received}
     starts = [tb.taps.vector_clock[offset + p.start] for p in stream.bursts if offset + p.start < len(tb.taps.vector_clock)]
+    before = [b for b in received if b < len(starts) and starts[b] < committed]
     late = [b for b in received if b < len(starts) and starts[b] > committed + 8 and (applied is None or starts[b] < applied)]
+    stored_before = [b for b in before if flags[b] == {0}]
     stored_late = [b for b in late if 0 in flags[b]]
-    tb.log.info("S5: %d bursts received, fallback flags %s, bursts after the commit %s", len(received), flags, late)
+    tb.log.info("S5: %d bursts received, fallback flags %s, stored before the commit %s, started after it %s", len(received), flags, stored_before, late)
 
-    # Every symbol of every received burst once, and hard decisions right
+    # Check every symbol of every received burst once, and the hard decisions
+    check_delivery(tb)
     errors = 0
     for b in received:
         symbols = sorted(r.header["symbol"] for r in burst_records(tb, b) if not r.header["abort"])
         assert symbols == list(range(cfg["num_symbols"])), f"burst {b}: symbols {symbols}"
+        assert len(flags[b]) == 1, f"burst {b}: fallback flag differs between its records"
         for r in burst_records(tb, b):
             sent = stream.bursts[b].burst.bits[r.header["symbol"]].reshape(-1, 2)
             errors += int(np.count_nonzero((r.llr[:, :2] < 0).astype(np.int64) != sent))
     assert errors == 0, f"{errors} bit errors at {SNR_DB} dB"
+    await check_counters(tb, CNT_ABORTS=0, CNT_DROPPED_SYMBOLS=0, CNT_OVERFLOWS=0, CNT_REPLAY_TIMEOUTS=0)
 
-    # Bound: the replays pending at the commit drain at one frame per symbol period, then the next gap opens
+    # Bound the activation by the Control section: each stored replay ends (2 + S)(N + CP)R after its live pass or the one before, then one burst and its gap
     period = period_clocks(cfg)
     duration = (burst_vectors(cfg) + gap) * cfg["sample_period"]
-    finish_clock = committed
-    for b in received:
-        if starts[b] < committed and 0 in flags[b]:
+    finish_clock = 0
+    for b in before:
+        if flags[b] == {0}:
             end = tb.taps.vector_clock[offset + last_useful_vector(cfg, stream.bursts[b].start, cfg["num_symbols"] - 1)]
             finish_clock = max(end, finish_clock) + (2 + cfg["num_symbols"]) * period
-    bound = finish_clock - committed + duration + LATENCY_MARGIN
+    bound = max(finish_clock, committed) - committed + duration
     delay = None if applied is None else applied - committed
-    tb.log.info("S5: commit at clock %d, applied %s clocks later, bound %d clocks", committed, delay, bound)
+    tb.log.info("S5: commit at clock %d, applied %s clocks later, bound %d clocks (replays pending at the commit end by %d)",
+                committed, delay, bound, finish_clock - committed)
+    assert stored_before, "no burst was stored before the commit, so the drain was not exercised"
     assert not stored_late, f"bursts {stored_late} were stored while the new geometry waited"
     assert applied is not None and delay <= bound, f"the new set applied after {delay} clocks, bound {bound}"
     assert tb.watchdog.failed is None, tb.watchdog.failed
@@ -313,60 +452,83 @@ async def live_burst_during_replay(dut):
     count = cfg_a["num_symbols"] + cfg_b["num_symbols"]
     await finish(tb, count, 40 * count * period_clocks(cfg_a) + 40_000)
     assert tb.scoreboard.model_checked == count, f"{tb.scoreboard.model_checked} of {count} records compared with the model"
+    check_delivery(tb)
     check_flags(tb, 0, 0)
     check_flags(tb, 1, 0)
+    await check_counters(tb, CNT_BURSTS=2, CNT_MISSING_LOCKS=0, CNT_ABORTS=0, CNT_DROPPED_SYMBOLS=0, CNT_OVERFLOWS=0, CNT_REPLAY_TIMEOUTS=0)
 
     # Latency of every data symbol of B from its last useful sample
     bound = 2 * period_clocks(cfg_b) + LATENCY_MARGIN
     start = offset_b + stream_b.bursts[0].start
     clocks = tb.taps.vector_clock
     latencies = [tb.taps.record_end[(1, d)] - clocks[last_useful_vector(cfg_b, start, d)] for d in range(cfg_b["num_symbols"])]
-    overlap = None
-    if tb.probe is not None:
-        replay_end = tb.probe.takes[-1] if tb.probe.takes else 0
-        overlap = replay_end - clocks[start]
-    tb.log.info("live latency during replay: worst %d clocks over %d symbols, bound %d; last replay take %s clocks after B's start",
-                max(latencies), len(latencies), bound, overlap)
+    a_after = [d for d in range(cfg_a["num_symbols"]) if tb.taps.record_end[(0, d)] > clocks[start]]
+    order = [r.header["burst_id"] for r in tb.decoder.records]
+    switches = sum(1 for x, y in zip(order, order[1:]) if x != y)
+    tb.log.info("live latency during replay: worst %d clocks over %d symbols, bound %d; %d of A's records left after B's start, the output switched burst %d times",
+                max(latencies), len(latencies), bound, len(a_after), switches)
     assert max(latencies) <= bound, f"symbol {int(np.argmax(latencies))} took {max(latencies)} clocks, bound {bound}"
-    if overlap is not None:
-        assert overlap > 0, "the replay ended before the live burst arrived"
+
+    # The replay must still run when B's first sample arrives
+    assert tb.probe is not None, "hm_top has no hm_replay instance"
+    during = [c for c in tb.probe.takes if c > clocks[start]]
+    tb.log.info("replay frames taken after B's start: %d of %d", len(during), len(tb.probe.takes))
+    assert len(tb.probe.takes) == 2 + cfg_a["num_symbols"], f"{len(tb.probe.takes)} replay frames taken"
+    assert during, "the replay ended before the live burst arrived"
+    check_replay_words(tb, 0, cfg_a["num_symbols"] + 1)
 
 
 @cocotb.test()
 async def preempted_block_burst(dut):
-    """A stored burst cut by the next burst is replayed up to its last valid symbol and closed by its abort record."""
+    """A stored burst B cut by burst C during A's replay: A is untouched, B replays to its last valid symbol and closes with its abort record."""
     kept = 8
-    tb = await bench(dut, seed=510)
-    cfg = block_config(7, 16, 0x3, 20, 0x5D)
+    tb = await bench(dut, seed=510, watchdog_cycles=300_000)
+    cfg = block_config(7, 16, 0x1, 40, 0x5D)
+    assert 3 * replay.burst_samples(cfg) <= replay.STORE_DEPTH[tb.num_antennas], "three bursts do not fit the store"
     await configure(tb, cfg)
+    tb.set_backpressure("random")
 
-    # Send A with only its first data symbols, so B cuts it at the last of them
-    stream_a = stimulus.burst_stream([cfg], [scenario(cfg, tb)], tb.num_antennas, tb.rng, lead=tracking.lead_vectors(cfg), tail=40, num_symbols=kept)
-    stream_b = stimulus.burst_stream([cfg], [scenario(cfg, tb)], tb.num_antennas, tb.rng, lead=0)
-    tb.scoreboard.expect(ExpectedBurst(cfg, stream_a.bursts[0].burst))
-    tb.scoreboard.expect(ExpectedBurst(cfg, stream_b.bursts[0].burst))
-    tb.log.info("burst A with %d of %d data symbols, then burst B", kept, cfg["num_symbols"])
-    tb.send([np.concatenate((a, b)) for a, b in zip(stream_a.re, stream_b.re)], [np.concatenate((a, b)) for a, b in zip(stream_a.im, stream_b.im)])
+    # Send A whole, then B with only its first data symbols, so C cuts B at the last of them
+    stream_a = stimulus.burst_stream([cfg], [scenario(cfg, tb)], tb.num_antennas, tb.rng, lead=tracking.lead_vectors(cfg), tail=40)
+    stream_b = stimulus.burst_stream([cfg], [scenario(cfg, tb)], tb.num_antennas, tb.rng, lead=0, tail=0, num_symbols=kept)
+    stream_c = stimulus.burst_stream([cfg], [scenario(cfg, tb)], tb.num_antennas, tb.rng, lead=0)
+    streams = (stream_a, stream_b, stream_c)
+    for part in streams:
+        tb.scoreboard.expect(ExpectedBurst(cfg, part.bursts[0].burst))
+    tb.log.info("burst A, burst B with %d of %d data symbols, then burst C", kept, cfg["num_symbols"])
+    tb.send([np.concatenate(parts) for parts in zip(*(part.re for part in streams))], [np.concatenate(parts) for parts in zip(*(part.im for part in streams))])
     await tb.drain_inputs()
-    count = kept + 1 + cfg["num_symbols"]
-    await finish(tb, count, 80 * period_clocks(cfg) + 40_000)
-    trace = model_trace(tb, 0)
-    assert trace.stored and trace.kept == kept, f"the model stored {trace.stored} and kept {trace.kept}"
+    count = cfg["num_symbols"] + kept + 1 + cfg["num_symbols"]
+    await finish(tb, count, 80 * cfg["num_symbols"] * period_clocks(cfg) + 40_000)
+    assert [model_trace(tb, b).stored for b in range(3)] == [True] * 3, "the model did not store all three bursts"
+    assert model_trace(tb, 0).kept is None and model_trace(tb, 1).kept == kept, f"the model kept {model_trace(tb, 1).kept} symbols of B"
     assert tb.scoreboard.model_checked == count, f"{tb.scoreboard.model_checked} of {count} records compared with the model"
-    check_flags(tb, 0, 0)
-    check_flags(tb, 1, 0)
+    check_delivery(tb)
+    check_replay_order(tb, [0, 1, 2])
+    for b in range(3):
+        check_flags(tb, b, 0)
 
-    # A's records stop at its last valid symbol and its abort record closes it
-    records = burst_records(tb, 0)
+    # B's records stop at its last valid symbol and its abort record closes it
+    records = burst_records(tb, 1)
     symbols = [r.header["symbol"] for r in records]
-    assert symbols == list(range(kept)) + [kept - 1] and records[-1].header["abort"], f"burst A records {symbols}"
-    dropped = await hm_regs.read(tb, "CNT_DROPPED_SYMBOLS")
-    aborts = await hm_regs.read(tb, "CNT_ABORTS")
-    tb.log.info("burst A: %d records and its abort record, CNT_ABORTS %d, CNT_DROPPED_SYMBOLS %d", kept, aborts, dropped)
-    assert aborts == 1 and dropped == cfg["num_symbols"] - kept, f"CNT_ABORTS {aborts}, CNT_DROPPED_SYMBOLS {dropped}"
-    if tb.probe is not None:
-        frames = 2 + kept + 2 + cfg["num_symbols"]
-        assert len(tb.probe.takes) == frames, f"{len(tb.probe.takes)} replay frames taken, {frames} expected"
+    assert symbols == list(range(kept)) + [kept - 1] and records[-1].header["abort"], f"burst B records {symbols}"
+    assert records[-1].header["none_valid"] == 0 and records[-1].header["last"] == 1, f"abort header {records[-1].header}"
+    assert not any(r.header["abort"] for r in burst_records(tb, 0)), "the replaying burst A was cut"
+    await check_counters(tb, CNT_BURSTS=3, CNT_MISSING_LOCKS=0, CNT_ABORTS=1, CNT_DROPPED_SYMBOLS=cfg["num_symbols"] - kept, CNT_OVERFLOWS=0, CNT_REPLAY_TIMEOUTS=0)
+    await check_last_burst(tb, cfg["num_symbols"], 0, 0)
+
+    # The cut must land while A's replay is under way, and B's replay stops at L = last valid + 2
+    assert tb.probe is not None, "hm_top has no hm_replay instance"
+    a_frames, b_frames = 2 + cfg["num_symbols"], 2 + kept
+    frames = a_frames + b_frames + 2 + cfg["num_symbols"]
+    tb.log.info("replay frames taken %d of %d, cuts at clocks %s, A's replay from clock %s to %s",
+                len(tb.probe.takes), frames, tb.probe.cuts, tb.probe.takes[0] if tb.probe.takes else None,
+                tb.probe.takes[a_frames - 1] if len(tb.probe.takes) >= a_frames else None)
+    assert len(tb.probe.takes) == frames, f"{len(tb.probe.takes)} replay frames taken, {frames} expected"
+    assert len(tb.probe.cuts) == 1 and tb.probe.cuts[0] < tb.probe.takes[a_frames - 1], "B was not cut while A's replay was under way"
+    check_replay_words(tb, 0, a_frames - 1)
+    check_replay_words(tb, 1, b_frames - 1)
+    check_replay_words(tb, 2, a_frames - 1)
 
 
 @cocotb.test()
@@ -378,6 +540,7 @@ async def replay_timeout(dut):
     cfg = block_config(7, 16, 0x1, 20, 0x5B)
     tb.scoreboard = PartialScoreboard(tb.log, modelled=[0], skip_aborts=True)
     await hm_regs.write(tb, "REPLAY_TIMEOUT", timeout)
+    assert await hm_regs.read(tb, "REPLAY_TIMEOUT") == timeout, "REPLAY_TIMEOUT does not read back"
     await hm_regs.write(tb, "IRQ_ENABLE", IRQ_BURST_ABORT)
     await configure(tb, cfg)
     stream, offset = queue(tb, cfg, [scenario(cfg, tb)], lead=tracking.lead_vectors(cfg), tail=20)
@@ -391,11 +554,13 @@ async def replay_timeout(dut):
     tb.log.info("output held from clock %d", tb.taps.clock)
     await ClockCycles(dut.clk, 4 * timeout + 20 * airif.fft_size(cfg) + 5000)
     irq = int(dut.irq.value)
+    status = await hm_regs.read(tb, "IRQ_STATUS")
     tb.set_backpressure("none")
     tb.idle_allowed = False
     await tb.drain_inputs()
     await ClockCycles(dut.clk, 20_000)
     tb.assert_clean(allow_missing=True)
+    check_delivery(tb)
 
     # The abort record follows the record of the last data frame taken
     records = burst_records(tb, 0)
@@ -403,45 +568,110 @@ async def replay_timeout(dut):
     whole = [r.header["symbol"] for r in records if not r.header["abort"]]
     assert len(aborts) == 1, f"{len(aborts)} abort records"
     abort = aborts[0].header
-    last_valid = abort["symbol"]
+    last_valid = -1 if abort["none_valid"] else abort["symbol"]
     tb.log.info("abort record: last valid %d, none valid %d, records of symbols %s", last_valid, abort["none_valid"], whole)
     assert records[-1].header["abort"], "a record left after the abort record"
     assert whole == list(range(last_valid + 1)), f"records {whole}, last valid {last_valid}"
     assert abort["fallback"] == 0 and abort["last"] == 1 and abort["tag"] == cfg["tag"], f"abort header {abort}"
+    assert abort["first"] == abort["none_valid"] and (abort["none_valid"] or abort["symbol"] == last_valid), f"abort header {abort}"
     assert last_valid < cfg["num_symbols"] - 1, "the replay finished, so the timeout was not reached"
     assert tb.scoreboard.model_checked == last_valid + 1, f"{tb.scoreboard.model_checked} records compared with the model"
 
-    # Cause, counters and interrupt
-    result = await hm_regs.read(tb, "LB_RESULT")
-    replay_timeouts = await hm_regs.read(tb, REPLAY_TIMEOUTS_ADDRESS)
-    aborted = await hm_regs.read(tb, "CNT_ABORTS")
-    dropped = await hm_regs.read(tb, "CNT_DROPPED_SYMBOLS")
-    status = await hm_regs.read(tb, "IRQ_STATUS")
-    cause = (result >> 16) & 7
-    tb.log.info("LB_RESULT 0x%08x cause %d, CNT_REPLAY_TIMEOUTS %d, CNT_ABORTS %d, CNT_DROPPED_SYMBOLS %d, IRQ_STATUS 0x%03x, irq %d",
-                result, cause, replay_timeouts, aborted, dropped, status, irq)
-    assert cause == CAUSE_REPLAY_TIMEOUT, f"cause {cause}"
-    assert replay_timeouts == 1 and aborted == 1, f"CNT_REPLAY_TIMEOUTS {replay_timeouts}, CNT_ABORTS {aborted}"
-    assert dropped == cfg["num_symbols"] - (last_valid + 1), f"CNT_DROPPED_SYMBOLS {dropped}"
+    # Check cause, counters and interrupt
+    dropped = cfg["num_symbols"] - (last_valid + 1)
+    await check_counters(tb, CNT_BURSTS=1, CNT_MISSING_LOCKS=0, CNT_ABORTS=1, CNT_DROPPED_SYMBOLS=dropped, CNT_OVERFLOWS=0, CNT_REPLAY_TIMEOUTS=1)
+    await check_last_burst(tb, last_valid + 1, CAUSE_REPLAY_TIMEOUT, 0)
+    tb.log.info("IRQ_STATUS 0x%03x and irq %d while the output was held", status, irq)
     assert status & IRQ_BURST_ABORT and irq, f"IRQ_STATUS 0x{status:x}, irq {irq}"
 
-    # The abort comes in the clock after the timeout's count, counted from the last take's busy frame
+    # The abort comes in the clock after the T-th idle clock, counted from the end of the last take's frame
+    assert tb.probe is not None, "hm_top has no hm_replay instance"
+    assert len(tb.probe.aborts) == 1, f"{len(tb.probe.aborts)} replay aborts"
+    busy = airif.fft_size(cfg) * len(airif.antennas(cfg))
+    takes = [c for c in tb.probe.takes if c < tb.probe.aborts[0]]
+    assert len(takes) == 3 + last_valid, f"{len(takes)} replay frames taken before the abort, last valid {last_valid}"
+    assert len(tb.probe.takes) == len(takes), "a replay frame was taken after the abort"
+    expected = takes[-1] + busy + timeout + 1
+    tb.log.info("replay timeout: last take at clock %d, abort at %d, expected %d", takes[-1], tb.probe.aborts[0], expected)
+    assert tb.probe.aborts[0] == expected, f"abort at clock {tb.probe.aborts[0]}, expected {expected}"
+
+
+@cocotb.test()
+async def rst_n_during_replay(dut):
+    """rst_n inside a replayed record: no abort record, the store is empty after release and takes a burst that fills it."""
+    tb = await bench(dut, seed=511, watchdog_cycles=300_000)
+    cfg = block_config(7, 16, 0x3, 30, 0x5E)
+    await configure(tb, cfg)
+    queue(tb, cfg, [scenario(cfg, tb)], lead=tracking.lead_vectors(cfg))
+
+    # Wait for a few replayed records, then for a beat inside the next record
+    limit = tb.stream.vectors * cfg["sample_period"] + 40 * period_clocks(cfg)
+    waited = 0
+    while len(tb.decoder.records) < 4 and waited < limit:
+        await ClockCycles(dut.clk, 16)
+        waited += 16
+    inside = False
+    for _ in range(4 * period_clocks(cfg)):
+        await RisingEdge(dut.clk)
+        if int(dut.m_llr_tvalid.value) and int(dut.m_llr_tready.value) and not int(dut.m_llr_tuser.value) and not int(dut.m_llr_tlast.value):
+            inside = True
+            break
+    before = len(tb.decoder.records)
+    pending = int(tb.probe.replay.replay_pending_o.value) if tb.probe is not None else None
+    tb.log.info("rst_n after %d records of burst 0, inside a record %s, replay_pending %s", before, inside, pending)
+    assert before >= 4 and inside, "no replayed record was leaving, so rst_n did not fall inside a replay"
+
+    # Pulse rst_n alone and drop the samples the sources still hold
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    for src in tb.sources:
+        src.clear()
+    await ClockCycles(dut.clk, 8)
+    assert not int(dut.m_llr_tvalid.value), "m_llr_tvalid high during rst_n"
+    tb.scoreboard = type(tb.scoreboard)(tb.log)
+    tb.reset_model(hm_regs.default_config(0))
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE)
+    await ClockCycles(dut.clk, 8)
     if tb.probe is not None:
-        assert len(tb.probe.aborts) == 1, f"{len(tb.probe.aborts)} replay aborts"
-        busy = airif.fft_size(cfg) * len(airif.antennas(cfg))
-        takes = [c for c in tb.probe.takes if c < tb.probe.aborts[0]]
-        expected = takes[-1] + busy + timeout + 1
-        tb.log.info("replay timeout: last take at clock %d, abort at %d, expected %d", takes[-1], tb.probe.aborts[0], expected)
-        assert tb.probe.aborts[0] == expected, f"abort at clock {tb.probe.aborts[0]}, expected {expected}"
+        replay_unit = tb.probe.replay
+        free, pending, offer = int(replay_unit.store_free_o.value), int(replay_unit.replay_pending_o.value), int(replay_unit.offer_valid_o.value)
+        tb.log.info("after release: store_free %d, replay_pending %d, offer_valid %d", free, pending, offer)
+        assert (free, pending, offer) == (replay.STORE_DEPTH[tb.num_antennas], 0, 0), "hm_replay kept an entry through rst_n"
+
+    # A burst that needs the whole store must be stored after the reset
+    cfg_full = block_config(9, 32, 0x3, 14, 0x5F)
+    assert replay.burst_samples(cfg_full) == replay.STORE_DEPTH[tb.num_antennas]
+    await configure(tb, cfg_full)
+    queue(tb, cfg_full, [scenario(cfg_full, tb)], lead=tracking.lead_vectors(cfg_full))
+    await tb.drain_inputs()
+    count = cfg_full["num_symbols"]
+    await tb.wait_records(before + count, 40 * count * period_clocks(cfg_full) + 40_000)
+    await ClockCycles(dut.clk, 200)
+    fresh = tb.decoder.records[before:]
+    tags = [r.header["tag"] for r in fresh]
+    tb.log.info("%d records after release with tags %s, %d cut records discarded", len(fresh), sorted(set(tags)), tb.decoder.cut)
+    assert cfg["tag"] not in tags, "a record of the replay cut by rst_n left after the release"
+    assert not any(r.header["abort"] for r in tb.decoder.records), "rst_n produced an abort record"
+    assert tb.decoder.cut == 1, f"{tb.decoder.cut} cut records, the one that rst_n cut expected"
+    tb.assert_clean()
+    assert tb.scoreboard.model_checked == count, f"{tb.scoreboard.model_checked} of {count} records compared with the model"
+    assert all(r.header["burst_id"] == 0 and r.header["fallback"] == 0 for r in fresh), "the burst after rst_n is not burst 0 stored in an empty store"
+    await check_counters(tb, CNT_BURSTS=1, CNT_MISSING_LOCKS=0, CNT_ABORTS=0, CNT_DROPPED_SYMBOLS=0, CNT_OVERFLOWS=0, CNT_REPLAY_TIMEOUTS=0)
 
 
 @cocotb.test()
 async def target3_block(dut):
-    """Target 3 in block mode, N = 128, two antennas: EVM of the replayed records within 0.5 dB of the float64 model."""
+    """Target 3 in block mode: EVM of the replayed records within 0.5 dB of the float64 model."""
+    fft_log2 = env_int("HM_FFT_LOG2", 7)
     bursts = env_int("HM_BURSTS", 1)
-    tb = await bench(dut, seed=509, ports=False, records=True, watchdog_cycles=400_000)
+    tb = await bench(dut, seed=509 + fft_log2, ports=False, records=True, watchdog_cycles=400_000)
     tracking.require_loop(tb)
-    cfg = tracking.tracking_config(7, ant_mask=0x3, block_mode=1, tag=0x5C)
+
+    # The store holds 62 N n_act samples only up to N n_act = 264, so N = 128 runs on two antennas and N = 256 on one
+    ant_mask = 0x3 if fft_log2 == 7 else 0x1
+    cfg = tracking.tracking_config(fft_log2, ant_mask=ant_mask, block_mode=1, tag=0x5C)
     assert replay.burst_samples(cfg) <= replay.STORE_DEPTH[tb.num_antennas], "the set does not fit the store"
     await configure(tb, cfg)
     scenarios = [
@@ -454,23 +684,29 @@ async def target3_block(dut):
         )
         for _ in range(bursts)
     ]
-    stream = await tracking.tracking_run(tb, cfg, scenarios)
-    tracking.check_monitors(tb, [(b, cfg) for b in range(bursts)])
+    stream, locked = await tracking.tracking_run(tb, cfg, scenarios)
+    check_delivery(tb)
+    for number, _ in locked:
+        check_flags(tb, number, 0)
+        check_replay_words(tb, number, cfg["num_symbols"] + 1)
+    tracking.check_monitors(tb, [(b, cfg) for b, _ in locked])
+    replay_updates = [u for _, u in tb.taps.seen["upd"] if u["replay"]]
+    assert not replay_updates, f"{len(replay_updates)} frequency updates for the replay context, whose offset loop does not run"
 
-    # Float64 block processing: the live pass sets the final word, the replay derotates with it throughout
+    # Run the float64 block processing: the live pass sets the final word, the replay derotates with it throughout
     rtl = equalized_points(tb.taps)
     totals = np.zeros(4)
     n_fft = airif.fft_size(cfg)
-    for number, placed in enumerate(stream.bursts):
+    antennas = airif.antennas(cfg)
+    for number, placed in locked:
         live = tracking.float_receiver(tb, cfg, stream, number)
-        word, first_time = tb.nco.words[(0, number, 0, 0)]
+        _, first_time = tb.nco.words[(0, number, KIND_CES1, 0)]
         final = live.symbols[-1].freq
-        rx = [(np.asarray(stream.re[a], dtype=float) + 1j * np.asarray(stream.im[a], dtype=float)) / 2048.0 for a in airif.antennas(cfg)]
+        rx = [(np.asarray(stream.re[a], dtype=float) + 1j * np.asarray(stream.im[a], dtype=float)) / 2048.0 for a in antennas]
         start = first_time - 2 * n_fft - cfg["cp_len"] + 4
         result = reference.Receiver(cfg, landing=tracking.LANDING_SYMBOLS, spec=True, track=False).run(rx, start=start, epsilon=final)
-        replay_word = tb.nco.words.get((1, number, 0, 0), (None,))[0]
-        tb.log.info("burst %d: final offset %.5f (float), replay word %s (RTL, %.5f)", number, final, replay_word,
-                    replay_word / 2**32 * n_fft if replay_word is not None else float("nan"))
+        replay_word = tb.nco.words[(1, number, KIND_CES1, 0)][0]
+        tb.log.info("burst %d: final offset %.5f subcarrier (float64), replay word %d (RTL, %.5f)", number, final, replay_word, replay_word / 2**32 * n_fft)
         parts = np.zeros(4)
         for d, sym in enumerate(result.symbols):
             sent = placed.burst.points[d]
@@ -479,8 +715,6 @@ async def target3_block(dut):
         tb.log.info("burst %d: RTL EVM %.2f dB, float %.2f dB", number, 10 * np.log10(parts[0] / parts[1]), 10 * np.log10(parts[2] / parts[3]))
     rtl_db = 10 * np.log10(totals[0] / totals[1])
     float_db = 10 * np.log10(totals[2] / totals[3])
-    tb.log.info("target 3 in block mode at N=%d: RTL EVM %.2f dB, float64 model %.2f dB, difference %+.2f dB, bound %.1f dB",
-                n_fft, rtl_db, float_db, rtl_db - float_db, tracking.TARGET3_BOUND_DB)
-    for b in range(bursts):
-        check_flags(tb, b, 0)
+    tb.log.info("target 3 in block mode at N=%d, mask 0x%x, %d of %d bursts: RTL EVM %.2f dB, float64 model %.2f dB, difference %+.2f dB, bound %.1f dB",
+                n_fft, ant_mask, len(locked), bursts, rtl_db, float_db, rtl_db - float_db, tracking.TARGET3_BOUND_DB)
     assert abs(rtl_db - float_db) <= tracking.TARGET3_BOUND_DB, f"EVM {rtl_db:.2f} dB against the float model's {float_db:.2f} dB"

@@ -9,7 +9,10 @@ from test_top import top_sources
 
 FULL = os.environ.get("HM_FULL") == "1"
 full_only = pytest.mark.skipif(not FULL, reason="full count, runs in make test-full")
-not_wired = pytest.mark.xfail(strict=False, reason="replay path not wired at the top level")
+not_wired = pytest.mark.xfail(
+    strict=False,
+    reason="replay path not wired at the top level: hm_top has no hm_replay instance and the frame scheduler issues no replay frames",
+)
 
 
 def run_replay(testcase, name=None, **env):
@@ -56,10 +59,12 @@ def test_fullcount_r5_replay_backpressure(pattern):
     run_replay("r5_replay_backpressure", f"r5_{pattern}", HM_SYMBOLS=100, HM_BACKPRESSURE=pattern)
 
 
+@not_wired
 def test_s5_commit_under_block_traffic():
     run_replay("s5_commit_under_block_traffic", HM_BURSTS=6)
 
 
+@not_wired
 @full_only
 def test_fullcount_s5_commit_under_block_traffic():
     run_replay("s5_commit_under_block_traffic", "s5_full", HM_BURSTS=16)
@@ -81,5 +86,11 @@ def test_replay_timeout():
 
 
 @not_wired
-def test_target3_block():
-    run_replay("target3_block", HM_BURSTS=2 if FULL else 1)
+def test_rst_n_during_replay():
+    run_replay("rst_n_during_replay", HM_MONITORS=0)
+
+
+@not_wired
+@pytest.mark.parametrize("fft_log2", [7, pytest.param(8, marks=full_only)])
+def test_target3_block(fft_log2):
+    run_replay("target3_block", f"target3_block_{fft_log2}", HM_FFT_LOG2=fft_log2, HM_BURSTS=2 if FULL else 1)

@@ -94,3 +94,28 @@ def test_replay_against_fallback():
 
     assert errors(stored) == 0
     assert np.mean([r.header["snr"] for r in stored.records]) >= np.mean([r.header["snr"] for r in fallback.records]) - 1
+
+
+def test_cut_stored_burst_replays_to_last_valid():
+    """A stored burst cut by the next one replays up to its last valid symbol with the word of live frame L = last valid + 2."""
+    rng = np.random.default_rng(11)
+    cfg = block_config(12, tag=0x45)
+    kept = 5
+    first = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=-2.6, snr_db=30.0, drift=0.02)], 4, rng, lead=2 * 128 + 600, tail=0, num_symbols=kept)
+    second = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=4.1, snr_db=30.0)], 4, rng, lead=0)
+    re = [np.concatenate((a, b)) for a, b in zip(first.re, second.re)]
+    im = [np.concatenate((a, b)) for a, b in zip(first.im, second.im)]
+    run = receiver.run_stream(re, im, [(0, cfg)], receiver.Options(num_antennas=4))
+    cut, later = run.bursts[0], run.bursts[1]
+    assert cut.stored and later.stored and cut.kept == kept
+
+    # Records of the cut burst stop at its last valid symbol, then its abort record
+    records = [r.header for r in run.records if r.header["burst_id"] == cut.burst_id]
+    assert [h["symbol"] for h in records] == list(range(kept)) + [kept - 1]
+    assert records[-1]["abort"] == 1 and records[-1]["none_valid"] == 0
+    assert all(h["fallback"] == 0 for h in records)
+
+    # The replay word is that of live frame kept + 1, and no replayed frame past it is derotated
+    word = replay.final_word(cut.live, kept + 1)
+    assert word == cut.live[kept + 1].freq & nco.PHASE_MASK
+    assert len(cut.symbols) == kept
