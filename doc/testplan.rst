@@ -153,6 +153,8 @@ test_store_entry_limit_and_release          four held entries leave no free stor
 test_replay_final_word_at_live_positions    every replayed frame at its live first_time with the word of
                                             live frame L, phase 0 at CES1
 test_replay_against_fallback                fallback flag in successive mode, replay decodes with no error
+test_cut_stored_burst_replay                a stored burst cut after 5 symbols replays up to symbol 4 with
+                                            the word of live frame 6, then its abort record
 ==========================================  ==================================================================
 
 On the first configuration (N = 512, four antennas) the float receiver
@@ -453,16 +455,38 @@ Replay tests
 These tests are in ``dv/tests/top/replay_tests.py``, run by the pytest nodes
 of the same name in ``dv/tests/top/test_block_replay.py`` on the large build. The
 model follows a stored burst through its live pass, takes the word that its
-last live frame left hm_nco with, and replays the frames at their live
-positions with that word, phase 0 at CES1, a fresh channel estimate and the
-slope tracking of the replay context. A block-mode burst is stored when
-(2 + S) N n_act fits the store that the model holds free at its admission.
-The model cannot follow the free FFT slots that a replay finds, so it takes
-a held entry as released one frame per symbol period after its live pass.
-Where that matters the tests keep the bursts far enough apart, or read the
-outcome from the records and check it against the rule. Where hm_top
-contains an hm_replay instance, the tests find it by its ports and note the
-clocks of its takes, aborts and the fall of ``replay_pending_o``.
+last live frame L left hm_nco with, and replays frames 0 to L at their live
+positions with that word, phase 0 at CES1, a fresh channel estimate from the
+replayed CES1 and CES2, and the slope tracking of the replay context with no
+offset loop. A block-mode burst is stored when (2 + S) N n_act fits the
+store that the model holds free at its admission. The model cannot follow
+the free FFT slots that a replay finds, so it takes a held entry as released
+one frame per symbol period after its live pass. Where that matters the
+tests keep the bursts far enough apart, or read the outcome from the records
+and check it against the rule.
+
+Every test that runs the model compares each record with it bit for bit
+(header and LLRs) and requires every model record to leave. Besides that,
+every test checks the following:
+
+* the records of each burst leave in symbol order, each symbol once, with an
+  abort record only at the end and only after the record of the symbol it
+  names, and no record is cut unless the test resets the block,
+* the fallback flag of every record header, and LB_RESULT (symbols, cause,
+  fallback and done) of the last burst,
+* CNT_BURSTS, CNT_MISSING_LOCKS, CNT_ABORTS, CNT_DROPPED_SYMBOLS,
+  CNT_OVERFLOWS and CNT_REPLAY_TIMEOUTS against the plan of the test,
+* the replay frames at hm_nco through the derotator monitor: every frame from
+  0 to L replayed once, each at the first_time of its live frame, each with
+  ``desc.freq`` of live frame L, which must equal the model's word, and no
+  frame past L,
+* stored bursts replay oldest first, so no record of a stored burst leaves
+  before the last record of an older stored one.
+
+No register shows the free store or a pending replay. The tests therefore
+find the hm_replay instance inside hm_top by its ports, note the clocks of its
+takes, cuts and aborts and the fall of ``replay_pending_o``, and read
+``store_free_o``. A test fails when hm_top has no such instance.
 
 Every legal burst needs a multiple of 128 samples of store, and the
 validator rejects a set that needs more than the whole store, so the
@@ -475,55 +499,70 @@ test                                    what it checks                          
 ======================================  ==================================================================  ======
 test_store_exact_fill                   N = 128, CP = 16, two antennas: burst A (S = 30) stored, then
                                         burst B (S = 30) of the same geometry that needs exactly the free
-                                        store; both replayed, every record bit-exact with fallback 0, 64
-                                        replay frames taken
+                                        store; both replayed, fallback 0 everywhere, 64 replay frames
+                                        taken, ``store_free_o`` down to 0 and back to 16,384 at the end
 test_store_one_over                     the same with B at S = 31, 128 samples over: B in successive mode,
-                                        fallback in every header, LB_RESULT.FALLBACK and the FALLBACK
-                                        interrupt, records bit-exact
+                                        fallback in every header of B, LB_RESULT.FALLBACK, the FALLBACK
+                                        interrupt and ``irq``, 32 replay frames taken
 test_r4_full_store_then_geometry        N = 512, two antennas, S = 14 fills the store, then a commit to     R4
-                                        four-antenna 128-point successive traffic: the commit waits
-                                        (COMMIT_WAITING), applies only after ``replay_pending_o`` falls,
-                                        A's 14 records leave once and bit-exact, two 128-point bursts
-                                        follow
+                                        four-antenna 128-point successive traffic (CP = 8): the commit
+                                        waits (COMMIT_WAITING), A's 16 frames are taken, and the set
+                                        applies only after the last of them and after
+                                        ``replay_pending_o`` falls; A's 14 records leave once and
+                                        bit-exact, no replay timeout, and two 128-point bursts follow
+                                        with no bit error (their latency is logged)
 test_r5_replay_backpressure             N = 128, one antenna, S = 100 under output hold-off (5,000 clocks   R5
-                                        on, 3,000 off): every LLR bit-exact, records in order, none lost
-                                        (random, bursty and no backpressure in the full run)
+                                        on, 3,000 off): 102 replay frames, every LLR bit-exact, records
+                                        in order, none lost or cut, no timeout (random, bursty and no
+                                        backpressure in the full run)
 test_s5_commit_under_block_traffic      N = 128, CP = 32, two antennas, R = 4, S = 20, bursts 1,000 clocks  S5
                                         apart (6 bursts, 16 in the full run), a commit to N = 256 in the
-                                        third burst: no burst that starts after the commit is stored,
-                                        every symbol once with no bit error, and the set applies within
-                                        the bound below (the 128-point bursts that arrive after it are
-                                        not detected by the new set and are not checked)
+                                        third burst: at least one burst stored before the commit, none
+                                        stored among those that start after it, every symbol once with
+                                        no bit error, and the set applies within the bound of the
+                                        Control unit section (the 128-point bursts that arrive after it
+                                        are not detected by the new set and are not checked)
 test_live_burst_during_replay           N = 256, CP = 64, two antennas: block burst A, then a successive    R4
-                                        burst B of the same geometry that arrives during A's replay; B
-                                        meets 2(N + CP)R + 600, both bursts bit-exact
-test_preempted_block_burst              N = 128, CP = 16, two antennas, S = 20: burst A sends 8 data
-                                        symbols and burst B cuts it; A is replayed up to symbol 7 and
-                                        closed by its abort record, B is stored and replayed, every
-                                        record bit-exact, CNT_ABORTS and CNT_DROPPED_SYMBOLS
+                                        burst B of the same geometry that arrives while A's frames are
+                                        still being taken; every data symbol of B within
+                                        2(N + CP)R + 600 clocks, both bursts bit-exact
+test_preempted_block_burst              N = 128, CP = 16, one antenna, S = 40, random output
+                                        backpressure: block burst A, then burst B with 8 data symbols
+                                        that burst C cuts while A replays. A is untouched, B replays up
+                                        to symbol 7 (10 frames) and closes with its abort record, C is
+                                        stored and replayed, CNT_ABORTS 1 and CNT_DROPPED_SYMBOLS 32
 test_replay_timeout                     REPLAY_TIMEOUT = 1,500, output held from A's last sample: one
                                         abort record after the last data frame taken, LB_RESULT cause 5,
                                         CNT_REPLAY_TIMEOUTS, CNT_ABORTS, CNT_DROPPED_SYMBOLS, BURST_ABORT
-                                        and ``irq``, and the abort in the clock after the timeout count
-                                        from the last take's frame
-test_target3_block                      target 3 in block mode at N = 128, CP = 32, two antennas (the
-                                        store fit allows at most N n_act = 256 for S = 60): EVM of the
+                                        and ``irq``, and ``abort_valid_o`` in the clock after the
+                                        1,500th idle clock that follows the last take's frame
+test_rst_n_during_replay                ``rst_n`` inside a replayed record of a stored burst: no abort
+                                        record and no later record of that burst, the cut record
+                                        dropped, hm_replay empty after release, and a burst that needs
+                                        the whole store (N = 512, two antennas, S = 14) is stored as
+                                        burst 0 and replayed bit-exact
+test_target3_block                      target 3 in block mode at N = 128, two antennas (``make test``),
+                                        and at N = 256, one antenna (``make test-full``): records
+                                        bit-exact, no update for the replay context, EVM of the
                                         replayed records within 0.5 dB of the float64 model
 ======================================  ==================================================================  ======
 
-The activation bound of test_s5 is derived from the rules, because the
-specification gives none. Every burst stored before the commit needs its
-2 + S replay frames, at least one per symbol period, after its live pass or
-after the replay before it. The front end is then idle within one burst and
-its gap. The bound is the end of those replays, plus one burst length and
-gap, plus 600 clocks, counted from the commit. In ``make test`` on the
-large build the set applied 7,544 clocks after the commit against a bound of
-16,704, with no burst stored, because the replay path is not wired at the
-top level yet. That figure shows the front-end wait only.
+The activation bound of test_s5 is the one of the Control unit section
+(Activation). Each burst stored before the commit ends its replay at most
+(2 + S)(N + CP) R clocks after its own live pass or after the replay before
+it, whichever is later, and the set must apply within one burst and its gap
+after the last of these. The test adds no margin. In ``make test`` on the
+large build, before the replay path was wired, the set applied 7,544 clocks
+after the commit with no burst stored, which shows the front-end wait only.
 
-The float64 model of test_target3_block runs the successive float receiver
-over the live pass, takes its word at the last data symbol, and runs it
-again with the loop off and that word, which is what block processing does.
+Target 3 in block mode keeps the conditions of the successive-mode test
+(2% residual offset, phase noise at -30 dB, the four-tap channel, 64-QAM,
+60 data symbols, CP = N/4, M = 4, 30 dB) except the antenna count. The
+REPLAY_FIT rule allows 62 N n_act samples only up to N n_act = 264, so no
+larger size or antenna count can be stored with 60 symbols. The float64
+model runs the successive float receiver over the live pass, takes its word
+at the last data symbol, and runs again with the offset loop off and that
+word, which is what block processing does.
 
 Reconfiguration results
 ~~~~~~~~~~~~~~~~~~~~~~~

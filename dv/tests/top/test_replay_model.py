@@ -96,7 +96,7 @@ def test_replay_against_fallback():
     assert np.mean([r.header["snr"] for r in stored.records]) >= np.mean([r.header["snr"] for r in fallback.records]) - 1
 
 
-def test_cut_stored_burst_replays_to_last_valid():
+def test_cut_stored_burst_replay():
     """A stored burst cut by the next one replays up to its last valid symbol with the word of live frame L = last valid + 2."""
     rng = np.random.default_rng(11)
     cfg = block_config(12, tag=0x45)
