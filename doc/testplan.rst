@@ -527,10 +527,10 @@ test_live_burst_during_replay           N = 256, CP = 64, two antennas: block bu
                                         still being taken; every data symbol of B within
                                         2(N + CP)R + 600 clocks, both bursts bit-exact
 test_preempted_block_burst              N = 128, CP = 16, one antenna, S = 40, random output
-                                        backpressure: block burst A, then burst B with 8 data symbols
+                                        backpressure: block burst A, then burst B with 4 data symbols
                                         that burst C cuts while A replays. A is untouched, B replays up
-                                        to symbol 7 (10 frames) and closes with its abort record, C is
-                                        stored and replayed, CNT_ABORTS 1 and CNT_DROPPED_SYMBOLS 32
+                                        to symbol 3 (6 frames) and closes with its abort record, C is
+                                        stored and replayed, CNT_ABORTS 1 and CNT_DROPPED_SYMBOLS 36
 test_replay_timeout                     REPLAY_TIMEOUT = 1,500, output held from A's last sample: one
                                         abort record after the last data frame taken, LB_RESULT cause 5,
                                         CNT_REPLAY_TIMEOUTS, CNT_ABORTS, CNT_DROPPED_SYMBOLS, BURST_ABORT

@@ -481,7 +481,7 @@ async def live_burst_during_replay(dut):
 @cocotb.test()
 async def preempted_block_burst(dut):
     """A stored burst B cut by burst C during A's replay: A is untouched, B replays to its last valid symbol and closes with its abort record."""
-    kept = 8
+    kept = 4
     tb = await bench(dut, seed=510, watchdog_cycles=300_000)
     cfg = block_config(7, 16, 0x1, 40, 0x5D)
     assert 3 * replay.burst_samples(cfg) <= replay.STORE_DEPTH[tb.num_antennas], "three bursts do not fit the store"
