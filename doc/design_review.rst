@@ -47,10 +47,15 @@ First review
      - The FFT emits one bin per clock, so this is a physical limit. The
        specification states the minimum gap after a burst with a larger
        frame for which the latency target holds.
-     - ``top/test_reconfig.py::test_r2_minimum_gap`` (N = 2048 to N = 128
-       at the stated gap, known failure: the new burst misses the bound) and
-       ``test_r2_short_gap`` (a gap of 2,224 clocks, every record whole and
-       exactly once). The 2048 to 512 case and a gap sweep are not run
+     - ``top/test_reconfig.py::test_r2_minimum_gap`` at G_min of the
+       Latency section, from N = 2048 to N = 128 after 16 and after one old
+       data symbol and to N = 512 after 16. All three are known failures:
+       the first data symbols miss the bound by 121 to 265 clocks, because
+       the first data frame waits for the channel estimate longer than the
+       latency budget allows. ``test_r2_short_gap`` (N = 128 at gaps of
+       2,224 and 1,000 clocks, every record whole and exactly once; N = 128
+       and N = 512 with no gap, known failures, because the detector's
+       refill after the change of N misses the new burst)
    * - R3
      - A new burst cuts in just after a symbol boundary of a full-load
        2048-point burst. The old burst ran one more frame made of the new
@@ -192,8 +197,9 @@ Second review
        ``rejoin_after_burst``, ``rejoin_skewed_stream``;
        ``top/test_top.py::test_stalled_antenna``;
        ``top/test_reconfig.py::test_antenna_drop`` (a stall and clipping on
-       each antenna, in mid-burst and between bursts, and the next burst
-       using the antenna again)
+       each antenna, in mid-burst and between bursts, each drop followed by
+       a burst that must combine the antenna again);
+       ``test_timeouts`` (stall timeout inside and outside a burst)
    * - S2
      - Two symbol-buffer credits allow one frame per 9,281 clocks at
        N = 2048, CP = 128, while a symbol arrives every 8,704 clocks.

@@ -410,6 +410,11 @@ state of a burst's antennas, the model runs from both ends, the burst must
 match one of them, and the state of the run it matched is carried on. A
 block-mode burst is modelled as stored or as fallen back according to the
 flag in its records, and its replayed records are compared in the same way.
+Every LLR and header field must be equal, except the SNR code, which may
+differ by up to two codes (0.5 dB). The SNR code responds to a one-LSB
+change of the DC correction of one antenna, which this way of following
+the DC state does not always reproduce, while the 6-bit LLRs at the test's
+SNR do not.
 
 The latency of each data symbol is the clock of its record's last beat less
 the clock at which the last useful sample of the symbol was complete at the
@@ -432,13 +437,15 @@ test_target4_reconfiguration           target 4 with 8 bursts, or three runs of 
 test_r2_minimum_gap                    full load, from N = 2048 (CP = 128) to a smaller burst whose     R2
                                        training block starts G_min of the Latency section after the
                                        old burst's last sample, rounded up to a whole vector: to
-                                       N = 128 (CP = 8) after 16 and after one old data symbol (B_old
-                                       0 and 7,638 clocks), and to N = 512 (CP = 32) after 16; every
-                                       symbol within the bound, the new CES1 request logged against
-                                       its deadline
-test_r2_short_gap                      to N = 128 with gaps of 2,224 and 0 clocks and to N = 512 with   R2
-                                       a gap of 0; every record whole, correct and exactly once,
-                                       latency reported
+                                       N = 128 with CP = 8 after 16 and after one old data symbol,
+                                       to N = 128 with CP = 32 and to N = 512 with CP = 32 after 16;
+                                       every symbol within the bound, the new CES1 request logged
+                                       against A_max
+test_r2_short_gap                      to N = 128 with gaps of 2,224, 1,032 (the detector's window      R2
+                                       valid again), 1,000 and 0 clocks and to N = 512 with no gap;
+                                       at and above 2N + 1 vectors every record whole, correct and
+                                       exactly once, latency reported; below it the burst may be
+                                       lost, but nothing wrong may leave
 test_r3_preempt_after_boundary         a full-load 2048-point burst cut 4 vectors after the end of      R3
                                        data symbol 1; the new CES1 request within 2N + 20 CP + 470
                                        clocks of its last training sample, the abort record naming
@@ -461,7 +468,8 @@ test_timeouts                          ANT_STALLED rising the programmed stall t
                                        cutting a burst whose input stops in a prefix, with cause 4;
                                        an input stop inside a frame cut as an overflow; the loss of
                                        every antenna of a two-antenna burst (a stall and clipping),
-                                       with cause 3
+                                       with cause 3; BURST_TIMEOUT 0 with the input paused 9,000
+                                       clocks in a prefix, and the burst finishing whole
 test_interrupt_causes                  all ten interrupt causes raised, with ``irq`` low while its
                                        enable is clear, high when set, low with every other enable,
                                        and low after W1C; every counter after its events, and CLEAR;
@@ -469,8 +477,9 @@ test_interrupt_causes                  all ten interrupt causes raised, with ``i
                                        check it
 test_agc_loop                          the gain code after noise at five levels that reach every row
                                        of the AGC table, with STEP 1, 2, 4 and 3, against the model
-                                       with each change limited to STEP; ANT_POWERi and CNT_CLIPSi
-                                       of every antenna after each level against the ingress model
+                                       with each change limited to STEP, and no change while ENABLE
+                                       is clear; ANT_POWERi and CNT_CLIPSi of every antenna after
+                                       each level against the ingress model
 test_partial_mask_bit_exact            one burst each on antenna 2 alone (N = 512, 256-QAM), antenna 0
                                        alone at R = 5 (N = 128, 16-QAM) and antennas 0, 1 and 3
                                        (N = 256, 64-QAM), every LLR against the bit-exact model
@@ -497,11 +506,10 @@ STATUS                 COMMIT_BUSY, COMMIT_WAITING, RESULT and REASON in test_re
                        test_timeouts
 IRQ_STATUS, IRQ_ENABLE every cause raised, masked and cleared in test_interrupt_causes; the exact set after
                        every target-4 step; W1C with a byte strobe low in test_interrupt_and_w1c
-AGC                    TARGET, STEP and ENABLE set in test_agc_loop; the loop with ENABLE clear is not run
-                       at the top level
+AGC                    TARGET, STEP and ENABLE in test_agc_loop, the code holding while ENABLE is clear
 DROP                   STALL_TIMEOUT 40, 100, 200 and 256 in test_timeouts and test_antenna_drop;
                        CLIP_LIMIT at its reset value 8 only
-BURST_TIMEOUT          3,000 in test_timeouts; 0 (off) is not run at the top level
+BURST_TIMEOUT          3,000 and 0 (off) in test_timeouts
 REPLAY_TIMEOUT         test_replay_timeout (replay tests)
 ACQ_LOCK               0xFFFF (every candidate misses lock) and 0x4000 in test_interrupt_causes
 CFG_TAG to CFG_PILOTi  shadow read-back in test_register_access; every field committed and checked in
@@ -786,14 +794,18 @@ Known failing tests
 These tests fail and are marked as expected failures that
 do not fail CI. Each one has a case with its owner.
 
-* test_r2_minimum_gap: at the stated minimum gap the 128-point burst's CES1
-  is served 14 clocks after its deadline and all its symbols miss the bound
-  of 1,688 clocks, the first by 260 clocks.
+* test_r2_minimum_gap, all three cases: at G_min the new CES1 is requested
+  18 clocks after its deadline, and the first data frame then waits N + 160
+  clocks after CES2 for the channel estimate, which the latency budget does
+  not allow for. The first data symbol misses the bound by 265 clocks
+  (N = 128 after 16 old symbols), 121 clocks (N = 128 after one old symbol,
+  with CES1 126 clocks early) and 235 clocks (N = 512).
+* test_r2_short_gap with no gap, to N = 128 and to N = 512: the activation
+  at the old burst's end changes N, the detector refills its line and is
+  blind through the new training block, so the new burst is never admitted,
+  while the Latency section says that it is received, only later.
 * test_target4_reconfiguration, full count: one full-load burst at N = 128
   and CP = 11 leaves its first data symbol 24 clocks over the bound.
-* test_antenna_drop: the last record of a burst with a mid-burst drop
-  carries antenna drop 0, although the antenna must stay out of combining
-  to the burst's end.
 * test_pilot_span_ramp (R10): the tracked slope costs 0.65 dB of band-edge
   EVM against the review's 0.2 dB, and the float64 model of the same slope
   filter loses as much, so the case asks for a change of the algorithm.
@@ -834,13 +846,16 @@ Not covered yet
 
 The following are not run, and the reason is given for each.
 
-* Target 4 checks hard decisions and each set's record shape, and compares
-  LLRs bit for bit only for bursts with bit errors and in
-  test_partial_mask_bit_exact, because the model runs one antenna mask and
-  sample period per stream.
+* Target 4 models each chunk from its own first sample, so it needs the
+  lead of 2N + 200 noise vectors ahead of every burst. Bursts closer than
+  that without a detector restart run only inside one chunk (preemption)
+  and in the other top-level tests.
+* Target 4 has no block-mode burst stored and replayed until hm_top
+  connects hm_replay. The scoreboard already takes a stored burst's records
+  from its replay, bit-exact with the model and without the latency bound.
 * The preemption of R3 runs at one phase of the symbol at N = 2048 and at
-  random phases in the target-4 run, and R2 runs at two gaps from N = 2048 to
-  N = 128 only. The 2048 to 512 case and a sweep of gaps are not run.
+  random phases in the target-4 run. R2 runs at G_min and at gaps of 2,224,
+  1,000 and 0 clocks, not as a sweep.
 * The replay tests run against the specification, but the frame
   scheduler's replay frames and the hm_top wiring of hm_replay are not
   built, so they are listed under Known failing tests.

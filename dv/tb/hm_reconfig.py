@@ -8,7 +8,6 @@ from hm_model import airif
 
 LATENCY_MARGIN = 600
 UNKNOWN_CUT = -1
-ACQ_MARGIN = 470
 
 # Build limits as (antennas, largest fft_log2, replay store depth)
 BUILD_LIMITS = {0: (4, 11, 16384), 1: (2, 9, 4096)}
@@ -241,7 +240,8 @@ class SetScoreboard:
         item = self.by_id.get(burst_id)
 
         # Pass over a burst that may or may not be admitted when this record is not its abort record
-        while item is None and self.next_index < len(self.planned) and self.planned[self.next_index].optional \
+        # and a later burst is planned
+        while item is None and self.next_index + 1 < len(self.planned) and self.planned[self.next_index].optional \
                 and not (header["abort"] and header["none_valid"]):
             self.next_index += 1
         if item is None:

@@ -11,9 +11,10 @@ from hm_model import airif, channel, stimulus
 
 BUILD = int(os.environ.get("HM_BUILD", "0"))
 
-# Constant terms of the two bounds, in clocks
-ACQ_MARGIN = 470
+# Constant terms of the acquisition limit A_max and the latency bound, and the pipeline P, in clocks
+ACQ_MARGIN = 194
 LATENCY_MARGIN = 600
+PIPELINE = 216
 
 
 class Probe:
@@ -108,7 +109,8 @@ async def full_load_latency(dut):
     for name, clock in steps:
         tb.log.info("  %-8s %6s clocks after the last training sample", name, "-" if clock is None else clock - training_end)
     ces1 = steps[4][1]
-    deadline = 2 * n_fft + 20 * cp + ACQ_MARGIN
+    subcarriers = len(airif.data_subcarriers(cfg))
+    deadline = 3 * n_fft + 20 * cp - subcarriers + ACQ_MARGIN
     tb.log.info("acquisition: first CES1 request %d clocks after the last training sample, deadline %d", ces1 - training_end, deadline)
     if ces1 - training_end > deadline:
         failures.append(f"first CES1 request {ces1 - training_end} clocks after training, deadline {deadline}")
@@ -138,5 +140,6 @@ async def full_load_latency(dut):
         if latency > bound:
             failures.append(f"symbol {d}: latency {latency} clocks, bound {bound}")
     steady = probe.record_end[(0, symbols - 1)] - probe.vector_clock[start + 2 * n_fft + (symbols + 2) * (n_fft + cp) - 1]
-    tb.log.info("data latency: worst %d, last symbol %d, bound %d (5N + 130 = %d)", worst, steady, bound, 5 * n_fft + 130)
+    tb.log.info("data latency: worst %d, last symbol %d, bound %d (4N + K + P = %d)", worst, steady, bound,
+                4 * n_fft + subcarriers + PIPELINE)
     assert not failures, f"{len(failures)} latency failures, first: {failures[0]}"

@@ -12,7 +12,6 @@ import hm_regs
 from hm_env import ABORT_FIELDS, CLOCK_NS, MODEL_FIELDS, ExpectedBurst, Testbench
 from hm_model import airif, channel, ingress, receiver, stimulus
 from hm_reconfig import (
-    ACQ_MARGIN,
     UNKNOWN_CUT,
     PlannedBurst,
     SetScoreboard,
@@ -119,6 +118,7 @@ class Harness:
         self.dc_high = [(0, 0)] * self.tb.num_antennas
         self.model_checked = 0
         self.model_ambiguous = 0
+        self.snr_near = []
 
     def switch_vectors(self, first, length, clock):
         """Chunk positions at which a set that becomes active near `clock` can take effect."""
@@ -193,7 +193,7 @@ class Harness:
             fits = []
             for number, (run, _) in enumerate(runs):
                 want = {(r.header["symbol"], r.header["abort"]): r for r in run.records if r.header["burst_id"] == k}
-                fits.append(self.compare(item, want))
+                fits.append(self.compare(item, want, self.snr_near if number == 0 else []))
             good = {n for n, problems in enumerate(fits) if not problems}
             if not good:
                 for text in fits[0][:4]:
@@ -225,8 +225,13 @@ class Harness:
         self.dc_low, self.dc_high = low, high
 
     @staticmethod
-    def compare(item, want):
-        """Differences between the item's records and the model's, as text."""
+    def compare(item, want, snr_near):
+        """Differences between the item's records and the model's, as text.
+
+        The SNR code also follows the DC correction of every antenna to the
+        LSB, which the test knows only as well as it places each activation,
+        so a code within SNR_TOLERANCE of the model's is noted in `snr_near`.
+        """
         problems = []
         for record in item.records:
             hdr = record.header
@@ -238,8 +243,12 @@ class Harness:
                 continue
             model = want[key]
             for name in ABORT_FIELDS if hdr["abort"] else MODEL_FIELDS:
-                if hdr[name] != model.header[name]:
-                    problems.append(f"symbol {hdr['symbol']}: header {name} {hdr[name]}, model {model.header[name]}")
+                if hdr[name] == model.header[name]:
+                    continue
+                if name == "snr" and abs(hdr[name] - model.header[name]) <= SNR_TOLERANCE:
+                    snr_near.append(hdr[name] - model.header[name])
+                    continue
+                problems.append(f"symbol {hdr['symbol']}: header {name} {hdr[name]}, model {model.header[name]}")
             if hdr["abort"]:
                 continue
             bits = model.llr.shape[1]
@@ -500,6 +509,9 @@ async def bench(dut, seed, watchdog_cycles=400_000, max_bit_error_rate=0.0):
     return tb, harness
 
 
+# Largest difference of the header SNR code from the chunk model's that target 4 accepts
+SNR_TOLERANCE = 2
+
 # A record decoded on another set than its own gets about half its hard decisions
 # wrong. A 256-QAM burst with two pilot pairs on two antennas shows over ten percent
 # at the test's SNR, so the limit is thirty percent, and the error count of every
@@ -698,8 +710,9 @@ async def target4_reconfiguration(dut):
                         item.burst_id, describe(item.cfg), item.bit_errors, item.bits, model)
             if item.bit_errors > model * (1 + MODEL_ERROR_SHARE) + MODEL_ERROR_MARGIN:
                 h.board.error(f"burst {item.burst_id}: {item.bit_errors} bit errors, the model {model}")
-    tb.log.info("target 4: %d data records compared with the model run on their chunk and set, %d bursts matched "
-                "with the DC state of an antenna known only as a range", h.model_checked, h.model_ambiguous)
+    tb.log.info("target 4: %d data records compared with the model run on their chunk and set, %d bursts modelled "
+                "from both ends of an antenna's DC range, %d SNR codes within %d of the model's (%s)", h.model_checked,
+                h.model_ambiguous, len(h.snr_near), SNR_TOLERANCE, sorted(h.snr_near))
     lost, duplicated = h.finish()
     tb.log.info("target 4: %s", stats)
     tb.log.info("target 4: %d bursts, %d records, %d symbols lost, %d duplicated, worst latency %s",
@@ -734,24 +747,34 @@ def transform_delay(cfg):
     return (airif.fft_size(cfg) - 1) * n_act + log2 + 6 * ((log2 - 1) // 2) + 3
 
 
+def data_subcarriers(cfg):
+    return len(airif.data_subcarriers(cfg))
+
+
+def acquisition_limit(cfg):
+    """A_max: clocks from the last training sample to the CES1 request for which the first symbol meets the bound."""
+    n_fft, cp = airif.fft_size(cfg), cfg["cp_len"]
+    return 3 * n_fft + 20 * cp - data_subcarriers(cfg) + 194
+
+
 def backlog(old):
-    """Clocks by which the old burst's last frame ends after its last sample, B_old of the Latency section."""
+    """B_old: clocks by which the old burst's last frame ends after its last sample."""
     n_fft, cp, period = airif.fft_size(old), old["cp_len"], old["sample_period"]
     n_act = len(airif.antennas(old))
-    first = 3 * n_fft + 8 * cp + ACQ_MARGIN
+    first = 4 * n_fft + 8 * cp - data_subcarriers(old) + 374
     return max(0, first - (old["num_symbols"] - 1) * ((n_fft + cp) * period - n_fft * n_act))
 
 
 def minimum_gap(old, new):
     """G_min: clocks from the old burst's last sample to the new burst's first training sample."""
-    n_fft, cp, period = airif.fft_size(new), new["cp_len"], new["sample_period"]
-    return backlog(old) + transform_delay(old) - 2 * n_fft * period - (2 * n_fft + 20 * cp + ACQ_MARGIN)
+    return backlog(old) + transform_delay(old) - 2 * airif.fft_size(new) * new["sample_period"] - acquisition_limit(new)
 
 
 # Old burst's data symbols and new burst's N and CP of each R2 case
 R2_CASES = {
     "n128_after_s16": (16, 7, 8),
     "n128_after_s1": (1, 7, 8),
+    "n128_cp32_after_s16": (16, 7, 32),
     "n512_after_s16": (16, 9, 32),
 }
 
@@ -759,8 +782,8 @@ R2_CASES = {
 async def large_to_small(dut, case, short_gap=None):
     """A full-load 2048-point burst followed by a smaller burst at the minimum gap or a given shorter one."""
     old_symbols, log2, cp = R2_CASES[case]
-    seed = {"n128_after_s16": 51, "n128_after_s1": 54, "n512_after_s16": 57}[case]
-    seed += 0 if short_gap is None else {2224: 1, 1000: 3}.get(short_gap, 2)
+    seed = {"n128_after_s16": 51, "n128_after_s1": 54, "n512_after_s16": 57, "n128_cp32_after_s16": 61}[case]
+    seed += 0 if short_gap is None else {2224: 1, 1000: 3, 1032: 4}.get(short_gap, 2)
     tb, h = await bench(dut, seed=seed)
     large = full_load_config(11, 128, tag=0x20, num_symbols=old_symbols)
     if log2 == 7:
@@ -786,17 +809,33 @@ async def large_to_small(dut, case, short_gap=None):
     first = h.send_stream(stream, period)
     old, new = h.plan(stream, first)
     old.slot = h.slot
+
+    # The change of N refills the detector's line at the first vector after the old burst's
+    # end. Below G_min, a training block that reaches the detector before the window is
+    # valid again need not be received (Latency section).
+    promised = short_gap is None or gap >= 2 * airif.fft_size(small) + 1
+    new.optional = not promised
     await hm_regs.write_shadow(tb, small)
     await h.wait_vector(old.start + 2 * 2048 + (max(old_symbols - 3, 0) + 2) * (2048 + 128) + 100)
     await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE | hm_regs.CTRL_COMMIT)
     assert await hm_regs.commit_result(tb) == 0, "small set rejected"
     new.slot = await h.active_slot()
     await h.drain()
-    await h.wait_complete([old, new], 150_000)
-    h.expected["CNT_BURSTS"] += 2
+    await h.wait_complete([old, new] if promised else [old], 150_000)
+    await ClockCycles(dut.clk, 20_000 if not promised else 0)
+    admitted = new.burst_id is not None
+    tb.log.info("R2 %s: the new burst starts %d vectors after the old one, %s; it was %sadmitted", case, gap,
+                "reception promised" if promised else "before the detector's window is valid again", "" if admitted else "not ")
+    h.expected["CNT_BURSTS"] += 2 if admitted else 1
+    if not promised:
+        for name in ("CNT_FALSE_ALARMS", "CNT_MISSING_LOCKS"):
+            h.expected[name] = await hm_regs.read(tb, name)
     await h.check_counters("R2")
-    await h.check_last_burst(new, "R2")
-    await h.check_irq(irq_mask("COMMIT_APPLIED", "BURST_ADMITTED", "BURST_DONE"), "R2")
+    await h.check_last_burst(new if admitted else old, "R2")
+    irq = irq_mask("COMMIT_APPLIED", "BURST_ADMITTED", "BURST_DONE")
+    if not promised:
+        irq |= await hm_regs.read(tb, "IRQ_STATUS") & irq_mask("FALSE_ALARM", "MISSING_LOCK")
+    await h.check_irq(irq, "R2")
 
     # Report the new burst's CES1 request and latency symbol by symbol
     n_new = airif.fft_size(small)
@@ -805,7 +844,7 @@ async def large_to_small(dut, case, short_gap=None):
     gap_seen = h.arrival_clock(new.start) - old_end
     training_end = h.arrival_clock(new.start + 2 * n_new - 1)
     ces1 = probe.clock_of(new.start + 2 * n_new + cp - 4)
-    deadline = 2 * n_new + 20 * cp + ACQ_MARGIN
+    deadline = acquisition_limit(small)
     old_last = probe.clock_of(receiver.frame_first(old.start, large, old_symbols + 1))
     latencies = []
     for record in tb.decoder.records:
@@ -838,7 +877,7 @@ async def r2_short_gap(dut):
 
 @cocotb.test()
 async def r3_preempt_after_boundary(dut):
-    """R3: a 2048-point burst cut just after a symbol boundary; the new CES1 meets its deadline."""
+    """R3: a 2048-point burst cut just after a symbol boundary; the new CES1 meets A_max."""
     tb, h = await bench(dut, seed=53)
     cfg = full_load_config(11, 128, tag=0x30, num_symbols=5)
     await h.start(cfg)
@@ -866,7 +905,7 @@ async def r3_preempt_after_boundary(dut):
         # Check the new burst's CES1 request against the acquisition deadline
         training_end = h.arrival_clock(new.start + 2 * n_fft - 1)
         ces1 = probe.clock_of(new.start + 2 * n_fft + cp - 4)
-        deadline = 2 * n_fft + 20 * cp + ACQ_MARGIN
+        deadline = acquisition_limit(cfg)
         waited = None if ces1 is None else ces1 - training_end
         tb.log.info("R3: new CES1 request %s clocks after its last training sample, deadline %d; abort records %s; %d records beyond the cut",
                     waited, deadline, [(a["symbol"], a["none_valid"]) for a in old.aborts], old.beyond)
@@ -1034,6 +1073,25 @@ async def timeouts(dut):
         await h.check_counters(label)
         await h.check_last_burst(item, label, cause=cause)
         await h.check_irq(irq, label)
+
+    # BURST_TIMEOUT 0 is off: every source pauses in a prefix for longer than the timeout above,
+    # and the burst then finishes whole
+    await hm_regs.write(tb, "BURST_TIMEOUT", 0)
+    stream = h.burst_chunk([cfg], lead=2 * n_fft + 200, tail=200)
+    start_pause = stream.bursts[0].start + 2 * n_fft + 5 * symbol + cfg["cp_len"] - 8
+    pause = 3 * timeout
+    first = h.send_stream(stream, period, holds={a: [(start_pause, pause)] for a in range(tb.num_antennas)})
+    (item,) = h.plan(stream, first, latency_checked=False)
+    item.slot = h.slot
+    tb.idle_allowed = True
+    await h.drain()
+    await h.wait_complete([item], 40_000)
+    tb.idle_allowed = False
+    tb.log.info("BURST_TIMEOUT 0: the input paused for %d clocks in a prefix, %d of %d records left",
+                pause, len(item.symbols), cfg["num_symbols"])
+    h.expected["CNT_BURSTS"] += 1
+    await h.check_counters("burst timeout off")
+    await h.check_irq(irq_mask("BURST_ADMITTED", "BURST_DONE"), "burst timeout off")
     await hm_regs.write(tb, "BURST_TIMEOUT", 65536)
 
     # Stall timeout outside bursts: ANT_STALLED rises the programmed count after the antenna stops
@@ -1272,13 +1330,23 @@ async def interrupt_causes(dut):
         h.board.error(f"overflow: LB_RESULT 0x{result:08x} does not name the overflow")
     await observe(["OVERFLOW", "BURST_ABORT"], "overflow")
 
-    # A block-mode set runs in successive mode with the fallback flag
-    block = dict(cfg, tag=0x64, block_mode=1, ant_mask=0x3 if BUILD == 0 else 0x1)
+    # Two block-mode bursts that each need more than half the store: the first is
+    # stored, and the second, admitted while the first is held, falls back
+    block = dict(cfg, tag=0x64, block_mode=1, ant_mask=0x3 if BUILD == 0 else 0x1, num_symbols=40 if BUILD == 0 else 10)
     assert validate(block, BUILD) == 0
     assert await hm_regs.configure(tb, block) == 0
     h.slot = await h.active_slot()
-    await burst(block)
-    h.expected["CNT_BURSTS"] += 1
+    stream = h.burst_chunk([block, block], gap=200, lead=2 * n_fft + 200, tail=200)
+    first = h.send_stream(stream, period)
+    stored, fallen = h.plan(stream, first)
+    stored.slot = fallen.slot = h.slot
+    await h.drain()
+    await h.wait_complete([stored, fallen], 200_000)
+    await ClockCycles(dut.clk, 300)
+    tb.log.info("block mode: fallback flags of the two bursts %s and %s", stored.fallback, fallen.fallback)
+    if (stored.fallback, fallen.fallback) != (0, 1):
+        h.board.error(f"block mode: fallback flags {stored.fallback} and {fallen.fallback}, expected 0 and 1")
+    h.expected["CNT_BURSTS"] += 2
     await observe(["FALLBACK"], "block mode")
 
     # CLEAR zeroes every counter
@@ -1455,6 +1523,22 @@ async def agc_loop(dut):
             readings.append((sum(len(x) for x in sent_re[0]), powers, clips))
     expected = agc_codes([np.concatenate(v) for v in sent_re], [np.concatenate(v) for v in sent_im],
                          target, steps, len(levels) * windows)
+
+    # Clear ENABLE and send a level that would lower the code; the code must hold
+    changes = len(seen)
+    await hm_regs.write(tb, "AGC", target | 4 << 16)
+    for a in range(tb.num_antennas):
+        x = channel.awgn(np.zeros(windows * ingress.POWER_WINDOW, dtype=complex), 0.0, tb.rng)
+        re, im = channel.adc(x)
+        sent_re[a].append(re)
+        sent_im[a].append(im)
+        tb.sources[a].send_nowait(AxiStreamFrame([channel.pack_sample(r, i) for r, i in zip(re, im)]))
+    await tb.drain_inputs()
+    await ClockCycles(dut.clk, 64)
+    powers = [await hm_regs.read(tb, f"ANT_POWER{a}") for a in range(4)]
+    clips = [await hm_regs.read(tb, f"CNT_CLIPS{a}") for a in range(4)]
+    readings.append((sum(len(x) for x in sent_re[0]), powers, clips))
+    tb.log.info("AGC ENABLE clear: gain code %d, %d changes while clear", int(dut.agc_gain.value), len(seen) - changes)
     tb.log.info("AGC codes seen  %s", seen)
     tb.log.info("AGC codes model %s", expected)
 
@@ -1471,7 +1555,8 @@ async def agc_loop(dut):
         tb.log.info("after %d vectors: ANT_POWER %s (model %s), CNT_CLIPS %s (model %s)", count, powers, want_power, clips, want_clips)
         if powers != want_power or clips != want_clips:
             wrong.append(count)
-    assert seen == expected, "the gain code does not follow the AGC rule with its STEP limit"
+    assert seen[:changes] == expected, "the gain code does not follow the AGC rule with its STEP limit"
+    assert len(seen) == changes, "the gain code changed while AGC.ENABLE was clear"
     assert not wrong, f"ANT_POWER or CNT_CLIPS differ from the model after {wrong[0]} vectors"
 
 

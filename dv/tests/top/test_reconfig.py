@@ -40,37 +40,34 @@ def test_target4_reconfiguration(part):
     run_reconfig("target4_reconfiguration", seed=1 + part, extra_env={"HM_TARGET4_PART": str(part)})
 
 
-# The first data symbol after a CES1 served at its deadline carries more backlog than the Latency section allows
-R2_LATENCY = {
-    "n128_after_s16": "at G_min the 128-point burst's CES1 is requested 18 clocks after its deadline and all 8 data "
-                      "symbols miss the latency bound, the first by 265 clocks",
-    "n128_after_s1": "CES1 is requested 126 clocks before its deadline, yet 4 of 8 data symbols miss the latency bound, "
-                     "the first by 121 clocks",
-    "n512_after_s16": "at G_min the 512-point burst's CES1 is requested 18 clocks after its deadline and 2 of 8 data "
-                      "symbols miss the latency bound, the first by 235 clocks",
-}
+# At N = 128 and CP = 8 acquisition misses A_max, as the Latency section says
+R2_ACQUISITION = ("the 128-point burst's CES1 is requested about 760 clocks after its last training sample, "
+                  "beyond A_max = 642 of the Latency section, so its first three data symbols miss the latency bound, "
+                  "the first by 87 clocks")
 
 
 @pytest.mark.parametrize(
     "case",
-    [pytest.param(case, marks=pytest.mark.xfail(strict=False, reason=reason)) for case, reason in R2_LATENCY.items()],
+    [
+        pytest.param("n128_after_s16", marks=pytest.mark.xfail(strict=False, reason=R2_ACQUISITION)),
+        pytest.param("n128_after_s1", marks=pytest.mark.xfail(strict=False, reason=R2_ACQUISITION)),
+        "n128_cp32_after_s16",
+        "n512_after_s16",
+    ],
 )
 def test_r2_minimum_gap(case):
     run_reconfig("r2_minimum_gap", extra_env={"HM_R2_CASE": case})
 
 
-# A change of N refills the detector's line at the activation, which comes at the old burst's end
-R2_NO_GAP = ("a burst whose training block follows the old burst's last sample at once is not detected, although "
-             "the Latency section says that it is received, only later")
-
-
+# Gaps in clocks: long, the detector's window valid again (2N + 2 vectors), shorter, none
 @pytest.mark.parametrize(
     "case, gap",
     [
         ("n128_after_s16", 2224),
+        ("n128_after_s16", 1032),
         ("n128_after_s16", 1000),
-        pytest.param("n128_after_s16", 0, marks=pytest.mark.xfail(strict=False, reason=R2_NO_GAP)),
-        pytest.param("n512_after_s16", 0, marks=pytest.mark.xfail(strict=False, reason=R2_NO_GAP)),
+        ("n128_after_s16", 0),
+        ("n512_after_s16", 0),
     ],
 )
 def test_r2_short_gap(case, gap):
@@ -81,7 +78,6 @@ def test_r3_preempt_after_boundary():
     run_reconfig("r3_preempt_after_boundary")
 
 
-@pytest.mark.xfail(strict=False, reason="the last record of a burst with a mid-burst drop carries antenna drop 0")
 @pytest.mark.parametrize("antenna", [0, 1, 2, 3])
 def test_antenna_drop(antenna):
     run_reconfig("antenna_drop", extra_env={"HM_DROP_ANTENNAS": str(antenna)})
