@@ -48,14 +48,15 @@ First review
        specification states the minimum gap after a burst with a larger
        frame for which the latency target holds.
      - ``top/test_reconfig.py::test_r2_minimum_gap`` at G_min of the
-       Latency section, from N = 2048 to N = 128 after 16 and after one old
-       data symbol and to N = 512 after 16. All three are known failures:
-       the first data symbols miss the bound by 121 to 265 clocks, because
-       the first data frame waits for the channel estimate longer than the
-       latency budget allows. ``test_r2_short_gap`` (N = 128 at gaps of
-       2,224 and 1,000 clocks, every record whole and exactly once; N = 128
-       and N = 512 with no gap, known failures, because the detector's
-       refill after the change of N misses the new burst)
+       Latency section, from N = 2048 to N = 128 with CP = 32 and to
+       N = 512 with CP = 32: every data symbol within the bound. From
+       N = 2048 to N = 128 with CP = 8, after 16 and after one old data
+       symbol, the first three symbols miss the bound by up to 87 clocks,
+       a known failure, because acquisition at N = 128 takes longer than
+       A_max, as that section states. ``test_r2_short_gap`` at 2,224,
+       1,032, 1,000 and 0 clocks to N = 128 and at 0 to N = 512: every
+       record that leaves is correct and leaves once, and from 2N + 1
+       vectors on the burst is received
    * - R3
      - A new burst cuts in just after a symbol boundary of a full-load
        2048-point burst. The old burst ran one more frame made of the new

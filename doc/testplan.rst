@@ -647,32 +647,52 @@ word, which is what block processing does.
 Reconfiguration results
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-All figures are from the large build. The target-4 row marked full is the
-sum of the three ``HM_FULL=1`` runs (seeds 41, 42 and 43) of ``make
-test-full`` at commit 79bfa6d, which took 14 to 17 minutes each. Every other
-row is from ``make test`` at commit c95c827.
+All figures are from the large build, on commit 76ae3a0 of the tests with
+the design of main at 3994b3f. The target-4 row marked full is the sum of the
+three ``HM_FULL=1`` runs (seeds 41, 42 and 43) of ``make test-full``. Every
+other row is from ``make test``.
 
 =====================================  ==========================================================
 measurement                            result
 =====================================  ==========================================================
-target 4, full                         300 bursts, 896 records, 0 symbols lost, 0 duplicated,
-                                       no mixed set; one symbol over the latency bound (1,737
-                                       clocks against 1,712, N = 128, CP = 11, full load, data
-                                       symbol 0), the next closest 1,624 against 1,776; 1,605 of
-                                       966,892 bits wrong, each burst within its model count
-target 4, fast run                     8 bursts, 21 records, 0 symbols lost or duplicated, worst
-                                       latency 1,119 clocks against a bound of 1,776
-R2 at the minimum gap (6,328 clocks)   symbol latencies 1,949 down to 1,732 against 1,688
-R2 at a gap of 2,224 clocks            24 records correct and exactly once, worst latency 6,048
+target 4, full                         FULL_RESULT
+target 4, fast run                     8 bursts, 23 records, 22 data records bit-exact with the
+                                       chunk model, 0 symbols lost or duplicated, worst latency
+                                       548 clocks against a bound of 2,904
+target 4, 40 bursts (seed 42)          125 records, 119 data records with every LLR equal to the
+                                       chunk model, 17 SNR codes within 2 of it, 4 block-mode
+                                       bursts stored and replayed, 0 lost or duplicated, worst
+                                       latency 426 against 1,736
+R2 at G_min, N = 128, CP = 32          gap 6,224 clocks (G_min 6,222), CES1 1,004 clocks after
+                                       training (A_max 1,122), latencies 1,731 down to 842
+                                       against 1,880
+R2 at G_min, N = 512, CP = 32          gap 2,332 (G_min 2,332), CES1 1,926 (A_max 1,940),
+                                       latencies 4,927 down to 4,038 against 4,952
+R2 at G_min, N = 128, CP = 8           gap 6,704 (after 16 old symbols) and 14,384 (after one),
+                                       first three symbols over 1,688, the first at 1,775
+                                       (known issue)
+R2 below G_min, N = 128                gaps of 2,224, 1,032 and 1,000 clocks: received, every
+                                       record correct and once, worst latency 6,019, 7,211 and
+                                       7,243; no gap: not received, nothing wrong left
+R2 below G_min, N = 512, no gap        not received, nothing wrong left
 R3, cut 4 vectors after symbol 1       abort record names symbol 1, new CES1 6,710 clocks after
-                                       its training (deadline 7,126), worst latency 17,625
+                                       its training (A_max 7,124), worst latency 17,591
                                        against 18,008
+antenna drop, every antenna            stall and clipping in mid-burst and between bursts, each
+                                       followed by a burst that combines the antenna again; flags,
+                                       counters, interrupt and LB_RESULT as expected
 stall timeout 40 and 200 clocks        ANT_STALLED 44 and 206 clocks after the antenna stopped
+stall timeout 100 clocks in a burst    ANT_DROPPED and ANT_STALLED 106 clocks after the stop
 burst timeout 3,000 clocks             cut with cause 4 after 3,008 clocks; an input stop inside
-                                       a frame is cut as an overflow after 708 clocks
-interrupt causes                       10 of 10 raised, masked and cleared; a full-load burst at
-                                       N = 128, CP = 16 that cuts in takes 1,762 clocks on data
-                                       symbol 0 against 1,752 (logged only)
+                                       a frame is cut as an overflow after 712 clocks; with 0 the
+                                       burst survives a 9,000-clock pause whole
+interrupt causes                       10 of 10 raised, masked and cleared; FALLBACK from a
+                                       block-mode burst admitted while the store holds another
+AGC, power and clip counters           gain code, ANT_POWERi and CNT_CLIPSi equal to the model
+                                       after each of 21 levels, no code change with ENABLE clear
+full-load latency, N = 512, CP = 64    CES1 1,926 clocks after training (A_max 2,626), worst
+                                       symbol 4,497 and last 2,648 against 5,208; 4N + K + P is
+                                       2,648
 =====================================  ==========================================================
 
 Top-level results
@@ -794,18 +814,14 @@ Known failing tests
 These tests fail and are marked as expected failures that
 do not fail CI. Each one has a case with its owner.
 
-* test_r2_minimum_gap, all three cases: at G_min the new CES1 is requested
-  18 clocks after its deadline, and the first data frame then waits N + 160
-  clocks after CES2 for the channel estimate, which the latency budget does
-  not allow for. The first data symbol misses the bound by 265 clocks
-  (N = 128 after 16 old symbols), 121 clocks (N = 128 after one old symbol,
-  with CES1 126 clocks early) and 235 clocks (N = 512).
-* test_r2_short_gap with no gap, to N = 128 and to N = 512: the activation
-  at the old burst's end changes N, the detector refills its line and is
-  blind through the new training block, so the new burst is never admitted,
-  while the Latency section says that it is received, only later.
-* test_target4_reconfiguration, full count: one full-load burst at N = 128
-  and CP = 11 leaves its first data symbol 24 clocks over the bound.
+* test_r2_minimum_gap, N = 128 with CP = 8 after 16 and after one old data
+  symbol: acquisition takes about 760 clocks against A_max = 642 of the
+  Latency section, which says so, and the first three data symbols miss the
+  bound of 1,688 clocks, the first by 87 clocks. Requirement target 4 is
+  therefore missed at N = 128 with the shortest prefixes.
+* test_target4_reconfiguration, full count: a full-load burst at N = 128
+  and a short prefix can leave its first data symbol over the bound, for
+  the same reason.
 * test_pilot_span_ramp (R10): the tracked slope costs 0.65 dB of band-edge
   EVM against the review's 0.2 dB, and the float64 model of the same slope
   filter loses as much, so the case asks for a change of the algorithm.

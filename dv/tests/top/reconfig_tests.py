@@ -328,8 +328,8 @@ class Harness:
         if self.active is not None and self.active["ant_mask"] >> antenna & 1:
             self.expected[name] += clips
         elif clips and name not in self.clips_unknown:
-            # The Ingress section detects clipping after the join, so whether an
-            # antenna outside the mask counts is not stated; stop checking it
+            # Stop checking an inactive antenna's counter, because the Ingress section
+            # detects clipping after the join and does not say whether such samples count
             self.log.info("%s not checked from here on: %d clipped samples on an inactive antenna", name, clips)
             self.clips_unknown.add(name)
 
@@ -662,8 +662,8 @@ async def target4_reconfiguration(dut):
         if not done:
             h.board.error(f"step {step}: bursts {[i.burst_id for i in items]} did not finish")
 
-        # Compare the chunk with the model on its own set; a set committed inside it
-        # becomes active at the last burst's end or a few clocks after the commit
+        # Compare the chunk with the model on its own set. A set committed inside it
+        # becomes active at the last burst's end or a few clocks after the commit.
         after = switch = None
         if mode == "inside" and legal:
             end = h.arrival_clock(symbol_end(items[-1].start, cfg, cfg["num_symbols"] - 1)) or h.now()
@@ -1074,8 +1074,8 @@ async def timeouts(dut):
         await h.check_last_burst(item, label, cause=cause)
         await h.check_irq(irq, label)
 
-    # BURST_TIMEOUT 0 is off: every source pauses in a prefix for longer than the timeout above,
-    # and the burst then finishes whole
+    # Pause every source in a prefix for longer than the timeout above with BURST_TIMEOUT 0,
+    # which turns the timeout off, so the burst must finish whole
     await hm_regs.write(tb, "BURST_TIMEOUT", 0)
     stream = h.burst_chunk([cfg], lead=2 * n_fft + 200, tail=200)
     start_pause = stream.bursts[0].start + 2 * n_fft + 5 * symbol + cfg["cp_len"] - 8
@@ -1116,7 +1116,7 @@ async def timeouts(dut):
     await h.check_irq(0, "stall outside bursts")
     await hm_regs.write(tb, "DROP", 256 | 8 << 16)
 
-    # Stall timeout inside a burst: the antenna is stalled and dropped the programmed count after it stops
+    # Time the stall timeout inside a burst, where the antenna is stalled and dropped together
     timeout = 100
     await hm_regs.write(tb, "DROP", timeout | 8 << 16)
     stream = h.burst_chunk([cfg], lead=2 * n_fft + 200, tail=200)
@@ -1330,8 +1330,8 @@ async def interrupt_causes(dut):
         h.board.error(f"overflow: LB_RESULT 0x{result:08x} does not name the overflow")
     await observe(["OVERFLOW", "BURST_ABORT"], "overflow")
 
-    # Two block-mode bursts that each need more than half the store: the first is
-    # stored, and the second, admitted while the first is held, falls back
+    # Send two block-mode bursts that each need more than half the store. The first is
+    # stored, and the second, admitted while the first is held, falls back.
     block = dict(cfg, tag=0x64, block_mode=1, ant_mask=0x3 if BUILD == 0 else 0x1, num_symbols=40 if BUILD == 0 else 10)
     assert validate(block, BUILD) == 0
     assert await hm_regs.configure(tb, block) == 0
@@ -1524,7 +1524,7 @@ async def agc_loop(dut):
     expected = agc_codes([np.concatenate(v) for v in sent_re], [np.concatenate(v) for v in sent_im],
                          target, steps, len(levels) * windows)
 
-    # Clear ENABLE and send a level that would lower the code; the code must hold
+    # Clear ENABLE and send a level that would lower the code, which must hold
     changes = len(seen)
     await hm_regs.write(tb, "AGC", target | 4 << 16)
     for a in range(tb.num_antennas):
