@@ -166,7 +166,10 @@ record. The record is dropped when hm_eq reports the end of its burst, so a
 burst whose last record has left is never cut.
 
 ``burst_valid_o`` and ``cut_valid_o`` are registered. Each pulses for one
-clock, on the clock after the input that causes it.
+clock, on the clock after the input that causes it. ``cut_slot_o`` carries the
+configuration slot of the cut's burst beside ``cut_o``. It is the stream
+record's slot for a live cut and ``replay_abort_slot_i`` for a replay
+abort, and hm_eq takes the tag of the abort record from it.
 
 A replay abort from hm_replay (``replay_abort_valid_i`` with its burst id,
 last valid symbol, none-valid flag and dropped count) becomes a cut with

@@ -242,6 +242,11 @@ the last valid symbol. A cut that arrives after the final record of its
 burst has been handed on is ignored, so ``burst_done_o`` never pulses
 twice for one burst.
 
+The abort record takes its tag, and ``burst_done_slot_o`` its slot, from
+``cut_slot_i``, which hm_ctrl sends beside every cut. The active slot
+cannot stand in for it, because a set of the same geometry can become
+active between a stored burst's live pass and the timeout of its replay.
+
 The cut is kept in a table until a live CES1 frame with the same burst id
 arrives, or until its entry is needed for a newer cut. An entry is pending
 from the cut until its abort record enters the readout. Every pending entry
@@ -355,6 +360,7 @@ port                      dir  width                        meaning
 ``corr_i``                in   ``corr_t``                   correction for the next symbol
 ``cut_valid_i``           in   1                            cut valid
 ``cut_i``                 in   ``cut_t``                    cut
+``cut_slot_i``            in   2                            configuration slot of the cut's burst
 ``credit_o``              out  1                            one symbol-buffer slot freed
 ``rec_valid_o``           out  1                            record beat valid
 ``rec_ready_i``           in   1                            record beat ready

@@ -42,6 +42,7 @@ module hm_ctrl_seq
     input  logic                                    geometry_wait_i,
     input  logic                                    replay_abort_valid_i,
     input  logic          [     HmBurstIdWidth-1:0] replay_abort_burst_i,
+    input  logic          [        HmSlotWidth-1:0] replay_abort_slot_i,
     input  logic          [      HmSymIdxWidth-1:0] replay_abort_last_i,
     input  logic                                    replay_abort_none_i,
     input  logic          [    HmSymCountWidth-1:0] replay_abort_dropped_i,
@@ -49,6 +50,7 @@ module hm_ctrl_seq
     output burst_t                                  burst_o,
     output logic                                    cut_valid_o,
     output cut_t                                    cut_o,
+    output logic          [        HmSlotWidth-1:0] cut_slot_o,
     output logic                                    burst_active_o,
     output logic                                    front_quiet_o,
     output logic                                    take_o,
@@ -92,6 +94,7 @@ module hm_ctrl_seq
   count_t stream_symbols_q;
   time_t stream_length_q;
   logic [HmMaxAntennas-1:0] stream_mask_q;
+  logic [HmSlotWidth-1:0] stream_slot_q;
   count_t stream_count_q;
   time_t stream_end_q;
 
@@ -126,6 +129,7 @@ module hm_ctrl_seq
   burst_t burst_q;
   logic cut_valid_q;
   cut_t cut_q;
+  logic [HmSlotWidth-1:0] cut_slot_q;
   hm_cut_cause_e cut_cause_q;
   count_t cut_delivered_q;
   count_t cut_dropped_q;
@@ -149,11 +153,13 @@ module hm_ctrl_seq
   logic cut;
   logic replay_hold_q;
   logic [HmBurstIdWidth-1:0] replay_burst_q;
+  logic [HmSlotWidth-1:0] replay_slot_q;
   logic [HmSymIdxWidth-1:0] replay_last_q;
   logic replay_none_q;
   count_t replay_dropped_q;
   logic replay_waiting;
   logic [HmBurstIdWidth-1:0] replay_burst;
+  logic [HmSlotWidth-1:0] replay_slot;
   logic [HmSymIdxWidth-1:0] replay_last;
   logic replay_none;
   count_t replay_dropped;
@@ -338,6 +344,7 @@ module hm_ctrl_seq
       stream_symbols_q <= '0;
       stream_length_q <= '0;
       stream_mask_q <= '0;
+      stream_slot_q <= '0;
       stream_count_q <= '0;
       stream_end_q <= '0;
       next_id_q <= '0;
@@ -349,6 +356,7 @@ module hm_ctrl_seq
         stream_symbols_q <= front_symbols_q;
         stream_length_q <= front_length_q;
         stream_mask_q <= front_mask_q;
+        stream_slot_q <= front_slot_q;
         stream_count_q <= '0;
         stream_end_q <= front_start_q + front_offset_q;
         next_id_q <= next_id_q + HmBurstIdWidth'(1);
@@ -433,6 +441,7 @@ module hm_ctrl_seq
   assign replay_waiting = replay_hold_q || replay_abort_valid_i;
   assign replay_cut = replay_waiting && !cut;
   assign replay_burst = replay_hold_q ? replay_burst_q : replay_abort_burst_i;
+  assign replay_slot = replay_hold_q ? replay_slot_q : replay_abort_slot_i;
   assign replay_last = replay_hold_q ? replay_last_q : replay_abort_last_i;
   assign replay_none = replay_hold_q ? replay_none_q : replay_abort_none_i;
   assign replay_dropped = replay_hold_q ? replay_dropped_q : replay_abort_dropped_i;
@@ -441,12 +450,14 @@ module hm_ctrl_seq
     if (!rst_ni) begin
       replay_hold_q <= 1'b0;
       replay_burst_q <= '0;
+      replay_slot_q <= '0;
       replay_last_q <= '0;
       replay_none_q <= 1'b0;
       replay_dropped_q <= '0;
     end else if (replay_abort_valid_i && (cut || replay_hold_q)) begin
       replay_hold_q <= 1'b1;
       replay_burst_q <= replay_abort_burst_i;
+      replay_slot_q <= replay_abort_slot_i;
       replay_last_q <= replay_abort_last_i;
       replay_none_q <= replay_abort_none_i;
       replay_dropped_q <= replay_abort_dropped_i;
@@ -481,6 +492,7 @@ module hm_ctrl_seq
     if (cut) begin
       cut_q.replay <= 1'b0;
       cut_q.burst_id <= stream_id_q;
+      cut_slot_q <= stream_slot_q;
       cut_q.last_valid <= (delivered == '0) ? '0 : delivered - count_t'(1);
       cut_q.none_valid <= delivered == '0;
       cut_cause_q <= cause;
@@ -489,6 +501,7 @@ module hm_ctrl_seq
     end else if (replay_cut) begin
       cut_q.replay <= 1'b1;
       cut_q.burst_id <= replay_burst;
+      cut_slot_q <= replay_slot;
       cut_q.last_valid <= replay_none ? '0 : replay_last;
       cut_q.none_valid <= replay_none;
       cut_cause_q <= HmCutReplay;
@@ -501,6 +514,7 @@ module hm_ctrl_seq
   assign burst_o = burst_q;
   assign cut_valid_o = cut_valid_q;
   assign cut_o = cut_q;
+  assign cut_slot_o = cut_slot_q;
   assign cut_cause_o = cut_cause_q;
   assign cut_delivered_o = cut_delivered_q;
   assign cut_dropped_o = cut_dropped_q;

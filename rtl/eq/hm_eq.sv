@@ -16,7 +16,7 @@ module hm_eq
     input logic clk_i,
     input logic rst_ni,
     input hm_cfg_slots_t cfg_slots_i,
-    input logic [HmSlotWidth-1:0] active_slot_i,
+    input logic [HmSlotWidth-1:0] cut_slot_i,
     input logic bin_valid_i,
     input bin_t bin_i,
     input logic desc_valid_i,
@@ -297,7 +297,7 @@ module hm_eq
   ) u_cuts (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .active_slot_i   (active_slot_i),
+      .cut_slot_i      (cut_slot_i),
       .frame_valid_i   (frame_valid),
       .frame_desc_i    (frame_desc),
       .frame_discard_o (alloc_discard),

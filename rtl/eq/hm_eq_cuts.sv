@@ -8,7 +8,7 @@ module hm_eq_cuts
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
-    input  logic  [   HmSlotWidth-1:0] active_slot_i,
+    input  logic  [   HmSlotWidth-1:0] cut_slot_i,
     // Frames entering the unit
     input  logic                       frame_valid_i,
     // Only the burst, symbol, kind and context of the descriptor are read
@@ -118,7 +118,7 @@ module hm_eq_cuts
         burst_id: cut_i.burst_id,
         none_valid: cut_i.none_valid,
         last_valid: cut_i.none_valid ? '0 : cut_i.last_valid,
-        cfg_slot: active_slot_i,
+        cfg_slot: cut_slot_i,
         fallback: 1'b0
     };
     for (int c = 1; c >= 0; c--) begin

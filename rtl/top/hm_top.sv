@@ -90,6 +90,7 @@ module hm_top
   hm_burst_t                                                                   burst;
   logic                                                                        cut_valid;
   hm_cut_t                                                                     cut;
+  logic           [     HmSlotWidth-1:0]                                       cut_slot;
   logic                                                                        req_valid;
   logic                                                                        req_ready;
   hm_frame_req_t                                                               req;
@@ -202,6 +203,7 @@ module hm_top
       .burst_o               (burst),
       .cut_valid_o           (cut_valid),
       .cut_o                 (cut),
+      .cut_slot_o            (cut_slot),
       .burst_active_o        (burst_active),
       .burst_done_i          (burst_done),
       .done_burst_id_i       (burst_done_id),
@@ -221,6 +223,7 @@ module hm_top
       .store_free_i          ('0),
       .replay_abort_valid_i  (1'b0),
       .replay_abort_burst_i  ('0),
+      .replay_abort_slot_i   ('0),
       .replay_abort_last_i   ('0),
       .replay_abort_none_i   (1'b0),
       .replay_abort_dropped_i('0)
@@ -407,7 +410,7 @@ module hm_top
       .clk_i              (clk),
       .rst_ni             (rst_core_n),
       .cfg_slots_i        (cfg_slots),
-      .active_slot_i      (active_slot),
+      .cut_slot_i         (cut_slot),
       .bin_valid_i        (bin_valid),
       .bin_i              (bin),
       .desc_valid_i       (bin_desc_valid),

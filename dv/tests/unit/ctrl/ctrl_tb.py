@@ -61,7 +61,7 @@ INPUTS = (
     "fine_valid fine_in_range fine_freq burst_done done_id done_slot done_snr overflow "
     "overflow_id overflow_kind overflow_symbol ant_dropped ant_stalled clip_event ant_power replay_pending "
     "store_free replay_abort_valid replay_abort_burst replay_abort_last replay_abort_none replay_abort_dropped "
-    "frame_req_valid frame_req_ready frame_req_replay frame_req_id"
+    "frame_req_valid frame_req_ready frame_req_replay frame_req_id replay_abort_slot"
 ).split()
 
 
@@ -163,7 +163,9 @@ class Env:
                     last_valid=int(dut.cut_last_valid.value),
                     none_valid=int(dut.cut_none_valid.value),
                 )
-                self.cut_log.append(dict(cut, replay=int(dut.cut_replay.value), cycle=self.cycle))
+                self.cut_log.append(
+                    dict(cut, replay=int(dut.cut_replay.value), slot=int(dut.cut_slot.value), cycle=self.cycle)
+                )
                 if not dut.cut_replay.value:
                     self.cuts.append(cut)
             if dut.det_restart.value:
@@ -1605,4 +1607,50 @@ async def test_drop_request_waits_over_cut(dut):
     await expect_frame_drop(dut, 0, "waiting request taken")
     log(dut, "the request taken after the cut kept the drop, then the burst left the table")
     await env.done(burst)
+    env.samples_on = False
+
+
+@watched(40_000)
+async def test_cut_names_slot(dut):
+    """A cut carries its burst's slot, also for a replay abort after another set became active."""
+    env = await setup(dut, enable=True, samples=True)
+    cfg = model.default_config(env.build)
+    cfg.tag = 0x51
+    cfg.block_mode = 1
+    cfg.num_symbols = 4
+    cfg.ant_mask = 1
+    await env.program(cfg)
+    await env.commit()
+    while env.active_tag() != 0x51:
+        await env.clocks(16)
+    stored_slot = int(dut.active_slot.value)
+    dut.store_free.value = 0x4000
+    stored = await env.lock_burst(env.now - 300)
+    assert stored["emit"] == 0 and stored["slot"] == stored_slot, stored
+    dut.store_free.value = 0
+    dut.replay_pending.value = 1
+
+    # Activate a set of the same geometry while the replay is pending
+    while env.now < model.symbol_end(stored["time"], 128, 16, 3) + 4:
+        await env.clocks(4)
+    cfg.tag = 0x52
+    await env.program(cfg)
+    await env.commit()
+    while env.active_tag() != 0x52:
+        await env.clocks(16)
+    assert int(dut.active_slot.value) != stored_slot
+
+    # Abort the replay and cut a live burst of the new set
+    await env.pulse(replay_abort_valid=1, replay_abort_burst=stored["id"], replay_abort_slot=stored_slot,
+                    replay_abort_none=1, replay_abort_dropped=4)
+    await env.clocks(2)
+    assert (env.cut_log[-1]["replay"], env.cut_log[-1]["slot"]) == (1, stored_slot), env.cut_log
+    live = await env.lock_burst(env.now - 300)
+    await env.pulse(overflow=1, overflow_id=live["id"], overflow_kind=2, overflow_symbol=1)
+    await env.clocks(2)
+    assert (env.cut_log[-1]["replay"], env.cut_log[-1]["slot"]) == (0, live["slot"]), env.cut_log
+    log(dut, f"replay cut names slot {stored_slot}, live cut names slot {live['slot']}")
+    dut.replay_pending.value = 0
+    await env.done(stored)
+    await env.done(live)
     env.samples_on = False

@@ -72,7 +72,7 @@ class Bench:
         dut.clk_i.value = 0
         for name in ("bin_valid_i", "desc_valid_i", "corr_valid_i", "cut_valid_i", "rec_ready_i", "bin_i", "desc_i",
                      "corr_i", "cut_i", "bank_valid_i", "bank_ready_i", "bank_burst_i", "bank_replay_i",
-                     "bank_exp_i", "noise_var_i", "ch_rd_data_i", "active_slot_i"):
+                     "bank_exp_i", "noise_var_i", "ch_rd_data_i", "cut_slot_i"):
             getattr(dut, name).value = 0
         dut.cfg_slots_i.value = cfg_word(self.fft_log2, self.half, self.pilots) << (CFG_BITS * self.cfg_slot)
         await Timer(1, unit="ns")
@@ -271,6 +271,7 @@ async def run_burst(bench, symbols, masks, cpes, slopes, exps, burst=1, cut=None
 async def send_cut(bench, burst, last_valid, none_valid):
     bench.cut_cycle = bench.cycle_now()
     bench.dut.cut_valid_i.value = 1
+    bench.dut.cut_slot_i.value = bench.cfg_slot
     bench.dut.cut_i.value = ref.pack([(0, 1), (burst, 8), (last_valid, 10), (none_valid, 1)])
     await FallingEdge(bench.dut.clk_i)
     bench.dut.cut_valid_i.value = 0
@@ -629,6 +630,28 @@ async def replay_cut_then_live_cut(dut):
     check_records(bench, frames, masks, cpes, slopes, exps, symbols)
     assert [d["burst"] for d in bench.done] == [1], bench.done
     dut._log.info("records 0 and 1, then the abort record of symbol 1, burst closed once")
+
+
+@cocotb.test()
+async def abort_slot_from_cut(dut):
+    """An abort record with no frame of its burst seen takes the slot that comes with the cut."""
+    rng = random.Random(53)
+    bench = Bench(dut, rng)
+    await bench.start()
+    for _ in range(20):
+        await FallingEdge(dut.clk_i)
+    dut.cut_valid_i.value = 1
+    dut.cut_slot_i.value = 2
+    dut.cut_i.value = ref.pack([(1, 1), (9, 8), (0, 10), (1, 1)])
+    await FallingEdge(dut.clk_i)
+    dut.cut_valid_i.value = 0
+    dut.cut_slot_i.value = 0
+    for _ in range(200):
+        await FallingEdge(dut.clk_i)
+    summary = [(r["burst"], r["abort"], r["first"]) for r in bench.records]
+    assert summary == [(9, 1, 1)], summary
+    assert [(d["burst"], d["slot"]) for d in bench.done] == [(9, 2)], bench.done
+    dut._log.info("abort record of burst 9 closed under slot 2 of its cut")
 
 
 @cocotb.test()
