@@ -132,10 +132,7 @@ module hm_top
   logic                                                                        replay_desc_valid;
   hm_desc_t                                                                    replay_desc;
   logic                                                                        replay_abort_valid;
-  // The abort's slot is not needed by hm_ctrl
-  /* verilator lint_off UNUSEDSIGNAL */
   hm_replay_abort_t                                                            replay_abort;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Back end
   logic           [                 1:0]                                       bank_valid;
