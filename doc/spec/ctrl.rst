@@ -103,9 +103,9 @@ therefore ends at most (2 + S)(N + CP) R clocks after its own live pass or
 after the replay before it, whichever is later, with N, CP, R and S of the
 stored burst's set. The set is applied at the first idle front end after
 the last of these replays, that is within one more burst and its gap, or
-earlier when a replay is aborted by its timeout. The bound has not yet been
-measured with replay traffic, because hm_top does not connect hm_replay in
-this version.
+earlier when a replay is aborted by its timeout. The top-level test of
+design-review case S5 checks the activation against this bound plus 600
+clocks.
 
 ``active_slot_o`` takes the new value on the next clock edge. In the same
 edge ``det_restart_o`` pulses for one clock if the new set differs from the
@@ -159,11 +159,9 @@ block-mode burst is stored for replay, with emit = 0 and fallback = 0, when
 (2 + S) N n_act <= ``store_free_i`` in the admission cycle and no set of
 another geometry waits for activation. n_act counts the ones of the slot's
 ant_mask. Any other block-mode burst gets emit = 1 and fallback = 1, and a
-burst in successive mode gets emit = 1 and fallback = 0. hm_top ties
-``store_free_i`` to 0 until hm_replay is connected, so every block-mode
-burst falls back in this version. The admitted burst becomes the stream
-record. The record is dropped when hm_eq reports the end of its burst, so a
-burst whose last record has left is never cut.
+burst in successive mode gets emit = 1 and fallback = 0. The admitted burst
+becomes the stream record. The record is dropped when hm_eq reports the end
+of its burst, so a burst whose last record has left is never cut.
 
 ``burst_valid_o`` and ``cut_valid_o`` are registered. Each pulses for one
 clock, on the clock after the input that causes it. ``cut_slot_o`` carries the
