@@ -93,7 +93,7 @@ which is faster than the symbol rate for every legal prefix.
 
 The first data frame of a burst may start before hm_chest has finished the
 burst's smoothing pass, because its first bin reaches hm_eq about 4N clocks
-after the frame starts. The scheduler starts it N + 160 clocks after CES2's
+after the frame starts. The scheduler starts it N + 112 clocks after CES2's
 last beat entered the FFT, provided hm_chest holds a bank for the burst and
 every other held bank is ready. Otherwise it waits until the burst's bank
 is ready. The exact rule is in the FFT section.

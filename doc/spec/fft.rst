@@ -22,7 +22,7 @@ port                       type or width          dir  meaning
 ``cut_valid_i``            1                      in   burst cut (one-cycle pulse)
 ``cut_i``                  ``cut_t``              in   cut (``hm_cut_t``)
 ``now_time_i``             24                     in   time index of the last complete vector in the input ring
-``ant_dropped_i``          4                      in   antennas that hm_ingress reports dropped
+``ant_dropped_i``          4                      in   antennas to leave out of the next frame (hm_ctrl ``frame_drop_o``)
 ``credit_i``               1                      in   one symbol-buffer credit returned by hm_eq
 ``shift_valid_i``          1                      in   window shift order valid (one-cycle pulse)
 ``shift_i``                ``shift_t``            in   window shift order (``hm_window_shift_t``)
@@ -140,21 +140,23 @@ Frame m of the oldest burst is requested when all of these hold.
    ``chest_bank_burst_i[b]`` equal to the burst id, or all of the following
    hold:
 
-   * at least N + 160 clocks have passed since the last beat of the
+   * at least N + 112 clocks have passed since the last beat of the
      burst's CES2 frame entered the transform (``rot_valid_i`` with
      ``last`` in a frame whose descriptor has kind CES2 and ``replay`` 0),
    * some bank b has ``chest_bank_valid_i[b]`` set, the burst's id and
      ``chest_bank_replay_i[b]`` clear,
-   * every other bank with ``chest_bank_valid_i`` set is ready.
+   * every other bank with ``chest_bank_valid_i`` set is ready,
+   * the frame has the n_act of the previous request.
 
    The second form lets the first data frame overlap the smoothing pass.
    hm_chest reports the bank ready N + 107 clocks after CES2's last bin,
    which leaves the transform D clocks after CES2's last beat, and the
    first bin of the data frame leaves D clocks after its own first beat.
-   The data frame therefore reaches hm_eq about 45 clocks after the bank
-   is ready, with its weights computed, at every N and n_act. An older
-   bank that is not yet ready may delay this burst's pass, so it falls
-   back to the first form.
+   The data frame therefore reaches hm_eq about 23 clocks after the bank
+   is ready and 7 clocks after hm_eq has computed its weights, at every N
+   and n_act. An older bank that is not yet ready may delay this burst's
+   pass, and a frame with fewer antennas than CES2 has a shorter D, so
+   both fall back to the first form.
 #. Geometry. If (fft_log2, n_act) differs from that of the previous
    request, every frame requested so far has left the transform.
 #. Cut. The frame is not beyond the burst's cut.
@@ -563,7 +565,7 @@ sched_just_in_time              request fields, start rule, ring reads never ahe
                                 backlog, antenna dropped in mid burst
 sched_credits                   three frames without credits, one frame per returned credit
 sched_chest_wait                first data frame waits for its burst in either bank
-sched_chest_early               first data frame N + 160 clocks after CES2 entered, and the
+sched_chest_early               first data frame N + 112 clocks after CES2 entered, and the
                                 fallback while an older bank is not ready
 sched_cut                       cut at a symbol, ``none_valid``, foreign and replay cuts ignored
 sched_two_bursts                old burst's frames first, new burst whole after a cut

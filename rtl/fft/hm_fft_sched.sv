@@ -60,10 +60,10 @@ module hm_fft_sched
   localparam int unsigned CesFrames = 2;
   localparam int unsigned LeadProductWidth = QuotientWidth + LaneWidth;
   // hm_chest reports a bank ready N + 107 clocks after CES2's last bin and
-  // hm_eq then needs its weights, so the first data frame may start this many
-  // clocks plus N after CES2's last beat. Its first bin then trails the
-  // ready bank by about 45 clocks.
-  localparam int unsigned ChestWait = 160;
+  // hm_eq needs 16 more clocks for its weights, so the first data frame may
+  // start this many clocks plus N after CES2's last beat. Its first bin then
+  // trails the ready bank by about 23 clocks.
+  localparam int unsigned ChestWait = 112;
   localparam int unsigned ChestWaitWidth = HmMaxFftLog2 + 2;
   localparam int unsigned ShiftDepth = 2;
   localparam int unsigned StepWidth = 3;
@@ -386,8 +386,11 @@ module hm_fft_sched
     end
   end
 
+  // Start early only on the antenna set of CES2. A frame with fewer antennas
+  // leaves the transform sooner and would reach hm_eq before the bank is ready.
   assign chest_early = chest_armed_q && (chest_wait_q == '0) &&
-      (chest_burst_q == head.burst.burst_id) && chest_own && !chest_other_busy;
+      (chest_burst_q == head.burst.burst_id) && chest_own && !chest_other_busy &&
+      (geometry_lanes_q == lanes);
 
   always_comb begin
     chest_ok = (next_frame_q != FrameWidth'(CesFrames)) || chest_early;

@@ -812,12 +812,12 @@ async def sched_chest_wait(dut):
 
 
 # Clocks from CES2's last beat, beyond N, before the first data frame may start
-CHEST_WAIT = 160
+CHEST_WAIT = 112
 
 
 @watched(30_000)
 async def sched_chest_early(dut):
-    """The first data frame starts N + 160 clocks after CES2 entered, unless an older pass is open."""
+    """The first data frame starts N + 112 clocks after CES2 entered, unless an older pass is open."""
     clocked, bench, slots = await sched_start(dut, period=4, time_base=0)
     slot = slots[1]
     size = 1 << slot["log2"]
