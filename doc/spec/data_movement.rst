@@ -145,16 +145,16 @@ was not measured), and the budget below takes 216. Against the bound
 to 4N + 8 CP - K + 384 clocks late.
 
 The first data frames of a burst carry the backlog of acquisition. CES1 and
-CES2 run back to back, and the first data frame is requested N + 163 clocks
+CES2 run back to back, and the first data frame is requested N + 115 clocks
 after CES2's last beat enters the transform, because it waits for the
 channel estimate (FFT section, Start conditions). With the CES1 request A
 clocks after the last training sample, the first data frame is therefore
-A + N - 12 CP + 180 clocks late. The latency target holds for the first
+A + N - 12 CP + 132 clocks late. The latency target holds for the first
 symbol when
 
 .. math::
 
-   A \le A_{max} = 3N + 20\,CP - K + 194
+   A \le A_{max} = 3N + 20\,CP - K + 242
 
 which leaves 10 clocks of margin. The first data frame is then at most
 B_1 = 4N + 8 CP - K + 374 clocks late, and every later symbol reduces the
@@ -182,14 +182,14 @@ the new burst when its first training sample arrives at least
 clocks after the last sample of the old burst, with A_max and R those of the
 new burst, and when the new burst's own acquisition meets A_max. The table
 gives G_min for an old burst at N = 2048, CP = 128 and K = 1,774 at full
-load, followed by a burst at N = 128, CP = 8 and K = 96 (A_max = 642).
+load, followed by a burst at N = 128, CP = 8 and K = 96 (A_max = 690).
 
 =====================  ==============
 old burst symbols S    G_min (clocks)
 =====================  ==============
-1                      14,382
-16                     6,702
-17 or more             6,566
+1                      14,334
+16                     6,654
+17 or more             6,518
 =====================  ==============
 
 A burst that arrives sooner is still received correctly, only later, as long
@@ -202,6 +202,6 @@ to back, so bursts with the same N and antenna count need no gap.
 P at N = 512 is measured by the full-load latency test (``make test``), which
 reports 2,648 clocks for a symbol on time at CP = 64 and K = 384. At
 N = 128, W = 16 and full load the CES1 request comes 760 clocks after the
-last training sample, so a burst with CP = 8 and K = 96 misses A_max by 118
+last training sample, so a burst with CP = 8 and K = 96 misses A_max by 70
 clocks, and its first symbols can miss the latency bound even with no older
 burst ahead of it.
