@@ -7,8 +7,12 @@ common/hm_delay.sv
 common/hm_valid_delay.sv
 common/hm_mult.sv
 common/hm_cmult.sv
+common/hm_cordic_core.sv
 common/hm_cordic.sv
 common/hm_normalize.sv
+common/hm_recip_seed.sv
+common/hm_recip_step.sv
+common/hm_recip_round.sv
 common/hm_recip.sv
 common/hm_divider.sv
 common/hm_twiddle_rom.sv

@@ -9,8 +9,12 @@ common/hm_delay.sv
 common/hm_valid_delay.sv
 common/hm_mult.sv
 common/hm_cmult.sv
+common/hm_cordic_core.sv
 common/hm_cordic.sv
 common/hm_normalize.sv
+common/hm_recip_seed.sv
+common/hm_recip_step.sv
+common/hm_recip_round.sv
 common/hm_recip.sv
 common/hm_divider.sv
 ctrl/hm_ctrl_pkg.sv
@@ -78,7 +82,6 @@ track/hm_track_pair.sv
 track/hm_track_slope.sv
 track/hm_track_drift.sv
 track/hm_track_offset.sv
-track/hm_track_cordic.sv
 track/hm_track_phasor.sv
 track/hm_track_recip.sv
 track/hm_track.sv

@@ -22,176 +22,31 @@ module hm_cordic #(
     output logic signed [AngleWidth-1:0] z_o
 );
 
-  localparam int unsigned MaxStages = 30;
-  localparam int unsigned GuardBits = hm_pkg::hm_clog2(Stages);
-  localparam int unsigned IntWidth = OutWidth + GuardBits;
-  localparam int unsigned Latency = 2 * Stages + 2;
-  localparam int unsigned UserWidth = $bits(T);
-  localparam logic signed [IntWidth-1:0] RoundHalf = IntWidth'(1) <<< (GuardBits - 1);
+  // Fix the mode of the shared core. Synthesis drops the mode registers, which only carry a
+  // constant here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic out_rotate;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Arctangent of 2^-i in 2^-32 turn, round(2^32 * atan(2^-i) / (2 * pi))
-  localparam logic [AngleWidth-1:0] AtanTable[MaxStages] = '{
-      32'd536870912,
-      32'd316933406,
-      32'd167458907,
-      32'd85004756,
-      32'd42667331,
-      32'd21354465,
-      32'd10679838,
-      32'd5340245,
-      32'd2670163,
-      32'd1335087,
-      32'd667544,
-      32'd333772,
-      32'd166886,
-      32'd83443,
-      32'd41722,
-      32'd20861,
-      32'd10430,
-      32'd5215,
-      32'd2608,
-      32'd1304,
-      32'd652,
-      32'd326,
-      32'd163,
-      32'd81,
-      32'd41,
-      32'd20,
-      32'd10,
-      32'd5,
-      32'd3,
-      32'd1
-  };
-
-  logic signed [IntWidth-1:0] x_in;
-  logic signed [IntWidth-1:0] y_in;
-  logic flip;
-  logic signed [IntWidth-1:0] x_q[Stages+1];
-  logic signed [IntWidth-1:0] y_q[Stages+1];
-  logic signed [AngleWidth-1:0] z_q[Stages+1];
-  logic signed [OutWidth-1:0] x_out_q;
-  logic signed [OutWidth-1:0] y_out_q;
-  logic signed [AngleWidth-1:0] z_out_q;
-
-  // Rotate by half a turn where needed, so that the vector lies in the right
-  // half plane or the angle within a quarter turn. A half turn negates x and
-  // y and flips angle bit 31.
-  assign x_in = IntWidth'(x_i) <<< GuardBits;
-  assign y_in = IntWidth'(y_i) <<< GuardBits;
-  assign flip = Vectoring ? x_i[Width-1] : (z_i[AngleWidth-1] ^ z_i[AngleWidth-2]);
-
-  always_ff @(posedge clk_i) begin
-    x_q[0] <= flip ? -x_in : x_in;
-    y_q[0] <= flip ? -y_in : y_in;
-    z_q[0] <= {z_i[AngleWidth-1] ^ flip, z_i[AngleWidth-2:0]};
-  end
-
-  // Run the micro-rotations, each across two registers
-  for (genvar i = 0; i < Stages; i++) begin : g_stage
-    logic up;
-    logic signed [IntWidth-1:0] x_a_q;
-    logic signed [IntWidth-1:0] y_a_q;
-    logic signed [AngleWidth-1:0] z_a_q;
-    logic signed [IntWidth-1:0] x_step_q;
-    logic signed [IntWidth-1:0] y_step_q;
-    logic signed [AngleWidth-1:0] z_step_q;
-
-    // Turn counterclockwise for a positive angle or a negative y
-    assign up = Vectoring ? y_q[i][IntWidth-1] : !z_q[i][AngleWidth-1];
-
-    // Shift and negate the terms
-    always_ff @(posedge clk_i) begin
-      x_a_q    <= x_q[i];
-      y_a_q    <= y_q[i];
-      z_a_q    <= z_q[i];
-      x_step_q <= up ? -(y_q[i] >>> i) : (y_q[i] >>> i);
-      y_step_q <= up ? (x_q[i] >>> i) : -(x_q[i] >>> i);
-      z_step_q <= up ? -AtanTable[i] : AtanTable[i];
-    end
-
-    // Add the terms
-    always_ff @(posedge clk_i) begin
-      x_q[i+1] <= x_a_q + x_step_q;
-      y_q[i+1] <= y_a_q + y_step_q;
-      z_q[i+1] <= z_a_q + z_step_q;
-    end
-  end
-
-  // Round off the guard bits, half up
-  always_ff @(posedge clk_i) begin
-    x_out_q <= OutWidth'((x_q[Stages] + RoundHalf) >>> GuardBits);
-    y_out_q <= OutWidth'((y_q[Stages] + RoundHalf) >>> GuardBits);
-    z_out_q <= z_q[Stages];
-  end
-
-  assign x_o = x_out_q;
-  assign y_o = y_out_q;
-  assign z_o = z_out_q;
-
-  // Carry valid and user beside the datapath
-  hm_valid_delay #(
-      .Width(1),
-      .Depth(Latency)
-  ) u_valid_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (in_valid_i),
-      .q_o   (out_valid_o)
+  hm_cordic_core #(
+      .Width (Width),
+      .Stages(Stages),
+      .T     (T)
+  ) u_core (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (in_valid_i),
+      .in_rotate_i (!Vectoring),
+      .in_user_i   (in_user_i),
+      .x_i         (x_i),
+      .y_i         (y_i),
+      .z_i         (z_i),
+      .out_valid_o (out_valid_o),
+      .out_rotate_o(out_rotate),
+      .out_user_o  (out_user_o),
+      .x_o         (x_o),
+      .y_o         (y_o),
+      .z_o         (z_o)
   );
-
-  logic [UserWidth-1:0] user_out;
-
-  hm_delay #(
-      .Width(UserWidth),
-      .Depth(Latency)
-  ) u_user_delay (
-      .clk_i(clk_i),
-      .d_i  (UserWidth'(in_user_i)),
-      .q_o  (user_out)
-  );
-
-  assign out_user_o = T'(user_out);
-
-`ifndef SYNTHESIS
-  // Waive the mixed use of rst_ni, which the checks sample at the clock
-  /* verilator lint_off SYNCASYNCNET */
-
-  // Start the checks once reset is seen, because the first clock edge of a
-  // simulation can meet the random power-up state
-  bit reset_seen;
-  bit checks_off;
-
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
-  assign checks_off = !rst_ni || !reset_seen;
-
-  // Check the parameters
-  initial begin
-    assert (Stages >= 2 && Stages <= MaxStages)
-    else $fatal(1, "hm_cordic: Stages must be 2 to %0d", MaxStages);
-    assert (Width >= 4)
-    else $fatal(1, "hm_cordic: Width must be at least 4");
-  end
-
-  // verilog_format: off
-  // Check that valid data is known
-  a_valid_known :
-  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
-      !$isunknown(out_valid_o));
-  a_in_known :
-  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
-      in_valid_i |-> !$isunknown({x_i, y_i, z_i}));
-  a_out_known :
-  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
-      out_valid_o |-> !$isunknown({x_o, y_o, z_o}));
-  // verilog_format: on
-  /* verilator lint_on SYNCASYNCNET */
-`endif
 
 endmodule

@@ -14,9 +14,6 @@ module hm_recip #(
     output logic [  Width:0] q_o
 );
 
-  localparam int unsigned SeedBits = 6;
-  localparam int unsigned SeedFraction = 10;
-  localparam int unsigned SeedWidth = SeedFraction + 1;
   localparam int unsigned GuardBits = 4;
   localparam int unsigned Fraction = Width + GuardBits;
   localparam int unsigned EstWidth = Fraction + 2;
@@ -28,93 +25,19 @@ module hm_recip #(
   localparam int unsigned IterLatency = 2 * MultLatency;
   localparam int unsigned Latency = 1 + 2 * IterLatency + 1;
   localparam int unsigned UserWidth = $bits(T);
-  localparam logic [EstWidth-1:0] Two = EstWidth'(2) << Fraction;
-  localparam logic [EstWidth-1:0] RoundHalf = EstWidth'(1) << (GuardBits - 1);
-  localparam logic [EstWidth-1:0] QuotientMax = EstWidth'({(Width + 1) {1'b1}});
 
-  // Seed 1/d for each interval of d, round(2^18 / (129 + 2k))
-  localparam logic [SeedWidth-1:0] SeedTable[2**SeedBits] = '{
-      11'd2032,
-      11'd2001,
-      11'd1971,
-      11'd1942,
-      11'd1913,
-      11'd1886,
-      11'd1859,
-      11'd1833,
-      11'd1808,
-      11'd1783,
-      11'd1759,
-      11'd1736,
-      11'd1713,
-      11'd1691,
-      11'd1670,
-      11'd1649,
-      11'd1628,
-      11'd1608,
-      11'd1589,
-      11'd1570,
-      11'd1551,
-      11'd1533,
-      11'd1515,
-      11'd1498,
-      11'd1481,
-      11'd1464,
-      11'd1448,
-      11'd1432,
-      11'd1417,
-      11'd1402,
-      11'd1387,
-      11'd1372,
-      11'd1358,
-      11'd1344,
-      11'd1331,
-      11'd1317,
-      11'd1304,
-      11'd1291,
-      11'd1279,
-      11'd1266,
-      11'd1254,
-      11'd1242,
-      11'd1231,
-      11'd1219,
-      11'd1208,
-      11'd1197,
-      11'd1186,
-      11'd1176,
-      11'd1165,
-      11'd1155,
-      11'd1145,
-      11'd1135,
-      11'd1125,
-      11'd1116,
-      11'd1106,
-      11'd1097,
-      11'd1088,
-      11'd1079,
-      11'd1070,
-      11'd1061,
-      11'd1053,
-      11'd1044,
-      11'd1036,
-      11'd1028
-  };
-
-  logic [Width-1:0] d_q;
-  logic [EstWidth-1:0] seed_q;
   logic [EstWidth-1:0] estimate[3];
   logic [Width-1:0] divisor[2];
-  logic [EstWidth-1:0] rounded;
-  logic [Width:0] q_q;
 
-  // Look up the seed from the bits below the leading one
-  always_ff @(posedge clk_i) begin
-    d_q    <= d_i;
-    seed_q <= EstWidth'(SeedTable[d_i[Width-2-:SeedBits]]) << (Fraction - SeedFraction);
-  end
-
-  assign estimate[0] = seed_q;
-  assign divisor[0]  = d_q;
+  // Look up the seed
+  hm_recip_seed #(
+      .Width(Width)
+  ) u_seed (
+      .clk_i (clk_i),
+      .d_i   (d_i),
+      .d_o   (divisor[0]),
+      .seed_o(estimate[0])
+  );
 
   // Run two Newton iterations, x' = x * (2 - d * x)
   for (genvar k = 0; k < 2; k++) begin : g_iter
@@ -123,7 +46,7 @@ module hm_recip #(
     logic [EstWidth-1:0] x_late;
     logic signed [SquareWidth-1:0] xe;
 
-    // Multiply d by x and truncate to the estimate fraction
+    // Multiply d by x
     hm_mult #(
         .AWidth(DWidth),
         .BWidth(MultWidth)
@@ -134,9 +57,6 @@ module hm_recip #(
         .p_o  (dx)
     );
 
-    // Subtract from 2
-    assign correction = Two - EstWidth'(dx >>> Width);
-
     hm_delay #(
         .Width(EstWidth),
         .Depth(MultLatency)
@@ -146,7 +66,7 @@ module hm_recip #(
         .q_o  (x_late)
     );
 
-    // Multiply x by the correction and truncate to the estimate fraction
+    // Multiply x by the correction
     hm_mult #(
         .AWidth(MultWidth),
         .BWidth(MultWidth)
@@ -157,7 +77,17 @@ module hm_recip #(
         .p_o  (xe)
     );
 
-    assign estimate[k+1] = EstWidth'(xe >>> Fraction);
+    // Form the correction and the next estimate
+    hm_recip_step #(
+        .Width  (Width),
+        .DxWidth(ProductWidth),
+        .XeWidth(SquareWidth)
+    ) u_step (
+        .dx_i        (dx),
+        .xe_i        (xe),
+        .correction_o(correction),
+        .estimate_o  (estimate[k+1])
+    );
   end
 
   // Align the divisor with the second iteration
@@ -170,14 +100,14 @@ module hm_recip #(
       .q_o  (divisor[1])
   );
 
-  // Round half up to the output fraction and saturate below 2
-  assign rounded = (estimate[2] + RoundHalf) >> GuardBits;
-
-  always_ff @(posedge clk_i) begin
-    q_q <= (rounded > QuotientMax) ? QuotientMax[Width:0] : rounded[Width:0];
-  end
-
-  assign q_o = q_q;
+  // Round and saturate the result
+  hm_recip_round #(
+      .Width(Width)
+  ) u_round (
+      .clk_i     (clk_i),
+      .estimate_i(estimate[2]),
+      .q_o       (q_o)
+  );
 
   // Carry valid and user beside the datapath
   hm_valid_delay #(

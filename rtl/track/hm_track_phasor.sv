@@ -100,7 +100,7 @@ module hm_track_phasor #(
   assign job_y = turn ? '0 : vector_im_q;
   assign job_z = turn ? (Negate ? -cordic_z : cordic_z) : '0;
 
-  hm_track_cordic #(
+  hm_cordic_core #(
       .Width (VectorWidth),
       .Stages(Stages),
       .T     (T)

@@ -14,9 +14,6 @@ module hm_track_recip #(
     output logic [  Width:0] q_o
 );
 
-  localparam int unsigned SeedBits = 6;
-  localparam int unsigned SeedFraction = 10;
-  localparam int unsigned SeedWidth = SeedFraction + 1;
   localparam int unsigned GuardBits = 4;
   localparam int unsigned Fraction = Width + GuardBits;
   localparam int unsigned EstWidth = Fraction + 2;
@@ -26,86 +23,19 @@ module hm_track_recip #(
   localparam int unsigned Steps = 4;
   localparam int unsigned Latency = 1 + Steps * MultLatency + 1;
   localparam int unsigned UserWidth = $bits(T);
-  localparam logic [EstWidth-1:0] Two = EstWidth'(2) << Fraction;
-  localparam logic [EstWidth-1:0] RoundHalf = EstWidth'(1) << (GuardBits - 1);
-  localparam logic [EstWidth-1:0] QuotientMax = EstWidth'({(Width + 1) {1'b1}});
 
-  // Seed 1/d for each interval of d, round(2^18 / (129 + 2k))
-  localparam logic [SeedWidth-1:0] SeedTable[2**SeedBits] = '{
-      11'd2032,
-      11'd2001,
-      11'd1971,
-      11'd1942,
-      11'd1913,
-      11'd1886,
-      11'd1859,
-      11'd1833,
-      11'd1808,
-      11'd1783,
-      11'd1759,
-      11'd1736,
-      11'd1713,
-      11'd1691,
-      11'd1670,
-      11'd1649,
-      11'd1628,
-      11'd1608,
-      11'd1589,
-      11'd1570,
-      11'd1551,
-      11'd1533,
-      11'd1515,
-      11'd1498,
-      11'd1481,
-      11'd1464,
-      11'd1448,
-      11'd1432,
-      11'd1417,
-      11'd1402,
-      11'd1387,
-      11'd1372,
-      11'd1358,
-      11'd1344,
-      11'd1331,
-      11'd1317,
-      11'd1304,
-      11'd1291,
-      11'd1279,
-      11'd1266,
-      11'd1254,
-      11'd1242,
-      11'd1231,
-      11'd1219,
-      11'd1208,
-      11'd1197,
-      11'd1186,
-      11'd1176,
-      11'd1165,
-      11'd1155,
-      11'd1145,
-      11'd1135,
-      11'd1125,
-      11'd1116,
-      11'd1106,
-      11'd1097,
-      11'd1088,
-      11'd1079,
-      11'd1070,
-      11'd1061,
-      11'd1053,
-      11'd1044,
-      11'd1036,
-      11'd1028
-  };
-
-  // Look up the seed from the bits below the leading one
+  // Look up the seed
   logic [Width-1:0] d_q;
   logic [EstWidth-1:0] seed_q;
 
-  always_ff @(posedge clk_i) begin
-    d_q    <= d_i;
-    seed_q <= EstWidth'(SeedTable[d_i[Width-2-:SeedBits]]) << (Fraction - SeedFraction);
-  end
+  hm_recip_seed #(
+      .Width(Width)
+  ) u_seed (
+      .clk_i (clk_i),
+      .d_i   (d_i),
+      .d_o   (d_q),
+      .seed_o(seed_q)
+  );
 
   // Mark the first three products of each request, two clocks apart. The last takes the rest.
   logic [Steps*MultLatency-3:0] step_q;
@@ -128,8 +58,16 @@ module hm_track_recip #(
   logic [MultWidth-1:0] factor;
   logic [MultWidth-1:0] scale;
 
-  assign correction = Two - EstWidth'(product >>> Width);
-  assign estimate   = EstWidth'(product >>> Fraction);
+  hm_recip_step #(
+      .Width  (Width),
+      .DxWidth(ProductWidth),
+      .XeWidth(ProductWidth)
+  ) u_step (
+      .dx_i        (product),
+      .xe_i        (product),
+      .correction_o(correction),
+      .estimate_o  (estimate)
+  );
 
   hm_delay #(
       .Width(EstWidth),
@@ -184,17 +122,14 @@ module hm_track_recip #(
       .p_o  (product)
   );
 
-  // Round half up to the output fraction and saturate below 2
-  logic [EstWidth-1:0] rounded;
-  logic [Width:0] q_q;
-
-  assign rounded = (estimate + RoundHalf) >> GuardBits;
-
-  always_ff @(posedge clk_i) begin
-    q_q <= (rounded > QuotientMax) ? QuotientMax[Width:0] : rounded[Width:0];
-  end
-
-  assign q_o = q_q;
+  // Round and saturate the result
+  hm_recip_round #(
+      .Width(Width)
+  ) u_round (
+      .clk_i     (clk_i),
+      .estimate_i(estimate),
+      .q_o       (q_o)
+  );
 
   // Carry valid and user beside the datapath
   hm_valid_delay #(

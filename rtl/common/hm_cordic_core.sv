@@ -1,8 +1,8 @@
-// CORDIC with the mode chosen per sample
+// Pipelined CORDIC with the mode chosen per sample
 
-module hm_track_cordic #(
+module hm_cordic_core #(
     parameter  int unsigned Width      = 18,
-    parameter  int unsigned Stages     = 12,
+    parameter  int unsigned Stages     = 16,
     parameter  type         T          = logic,
     localparam int unsigned OutWidth   = Width + 2,
     localparam int unsigned AngleWidth = 32
@@ -23,7 +23,7 @@ module hm_track_cordic #(
     output logic signed [AngleWidth-1:0] z_o
 );
 
-  localparam int unsigned MaxStages = 16;
+  localparam int unsigned MaxStages = 30;
   localparam int unsigned GuardBits = hm_pkg::hm_clog2(Stages);
   localparam int unsigned IntWidth = OutWidth + GuardBits;
   localparam int unsigned Latency = 2 * Stages + 2;
@@ -47,7 +47,21 @@ module hm_track_cordic #(
       32'd166886,
       32'd83443,
       32'd41722,
-      32'd20861
+      32'd20861,
+      32'd10430,
+      32'd5215,
+      32'd2608,
+      32'd1304,
+      32'd652,
+      32'd326,
+      32'd163,
+      32'd81,
+      32'd41,
+      32'd20,
+      32'd10,
+      32'd5,
+      32'd3,
+      32'd1
   };
 
   logic signed [IntWidth-1:0] x_in;
@@ -62,7 +76,9 @@ module hm_track_cordic #(
   logic signed [OutWidth-1:0] y_out_q;
   logic signed [AngleWidth-1:0] z_out_q;
 
-  // Turn by half a turn where needed, as the fixed-mode CORDIC does
+  // Rotate by half a turn where needed, so that the vector lies in the right
+  // half plane or the angle within a quarter turn. A half turn negates x and
+  // y and flips angle bit 31.
   assign x_in = IntWidth'(x_i) <<< GuardBits;
   assign y_in = IntWidth'(y_i) <<< GuardBits;
   assign flip = in_rotate_i ? (z_i[AngleWidth-1] ^ z_i[AngleWidth-2]) : x_i[Width-1];
@@ -91,9 +107,9 @@ module hm_track_cordic #(
     // Shift and negate the terms
     always_ff @(posedge clk_i) begin
       rotate_a_q <= rotate_q[i];
-      x_a_q <= x_q[i];
-      y_a_q <= y_q[i];
-      z_a_q <= z_q[i];
+      x_a_q    <= x_q[i];
+      y_a_q    <= y_q[i];
+      z_a_q    <= z_q[i];
       x_step_q <= up ? -(y_q[i] >>> i) : (y_q[i] >>> i);
       y_step_q <= up ? (x_q[i] >>> i) : -(x_q[i] >>> i);
       z_step_q <= up ? -AtanTable[i] : AtanTable[i];
@@ -146,27 +162,44 @@ module hm_track_cordic #(
   assign out_user_o = T'(user_out);
 
 `ifndef SYNTHESIS
-  // Waived because disable iff and reset checks sample rst_ni at the clock
+  // Waive the mixed use of rst_ni, which the checks sample at the clock
   /* verilator lint_off SYNCASYNCNET */
-  logic checks_off;
-  assign checks_off = !rst_ni || $time == 0;
 
-  initial begin
-    assert (Stages >= 2 && Stages <= MaxStages)
-    else $fatal(1, "hm_track_cordic: Stages must be 2 to %0d", MaxStages);
-    assert (Width >= 4)
-    else $fatal(1, "hm_track_cordic: Width must be at least 4");
+  // Start the checks once reset is seen, because the first clock edge of a
+  // simulation can meet the random power-up state
+  bit reset_seen;
+  bit checks_off;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
   end
 
-  a_in_known :
-  assert property (@(posedge clk_i) disable iff (checks_off) in_valid_i |-> !$isunknown(
-      {in_rotate_i, x_i, y_i, z_i}
-  ));
+  assign checks_off = !rst_ni || !reset_seen;
 
+  // Check the parameters
+  initial begin
+    assert (Stages >= 2 && Stages <= MaxStages)
+    else $fatal(1, "hm_cordic_core: Stages must be 2 to %0d", MaxStages);
+    assert (Width >= 4)
+    else $fatal(1, "hm_cordic_core: Width must be at least 4");
+  end
+
+  // verilog_format: off
+  // Check that valid data is known
+  a_valid_known :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      !$isunknown(out_valid_o));
+  a_in_known :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      in_valid_i |-> !$isunknown({in_rotate_i, x_i, y_i, z_i}));
   a_out_known :
-  assert property (@(posedge clk_i) disable iff (checks_off) out_valid_o |-> !$isunknown(
-      {out_rotate_o, x_o, y_o, z_o}
-  ));
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      out_valid_o |-> !$isunknown({out_rotate_o, x_o, y_o, z_o}));
+  // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
