@@ -173,6 +173,14 @@ The latency is 2 ``Stages`` + 2 (34 for 16 stages): one register for the
 half-turn step, two for every micro-rotation and one for the output
 rounding. ``Stages`` can be 2 to 30.
 
+``hm_cordic`` is a fixed-mode wrapper of ``hm_cordic_core``, which takes the
+mode with every sample (``in_rotate_i`` = 1 for rotation) and returns it on
+``out_rotate_o``, so one pipeline can run a vectoring pass and then a
+rotation pass. The micro-rotation terms of step 3 come from
+``hm_cordic_step``, which holds the table A_i. A block that runs the
+micro-rotations on one register pair in turn uses the same step, so its
+results are those of the pipelined CORDIC.
+
 For an input of magnitude \|v\| LSBs the errors are bounded as follows, with
 S = ``Stages``:
 
@@ -199,6 +207,11 @@ the value q / 2^``Width`` close to 2^``Width`` / d. In integers,
 q is close to 2^(2 ``Width``) / d. ``Width`` can be 8 to 24. The latency is
 10: one register for the seed, four for each of two Newton iterations and
 one for the rounding.
+
+The seed table, the Newton step terms and the output rounding are the
+modules ``hm_recip_seed``, ``hm_recip_step`` and ``hm_recip_round``. A
+reciprocal that runs its four products through one multiplier uses them too
+and gives the same results.
 
 The block reproduces this arithmetic exactly, with F = ``Width`` + 4
 fraction bits for the estimate x:

@@ -29,6 +29,7 @@ module hm_chest_phasor #(
   localparam int unsigned FitBits = VectorWidth - 1;
   localparam int unsigned NormLatency = 2;
   localparam int unsigned StepWidth = hm_pkg::hm_clog2(Stages);
+  localparam int unsigned TableIndexWidth = 5;
   localparam int unsigned CountWidth = 7;
 
   // Clocks after the vectoring start, two per micro-rotation as in the pipelined CORDIC
@@ -44,26 +45,6 @@ module hm_chest_phasor #(
   localparam logic signed [IntWidth-1:0] RoundHalf = IntWidth'(1) <<< (GuardBits - 1);
   localparam logic signed [RotateOutWidth-1:0] OutMax = RotateOutWidth'(2 ** (OutWidth - 1) - 1);
   localparam logic signed [RotateOutWidth-1:0] OutMin = -RotateOutWidth'(2 ** (OutWidth - 1));
-
-  // Arctangent of 2^-i in 2^-32 turn, round(2^32 * atan(2^-i) / (2 * pi))
-  localparam logic [AngleWidth-1:0] AtanTable[Stages] = '{
-      32'd536870912,
-      32'd316933406,
-      32'd167458907,
-      32'd85004756,
-      32'd42667331,
-      32'd21354465,
-      32'd10679838,
-      32'd5340245,
-      32'd2670163,
-      32'd1335087,
-      32'd667544,
-      32'd333772,
-      32'd166886,
-      32'd83443,
-      32'd41722,
-      32'd20861
-  };
 
   typedef enum logic [1:0] {
     PhasorIdle,
@@ -177,14 +158,15 @@ module hm_chest_phasor #(
   logic signed [AngleWidth-1:0] angle_q;
   logic vector_flip;
   logic rotate_flip;
-  logic up;
+  logic signed [IntWidth-1:0] x_step;
+  logic signed [IntWidth-1:0] y_step;
+  logic signed [AngleWidth-1:0] z_step;
 
   assign vector_x = IntWidth'(vector_re_q) <<< GuardBits;
   assign vector_y = IntWidth'(vector_im_q) <<< GuardBits;
   assign rotate_x = IntWidth'(StartX) <<< GuardBits;
   assign vector_flip = vector_re_q[VectorWidth-1];
   assign rotate_flip = angle_q[AngleWidth-1] ^ angle_q[AngleWidth-2];
-  assign up = vectoring ? y_q[IntWidth-1] : !z_q[AngleWidth-1];
 
   always_ff @(posedge clk_i) begin
     if (start && state_q == PhasorIdle) begin
@@ -202,10 +184,23 @@ module hm_chest_phasor #(
     end
   end
 
+  hm_cordic_step #(
+      .Width(IntWidth)
+  ) u_step (
+      .rotate_i(!vectoring),
+      .index_i (TableIndexWidth'(step_index)),
+      .x_i     (x_q),
+      .y_i     (y_q),
+      .z_i     (z_q),
+      .x_step_o(x_step),
+      .y_step_o(y_step),
+      .z_step_o(z_step)
+  );
+
   always_ff @(posedge clk_i) begin
-    x_step_q <= up ? -(y_q >>> step_index) : (y_q >>> step_index);
-    y_step_q <= up ? (x_q >>> step_index) : -(x_q >>> step_index);
-    z_step_q <= up ? -AtanTable[step_index] : AtanTable[step_index];
+    x_step_q <= x_step;
+    y_step_q <= y_step;
+    z_step_q <= z_step;
   end
 
   // Take the angle, then round and saturate the rotated vector

@@ -24,45 +24,13 @@ module hm_cordic_core #(
 );
 
   localparam int unsigned MaxStages = 30;
+  localparam int unsigned IndexWidth = 5;
   localparam int unsigned GuardBits = hm_pkg::hm_clog2(Stages);
   localparam int unsigned IntWidth = OutWidth + GuardBits;
   localparam int unsigned Latency = 2 * Stages + 2;
   localparam int unsigned UserWidth = $bits(T);
   localparam logic signed [IntWidth-1:0] RoundHalf = IntWidth'(1) <<< (GuardBits - 1);
 
-  // Arctangent of 2^-i in 2^-32 turn, round(2^32 * atan(2^-i) / (2 * pi))
-  localparam logic [AngleWidth-1:0] AtanTable[MaxStages] = '{
-      32'd536870912,
-      32'd316933406,
-      32'd167458907,
-      32'd85004756,
-      32'd42667331,
-      32'd21354465,
-      32'd10679838,
-      32'd5340245,
-      32'd2670163,
-      32'd1335087,
-      32'd667544,
-      32'd333772,
-      32'd166886,
-      32'd83443,
-      32'd41722,
-      32'd20861,
-      32'd10430,
-      32'd5215,
-      32'd2608,
-      32'd1304,
-      32'd652,
-      32'd326,
-      32'd163,
-      32'd81,
-      32'd41,
-      32'd20,
-      32'd10,
-      32'd5,
-      32'd3,
-      32'd1
-  };
 
   logic signed [IntWidth-1:0] x_in;
   logic signed [IntWidth-1:0] y_in;
@@ -92,27 +60,39 @@ module hm_cordic_core #(
 
   // Run the micro-rotations, each across two registers
   for (genvar i = 0; i < Stages; i++) begin : g_stage
-    logic up;
     logic rotate_a_q;
     logic signed [IntWidth-1:0] x_a_q;
     logic signed [IntWidth-1:0] y_a_q;
     logic signed [AngleWidth-1:0] z_a_q;
+    logic signed [IntWidth-1:0] x_step;
+    logic signed [IntWidth-1:0] y_step;
+    logic signed [AngleWidth-1:0] z_step;
     logic signed [IntWidth-1:0] x_step_q;
     logic signed [IntWidth-1:0] y_step_q;
     logic signed [AngleWidth-1:0] z_step_q;
 
-    // Turn counterclockwise for a positive angle or a negative y
-    assign up = rotate_q[i] ? !z_q[i][AngleWidth-1] : y_q[i][IntWidth-1];
+    hm_cordic_step #(
+        .Width(IntWidth)
+    ) u_step (
+        .rotate_i(rotate_q[i]),
+        .index_i (IndexWidth'(i)),
+        .x_i     (x_q[i]),
+        .y_i     (y_q[i]),
+        .z_i     (z_q[i]),
+        .x_step_o(x_step),
+        .y_step_o(y_step),
+        .z_step_o(z_step)
+    );
 
-    // Shift and negate the terms
+    // Register the terms
     always_ff @(posedge clk_i) begin
       rotate_a_q <= rotate_q[i];
-      x_a_q    <= x_q[i];
-      y_a_q    <= y_q[i];
-      z_a_q    <= z_q[i];
-      x_step_q <= up ? -(y_q[i] >>> i) : (y_q[i] >>> i);
-      y_step_q <= up ? (x_q[i] >>> i) : -(x_q[i] >>> i);
-      z_step_q <= up ? -AtanTable[i] : AtanTable[i];
+      x_a_q <= x_q[i];
+      y_a_q <= y_q[i];
+      z_a_q <= z_q[i];
+      x_step_q <= x_step;
+      y_step_q <= y_step;
+      z_step_q <= z_step;
     end
 
     // Add the terms
