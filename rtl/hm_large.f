@@ -24,6 +24,7 @@ ctrl/hm_ctrl_regs.sv
 ctrl/hm_ctrl_slots.sv
 ctrl/hm_ctrl_seq.sv
 ctrl/hm_ctrl_stats.sv
+ctrl/hm_ctrl_drops.sv
 ctrl/hm_ctrl.sv
 chest/hm_chest_pkg.sv
 chest/hm_phasor.sv
@@ -66,6 +67,7 @@ fft/hm_fft_delay.sv
 fft/hm_fft_position.sv
 fft/hm_fft_stage.sv
 fft/hm_fft_core.sv
+fft/hm_fft_sched_replay.sv
 fft/hm_fft_sched.sv
 fft/hm_fft.sv
 eq/hm_eq_weights.sv
