@@ -247,6 +247,27 @@ With the scaling by 2^6 of step 2 and 2^(n-1) of the transform, a
 noise-free matched block gives ``|Y| = E / 2^(n+6) = G``, so the normalized
 metric is Lambda = P / G^2.
 
+Transform hardware
+~~~~~~~~~~~~~~~~~~
+
+The eight transforms (even and odd input of four lanes) run side by side,
+one word per clock each. A stage multiplies only its differences, so the
+even and odd transforms of lanes 1 and 3 run every stage with the halves of
+each block swapped. They keep the sums in the delay line and send the
+differences at once, and each of them shares one twiddle multiplier with the
+same transform of lane 0 or 2, whose differences leave in the other half.
+The sums pass beside the multiplier, which is exact because T(0) leaves them
+unchanged. Lanes 1 and 3 therefore deliver the outputs of a frame in
+reverse order, o = N/2 - 1 down to 0, and the peak search takes this into
+account, so the results are those of the order above.
+
+Every twiddle product uses three multipliers,
+``a.re (w.im - w.re)``, ``a.im (w.re + w.im)`` and ``w.re (a.re + a.im)``,
+whose sums and differences give the same integers as the four-multiplier
+form before the rounding. Stage 1 has only the twiddles 1 and -j, so it has
+no multiplier: -j maps (re, im) to (im, sat16(-re)). The pair products of
+step 1 use three multipliers in the same way.
+
 Peak search
 ~~~~~~~~~~~
 
@@ -292,9 +313,28 @@ carries a share rho of the received energy, a noise-free block gives about
 rho^2. The testbench's four-tap channel (gains 0, -5, -9 and -12 dB, drawn
 per antenna) has rho of about 0.66 on average but far less on some draws,
 so you should program ``ACQ_LOCK`` to 0x2000 (Lambda_min = 0.125) or lower
-for it. That value was derived from this estimate and the peaks reported for
-the channel (10,758 and 18,348 at 30 dB), not measured over a population of
-bursts.
+for it.
+
+The table gives the share of bursts that miss lock in that channel at 30 dB
+per antenna, with four antennas, W = 16, offsets drawn over the guaranteed
+range and the coarse start on the burst start. Each row is 1,000 bursts on
+fixed seeds, run through the bit-exact model of the engine that the unit
+tests check against the RTL (``test_acq_lock.py``, ``make test-full``).
+``make test`` runs 200 bursts at N = 128 and 256 and requires at most 1%
+missing lock at 0x2000.
+
+=====  ===========================  ==========================
+N      missing lock at 0x2000       missing lock at 0x4000
+=====  ===========================  ==========================
+128    0.5%                         16.6%
+256    0.8%                         17.6%
+512    0.6%                         17.5%
+=====  ===========================  ==========================
+
+The reset value is not changed, so the lock rule of target 1 stays as it
+is. In this channel between 6% and 10% of the bursts report a start 5 to 7
+samples late, on a later path, because the strongest symmetry centre then
+belongs to that path.
 
 Timing
 ~~~~~~
@@ -312,17 +352,17 @@ through the transform's delays, each stage adds 5 clocks of butterfly and
 twiddle pipeline, and the constant covers the reads, products, peak search
 and the 48-step division. With W = 16 this is 2.5N + 5n + 95.
 
-The table gives the times measured in the unit testbench from the last
-sample of the training block, with the candidate raised 16 vectors after the
-block, four antennas and R = 4. The deadline is the one for the first CES1
-frame at CP = N/16.
+The table gives the times measured in the unit testbench (``make test``)
+from the last sample of the training block, with the candidate raised 16
+vectors after the block, four antennas and R = 4. The deadline is the one
+for the first CES1 frame at CP = N/16.
 
 =====  ==  ==================  ===================  ========
 N      W   result (clocks)     fine estimate        deadline
 =====  ==  ==================  ===================  ========
-128    16  517                 702                  886
-512    16  1487                1864                 2134
-2048   16  5337                6482                 7126
+128    16  517                 700                  886
+512    16  1487                1862                 2134
+2048   16  5337                6480                 7126
 =====  ==  ==================  ===================  ========
 
 Pair stream

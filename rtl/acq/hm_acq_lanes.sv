@@ -22,6 +22,7 @@ module hm_acq_lanes
 );
 
   localparam int unsigned ProductWidth = 2 * HmCaptureWidth + 1;
+  localparam int unsigned PartWidth = 2 * HmCaptureWidth + 1;
   localparam int unsigned SumWidth = ProductWidth + 2;
   localparam int unsigned ScaleShift = 6;
   localparam int unsigned CoefWidth = 16;
@@ -37,7 +38,8 @@ module hm_acq_lanes
   logic [HmBinWidth-1:0] lag_delayed;
   logic [TwiddleIndexWidth-1:0] premult_index;
   logic signed [CoefWidth-1:0] premult_re;
-  logic signed [CoefWidth-1:0] premult_im;
+  logic signed [CoefWidth-1:0] premult_sum;
+  logic signed [CoefWidth-1:0] premult_diff;
 
   // Scale a pair sum to the transform width
   function automatic logic [DataWidth-1:0] scale(input logic signed [SumWidth-1:0] value);
@@ -67,7 +69,8 @@ module hm_acq_lanes
       .clk_i  (clk_i),
       .index_i(premult_index),
       .re_o   (premult_re),
-      .im_o   (premult_im)
+      .sum_o  (premult_sum),
+      .diff_o (premult_diff)
   );
 
   for (genvar i = 0; i < Lanes; i++) begin : g_lane
@@ -82,29 +85,74 @@ module hm_acq_lanes
     logic signed [DataWidth-1:0] odd_re;
     logic signed [DataWidth-1:0] odd_im;
 
-    // Products of the right samples with the conjugate left samples
+    // Products of the right samples with the conjugate left samples, three
+    // multipliers each. The integer results equal those of the four-multiplier
+    // form.
     for (genvar a = 0; a < NumAntennas; a++) begin : g_antenna
-      logic [ComponentWidth-1:0] right;
-      logic [ComponentWidth-1:0] left;
+      logic signed [HmCaptureWidth-1:0] right_re;
+      logic signed [HmCaptureWidth-1:0] right_im;
+      logic signed [HmCaptureWidth-1:0] left_re;
+      logic signed [HmCaptureWidth-1:0] left_im;
+      logic signed [HmCaptureWidth:0] right_sum;
+      logic signed [HmCaptureWidth:0] left_sum;
+      logic signed [HmCaptureWidth:0] left_diff;
+      logic signed [PartWidth-1:0] common;
+      logic signed [PartWidth-1:0] re_part;
+      logic signed [PartWidth-1:0] im_part;
+      logic signed [ProductWidth-1:0] combined_re_q;
+      logic signed [ProductWidth-1:0] combined_im_q;
+      logic signed [ProductWidth-1:0] product_re_q;
+      logic signed [ProductWidth-1:0] product_im_q;
 
-      assign right = right_i[i][a*ComponentWidth+:ComponentWidth];
-      assign left  = left_i[i][a*ComponentWidth+:ComponentWidth];
+      assign right_re  = right_i[i][a*ComponentWidth+HmCaptureWidth+:HmCaptureWidth];
+      assign right_im  = right_i[i][a*ComponentWidth+:HmCaptureWidth];
+      assign left_re   = left_i[i][a*ComponentWidth+HmCaptureWidth+:HmCaptureWidth];
+      assign left_im   = left_i[i][a*ComponentWidth+:HmCaptureWidth];
 
-      hm_cmult #(
-          .AWidth   (HmCaptureWidth),
-          .BWidth   (HmCaptureWidth),
-          .OutWidth (ProductWidth),
-          .Shift    (0),
-          .Conjugate(1'b1)
-      ) u_product (
-          .clk_i (clk_i),
-          .a_re_i(right[ComponentWidth-1:HmCaptureWidth]),
-          .a_im_i(right[HmCaptureWidth-1:0]),
-          .b_re_i(left[ComponentWidth-1:HmCaptureWidth]),
-          .b_im_i(left[HmCaptureWidth-1:0]),
-          .p_re_o(product_re[a]),
-          .p_im_o(product_im[a])
+      assign right_sum = (HmCaptureWidth + 1)'(right_re) + (HmCaptureWidth + 1)'(right_im);
+      assign left_sum  = (HmCaptureWidth + 1)'(left_re) + (HmCaptureWidth + 1)'(left_im);
+      assign left_diff = (HmCaptureWidth + 1)'(left_re) - (HmCaptureWidth + 1)'(left_im);
+
+      hm_mult #(
+          .AWidth(HmCaptureWidth),
+          .BWidth(HmCaptureWidth + 1)
+      ) u_mult_common (
+          .clk_i(clk_i),
+          .a_i  (left_re),
+          .b_i  (right_sum),
+          .p_o  (common)
       );
+
+      hm_mult #(
+          .AWidth(HmCaptureWidth),
+          .BWidth(HmCaptureWidth + 1)
+      ) u_mult_re (
+          .clk_i(clk_i),
+          .a_i  (right_im),
+          .b_i  (left_diff),
+          .p_o  (re_part)
+      );
+
+      hm_mult #(
+          .AWidth(HmCaptureWidth),
+          .BWidth(HmCaptureWidth + 1)
+      ) u_mult_im (
+          .clk_i(clk_i),
+          .a_i  (right_re),
+          .b_i  (left_sum),
+          .p_o  (im_part)
+      );
+
+      // Combine, then hold one clock to keep the four-clock product latency
+      always_ff @(posedge clk_i) begin
+        combined_re_q <= ProductWidth'(common) - ProductWidth'(re_part);
+        combined_im_q <= ProductWidth'(common) - ProductWidth'(im_part);
+        product_re_q  <= combined_re_q;
+        product_im_q  <= combined_im_q;
+      end
+
+      assign product_re[a] = product_re_q;
+      assign product_im[a] = product_im_q;
     end
 
     // Sum over antennas
@@ -133,20 +181,19 @@ module hm_acq_lanes
         .q_o  (even_out)
     );
 
-    hm_cmult #(
-        .AWidth   (DataWidth),
-        .BWidth   (CoefWidth),
-        .OutWidth (DataWidth),
-        .Shift    (CoefFraction),
-        .Conjugate(1'b0)
+    hm_acq_rotate #(
+        .DataWidth(DataWidth),
+        .CoefWidth(CoefWidth),
+        .Shift    (CoefFraction)
     ) u_modulate (
-        .clk_i (clk_i),
-        .a_re_i(scaled_q[WordWidth-1:DataWidth]),
-        .a_im_i(scaled_q[DataWidth-1:0]),
-        .b_re_i(premult_re),
-        .b_im_i(premult_im),
-        .p_re_o(odd_re),
-        .p_im_o(odd_im)
+        .clk_i   (clk_i),
+        .a_re_i  (scaled_q[WordWidth-1:DataWidth]),
+        .a_im_i  (scaled_q[DataWidth-1:0]),
+        .w_re_i  (premult_re),
+        .w_sum_i (premult_sum),
+        .w_diff_i(premult_diff),
+        .p_re_o  (odd_re),
+        .p_im_o  (odd_im)
     );
 
     assign out_data_o[2*i]   = even_out;

@@ -57,6 +57,7 @@ module hm_acq_peak
   logic valid_delayed;
   logic [IndexWidth-1:0] last_index;
   logic [IndexWidth-1:0] reversed;
+  logic [IndexWidth-1:0] spectral;
   logic [HmBinWidth-1:0] even_bin;
   logic frame_last;
   logic [PowerWidth-1:0] power_q[2*Lanes];
@@ -78,17 +79,10 @@ module hm_acq_peak
   logic [LaneWidth-1:0] best_lane_q;
   logic [NormWidth-1:0] lane_norm;
   logic [NormSquareWidth-1:0] lane_square_q;
-  logic signed [NormWidth:0] square_a;
-  // The sign bits of an unsigned square are always zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [2*NormWidth+1:0] square_p;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [CrossWidth/2-1:0] cross_lane_a;
-  logic signed [CrossWidth/2-1:0] cross_lane_b;
-  logic signed [CrossWidth/2-1:0] cross_best_a;
-  logic signed [CrossWidth/2-1:0] cross_best_b;
-  logic signed [CrossWidth-1:0] cross_lane_p;
-  logic signed [CrossWidth-1:0] cross_best_p;
+  logic signed [CrossWidth/2-1:0] cross_a;
+  logic signed [CrossWidth/2-1:0] cross_b;
+  logic signed [CrossWidth-1:0] cross_p;
+  logic signed [CrossWidth-1:0] cross_lane_q;
   logic divide_start;
   logic divide_busy;
   logic divide_done;
@@ -165,20 +159,37 @@ module hm_acq_peak
     end
   end
 
-  assign even_bin   = HmBinWidth'({reversed >> (HmFftLog2Width'(HmMaxFftLog2) - fft_log2_i), 1'b0});
+  assign spectral   = reversed >> (HmFftLog2Width'(HmMaxFftLog2) - fft_log2_i);
+  assign even_bin   = HmBinWidth'({spectral, 1'b0});
   assign frame_last = valid_delayed && (index_delayed == last_index);
 
   // Lane maxima, even output first on a tie
   for (genvar i = 0; i < Lanes; i++) begin : g_lane_max
     peak_t candidate;
+    logic [HmBinWidth-1:0] lane_bin;
+    logic replace;
+
+    // Lanes 1 and 3 leave the transform in reverse output order, so they
+    // take their bin from the mirrored index and keep the last of equal
+    // values, which is the first in output order.
+    if (i % 2 == 1) begin : g_reverse
+      assign lane_bin = HmBinWidth'({spectral ^ last_index, 1'b0});
+      assign replace  = candidate.power >= lane_max_q[i].power;
+    end else begin : g_forward
+      assign lane_bin = even_bin;
+      assign replace  = candidate.power > lane_max_q[i].power;
+    end
 
     always_comb begin
       if (power_q[2*i] >= power_q[2*i+1]) begin
-        candidate = '{power: power_q[2*i], bin: even_bin};
+        candidate = '{power: power_q[2*i], bin: lane_bin};
       end else begin
-        candidate = '{power: power_q[2*i+1], bin: even_bin | HmBinWidth'(1)};
+        candidate = '{power: power_q[2*i+1], bin: lane_bin | HmBinWidth'(1)};
       end
-      if (index_delayed == '0 || candidate.power > lane_max_q[i].power) begin
+    end
+
+    always_comb begin
+      if (index_delayed == '0 || replace) begin
         lane_next[i] = candidate;
       end else begin
         lane_next[i] = lane_max_q[i];
@@ -211,43 +222,32 @@ module hm_acq_peak
     end
   end
 
-  // Cross-multiplied comparison of each lane with the best so far
+  // Cross-multiplied comparison of each lane with the best so far. One
+  // multiplier takes the lane square, the lane product and the best product
+  // in turn, and the lane product is held until the decision.
   assign lane_norm = norm_i[compare_pass_q][lane_q];
-  assign square_a  = {1'b0, lane_norm};
 
-  hm_mult #(
-      .AWidth(NormWidth + 1),
-      .BWidth(NormWidth + 1)
-  ) u_square (
-      .clk_i(clk_i),
-      .a_i  (square_a),
-      .b_i  (square_a),
-      .p_o  (square_p)
-  );
-
-  assign cross_lane_a = (CrossWidth / 2)'({1'b0, frame_best_q[lane_q].power});
-  assign cross_lane_b = (CrossWidth / 2)'({1'b0, best_square_q});
-  assign cross_best_a = (CrossWidth / 2)'({1'b0, best_power_q});
-  assign cross_best_b = (CrossWidth / 2)'({1'b0, lane_square_q});
+  always_comb begin
+    if (state_q == CmpSquare && wait_q == '0) begin
+      cross_a = (CrossWidth / 2)'({1'b0, lane_norm});
+      cross_b = (CrossWidth / 2)'({1'b0, lane_norm});
+    end else if (state_q == CmpSquare) begin
+      cross_a = (CrossWidth / 2)'({1'b0, frame_best_q[lane_q].power});
+      cross_b = (CrossWidth / 2)'({1'b0, best_square_q});
+    end else begin
+      cross_a = (CrossWidth / 2)'({1'b0, best_power_q});
+      cross_b = (CrossWidth / 2)'({1'b0, lane_square_q});
+    end
+  end
 
   hm_mult #(
       .AWidth(CrossWidth / 2),
       .BWidth(CrossWidth / 2)
-  ) u_cross_lane (
+  ) u_cross (
       .clk_i(clk_i),
-      .a_i  (cross_lane_a),
-      .b_i  (cross_lane_b),
-      .p_o  (cross_lane_p)
-  );
-
-  hm_mult #(
-      .AWidth(CrossWidth / 2),
-      .BWidth(CrossWidth / 2)
-  ) u_cross_best (
-      .clk_i(clk_i),
-      .a_i  (cross_best_a),
-      .b_i  (cross_best_b),
-      .p_o  (cross_best_p)
+      .a_i  (cross_a),
+      .b_i  (cross_b),
+      .p_o  (cross_p)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -321,9 +321,12 @@ module hm_acq_peak
   // Keep the lane square and the best
   always_ff @(posedge clk_i) begin
     if (state_q == CmpSquare && wait_q == 2'd2) begin
-      lane_square_q <= NormSquareWidth'(square_p);
+      lane_square_q <= NormSquareWidth'(cross_p);
     end
-    if (state_q == CmpDecide && (!have_best_q || cross_lane_p > cross_best_p)) begin
+    if (state_q == CmpProduct && wait_q == '0) begin
+      cross_lane_q <= cross_p;
+    end
+    if (state_q == CmpDecide && (!have_best_q || cross_lane_q > cross_p)) begin
       best_power_q  <= frame_best_q[lane_q].power;
       best_square_q <= lane_square_q;
       best_bin_q    <= frame_best_q[lane_q].bin;

@@ -23,6 +23,8 @@ module hm_acq_sdf_stage #(
   localparam int unsigned CoefWidth = 16;
   localparam int unsigned CoefFraction = 14;
   localparam int unsigned MultLatency = 4;
+  localparam int unsigned FlopBits = 4096;
+  localparam int unsigned Pairs = Channels / 2;
   localparam logic signed [DataWidth:0] DataMax = (DataWidth + 1)'(2 ** (DataWidth - 1) - 1);
   localparam logic signed [DataWidth:0] DataMin = -(DataWidth + 1)'(2 ** (DataWidth - 1));
 
@@ -47,6 +49,13 @@ module hm_acq_sdf_stage #(
     return rounded[DataWidth-1:0];
   endfunction
 
+  // Channels 2, 3, 6 and 7 keep their sums in the delay line and send their
+  // differences at once. Each of them then shares one twiddle multiplier with
+  // the channel two below it, whose differences leave in the other half.
+  function automatic bit swapped(input int unsigned channel);
+    return (channel / 2) % 2 == 1;
+  endfunction
+
   assign second_half = count_q[Stage];
 
   // Block position and priming
@@ -66,24 +75,25 @@ module hm_acq_sdf_stage #(
   end
 
   // Delay line
-  if (Delay == 1) begin : g_delay_reg
-    logic [Channels-1:0][WordWidth-1:0] delay_q;
+  if (Delay * Channels * WordWidth <= FlopBits) begin : g_delay_flops
+    logic [Channels-1:0][WordWidth-1:0] line_q[Delay];
 
     always_ff @(posedge clk_i) begin
       if (in_valid_i) begin
-        delay_q <= store;
+        line_q[0] <= store;
+        for (int unsigned i = 1; i < Delay; i++) begin
+          line_q[i] <= line_q[i-1];
+        end
       end
     end
 
-    assign delayed = delay_q;
+    assign delayed = line_q[Delay-1];
   end else begin : g_delay_ram
-    localparam int unsigned FlopBits = 4096;
-    localparam bit Prefetch = (Delay * Channels * WordWidth) > FlopBits;
-
     logic [PtrWidth-1:0] write_ptr_q;
     logic [PtrWidth-1:0] write_ptr_next;
     logic [PtrWidth-1:0] read_ptr;
     logic [Channels-1:0][WordWidth-1:0] read_word;
+    logic [Channels-1:0][WordWidth-1:0] head_q;
 
     assign write_ptr_next = clear_i ? '0 : (in_valid_i ? write_ptr_q + 1'b1 : write_ptr_q);
 
@@ -108,25 +118,17 @@ module hm_acq_sdf_stage #(
         .rdata_o(read_word)
     );
 
-    if (Prefetch) begin : g_prefetch
-      logic [Channels-1:0][WordWidth-1:0] head_q;
+    // Read the entry after the next one and register it at the next input.
+    // A macro read word is too late in the cycle for the butterfly adders.
+    assign read_ptr = write_ptr_next + 1'b1;
 
-      // Read the entry after the next one and register it at the next input.
-      // A macro read word is too late in the cycle for the butterfly adders.
-      assign read_ptr = write_ptr_next + 1'b1;
-
-      always_ff @(posedge clk_i) begin
-        if (in_valid_i) begin
-          head_q <= read_word;
-        end
+    always_ff @(posedge clk_i) begin
+      if (in_valid_i) begin
+        head_q <= read_word;
       end
-
-      assign delayed = head_q;
-    end else begin : g_direct
-      // Read the oldest word one clock ahead of the next input
-      assign read_ptr = write_ptr_next;
-      assign delayed  = read_word;
     end
+
+    assign delayed = head_q;
   end
 
   // Butterfly
@@ -150,8 +152,14 @@ module hm_acq_sdf_stage #(
       halve((DataWidth + 1)'(a_re) - (DataWidth + 1)'(b_re)),
       halve((DataWidth + 1)'(a_im) - (DataWidth + 1)'(b_im))
     };
-    assign store[c] = second_half ? difference : in_data_i[c];
-    assign candidate[c] = second_half ? sum : delayed[c];
+
+    if (swapped(c)) begin : g_swapped
+      assign store[c]     = second_half ? sum : in_data_i[c];
+      assign candidate[c] = second_half ? difference : delayed[c];
+    end else begin : g_straight
+      assign store[c]     = second_half ? difference : in_data_i[c];
+      assign candidate[c] = second_half ? sum : delayed[c];
+    end
   end
 
   // Register the stage output ahead of the twiddle
@@ -178,43 +186,112 @@ module hm_acq_sdf_stage #(
         .q_o  (out_data_o)
     );
 
+  end else if (Stage == 1) begin : g_quarter
+    logic second_half_q;
+    logic position_q;
+    logic [Channels-1:0][WordWidth-1:0] turned;
+
+    always_ff @(posedge clk_i) begin
+      second_half_q <= second_half;
+      position_q    <= count_q[0];
+    end
+
+    // Turn the second difference of each block by -j, whose product rounds
+    // to (im, -re) with the negation saturated
+    for (genvar c = 0; c < Channels; c++) begin : g_turn
+      logic signed [DataWidth-1:0] in_re;
+      logic signed [DataWidth-1:0] in_im;
+      logic signed [DataWidth-1:0] negated_re;
+      logic is_difference;
+
+      assign in_re = candidate_q[c][WordWidth-1:DataWidth];
+      assign in_im = candidate_q[c][DataWidth-1:0];
+      assign negated_re = (in_re == DataMin[DataWidth-1:0]) ? DataMax[DataWidth-1:0] : -in_re;
+      assign is_difference = swapped(c) ? second_half_q : !second_half_q;
+      assign turned[c] = (is_difference && position_q) ? {in_im, negated_re} : candidate_q[c];
+    end
+
+    hm_delay #(
+        .Width(Channels * WordWidth),
+        .Depth(MultLatency)
+    ) u_turn_delay (
+        .clk_i(clk_i),
+        .d_i  (turned),
+        .q_o  (out_data_o)
+    );
+
   end else begin : g_twiddle
     logic [TwiddleIndexWidth-1:0] twiddle_index;
     logic signed [CoefWidth-1:0] twiddle_re;
-    logic signed [CoefWidth-1:0] twiddle_im;
+    logic signed [CoefWidth-1:0] twiddle_sum;
+    logic signed [CoefWidth-1:0] twiddle_diff;
+    logic second_half_q;
+    logic swap_out;
 
-    // Twiddle of the differences, unity for the sums
-    assign twiddle_index = second_half ? '0 :
-        TwiddleIndexWidth'({count_q[Stage-1:0], TwiddleShift'(0)});
+    always_ff @(posedge clk_i) begin
+      second_half_q <= second_half;
+    end
+
+    // Twiddle of the differences, read one clock ahead
+    assign twiddle_index = TwiddleIndexWidth'({count_q[Stage-1:0], TwiddleShift'(0)});
 
     hm_acq_twiddle u_twiddle (
         .clk_i  (clk_i),
         .index_i(twiddle_index),
         .re_o   (twiddle_re),
-        .im_o   (twiddle_im)
+        .sum_o  (twiddle_sum),
+        .diff_o (twiddle_diff)
     );
 
-    for (genvar c = 0; c < Channels; c++) begin : g_rotate
+    hm_delay #(
+        .Width(1),
+        .Depth(MultLatency)
+    ) u_half_delay (
+        .clk_i(clk_i),
+        .d_i  (second_half_q),
+        .q_o  (swap_out)
+    );
+
+    // One multiplier per pair, the sums pass beside it
+    for (genvar p = 0; p < Pairs; p++) begin : g_pair
+      localparam int unsigned Straight = 4 * (p / 2) + p % 2;
+      localparam int unsigned Swapped = Straight + 2;
+
+      logic [WordWidth-1:0] turn_in;
+      logic [WordWidth-1:0] pass_in;
+      logic [WordWidth-1:0] pass_out;
       logic signed [DataWidth-1:0] rotated_re;
       logic signed [DataWidth-1:0] rotated_im;
 
-      hm_cmult #(
-          .AWidth   (DataWidth),
-          .BWidth   (CoefWidth),
-          .OutWidth (DataWidth),
-          .Shift    (CoefFraction),
-          .Conjugate(1'b0)
+      assign turn_in = second_half_q ? candidate_q[Swapped] : candidate_q[Straight];
+      assign pass_in = second_half_q ? candidate_q[Straight] : candidate_q[Swapped];
+
+      hm_acq_rotate #(
+          .DataWidth(DataWidth),
+          .CoefWidth(CoefWidth),
+          .Shift    (CoefFraction)
       ) u_rotate (
-          .clk_i (clk_i),
-          .a_re_i(candidate_q[c][WordWidth-1:DataWidth]),
-          .a_im_i(candidate_q[c][DataWidth-1:0]),
-          .b_re_i(twiddle_re),
-          .b_im_i(twiddle_im),
-          .p_re_o(rotated_re),
-          .p_im_o(rotated_im)
+          .clk_i   (clk_i),
+          .a_re_i  (turn_in[WordWidth-1:DataWidth]),
+          .a_im_i  (turn_in[DataWidth-1:0]),
+          .w_re_i  (twiddle_re),
+          .w_sum_i (twiddle_sum),
+          .w_diff_i(twiddle_diff),
+          .p_re_o  (rotated_re),
+          .p_im_o  (rotated_im)
       );
 
-      assign out_data_o[c] = {rotated_re, rotated_im};
+      hm_delay #(
+          .Width(WordWidth),
+          .Depth(MultLatency)
+      ) u_pass_delay (
+          .clk_i(clk_i),
+          .d_i  (pass_in),
+          .q_o  (pass_out)
+      );
+
+      assign out_data_o[Straight] = swap_out ? pass_out : {rotated_re, rotated_im};
+      assign out_data_o[Swapped]  = swap_out ? {rotated_re, rotated_im} : pass_out;
     end
   end
 
@@ -240,6 +317,8 @@ module hm_acq_sdf_stage #(
   initial begin
     assert (Stage <= TwiddleIndexWidth - 1)
     else $fatal(1, "hm_acq_sdf_stage: Stage beyond the twiddle table");
+    assert (Channels % 4 == 0)
+    else $fatal(1, "hm_acq_sdf_stage: channels must come in groups of four");
   end
 
   a_in_known :

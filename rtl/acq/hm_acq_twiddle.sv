@@ -7,7 +7,8 @@ module hm_acq_twiddle #(
     input  logic                         clk_i,
     input  logic        [IndexWidth-1:0] index_i,
     output logic signed [ CoefWidth-1:0] re_o,
-    output logic signed [ CoefWidth-1:0] im_o
+    output logic signed [ CoefWidth-1:0] sum_o,
+    output logic signed [ CoefWidth-1:0] diff_o
 );
 
   localparam int unsigned RomIndexWidth = 9;
@@ -27,6 +28,7 @@ module hm_acq_twiddle #(
   logic second_quadrant_q;
   logic signed [CoefWidth-1:0] cos_part;
   logic signed [CoefWidth-1:0] sin_part;
+  logic signed [CoefWidth-1:0] im;
 
   // Fold the index into the first octant
   assign rest = index_i[RestWidth-1:0];
@@ -51,6 +53,12 @@ module hm_acq_twiddle #(
   assign cos_part = swap_q ? CoefWidth'(sin_q) : CoefWidth'(cos_q);
   assign sin_part = swap_q ? CoefWidth'(cos_q) : CoefWidth'(sin_q);
   assign re_o = second_quadrant_q ? -sin_part : cos_part;
-  assign im_o = second_quadrant_q ? -cos_part : -sin_part;
+  assign im = second_quadrant_q ? -cos_part : -sin_part;
+
+  // Form the operands of the three-multiplier product. Both fit the
+  // coefficient width, because |cos| + |sin| of a rounded entry is at most
+  // 23170.
+  assign sum_o = re_o + im;
+  assign diff_o = im - re_o;
 
 endmodule
