@@ -155,8 +155,10 @@ AGC loop
 
 ``agc_gain_o`` is 64 after reset. At the end of every power window, when
 ``agc_enable_i`` is high and ``burst_active_i`` is low, the loop compares
-the peak P of the new ``power_o`` values over the active antennas that are
-not stalled with the target T. The first rule that holds gives the change c:
+the peak P of the new ``power_o`` values with the target T. The peak is
+taken over the antennas that were active and not stalled one clock before
+the window end, because the set is registered to keep the slot select off
+the gain path. The first rule that holds gives the change c:
 
 =================  =========
 condition          c
@@ -228,7 +230,9 @@ within the current symbol period. Symbol periods are N + CP vectors long,
 with N and CP from the active slot, and the first one begins with the first
 vector after ``burst_active_i`` rises. A dropped antenna keeps its samples
 in the stream unless it is also stalled. hm_ctrl removes it from the
-antenna-use mask of the burst's later frames.
+antenna-use mask of every frame of the burst that is requested after the
+drop, also after ``burst_active_i`` has fallen, as the Control unit section
+states under Antenna drops in frames.
 
 Reset
 -----
