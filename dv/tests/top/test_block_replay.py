@@ -9,9 +9,11 @@ from test_top import top_sources
 
 FULL = os.environ.get("HM_FULL") == "1"
 full_only = pytest.mark.skipif(not FULL, reason="full count, runs in make test-full")
-not_wired = pytest.mark.xfail(
+not_run = pytest.mark.xfail(strict=False, reason="full count not yet run on the wired replay path")
+bank_released = pytest.mark.xfail(
     strict=False,
-    reason="replay path not wired at the top level: hm_top has no hm_replay instance and the frame scheduler issues no replay frames",
+    reason="hm_eq releases the replaying burst's chest bank when a frame of the cut live burst past its last valid symbol "
+    "is discarded, so the next replayed data frame finds no bank (assertion a_bank_found in hm_eq_intake)",
 )
 
 
@@ -32,65 +34,56 @@ def run_replay(testcase, name=None, **env):
     )
 
 
-@not_wired
 def test_store_exact_fill():
     run_replay("store_exact_fill")
 
 
-@not_wired
 def test_store_one_over():
     run_replay("store_one_over")
 
 
-@not_wired
 def test_r4_full_store_then_geometry():
     run_replay("r4_full_store_then_geometry")
 
 
-@not_wired
 def test_r5_replay_backpressure():
     run_replay("r5_replay_backpressure", HM_SYMBOLS=100)
 
 
-@not_wired
+@not_run
 @full_only
 @pytest.mark.parametrize("pattern", ["random", "bursty", "none"])
 def test_fullcount_r5_replay_backpressure(pattern):
     run_replay("r5_replay_backpressure", f"r5_{pattern}", HM_SYMBOLS=100, HM_BACKPRESSURE=pattern)
 
 
-@not_wired
 def test_s5_commit_under_block_traffic():
     run_replay("s5_commit_under_block_traffic", HM_BURSTS=6)
 
 
-@not_wired
+@not_run
 @full_only
 def test_fullcount_s5_commit_under_block_traffic():
     run_replay("s5_commit_under_block_traffic", "s5_full", HM_BURSTS=16)
 
 
-@not_wired
 def test_live_burst_during_replay():
     run_replay("live_burst_during_replay")
 
 
-@not_wired
+@bank_released
 def test_preempted_block_burst():
     run_replay("preempted_block_burst")
 
 
-@not_wired
 def test_replay_timeout():
     run_replay("replay_timeout")
 
 
-@not_wired
 def test_rst_n_during_replay():
     run_replay("rst_n_during_replay", HM_MONITORS=0)
 
 
-@not_wired
-@pytest.mark.parametrize("fft_log2", [7, pytest.param(8, marks=full_only)])
+@pytest.mark.parametrize("fft_log2", [7, pytest.param(8, marks=[full_only, not_run])])
 def test_target3_block(fft_log2):
     run_replay("target3_block", f"target3_block_{fft_log2}", HM_FFT_LOG2=fft_log2, HM_BURSTS=2 if FULL else 1)
