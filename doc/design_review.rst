@@ -76,13 +76,14 @@ First review
        a replay slot in every symbol period.
      - ``unit/replay`` ``exact_fill`` (store exactly full, fallback when
        over); ``top/test_block_replay.py::test_r4_full_store_then_geometry``
-       (that sequence at N = 512, two antennas, S = 14: the commit must wait,
-       all 16 replay frames must be taken and ``replay_pending_o`` must fall
-       before the set applies, and all 14 records must leave once and
-       bit-exact), ``test_store_exact_fill``, ``test_store_one_over`` and
-       ``test_live_burst_during_replay`` (a successive burst of the same set
-       during a replay within 2(N + CP)R + 600 clocks). They fail until the
-       replay frames and the hm_top wiring of hm_replay are built
+       (that sequence at N = 512, two antennas, S = 14, then four-antenna
+       128-point bursts, ``make test``: the commit waited 17,886 clocks, all 16 replay
+       frames were taken, the set applied in the clock in which
+       ``replay_pending_o`` fell, and all 14 records left once and
+       bit-exact with no replay timeout), ``test_store_exact_fill``,
+       ``test_store_one_over`` and ``test_live_burst_during_replay`` (a
+       successive burst of the same set arriving during a replay, worst
+       symbol 939 clocks against 2(N + CP)R + 600 = 3,160)
    * - R5
      - Replay at one antenna and N = 128. Replay frames overtake the
        natural-order readout of the symbol buffer and LLRs are silently
@@ -93,11 +94,12 @@ First review
      - ``unit/eq`` ``hold_off`` (credits under output hold-off);
        ``top/test_top.py::test_output_backpressure``;
        ``top/test_block_replay.py::test_r5_replay_backpressure`` (one antenna,
-       N = 128, S = 100, output held 3,000 of every 8,000 clocks: all 102
-       replay frames taken, every LLR bit-exact, records in order and none
-       lost or cut; random, bursty and no backpressure in ``make
-       test-full``), which fails until the replay frames and the hm_top
-       wiring of hm_replay are built
+       N = 128, S = 100, output held 3,000 of every 8,000 clocks, ``make
+       test``: all 102
+       replay frames taken, at least 129 clocks apart, the output held
+       8,586 clocks with valid high, and all 100 records bit-exact, in order
+       and none lost or cut). Random, bursty and no backpressure run in
+       ``make test-full``
    * - R6
      - A commit that changes only the modulation becomes active during a
        burst's second training copy. The detector restarted its sums and the
@@ -238,12 +240,11 @@ Second review
        successive mode with the fallback flag.
      - ``top/test_block_replay.py::test_s5_commit_under_block_traffic``
        (N = 128, CP = 32, two antennas, S = 20, bursts 1,000 clocks apart,
-       a commit to N = 256 in the third burst): at least one burst must be
-       stored before the commit, none after it, and the set must apply
-       within the bound of the Control unit section (Activation). Before the
-       replay path was wired it applied 7,544 clocks after the commit with
-       no burst stored. The test fails until the replay frames and the
-       hm_top wiring of hm_replay are built
+       a commit to N = 256 in the third burst): bursts 0 to 2 were stored
+       before the commit and burst 3, which started after it, ran in
+       successive mode. In ``make test`` the set applied 23,648 clocks after the commit
+       against 37,720 clocks from the bound of the Control unit section
+       (Activation), and every symbol left once with no bit error
    * - S6
      - An asynchronous presetn edge just before a commit snapshot could
        capture a mixture of written and reset shadow values.

@@ -554,6 +554,7 @@ it, whichever is later, and the set must apply within one burst and its gap
 after the last of these. The test adds no margin. In ``make test`` on the
 large build, before the replay path was wired, the set applied 7,544 clocks
 after the commit with no burst stored, which shows the front-end wait only.
+The figure with the replay path wired is under Replay results.
 
 Target 3 in block mode keeps the conditions of the successive-mode test
 (2% residual offset, phase noise at -30 dB, the four-tap channel, 64-QAM,
@@ -563,6 +564,46 @@ larger size or antenna count can be stored with 60 symbols. The float64
 model runs the successive float receiver over the live pass, takes its word
 at the last data symbol, and runs again with the offset loop off and that
 word, which is what block processing does.
+
+Replay results
+~~~~~~~~~~~~~~
+
+All figures are from ``make test`` on the large build at commit e0618f3,
+the first with the replay frames and the hm_top wiring of hm_replay. Each
+test ran once on its fixed seed.
+
+==================================  =====================================================================
+test                                result
+==================================  =====================================================================
+test_store_exact_fill               60 records bit-exact, 64 replay frames, ``store_free_o`` down to 0
+                                    and back to 16,384, fallback 0 everywhere
+test_store_one_over                 61 records bit-exact, B with fallback 1 in every header and in
+                                    LB_RESULT, FALLBACK interrupt, 32 replay frames, least free 8,192
+test_r4_full_store_then_geometry    the commit waited 17,886 clocks, A's 16th frame was taken 1,028
+                                    clocks before ``replay_pending_o`` fell, and the set applied in
+                                    that clock; A's 14 records bit-exact, no timeout, the 128-point
+                                    bursts without bit error (worst latency 1,807 clocks against 1,688,
+                                    the known first-symbol case at N = 128 and a short prefix)
+test_r5_replay_backpressure         100 records bit-exact and in order, none lost or cut, 102 replay
+                                    frames at least 129 clocks apart, output held 8,586 clocks with
+                                    valid high (3,000 at a stretch), last record 27,695 clocks after
+                                    the first
+test_s5_commit_under_block_traffic  bursts 0 to 2 stored before the commit, burst 3 (after it) in
+                                    successive mode, set applied 23,648 clocks after the commit
+                                    against a bound of 37,720, 80 records with no bit error
+test_live_burst_during_replay       B's worst symbol 939 clocks against 3,160, 20 of A's 22 replay
+                                    frames taken after B's first sample, 40 records bit-exact
+test_replay_timeout                 3 records and the abort record (last valid 2), abort in exactly the
+                                    expected clock, cause 5, CNT_DROPPED_SYMBOLS 17,
+                                    CNT_REPLAY_TIMEOUTS 1
+test_rst_n_during_replay            no record or abort record of the cut replay after release, one cut
+                                    record dropped, ``store_free_o`` 16,384 and no offer after
+                                    release, the next burst stored as burst 0 and bit-exact
+test_target3_block[7]               N = 128, two antennas: RTL -19.14 dB, float64 -19.14 dB, difference
+                                    -0.01 dB (bound 0.5 dB), 60 records bit-exact, 62 replay frames
+                                    with the word of live frame L
+test_preempted_block_burst          fails, see Known failing tests
+==================================  =====================================================================
 
 Reconfiguration results
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -726,13 +767,16 @@ do not fail CI. Each one has a case with its owner.
   EVM against the review's 0.2 dB, and the float64 model of the same slope
   filter loses as much, so the case asks for a change of the algorithm.
 
-* test_store_exact_fill, test_store_one_over, test_r4_full_store_then_geometry,
-  test_r5_replay_backpressure, test_live_burst_during_replay,
-  test_preempted_block_burst, test_replay_timeout and test_target3_block:
-  hm_top has no hm_replay instance and the frame scheduler issues no
-  replay frames, so every block-mode burst runs in successive mode with the
-  fallback flag. Their first failure is the fallback flag, or the model's
-  replay SNR, in the header of burst 0.
+* test_preempted_block_burst: when burst C cuts stored burst B while A
+  replays, B's bank is released at the cut as it should be, but when B's
+  next live data frame (past its last valid symbol) reaches hm_eq and is
+  discarded, hm_eq also releases A's replay bank. C's CES1 then takes that
+  bank, and A's next replayed data frame stops the simulation on hm_eq's
+  assertion that every data frame finds its bank.
+* The full-count replay runs (test_fullcount_r5_replay_backpressure,
+  test_fullcount_s5_commit_under_block_traffic and test_target3_block[8])
+  stay marked as expected failures until they have been run on the wired
+  replay path.
 
 Apart from these, no top-level test is expected to fail. Seed 12 of test_random_initial_state
 failed until the assertions that check ports in reset waited for the third
@@ -769,9 +813,10 @@ The following are not run, and the reason is given for each.
 * The preemption of R3 runs at one phase of the symbol at N = 2048 and at
   random phases in the target-4 run, and R2 runs at two gaps from N = 2048 to
   N = 128 only. The 2048 to 512 case and a sweep of gaps are not run.
-* The replay tests run against the specification, but the frame
-  scheduler's replay frames and the hm_top wiring of hm_replay are not
-  built, so they are listed under Known failing tests.
+* No register shows the free store or a pending replay, so the replay
+  tests read them at hm_replay's ports inside hm_top.
+* A live cut that meets a replay abort in one clock is not run at the top
+  level. The control unit test covers that order.
 * The AGC loop runs open: the channel model applies a fixed gain and does
   not follow ``agc_gain``.
 
