@@ -77,9 +77,9 @@ First review
      - ``unit/replay`` ``exact_fill`` (store exactly full, fallback when
        over); ``top/test_block_replay.py::test_r4_full_store_then_geometry``
        (that sequence at N = 512, two antennas, S = 14, then four-antenna
-       128-point bursts, ``make test``: the commit waited 17,886 clocks, all 16 replay
-       frames were taken, the set applied in the clock in which
-       ``replay_pending_o`` fell, and all 14 records left once and
+       128-point bursts, ``make test``: the commit waited 17,886 clocks,
+       all 16 replay frames were taken, the set applied in the clock in
+       which ``replay_pending_o`` fell, and all 14 records left once and
        bit-exact with no replay timeout), ``test_store_exact_fill``,
        ``test_store_one_over`` and ``test_live_burst_during_replay`` (a
        successive burst of the same set arriving during a replay, worst
@@ -242,9 +242,9 @@ Second review
        (N = 128, CP = 32, two antennas, S = 20, bursts 1,000 clocks apart,
        a commit to N = 256 in the third burst): bursts 0 to 2 were stored
        before the commit and burst 3, which started after it, ran in
-       successive mode. In ``make test`` the set applied 23,648 clocks after the commit
-       against 37,720 clocks from the bound of the Control unit section
-       (Activation), and every symbol left once with no bit error
+       successive mode. In ``make test`` the set applied 23,648 clocks after
+       the commit against 37,720 clocks from the bound of the Control unit
+       section (Activation), and every symbol left once with no bit error
    * - S6
      - An asynchronous presetn edge just before a commit snapshot could
        capture a mixture of written and reset shadow values.
