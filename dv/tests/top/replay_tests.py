@@ -661,6 +661,42 @@ async def rst_n_during_replay(dut):
     await check_counters(tb, CNT_BURSTS=1, CNT_MISSING_LOCKS=0, CNT_ABORTS=0, CNT_DROPPED_SYMBOLS=0, CNT_OVERFLOWS=0, CNT_REPLAY_TIMEOUTS=0)
 
 
+async def block_run(tb, cfg, scenarios):
+    """Send bursts far enough apart that each one finds the store empty, compare every record with the model and wait for them.
+
+    Returns the stream and (burst id, placed burst) of every burst that the model admits.
+    """
+    lead = tracking.lead_vectors(cfg)
+    gap = lead + (2 + cfg["num_symbols"]) * (airif.fft_size(cfg) + cfg["cp_len"])
+    stream = stimulus.burst_stream([cfg] * len(scenarios), scenarios, tb.num_antennas, tb.rng, gap=gap, lead=lead)
+    items = [ExpectedBurst(cfg, placed.burst) for placed in stream.bursts]
+    for item in items:
+        tb.scoreboard.expect(item)
+    tb.log.info("sending %d bursts of N=%d CP=%d S=%d M=%d, %d vectors apart", len(scenarios), airif.fft_size(cfg), cfg["cp_len"], cfg["num_symbols"], cfg["track_period"], gap)
+    tb.send(stream.re, stream.im)
+
+    # Match the model's admitted bursts to the sent ones by their start
+    admitted = [t for t in tb.stream.run.bursts if t.admitted]
+    locked = []
+    for number, (item, placed) in enumerate(zip(items, stream.bursts)):
+        trace = next((t for t in admitted if abs(t.start - placed.start) <= cfg["acq_window"]), None)
+        item.locks = trace is not None
+        if trace is not None:
+            assert trace.stored, f"the model did not store burst {number}"
+            locked.append((trace.burst_id, placed))
+        else:
+            tb.log.info("burst %d misses lock in the model, so it is left out", number)
+    assert locked, "no burst locked"
+    count = cfg["num_symbols"] * len(locked)
+    await tb.drain_inputs()
+    got = await tb.wait_records(count, 4 * period_clocks(cfg) * (2 + cfg["num_symbols"]) + 40_000)
+    await ClockCycles(tb.dut.clk, 100)
+    tb.log.info("received %d of %d records, %d compared with the model, %d bit errors in %d bits", got, count, tb.scoreboard.model_checked, tb.scoreboard.bit_errors, tb.scoreboard.bits)
+    tb.assert_clean()
+    assert tb.scoreboard.model_checked == count, f"{tb.scoreboard.model_checked} of {count} records compared with the model"
+    return stream, locked
+
+
 @cocotb.test()
 async def target3_block(dut):
     """Target 3 in block mode: EVM of the replayed records within 0.5 dB of the float64 model."""
@@ -684,7 +720,7 @@ async def target3_block(dut):
         )
         for _ in range(bursts)
     ]
-    stream, locked = await tracking.tracking_run(tb, cfg, scenarios)
+    stream, locked = await block_run(tb, cfg, scenarios)
     check_delivery(tb)
     for number, _ in locked:
         check_flags(tb, number, 0)
