@@ -411,10 +411,13 @@ match one of them, and the state of the run it matched is carried on. A
 block-mode burst is modelled as stored or as fallen back according to the
 flag in its records, and its replayed records are compared in the same way.
 Every LLR and header field must be equal, except the SNR code, which may
-differ by up to two codes (0.5 dB). The SNR code responds to a one-LSB
-change of the DC correction of one antenna, which this way of following
-the DC state does not always reproduce, while the 6-bit LLRs at the test's
-SNR do not.
+differ by up to two codes (0.5 dB). In the three 100-burst runs 144 of 894
+data records differed from the chunk model by one or two codes. For the
+one burst examined, moving the DC state of one antenna by half an LSB or
+one LSB made the model's code equal, so the test's DC state is the likely
+cause, but it was not found. The 6-bit LLRs respond to such a change only
+in a few lanes of 64- and 256-QAM bursts, which the full run lists as a
+known issue.
 
 The latency of each data symbol is the clock of its record's last beat less
 the clock at which the last useful sample of the symbol was complete at the
@@ -690,13 +693,20 @@ Reconfiguration results
 
 All figures are from the large build, on commit 76ae3a0 of the tests with
 the design of main at 3994b3f. The target-4 row marked full is the sum of the
-three ``HM_FULL=1`` runs (seeds 41, 42 and 43) of ``make test-full``. Every
-other row is from ``make test``.
+three ``HM_FULL=1`` runs (seeds 41, 42 and 43) of ``make test-full``, which
+took 38 to 42 minutes each on a loaded machine. Every other row is from
+``make test``. After main moved to a1b6243, the fast target-4 run,
+test_interrupt_causes, test_antenna_drop[2] and test_timeouts passed again.
 
 =====================================  ==========================================================
 measurement                            result
 =====================================  ==========================================================
-target 4, full                         FULL_RESULT
+target 4, full                         300 bursts, 919 records, 0 symbols lost, 0 duplicated, no
+                                       record under another set's tag or shape; worst latency
+                                       1,683 clocks against 1,712 (N = 128, CP = 11, full load,
+                                       data symbol 0), no symbol over the bound; 894 data records
+                                       compared with the chunk model, 876 equal in every LLR and
+                                       in the SNR code within 2, 18 not (known issue)
 target 4, fast run                     8 bursts, 23 records, 22 data records bit-exact with the
                                        chunk model, 0 symbols lost or duplicated, worst latency
                                        548 clocks against a bound of 2,904
@@ -860,9 +870,15 @@ do not fail CI. Each one has a case with its owner.
   Latency section, which says so, and the first three data symbols miss the
   bound of 1,688 clocks, the first by 87 clocks. Requirement target 4 is
   therefore missed at N = 128 with the shortest prefixes.
-* test_target4_reconfiguration, full count: a full-load burst at N = 128
-  and a short prefix can leave its first data symbol over the bound, for
-  the same reason.
+* test_target4_reconfiguration, full count: 18 of the 894 data records
+  differ from the chunk model, 13 by 1 to 5 in one to three LLRs of a 64-
+  or 256-QAM burst and 5 in the SNR code by more than two codes. Moving the
+  DC state of one antenna by half an LSB made one such burst equal to the
+  model, so the DC state that the test follows is the likely cause, but it
+  was not found. No record of the three runs left under another set, and
+  none was lost or repeated. A full-load burst at N = 128 with a short
+  prefix can also leave its first data symbol over the latency bound, for
+  the reason of the R2 entry above.
 * test_pilot_span_ramp (R10): the tracked slope costs 0.65 dB of band-edge
   EVM against the review's 0.2 dB, and the float64 model of the same slope
   filter loses as much, so the case asks for a change of the algorithm.
@@ -910,9 +926,10 @@ The following are not run, and the reason is given for each.
   lead of 2N + 200 noise vectors ahead of every burst. Bursts closer than
   that without a detector restart run only inside one chunk (preemption)
   and in the other top-level tests.
-* Target 4 has no block-mode burst stored and replayed until hm_top
-  connects hm_replay. The scoreboard already takes a stored burst's records
-  from its replay, bit-exact with the model and without the latency bound.
+* Target 4 does not check that a block-mode burst that ran in successive
+  mode had a reason to (no fit or a set of another geometry waiting). It
+  takes the decision from the records and models the burst accordingly.
+  The replay tests check the fit rule.
 * The preemption of R3 runs at one phase of the symbol at N = 2048 and at
   random phases in the target-4 run. R2 runs at G_min and at gaps of 2,224,
   1,000 and 0 clocks, not as a sweep.
