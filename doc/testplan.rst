@@ -404,8 +404,8 @@ vectors of noise, so the detector's window holds only samples of the chunk
 when the training block arrives. The test follows the DC state of every
 antenna from reset across all chunks. An antenna that joins or leaves the
 mask does so at an activation that the test places only to within a few
-vectors (a few clocks after the commit, or at the end of the last burst),
-so its state is then kept as a range. Where the range covers more than one
+vectors, from the STATUS poll that first shows the commit applied and
+repeats about every 19 clocks, so its state is then kept as a range. Where the range covers more than one
 state of a burst's antennas, the model runs from both ends, the burst must
 match one of them, and the state of the run it matched is carried on. A
 block-mode burst is modelled as stored or as fallen back according to the
@@ -415,7 +415,10 @@ differ by up to two codes (0.5 dB). In the three 100-burst runs 144 of 894
 data records differed from the chunk model by one or two codes. For the
 one burst examined, moving the DC state of one antenna by half an LSB or
 one LSB made the model's code equal, so the test's DC state is the likely
-cause, but it was not found. The 6-bit LLRs respond to such a change only
+cause, but it was not found. Placing the activation from the STATUS poll
+instead of from the commit and burst end did not remove the differences
+in the first 50 bursts of seed 41, and neither did letting antennas outside
+the mask follow their DC state. The 6-bit LLRs respond to such a change only
 in a few lanes of 64- and 256-QAM bursts, which the full run lists as a
 known issue.
 

@@ -120,12 +120,21 @@ class Harness:
         self.model_ambiguous = 0
         self.snr_near = []
 
-    def switch_vectors(self, first, length, clock):
-        """Chunk positions at which a set that becomes active near `clock` can take effect."""
+    def switch_position(self, first, length, clock):
+        """Chunk position of the first vector that starts in the join after `clock`."""
         arrivals = self.tb.arrivals
-        position = next((v - first for v in range(first, first + length) if v < len(arrivals) and arrivals[v] + 2 >= clock),
-                        length)
-        return range(max(position - 2, 0), min(position + 8, length) + 1)
+        return next((v - first for v in range(first, first + length) if v < len(arrivals) and arrivals[v] + 2 >= clock),
+                    length)
+
+    def switch_vectors(self, first, length, applied):
+        """Chunk positions at which a set can take effect that STATUS showed applied at clock `applied`.
+
+        The STATUS poll of a commit repeats every 19 clocks or so, so the set
+        became active up to 24 clocks earlier.
+        """
+        low = self.switch_position(first, length, applied - 24)
+        high = self.switch_position(first, length, applied + 4)
+        return range(max(low - 1, 0), min(high + 1, length) + 1)
 
     def follow_dc(self, re, im, antennas, low, high, begin=0, end=None):
         """Unfrozen DC updates of `antennas` over samples `begin` to `end` from both ends of their range."""
@@ -587,10 +596,11 @@ async def target4_reconfiguration(dut):
             await ClockCycles(dut.clk, int(rng.integers(1, length * period - 40)))
             await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE | hm_regs.CTRL_COMMIT)
             got = await hm_regs.commit_result(tb)
+            applied = h.now()
             await h.drain()
 
-            # Follow the DC states over the noise, with the mask changing a few clocks after the commit
-            switch = h.switch_vectors(h.chunk_first, length, tb.commit_cycles[-1] + 6) if legal else None
+            # Follow the DC states over the noise, with the mask changing where STATUS showed the set applied
+            switch = h.switch_vectors(h.chunk_first, length, applied) if legal else None
             h.noise_dc(re, im, airif.antennas(h.active), airif.antennas(nxt) if legal else None, switch)
             if got != reason:
                 h.board.error(f"step {step}: commit of {describe(nxt)} gave reason {got}, expected {reason}")
@@ -639,7 +649,6 @@ async def target4_reconfiguration(dut):
             await h.wait_vector(earliest)
             room = max((h.chunk_first + stream.length - earliest) * cfg["sample_period"] - 60, 2)
             await ClockCycles(dut.clk, int(rng.integers(1, room)))
-            commits = len(tb.commit_cycles)
             await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE | hm_regs.CTRL_COMMIT)
             if busy:
                 await ClockCycles(dut.clk, 8)
@@ -654,6 +663,7 @@ async def target4_reconfiguration(dut):
                     h.expected["CNT_REJECTS"] += 1
                     expected_irq |= irq_mask("COMMIT_REJECTED")
             got = await hm_regs.commit_result(tb)
+            applied = h.now()
             if got != reason:
                 h.board.error(f"step {step}: commit of {describe(nxt)} gave reason {got}, expected {reason}")
             expected_irq |= irq_mask("COMMIT_APPLIED" if legal else "COMMIT_REJECTED")
@@ -662,12 +672,11 @@ async def target4_reconfiguration(dut):
         if not done:
             h.board.error(f"step {step}: bursts {[i.burst_id for i in items]} did not finish")
 
-        # Compare the chunk with the model on its own set. A set committed inside it
-        # becomes active at the last burst's end or a few clocks after the commit.
+        # Compare the chunk with the model on its own set, with a set committed inside it
+        # taking effect where STATUS showed it applied
         after = switch = None
         if mode == "inside" and legal:
-            end = h.arrival_clock(symbol_end(items[-1].start, cfg, cfg["num_symbols"] - 1)) or h.now()
-            switch = h.switch_vectors(h.chunk_first, stream.length, max(end + 8, tb.commit_cycles[commits] + 6))
+            switch = h.switch_vectors(h.chunk_first, stream.length, applied)
             after = airif.antennas(nxt)
         h.model_chunk(stream, cfg, items, after, switch)
         h.release(items)
