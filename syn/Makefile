@@ -89,25 +89,20 @@ synth-sta:
 	HM_TOP=hm_top HM_NETLIST=$(SYNTH_NETLIST) HM_PATH_COUNT=$(PATH_COUNT) \
 	  openroad -no_init -exit $(SYN_DIR)/sta.tcl 2>&1 | tee $(SYNTH_WORK)/sta.log
 
-# Cells and area of every top-level instance of the full netlist
-PLATFORM_LIB := $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib
-SRAM_LIBS    := $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/*_typ_1p20V_25C.lib)
+# Cells and area of every top-level instance, summed over the modules kept
+# below it. The flow reports each kept module on its own, named after the
+# path of its instance.
+SYNTH_STAT := $(SYNTH_WORK)/reports/ihp-sg13g2/hm_top/base/synth_stat.txt
 
 synth-breakdown:
-	@echo "syn: per-instance statistics of $(SYNTH_NETLIST)"
-	yosys -q -l $(SYNTH_WORK)/breakdown.log -p "$(foreach lib,$(PLATFORM_LIB) $(SRAM_LIBS),read_liberty -lib $(lib);) \
-	  read_verilog $(SYNTH_NETLIST); hierarchy -top hm_top; \
-	  tee -q -o $(SYNTH_WORK)/stat_hierarchy.txt stat -hierarchy \
-	  $(foreach lib,$(PLATFORM_LIB) $(SRAM_LIBS),-liberty $(lib))"
+	@echo "syn: cells and area per top-level instance from $(SYNTH_STAT)"
 	@printf "%-12s %10s %12s\n" instance cells "area (mm2)" > $(SYNTH_WORK)/breakdown.txt
-	awk '/^=== / { module = $$2 } \
-	  / cells$$/ && module != "" { cells[module] = $$1 } \
-	  /Chip area for module/ { split($$0, quoted, "\047"); name = quoted[2]; \
-	    sub(/^\\/, "", name); area[name] = $$NF } \
-	  END { for (m in area) if (m ~ /hm_top\.u_[a-z0-9_]+$$/ || m == "hm_top") { \
-	    name = m; sub(/^.*hm_top\./, "", name); \
-	    printf "%-12s %10d %12.3f\n", name, cells[m], area[m] / 1e6 } }' \
-	  $(SYNTH_WORK)/stat_hierarchy.txt | sort -k2 -n -r >> $(SYNTH_WORK)/breakdown.txt
+	@awk '/^=== design hierarchy ===/ { exit } \
+	  /^=== / { unit = $$2; sub(/^[^$$]*\$$hm_top\./, "", unit); sub(/\..*$$/, "", unit) } \
+	  / cells$$/ { cells[unit] += $$1 } \
+	  /Chip area for module/ { area[unit] += $$NF } \
+	  END { for (unit in cells) printf "%-12s %10d %12.3f\n", unit, cells[unit], area[unit] / 1e6 }' \
+	  $(SYNTH_STAT) | sort -k2 -n -r >> $(SYNTH_WORK)/breakdown.txt
 	@cat $(SYNTH_WORK)/breakdown.txt
 
 # Every unit of the large build synthesized and timed on its own, in order
