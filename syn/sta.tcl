@@ -68,4 +68,36 @@ report_worst_slack -max -digits 3
 report_worst_slack -min -digits 3
 report_tns -max -digits 3
 report_tns -min -digits 3
+
+# Return the worst slack of the paths that end in some registers
+proc worst_slack_to {check corner registers} {
+  set worst ""
+  foreach path [find_timing_paths -path_delay $check -scenes $corner -to $registers \
+      -sort_by_slack -group_path_count 1] {
+    set slack [get_property $path slack]
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  if {$worst eq ""} {
+    return "none"
+  }
+  return [format "%.3f" $worst]
+}
+
+# Sort the registers by the instance below the top that holds them
+set instance_registers [dict create]
+foreach register [all_registers] {
+  if {[regexp {^([^./]+)[./]} [get_full_name $register] -> instance]} {
+    dict lappend instance_registers $instance $register
+  }
+}
+
+# Report the worst setup and hold slack of every instance below the top
+puts "sta: worst slack per instance, setup at the slow corner, hold at the fast corner"
+foreach instance [lsort [dict keys $instance_registers]] {
+  set registers [dict get $instance_registers $instance]
+  puts [format "instance %-12s setup %9s hold %9s" $instance \
+    [worst_slack_to max slow $registers] [worst_slack_to min fast $registers]]
+}
 puts "sta: done"
