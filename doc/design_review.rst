@@ -47,10 +47,15 @@ First review
      - The FFT emits one bin per clock, so this is a physical limit. The
        specification states the minimum gap after a burst with a larger
        frame for which the latency target holds.
-     - ``top/test_reconfig.py::test_r2_minimum_gap`` (N = 2048 to N = 128
-       at the stated gap, known failure: the new burst misses the bound) and
-       ``test_r2_short_gap`` (a gap of 2,224 clocks, every record whole and
-       exactly once). The 2048 to 512 case and a gap sweep are not run
+     - ``top/test_reconfig.py::test_r2_minimum_gap`` at G_min of the
+       Latency section, from N = 2048 to N = 128 after 16 and after one old
+       data symbol and to N = 512 after 16. All three are known failures:
+       the first data symbols miss the bound by 121 to 265 clocks, because
+       the first data frame waits for the channel estimate longer than the
+       latency budget allows. ``test_r2_short_gap`` (N = 128 at gaps of
+       2,224 and 1,000 clocks, every record whole and exactly once; N = 128
+       and N = 512 with no gap, known failures, because the detector's
+       refill after the change of N misses the new burst)
    * - R3
      - A new burst cuts in just after a symbol boundary of a full-load
        2048-point burst. The old burst ran one more frame made of the new
@@ -76,9 +81,14 @@ First review
        a replay slot in every symbol period.
      - ``unit/replay`` ``exact_fill`` (store exactly full, fallback when
        over); ``top/test_block_replay.py::test_r4_full_store_then_geometry``
-       (that sequence), ``test_store_exact_fill``, ``test_store_one_over``
-       and ``test_live_burst_during_replay``. They fail until the replay
-       frames and the hm_top wiring of hm_replay are built
+       (that sequence at N = 512, two antennas, S = 14, then four-antenna
+       128-point bursts, ``make test``: the commit waited 17,886 clocks,
+       all 16 replay frames were taken, the set applied in the clock in
+       which ``replay_pending_o`` fell, and all 14 records left once and
+       bit-exact with no replay timeout), ``test_store_exact_fill``,
+       ``test_store_one_over`` and ``test_live_burst_during_replay`` (a
+       successive burst of the same set arriving during a replay, worst
+       symbol 939 clocks against 2(N + CP)R + 600 = 3,160)
    * - R5
      - Replay at one antenna and N = 128. Replay frames overtake the
        natural-order readout of the symbol buffer and LLRs are silently
@@ -89,8 +99,12 @@ First review
      - ``unit/eq`` ``hold_off`` (credits under output hold-off);
        ``top/test_top.py::test_output_backpressure``;
        ``top/test_block_replay.py::test_r5_replay_backpressure`` (one antenna,
-       N = 128, S = 100, output hold-off), which fails until the replay
-       frames and the hm_top wiring of hm_replay are built
+       N = 128, S = 100, output held 3,000 of every 8,000 clocks, ``make
+       test``: all 102
+       replay frames taken, at least 129 clocks apart, the output held
+       8,586 clocks with valid high, and all 100 records bit-exact, in order
+       and none lost or cut). Random, bursty and no backpressure run in
+       ``make test-full``
    * - R6
      - A commit that changes only the modulation becomes active during a
        burst's second training copy. The detector restarted its sums and the
@@ -185,8 +199,9 @@ Second review
        ``rejoin_after_burst``, ``rejoin_skewed_stream``;
        ``top/test_top.py::test_stalled_antenna``;
        ``top/test_reconfig.py::test_antenna_drop`` (a stall and clipping on
-       each antenna, in mid-burst and between bursts, and the next burst
-       using the antenna again)
+       each antenna, in mid-burst and between bursts, each drop followed by
+       a burst that must combine the antenna again);
+       ``test_timeouts`` (stall timeout inside and outside a burst)
    * - S2
      - Two symbol-buffer credits allow one frame per 9,281 clocks at
        N = 2048, CP = 128, while a symbol arrives every 8,704 clocks.
@@ -231,8 +246,11 @@ Second review
        successive mode with the fallback flag.
      - ``top/test_block_replay.py::test_s5_commit_under_block_traffic``
        (N = 128, CP = 32, two antennas, S = 20, bursts 1,000 clocks apart,
-       a commit to N = 256), which fails until the replay frames and the
-       hm_top wiring of hm_replay are built
+       a commit to N = 256 in the third burst): bursts 0 to 2 were stored
+       before the commit and burst 3, which started after it, ran in
+       successive mode. In ``make test`` the set applied 23,648 clocks after
+       the commit against 37,720 clocks from the bound of the Control unit
+       section (Activation), and every symbol left once with no bit error
    * - S6
      - An asynchronous presetn edge just before a commit snapshot could
        capture a mixture of written and reset shadow values.

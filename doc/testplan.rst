@@ -153,6 +153,8 @@ test_store_entry_limit_and_release          four held entries leave no free stor
 test_replay_final_word_at_live_positions    every replayed frame at its live first_time with the word of
                                             live frame L, phase 0 at CES1
 test_replay_against_fallback                fallback flag in successive mode, replay decodes with no error
+test_cut_stored_burst_replay                a stored burst cut after 5 symbols replays up to symbol 4 with
+                                            the word of live frame 6, then its abort record
 ==========================================  ==================================================================
 
 On the first configuration (N = 512, four antennas) the float receiver
@@ -391,14 +393,34 @@ about half of its decisions wrong. At the end every symbol of every burst
 must have left exactly once, or, for a cut burst, every symbol up to the
 last valid one, followed by one abort record that names it. Records above
 the last valid symbol are counted and dropped, as the interface document
-allows. These tests do not compare LLRs with the bit-exact model, because
-the model runs one antenna mask and sample period per stream from reset.
-Where a burst shows a bit error, target 4 runs the model on that burst's
-own ADC codes and compares the error counts.
+allows. A new burst id is placed by its distance from the next expected id,
+because a stored burst's records leave only with its replay, after the
+records of later bursts.
+
+Target 4 also compares every record bit for bit with the model run on the
+record's own chunk with the chunk's whole set, since the model runs one
+antenna mask and sample period per stream. Every burst is led by 2N + 200
+vectors of noise, so the detector's window holds only samples of the chunk
+when the training block arrives. The test follows the DC state of every
+antenna from reset across all chunks. An antenna that joins or leaves the
+mask does so at an activation that the test places only to within a few
+vectors (a few clocks after the commit, or at the end of the last burst),
+so its state is then kept as a range. Where the range covers more than one
+state of a burst's antennas, the model runs from both ends, the burst must
+match one of them, and the state of the run it matched is carried on. A
+block-mode burst is modelled as stored or as fallen back according to the
+flag in its records, and its replayed records are compared in the same way.
+Every LLR and header field must be equal, except the SNR code, which may
+differ by up to two codes (0.5 dB). The SNR code responds to a one-LSB
+change of the DC correction of one antenna, which this way of following
+the DC state does not always reproduce, while the 6-bit LLRs at the test's
+SNR do not.
 
 The latency of each data symbol is the clock of its record's last beat less
 the clock at which the last useful sample of the symbol was complete at the
-antenna ports. The bound is 2(N + CP)R + 600 clocks.
+antenna ports. The bound is 2(N + CP)R + 600 clocks, and it applies to
+records of successive processing only, so the records of a replay are not
+timed.
 
 =====================================  ===============================================================  ======
 test                                   what it checks                                                   review
@@ -409,12 +431,21 @@ test_target4_reconfiguration           target 4 with 8 bursts, or three runs of 
                                        committed at a random cycle in the noise ahead of a burst or
                                        after a burst's candidate; a second commit while one waits
                                        (BUSY); preemptions at a random point at least three symbols
-                                       before the end; after every step the counters, the last-burst
+                                       before the end; every record bit-exact with the model of its
+                                       chunk and set; after every step the counters, the last-burst
                                        registers, STATUS and IRQ_STATUS against the scoreboard
-test_r2_minimum_gap                    N = 2048 (CP = 128) to N = 128 (CP = 8) at full load with the    R2
-                                       stated minimum gap; every symbol within the bound
-test_r2_short_gap                      the same with a gap of 2,224 clocks; every record whole and      R2
-                                       exactly once, latency reported
+test_r2_minimum_gap                    full load, from N = 2048 (CP = 128) to a smaller burst whose     R2
+                                       training block starts G_min of the Latency section after the
+                                       old burst's last sample, rounded up to a whole vector: to
+                                       N = 128 with CP = 8 after 16 and after one old data symbol,
+                                       to N = 128 with CP = 32 and to N = 512 with CP = 32 after 16;
+                                       every symbol within the bound, the new CES1 request logged
+                                       against A_max
+test_r2_short_gap                      to N = 128 with gaps of 2,224, 1,032 (the detector's window      R2
+                                       valid again), 1,000 and 0 clocks and to N = 512 with no gap;
+                                       at and above 2N + 1 vectors every record whole, correct and
+                                       exactly once, latency reported; below it the burst may be
+                                       lost, but nothing wrong may leave
 test_r3_preempt_after_boundary         a full-load 2048-point burst cut 4 vectors after the end of      R3
                                        data symbol 1; the new CES1 request within 2N + 20 CP + 470
                                        clocks of its last training sample, the abort record naming
@@ -423,17 +454,22 @@ test_corner_cases                      two commits one cycle before a predicted 
                                        keeps the old set), two training blocks cut off at a random
                                        point by a new burst, offsets midway between grid points and
                                        at the guaranteed edge at N = 128 and 512, placed at random
-test_antenna_drop                      per antenna: a stall in mid-burst, a stall from before a burst   S1
-                                       to after it, clipping in mid-burst and clipping between
-                                       bursts; the record flags, ANT_DROPPED and ANT_STALLED during
-                                       and after the burst, CNT_ANT_DROPS, IRQ ANT_DROP and LB_RESULT,
-                                       and the next burst using the antenna again
+test_antenna_drop                      per antenna, five bursts: a stall in mid-burst, clipping         S1
+                                       between bursts, a stall from before a burst to after it,
+                                       clipping in mid-burst and a clean burst, so that every drop is
+                                       followed by a burst that must combine the antenna again; the
+                                       record flags, ANT_DROPPED and ANT_STALLED during and after the
+                                       burst, CNT_ANT_DROPS, CNT_CLIPSi, IRQ ANT_DROP and LB_RESULT
 test_timeouts                          ANT_STALLED rising the programmed stall timeout (40 and 200
-                                       clocks) after an antenna stops; the burst timeout (3,000)
+                                       clocks) after an antenna stops outside a burst, and
+                                       ANT_DROPPED with ANT_STALLED 100 clocks after one stops in a
+                                       burst, with CNT_ANT_DROPS, IRQ ANT_DROP and LB_RESULT.ANT_DROP;
+                                       the burst timeout (3,000)
                                        cutting a burst whose input stops in a prefix, with cause 4;
                                        an input stop inside a frame cut as an overflow; the loss of
                                        every antenna of a two-antenna burst (a stall and clipping),
-                                       with cause 3
+                                       with cause 3; BURST_TIMEOUT 0 with the input paused 9,000
+                                       clocks in a prefix, and the burst finishing whole
 test_interrupt_causes                  all ten interrupt causes raised, with ``irq`` low while its
                                        enable is clear, high when set, low with every other enable,
                                        and low after W1C; every counter after its events, and CLEAR;
@@ -441,11 +477,57 @@ test_interrupt_causes                  all ten interrupt causes raised, with ``i
                                        check it
 test_agc_loop                          the gain code after noise at five levels that reach every row
                                        of the AGC table, with STEP 1, 2, 4 and 3, against the model
-                                       with each change limited to STEP
+                                       with each change limited to STEP, and no change while ENABLE
+                                       is clear; ANT_POWERi and CNT_CLIPSi of every antenna after
+                                       each level against the ingress model
 test_partial_mask_bit_exact            one burst each on antenna 2 alone (N = 512, 256-QAM), antenna 0
                                        alone at R = 5 (N = 128, 16-QAM) and antennas 0, 1 and 3
                                        (N = 256, 64-QAM), every LLR against the bit-exact model
 =====================================  ===============================================================  ======
+
+Register coverage
+~~~~~~~~~~~~~~~~~
+
+Each row of the register map in the interface document is checked by the
+tests below. "Scoreboard" means that the value is compared with the count or
+field that the scoreboard derives from the stimulus and the records.
+
+=====================  ===================================================================================
+register               checked by
+=====================  ===================================================================================
+ID, BUILD              test_register_access (constant values, PSLVERR on write)
+CTRL                   ENABLE and COMMIT in every top-level test; CLEAR in test_interrupt_and_w1c and
+                       test_interrupt_causes
+STATUS                 COMMIT_BUSY, COMMIT_WAITING, RESULT and REASON in test_register_rules,
+                       test_commit_validation and after every step of test_target4_reconfiguration (BUSY
+                       from a second commit); ACTIVE_SLOT against LB_ID wherever LB_ID is checked;
+                       SEQ_STATE, STREAMING and SLOT_HELD zero between bursts in target 4, STREAMING's fall
+                       timed in test_timeouts; ANT_DROPPED and ANT_STALLED in test_antenna_drop and
+                       test_timeouts
+IRQ_STATUS, IRQ_ENABLE every cause raised, masked and cleared in test_interrupt_causes; the exact set after
+                       every target-4 step; W1C with a byte strobe low in test_interrupt_and_w1c
+AGC                    TARGET, STEP and ENABLE in test_agc_loop, the code holding while ENABLE is clear
+DROP                   STALL_TIMEOUT 40, 100, 200 and 256 in test_timeouts and test_antenna_drop;
+                       CLIP_LIMIT at its reset value 8 only
+BURST_TIMEOUT          3,000 and 0 (off) in test_timeouts
+REPLAY_TIMEOUT         test_replay_timeout (replay tests)
+ACQ_LOCK               0xFFFF (every candidate misses lock) and 0x4000 in test_interrupt_causes
+CFG_TAG to CFG_PILOTi  shadow read-back in test_register_access; every field committed and checked in
+                       the records of test_target4_reconfiguration
+CNT_BURSTS to          scoreboard after every step of target 4 and after every case of the other
+CNT_REJECTS            reconfiguration tests; each one after its own event in test_interrupt_causes
+CNT_CLIPSi             against the ingress model after every level of test_agc_loop; scoreboard (clipped
+                       samples sent on active antennas) in every reconfiguration test
+CNT_REPLAY_TIMEOUTS    test_replay_timeout; zero in every reconfiguration test
+LB_ID, LB_START,       scoreboard after every target-4 step and in test_corner_cases, R2 and R3 (id,
+LB_COARSE, LB_FREQ     slot, tag, start within two vectors, coarse offset within 1.5 grid points, frequency
+                       within 0.1 subcarrier); equal to the model in test_target1_acquisition
+LB_RESULT              symbols, CAUSE 0, 2, 3 and 4, FALLBACK, ANT_DROP, DONE and SNR after every target-4
+                       step and in test_timeouts, test_antenna_drop and test_interrupt_causes; CAUSE 5 in
+                       test_replay_timeout. CAUSE 1 is not checked, because a preemption cut comes with
+                       the admission of the burst that cuts in, which is then the last burst
+ANT_POWERi             against the ingress model after every level of test_agc_loop
+=====================  ===================================================================================
 
 Replay tests
 ------------
@@ -453,16 +535,38 @@ Replay tests
 These tests are in ``dv/tests/top/replay_tests.py``, run by the pytest nodes
 of the same name in ``dv/tests/top/test_block_replay.py`` on the large build. The
 model follows a stored burst through its live pass, takes the word that its
-last live frame left hm_nco with, and replays the frames at their live
-positions with that word, phase 0 at CES1, a fresh channel estimate and the
-slope tracking of the replay context. A block-mode burst is stored when
-(2 + S) N n_act fits the store that the model holds free at its admission.
-The model cannot follow the free FFT slots that a replay finds, so it takes
-a held entry as released one frame per symbol period after its live pass.
-Where that matters the tests keep the bursts far enough apart, or read the
-outcome from the records and check it against the rule. Where hm_top
-contains an hm_replay instance, the tests find it by its ports and note the
-clocks of its takes, aborts and the fall of ``replay_pending_o``.
+last live frame L left hm_nco with, and replays frames 0 to L at their live
+positions with that word, phase 0 at CES1, a fresh channel estimate from the
+replayed CES1 and CES2, and the slope tracking of the replay context with no
+offset loop. A block-mode burst is stored when (2 + S) N n_act fits the
+store that the model holds free at its admission. The model cannot follow
+the free FFT slots that a replay finds, so it takes a held entry as released
+one frame per symbol period after its live pass. Where that matters the
+tests keep the bursts far enough apart, or read the outcome from the records
+and check it against the rule.
+
+Every test that runs the model compares each record with it bit for bit
+(header and LLRs) and requires every model record to leave. Besides that,
+every test checks the following:
+
+* the records of each burst leave in symbol order, each symbol once, with an
+  abort record only at the end and only after the record of the symbol it
+  names, and no record is cut unless the test resets the block,
+* the fallback flag of every record header, and LB_RESULT (symbols, cause,
+  fallback and done) of the last burst,
+* CNT_BURSTS, CNT_MISSING_LOCKS, CNT_ABORTS, CNT_DROPPED_SYMBOLS,
+  CNT_OVERFLOWS and CNT_REPLAY_TIMEOUTS against the plan of the test,
+* the replay frames at hm_nco through the derotator monitor: every frame from
+  0 to L replayed once, each at the first_time of its live frame, each with
+  ``desc.freq`` of live frame L, which must equal the model's word, and no
+  frame past L,
+* stored bursts replay oldest first, so no record of a stored burst leaves
+  before the last record of an older stored one.
+
+No register shows the free store or a pending replay. The tests therefore
+find the hm_replay instance inside hm_top by its ports, note the clocks of its
+takes, cuts and aborts and the fall of ``replay_pending_o``, and read
+``store_free_o``. A test fails when hm_top has no such instance.
 
 Every legal burst needs a multiple of 128 samples of store, and the
 validator rejects a set that needs more than the whole store, so the
@@ -475,55 +579,111 @@ test                                    what it checks                          
 ======================================  ==================================================================  ======
 test_store_exact_fill                   N = 128, CP = 16, two antennas: burst A (S = 30) stored, then
                                         burst B (S = 30) of the same geometry that needs exactly the free
-                                        store; both replayed, every record bit-exact with fallback 0, 64
-                                        replay frames taken
+                                        store; both replayed, fallback 0 everywhere, 64 replay frames
+                                        taken, ``store_free_o`` down to 0 and back to 16,384 at the end
 test_store_one_over                     the same with B at S = 31, 128 samples over: B in successive mode,
-                                        fallback in every header, LB_RESULT.FALLBACK and the FALLBACK
-                                        interrupt, records bit-exact
+                                        fallback in every header of B, LB_RESULT.FALLBACK, the FALLBACK
+                                        interrupt and ``irq``, 32 replay frames taken
 test_r4_full_store_then_geometry        N = 512, two antennas, S = 14 fills the store, then a commit to     R4
-                                        four-antenna 128-point successive traffic: the commit waits
-                                        (COMMIT_WAITING), applies only after ``replay_pending_o`` falls,
-                                        A's 14 records leave once and bit-exact, two 128-point bursts
-                                        follow
+                                        four-antenna 128-point successive traffic (CP = 8): the commit
+                                        waits (COMMIT_WAITING), A's 16 frames are taken, and the set
+                                        applies only after the last of them and after
+                                        ``replay_pending_o`` falls; A's 14 records leave once and
+                                        bit-exact, no replay timeout, and two 128-point bursts follow
+                                        with no bit error (their latency is logged)
 test_r5_replay_backpressure             N = 128, one antenna, S = 100 under output hold-off (5,000 clocks   R5
-                                        on, 3,000 off): every LLR bit-exact, records in order, none lost
-                                        (random, bursty and no backpressure in the full run)
+                                        on, 3,000 off): 102 replay frames, every LLR bit-exact, records
+                                        in order, none lost or cut, no timeout (random, bursty and no
+                                        backpressure in the full run)
 test_s5_commit_under_block_traffic      N = 128, CP = 32, two antennas, R = 4, S = 20, bursts 1,000 clocks  S5
                                         apart (6 bursts, 16 in the full run), a commit to N = 256 in the
-                                        third burst: no burst that starts after the commit is stored,
-                                        every symbol once with no bit error, and the set applies within
-                                        the bound below (the 128-point bursts that arrive after it are
-                                        not detected by the new set and are not checked)
+                                        third burst: at least one burst stored before the commit, none
+                                        stored among those that start after it, every symbol once with
+                                        no bit error, and the set applies within the bound of the
+                                        Control unit section (the 128-point bursts that arrive after it
+                                        are not detected by the new set and are not checked)
 test_live_burst_during_replay           N = 256, CP = 64, two antennas: block burst A, then a successive    R4
-                                        burst B of the same geometry that arrives during A's replay; B
-                                        meets 2(N + CP)R + 600, both bursts bit-exact
-test_preempted_block_burst              N = 128, CP = 16, two antennas, S = 20: burst A sends 8 data
-                                        symbols and burst B cuts it; A is replayed up to symbol 7 and
-                                        closed by its abort record, B is stored and replayed, every
-                                        record bit-exact, CNT_ABORTS and CNT_DROPPED_SYMBOLS
+                                        burst B of the same geometry that arrives while A's frames are
+                                        still being taken; every data symbol of B within
+                                        2(N + CP)R + 600 clocks, both bursts bit-exact
+test_preempted_block_burst              N = 128, CP = 16, one antenna, S = 40, random output
+                                        backpressure: block burst A, then burst B with 4 data symbols
+                                        that burst C cuts while A replays. A is untouched, B replays up
+                                        to symbol 3 (6 frames) and closes with its abort record, C is
+                                        stored and replayed, CNT_ABORTS 1 and CNT_DROPPED_SYMBOLS 36
 test_replay_timeout                     REPLAY_TIMEOUT = 1,500, output held from A's last sample: one
                                         abort record after the last data frame taken, LB_RESULT cause 5,
                                         CNT_REPLAY_TIMEOUTS, CNT_ABORTS, CNT_DROPPED_SYMBOLS, BURST_ABORT
-                                        and ``irq``, and the abort in the clock after the timeout count
-                                        from the last take's frame
-test_target3_block                      target 3 in block mode at N = 128, CP = 32, two antennas (the
-                                        store fit allows at most N n_act = 256 for S = 60): EVM of the
+                                        and ``irq``, and ``abort_valid_o`` in the clock after the
+                                        1,500th idle clock that follows the last take's frame
+test_rst_n_during_replay                ``rst_n`` inside a replayed record of a stored burst: no abort
+                                        record and no later record of that burst, the cut record
+                                        dropped, hm_replay empty after release, and a burst that needs
+                                        the whole store (N = 512, two antennas, S = 14) is stored as
+                                        burst 0 and replayed bit-exact
+test_target3_block                      target 3 in block mode at N = 128, two antennas (``make test``),
+                                        and at N = 256, one antenna (``make test-full``): records
+                                        bit-exact, no update for the replay context, EVM of the
                                         replayed records within 0.5 dB of the float64 model
 ======================================  ==================================================================  ======
 
-The activation bound of test_s5 is derived from the rules, because the
-specification gives none. Every burst stored before the commit needs its
-2 + S replay frames, at least one per symbol period, after its live pass or
-after the replay before it. The front end is then idle within one burst and
-its gap. The bound is the end of those replays, plus one burst length and
-gap, plus 600 clocks, counted from the commit. In ``make test`` on the
-large build the set applied 7,544 clocks after the commit against a bound of
-16,704, with no burst stored, because the replay path is not wired at the
-top level yet. That figure shows the front-end wait only.
+The activation bound of test_s5 is the one of the Control unit section
+(Activation). Each burst stored before the commit ends its replay at most
+(2 + S)(N + CP) R clocks after its own live pass or after the replay before
+it, whichever is later, and the set must apply within one burst and its gap
+after the last of these. The test adds no margin. In ``make test`` on the
+large build, before the replay path was wired, the set applied 7,544 clocks
+after the commit with no burst stored, which shows the front-end wait only.
+The figure with the replay path wired is under Replay results.
 
-The float64 model of test_target3_block runs the successive float receiver
-over the live pass, takes its word at the last data symbol, and runs it
-again with the loop off and that word, which is what block processing does.
+Target 3 in block mode keeps the conditions of the successive-mode test
+(2% residual offset, phase noise at -30 dB, the four-tap channel, 64-QAM,
+60 data symbols, CP = N/4, M = 4, 30 dB) except the antenna count. The
+REPLAY_FIT rule allows 62 N n_act samples only up to N n_act = 264, so no
+larger size or antenna count can be stored with 60 symbols. The float64
+model runs the successive float receiver over the live pass, takes its word
+at the last data symbol, and runs again with the offset loop off and that
+word, which is what block processing does.
+
+Replay results
+~~~~~~~~~~~~~~
+
+All figures are from ``make test`` on the large build at commit e0618f3,
+the first with the replay frames and the hm_top wiring of hm_replay. Each
+test ran once on its fixed seed.
+
+==================================  =====================================================================
+test                                result
+==================================  =====================================================================
+test_store_exact_fill               60 records bit-exact, 64 replay frames, ``store_free_o`` down to 0
+                                    and back to 16,384, fallback 0 everywhere
+test_store_one_over                 61 records bit-exact, B with fallback 1 in every header and in
+                                    LB_RESULT, FALLBACK interrupt, 32 replay frames, least free 8,192
+test_r4_full_store_then_geometry    the commit waited 17,886 clocks, A's 16th frame was taken 1,028
+                                    clocks before ``replay_pending_o`` fell, and the set applied in
+                                    that clock; A's 14 records bit-exact, no timeout, the 128-point
+                                    bursts without bit error (worst latency 1,807 clocks against 1,688,
+                                    the known first-symbol case at N = 128 and a short prefix)
+test_r5_replay_backpressure         100 records bit-exact and in order, none lost or cut, 102 replay
+                                    frames at least 129 clocks apart, output held 8,586 clocks with
+                                    valid high (3,000 at a stretch), last record 27,695 clocks after
+                                    the first
+test_s5_commit_under_block_traffic  bursts 0 to 2 stored before the commit, burst 3 (after it) in
+                                    successive mode, set applied 23,648 clocks after the commit
+                                    against a bound of 37,720, 80 records with no bit error
+test_live_burst_during_replay       B's worst symbol 939 clocks against 3,160, 20 of A's 22 replay
+                                    frames taken after B's first sample, 40 records bit-exact
+test_replay_timeout                 3 records and the abort record (last valid 2), abort in exactly the
+                                    expected clock, cause 5, CNT_DROPPED_SYMBOLS 17,
+                                    CNT_REPLAY_TIMEOUTS 1
+test_rst_n_during_replay            no record or abort record of the cut replay after release, one cut
+                                    record dropped, ``store_free_o`` 16,384 and no offer after
+                                    release, the next burst stored as burst 0 and bit-exact
+test_target3_block[7]               N = 128, two antennas: RTL -19.14 dB, float64 -19.14 dB, difference
+                                    -0.01 dB (bound 0.5 dB), 60 records bit-exact, 62 replay frames
+                                    with the word of live frame L
+test_preempted_block_burst          fails, see Known failing tests
+==================================  =====================================================================
 
 Reconfiguration results
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -675,25 +835,32 @@ Known failing tests
 These tests fail and are marked as expected failures that
 do not fail CI. Each one has a case with its owner.
 
-* test_r2_minimum_gap: at the stated minimum gap the 128-point burst's CES1
-  is served 14 clocks after its deadline and all its symbols miss the bound
-  of 1,688 clocks, the first by 260 clocks.
+* test_r2_minimum_gap, all three cases: at G_min the new CES1 is requested
+  18 clocks after its deadline, and the first data frame then waits N + 160
+  clocks after CES2 for the channel estimate, which the latency budget does
+  not allow for. The first data symbol misses the bound by 265 clocks
+  (N = 128 after 16 old symbols), 121 clocks (N = 128 after one old symbol,
+  with CES1 126 clocks early) and 235 clocks (N = 512).
+* test_r2_short_gap with no gap, to N = 128 and to N = 512: the activation
+  at the old burst's end changes N, the detector refills its line and is
+  blind through the new training block, so the new burst is never admitted,
+  while the Latency section says that it is received, only later.
 * test_target4_reconfiguration, full count: one full-load burst at N = 128
   and CP = 11 leaves its first data symbol 24 clocks over the bound.
-* test_antenna_drop: the last record of a burst with a mid-burst drop
-  carries antenna drop 0, although the antenna must stay out of combining
-  to the burst's end.
 * test_pilot_span_ramp (R10): the tracked slope costs 0.65 dB of band-edge
   EVM against the review's 0.2 dB, and the float64 model of the same slope
   filter loses as much, so the case asks for a change of the algorithm.
 
-* test_store_exact_fill, test_store_one_over, test_r4_full_store_then_geometry,
-  test_r5_replay_backpressure, test_live_burst_during_replay,
-  test_preempted_block_burst, test_replay_timeout and test_target3_block:
-  hm_top has no hm_replay instance and the frame scheduler issues no
-  replay frames, so every block-mode burst runs in successive mode with the
-  fallback flag. Their first failure is the fallback flag, or the model's
-  replay SNR, in the header of burst 0.
+* test_preempted_block_burst: when burst C cuts stored burst B while A
+  replays, B's bank is released at the cut as it should be, but when B's
+  next live data frame (past its last valid symbol) reaches hm_eq and is
+  discarded, hm_eq also releases A's replay bank. C's CES1 then takes that
+  bank, and A's next replayed data frame stops the simulation on hm_eq's
+  assertion that every data frame finds its bank.
+* The full-count replay runs (test_fullcount_r5_replay_backpressure,
+  test_fullcount_s5_commit_under_block_traffic and test_target3_block[8])
+  stay marked as expected failures until they have been run on the wired
+  replay path.
 
 Apart from these, no top-level test is expected to fail. Seed 12 of test_random_initial_state
 failed until the assertions that check ports in reset waited for the third
@@ -723,16 +890,20 @@ Not covered yet
 
 The following are not run, and the reason is given for each.
 
-* Target 4 checks hard decisions and each set's record shape, and compares
-  LLRs bit for bit only for bursts with bit errors and in
-  test_partial_mask_bit_exact, because the model runs one antenna mask and
-  sample period per stream.
+* Target 4 models each chunk from its own first sample, so it needs the
+  lead of 2N + 200 noise vectors ahead of every burst. Bursts closer than
+  that without a detector restart run only inside one chunk (preemption)
+  and in the other top-level tests.
+* Target 4 has no block-mode burst stored and replayed until hm_top
+  connects hm_replay. The scoreboard already takes a stored burst's records
+  from its replay, bit-exact with the model and without the latency bound.
 * The preemption of R3 runs at one phase of the symbol at N = 2048 and at
-  random phases in the target-4 run, and R2 runs at two gaps from N = 2048 to
-  N = 128 only. The 2048 to 512 case and a sweep of gaps are not run.
-* The replay tests run against the specification, but the frame
-  scheduler's replay frames and the hm_top wiring of hm_replay are not
-  built, so they are listed under Known failing tests.
+  random phases in the target-4 run. R2 runs at G_min and at gaps of 2,224,
+  1,000 and 0 clocks, not as a sweep.
+* No register shows the free store or a pending replay, so the replay
+  tests read them at hm_replay's ports inside hm_top.
+* A live cut that meets a replay abort in one clock is not run at the top
+  level. The control unit test covers that order.
 * The AGC loop runs open: the channel model applies a fixed gain and does
   not follow ``agc_gain``.
 

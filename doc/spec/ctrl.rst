@@ -103,9 +103,9 @@ therefore ends at most (2 + S)(N + CP) R clocks after its own live pass or
 after the replay before it, whichever is later, with N, CP, R and S of the
 stored burst's set. The set is applied at the first idle front end after
 the last of these replays, that is within one more burst and its gap, or
-earlier when a replay is aborted by its timeout. The bound has not yet been
-measured with replay traffic, because hm_top does not connect hm_replay in
-this version.
+earlier when a replay is aborted by its timeout. The top-level test of
+design-review case S5 checks the activation against this bound plus 600
+clocks.
 
 ``active_slot_o`` takes the new value on the next clock edge. In the same
 edge ``det_restart_o`` pulses for one clock if the new set differs from the
@@ -159,14 +159,15 @@ block-mode burst is stored for replay, with emit = 0 and fallback = 0, when
 (2 + S) N n_act <= ``store_free_i`` in the admission cycle and no set of
 another geometry waits for activation. n_act counts the ones of the slot's
 ant_mask. Any other block-mode burst gets emit = 1 and fallback = 1, and a
-burst in successive mode gets emit = 1 and fallback = 0. hm_top ties
-``store_free_i`` to 0 until hm_replay is connected, so every block-mode
-burst falls back in this version. The admitted burst becomes the stream
-record. The record is dropped when hm_eq reports the end of its burst, so a
-burst whose last record has left is never cut.
+burst in successive mode gets emit = 1 and fallback = 0. The admitted burst
+becomes the stream record. The record is dropped when hm_eq reports the end
+of its burst, so a burst whose last record has left is never cut.
 
 ``burst_valid_o`` and ``cut_valid_o`` are registered. Each pulses for one
-clock, on the clock after the input that causes it.
+clock, on the clock after the input that causes it. ``cut_slot_o`` carries the
+configuration slot of the cut's burst beside ``cut_o``. It is the stream
+record's slot for a live cut and ``replay_abort_slot_i`` for a replay
+abort, and hm_eq takes the tag of the abort record from it.
 
 A replay abort from hm_replay (``replay_abort_valid_i`` with its burst id,
 last valid symbol, none-valid flag and dropped count) becomes a cut with
@@ -174,7 +175,9 @@ last valid symbol, none-valid flag and dropped count) becomes a cut with
 to CNT_DROPPED_SYMBOLS, counts one abort and one replay timeout, sets
 BURST_ABORT and records cause 5 in LB_RESULT when the burst is the last
 admitted one. It is allowed for a burst that was already cut in its live
-pass. When a live cut and a replay abort meet in one clock, the live cut
+pass. When it names the burst of the stream record, that record counts as
+cut, so a burst that overlaps the stored burst's last symbols and locks
+later does not cut it again and its symbols are not counted twice. When a live cut and a replay abort meet in one clock, the live cut
 goes out first and the replay cut follows one clock later.
 
 Symbol tracking
@@ -196,7 +199,8 @@ Burst end and cuts
 
 A burst ends normally when hm_eq reports its last record. hm_ctrl ends it
 early with a cut (``cut_valid_o``) that names the last valid data symbol,
-or sets ``none_valid`` when there is none. A burst is cut at most once.
+or sets ``none_valid`` when there is none. A burst is cut at most once by
+the causes below.
 These events cut the stream record, in this order of precedence within one
 cycle:
 
@@ -242,3 +246,47 @@ loads a sample into ``smp_o`` as edge 0.
   ``burst_active_o`` is low right after edge 2. The first sample that
   hm_ingress loads with ``burst_active_i`` low is therefore the one loaded
   at edge 3.
+
+Antenna drops in frames
+-----------------------
+
+hm_ctrl tells the frame scheduler which antennas to leave out of the frame
+it requests next (``frame_drop_o``, connected to ``ant_dropped_i`` of
+hm_fft). The scheduler clears them from the frame's ``ant_use`` when it
+forms the request, and hm_eq marks the record with antenna drop when
+``ant_use`` differs from the slot's mask.
+
+A drop belongs to the period of activity in which it rises, that is the
+time from a rise of ``burst_active_o`` to its next fall. It holds for every
+frame of every burst admitted in that period that is requested after the
+drop, up to the burst's last frame, including the frames requested after
+``burst_active_o`` has fallen. At full load the last frames of a burst are
+requested after the fall, because the backlog of the Latency budget drains
+by only CP R clocks per symbol. These rules follow:
+
+* A frame requested before the drop keeps the antenna.
+* Every frame of the burst requested after the drop leaves it out, whatever
+  the backlog.
+* A burst whose candidate comes after the fall starts with no antenna
+  dropped, so it uses the antenna again, even while frames of the earlier
+  burst are still being requested.
+* Bursts that overlap in one period of activity (a candidate that arrives
+  before the previous burst has streamed to its end) share its drops,
+  because hm_ingress clears its flags only while ``burst_active_i`` is low.
+
+Replayed frames keep the ``ant_use`` of their live frames.
+
+To do this, hm_ctrl follows the two bursts that the scheduler holds. It
+watches the live frame requests that are taken (``frame_req_valid_i`` and
+``frame_req_ready_i`` high with ``replay`` = 0) and counts them for each
+admitted burst against its 2 + S frames. A live cut lowers that number as
+the scheduler does, to last_valid + 3, or to 0 when none is valid. In the
+clock in which ``burst_active_o`` is first low, the drop flags of hm_ingress
+are still those of the period that ends, and hm_ctrl freezes them for every
+burst whose frames have not all been requested. ``frame_drop_o`` is the
+frozen set of the oldest such burst, and the live flags of hm_ingress when
+there is none. A burst leaves the table when its last frame has been
+requested or when hm_eq reports its end. A request that was raised before
+a cut is still taken after it, so a burst with a request waiting stays in
+the table until that request is taken. STATUS.ANT_DROPPED,
+CNT_ANT_DROPS and LB_RESULT.ANT_DROP keep showing the live flags.

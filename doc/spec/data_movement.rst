@@ -18,14 +18,17 @@ false alarm, armed   hm_detect   hm_ctrl                  pulse, and a level tha
 acquisition result   hm_acq      hm_fine, hm_ctrl         ``hm_acq_result_t`` with a one-cycle valid
 training pairs       hm_acq      hm_fine                  ``hm_pair_t`` per antenna, one lag per clock, valid-only
 fine estimate        hm_fine     hm_ctrl                  ``hm_fine_t`` with a one-cycle valid
-admitted burst       hm_ctrl     hm_fft                   ``hm_burst_t`` with a one-cycle valid
-burst cut            hm_ctrl     hm_fft, hm_chest, hm_eq  ``hm_cut_t`` with a one-cycle valid
-frame request        hm_fft      hm_acq                   ``hm_frame_req_t``, valid and ready
-frame beats          hm_acq      hm_nco                   ``hm_frame_beat_t`` valid-only, descriptor beside the first beat
-derotated beats      hm_nco      hm_fft                   ``hm_rot_beat_t`` valid-only, descriptor beside the first beat with its ``freq`` field filled
+admitted burst       hm_ctrl     hm_fft, hm_replay        ``hm_burst_t`` with a one-cycle valid
+burst cut            hm_ctrl     hm_fft, hm_chest, hm_eq  ``hm_cut_t`` with a one-cycle valid, also to hm_replay
+frame request        hm_fft      hm_acq, hm_replay        ``hm_frame_req_t``, valid and ready, to the input ring when ``replay`` is 0 and to hm_replay when it is 1
+frame beats          hm_acq      hm_nco, hm_replay        ``hm_frame_beat_t`` valid-only, descriptor beside the first beat
+replay beats         hm_replay   hm_nco                   ``hm_frame_beat_t`` valid-only, descriptor beside the first beat, joined with the frame beats
+replay offer         hm_replay   hm_fft                   ``hm_frame_req_t`` with a valid, the next replay frame
+replay status        hm_replay   hm_ctrl                  free store samples, replay pending, and a replay abort with a one-cycle valid
+derotated beats      hm_nco      hm_fft                   ``hm_rot_beat_t`` valid-only, descriptor beside the first beat with its ``freq`` field filled (the descriptor also to hm_replay)
 bins                 hm_fft      hm_chest, hm_eq          ``hm_bin_t`` valid-only, bit-reversed bin order, descriptor beside the first beat with exponents
 channel read         hm_eq       hm_chest                 bank and bin in, every antenna's estimate out
-bank status          hm_chest    hm_eq, hm_fft            per bank: valid, ready, burst, exponents, noise variances
+bank status          hm_chest    hm_eq, hm_fft            per bank: valid, ready, burst, replay, exponents, noise variances, and a free bank
 bank release         hm_eq       hm_chest                 one-cycle pulse per bank
 credit               hm_eq       hm_fft                   one-cycle pulse per freed symbol-buffer slot
 pilots               hm_eq       hm_track                 ``hm_pilot_t`` valid-only, one beat per pair
@@ -68,6 +71,15 @@ needs no further field. The FFT section gives the queue, the timing of a
 landing and the supported drift, which is at least 20 ppm either way at
 every legal geometry.
 
+Frames come from two sources. Live frames are read from the input ring in
+hm_acq, and replay frames from the replay store in hm_replay. hm_top sends
+each request to both and lets the one named by ``req.replay`` take it, in a
+clock in which both are ready. A source is ready when it is idle or issues
+the last read of its frame, and both deliver the first beat three clocks
+after the take, so the two beat streams join into hm_nco without a gap or
+an overlap. The scheduler places replay frames in the slots that live
+frames leave free (FFT section, Replay frames).
+
 The beats of one frame follow each other at one per clock in time order, the
 antennas of one time index consecutive. The descriptor travels beside the
 first beat of its frame through every unit. Frames of one burst pass every
@@ -81,7 +93,7 @@ which is faster than the symbol rate for every legal prefix.
 
 The first data frame of a burst may start before hm_chest has finished the
 burst's smoothing pass, because its first bin reaches hm_eq about 4N clocks
-after the frame starts. The scheduler starts it N + 160 clocks after CES2's
+after the frame starts. The scheduler starts it N + 112 clocks after CES2's
 last beat entered the FFT, provided hm_chest holds a bank for the burst and
 every other held bank is ready. Otherwise it waits until the burst's bank
 is ready. The exact rule is in the FFT section.
@@ -120,12 +132,33 @@ record after the record of the last valid symbol.
 Latency
 -------
 
-At full load (n_act = 4, R = 4) a symbol period is T = 4(N + CP) clocks. The
-steady-state path from the last sample of a data symbol to its last LLR is
-the FFT output span 4N, the readout N and a pipeline allowance of 130 clocks,
-5N + 130 in all, against the bound 2T + 600 of the reconfiguration target.
-Acquisition must let the first CES1 frame be served within 2N + 20 CP + 470
-clocks of the last training sample.
+At full load (n_act = 4, R = 4) a symbol period is T = 4(N + CP) clocks. A
+data frame that starts on time is requested 4N + 1 clocks before the
+symbol's last sample arrives, and the symbol's last LLR leaves 4N + K + P
+clocks after that sample. K = 2H - 2 n_p is the number of data subcarriers,
+with H the occupied half-width and n_p the number of pilot pairs. The path is
+made of the FFT output span 4N, the readout of K subcarriers and a pipeline
+P through hm_acq, hm_nco, the transform, hm_eq, hm_track (66 clocks) and
+hm_demap. P is 190 clocks at N = 128 and 216 clocks at N = 512 (larger N
+was not measured), and the budget below takes 216. Against the bound
+2T + 600 of the reconfiguration target, a data frame may therefore start up
+to 4N + 8 CP - K + 384 clocks late.
+
+The first data frames of a burst carry the backlog of acquisition. CES1 and
+CES2 run back to back, and the first data frame is requested N + 115 clocks
+after CES2's last beat enters the transform, because it waits for the
+channel estimate (FFT section, Start conditions). With the CES1 request A
+clocks after the last training sample, the first data frame is therefore
+A + N - 12 CP + 132 clocks late. The latency target holds for the first
+symbol when
+
+.. math::
+
+   A \le A_{max} = 3N + 20\,CP - K + 242
+
+which leaves 10 clocks of margin. The first data frame is then at most
+B_1 = 4N + 8 CP - K + 374 clocks late, and every later symbol reduces the
+backlog by (N + CP) R - N n_act clocks (CP R at full load).
 
 The FFT emits one bin per clock, so a burst that follows a burst with a
 larger frame must wait until the old burst's last frame has left the
@@ -133,26 +166,42 @@ transform. That frame's last beat enters the transform B_old clocks after
 the old burst's last sample, and the frame leaves D_old clocks after that
 beat, with D_old from the FFT section (8,232 clocks at N = 2048 and
 n_act = 4). B_old is the backlog that the old burst still carries on its
-last frame. The first data frame of a burst can start up to
-B_1 = 3N + 8 CP + 470 clocks late, the backlog that the latency budget
-above allows after acquisition, and every later symbol reduces the backlog
-by (N + CP) R - N n_act clocks (CP R at full load), so
+last frame,
 
 .. math::
 
-   B_{old} = \max(0,\; 3N + 8\,CP + 470 - (S - 1)((N + CP) R - N\,n_{act}))
+   B_{old} = \max(0,\; 4N + 8\,CP - K + 374 - (S - 1)((N + CP) R - N\,n_{act}))
 
-with N, CP, R, n_act and S of the old burst. The latency target holds for
+with N, CP, K, R, n_act and S of the old burst. The latency target holds for
 the new burst when its first training sample arrives at least
 
 .. math::
 
-   G_{min} = B_{old} + D_{old} - 2 N R - (2 N + 20\,CP + 470)
+   G_{min} = B_{old} + D_{old} - 2 N R - A_{max}
 
-clocks after the last sample of the old burst, with N, CP and R in the last
-two terms those of the new burst. From N = 2048, CP = 128 to N = 128,
-CP = 8 at full load this is 13,960 clocks after an old burst of one data
-symbol and 6,322 clocks after one of 16 or more symbols, whose backlog is
-gone. A burst that arrives sooner is still received correctly, only later.
-Frames of one geometry run back to back, so bursts with the same N and
-antenna count need no gap.
+clocks after the last sample of the old burst, with A_max and R those of the
+new burst, and when the new burst's own acquisition meets A_max. The table
+gives G_min for an old burst at N = 2048, CP = 128 and K = 1,774 at full
+load, followed by a burst at N = 128, CP = 8 and K = 96 (A_max = 690).
+
+=====================  ==============
+old burst symbols S    G_min (clocks)
+=====================  ==============
+1                      14,334
+16                     6,654
+17 or more             6,518
+=====================  ==============
+
+A burst that arrives sooner is still received correctly, only later, as long
+as its training block reaches the detector after its window is valid again.
+An activation that changes N or the antenna mask refills the detector's raw
+line, and the Detector section (Restart and configuration) gives the first
+vector from which a candidate can be raised. Frames of one geometry run back
+to back, so bursts with the same N and antenna count need no gap.
+
+P at N = 512 is measured by the full-load latency test (``make test``), which
+reports 2,648 clocks for a symbol on time at CP = 64 and K = 384. At
+N = 128, W = 16 and full load the CES1 request comes 760 clocks after the
+last training sample, so a burst with CP = 8 and K = 96 misses A_max by 70
+clocks, and its first symbols can miss the latency bound even with no older
+burst ahead of it.

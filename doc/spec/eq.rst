@@ -202,7 +202,12 @@ either context, whose symbol is beyond the last valid one (or every data
 frame when none is valid) is discarded wherever it is: in the input, in the
 combiner, in a slot waiting for its correction or its readout, and in a
 slot whose record is being read out. A later cut of the same burst replaces
-the earlier one.
+the earlier one, unless the earlier one still waits for its abort record
+and keeps no more symbols than the later one. The later cut is then
+ignored, so a symbol that one cut removed never comes back. A stored burst
+can be cut twice, in its live pass and when its replay times out, and
+without this rule its abort record could wait for a record that never
+comes.
 
 A record of a discarded slot that is already in the readout pipeline or the
 output buffer is removed at the head of the output buffer, one beat per
@@ -236,6 +241,11 @@ burst cut in its live pass is therefore closed after its replay reaches
 the last valid symbol. A cut that arrives after the final record of its
 burst has been handed on is ignored, so ``burst_done_o`` never pulses
 twice for one burst.
+
+The abort record takes its tag, and ``burst_done_slot_o`` its slot, from
+``cut_slot_i``, which hm_ctrl sends beside every cut. The active slot
+cannot stand in for it, because a set of the same geometry can become
+active between a stored burst's live pass and the timeout of its replay.
 
 The cut is kept in a table until a live CES1 frame with the same burst id
 arrives, or until its entry is needed for a newer cut. An entry is pending
@@ -350,6 +360,7 @@ port                      dir  width                        meaning
 ``corr_i``                in   ``corr_t``                   correction for the next symbol
 ``cut_valid_i``           in   1                            cut valid
 ``cut_i``                 in   ``cut_t``                    cut
+``cut_slot_i``            in   2                            configuration slot of the cut's burst
 ``credit_o``              out  1                            one symbol-buffer slot freed
 ``rec_valid_o``           out  1                            record beat valid
 ``rec_ready_i``           in   1                            record beat ready

@@ -8,7 +8,7 @@ module hm_eq_cuts
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
-    input  logic  [   HmSlotWidth-1:0] active_slot_i,
+    input  logic  [   HmSlotWidth-1:0] cut_slot_i,
     // Frames entering the unit
     input  logic                       frame_valid_i,
     // Only the burst, symbol, kind and context of the descriptor are read
@@ -90,6 +90,7 @@ module hm_eq_cuts
   cut_entry_t cut_new;
   logic cut_closed;
   logic cut_hit;
+  logic cut_keep;
   logic [CutWidth-1:0] cut_index;
   logic cut_free_found;
   logic [CutWidth-1:0] cut_free_index;
@@ -117,7 +118,7 @@ module hm_eq_cuts
         burst_id: cut_i.burst_id,
         none_valid: cut_i.none_valid,
         last_valid: cut_i.none_valid ? '0 : cut_i.last_valid,
-        cfg_slot: active_slot_i,
+        cfg_slot: cut_slot_i,
         fallback: 1'b0
     };
     for (int c = 1; c >= 0; c--) begin
@@ -197,6 +198,12 @@ module hm_eq_cuts
     end
   end
 
+  // Keep a pending cut that already keeps fewer symbols
+  // A live cut and a replay abort of one stored burst can arrive in either order, and a symbol
+  // that one of them removed must never come back, or the abort record would wait for it.
+  assign cut_keep = cut_hit && cut_q[cut_index].pending && (cut_q[cut_index].none_valid ||
+      (!cut_i.none_valid && cut_q[cut_index].last_valid <= cut_i.last_valid));
+
   // Replace the oldest finished entry, searching from the victim pointer
   always_comb begin
     cut_spare_found = 1'b0;
@@ -273,7 +280,7 @@ module hm_eq_cuts
         cut_q[abort_index].pending <= 1'b0;
       end
 
-      if (cut_take_o) begin
+      if (cut_take_o && !cut_keep) begin
         cut_q[cut_index] <= cut_new;
         if (!cut_hit && !cut_free_found) begin
           victim_q <= (32'(cut_spare_index) == NumCuts - 1) ? '0 : cut_spare_index + 1'b1;

@@ -9,6 +9,8 @@ from test_top import top_sources
 
 
 def run_reconfig(testcase, seed=1, extra_env=None):
+    # Give every parameter set its own run folder, because workers run them side by side
+    suffix = "".join(f"_{value}" for value in (extra_env or {}).values())
     env = {"HM_BUILD": "0"}
     if os.environ.get("HM_FULL"):
         env["HM_FULL"] = os.environ["HM_FULL"]
@@ -22,7 +24,7 @@ def run_reconfig(testcase, seed=1, extra_env=None):
         testcase=testcase,
         seed=seed,
         extra_env=env,
-        test_dir=BUILD / "top" / f"run_{testcase}_{seed}",
+        test_dir=BUILD / "top" / f"run_{testcase}_{seed}{suffix}",
     )
 
 
@@ -38,20 +40,44 @@ def test_target4_reconfiguration(part):
     run_reconfig("target4_reconfiguration", seed=1 + part, extra_env={"HM_TARGET4_PART": str(part)})
 
 
-@pytest.mark.xfail(strict=False, reason="at the stated minimum gap every symbol of the 128-point burst misses the latency bound, the first by 260 clocks")
-def test_r2_minimum_gap():
-    run_reconfig("r2_minimum_gap")
+# At N = 128 and CP = 8 acquisition misses A_max, as the Latency section says
+R2_ACQUISITION = ("the 128-point burst's CES1 is requested about 760 clocks after its last training sample, "
+                  "beyond A_max = 642 of the Latency section, so its first three data symbols miss the latency bound, "
+                  "the first by 87 clocks")
 
 
-def test_r2_short_gap():
-    run_reconfig("r2_short_gap")
+@pytest.mark.parametrize(
+    "case",
+    [
+        pytest.param("n128_after_s16", marks=pytest.mark.xfail(strict=False, reason=R2_ACQUISITION)),
+        pytest.param("n128_after_s1", marks=pytest.mark.xfail(strict=False, reason=R2_ACQUISITION)),
+        "n128_cp32_after_s16",
+        "n512_after_s16",
+    ],
+)
+def test_r2_minimum_gap(case):
+    run_reconfig("r2_minimum_gap", extra_env={"HM_R2_CASE": case})
+
+
+# Gaps in clocks: long, the detector's window valid again (2N + 2 vectors), shorter, none
+@pytest.mark.parametrize(
+    "case, gap",
+    [
+        ("n128_after_s16", 2224),
+        ("n128_after_s16", 1032),
+        ("n128_after_s16", 1000),
+        ("n128_after_s16", 0),
+        ("n512_after_s16", 0),
+    ],
+)
+def test_r2_short_gap(case, gap):
+    run_reconfig("r2_short_gap", extra_env={"HM_R2_CASE": case, "HM_R2_GAP": str(gap)})
 
 
 def test_r3_preempt_after_boundary():
     run_reconfig("r3_preempt_after_boundary")
 
 
-@pytest.mark.xfail(strict=False, reason="the last record of a burst with a mid-burst drop carries antenna drop 0")
 @pytest.mark.parametrize("antenna", [0, 1, 2, 3])
 def test_antenna_drop(antenna):
     run_reconfig("antenna_drop", extra_env={"HM_DROP_ANTENNAS": str(antenna)})

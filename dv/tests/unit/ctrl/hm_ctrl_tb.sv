@@ -44,6 +44,11 @@ module hm_ctrl_tb
     input  logic [                1:0]                 overflow_kind,
     input  logic [  HmSymIdxWidth-1:0]                 overflow_symbol,
     input  logic [    NumAntennas-1:0]                 ant_dropped,
+    output logic [    NumAntennas-1:0]                 frame_drop,
+    input  logic                                       frame_req_valid,
+    input  logic                                       frame_req_ready,
+    input  logic                                       frame_req_replay,
+    input  logic [ HmBurstIdWidth-1:0]                 frame_req_id,
     input  logic [    NumAntennas-1:0]                 ant_stalled,
     input  logic [    NumAntennas-1:0]                 clip_event,
     input  logic [ 16*NumAntennas-1:0]                 ant_power,
@@ -51,6 +56,7 @@ module hm_ctrl_tb
     input  logic [               14:0]                 store_free,
     input  logic                                       replay_abort_valid,
     input  logic [ HmBurstIdWidth-1:0]                 replay_abort_burst,
+    input  logic [    HmSlotWidth-1:0]                 replay_abort_slot,
     input  logic [  HmSymIdxWidth-1:0]                 replay_abort_last,
     input  logic                                       replay_abort_none,
     input  logic [HmSymCountWidth-1:0]                 replay_abort_dropped,
@@ -61,11 +67,13 @@ module hm_ctrl_tb
     output logic [    HmFreqWidth-1:0]                 burst_freq,
     output logic                                       burst_emit,
     output logic                                       burst_fallback,
+    output logic [HmSymCountWidth-1:0]                 burst_symbols,
     output logic                                       cut_valid,
     output logic [ HmBurstIdWidth-1:0]                 cut_id,
     output logic [  HmSymIdxWidth-1:0]                 cut_last_valid,
     output logic                                       cut_none_valid,
     output logic                                       cut_replay,
+    output logic [    HmSlotWidth-1:0]                 cut_slot,
     output logic                                       burst_active,
     output logic [    HmSlotWidth-1:0]                 active_slot,
     output logic                                       det_restart,
@@ -87,6 +95,7 @@ module hm_ctrl_tb
   hm_burst_t burst;
   hm_cut_t cut;
   hm_cfg_slots_t cfg_slots;
+  hm_frame_req_t frame_req;
 
   // Fill the stream structs from the flat test ports
   always_comb begin
@@ -106,6 +115,10 @@ module hm_ctrl_tb
     overflow_desc.burst_id = overflow_id;
     overflow_desc.kind = hm_frame_kind_e'(overflow_kind);
     overflow_desc.symbol = overflow_symbol;
+    frame_req = '0;
+    frame_req.replay = frame_req_replay;
+    frame_req.desc.replay = frame_req_replay;
+    frame_req.desc.burst_id = frame_req_id;
   end
 
   hm_ctrl #(
@@ -149,6 +162,7 @@ module hm_ctrl_tb
       .burst_o               (burst),
       .cut_valid_o           (cut_valid),
       .cut_o                 (cut),
+      .cut_slot_o            (cut_slot),
       .burst_active_o        (burst_active),
       .burst_done_i          (burst_done),
       .done_burst_id_i       (done_id),
@@ -157,6 +171,10 @@ module hm_ctrl_tb
       .overflow_i            (overflow),
       .overflow_desc_i       (overflow_desc),
       .ant_dropped_i         (ant_dropped),
+      .frame_drop_o          (frame_drop),
+      .frame_req_valid_i     (frame_req_valid),
+      .frame_req_ready_i     (frame_req_ready),
+      .frame_req_i           (frame_req),
       .ant_stalled_i         (ant_stalled),
       .clip_event_i          (clip_event),
       .ant_power_i           (ant_power),
@@ -164,6 +182,7 @@ module hm_ctrl_tb
       .store_free_i          (store_free),
       .replay_abort_valid_i  (replay_abort_valid),
       .replay_abort_burst_i  (replay_abort_burst),
+      .replay_abort_slot_i   (replay_abort_slot),
       .replay_abort_last_i   (replay_abort_last),
       .replay_abort_none_i   (replay_abort_none),
       .replay_abort_dropped_i(replay_abort_dropped)
@@ -176,6 +195,7 @@ module hm_ctrl_tb
   assign burst_freq = burst.freq;
   assign burst_emit = burst.emit;
   assign burst_fallback = burst.fallback;
+  assign burst_symbols = cfg_slots[burst.slot].num_symbols;
   assign cut_id = cut.burst_id;
   assign cut_last_valid = cut.last_valid;
   assign cut_none_valid = cut.none_valid;

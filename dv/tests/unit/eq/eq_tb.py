@@ -72,7 +72,7 @@ class Bench:
         dut.clk_i.value = 0
         for name in ("bin_valid_i", "desc_valid_i", "corr_valid_i", "cut_valid_i", "rec_ready_i", "bin_i", "desc_i",
                      "corr_i", "cut_i", "bank_valid_i", "bank_ready_i", "bank_burst_i", "bank_replay_i",
-                     "bank_exp_i", "noise_var_i", "ch_rd_data_i", "active_slot_i"):
+                     "bank_exp_i", "noise_var_i", "ch_rd_data_i", "cut_slot_i"):
             getattr(dut, name).value = 0
         dut.cfg_slots_i.value = cfg_word(self.fft_log2, self.half, self.pilots) << (CFG_BITS * self.cfg_slot)
         await Timer(1, unit="ns")
@@ -271,6 +271,7 @@ async def run_burst(bench, symbols, masks, cpes, slopes, exps, burst=1, cut=None
 async def send_cut(bench, burst, last_valid, none_valid):
     bench.cut_cycle = bench.cycle_now()
     bench.dut.cut_valid_i.value = 1
+    bench.dut.cut_slot_i.value = bench.cfg_slot
     bench.dut.cut_i.value = ref.pack([(0, 1), (burst, 8), (last_valid, 10), (none_valid, 1)])
     await FallingEdge(bench.dut.clk_i)
     bench.dut.cut_valid_i.value = 0
@@ -576,6 +577,81 @@ async def open_burst_limit_aborts(dut):
             break
     check_records(bench, frames, masks, cpes, slopes, exps, symbols)
     dut._log.info("a later burst of %d symbols passed the table of finished cuts untouched", symbols)
+
+
+@cocotb.test()
+async def replay_cut_then_live_cut(dut):
+    """A stored burst cut by its replay abort keeps that cut when a live cut naming a later symbol follows."""
+    rng = random.Random(52)
+    bench = Bench(dut, rng)
+    await bench.start()
+    bench.set_bank(1, make_channel(rng, bench.n, [8000] * ANTENNAS), [(12 << 11) | 1000] * ANTENNAS)
+    dut.bank_replay_i.value = 1
+    await Timer(1000, unit="ns")
+    symbols = 2
+    full = (1 << ANTENNAS) - 1
+    masks = [full] * symbols
+    cpes = [(16384, 0)] * symbols
+    slopes = [0] * symbols
+    exps = [(1, 1, 1, 1)] * symbols
+
+    async def cut(replay, last_valid):
+        bench.cut_cycle = bench.cycle_now()
+        dut.cut_valid_i.value = 1
+        dut.cut_i.value = ref.pack([(replay, 1), (1, 8), (last_valid, 10), (0, 1)])
+        await FallingEdge(dut.clk_i)
+        dut.cut_valid_i.value = 0
+
+    # Replay symbols 0 and 1 behind a held output, then the replay abort and a late live cut
+    bench.ready_rate = 0.0
+    frames = []
+    for s in range(symbols):
+        frames.append(random_frame(rng, bench.n))
+        bench.corr_plan[s] = (cpes[s], slopes[s], 30 + s)
+    for s in range(symbols):
+        await bench.send_frame(desc_word(1, s, replay=1, ant_use=full, exponents=exps[s]), frames[s],
+                               list(range(ANTENNAS)))
+    for _ in range(100):
+        await FallingEdge(dut.clk_i)
+    await cut(1, 1)
+    await FallingEdge(dut.clk_i)
+    await cut(0, 3)
+    dut._log.info("replay cut at symbol 1, then a live cut at symbol 3, output held")
+
+    bench.ready_rate = 1.0
+    for _ in range(4000):
+        await FallingEdge(dut.clk_i)
+        if bench.records and bench.records[-1]["abort"] and bench.credits == 3:
+            break
+    for _ in range(100):
+        await FallingEdge(dut.clk_i)
+    summary = [(r["symbol"], r["abort"]) for r in bench.records]
+    assert summary == [(0, 0), (1, 0), (1, 1)], summary
+    check_records(bench, frames, masks, cpes, slopes, exps, symbols)
+    assert [d["burst"] for d in bench.done] == [1], bench.done
+    dut._log.info("records 0 and 1, then the abort record of symbol 1, burst closed once")
+
+
+@cocotb.test()
+async def abort_slot_from_cut(dut):
+    """An abort record with no frame of its burst seen takes the slot that comes with the cut."""
+    rng = random.Random(53)
+    bench = Bench(dut, rng)
+    await bench.start()
+    for _ in range(20):
+        await FallingEdge(dut.clk_i)
+    dut.cut_valid_i.value = 1
+    dut.cut_slot_i.value = 2
+    dut.cut_i.value = ref.pack([(1, 1), (9, 8), (0, 10), (1, 1)])
+    await FallingEdge(dut.clk_i)
+    dut.cut_valid_i.value = 0
+    dut.cut_slot_i.value = 0
+    for _ in range(200):
+        await FallingEdge(dut.clk_i)
+    summary = [(r["burst"], r["abort"], r["first"]) for r in bench.records]
+    assert summary == [(9, 1, 1)], summary
+    assert [(d["burst"], d["slot"]) for d in bench.done] == [(9, 2)], bench.done
+    dut._log.info("abort record of burst 9 closed under slot 2 of its cut")
 
 
 @cocotb.test()
