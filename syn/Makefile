@@ -77,7 +77,7 @@ PNR_LIST      := $(PNR_WORK)/files.f
 .PHONY: synth synth-flow synth-sta synth-breakdown synth-units ramlist ramcheck gls pnr clean
 
 # Full design through synthesis, then timing at both corners
-synth: synth-flow synth-sta synth-breakdown ramlist
+synth: synth-flow synth-breakdown synth-sta ramlist
 
 synth-flow:
 	$(call make_filelist,$(SYNTH_FILELIST),$(SYNTH_LIST),$(RAM_FILES),$(SWAP_RAMS))
@@ -85,9 +85,14 @@ synth-flow:
 	$(call run_flow,$(SYNTH_WORK),hm_top,$(SYNTH_LIST),$(SYNTH_FILELIST),$(SYNTH_FLOW_ARGS) synth)
 
 synth-sta:
-	@echo "syn: timing $(SYNTH_NETLIST)"
-	HM_TOP=hm_top HM_NETLIST=$(SYNTH_NETLIST) HM_PATH_COUNT=$(PATH_COUNT) \
-	  openroad -no_init -exit $(SYN_DIR)/sta.tcl 2>&1 | tee $(SYNTH_WORK)/sta.log
+	@for corner in slow fast; do \
+	  echo "syn: timing $(SYNTH_NETLIST) at the $$corner corner"; \
+	  HM_TOP=hm_top HM_NETLIST=$(SYNTH_NETLIST) HM_PATH_COUNT=$(PATH_COUNT) HM_CORNERS=$$corner \
+	    openroad -no_init -exit $(SYN_DIR)/sta.tcl > $(SYNTH_WORK)/sta_$$corner.log 2>&1; \
+	  grep -q "^sta: done" $(SYNTH_WORK)/sta_$$corner.log \
+	    || { tail -5 $(SYNTH_WORK)/sta_$$corner.log; exit 1; }; \
+	  sed -n '/^sta: totals/,$$p' $(SYNTH_WORK)/sta_$$corner.log; \
+	done
 
 # Cells and area of every top-level instance, summed over the modules kept
 # below it. The flow reports each kept module on its own, named after the

@@ -5,21 +5,31 @@ set platform_dir $::env(FLOW_HOME)/platforms/ihp-sg13g2
 set sram_dir $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 set path_count $::env(HM_PATH_COUNT)
 
-# Read the technology, the cells and the macros of both corners
-puts "sta: reading LEF and Liberty"
+# Time both corners unless one is named. The full design times each corner
+# in its own run, because both at once ran out of memory on a 23 GB machine.
+set corners {slow fast}
+if {[info exists ::env(HM_CORNERS)]} {
+  set corners $::env(HM_CORNERS)
+}
+set corner_libs {
+  slow {sg13g2_stdcell_slow_1p08V_125C.lib *_slow_1p08V_125C.lib}
+  fast {sg13g2_stdcell_fast_1p32V_m40C.lib *_fast_1p32V_m55C.lib}
+}
+
+# Read the technology, the cells and the macros of each corner
+puts "sta: reading LEF and Liberty for the $corners corners"
 read_lef $platform_dir/lef/sg13g2_tech.lef
 read_lef $platform_dir/lef/sg13g2_stdcell.lef
 foreach lef [lsort [glob $sram_dir/lef/*.lef]] {
   read_lef $lef
 }
-define_corners slow fast
-read_liberty -corner slow $platform_dir/lib/sg13g2_stdcell_slow_1p08V_125C.lib
-read_liberty -corner fast $platform_dir/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
-foreach lib [lsort [glob $sram_dir/lib/*_slow_1p08V_125C.lib]] {
-  read_liberty -corner slow $lib
-}
-foreach lib [lsort [glob $sram_dir/lib/*_fast_1p32V_m55C.lib]] {
-  read_liberty -corner fast $lib
+define_corners {*}$corners
+foreach corner $corners {
+  lassign [dict get $corner_libs $corner] cell_lib macro_pattern
+  read_liberty -corner $corner $platform_dir/lib/$cell_lib
+  foreach lib [lsort [glob $sram_dir/lib/$macro_pattern]] {
+    read_liberty -corner $corner $lib
+  }
 }
 
 # Link the netlist
@@ -59,15 +69,19 @@ proc report_corner {check corner path_count} {
   report_checks -path_delay $check -scenes $corner -fields {fanout capacitance slew} -digits 3
 }
 
-report_corner max slow $path_count
-report_corner min fast $path_count
+# Check setup at the slow corner and hold at the fast corner
+set corner_check {slow max fast min}
+foreach corner $corners {
+  report_corner [dict get $corner_check $corner] $corner $path_count
+}
 
-# Report the totals over both corners
+# Report the totals of the corners timed
 puts "sta: totals"
-report_worst_slack -max -digits 3
-report_worst_slack -min -digits 3
-report_tns -max -digits 3
-report_tns -min -digits 3
+foreach corner $corners {
+  set check [dict get $corner_check $corner]
+  report_worst_slack -$check -digits 3
+  report_tns -$check -digits 3
+}
 
 # Return the worst slack of the paths that end in some registers
 proc worst_slack_to {check corner registers} {
@@ -93,11 +107,14 @@ foreach register [all_registers] {
   }
 }
 
-# Report the worst setup and hold slack of every instance below the top
-puts "sta: worst slack per instance, setup at the slow corner, hold at the fast corner"
-foreach instance [lsort [dict keys $instance_registers]] {
-  set registers [dict get $instance_registers $instance]
-  puts [format "instance %-12s setup %9s hold %9s" $instance \
-    [worst_slack_to max slow $registers] [worst_slack_to min fast $registers]]
+# Report the worst slack of every instance below the top
+foreach corner $corners {
+  set check [dict get $corner_check $corner]
+  puts "sta: worst $check slack per instance at the $corner corner"
+  foreach instance [lsort [dict keys $instance_registers]] {
+    set registers [dict get $instance_registers $instance]
+    puts [format "instance %-12s %s %s %9s" $instance $corner $check \
+      [worst_slack_to $check $corner $registers]]
+  }
 }
 puts "sta: done"
