@@ -168,7 +168,7 @@ endif
 
 # Leave out outputs that carry a payload beside a valid. Their flops have no
 # reset by design, and the valids that qualify them are checked.
-GLS_DATA_PORTS ?= burst_o cut_o m_llr_tdata
+GLS_DATA_PORTS ?= burst_o cut_o cut_slot_o m_llr_tdata
 
 # Port patterns of the clock and the active-low resets
 GLS_CLOCK_PATTERN := ^clk(_i)?$$
