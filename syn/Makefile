@@ -112,7 +112,7 @@ synth-breakdown:
 
 # Every unit of the large build synthesized and timed on its own, in order
 UNITS ?= hm_eq hm_track hm_fft hm_chest hm_acq hm_detect hm_fine hm_nco hm_ingress hm_ctrl \
-         hm_demap
+         hm_demap hm_replay
 UNITS_WORK := $(BUILD_DIR)/synth_units
 
 synth-units:
