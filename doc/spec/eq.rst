@@ -266,7 +266,9 @@ hm_chest bank release
 ``bank_release_o[b]`` pulses once per burst when the last data frame of the
 burst that holds bank b has passed the input of the combiner, or has been
 discarded. After a cut the last frame is the last valid one. The release is
-immediate when that frame has already passed or none is valid.
+immediate when that frame has already passed or none is valid. A frame
+that finds no bank, because its burst's bank was already freed at a cut,
+releases nothing, so the other bank stays with whichever burst holds it.
 
 The release after a last frame comes exactly 2 clocks after the frame's
 last beat at the input ports, when that beat reaches the combiner. The

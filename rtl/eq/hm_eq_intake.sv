@@ -70,6 +70,7 @@ module hm_eq_intake
   typedef struct packed {
     logic data;
     logic discard;
+    logic has_bank;
     logic bank;
     logic [SlotWidth-1:0] slot;
     logic [HmBurstIdWidth-1:0] burst_id;
@@ -171,6 +172,7 @@ module hm_eq_intake
   assign new_ctx = '{
           data: s1_desc_q.kind == HmFrameData,
           discard: alloc_discard_i || !bank_found,
+          has_bank: bank_found,
           bank: bank_pick,
           slot: alloc_slot_i,
           burst_id: s1_desc_q.burst_id,
@@ -280,10 +282,13 @@ module hm_eq_intake
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      frame_release[b] = frame_end && ctx.bank == 1'(b) && frame_final;
+      // A frame whose bank was already freed releases nothing, because its bank index is only a
+      // default and the other bank can belong to another burst by then.
+      frame_release[b] = frame_end && ctx.has_bank && ctx.bank == 1'(b) && frame_final;
       cut_release[b] = cut_valid_i && bank_burst_i[b] == cut_i.burst_id &&
           (cut_i.none_valid || (any_done_q[b] && last_done_q[b] >= cut_i.last_valid)) &&
-          !(in_frame_q && ctx.data && ctx.bank == 1'(b) && ctx.symbol <= cut_i.last_valid);
+          !(in_frame_q && ctx.data && ctx.has_bank && ctx.bank == 1'(b) &&
+            ctx.symbol <= cut_i.last_valid);
       release_now[b] = (frame_release[b] || cut_release[b]) && bank_valid_i[b] && !released_q[b];
     end
   end

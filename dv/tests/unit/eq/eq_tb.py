@@ -655,6 +655,38 @@ async def abort_slot_from_cut(dut):
 
 
 @cocotb.test()
+async def bankless_frame_releases_nothing(dut):
+    """A discarded frame of a cut burst whose bank is already free leaves the other burst's bank alone."""
+    rng = random.Random(54)
+    bench = Bench(dut, rng)
+    await bench.start()
+    bench.set_bank(0, make_channel(rng, bench.n, [8000] * ANTENNAS), [(12 << 11) | 1000] * ANTENNAS)
+    dut.bank_replay_i.value = 1
+    await Timer(1000, unit="ns")
+    await FallingEdge(dut.clk_i)
+    releases = []
+
+    async def watch_release():
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if int(dut.bank_release_o.value):
+                releases.append((bench.cycle_now(), int(dut.bank_release_o.value)))
+
+    cocotb.start_soon(watch_release())
+
+    # Bank 0 holds the replay of burst 0, burst 1 is cut at symbol 3 and its bank is gone
+    await send_cut(bench, 1, 3, 0)
+    values = random_frame(rng, bench.n)
+    await bench.send_frame(desc_word(1, 6), values, list(range(ANTENNAS)))
+    for _ in range(300):
+        await FallingEdge(dut.clk_i)
+    assert not releases, f"bank released by a frame without a bank: {releases}"
+    assert bench.credits == 3 and not bench.records
+    dut._log.info("late frame of the cut burst discarded, the replaying burst keeps bank 0")
+
+
+@cocotb.test()
 async def single_antenna_release(dut):
     """One antenna per bin: the bank is released only after the last bin's estimate has been read."""
     rng = random.Random(31)
