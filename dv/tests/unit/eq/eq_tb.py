@@ -579,9 +579,8 @@ async def open_burst_limit_aborts(dut):
     dut._log.info("a later burst of %d symbols passed the table of finished cuts untouched", symbols)
 
 
-@cocotb.test()
-async def replay_cut_then_live_cut(dut):
-    """A stored burst cut by its replay abort keeps that cut when a live cut naming a later symbol follows."""
+async def run_two_cuts(dut, live_first):
+    """Replay symbols 0 and 1 of stored burst 1 and cut it by a live cut at 3 and a replay abort at 1."""
     rng = random.Random(52)
     bench = Bench(dut, rng)
     await bench.start()
@@ -613,10 +612,11 @@ async def replay_cut_then_live_cut(dut):
                                list(range(ANTENNAS)))
     for _ in range(100):
         await FallingEdge(dut.clk_i)
-    await cut(1, 1)
-    await FallingEdge(dut.clk_i)
-    await cut(0, 3)
-    dut._log.info("replay cut at symbol 1, then a live cut at symbol 3, output held")
+    order = [(0, 3), (1, 1)] if live_first else [(1, 1), (0, 3)]
+    for replay, last_valid in order:
+        await cut(replay, last_valid)
+        await FallingEdge(dut.clk_i)
+    dut._log.info("cuts (replay, last valid) %s with the output held", order)
 
     bench.ready_rate = 1.0
     for _ in range(4000):
@@ -630,6 +630,18 @@ async def replay_cut_then_live_cut(dut):
     check_records(bench, frames, masks, cpes, slopes, exps, symbols)
     assert [d["burst"] for d in bench.done] == [1], bench.done
     dut._log.info("records 0 and 1, then the abort record of symbol 1, burst closed once")
+
+
+@cocotb.test()
+async def live_cut_then_replay_cut(dut):
+    """A stored burst cut in its live pass and then by its replay abort closes after the replay's last record."""
+    await run_two_cuts(dut, live_first=True)
+
+
+@cocotb.test()
+async def replay_cut_then_live_cut(dut):
+    """A stored burst cut by its replay abort keeps that cut when a live cut naming a later symbol follows."""
+    await run_two_cuts(dut, live_first=False)
 
 
 @cocotb.test()
