@@ -453,7 +453,7 @@ that cuts off an acquisition can still be served.
 The transform delays of 32 words and more are SRAM macros in the large
 build. Their read word is registered before the butterfly, so each stage
 reads the entry after the next one and keeps it at the next input, which
-leaves the stage timing unchanged.
+leaves the stage timing unchanged. The shorter delays are shift registers.
 
 The twiddle table is stored as its first octant, 257 entries of cosine and
 sine, and each lookup folds its index into the octant and unfolds the

@@ -223,8 +223,9 @@ module hm_acq_peak
   end
 
   // Cross-multiplied comparison of each lane with the best so far. One
-  // multiplier takes the lane square, the lane product and the best product
-  // in turn, and the lane product is held until the decision.
+  // three-stage multiplier takes the lane square, the lane product and the
+  // best product in turn. The best product takes the square straight from
+  // the multiplier output in the clock it appears.
   assign lane_norm = norm_i[compare_pass_q][lane_q];
 
   always_comb begin
@@ -236,11 +237,11 @@ module hm_acq_peak
       cross_b = (CrossWidth / 2)'({1'b0, best_square_q});
     end else begin
       cross_a = (CrossWidth / 2)'({1'b0, best_power_q});
-      cross_b = (CrossWidth / 2)'({1'b0, lane_square_q});
+      cross_b = (CrossWidth / 2)'({1'b0, NormSquareWidth'(cross_p)});
     end
   end
 
-  hm_mult #(
+  hm_acq_wide_mult #(
       .AWidth(CrossWidth / 2),
       .BWidth(CrossWidth / 2)
   ) u_cross (
@@ -320,10 +321,10 @@ module hm_acq_peak
 
   // Keep the lane square and the best
   always_ff @(posedge clk_i) begin
-    if (state_q == CmpSquare && wait_q == 2'd2) begin
+    if (state_q == CmpProduct && wait_q == '0) begin
       lane_square_q <= NormSquareWidth'(cross_p);
     end
-    if (state_q == CmpProduct && wait_q == '0) begin
+    if (state_q == CmpProduct && wait_q == 2'd1) begin
       cross_lane_q <= cross_p;
     end
     if (state_q == CmpDecide && (!have_best_q || cross_lane_q > cross_p)) begin
