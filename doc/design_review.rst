@@ -83,7 +83,7 @@ First review
        bit-exact with no replay timeout), ``test_store_exact_fill``,
        ``test_store_one_over`` and ``test_live_burst_during_replay`` (a
        successive burst of the same set arriving during a replay, worst
-       symbol 939 clocks against 2(N + CP)R + 600 = 3,160)
+       symbol 905 clocks against 2(N + CP)R + 600 = 3,160)
    * - R5
      - Replay at one antenna and N = 128. Replay frames overtake the
        natural-order readout of the symbol buffer and LLRs are silently
@@ -97,9 +97,10 @@ First review
        N = 128, S = 100, output held 3,000 of every 8,000 clocks, ``make
        test``: all 102
        replay frames taken, at least 129 clocks apart, the output held
-       8,586 clocks with valid high, and all 100 records bit-exact, in order
-       and none lost or cut). Random, bursty and no backpressure run in
-       ``make test-full``
+       8,982 clocks with valid high, and all 100 records bit-exact, in order
+       and none lost or cut). ``test_fullcount_r5_replay_backpressure`` in
+       ``make test-full`` repeats it with no, random and bursty
+       backpressure, every record bit-exact each time
    * - R6
      - A commit that changes only the modulation becomes active during a
        burst's second training copy. The detector restarted its sums and the

@@ -9,7 +9,6 @@ from test_top import top_sources
 
 FULL = os.environ.get("HM_FULL") == "1"
 full_only = pytest.mark.skipif(not FULL, reason="full count, runs in make test-full")
-not_run = pytest.mark.xfail(strict=False, reason="full count not yet run on the wired replay path")
 bank_released = pytest.mark.xfail(
     strict=False,
     reason="hm_eq releases the replaying burst's chest bank when a frame of the cut live burst past its last valid symbol "
@@ -50,7 +49,6 @@ def test_r5_replay_backpressure():
     run_replay("r5_replay_backpressure", HM_SYMBOLS=100)
 
 
-@not_run
 @full_only
 @pytest.mark.parametrize("pattern", ["random", "bursty", "none"])
 def test_fullcount_r5_replay_backpressure(pattern):
@@ -61,7 +59,6 @@ def test_s5_commit_under_block_traffic():
     run_replay("s5_commit_under_block_traffic", HM_BURSTS=6)
 
 
-@not_run
 @full_only
 def test_fullcount_s5_commit_under_block_traffic():
     run_replay("s5_commit_under_block_traffic", "s5_full", HM_BURSTS=16)
@@ -84,6 +81,6 @@ def test_rst_n_during_replay():
     run_replay("rst_n_during_replay", HM_MONITORS=0)
 
 
-@pytest.mark.parametrize("fft_log2", [7, pytest.param(8, marks=[full_only, not_run])])
+@pytest.mark.parametrize("fft_log2", [7, pytest.param(8, marks=full_only)])
 def test_target3_block(fft_log2):
     run_replay("target3_block", f"target3_block_{fft_log2}", HM_FFT_LOG2=fft_log2, HM_BURSTS=2 if FULL else 1)
