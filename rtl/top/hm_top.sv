@@ -91,6 +91,7 @@ module hm_top
   hm_burst_t                                                                   burst;
   logic                                                                        cut_valid;
   hm_cut_t                                                                     cut;
+  logic           [     HmSlotWidth-1:0]                                       cut_slot;
   logic                                                                        req_valid;
   logic                                                                        req_ready;
   hm_frame_req_t                                                               req;
@@ -131,10 +132,7 @@ module hm_top
   logic                                                                        replay_desc_valid;
   hm_desc_t                                                                    replay_desc;
   logic                                                                        replay_abort_valid;
-  // The abort's slot is not needed by hm_ctrl
-  /* verilator lint_off UNUSEDSIGNAL */
   hm_replay_abort_t                                                            replay_abort;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Back end
   logic           [                 1:0]                                       bank_valid;
@@ -226,6 +224,7 @@ module hm_top
       .burst_o               (burst),
       .cut_valid_o           (cut_valid),
       .cut_o                 (cut),
+      .cut_slot_o            (cut_slot),
       .burst_active_o        (burst_active),
       .burst_done_i          (burst_done),
       .done_burst_id_i       (burst_done_id),
@@ -245,6 +244,7 @@ module hm_top
       .store_free_i          (store_free),
       .replay_abort_valid_i  (replay_abort_valid),
       .replay_abort_burst_i  (replay_abort.burst_id),
+      .replay_abort_slot_i   (replay_abort.slot),
       .replay_abort_last_i   (replay_abort.last_valid),
       .replay_abort_none_i   (replay_abort.none_valid),
       .replay_abort_dropped_i(replay_abort.dropped)
@@ -485,7 +485,7 @@ module hm_top
       .clk_i              (clk),
       .rst_ni             (rst_core_n),
       .cfg_slots_i        (cfg_slots),
-      .active_slot_i      (active_slot),
+      .cut_slot_i         (cut_slot),
       .bin_valid_i        (bin_valid),
       .bin_i              (bin),
       .desc_valid_i       (bin_desc_valid),
