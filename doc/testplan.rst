@@ -648,9 +648,11 @@ word, which is what block processing does.
 Replay results
 ~~~~~~~~~~~~~~
 
-All figures are from the large build at commit 155db16, the first with the
-replay frames and the hm_top wiring of hm_replay, in ``make test`` unless the
-row says ``make test-full``. Each test ran once on its fixed seed.
+All figures are from the large build, each from one run on its fixed seed.
+The ``make test`` figures are from commit 836f73e. The ``make test-full``
+figures are from commits e0618f3 and 733fea9, which hold the same RTL, the
+first with the replay frames and the hm_top wiring of hm_replay. They were
+not repeated on the later merge.
 
 ========================================  ===============================================================
 test                                      result
@@ -663,7 +665,7 @@ test_store_one_over                       61 records bit-exact, B with fallback 
 test_r4_full_store_then_geometry          the commit waited 17,886 clocks, A's 16th frame was taken
                                           1,028 clocks before ``replay_pending_o`` fell, and the set
                                           applied in that clock; A's 14 records bit-exact, no timeout,
-                                          the 128-point bursts without bit error (worst latency 1,773
+                                          the 128-point bursts without bit error (worst latency 1,725
                                           clocks against 1,688, logged only, the known first-symbol case
                                           at N = 128 with a short prefix)
 test_r5_replay_backpressure               100 records bit-exact and in order, none lost or cut, 102
