@@ -190,6 +190,7 @@ gls:
 	@grep '^ *output ' $(GLS_WORK)/ports.txt | sed '$(PORT_NAME)' \
 	  | grep -v -x -F $(foreach port,$(GLS_DATA_PORTS),-e $(port)) \
 	  | sed 's/.*/    check_port("&", ^&);/' > $(GLS_WORK)/hm_gls_check.vh
+	@test -s $(GLS_WORK)/hm_gls_release.vh || { echo "syn: no reset port in $(GLS_NETLIST)"; exit 1; }
 	@echo "syn: compiling with Icarus, unchecked payload outputs: $(GLS_DATA_PORTS)"
 	@clock=$$(grep '^ *input ' $(GLS_WORK)/ports.txt | sed '$(PORT_NAME)' | grep -E '$(GLS_CLOCK_PATTERN)'); \
 	  iverilog -g2012 -gno-specify -DFUNCTIONAL -I $(GLS_WORK) -DHM_GLS_TOP=$(GLS_TOP) \

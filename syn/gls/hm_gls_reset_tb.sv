@@ -60,7 +60,9 @@ module hm_gls_reset_tb;
       check_outputs();
     end
 
-    if (unknown_count == 0) begin
+    if (checked_count == 0) begin
+      $display("gls: FAIL, no output was checked");
+    end else if (unknown_count == 0) begin
       $display("gls: PASS, %0d outputs known in every cycle after reset", checked_count);
     end else begin
       $display("gls: FAIL, %0d unknown output samples", unknown_count);
