@@ -297,9 +297,12 @@ hm_top
    ``req_valid`` when ``req.replay`` is 0 and hm_replay is ready, hm_replay
    gets it when ``req.replay`` is 1 and the ring is ready, and the scheduler
    sees the AND of both readies. The beat and descriptor streams of the
-   ring and of hm_replay are joined into hm_nco, and they never overlap.
+   ring and of hm_replay are joined into hm_nco, and they never overlap,
+   which an assertion in hm_top checks for beats and descriptors.
    hm_replay's live inputs are the ring's outputs before the join, and its
-   ``rot_desc`` inputs are hm_nco's descriptor outputs.
+   ``rot_desc`` inputs are hm_nco's descriptor outputs. hm_ctrl takes the
+   abort on its scalar ports (burst id, slot, last valid, none valid,
+   dropped).
 
 Reset
 -----
