@@ -579,9 +579,8 @@ async def open_burst_limit_aborts(dut):
     dut._log.info("a later burst of %d symbols passed the table of finished cuts untouched", symbols)
 
 
-@cocotb.test()
-async def replay_cut_then_live_cut(dut):
-    """A stored burst cut by its replay abort keeps that cut when a live cut naming a later symbol follows."""
+async def run_two_cuts(dut, live_first):
+    """Replay symbols 0 and 1 of stored burst 1 and cut it by a live cut at 3 and a replay abort at 1."""
     rng = random.Random(52)
     bench = Bench(dut, rng)
     await bench.start()
@@ -613,10 +612,11 @@ async def replay_cut_then_live_cut(dut):
                                list(range(ANTENNAS)))
     for _ in range(100):
         await FallingEdge(dut.clk_i)
-    await cut(1, 1)
-    await FallingEdge(dut.clk_i)
-    await cut(0, 3)
-    dut._log.info("replay cut at symbol 1, then a live cut at symbol 3, output held")
+    order = [(0, 3), (1, 1)] if live_first else [(1, 1), (0, 3)]
+    for replay, last_valid in order:
+        await cut(replay, last_valid)
+        await FallingEdge(dut.clk_i)
+    dut._log.info("cuts (replay, last valid) %s with the output held", order)
 
     bench.ready_rate = 1.0
     for _ in range(4000):
@@ -630,6 +630,18 @@ async def replay_cut_then_live_cut(dut):
     check_records(bench, frames, masks, cpes, slopes, exps, symbols)
     assert [d["burst"] for d in bench.done] == [1], bench.done
     dut._log.info("records 0 and 1, then the abort record of symbol 1, burst closed once")
+
+
+@cocotb.test()
+async def live_cut_then_replay_cut(dut):
+    """A stored burst cut in its live pass and then by its replay abort closes after the replay's last record."""
+    await run_two_cuts(dut, live_first=True)
+
+
+@cocotb.test()
+async def replay_cut_then_live_cut(dut):
+    """A stored burst cut by its replay abort keeps that cut when a live cut naming a later symbol follows."""
+    await run_two_cuts(dut, live_first=False)
 
 
 @cocotb.test()
@@ -652,6 +664,38 @@ async def abort_slot_from_cut(dut):
     assert summary == [(9, 1, 1)], summary
     assert [(d["burst"], d["slot"]) for d in bench.done] == [(9, 2)], bench.done
     dut._log.info("abort record of burst 9 closed under slot 2 of its cut")
+
+
+@cocotb.test()
+async def bankless_frame_releases_nothing(dut):
+    """A discarded frame of a cut burst whose bank is already free leaves the other burst's bank alone."""
+    rng = random.Random(54)
+    bench = Bench(dut, rng)
+    await bench.start()
+    bench.set_bank(0, make_channel(rng, bench.n, [8000] * ANTENNAS), [(12 << 11) | 1000] * ANTENNAS)
+    dut.bank_replay_i.value = 1
+    await Timer(1000, unit="ns")
+    await FallingEdge(dut.clk_i)
+    releases = []
+
+    async def watch_release():
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if int(dut.bank_release_o.value):
+                releases.append((bench.cycle_now(), int(dut.bank_release_o.value)))
+
+    cocotb.start_soon(watch_release())
+
+    # Bank 0 holds the replay of burst 0, burst 1 is cut at symbol 3 and its bank is gone
+    await send_cut(bench, 1, 3, 0)
+    values = random_frame(rng, bench.n)
+    await bench.send_frame(desc_word(1, 6), values, list(range(ANTENNAS)))
+    for _ in range(300):
+        await FallingEdge(dut.clk_i)
+    assert not releases, f"bank released by a frame without a bank: {releases}"
+    assert bench.credits == 3 and not bench.records
+    dut._log.info("late frame of the cut burst discarded, the replaying burst keeps bank 0")
 
 
 @cocotb.test()
