@@ -708,8 +708,11 @@ All figures are from the large build, on commit 76ae3a0 of the tests with
 the design of main at 3994b3f. The target-4 row marked full is the sum of the
 three ``HM_FULL=1`` runs (seeds 41, 42 and 43) of ``make test-full``, which
 took 38 to 42 minutes each on a loaded machine. Every other row is from
-``make test``. After main moved to a1b6243, the fast target-4 run,
-test_interrupt_causes, test_antenna_drop[2] and test_timeouts passed again.
+``make test``. After main moved to c21326b, the fast target-4 run, R3, the
+corner cases, test_interrupt_causes, test_antenna_drop[3], test_timeouts,
+test_agc_loop, R2 at G_min to N = 128 with CP = 32, R2 at a gap of 2,224
+clocks, test_partial_mask_bit_exact[2] and test_full_load_latency passed
+again.
 
 =====================================  ==========================================================
 measurement                            result
