@@ -649,7 +649,7 @@ Replay results
 ~~~~~~~~~~~~~~
 
 All figures are from the large build, each from one run on its fixed seed.
-The ``make test`` figures are from commit 836f73e. The ``make test-full``
+The ``make test`` figures are from commit bd26cd3. The ``make test-full``
 figures are from commits e0618f3 and 733fea9, which hold the same RTL, the
 first with the replay frames and the hm_top wiring of hm_replay. They were
 not repeated on the later merge.
@@ -692,7 +692,11 @@ test_target3_block[7]                     N = 128, two antennas, one burst: RTL 
                                           ``make test-full``: -22.67 dB against -22.66 dB, -0.01 dB
 test_target3_block[8]                     ``make test-full``, N = 256, one antenna, two bursts: RTL
                                           -13.63 dB, float64 -13.56 dB, difference -0.07 dB
-test_preempted_block_burst                fails, see Known failing tests
+test_preempted_block_burst                85 records bit-exact, 90 replay frames, B cut at clock 35,102
+                                          while A's frames were taken from 28,715 to 41,414, A untouched,
+                                          B closed by its abort record after symbol 3, CNT_ABORTS 1,
+                                          CNT_DROPPED_SYMBOLS 36 (it failed until hm_eq stopped
+                                          releasing another burst's bank for a discarded frame)
 ========================================  ===============================================================
 
 Reconfiguration results
@@ -876,13 +880,6 @@ do not fail CI. Each one has a case with its owner.
 * test_pilot_span_ramp (R10): the tracked slope costs 0.65 dB of band-edge
   EVM against the review's 0.2 dB, and the float64 model of the same slope
   filter loses as much, so the case asks for a change of the algorithm.
-
-* test_preempted_block_burst: when burst C cuts stored burst B while A
-  replays, B's bank is released at the cut as it should be, but when B's
-  next live data frame (past its last valid symbol) reaches hm_eq and is
-  discarded, hm_eq also releases A's replay bank. C's CES1 then takes that
-  bank, and A's next replayed data frame stops the simulation on hm_eq's
-  assertion that every data frame finds its bank.
 
 Apart from these, no top-level test is expected to fail. Seed 12 of test_random_initial_state
 failed until the assertions that check ports in reset waited for the third

@@ -9,11 +9,6 @@ from test_top import top_sources
 
 FULL = os.environ.get("HM_FULL") == "1"
 full_only = pytest.mark.skipif(not FULL, reason="full count, runs in make test-full")
-bank_released = pytest.mark.xfail(
-    strict=False,
-    reason="hm_eq releases the replaying burst's chest bank when a frame of the cut live burst past its last valid symbol "
-    "is discarded, so the next replayed data frame finds no bank (assertion a_bank_found in hm_eq_intake)",
-)
 
 
 def run_replay(testcase, name=None, **env):
@@ -68,7 +63,6 @@ def test_live_burst_during_replay():
     run_replay("live_burst_during_replay")
 
 
-@bank_released
 def test_preempted_block_burst():
     run_replay("preempted_block_burst")
 
