@@ -648,11 +648,8 @@ word, which is what block processing does.
 Replay results
 ~~~~~~~~~~~~~~
 
-All figures are from the large build, each from one run on its fixed seed.
-The ``make test`` figures are from commit bd26cd3. The ``make test-full``
-figures are from commits e0618f3 and 733fea9, which hold the same RTL, the
-first with the replay frames and the hm_top wiring of hm_replay. They were
-not repeated on the later merge.
+All figures are from the large build at commit bd26cd3, each from one run
+on its fixed seed, in ``make test`` unless the row says ``make test-full``.
 
 ========================================  ===============================================================
 test                                      result
@@ -672,7 +669,7 @@ test_r5_replay_backpressure               100 records bit-exact and in order, no
                                           replay frames at least 129 clocks apart, output held 8,982
                                           clocks with valid high (3,000 at a stretch)
 test_fullcount_r5_replay_backpressure     ``make test-full``: the same with no, random and bursty
-                                          backpressure, the output held 0, 9,416 and 22,735 clocks, all
+                                          backpressure, the output held 0, 9,615 and 22,761 clocks, all
                                           100 records bit-exact each time
 test_s5_commit_under_block_traffic        bursts 0 to 2 stored before the commit, burst 3 (after it) in
                                           successive mode, set applied 23,648 clocks after the commit
