@@ -654,11 +654,8 @@ word, which is what block processing does.
 Replay results
 ~~~~~~~~~~~~~~
 
-All figures are from the large build, each from one run on its fixed seed.
-The ``make test`` figures are from commit 836f73e. The ``make test-full``
-figures are from commits e0618f3 and 733fea9, which hold the same RTL, the
-first with the replay frames and the hm_top wiring of hm_replay. They were
-not repeated on the later merge.
+All figures are from the large build at commit bd26cd3, each from one run
+on its fixed seed, in ``make test`` unless the row says ``make test-full``.
 
 ========================================  ===============================================================
 test                                      result
@@ -678,7 +675,7 @@ test_r5_replay_backpressure               100 records bit-exact and in order, no
                                           replay frames at least 129 clocks apart, output held 8,982
                                           clocks with valid high (3,000 at a stretch)
 test_fullcount_r5_replay_backpressure     ``make test-full``: the same with no, random and bursty
-                                          backpressure, the output held 0, 9,416 and 22,735 clocks, all
+                                          backpressure, the output held 0, 9,615 and 22,761 clocks, all
                                           100 records bit-exact each time
 test_s5_commit_under_block_traffic        bursts 0 to 2 stored before the commit, burst 3 (after it) in
                                           successive mode, set applied 23,648 clocks after the commit
@@ -698,7 +695,11 @@ test_target3_block[7]                     N = 128, two antennas, one burst: RTL 
                                           ``make test-full``: -22.67 dB against -22.66 dB, -0.01 dB
 test_target3_block[8]                     ``make test-full``, N = 256, one antenna, two bursts: RTL
                                           -13.63 dB, float64 -13.56 dB, difference -0.07 dB
-test_preempted_block_burst                fails, see Known failing tests
+test_preempted_block_burst                85 records bit-exact, 90 replay frames, B cut at clock 35,102
+                                          while A's frames were taken from 28,715 to 41,414, A untouched,
+                                          B closed by its abort record after symbol 3, CNT_ABORTS 1,
+                                          CNT_DROPPED_SYMBOLS 36 (it failed until hm_eq stopped
+                                          releasing another burst's bank for a discarded frame)
 ========================================  ===============================================================
 
 Reconfiguration results
@@ -898,13 +899,6 @@ do not fail CI. Each one has a case with its owner.
 * test_pilot_span_ramp (R10): the tracked slope costs 0.65 dB of band-edge
   EVM against the review's 0.2 dB, and the float64 model of the same slope
   filter loses as much, so the case asks for a change of the algorithm.
-
-* test_preempted_block_burst: when burst C cuts stored burst B while A
-  replays, B's bank is released at the cut as it should be, but when B's
-  next live data frame (past its last valid symbol) reaches hm_eq and is
-  discarded, hm_eq also releases A's replay bank. C's CES1 then takes that
-  bank, and A's next replayed data frame stops the simulation on hm_eq's
-  assertion that every data frame finds its bank.
 
 Apart from these, no top-level test is expected to fail. Seed 12 of test_random_initial_state
 failed until the assertions that check ports in reset waited for the third
