@@ -1187,7 +1187,7 @@ async def timeouts(dut):
     if result & 0xFFFFFF != want:
         h.board.error(f"antenna loss: LB_RESULT 0x{result:08x}, expected 0x{want:06x} in bits 23:0")
     await h.check_irq(irq_mask("COMMIT_APPLIED", "BURST_ADMITTED", "BURST_DONE", "BURST_ABORT", "ANT_DROP"), "antenna loss")
-    tb.log.info("replay timeout not tested, because replay is not built")
+    tb.log.info("timeouts: the replay timeout runs in the block-mode replay tests")
     h.finish()
 
 
