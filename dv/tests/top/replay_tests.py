@@ -21,6 +21,7 @@ LATENCY_MARGIN = 600
 # Interrupt bits and LB_RESULT fields
 IRQ_BURST_ABORT = 1 << 5
 IRQ_FALLBACK = 1 << 8
+IRQ_BURST_DONE = 1 << 9
 CAUSE_REPLAY_TIMEOUT = 5
 REPLAY_TIMEOUTS_ADDRESS = hm_regs.ADDRESS.get("CNT_REPLAY_TIMEOUTS", 0x130)
 
@@ -198,10 +199,14 @@ def check_replay_words(tb, burst_id, last_frame):
 
 
 async def two_bursts_against_store(dut, over):
-    """Block burst A stored, then a burst B of the same geometry that needs the free store exactly, or 128 samples more."""
+    """Block burst A stored, then a burst B of the same geometry that needs the free store exactly, or one symbol more."""
     tb = await bench(dut, seed=501 + over)
-    cfg_a = block_config(7, 16, 0x3, 30, 0x51)
-    cfg_b = dict(cfg_a, num_symbols=30 + over, tag=0x52 + over)
+
+    # Size A to half the store: S = 30 on two antennas in the large build, S = 14 on one in the small
+    ant_mask = 0x3 if tb.num_antennas == 4 else 0x1
+    symbols = replay.STORE_DEPTH[tb.num_antennas] // (2 * 128 * bin(ant_mask).count("1")) - replay.TRAINING_FRAMES
+    cfg_a = block_config(7, 16, ant_mask, symbols, 0x51)
+    cfg_b = dict(cfg_a, num_symbols=symbols + over, tag=0x52 + over)
     need_a, need_b = replay.burst_samples(cfg_a), replay.burst_samples(cfg_b)
     depth = replay.STORE_DEPTH[tb.num_antennas]
     tb.log.info("store %d samples: A needs %d, B needs %d, %d over the free store", depth, need_a, need_b, need_a + need_b - depth)
@@ -754,3 +759,103 @@ async def target3_block(dut):
     tb.log.info("target 3 in block mode at N=%d, mask 0x%x, %d of %d bursts: RTL EVM %.2f dB, float64 model %.2f dB, difference %+.2f dB, bound %.1f dB",
                 n_fft, ant_mask, len(locked), bursts, rtl_db, float_db, rtl_db - float_db, tracking.TARGET3_BOUND_DB)
     assert abs(rtl_db - float_db) <= tracking.TARGET3_BOUND_DB, f"EVM {rtl_db:.2f} dB against the float model's {float_db:.2f} dB"
+
+
+async def wait_inside_replay(tb, cfg, records):
+    """Wait for `records` replayed records, then for an LLR beat inside the next one; returns whether one was seen."""
+    dut = tb.dut
+    limit = tb.stream.vectors * cfg["sample_period"] + 40 * period_clocks(cfg)
+    waited = 0
+    while len(tb.decoder.records) < records and waited < limit:
+        await ClockCycles(dut.clk, 16)
+        waited += 16
+    for _ in range(4 * period_clocks(cfg)):
+        await RisingEdge(dut.clk)
+        if int(dut.m_llr_tvalid.value) and int(dut.m_llr_tready.value) and not int(dut.m_llr_tuser.value) and not int(dut.m_llr_tlast.value):
+            return len(tb.decoder.records) >= records
+    return False
+
+
+@cocotb.test()
+async def presetn_during_replay(dut):
+    """presetn alone inside a replayed record: the replay goes on bit-exact, only the APB side returns to its reset values."""
+    tb = await bench(dut, seed=512, watchdog_cycles=300_000)
+    build = 0 if tb.num_antennas == 4 else 1
+    cfg = block_config(7, 16, 0x3, 30, 0x60)
+    cfg_next = dict(cfg, tag=0x61)
+    timeout = 40_000
+    await hm_regs.write(tb, "REPLAY_TIMEOUT", timeout)
+    await hm_regs.write(tb, "IRQ_ENABLE", IRQ_BURST_DONE)
+    await configure(tb, cfg)
+    await hm_regs.write_shadow(tb, cfg_next)
+    queue(tb, cfg, [scenario(cfg, tb)], lead=tracking.lead_vectors(cfg))
+
+    # Wait for a beat inside a replayed record
+    inside = await wait_inside_replay(tb, cfg, 4)
+    before = len(tb.decoder.records)
+    assert tb.probe is not None, "hm_top has no hm_replay instance"
+    replay_unit = tb.probe.replay
+    free, pending = int(replay_unit.store_free_o.value), int(replay_unit.replay_pending_o.value)
+    tb.log.info("presetn after %d records of burst 0, inside a record %s, store_free %d, replay_pending %d", before, inside, free, pending)
+    assert inside and pending, "no replayed record was leaving, so presetn did not fall inside a replay"
+
+    # Pulse presetn alone for six clocks
+    await FallingEdge(dut.clk)
+    dut.presetn.value = 0
+    await ClockCycles(dut.clk, 6)
+    await FallingEdge(dut.clk)
+    dut.presetn.value = 1
+
+    # Read in the first cycle after release, then the rest of the APB side
+    enable = await hm_regs.read(tb, "IRQ_ENABLE")
+    status = await hm_regs.read(tb, "IRQ_STATUS")
+    shadow = await hm_regs.read_shadow(tb)
+    kept_timeout = await hm_regs.read(tb, "REPLAY_TIMEOUT")
+    ctrl = await hm_regs.read(tb, "CTRL")
+    still_pending = int(replay_unit.replay_pending_o.value)
+    tb.log.info("after presetn: IRQ_ENABLE 0x%03x, IRQ_STATUS 0x%03x, shadow tag 0x%02x, REPLAY_TIMEOUT %d, CTRL 0x%x, replay_pending %d",
+                enable, status, shadow["tag"], kept_timeout, ctrl, still_pending)
+    assert enable == 0 and status == 0, f"IRQ_ENABLE 0x{enable:x} and IRQ_STATUS 0x{status:x} after presetn, reset value 0"
+    default = hm_regs.shadow_fields(hm_regs.default_config(build))
+    wrong = {name: (shadow[name], value) for name, value in default.items() if shadow[name] != value}
+    assert not wrong, f"shadow fields (read, reset value) after presetn: {wrong}"
+    assert kept_timeout == timeout, f"REPLAY_TIMEOUT reads {kept_timeout} after presetn, which does not reset it"
+    assert ctrl & hm_regs.CTRL_ENABLE, f"CTRL 0x{ctrl:x} lost ENABLE, which presetn does not reset"
+    assert still_pending, "the replay was no longer pending after presetn"
+
+    # Check that the replay finished whole and bit-exact
+    count = cfg["num_symbols"]
+    await tb.drain_inputs()
+    await finish(tb, count, 40 * count * period_clocks(cfg) + 40_000)
+    assert tb.scoreboard.model_checked == count, f"{tb.scoreboard.model_checked} of {count} records compared with the model"
+    check_delivery(tb)
+    check_flags(tb, 0, 0)
+    frames = 2 + count
+    assert len(tb.probe.takes) == frames and not tb.probe.aborts, f"{len(tb.probe.takes)} of {frames} replay frames taken, {len(tb.probe.aborts)} aborts"
+    check_replay_words(tb, 0, frames - 1)
+    await check_counters(tb, CNT_BURSTS=1, CNT_MISSING_LOCKS=0, CNT_ABORTS=0, CNT_DROPPED_SYMBOLS=0, CNT_OVERFLOWS=0, CNT_REPLAY_TIMEOUTS=0)
+    await check_last_burst(tb, count, 0, 0)
+
+    # BURST_DONE comes after the reset, so it is set but no longer enabled
+    status = await hm_regs.read(tb, "IRQ_STATUS")
+    tb.log.info("after the replay: IRQ_STATUS 0x%03x, irq %d", status, int(dut.irq.value))
+    assert status & IRQ_BURST_DONE and not int(dut.irq.value), f"IRQ_STATUS 0x{status:x}, irq {int(dut.irq.value)}"
+
+    # Commit again and send a burst that must be stored and replayed as usual
+    await hm_regs.write(tb, "IRQ_STATUS", status)
+    await hm_regs.write(tb, "IRQ_ENABLE", IRQ_BURST_DONE)
+    await configure(tb, cfg_next)
+    queue(tb, cfg_next, [scenario(cfg_next, tb)], lead=100)
+    await tb.drain_inputs()
+    await finish(tb, 2 * count, 40 * count * period_clocks(cfg) + 40_000)
+    assert tb.scoreboard.model_checked == 2 * count, f"{tb.scoreboard.model_checked} of {2 * count} records compared with the model"
+    check_delivery(tb)
+    check_flags(tb, 1, 0)
+    tags = {r.header["tag"] for r in burst_records(tb, 1)}
+    assert tags == {cfg_next["tag"]}, f"burst 1 records carry tags {tags}"
+    assert len(tb.probe.takes) == 2 * frames and not tb.probe.aborts, f"{len(tb.probe.takes)} of {2 * frames} replay frames taken"
+    check_replay_words(tb, 1, frames - 1)
+    await check_counters(tb, CNT_BURSTS=2, CNT_MISSING_LOCKS=0, CNT_ABORTS=0, CNT_DROPPED_SYMBOLS=0, CNT_OVERFLOWS=0, CNT_REPLAY_TIMEOUTS=0)
+    status = await hm_regs.read(tb, "IRQ_STATUS")
+    tb.log.info("after the second burst: IRQ_STATUS 0x%03x, irq %d", status, int(dut.irq.value))
+    assert status & IRQ_BURST_DONE and int(dut.irq.value), f"IRQ_STATUS 0x{status:x}, irq {int(dut.irq.value)}"

@@ -11,17 +11,17 @@ FULL = os.environ.get("HM_FULL") == "1"
 full_only = pytest.mark.skipif(not FULL, reason="full count, runs in make test-full")
 
 
-def run_replay(testcase, name=None, **env):
-    """Run one test of replay_tests on the large build, in the build area of the other top-level tests."""
-    extra = {"HM_BUILD": "0", **{key: str(value) for key, value in env.items()}}
+def run_replay(testcase, name=None, build=0, **env):
+    """Run one test of replay_tests on one build, in the build area of the other top-level tests."""
+    extra = {"HM_BUILD": str(build), **{key: str(value) for key, value in env.items()}}
     if FULL:
         extra["HM_FULL"] = "1"
     run_cocotb(
-        area="top/large",
+        area=f"top/{'large' if build == 0 else 'small'}",
         toplevel="hm_tb_top",
-        sources=top_sources(0),
+        sources=top_sources(build),
         test_module="replay_tests",
-        parameters={"Build": 0},
+        parameters={"Build": build},
         testcase=testcase,
         extra_env=extra,
         test_dir=BUILD / "top" / f"run_replay_{name or testcase}",
@@ -34,6 +34,14 @@ def test_store_exact_fill():
 
 def test_store_one_over():
     run_replay("store_one_over")
+
+
+def test_small_store_exact_fill():
+    run_replay("store_exact_fill", "small_store_exact_fill", build=1)
+
+
+def test_small_store_one_over():
+    run_replay("store_one_over", "small_store_one_over", build=1)
 
 
 def test_r4_full_store_then_geometry():
@@ -73,6 +81,10 @@ def test_replay_timeout():
 
 def test_rst_n_during_replay():
     run_replay("rst_n_during_replay", HM_MONITORS=0)
+
+
+def test_presetn_during_replay():
+    run_replay("presetn_during_replay")
 
 
 @pytest.mark.parametrize("fft_log2", [7, pytest.param(8, marks=full_only)])
