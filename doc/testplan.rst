@@ -539,9 +539,10 @@ Replay tests
 ------------
 
 These tests are in ``dv/tests/top/replay_tests.py``, run by the pytest nodes
-of the same name in ``dv/tests/top/test_block_replay.py`` on the large build. The
-model follows a stored burst through its live pass, takes the word that its
-last live frame L left hm_nco with, and replays frames 0 to L at their live
+of the same name in ``dv/tests/top/test_block_replay.py`` on the large build.
+The nodes whose names begin with test_small run the store tests on the small
+build instead. The model follows a stored burst through its live pass, takes
+the word that its last live frame L left hm_nco with, and replays frames 0 to L at their live
 positions with that word, phase 0 at CES1, a fresh channel estimate from the
 replayed CES1 and CES2, and the slope tracking of the replay context with no
 offset loop. A block-mode burst is stored when (2 + S) N n_act fits the
@@ -590,6 +591,12 @@ test_store_exact_fill                   N = 128, CP = 16, two antennas: burst A 
 test_store_one_over                     the same with B at S = 31, 128 samples over: B in successive mode,
                                         fallback in every header of B, LB_RESULT.FALLBACK, the FALLBACK
                                         interrupt and ``irq``, 32 replay frames taken
+test_small_store_exact_fill             the exact fill on the small build: N = 128, CP = 16, one antenna,
+                                        A and B at S = 14 fill the 4,096-sample store, 32 replay frames
+                                        taken, ``store_free_o`` down to 0 and back to 4,096
+test_small_store_one_over               the same with B at S = 15, 128 samples over: fallback in every
+                                        header of B, LB_RESULT.FALLBACK, the FALLBACK interrupt and
+                                        ``irq``, 16 replay frames taken
 test_r4_full_store_then_geometry        N = 512, two antennas, S = 14 fills the store, then a commit to     R4
                                         four-antenna 128-point successive traffic (CP = 8): the commit
                                         waits (COMMIT_WAITING), A's 16 frames are taken, and the set
@@ -627,6 +634,13 @@ test_rst_n_during_replay                ``rst_n`` inside a replayed record of a 
                                         dropped, hm_replay empty after release, and a burst that needs
                                         the whole store (N = 512, two antennas, S = 14) is stored as
                                         burst 0 and replayed bit-exact
+test_presetn_during_replay              ``presetn`` alone for 6 clocks inside a replayed record (N = 128,
+                                        two antennas, S = 30): IRQ_ENABLE, IRQ_STATUS and the shadow at
+                                        their reset values on the first reads, REPLAY_TIMEOUT and
+                                        CTRL.ENABLE kept, the replay finishes with all 32 frames and 30
+                                        records bit-exact, no cut or abort, BURST_DONE set with ``irq``
+                                        low, then a new commit and a second stored burst replayed
+                                        bit-exact with ``irq`` high on BURST_DONE
 test_target3_block                      target 3 in block mode at N = 128, two antennas (``make test``),
                                         and at N = 256, one antenna (``make test-full``): records
                                         bit-exact, no update for the replay context, EVM of the
