@@ -510,7 +510,7 @@ STATUS                 COMMIT_BUSY, COMMIT_WAITING, RESULT and REASON in test_re
                        SEQ_STATE, STREAMING and SLOT_HELD zero between bursts in target 4, STREAMING's fall
                        timed in test_timeouts; ANT_DROPPED and ANT_STALLED in test_antenna_drop and
                        test_timeouts
-IRQ_STATUS, IRQ_ENABLE every cause raised, masked and cleared in test_interrupt_causes; the exact set after
+IRQ_STATUS and ENABLE  every cause raised, masked and cleared in test_interrupt_causes; the exact set after
                        every target-4 step; W1C with a byte strobe low in test_interrupt_and_w1c
 AGC                    TARGET, STEP and ENABLE in test_agc_loop, the code holding while ENABLE is clear
 DROP                   STALL_TIMEOUT 40, 100, 200 and 256 in test_timeouts and test_antenna_drop;
@@ -772,7 +772,7 @@ interrupt causes                       10 of 10 raised, masked and cleared; FALL
                                        block-mode burst admitted while the store holds another
 AGC, power and clip counters           gain code, ANT_POWERi and CNT_CLIPSi equal to the model
                                        after each of 21 levels, no code change with ENABLE clear
-full-load latency, N = 512, CP = 64    CES1 1,926 clocks after training (A_max 2,626), worst
+full-load latency, N = 512, CP = 64    CES1 1,926 clocks after training (A_max 2,674), worst
                                        symbol 4,497 and last 2,648 against 5,208; 4N + K + P is
                                        2,648
 =====================================  ==========================================================
@@ -897,7 +897,7 @@ These tests fail and are marked as expected failures that
 do not fail CI. Each one has a case with its owner.
 
 * test_r2_minimum_gap, N = 128 with CP = 8 after 16 and after one old data
-  symbol: acquisition takes about 760 clocks against A_max = 642 of the
+  symbol: acquisition takes about 760 clocks against A_max = 690 of the
   Latency section, which says so, and the first three data symbols miss the
   bound of 1,688 clocks, the first by 87 clocks. Requirement target 4 is
   therefore missed at N = 128 with the shortest prefixes.

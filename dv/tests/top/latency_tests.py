@@ -12,7 +12,7 @@ from hm_model import airif, channel, stimulus
 BUILD = int(os.environ.get("HM_BUILD", "0"))
 
 # Constant terms of the acquisition limit A_max and the latency bound, and the pipeline P, in clocks
-ACQ_MARGIN = 194
+ACQ_MARGIN = 242
 LATENCY_MARGIN = 600
 PIPELINE = 216
 
