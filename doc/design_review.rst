@@ -51,7 +51,7 @@ First review
        Latency section, from N = 2048 to N = 128 with CP = 32 and to
        N = 512 with CP = 32: every data symbol within the bound. From
        N = 2048 to N = 128 with CP = 8, after 16 and after one old data
-       symbol, the first three symbols miss the bound by up to 87 clocks,
+       symbol, the first two symbols miss the bound by up to 39 clocks,
        a known failure, because acquisition at N = 128 takes longer than
        A_max, as that section states. ``test_r2_short_gap`` at 2,224,
        1,032, 1,000 and 0 clocks to N = 128 and at 0 to N = 512: every
@@ -70,8 +70,9 @@ First review
        ``unit/chest`` ``banks_and_cuts``; ``unit/eq`` ``cut_and_abort``,
        ``cut_after_frame_3``; ``top/test_reconfig.py::test_r3_preempt_after_boundary``
        (full load, N = 2048, cut 4 vectors after a symbol boundary). Other
-       phases of the symbol are cut at random in the target-4 run. Preemption
-       with a replay pending needs replay
+       phases of the symbol are cut at random in the target-4 run.
+       ``top/test_block_replay.py::test_preempted_block_burst`` cuts a stored
+       burst in its live pass while an older burst replays
    * - R4
      - Block burst with the replay store exactly full, then a commit to a
        set with another geometry. No free slot ever fits a replay frame and

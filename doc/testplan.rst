@@ -745,20 +745,20 @@ target 4, 40 bursts (seed 42)          125 records, 119 data records with every 
                                        chunk model, 17 SNR codes within 2 of it, 4 block-mode
                                        bursts stored and replayed, 0 lost or duplicated, worst
                                        latency 426 against 1,736
-R2 at G_min, N = 128, CP = 32          gap 6,224 clocks (G_min 6,222), CES1 1,004 clocks after
-                                       training (A_max 1,122), latencies 1,731 down to 842
+R2 at G_min, N = 128, CP = 32          gap 6,176 clocks (G_min 6,174), CES1 1,052 clocks after
+                                       training (A_max 1,170), latencies 1,731 down to 842
                                        against 1,880
-R2 at G_min, N = 512, CP = 32          gap 2,332 (G_min 2,332), CES1 1,926 (A_max 1,940),
-                                       latencies 4,927 down to 4,038 against 4,952
-R2 at G_min, N = 128, CP = 8           gap 6,704 (after 16 old symbols) and 14,384 (after one),
-                                       first three symbols over 1,688, the first at 1,775
+R2 at G_min, N = 512, CP = 32          gap 2,284 (G_min 2,284), CES1 1,926 (A_max 1,988),
+                                       latencies 4,879 down to 3,990 against 4,952
+R2 at G_min, N = 128, CP = 8           gap 6,656 (after 16 old symbols) and 14,336 (after one),
+                                       first two symbols over 1,688, the first at 1,727
                                        (known issue)
 R2 below G_min, N = 128                gaps of 2,224, 1,032 and 1,000 clocks: received, every
                                        record correct and once, worst latency 6,019, 7,211 and
                                        7,243; no gap: not received, nothing wrong left
 R2 below G_min, N = 512, no gap        not received, nothing wrong left
-R3, cut 4 vectors after symbol 1       abort record names symbol 1, new CES1 6,710 clocks after
-                                       its training (A_max 7,124), worst latency 17,591
+R3, cut 4 vectors after symbol 1       abort record names symbol 1, new CES1 6,662 clocks after
+                                       its training (A_max 7,172), worst latency 17,495
                                        against 18,008
 antenna drop, every antenna            stall and clipping in mid-burst and between bursts, each
                                        followed by a burst that combines the antenna again; flags,
@@ -773,7 +773,7 @@ interrupt causes                       10 of 10 raised, masked and cleared; FALL
 AGC, power and clip counters           gain code, ANT_POWERi and CNT_CLIPSi equal to the model
                                        after each of 21 levels, no code change with ENABLE clear
 full-load latency, N = 512, CP = 64    CES1 1,926 clocks after training (A_max 2,674), worst
-                                       symbol 4,497 and last 2,648 against 5,208; 4N + K + P is
+                                       symbol 4,449 and last 2,648 against 5,208; 4N + K + P is
                                        2,648
 =====================================  ==========================================================
 
@@ -898,8 +898,8 @@ do not fail CI. Each one has a case with its owner.
 
 * test_r2_minimum_gap, N = 128 with CP = 8 after 16 and after one old data
   symbol: acquisition takes about 760 clocks against A_max = 690 of the
-  Latency section, which says so, and the first three data symbols miss the
-  bound of 1,688 clocks, the first by 87 clocks. Requirement target 4 is
+  Latency section, which says so, and the first two data symbols miss the
+  bound of 1,688 clocks, the first by 39 clocks. Requirement target 4 is
   therefore missed at N = 128 with the shortest prefixes.
 * test_target4_reconfiguration, full count: 18 of the 894 data records
   differ from the chunk model, 13 by 1 to 5 in one to three LLRs of a 64-

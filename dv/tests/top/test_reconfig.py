@@ -44,8 +44,8 @@ def test_target4_reconfiguration(part):
 
 # At N = 128 and CP = 8 acquisition misses A_max, as the Latency section says
 R2_ACQUISITION = ("the 128-point burst's CES1 is requested about 760 clocks after its last training sample, "
-                  "beyond A_max = 690 of the Latency section, so its first three data symbols miss the latency bound, "
-                  "the first by 87 clocks")
+                  "beyond A_max = 690 of the Latency section, so its first two data symbols miss the latency bound, "
+                  "the first by 39 clocks")
 
 
 @pytest.mark.parametrize(

@@ -41,8 +41,7 @@ runs on one 96 MHz clock, and the reference technology is IHP SG13G2.
 | Residual-offset loop over M = 2 to 8 symbols, limited pilot-pair estimate as branch check, pilot phase slope with line-fit tracking | in RTL |
 | Max-log Gray LLRs, BPSK to 256-QAM, record output with tuser header | in RTL |
 | APB4 registers, validated atomic commit, four configuration slots, per-antenna power and clip counters, interrupt | in RTL |
-| Replay store (hm_replay): fit, live-pass writer, replay reader, timeout | in RTL as a unit, not yet in hm_top |
-| Block processing: replay frames in the scheduler and the hm_top wiring of hm_replay | not built |
+| Block processing: replay store with fit at admission, replay frames in free FFT slots, replay timeout | in RTL |
 
 ## Using it
 
@@ -85,17 +84,19 @@ named beside it. The test plan (`doc/testplan.rst`) has the per-test detail.
 | 2. fine offset, fast run | same, 24 bursts | +0.54 dB (95% interval 2.46 dB) | `make test` |
 | 3. tracking EVM, N = 512 | within 0.5 dB of the float64 model (2% residual, -30 dB phase noise, four-tap channel, 64-QAM, 60 symbols, successive mode) | -0.03 dB (RTL -26.24 dB, float64 -26.21 dB) | `make test` |
 | 3. tracking EVM, N = 128 and 2048 | same | -0.05 dB and +0.10 dB | `make test-full` |
-| 3. tracking EVM, block mode | same | not measured, block processing is not wired | none |
-| 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated | 896 records, none lost or duplicated, no mixed set | `make test-full` |
-| 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | missed by one symbol of 896: 1,737 clocks against 1,712 (N = 128, CP = 11, first data symbol) | `make test-full` |
-| 4. reconfiguration, fast run | same, 8 bursts | 21 records, none lost, worst latency 1,119 against 1,776 | `make test` |
-| acquisition deadline, N = 512, CP = 64, full load | 2N + 20 CP + 470 = 2,774 clocks | 1,926 clocks | `make test` |
-| worst data latency, same burst | 2T + 600 = 5,208 clocks | 4,531 clocks | `make test` |
-| steady-state latency | 2T + 600 = 5,208 clocks (plan: 5N + 130 = 2,690) | 2,682 clocks on the last symbol | `make test` |
+| 3. tracking EVM, block mode, N = 128, two antennas | same, block mode | -0.01 dB (RTL -19.14 dB, float64 -19.14 dB) | `make test` |
+| 3. tracking EVM, block mode, N = 128 two antennas and N = 256 one antenna, two bursts each | same | -0.01 dB and -0.07 dB | `make test-full` |
+| 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | 919 records, none lost or duplicated, no mixed set; 876 of 894 data records equal to the model, 18 differ slightly (known issue) | `make test-full` |
+| 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | worst 1,683 clocks against 1,712 (N = 128, CP = 11), no symbol over | `make test-full` |
+| 4. reconfiguration, fast run | same, fewer bursts | 23 records, 22 data records equal to the model, worst latency 548 against 2,904 | `make test` |
+| acquisition limit, N = 512, CP = 64, full load | A_max = 3N + 20 CP - K + 242 = 2,674 clocks (Latency section) | 1,926 clocks | `make test` |
+| worst data latency, same burst | 2T + 600 = 5,208 clocks | 4,449 clocks | `make test` |
+| latency of a symbol on time | 2T + 600 = 5,208 clocks (Latency section: 4N + K + P = 2,648) | 2,648 clocks on the last symbol | `make test` |
 
-The full-count runs of targets 1 and 2 were made before this release folded
-the acquisition twiddle tables, which the acquisition unit tests show to be
-bit-exact, and were not repeated. The 16-geometry FFT-size sweep ran before
+The full-count runs of targets 1 and 2 were made before this release
+shared the acquisition engine's twiddle multipliers between lane pairs,
+which the acquisition unit tests show to be bit-exact, and were not
+repeated. The 16-geometry FFT-size sweep ran before
 the offset loop was in the design, and four of its geometries were run again
 after it.
 
@@ -104,39 +105,74 @@ Design-review cases measured at the top level:
 | case | requirement | measured | make target |
 |---|---|---|---|
 | R1, full load, N = 2048, CP = 128, W = 16, S = 30 | every data symbol within 18,008 clocks | worst 17,255 clocks (first data symbol) | `make test-full` |
-| R2, 2048 to 128 at the stated minimum gap | latency bound held | all eight symbols miss, the first by 261 clocks (known issue) | `make test` |
-| R2, shorter gap | records correct, only later | 24 records correct and once, worst 6,048 clocks | `make test` |
-| R3, preemption after a symbol boundary at N = 2048 | new CES1 by its deadline, abort record names the last valid symbol | CES1 at 6,710 clocks against 7,126, abort names symbol 1 | `make test` |
+| R2, 2048 to 128 (CP = 32) and to 512 at the Latency section's minimum gap | latency bound held | worst 1,731 against 1,880 and 4,879 against 4,952 | `make test` |
+| R2, 2048 to 128 with CP = 8 at the minimum gap | latency bound held | first two symbols miss, worst 1,727 against 1,688 (known issue) | `make test` |
+| R2, shorter gaps (2,224, 1,032, 1,000 and 0 clocks) | records correct, only later | every record correct and once; with no gap the burst is not received, as the Latency section states | `make test` |
+| R3, preemption after a symbol boundary at N = 2048 | new CES1 by its deadline, abort record names the last valid symbol | CES1 at 6,662 clocks against A_max = 7,172, abort names symbol 1, worst latency 17,495 against 18,008 | `make test` |
 | R8, combined SNR at 2% residual, N = 128, 30 dB | within 0.5 dB of ideal MRC | +0.32 dB | `make test` |
 | R9, M = 2, 60 symbols | one update every M symbols | 30 updates for 30 periods, each at d + 3, settled as the float64 model | `make test` |
 | R10, two pilot pairs at the minimum span, 25 dB | band-edge ramp loss within 0.2 dB | 0.65 dB (known issue) | `make test` |
 | S3, N = 128, 1,023 symbols at 320 ppm | window follows the drift | 44 shifts, window within one sample, records bit-exact | `make test` |
 | S3, N = 2048, CP = 128, 1,023 symbols at 20 ppm | window follows the drift | 44 shifts, window within 0.98 sample, records bit-exact | `make test-full` |
-| S5, block traffic at N = 128 with a commit to N = 256 | the new set activates within the Control section's bound | 7,544 clocks against 16,704, no burst stored because replay is not wired | `make test` |
+| R4, store exactly full, then a commit to another geometry | every symbol leaves, then the set activates | commit waited 17,886 clocks and applied in the clock the replay ended, 14 records bit-exact | `make test` |
+| R5, replay at one antenna and N = 128 under output backpressure | no record overtakes, none lost | 100 records bit-exact and in order, 102 replay frames, output held 8,982 clocks | `make test` |
+| R5, no, random and bursty backpressure | same | every record bit-exact, output held 0, 9,615 and 22,761 clocks | `make test-full` |
+| S5, block traffic at N = 128 with a commit to N = 256 | the new set activates within the Control section's bound | 23,648 clocks against 37,720, three bursts stored before the commit | `make test` |
+| live burst during a replay | live burst within its latency bound, replay completes | worst symbol 905 clocks against 3,160, replay complete | `make test` |
+| replay timeout | abort at the programmed count with cause, counter and interrupt | abort in the expected clock, cause 5, CNT_REPLAY_TIMEOUTS 1, abort record after the last taken symbol | `make test` |
 | every FFT size, both builds, CP = N/16 and N/4 | records bit-exact with the model | 16 geometries bit-exact | `make test-full` |
 
-Synthesis in IHP SG13G2 at 96 MHz (10.416 ns), one unit at a time, after
-rebuffering and before layout, from `make -C syn synth-units`. Hold slack is
-before hold repair, which the layout flow does.
+Synthesis in IHP SG13G2 at 96 MHz (10.416 ns), after rebuffering and before
+layout, so without wire delay. Hold slack is before hold repair, which the
+layout flow does; every negative hold path found ends at an SRAM macro
+input. The whole design was synthesized from this release's RTL with `make
+synth`, which maps with the ABC area script (see `syn/README.rst`); the 157
+SRAM macros take 27.78 mm2 of its area. The worst setup path runs from a
+capture-ring macro of hm_acq into the engine's window register.
 
-| unit | cells | area (mm2, with macros) | worst setup slack, slow corner | worst hold slack, fast corner |
+| instance (`make synth`) | cells | area (mm2, with macros) | worst setup slack, slow corner | worst hold slack, fast corner |
 |---|---|---|---|---|
-| hm_acq | 1,625,619 | 26.07 | timing run not finished | timing run not finished |
-| hm_chest | 252,228 | 8.97 | +0.68 ns | -0.57 ns |
-| hm_eq | 216,697 | 5.32 | +1.12 ns | -0.44 ns |
-| hm_track | 172,714 | 1.96 | +1.00 ns | +0.06 ns |
-| hm_fft | 144,440 | 3.98 | +0.11 ns | -0.31 ns |
+| hm_top, whole design | 1,855,446 | 49.87 | +1.69 ns | -0.31 ns |
+| u_acq | 742,037 | 18.31 | +1.69 ns | -0.30 ns |
+| u_eq | 207,039 | 5.34 | +2.31 ns | -0.20 ns |
+| u_chest | 197,144 | 8.64 | +1.83 ns | -0.28 ns |
+| u_track | 173,731 | 2.11 | +5.34 ns | +0.07 ns |
+| u_fft | 120,213 | 3.58 | +2.47 ns | -0.31 ns |
+| u_fine | 108,160 | 1.32 | +5.09 ns | +0.07 ns |
+| u_detect | 81,787 | 3.26 | +2.33 ns | -0.23 ns |
+| u_replay | 55,488 | 5.13 | +1.85 ns | -0.20 ns |
+| u_ingress | 51,899 | 0.78 | +2.68 ns | +0.07 ns |
+| u_demap | 46,310 | 0.51 | +5.32 ns | +0.07 ns |
+| u_ctrl | 42,741 | 0.56 | +2.77 ns | +0.07 ns |
+| u_nco | 27,475 | 0.31 | +5.14 ns | +0.07 ns |
+
+Each unit synthesized on its own with the flow's speed script (`make -C syn
+synth-units`), which buffers more than the area script, so its cell counts
+are not comparable with the table above. Rows marked "earlier RTL" were not
+run again after this release's changes to the unit.
+
+| unit (`make -C syn synth-units`) | cells | area (mm2, with macros) | worst setup slack, slow corner | worst hold slack, fast corner |
+|---|---|---|---|---|
+| hm_acq | 958,311 (was 1,625,619) | 19.91 (was 26.07) | +1.54 ns | -0.73 ns |
+| hm_chest (earlier RTL) | 252,228 | 8.97 | +0.68 ns | -0.57 ns |
+| hm_eq (earlier RTL) | 216,697 | 5.32 | +1.12 ns | -0.44 ns |
+| hm_track | 172,305 | 1.96 | +0.43 ns | +0.06 ns |
+| hm_fft | 147,880 | 3.79 | +0.06 ns (input `cfg_slots_i`; register to register +1.61 ns) | -0.77 ns |
 | hm_fine | 99,489 | 1.32 | +1.90 ns | +0.06 ns |
 | hm_detect | 88,800 | 3.41 | +1.27 ns | -0.57 ns |
 | hm_demap | 40,192 | 0.47 | +2.67 ns | +0.06 ns |
-| hm_ingress | 39,419 | 0.80 | -1.20 ns (input `active_slot_i` to the AGC gain) | +0.06 ns |
-| hm_ctrl | 37,312 | 0.51 | +0.41 ns | +0.06 ns |
+| hm_ingress | 39,659 | 0.80 | +0.91 ns (was -1.20 ns) | +0.06 ns |
+| hm_ctrl | 39,898 | 0.54 | +0.22 ns | +0.06 ns |
 | hm_nco | 17,900 | 0.24 | +1.20 ns | +0.06 ns |
-| hm_replay (not in hm_top) | not recorded | 5.09 | +1.83 ns | -0.50 ns |
+| hm_replay | 39,242 | 5.09 | +1.83 ns | -0.50 ns |
 
-The whole design (`make synth`) did not finish: the second run passed
-Yosys's optimization loop and was still mapping modules when the work
-stopped, so there is no whole-design figure.
+The hm_acq cut shares each transform stage's twiddle multipliers between
+lane pairs, uses three-multiplier complex products and turns the trivial
+twiddles of the first stage into swaps, which takes the engine from about
+400 multipliers to about 190 with every output bit-exact. The gate-level
+reset check (`make -C syn gls`) passed on the hm_ctrl netlist: all 18
+checked outputs known in each of the 64 clocks after reset. It was not run
+on the whole netlist.
 
 Unit-level figures, all from `make test`:
 
@@ -150,47 +186,64 @@ Unit-level figures, all from `make test`:
 
 ## Known issues
 
-Features not yet built:
+Missed targets and failing tests (each failing test is marked as an
+expected failure):
 
-- Block processing at the top level. hm_replay is built and tested as a
-  unit (store, fit, writer, reader, timeout), and hm_ctrl takes a store
-  fit at admission, but hm_top does not instantiate hm_replay and the frame
-  scheduler issues no replay frames. hm_ctrl's free-store input is tied to
-  0, so every block-mode burst runs in successive mode with the fallback
-  flag. The top-level replay tests (exact fill, one over, R4, R5, live
-  burst and preemption during a replay, the replay timeout and target 3 in
-  block mode) fail for that reason and are marked as expected failures.
-- Coverage, formal proofs and layout sign-off are not run.
-
-Missed targets and failing tests (each marked as an expected failure):
-
-- Target 4 latency: one first data symbol of 896 (N = 128, CP = 11, full
-  load) leaves 25 clocks over the bound in the 300-burst run. The cause is
-  not found. The first-symbol backlog budget of the Latency section may not
-  cover the fixed wait for the channel estimate at N = 128.
-- R2: after a 2048-point burst, a 128-point burst at the stated minimum gap
-  misses the latency bound on every symbol, the first by 261 clocks. Its
-  records are correct.
+- R2 and target 4 at N = 128 with CP = 8: acquisition at N = 128 takes
+  about 760 clocks from the last training sample to the CES1 request,
+  against A_max = 690 of the Latency section, so the first two data
+  symbols of such a burst miss the latency bound, the first by 39 clocks
+  (test_r2_minimum_gap, two cases). Two attempts took 82 clocks off the first-symbol path (the
+  tracker's correction now leaves 34 clocks sooner, and the first data frame
+  waits 48 clocks less for the channel estimate). The rest is in the
+  hypothesis engine (about 3.5N at N = 128) and the fine estimate (about
+  1.4N), which were not shortened. At CP = 11 and above the bound holds.
+- Target 4, full count: 18 of 894 data records differ slightly from the
+  model of their set, 13 by 1 to 5 in one to three LLRs of a 64- or
+  256-QAM burst and 5 in the SNR code by more than two codes. In the one
+  burst examined, moving the model's DC state of one antenna by half an LSB
+  made it match, so the testbench's DC following is the likely cause, but
+  this is not proven. The test also lets the SNR code differ by up to two.
 - R10: with two pilot pairs at the minimum span and 25 dB, the tracked
   slope costs 0.65 dB of band-edge EVM against the 0.2 dB of the review.
   The float64 model of the same slope filter loses as much, so the slope
   filter itself must change. Two attempts did not reach 0.2 dB while still
   following 20 ppm of drift.
-- After a mid-burst antenna drop, the last record of the burst carries
-  antenna drop 0 (test_antenna_drop).
-- Timing: the whole design (`make synth`) did not finish synthesis, and
-  hm_acq's timing run did not finish. In unit synthesis hm_ingress misses
-  96 MHz by 1.20 ns on an input path (`active_slot_i` to the AGC gain),
-  which depends on the input delay that the unit's constraints assume.
+- Timing: no layout has been run, so no figure includes wire delay, and
+  the hold paths into the SRAM macros (up to -0.73 ns) wait for the layout
+  flow's hold repair.
+- Coverage and formal proofs are not run.
 
 Open faults and weaknesses:
 
-- hm_acq is 1.6 million cells and 26 mm2 in unit synthesis, because its
-  eight-channel hypothesis engine holds about 300 multipliers. Synthesis of
-  the whole design takes over two hours.
-- hm_track_cordic and hm_track_recip are time-shared copies of the
-  arithmetic of hm_cordic and hm_recip, so a change to either must be made
-  in both.
+- hm_acq is still the largest unit, 19.91 mm2 of which 9.93 mm2 are its 64
+  SRAM macros.
+- The frame scheduler keeps no credit back for live frames, so a live frame
+  can wait for a credit that a replay frame holds. Reserving one starved the
+  replay at N = 128 with two antennas. Live latency during a replay was
+  measured in one geometry (N = 128), as was the wait of a burst admitted
+  while a replay frame is being read (up to N n_act clocks) and of a live
+  CES1 waiting for the chest bank that a replay holds.
+- The first data frame starts early only when it has as many antennas as
+  the previous request. If a replay frame was requested between CES2 and
+  that frame, the check compares against the replay frame.
+- Block mode is not tested at the top level on the small build, and
+  `presetn` during a replay and a live cut meeting a replay abort in the
+  same clock are tested only in the unit benches. No register shows the
+  free store or a pending replay, so the replay tests read them at
+  hm_replay's ports. The replay tests' model of the store release is
+  approximate, so those tests keep bursts well apart.
+- Bursts that overlap within one active period share their antenna drops,
+  because hm_ingress clears its drop flags only while no burst is active.
+  hm_ctrl's per-burst drop tracking follows the scheduler's two-entry
+  request order, which an assertion checks.
+- A burst whose training block arrives while the detector refills after an
+  activation that changes N or the antenna mask is not received. The
+  Latency section states this.
+- LB_RESULT never shows cause 1 (preemption), because the burst that cuts
+  in becomes the last burst first.
+- The specification does not say whether CNT_CLIPS counts clipped samples
+  of an antenna outside the mask.
 - A frame past a preemption cut that the input ring has already started is
   read in full, so the new burst's CES1 can wait up to N n_act clocks at
   some cut phases.
@@ -204,10 +257,12 @@ Open faults and weaknesses:
   a burst, the count would stay up until `rst_n`.
 - hm_fine flags a residual beyond half a subcarrier as in range when it
   folds back, so such a missing lock is not detected.
-- Some bursts miss lock in the four-tap channel at 30 dB with the default
-  lock threshold. The Acquisition section gives a lower threshold for a
-  dispersive channel, which was not measured over a population of bursts.
-  The tracking tests leave such bursts out.
+- In the four-tap channel at 30 dB the reset lock threshold (0x4000) misses
+  lock on about 17% of bursts, and the dispersive-channel threshold of the
+  Acquisition section (0x2000) on 0.5% to 0.8% (model of the engine, 1,000
+  bursts per size). The unit test at 0x2000 finds 2 of 200 at N = 128 and
+  at N = 256, exactly the 1% limit, and 6% to 10% of bursts report a start
+  5 to 7 samples late.
 - During a stall timeout at full load the healthy antennas' samples queue
   in their lanes until the stalled antenna rejoins, which adds up to 64 R
   clocks of latency. A second antenna stalling before the rejoin holds off
@@ -224,3 +279,6 @@ Open faults and weaknesses:
 - The four-tap channel of the testbench uses path gains of 0, -5, -9 and
   -12 dB, because the gains of the reference letter's Section IV are
   illegible in the available copy.
+- Once, on a heavily loaded machine, Verilator crashed with a segmentation
+  fault while building the hm_demap unit test. The rerun passed and the
+  crash was not reproduced.
