@@ -11,6 +11,6 @@ for folder in ("tb", "model"):
     if path not in sys.path:
         sys.path.insert(0, path)
 
-# Compile the generated C++ with two jobs, the share of one engineer's
-# builds on the machine
+# Compile the generated C++ with two jobs, so that parallel test workers
+# do not overload the machine
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2

@@ -63,12 +63,12 @@ register header `sw/include/hm_regs.h`.
 
 The test command that CI runs is `bash .ci/run`, which installs what it
 needs and then runs `make lint`, `make elab`, `make test` and `make mutants`.
-On a clean clone with 8 cores it took 22 minutes. `make test` took 13
-minutes: 172 tests passed, 25 full-count tests were skipped because they
-run in `make test-full`, and the 14 expected failures listed under Known
-issues failed as expected. All 34 mutant rows passed: 30 killed, M10 and M31
-proved equivalent by eqy, and M01 and M09 waived with their reasons in
-`dv/mutants/mutants.csv`.
+On a clean clone with 8 cores, with a synthesis run sharing the machine, it
+took 31 minutes. `make test` took 19 minutes: 212 tests passed, 26
+full-count tests were skipped because they run in `make test-full`, and the
+3 expected failures listed under Known issues failed as expected. All 37
+mutant rows passed: 33 killed, M10 and M31 proved equivalent by eqy, and M01
+and M09 waived with their reasons in `dv/mutants/mutants.csv`.
 
 ## Measured results
 
@@ -148,18 +148,18 @@ capture-ring macro of hm_acq into the engine's window register.
 
 Each unit synthesized on its own with the flow's speed script (`make -C syn
 synth-units`), which buffers more than the area script, so its cell counts
-are not comparable with the table above. Rows marked "earlier RTL" were not
-run again after this release's changes to the unit.
+are not comparable with the table above. Every row is from this release's
+RTL except hm_demap, which did not change.
 
 | unit (`make -C syn synth-units`) | cells | area (mm2, with macros) | worst setup slack, slow corner | worst hold slack, fast corner |
 |---|---|---|---|---|
 | hm_acq | 958,311 (was 1,625,619) | 19.91 (was 26.07) | +1.54 ns | -0.73 ns |
-| hm_chest (earlier RTL) | 252,228 | 8.97 | +0.68 ns | -0.57 ns |
-| hm_eq (earlier RTL) | 216,697 | 5.32 | +1.12 ns | -0.44 ns |
+| hm_chest | 249,963 | 8.96 | +0.99 ns | -0.57 ns |
+| hm_eq | 216,712 | 5.32 | +1.50 ns | -0.44 ns |
 | hm_track | 172,305 | 1.96 | +0.43 ns | +0.06 ns |
 | hm_fft | 147,880 | 3.79 | +0.06 ns (input `cfg_slots_i`; register to register +1.61 ns) | -0.77 ns |
-| hm_fine | 99,489 | 1.32 | +1.90 ns | +0.06 ns |
-| hm_detect | 88,800 | 3.41 | +1.27 ns | -0.57 ns |
+| hm_fine | 98,687 | 1.27 | +2.23 ns | +0.06 ns |
+| hm_detect | 89,716 | 3.45 | +2.11 ns | -0.57 ns |
 | hm_demap | 40,192 | 0.47 | +2.67 ns | +0.06 ns |
 | hm_ingress | 39,659 | 0.80 | +0.91 ns (was -1.20 ns) | +0.06 ns |
 | hm_ctrl | 39,898 | 0.54 | +0.22 ns | +0.06 ns |
