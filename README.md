@@ -193,11 +193,13 @@ expected failure):
   about 760 clocks from the last training sample to the CES1 request,
   against A_max = 690 of the Latency section, so the first two data
   symbols of such a burst miss the latency bound, the first by 39 clocks
-  (test_r2_minimum_gap, two cases). Two attempts took 82 clocks off the first-symbol path (the
-  tracker's correction now leaves 34 clocks sooner, and the first data frame
-  waits 48 clocks less for the channel estimate). The rest is in the
-  hypothesis engine (about 3.5N at N = 128) and the fine estimate (about
-  1.4N), which were not shortened. At CP = 11 and above the bound holds.
+  (test_r2_minimum_gap, two cases). Two attempts took 82 clocks off the
+  first-symbol path (the tracker's correction now leaves 34 clocks sooner,
+  and the first data frame waits 48 clocks less for the channel estimate).
+  The rest is in the hypothesis engine (about 3.5N at N = 128) and the fine
+  estimate (about 1.4N), which were not shortened. The N = 128 bursts with
+  CP = 11 of the target-4 run met the bound (worst 1,683 clocks against
+  1,712), and with CP = 32 R2 holds.
 - Target 4, full count: 18 of 894 data records differ slightly from the
   model of their set, 13 by 1 to 5 in one to three LLRs of a 64- or
   256-QAM burst and 5 in the SNR code by more than two codes. In the one
@@ -212,7 +214,7 @@ expected failure):
 - Timing: no layout has been run, so no figure includes wire delay, and
   the hold paths into the SRAM macros (up to -0.73 ns) wait for the layout
   flow's hold repair.
-- Coverage and formal proofs are not run.
+- Code and functional coverage and formal property proofs are not run.
 
 Open faults and weaknesses:
 
