@@ -74,7 +74,7 @@ SYNTH_NETLIST := $(SYNTH_WORK)/results/ihp-sg13g2/hm_top/base/1_2_yosys.v
 PNR_WORK      := $(BUILD_DIR)/pnr_$(PNR_TOP)_$(PNR_BUILD)
 PNR_LIST      := $(PNR_WORK)/files.f
 
-.PHONY: synth synth-flow synth-sta synth-breakdown synth-units ramlist ramcheck gls pnr clean
+.PHONY: synth synth-flow synth-sta synth-breakdown synth-units ramlist ramcheck gls pnr pnr-report clean
 
 # Full design through synthesis, then timing at both corners
 synth: synth-flow synth-breakdown synth-sta ramlist
@@ -206,6 +206,12 @@ pnr:
 	$(call make_filelist,$(PNR_FILELIST),$(PNR_LIST),$(RAM_FILES),$(SWAP_RAMS))
 	@echo "syn: layout of $(PNR_TOP), $(PNR_BUILD) build, in $(PNR_WORK)"
 	$(call run_flow,$(PNR_WORK),$(PNR_TOP),$(PNR_LIST),$(PNR_FILELIST),)
+	@$(PYTHON) $(SYN_DIR)/pnr_report.py --work $(PNR_WORK) --top $(PNR_TOP) > $(PNR_WORK)/signoff.txt; \
+	  status=$$?; cat $(PNR_WORK)/signoff.txt; exit $$status
+
+# Sign-off figures of a finished layout
+pnr-report:
+	$(PYTHON) $(SYN_DIR)/pnr_report.py --work $(PNR_WORK) --top $(PNR_TOP)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -49,3 +49,6 @@ export SETUP_SLACK_MARGIN = 0.05
 
 # Fill and taps
 export USE_FILL = 1
+
+# Sign-off figures for the layout report
+export POST_FINAL_REPORT_TCL = $(HM_SYN_DIR)/pnr_signoff.tcl

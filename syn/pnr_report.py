@@ -1,0 +1,92 @@
+#!/usr/bin/env python3
+"""Read the sign-off figures of one layout and check them."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+LINE = re.compile(
+    r"^(?:slack (?P<check>max|min) (?P<corner>\w+) (?P<slack>-?[\d.]+)"
+    r"|nets (?P<state>routed|unrouted) (?P<nets>\d+)"
+    r"|cells (?P<cells>\d+)"
+    r"|area_um2 (?P<area>[\d.]+))$")
+
+NEEDED = ["slack max slow", "slack min fast", "nets routed", "nets unrouted", "cells", "area_um2"]
+
+
+def fail(message):
+    print(f"pnr: FAIL {message}")
+    sys.exit(1)
+
+
+def read_signoff(path):
+    """Return the figures of the sign-off report, failing on an unparsed line."""
+    if not path.is_file():
+        fail(f"no sign-off report {path}")
+    figures = {}
+    for text in path.read_text().splitlines():
+        match = LINE.match(text.strip())
+        if not match:
+            fail(f"unparsed line in {path}: {text!r}")
+        if match["check"]:
+            figures[f"slack {match['check']} {match['corner']}"] = float(match["slack"])
+        elif match["state"]:
+            figures[f"nets {match['state']}"] = int(match["nets"])
+        elif match["cells"]:
+            figures["cells"] = int(match["cells"])
+        else:
+            figures["area_um2"] = float(match["area"])
+    missing = [key for key in NEEDED if key not in figures]
+    if missing:
+        fail(f"sign-off report {path} lacks {', '.join(missing)}")
+    return figures
+
+
+def read_drc(path):
+    """Return the router's DRC count from the detailed-route metrics."""
+    if not path.is_file():
+        fail(f"no detailed-route metrics {path}")
+    metrics = json.loads(path.read_text())
+    key = "detailedroute__route__drc_errors"
+    if key not in metrics:
+        fail(f"{path} lacks {key}")
+    return int(metrics[key])
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--work", required=True, type=Path, help="flow work folder of the unit")
+    parser.add_argument("--top", required=True)
+    args = parser.parse_args()
+
+    base = Path("ihp-sg13g2") / args.top / "base"
+    print(f"pnr: reading the layout reports of {args.top} in {args.work}")
+    figures = read_signoff(args.work / "reports" / base / "hm_signoff.rpt")
+    drc = read_drc(args.work / "logs" / base / "5_2_route.json")
+
+    print(f"pnr: {args.top} cells {figures['cells']}, area {figures['area_um2'] / 1e6:.3f} mm2 "
+          f"(cells and macros)")
+    print(f"pnr: worst setup slack at the slow corner {figures['slack max slow']:+.3f} ns")
+    print(f"pnr: worst hold slack at the fast corner {figures['slack min fast']:+.3f} ns")
+    print(f"pnr: nets routed {figures['nets routed']}, unrouted {figures['nets unrouted']}, "
+          f"router DRC violations {drc}")
+
+    faults = []
+    if figures["slack max slow"] < 0:
+        faults.append("negative setup slack")
+    if figures["slack min fast"] < 0:
+        faults.append("negative hold slack")
+    if figures["nets unrouted"]:
+        faults.append("unrouted nets")
+    if drc:
+        faults.append("router DRC violations")
+    if faults:
+        fail(", ".join(faults))
+    print("pnr: PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
