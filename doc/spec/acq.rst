@@ -261,6 +261,11 @@ unchanged. Lanes 1 and 3 therefore deliver the outputs of a frame in
 reverse order, o = N/2 - 1 down to 0, and the peak search takes this into
 account, so the results are those of the order above.
 
+Stage 0 (D = 1) only ever multiplies by T(0), and stage 1 only by 1 and
+-j, so neither has a multiplier. Stage 0 passes its butterfly register
+straight on and stage 1 adds one register for the turn by -j, so their
+pipelines are 1 and 2 clocks long against 5 for every other stage.
+
 Every twiddle product uses three multipliers,
 ``a.re (w.im - w.re)``, ``a.im (w.re + w.im)`` and ``w.re (a.re + a.im)``,
 whose sums and differences give the same integers as the four-multiplier
@@ -285,11 +290,28 @@ is strict, so the first of equal values is kept.
 The comparison is exact (32-bit P, 32-bit G^2, 64-bit products), so no
 divider is needed in the search.
 
+The hardware does not step through the four lanes one after the other. When
+a frame has left, it forms every comparison the order above can need at
+once: each lane against the best of the earlier passes, and each lane
+against every lower lane of the same pass, ten comparisons of two products
+each. Four multipliers take two comparisons per clock, so the twenty
+products are issued in 5 clocks. A chain of selects then walks the lanes
+in order and picks, at each lane, the comparison against whichever
+candidate is the best at that point. The result is therefore the one of the
+sequential order, also when G is 0 for some lane and the comparison is not
+transitive. The squares G^2 of a pass are formed while its frame leaves the
+transform, because the lane energies are complete well before that.
+
 Decision
 ~~~~~~~~
 
-The peak metric is ``min(floor(P_b 2^16 / G_b^2), 65535)``, computed once
-by ``hm_divider`` (48 bits), and 0 when G_b = 0. The result is
+The peak metric is ``min(floor(P_b 2^16 / G_b^2), 65535)``, and 0 when
+G_b = 0. Only 16 quotient bits can survive the saturation, so the engine
+sets the metric to 65535 when P_b >= G_b^2 and otherwise divides in 8
+radix-4 restoring steps, starting from the remainder P_b, which is then
+below G_b^2. Each step compares four times the remainder with G_b^2,
+2 G_b^2 and 3 G_b^2 side by side. The value is the same as that of a full
+division. The result is
 
 =================  =====================================================================
 field              value
@@ -345,25 +367,33 @@ follows the start by
 
 .. math::
 
-   T_{acq} = \frac{W}{4}\cdot\frac{N}{2} + \frac{N}{2} + 5(n-1) + 100
+   T_{acq} = \frac{W}{4}\cdot\frac{N}{2} + \frac{N}{2} + 5(n-3) + 43
 
-clocks. The first term is the passes, the second drains the last frame
-through the transform's delays, each stage adds 5 clocks of butterfly and
-twiddle pipeline, and the constant covers the reads, products, peak search
-and the 48-step division. With W = 16 this is 2.5N + 5n + 95.
+clocks. The passes run back to back through the transforms, so the first
+term is the reads of all passes. The second drains the last frame through
+the transform's delays, the third is the butterfly and twiddle pipeline of
+the stages (5 clocks for each stage above stage 1, 3 for stages 1 and 0
+together), and the constant covers the reads, products, power, lane
+comparisons and the 8-step division. With W = 16 this is 2.5N + 5n + 28.
+The lane comparisons of a pass take 10 clocks and those of the last pass
+are the only ones on this path, because every earlier pass is compared
+while the next frame leaves the transform.
 
 The table gives the times measured in the unit testbench (``make test``)
 from the last sample of the training block, with the candidate raised 16
-vectors after the block, four antennas and R = 4. The deadline is the one
-for the first CES1 frame at CP = N/16.
+vectors after the block, four antennas and R = 4. The fine estimate is the
+clock of ``fine_valid_o`` of hm_fine behind the unit.
 
-=====  ==  ==================  ===================  ========
-N      W   result (clocks)     fine estimate        deadline
-=====  ==  ==================  ===================  ========
-128    16  517                 700                  886
-512    16  1487                1862                 2134
-2048   16  5337                6480                 7126
-=====  ==  ==================  ===================  ========
+=====  ==  ==================  ===================
+N      W   result (clocks)     fine estimate
+=====  ==  ==================  ===================
+128    16  450                 580
+512    16  1420                1742
+2048   16  5270                6360
+=====  ==  ==================  ===================
+
+The whole acquisition, up to the CES1 request, is budgeted in the Latency
+section of the data movement specification.
 
 Pair stream
 -----------

@@ -199,9 +199,37 @@ line, and the Detector section (Restart and configuration) gives the first
 vector from which a candidate can be raised. Frames of one geometry run back
 to back, so bursts with the same N and antenna count need no gap.
 
-P at N = 512 is measured by the full-load latency test (``make test``), which
-reports 2,648 clocks for a symbol on time at CP = 64 and K = 384. At
-N = 128, W = 16 and full load the CES1 request comes 760 clocks after the
-last training sample, so a burst with CP = 8 and K = 96 misses A_max by 70
-clocks, and its first symbols can miss the latency bound even with no older
-burst ahead of it.
+P at N = 512 is measured by the full-load latency test (``make test``),
+which reports 2,648 clocks for a symbol on time at CP = 64 and K = 384.
+
+The acquisition time A is the sum of the steps below. The detector raises
+its candidate after the plateau, and the engine starts in the next clock.
+The hypothesis engine takes T_acq of the Acquisition section, the pairs
+take N/2 clocks, hm_fine ends 65 clocks after the last pair, and hm_ctrl
+and the frame scheduler then issue the CES1 request.
+
+==========================================  =======================================
+step after the last training sample         clocks (W = 16, R = 4)
+==========================================  =======================================
+candidate and engine start                  67
+hypothesis engine, T_acq                    2.5N + 5n + 28
+pair stream, first to last pair             N/2 + 1
+fine estimate after the last pair           65
+burst admission and CES1 request            60
+==========================================  =======================================
+
+A is therefore 3N + 5n + 221 at W = 16. The smallest A_max of a size comes
+with the shortest prefix (CP = N/16) and the widest band
+(K = 7N/8 - 4), where it is 3.375N + 246. The table compares the two.
+
+=====  ================  ======================
+N      A (clocks)        smallest A_max
+=====  ================  ======================
+128    640               678
+256    1029              1110
+512    1802              1974
+2048   6420              7158
+=====  ================  ======================
+
+N = 128 has the least margin, 38 clocks. A smaller window shortens T_acq
+by N/2 for every four hypotheses left out.

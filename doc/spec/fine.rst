@@ -130,8 +130,18 @@ an arithmetic shift (floor).
 #. u_j = w_j (2j+1), num = sum_j u_j f_j (signed) and
    den = sum_j u_j (2j+1) (unsigned), summed over j = 0 .. N/2 - 1 in
    accumulators of S bits, given below.
-#. When den != 0, r = trunc((num * 2^8) / den) by ``hm_divider`` with
-   Width S + 8, saturated to 32-bit signed. When den = 0, r = 0.
+#. When den != 0, r = trunc((num * 2^8) / den), saturated to 32-bit
+   signed. When den = 0, r = 0.
+
+Only 32 quotient bits can survive the saturation, so the division works on
+magnitudes and stops there. With X = \|num\| 2^8, the result saturates
+when X >= 2^31 den, which is tested as (\|num\| >> 23) >= den. Otherwise
+the quotient is below 2^31, the remainder starts at X >> 32, which is below
+den, and 16 radix-4 restoring steps bring down the low 32 bits of X. Each
+step compares four times the remainder with den, 2 den and 3 den side by
+side. The magnitude q (2^31 when saturated) gives r = -q for a negative num
+and r = min(q, 2^31 - 1) otherwise, which is the value of the truncating
+division above.
 
 The CORDIC gain and the shift of the weights cancel in the ratio. The
 angle error of a 16-stage CORDIC, below 3e-5 rad per lag, moves delta by
@@ -191,11 +201,11 @@ acquisition metric at the neighbouring grid points, and is not built.
 Timing
 ------
 
-``fine_valid_o`` follows the clock of the pair with ``last`` by S + 56
-clocks, which cover the product, the CORDIC, the weighting, the accumulation
-and the (S + 8)-step division. This is 118 clocks in the large build and 113
-in the small. With the N/2 lags of the stream the estimate leaves
-N/2 + S + 55 clocks after the first pair.
+``fine_valid_o`` follows the clock of the pair with ``last`` by 65 clocks
+in both builds. The product takes 5 clocks, the CORDIC 34, the weighting
+and the accumulation 8, and the saturation test, the 16 division steps and
+the result 18. With the N/2 lags of the stream the estimate leaves
+N/2 + 64 clocks after the first pair.
 
 ``acq_valid_i`` with locked set starts a burst. Pairs before it, or after
 ``abort_i`` until the next result, are ignored. ``abort_i`` and a new locked
