@@ -60,6 +60,7 @@ acq/hm_acq_norm.sv
 acq/hm_acq_engine.sv
 acq/hm_acq_ring.sv
 acq/hm_acq.sv
+fine/hm_fine_divider.sv
 fine/hm_fine.sv
 nco/hm_nco_sine_rom.sv
 nco/hm_nco.sv

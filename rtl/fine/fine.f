@@ -1,1 +1,2 @@
+fine/hm_fine_divider.sv
 fine/hm_fine.sv

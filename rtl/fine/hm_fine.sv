@@ -45,13 +45,10 @@ module hm_fine
   // Size the sums for the largest N. The distances 2j+1 of one block add up
   // to N^2/4, so neither sum can wrap.
   localparam int unsigned AccWidth = WeightWidth + PhaseWidth + 2 * (Build.fft_max_log2 - 1);
-  localparam int unsigned DivWidth = AccWidth + DropBits;
   localparam int unsigned ProductLatency = 4;
   localparam int unsigned MultLatency = 2;
   localparam int unsigned EpochWidth = 2;
   localparam logic [4:0] ShiftBase = 5'd31;
-  localparam logic signed [DivWidth-1:0] FreqMax = DivWidth'(2 ** (HmFreqWidth - 1) - 1);
-  localparam logic signed [DivWidth-1:0] FreqMin = -DivWidth'(2 ** (HmFreqWidth - 1));
 
   typedef enum logic [1:0] {
     FineIdle,
@@ -129,7 +126,6 @@ module hm_fine
   logic divide_start;
   logic divide_busy;
   logic divide_done;
-  logic signed [DivWidth-1:0] quotient;
   logic signed [HmFreqWidth-1:0] residual;
   logic [HmFreqWidth-1:0] range_limit;
   logic signed [HmFreqWidth-1:0] coarse_word;
@@ -432,30 +428,22 @@ module hm_fine
   assign divide_start = state_q == FineCollect && sums_done_q && den_q != '0 && !abort_i &&
       !start_burst;
 
-  hm_divider #(
-      .Width(DivWidth)
+  hm_fine_divider #(
+      .Width   (AccWidth),
+      .OutWidth(HmFreqWidth),
+      .DropBits(DropBits)
   ) u_divider (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .start_i   (divide_start),
-      .dividend_i({num_q, DropBits'(0)}),
-      .divisor_i (DivWidth'(den_q)),
+      .dividend_i(num_q),
+      .divisor_i (den_q),
       .busy_o    (divide_busy),
       .done_o    (divide_done),
-      .quotient_o(quotient)
+      .quotient_o(residual)
   );
 
-  // Saturate the residual and add the coarse word
-  always_comb begin
-    if (quotient > FreqMax) begin
-      residual = FreqMax[HmFreqWidth-1:0];
-    end else if (quotient < FreqMin) begin
-      residual = FreqMin[HmFreqWidth-1:0];
-    end else begin
-      residual = quotient[HmFreqWidth-1:0];
-    end
-  end
-
+  // Add the coarse word
   assign range_limit = HmFreqWidth'(1) << (ShiftBase - 5'(fft_log2_q));
   assign coarse_word = HmFreqWidth'(HmFreqWidth'(coarse_q) << (ShiftBase - 5'(fft_log2_q)));
 

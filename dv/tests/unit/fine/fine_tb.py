@@ -11,6 +11,7 @@ from hm_common_model import cordic
 
 ANTENNAS = 4
 PAIR_BITS = 62
+LATENCY = 65
 RESULT_FIELDS = [("locked", 1), ("start", 24), ("coarse_offset", 12), ("peak_metric", 16)]
 CFG_WIDTH = 274
 CFG_FFT_LOG2_SHIFT = CFG_WIDTH - 8 - 4
@@ -202,6 +203,7 @@ async def test_mse_20db(dut):
         await bench.wait_estimate(trial + 1)
         cycle, got = bench.estimates[-1]
         latency = cycle - last_pair
+        assert latency == LATENCY, f"trial {trial}: estimate {latency} clocks after the last pair"
         expected = output_of(fine_ref(right, left, 0xF, m, n))
         assert got == expected, f"trial {trial}: {got} differs from the reference {expected}"
         estimate = got["freq"] / 2**32 * size
@@ -335,3 +337,39 @@ async def test_full_scale_2048(dut):
             assert abs(got["freq"] / 2**32 * size - eps) < 1e-3, f"{label}: estimate too far from {eps}"
     assert largest >= 2**60, "no case came near the bound of the numerator"
     assert largest < 2**61, "the numerator passed its stated bound"
+
+
+@cocotb.test()
+async def test_random_pairs(dut):
+    """N = 128, random pair values, coarse offsets and masks, and quotients next to the saturation limit."""
+    n = 7
+    half = (1 << n) // 2
+    rng = np.random.default_rng(128)
+    bench = FineBench(dut, n)
+    await bench.start()
+    cases = []
+    for _ in range(120):
+        right = rng.integers(-512, 512, (ANTENNAS, half, 2))
+        left = rng.integers(-512, 512, (ANTENNAS, half, 2))
+        cases.append((int(rng.integers(-half, half)), int(rng.integers(1, 16)), right, left))
+
+    # Put every weight in lag 0 near half a turn, which brings the quotient
+    # within 2^15 of the saturation limit 2^31, with and without a small lag 1
+    for extra in (0, 7):
+        right = np.zeros((ANTENNAS, half, 2), dtype=np.int64)
+        left = np.zeros((ANTENNAS, half, 2), dtype=np.int64)
+        right[:, 0, 0] = -2048
+        left[:, 0, 0] = 2047
+        right[:, 1, 0] = extra
+        left[:, 1, 0] = extra
+        cases.append((0, 0xF, right, left))
+
+    for index, (m, mask, right, left) in enumerate(cases):
+        last_pair = await bench.burst(right, left, m, mask=mask)
+        await bench.wait_estimate(index + 1)
+        cycle, got = bench.estimates[-1]
+        expected = output_of(fine_ref(right, left, mask, m, n))
+        if index % 20 == 0 or index >= len(cases) - 2:
+            dut._log.info("case %d: coarse %d, mask %x, residual %d, in range %d", index, m, mask, got["residual"], got["in_range"])
+        assert got == expected, f"case {index}: {got} differs from the reference {expected}"
+        assert cycle - last_pair == LATENCY, f"case {index}: estimate {cycle - last_pair} clocks after the last pair"

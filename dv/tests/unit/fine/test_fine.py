@@ -5,7 +5,7 @@ import pytest
 from hm_runner import RTL, read_filelist, run_cocotb
 
 
-@pytest.mark.parametrize("testcase", ["test_mse_20db", "test_edges_and_masks", "test_abort", "test_full_scale_2048"])
+@pytest.mark.parametrize("testcase", ["test_mse_20db", "test_edges_and_masks", "test_abort", "test_full_scale_2048", "test_random_pairs"])
 def test_fine(testcase):
     run_cocotb(
         area="backfix/fine",
