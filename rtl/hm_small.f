@@ -54,6 +54,7 @@ acq/hm_acq_energy.sv
 acq/hm_acq_sdf_stage.sv
 acq/hm_acq_sdf.sv
 acq/hm_acq_lanes.sv
+acq/hm_acq_metric.sv
 acq/hm_acq_peak.sv
 acq/hm_acq_schedule.sv
 acq/hm_acq_window.sv

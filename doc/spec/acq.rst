@@ -367,17 +367,17 @@ follows the start by
 
 .. math::
 
-   T_{acq} = \frac{W}{4}\cdot\frac{N}{2} + \frac{N}{2} + 5(n-3) + 43
+   T_{acq} = \frac{W}{4}\cdot\frac{N}{2} + \frac{N}{2} + 5(n-3) + 42
 
 clocks. The passes run back to back through the transforms, so the first
 term is the reads of all passes. The second drains the last frame through
-the transform's delays, the third is the butterfly and twiddle pipeline of
-the stages (5 clocks for each stage above stage 1, 3 for stages 1 and 0
-together), and the constant covers the reads, products, power, lane
-comparisons and the 8-step division. With W = 16 this is 2.5N + 5n + 28.
-The lane comparisons of a pass take 10 clocks and those of the last pass
-are the only ones on this path, because every earlier pass is compared
-while the next frame leaves the transform.
+the transform's delays, and the third is the butterfly and twiddle
+pipeline of the stages above stage 1, 5 clocks each. The constant covers
+stages 1 and 0 (3 clocks together), the reads, products, power, lane
+comparisons and the 8-step division. With W = 16 this is 2.5N + 5n + 27.
+The lane comparisons of a pass take 9 clocks from the end of its frame,
+and those of the last pass are the only ones on this path, because every
+earlier pass is compared while the next frame leaves the transform.
 
 The table gives the times measured in the unit testbench (``make test``)
 from the last sample of the training block, with the candidate raised 16
@@ -387,9 +387,9 @@ clock of ``fine_valid_o`` of hm_fine behind the unit.
 =====  ==  ==================  ===================
 N      W   result (clocks)     fine estimate
 =====  ==  ==================  ===================
-128    16  450                 580
-512    16  1420                1742
-2048   16  5270                6360
+128    16  449                 579
+512    16  1419                1741
+2048   16  5269                6359
 =====  ==  ==================  ===================
 
 The whole acquisition, up to the CES1 request, is budgeted in the Latency

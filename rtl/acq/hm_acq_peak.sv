@@ -32,17 +32,20 @@ module hm_acq_peak
   localparam int unsigned SquareWidth = 2 * DataWidth;
   localparam int unsigned NormSquareWidth = 2 * NormWidth;
   localparam int unsigned CrossWidth = PowerWidth + NormSquareWidth + 2;
-  localparam int unsigned MetricFraction = 16;
-  localparam int unsigned DivWidth = PowerWidth + MetricFraction;
   localparam int unsigned IndexWidth = HmMaxFftLog2 - 1;
   localparam int unsigned PowerLatency = 3;
-  localparam logic [HmMetricWidth-1:0] MetricMax = '1;
+  localparam int unsigned CompareLatency = 3;
+  localparam int unsigned Issues = 5;
+  localparam int unsigned Comparisons = 2 * Issues;
+  localparam int unsigned DecideStep = Issues + CompareLatency;
+  localparam int unsigned StepWidth = 4;
+  localparam int unsigned IssueWidth = 3;
+  localparam int unsigned Nodes = Lanes + 1;
+  localparam logic [2:0] NodeBest = 3'(Lanes);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     CmpIdle,
-    CmpSquare,
-    CmpProduct,
-    CmpDecide,
+    CmpRun,
     CmpDivide,
     CmpWait
   } compare_state_e;
@@ -69,24 +72,28 @@ module hm_acq_peak
   logic [PassWidth-1:0] compare_pass_q;
   logic compare_final_q;
   compare_state_e state_q;
-  logic [1:0] wait_q;
-  logic [LaneWidth-1:0] lane_q;
+  logic [StepWidth-1:0] step_q;
   logic have_best_q;
   logic [PowerWidth-1:0] best_power_q;
   logic [NormSquareWidth-1:0] best_square_q;
   logic [HmBinWidth-1:0] best_bin_q;
   logic [PassWidth-1:0] best_pass_q;
   logic [LaneWidth-1:0] best_lane_q;
-  logic [NormWidth-1:0] lane_norm;
-  logic [NormSquareWidth-1:0] lane_square_q;
-  logic signed [CrossWidth/2-1:0] cross_a;
-  logic signed [CrossWidth/2-1:0] cross_b;
-  logic signed [CrossWidth-1:0] cross_p;
-  logic signed [CrossWidth-1:0] cross_lane_q;
-  logic divide_start;
-  logic divide_busy;
-  logic divide_done;
-  logic signed [DivWidth-1:0] quotient;
+  logic [PassWidth-1:0] frame_pass;
+  logic [NormSquareWidth-1:0] frame_square_q[Lanes];
+  logic [PowerWidth-1:0] node_power[Nodes];
+  logic [NormSquareWidth-1:0] node_square[Nodes];
+  logic issue_valid;
+  logic [IssueWidth-1:0] issue_index;
+  logic [2:0] pair_node[2][2];
+  logic [1:0] beats;
+  logic arrive_valid;
+  logic [IssueWidth-1:0] arrive_index;
+  logic [Comparisons-1:0] beats_q;
+  logic [2:0] winner;
+  logic decide;
+  logic metric_done;
+  logic [HmMetricWidth-1:0] metric_value;
   logic done_q;
   logic [HmMetricWidth-1:0] metric_q;
 
@@ -222,48 +229,165 @@ module hm_acq_peak
     end
   end
 
-  // Cross-multiplied comparison of each lane with the best so far. One
-  // three-stage multiplier takes the lane square, the lane product and the
-  // best product in turn. The best product takes the square straight from
-  // the multiplier output in the clock it appears.
-  assign lane_norm = norm_i[compare_pass_q][lane_q];
+  // Square the lane norms of the frame that is leaving. The norms are
+  // complete long before the frame, so the squares are ready at its end.
+  assign frame_pass = frame_count_q[PassWidth-1:0];
 
-  always_comb begin
-    if (state_q == CmpSquare && wait_q == '0) begin
-      cross_a = (CrossWidth / 2)'({1'b0, lane_norm});
-      cross_b = (CrossWidth / 2)'({1'b0, lane_norm});
-    end else if (state_q == CmpSquare) begin
-      cross_a = (CrossWidth / 2)'({1'b0, frame_best_q[lane_q].power});
-      cross_b = (CrossWidth / 2)'({1'b0, best_square_q});
-    end else begin
-      cross_a = (CrossWidth / 2)'({1'b0, best_power_q});
-      cross_b = (CrossWidth / 2)'({1'b0, NormSquareWidth'(cross_p)});
+  for (genvar i = 0; i < Lanes; i++) begin : g_square
+    logic signed [NormWidth:0] norm;
+    // The square of a 16-bit norm leaves the two top bits at zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [2*NormWidth+1:0] square;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign norm = {1'b0, norm_i[frame_pass][i]};
+
+    hm_mult #(
+        .AWidth(NormWidth + 1),
+        .BWidth(NormWidth + 1)
+    ) u_square (
+        .clk_i(clk_i),
+        .a_i  (norm),
+        .b_i  (norm),
+        .p_o  (square)
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (frame_last) begin
+        frame_square_q[i] <= square[NormSquareWidth-1:0];
+      end
     end
   end
 
-  hm_acq_wide_mult #(
-      .AWidth(CrossWidth / 2),
-      .BWidth(CrossWidth / 2)
-  ) u_cross (
-      .clk_i(clk_i),
-      .a_i  (cross_a),
-      .b_i  (cross_b),
-      .p_o  (cross_p)
+  // Nodes 0 to 3 are the lanes of the frame, node 4 the best of the earlier passes
+  for (genvar i = 0; i < Lanes; i++) begin : g_node
+    assign node_power[i]  = frame_best_q[i].power;
+    assign node_square[i] = frame_square_q[i];
+  end
+
+  assign node_power[NodeBest] = best_power_q;
+  assign node_square[NodeBest] = best_square_q;
+
+  // Issue two comparisons per clock, lanes against the best of the earlier
+  // passes first, then lanes against the lower lanes of the same pass
+  assign issue_valid = (state_q == CmpIdle && frame_ready_q) ||
+      (state_q == CmpRun && step_q < StepWidth'(Issues));
+  assign issue_index = (state_q == CmpIdle) ? '0 : IssueWidth'(step_q);
+
+  always_comb begin
+    unique case (issue_index)
+      IssueWidth'(0): begin
+        pair_node = '{'{NodeBest, 3'd0}, '{NodeBest, 3'd1}};
+      end
+      IssueWidth'(1): begin
+        pair_node = '{'{NodeBest, 3'd2}, '{NodeBest, 3'd3}};
+      end
+      IssueWidth'(2): begin
+        pair_node = '{'{3'd0, 3'd1}, '{3'd0, 3'd2}};
+      end
+      IssueWidth'(3): begin
+        pair_node = '{'{3'd0, 3'd3}, '{3'd1, 3'd2}};
+      end
+      default: begin
+        pair_node = '{'{3'd1, 3'd3}, '{3'd2, 3'd3}};
+      end
+    endcase
+  end
+
+  // Each comparison asks whether the later node beats the earlier one:
+  // P_later G_earlier^2 > P_earlier G_later^2
+  for (genvar c = 0; c < 2; c++) begin : g_compare
+    logic [PowerWidth-1:0] earlier_power;
+    logic [NormSquareWidth-1:0] earlier_square;
+    logic [PowerWidth-1:0] later_power;
+    logic [NormSquareWidth-1:0] later_square;
+    logic signed [CrossWidth-1:0] later_cross;
+    logic signed [CrossWidth-1:0] earlier_cross;
+
+    assign earlier_power  = node_power[pair_node[c][0]];
+    assign earlier_square = node_square[pair_node[c][0]];
+    assign later_power    = node_power[pair_node[c][1]];
+    assign later_square   = node_square[pair_node[c][1]];
+
+    hm_acq_wide_mult #(
+        .AWidth(CrossWidth / 2),
+        .BWidth(CrossWidth / 2)
+    ) u_later (
+        .clk_i(clk_i),
+        .a_i  ((CrossWidth / 2)'({1'b0, later_power})),
+        .b_i  ((CrossWidth / 2)'({1'b0, earlier_square})),
+        .p_o  (later_cross)
+    );
+
+    hm_acq_wide_mult #(
+        .AWidth(CrossWidth / 2),
+        .BWidth(CrossWidth / 2)
+    ) u_earlier (
+        .clk_i(clk_i),
+        .a_i  ((CrossWidth / 2)'({1'b0, earlier_power})),
+        .b_i  ((CrossWidth / 2)'({1'b0, later_square})),
+        .p_o  (earlier_cross)
+    );
+
+    assign beats[c] = later_cross > earlier_cross;
+  end
+
+  hm_valid_delay #(
+      .Width(1),
+      .Depth(CompareLatency)
+  ) u_issue_valid (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (issue_valid && !clear_i),
+      .q_o   (arrive_valid)
   );
+
+  hm_delay #(
+      .Width(IssueWidth),
+      .Depth(CompareLatency)
+  ) u_issue_index (
+      .clk_i(clk_i),
+      .d_i  (issue_index),
+      .q_o  (arrive_index)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (arrive_valid) begin
+      beats_q[2*arrive_index]   <= beats[0];
+      beats_q[2*arrive_index+1] <= beats[1];
+    end
+  end
+
+  // Walk the lanes in order against whichever node is the best at that point
+  always_comb begin
+    winner = have_best_q ? NodeBest : 3'd0;
+    if (have_best_q && beats_q[0]) begin
+      winner = 3'd0;
+    end
+    if ((winner == NodeBest && beats_q[1]) || (winner == 3'd0 && beats_q[4])) begin
+      winner = 3'd1;
+    end
+    if ((winner == NodeBest && beats_q[2]) || (winner == 3'd0 && beats_q[5]) ||
+        (winner == 3'd1 && beats_q[7])) begin
+      winner = 3'd2;
+    end
+    if ((winner == NodeBest && beats_q[3]) || (winner == 3'd0 && beats_q[6]) ||
+        (winner == 3'd1 && beats_q[8]) || (winner == 3'd2 && beats_q[9])) begin
+      winner = 3'd3;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q         <= CmpIdle;
-      wait_q          <= '0;
-      lane_q          <= '0;
+      step_q          <= '0;
       compare_pass_q  <= '0;
       compare_final_q <= 1'b0;
       have_best_q     <= 1'b0;
       done_q          <= 1'b0;
     end else if (clear_i) begin
       state_q         <= CmpIdle;
-      wait_q          <= '0;
-      lane_q          <= '0;
+      step_q          <= '0;
       compare_pass_q  <= '0;
       compare_final_q <= 1'b0;
       have_best_q     <= 1'b0;
@@ -273,41 +397,24 @@ module hm_acq_peak
       unique case (state_q)
         CmpIdle: begin
           if (frame_ready_q) begin
-            state_q         <= CmpSquare;
-            lane_q          <= '0;
-            wait_q          <= '0;
+            state_q         <= CmpRun;
+            step_q          <= StepWidth'(1);
             compare_pass_q  <= PassWidth'(frame_count_q - 1'b1);
             compare_final_q <= frame_count_q == passes_i;
           end
         end
-        CmpSquare: begin
-          wait_q <= wait_q + 1'b1;
-          if (wait_q == 2'd2) begin
-            state_q <= CmpProduct;
-            wait_q  <= '0;
-          end
-        end
-        CmpProduct: begin
-          wait_q <= wait_q + 1'b1;
-          if (wait_q == 2'd2) begin
-            state_q <= CmpDecide;
-            wait_q  <= '0;
-          end
-        end
-        CmpDecide: begin
-          have_best_q <= 1'b1;
-          if (lane_q == LaneWidth'(Lanes - 1)) begin
-            state_q <= compare_final_q ? CmpDivide : CmpIdle;
-          end else begin
-            state_q <= CmpSquare;
-            lane_q  <= lane_q + 1'b1;
+        CmpRun: begin
+          step_q <= step_q + 1'b1;
+          if (step_q == StepWidth'(DecideStep)) begin
+            have_best_q <= 1'b1;
+            state_q     <= compare_final_q ? CmpDivide : CmpIdle;
           end
         end
         CmpDivide: begin
           state_q <= CmpWait;
         end
         CmpWait: begin
-          if (best_square_q == '0 || divide_done) begin
+          if (metric_done) begin
             state_q <= CmpIdle;
             done_q  <= 1'b1;
           end
@@ -319,48 +426,36 @@ module hm_acq_peak
     end
   end
 
-  // Keep the lane square and the best
+  // Keep the best
+  assign decide = state_q == CmpRun && step_q == StepWidth'(DecideStep);
+
   always_ff @(posedge clk_i) begin
-    if (state_q == CmpProduct && wait_q == '0) begin
-      lane_square_q <= NormSquareWidth'(cross_p);
-    end
-    if (state_q == CmpProduct && wait_q == 2'd1) begin
-      cross_lane_q <= cross_p;
-    end
-    if (state_q == CmpDecide && (!have_best_q || cross_lane_q > cross_p)) begin
-      best_power_q  <= frame_best_q[lane_q].power;
-      best_square_q <= lane_square_q;
-      best_bin_q    <= frame_best_q[lane_q].bin;
+    if (decide && winner != NodeBest) begin
+      best_power_q  <= frame_best_q[winner[LaneWidth-1:0]].power;
+      best_square_q <= frame_square_q[winner[LaneWidth-1:0]];
+      best_bin_q    <= frame_best_q[winner[LaneWidth-1:0]].bin;
       best_pass_q   <= compare_pass_q;
-      best_lane_q   <= lane_q;
+      best_lane_q   <= winner[LaneWidth-1:0];
     end
   end
 
   // Peak metric, one division per decision
-  assign divide_start = (state_q == CmpDivide) && (best_square_q != '0);
-
-  hm_divider #(
-      .Width(DivWidth)
-  ) u_divider (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .start_i   (divide_start),
-      .dividend_i(DivWidth'({best_power_q, MetricFraction'(0)})),
-      .divisor_i (DivWidth'(best_square_q)),
-      .busy_o    (divide_busy),
-      .done_o    (divide_done),
-      .quotient_o(quotient)
+  hm_acq_metric #(
+      .PowerWidth (PowerWidth),
+      .MetricWidth(HmMetricWidth)
+  ) u_metric (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (state_q == CmpDivide),
+      .power_i (best_power_q),
+      .square_i(best_square_q),
+      .done_o  (metric_done),
+      .metric_o(metric_value)
   );
 
   always_ff @(posedge clk_i) begin
-    if (state_q == CmpWait) begin
-      if (best_square_q == '0) begin
-        metric_q <= '0;
-      end else if (quotient > DivWidth'(MetricMax)) begin
-        metric_q <= MetricMax;
-      end else begin
-        metric_q <= quotient[HmMetricWidth-1:0];
-      end
+    if (state_q == CmpWait && metric_done) begin
+      metric_q <= metric_value;
     end
   end
 
@@ -375,14 +470,17 @@ module hm_acq_peak
   // Skip the evaluation at time zero, which sees the random power-up state
   // before the testbench has driven the reset.
   logic checks_off;
+  logic norm_ready;
   assign checks_off = !rst_ni || $time == 0;
+  assign norm_ready = norm_valid_i[frame_pass];
 
   // Waived because disable iff and reset checks sample rst_ni at the clock
   /* verilator lint_off SYNCASYNCNET */
-  // The norms of a pass are ready before its frame leaves
+  // The norms of a pass are ready two clocks before its frame ends, in time for the squares
   a_norm_ready :
-  assert property (@(posedge clk_i) disable iff (checks_off || clear_i) state_q == CmpSquare |->
-      norm_valid_i[compare_pass_q]);
+  assert property (@(posedge clk_i) disable iff (checks_off || clear_i) frame_last |-> $past(
+      norm_ready, 2
+  ));
   // A frame ends only while the comparator is idle
   a_compare_in_time :
   assert property (@(posedge clk_i) disable iff (checks_off || clear_i) frame_ready_q |->
@@ -390,8 +488,10 @@ module hm_acq_peak
   a_frames_in_range :
   assert property (@(posedge clk_i) disable iff (checks_off || clear_i) frame_last |->
       frame_count_q < passes_i);
-  a_divider_idle :
-  assert property (@(posedge clk_i) disable iff (checks_off) divide_start |-> !divide_busy);
+  // Every comparison of a pass arrives before the select chain reads it
+  a_arrive_in_time :
+  assert property (@(posedge clk_i) disable iff (checks_off || clear_i) arrive_valid |->
+      state_q == CmpRun && step_q < StepWidth'(DecideStep));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -23,6 +23,7 @@ module hm_acq_sdf_stage #(
   localparam int unsigned CoefWidth = 16;
   localparam int unsigned CoefFraction = 14;
   localparam int unsigned MultLatency = 4;
+  localparam int unsigned OutLatency = Stage == 0 ? 0 : Stage == 1 ? 1 : MultLatency;
   localparam int unsigned FlopBits = 4096;
   localparam int unsigned Pairs = Channels / 2;
   localparam logic signed [DataWidth:0] DataMax = (DataWidth + 1)'(2 ** (DataWidth - 1) - 1);
@@ -177,14 +178,7 @@ module hm_acq_sdf_stage #(
 
   if (Stage == 0) begin : g_unity
     // Skip the multiplier, whose every twiddle is one
-    hm_delay #(
-        .Width(Channels * WordWidth),
-        .Depth(MultLatency)
-    ) u_unity_delay (
-        .clk_i(clk_i),
-        .d_i  (candidate_q),
-        .q_o  (out_data_o)
-    );
+    assign out_data_o = candidate_q;
 
   end else if (Stage == 1) begin : g_quarter
     logic second_half_q;
@@ -211,14 +205,9 @@ module hm_acq_sdf_stage #(
       assign turned[c] = (is_difference && position_q) ? {in_im, negated_re} : candidate_q[c];
     end
 
-    hm_delay #(
-        .Width(Channels * WordWidth),
-        .Depth(MultLatency)
-    ) u_turn_delay (
-        .clk_i(clk_i),
-        .d_i  (turned),
-        .q_o  (out_data_o)
-    );
+    always_ff @(posedge clk_i) begin
+      out_data_o <= turned;
+    end
 
   end else begin : g_twiddle
     logic [TwiddleIndexWidth-1:0] twiddle_index;
@@ -295,15 +284,19 @@ module hm_acq_sdf_stage #(
     end
   end
 
-  hm_valid_delay #(
-      .Width(1),
-      .Depth(MultLatency)
-  ) u_valid_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (candidate_valid_q && !clear_i),
-      .q_o   (out_valid_o)
-  );
+  if (OutLatency == 0) begin : g_valid_now
+    assign out_valid_o = candidate_valid_q && !clear_i;
+  end else begin : g_valid_delay
+    hm_valid_delay #(
+        .Width(1),
+        .Depth(OutLatency)
+    ) u_valid_delay (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .d_i   (candidate_valid_q && !clear_i),
+        .q_o   (out_valid_o)
+    );
+  end
 
 `ifndef SYNTHESIS
   // Skip the evaluation at time zero, which sees the random power-up state

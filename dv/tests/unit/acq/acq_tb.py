@@ -12,6 +12,7 @@ import acq_ref
 MAX_ANTENNAS = 4
 PERIOD = 4
 THRESHOLD = 32768
+FINE_CLOCKS = 65
 
 CFG_FIELDS = [
     ("tag", 8),
@@ -299,6 +300,12 @@ def slot(n, window=16, mask=0xF):
     return {"fft_log2": n, "acq_window": window, "ant_mask": mask, "sample_period": PERIOD, "cp_len": (1 << n) // 16}
 
 
+def engine_clocks(n, window):
+    """Clocks from the engine start to the result, T_acq of the specification."""
+    half = (1 << n) // 2
+    return window // 4 * half + half + 5 * (n - 3) + 42
+
+
 def check_result(dut, bench, vectors, c0, n, window, mask, result):
     expected = acq_ref.acquire(vectors, c0, n, window, mask)
     locked = int(expected["nonzero"] and expected["metric"] >= THRESHOLD)
@@ -391,7 +398,47 @@ async def acquire_case(dut, n, eps, error, snr_db=20.0, window=16, seed=1, short
     )
     assert fine["in_range"], "fine estimate out of range"
     assert abs(wrapped_fine) < 0.05, f"fine estimate {estimate} too far from {eps}"
+    assert cycle - bench.engine_starts[-1] == engine_clocks(n, window), "engine time differs from T_acq"
+    assert fine_cycle - bench.pairs[-1][0] == FINE_CLOCKS, "fine estimate time differs from the specification"
     return expected
+
+
+async def model_case(dut, n, window, burst, c0, label):
+    """Drive any vectors, raise one candidate and check the result and pairs against the model."""
+    size = 1 << n
+    bench = Bench(dut)
+    mask = bench.mask
+    await bench.start([slot(n, window, mask)] * 4)
+    vectors = burst.captured(mask)
+    newest = c0 + 2 * size + window // 2 - 2
+
+    async def raise_candidate():
+        await bench.candidate(c0)
+
+    dut._log.info("%s: N %d, window %d, candidate at %d", label, size, window, c0)
+    await bench.drive(burst, events={newest + 4: raise_candidate})
+    while not bench.results or (bench.results[-1][1]["locked"] and not bench.estimates):
+        await ClockCycles(dut.clk_i, 64)
+    cycle, result = bench.results[-1]
+    check_result(dut, bench, vectors, c0, n, window, mask, result)
+    assert cycle - bench.engine_starts[-1] == engine_clocks(n, window), "engine time differs from T_acq"
+    if result["locked"]:
+        check_pairs(bench, vectors, result, n, mask, 0)
+    return result
+
+
+def low_energy_burst(n, window, c0, first, length):
+    """Noise so weak that the norm G is 0 for some hypotheses of the window and not for others."""
+    size = 1 << n
+    base = c0 - window // 2
+    for seed in range(40, 80):
+        for rms in (15.0, 16.0, 17.0, 18.0, 14.0, 19.0):
+            burst = Burst(first, length, seed, noise_rms=rms)
+            vectors = burst.captured()
+            norms = [acq_ref.hypothesis(vectors, base + k, n, 0xF)["norm"] for k in range(window)]
+            if 0 in norms and any(norms):
+                return burst, norms
+    raise AssertionError("no seed gives a window with both empty and non-empty norms")
 
 
 @cocotb.test()
@@ -434,6 +481,31 @@ async def test_n2048_short(dut):
 async def test_n2048(dut):
     """N = 2048 with a large offset, full window, long lead-in and tail."""
     await acquire_case(dut, 11, -300.25, 5, seed=5)
+
+
+@cocotb.test()
+async def test_equal_hypotheses(dut):
+    """N = 128, a constant input makes every hypothesis equal, so pass 0, lane 0 must win."""
+    n = 7
+    size = 1 << n
+    first = 3000
+    burst = Burst(first, 3 * size + 64, 21)
+    burst.x[:, :] = 240.0 - 120.0j
+    c0 = first + size // 2
+    result = await model_case(dut, n, 16, burst, c0, "constant input")
+    assert result["start"] == c0 - 8, "the first of equal hypotheses must win"
+
+
+@cocotb.test()
+async def test_empty_norms(dut):
+    """N = 128, noise so weak that some lanes have G = 0, where the comparison is not transitive."""
+    n = 7
+    size = 1 << n
+    first = 3000
+    c0 = first + size // 2
+    burst, norms = low_energy_burst(n, 16, c0, first, 3 * size + 64)
+    dut._log.info("norms of the window %s", norms)
+    await model_case(dut, n, 16, burst, c0, "low-energy noise")
 
 
 @cocotb.test()

@@ -21,6 +21,8 @@ GROUPS = {
         "test_n128_negative_edge",
         "test_n1024",
         "test_n2048_short",
+        "test_equal_hypotheses",
+        "test_empty_norms",
     ],
     "ring": ["test_centres", "test_cut_off", "test_frames", "test_reset_in_traffic"],
 }
