@@ -264,3 +264,42 @@ Second review
      - ``unit/ctrl`` ``test_apb_reset_alone``; ``unit/common`` reset
        synchronizer test; ``top/test_top.py::test_presetn_mid_traffic``. A
        pulse shorter than three clocks is not tested
+
+Review of the shorter acquisition path
+--------------------------------------
+
+The acquisition path was shortened so that the CES1 request of a burst at
+N = 128 and CP = 8 meets A_max. The changed Acquisition, Fine offset and
+Latency sections were reviewed in the same way before the RTL was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - A1
+     - N = 128, CP = 8, K = 96, ``det_plateau`` at its reset value 32 (a
+       plateau of 128 vectors). The plateau of a clean burst has only
+       2N/3 + 17 = 102 vectors at the candidate vector the budget assumes,
+       so the candidate comes about 26 vectors later and A is near 744
+       clocks against A_max = 690.
+     - minor
+     - The Latency section states the condition 4 ``det_plateau`` <=
+       2N/3 + 17 and the growth of A by R clocks per vector of delay, and
+       tells you to keep ``det_plateau`` at N/8 or below where the latency
+       target applies. The budget itself is unchanged.
+     - Not run. The top-level latency and R2 tests use ``det_plateau`` =
+       max(N/16, 8), inside the condition
+   * - A2
+     - The timing and budget tables gave figures predicted from the step
+       sums as measured ones.
+     - minor
+     - The tables now hold the values measured after the RTL change.
+     - ``unit/acq`` ``acquire_case`` (engine time equal to T_acq and the
+       estimate 65 clocks after the last pair, in every acquisition case);
+       ``unit/fine`` ``test_mse_20db`` and ``test_random_pairs``;
+       ``top/test_latency.py``

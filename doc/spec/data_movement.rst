@@ -203,7 +203,7 @@ P at N = 512 is measured by the full-load latency test (``make test``),
 which reports 2,648 clocks for a symbol on time at CP = 64 and K = 384.
 
 The acquisition time A is the sum of the steps below. The detector raises
-its candidate after the plateau, and the engine starts in the next clock.
+its candidate after the plateau and the engine starts in the next clock.
 The hypothesis engine takes T_acq of the Acquisition section, the pairs
 take N/2 clocks, hm_fine ends 65 clocks after the last pair, and hm_ctrl
 and the frame scheduler then issue the CES1 request.
@@ -211,25 +211,38 @@ and the frame scheduler then issue the CES1 request.
 ==========================================  =======================================
 step after the last training sample         clocks (W = 16, R = 4)
 ==========================================  =======================================
-candidate and engine start                  67
-hypothesis engine, T_acq                    2.5N + 5n + 28
+candidate                                   98 to 102
+engine start and T_acq                      2.5N + 5n + 28
 pair stream, first to last pair             N/2 + 1
 fine estimate after the last pair           65
-burst admission and CES1 request            60
+burst admission and CES1 request            28
 ==========================================  =======================================
 
-A is therefore 3N + 5n + 221 at W = 16. The smallest A_max of a size comes
-with the shortest prefix (CP = N/16) and the widest band
-(K = 7N/8 - 4), where it is 3.375N + 246. The table compares the two.
+A is therefore at most 3N + 5n + 224 at W = 16. The smallest A_max of a
+size comes with the shortest prefix (CP = N/16) and the widest band
+(K = 7N/8 - 4), where it is 3.375N + 246. The table compares the two, with
+A as the top level measures it for one burst at full load, CP = N/16 and
+W = 16.
 
 =====  ================  ======================
 N      A (clocks)        smallest A_max
 =====  ================  ======================
-128    640               678
-256    1029              1110
-512    1802              1974
-2048   6420              7158
+128    639               678
+256    1032              1110
+512    1805              1974
+2048   6419              7158
 =====  ================  ======================
 
-N = 128 has the least margin, 38 clocks. A smaller window shortens T_acq
+N = 128 has the least margin, 39 clocks. A smaller window shortens T_acq
 by N/2 for every four hypotheses left out.
+
+The first step assumes that the plateau is long enough when the detector
+reaches its candidate vector, 16 vectors after the apex. With the reset
+threshold the plateau of a clean burst starts about 4N/3 vectors after the
+burst start, so it has 2N/3 + 17 vectors by then, and 4 ``det_plateau``
+must not exceed that. A longer plateau holds the candidate back until it is
+complete, and A grows by R clocks for every vector of delay. At N = 128 the
+reset value of ``det_plateau`` (32, a plateau of 128 vectors) delays the
+candidate by about 26 vectors, which puts A near 744 clocks, beyond A_max.
+You should therefore keep ``det_plateau`` at N/8 or below where the latency
+target applies.
