@@ -202,9 +202,9 @@ Timing
 ------
 
 ``fine_valid_o`` follows the clock of the pair with ``last`` by 65 clocks
-in both builds. The product takes 5 clocks, the CORDIC 34, the weighting
-and the accumulation 8, and the saturation test, the 16 division steps and
-the result 18. With the N/2 lags of the stream the estimate leaves
+in both builds. The product takes 5 clocks and the CORDIC 34. The
+weighting, the accumulation, the saturation test, the 16 division steps and
+the result take the other 26. With the N/2 lags of the stream the estimate leaves
 N/2 + 64 clocks after the first pair.
 
 ``acq_valid_i`` with locked set starts a burst. Pairs before it, or after
