@@ -53,6 +53,7 @@ acq/hm_acq_energy.sv
 acq/hm_acq_sdf_stage.sv
 acq/hm_acq_sdf.sv
 acq/hm_acq_lanes.sv
+acq/hm_acq_metric.sv
 acq/hm_acq_peak.sv
 acq/hm_acq_schedule.sv
 acq/hm_acq_window.sv
@@ -60,6 +61,7 @@ acq/hm_acq_norm.sv
 acq/hm_acq_engine.sv
 acq/hm_acq_ring.sv
 acq/hm_acq.sv
+fine/hm_fine_divider.sv
 fine/hm_fine.sv
 nco/hm_nco_sine_rom.sv
 nco/hm_nco.sv
