@@ -264,3 +264,95 @@ Second review
      - ``unit/ctrl`` ``test_apb_reset_alone``; ``unit/common`` reset
        synchronizer test; ``top/test_top.py::test_presetn_mid_traffic``. A
        pulse shorter than three clocks is not tested
+
+Review of the architecture changes
+----------------------------------
+
+Three later changes were reviewed from the requirements and their changed
+specification sections alone: a shorter acquisition path, a join that never
+waits for a late antenna with drops kept per burst, and separate credit
+limits for live and replay frames. The credit change held in every case
+worked through it (a replay holding its two credits when a live CES1 is
+admitted, the last live burst still holding credits, a preemption during a
+replay, the output held off until live frames hold three credits, two replay
+records read ahead of a live one, a drop that gives the live frames another
+geometry, and N = 2048 with CP = 128), so it has no row below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - The realignment flush drains every lane and restarts all antennas on
+       the samples accepted from one clock on. With antenna 1 accepted one
+       clock ahead of antenna 0 and the restart clock between them, antenna
+       1 loses sample i and antenna 0 keeps it, so every later vector pairs
+       i + k with i + k + 1 and neither antenna is ever late again. A fixed
+       skew of 5 to 7 clocks at R = 8 makes one antenna late after every
+       flush, and the repeated flushes blind the detector on every antenna.
+       A flush during an arriving training block removes 8 vectors from it
+       and places every window of that burst 8 samples late.
+     - serious
+     - Rejoin a late antenna alone at a vector start, by discarding its
+       samples until its head sample was accepted within the join skew of
+       the joined antennas' head. The joined lanes are never flushed.
+     - No test yet. The ingress unit bench needs a rejoin with the healthy
+       streams one clock apart on both sides of the restart, and a
+       permanently skewed antenna at R = 8
+   * - T2
+     - While a new candidate is pending, the earlier burst takes no new drops.
+       At N = 2048, CP = 128 and full load, an antenna late 100 clocks after
+       the candidate stays in the frames of the earlier burst that are
+       requested before the candidate is dropped as a missing lock, about
+       6,400 clocks later. Those records combine zeros at full weight and
+       carry no antenna-drop flag.
+     - serious
+     - Late antennas are never cleared when a burst starts, so hm_ctrl joins
+       the late set of hm_ingress into every open burst's set in every
+       clock. Only clip drops are frozen while a candidate is pending.
+     - No test yet. A top-level stall during a candidate that misses lock
+       must find every later record of the earlier burst without the
+       antenna
+   * - T3
+     - The antenna-loss cut still tests the live drop flags. With mask 0x3,
+       antenna 0 clip-dropped in a burst, a candidate that clears the clip
+       drop, antenna 1 dropped while it is pending and the candidate then
+       missing lock, the burst's own set holds both antennas while the live
+       flags hold one. No cut fires and the next frame is requested with an
+       empty antenna mask, a frame without beats or descriptor.
+     - serious
+     - Cut a burst for antenna loss when its own drop set covers its mask,
+       and assert that no live request has an empty antenna mask.
+     - No test yet. The hm_ctrl unit bench can drive that sequence of
+       drops and candidates directly
+   * - T4
+     - At N = 128, CP = 8 and K = 96 the acquisition budget (A = 640 against
+       A_max = 690) assumes the candidate 16 vectors after the training
+       block. With the plateau length at its reset value of 32 (128
+       vectors) the plateau is only about 102 vectors long by then, so the
+       candidate comes 26 vectors (104 clocks) later and A exceeds A_max.
+     - minor
+     - The Latency section states the largest plateau length for which the
+       budget holds, or adds the plateau's excess to A.
+     - The latency and R2 tests run with a plateau of max(N/16, 8) and do
+       not reach this case
+   * - T5
+     - The acquisition timing table and the A column of the Latency section
+       were presented as measured before any test had run them.
+     - minor
+     - Mark them as predictions until the unit and latency tests measure
+       them.
+     - ``top/test_latency.py`` and the acquisition unit bench measure the
+       figures once the shorter path is in the RTL
+   * - T6
+     - Clipped samples of a late antenna are not reported, while the
+       interface says that CNT_CLIPSi counts every clipped sample that
+       arrives.
+     - minor
+     - The interface says which samples CNT_CLIPSi counts.
+     - No test yet
