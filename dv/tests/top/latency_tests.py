@@ -3,6 +3,7 @@
 import os
 
 import cocotb
+import numpy as np
 from cocotb.triggers import ClockCycles, RisingEdge
 
 import hm_regs
@@ -77,22 +78,31 @@ class Probe:
         return next((c for c in self.events[name] if c >= clock), None)
 
 
-@cocotb.test()
-async def full_load_latency(dut):
-    """N = 512, CP = 64, four antennas at R = 4: acquisition deadline and data latency of every symbol."""
-    tb = Testbench(dut, build=BUILD, seed=31)
+def widest_config(log2, cp, symbols):
+    """Four antennas at R = 4 on the widest legal band, which gives the smallest A_max of a prefix."""
+    n_fft = 1 << log2
+    half = 7 * n_fft // 16 - 1
+    pairs = 4 if n_fft < 512 else 8
+    bins = [int(k) for k in np.linspace(-half, half - 2, pairs).round()]
+    bins = [k - 2 if k in (0, -1) else k for k in bins]
+    return airif.make_config(fft_log2=log2, cp_len=cp, occ_half=half, pilot_bin=bins, num_symbols=symbols,
+                             modulation=airif.QPSK, det_plateau=max(n_fft // 16, 8), tag=0x40 + log2)
+
+
+async def measure_latency(dut, cfg, seed, check_acquisition):
+    """Send one full-load burst of `cfg` and check every data symbol against 2T + 600."""
+    tb = Testbench(dut, build=BUILD, seed=seed)
     await tb.start()
     probe = Probe(dut, tb.num_antennas)
     cocotb.start_soon(probe.run())
 
     # Check timing and whole records here, and leave the bit-exact comparison to the other tests
     tb.bit_exact = False
-    symbols = int(os.environ.get("HM_LATENCY_SYMBOLS", "24"))
-    cfg = airif.make_config(num_symbols=symbols, modulation=airif.QPSK)
+    symbols = cfg["num_symbols"]
     await hm_regs.configure(tb, cfg)
     n_fft, cp = airif.fft_size(cfg), cfg["cp_len"]
     period = 4 * (n_fft + cp)
-    stream = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=37.3, snr_db=30.0)], tb.num_antennas, tb.rng)
+    stream = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=37.3 * n_fft / 512, snr_db=30.0)], tb.num_antennas, tb.rng)
     start = stream.bursts[0].start
     tb.scoreboard.expect(ExpectedBurst(cfg, stream.bursts[0].burst))
     tb.log.info("N=%d CP=%d S=%d, burst start at vector %d, T=%d clocks", n_fft, cp, symbols, start, period)
@@ -101,6 +111,7 @@ async def full_load_latency(dut):
     await tb.wait_records(symbols, 4 * period * (symbols + 8) + 20_000)
     await ClockCycles(dut.clk, 10)
     tb.assert_clean()
+    assert tb.scoreboard.bit_errors == 0, f"{tb.scoreboard.bit_errors} bit errors at 30 dB"
     failures = []
 
     # Acquisition from the last training sample to the first CES1 request
@@ -111,8 +122,8 @@ async def full_load_latency(dut):
     ces1 = steps[4][1]
     subcarriers = len(airif.data_subcarriers(cfg))
     deadline = 3 * n_fft + 20 * cp - subcarriers + ACQ_MARGIN
-    tb.log.info("acquisition: first CES1 request %d clocks after the last training sample, deadline %d", ces1 - training_end, deadline)
-    if ces1 - training_end > deadline:
+    tb.log.info("acquisition: first CES1 request %d clocks after the last training sample, A_max %d", ces1 - training_end, deadline)
+    if check_acquisition and ces1 - training_end > deadline:
         failures.append(f"first CES1 request {ces1 - training_end} clocks after training, deadline {deadline}")
 
     # Frames ahead of the first data symbol
@@ -143,3 +154,20 @@ async def full_load_latency(dut):
     tb.log.info("data latency: worst %d, last symbol %d, bound %d (4N + K + P = %d)", worst, steady, bound,
                 4 * n_fft + subcarriers + PIPELINE)
     assert not failures, f"{len(failures)} latency failures, first: {failures[0]}"
+
+
+@cocotb.test()
+async def full_load_latency(dut):
+    """N = 512, CP = 64, four antennas at R = 4: acquisition deadline and data latency of every symbol."""
+    symbols = int(os.environ.get("HM_LATENCY_SYMBOLS", "24"))
+    cfg = airif.make_config(num_symbols=symbols, modulation=airif.QPSK)
+    await measure_latency(dut, cfg, seed=31, check_acquisition=True)
+
+
+@cocotb.test()
+async def smallest_prefix_latency(dut):
+    """Smallest prefix N/16 on the widest band at full load: every data symbol within 2(N + CP)R + 600."""
+    log2 = int(os.environ.get("HM_FFT_LOG2", "7"))
+    symbols = int(os.environ.get("HM_LATENCY_SYMBOLS", "8"))
+    cfg = widest_config(log2, (1 << log2) // 16, symbols)
+    await measure_latency(dut, cfg, seed=40 + log2, check_acquisition=False)

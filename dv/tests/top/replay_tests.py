@@ -483,6 +483,66 @@ async def live_burst_during_replay(dut):
     check_replay_words(tb, 0, cfg_a["num_symbols"] + 1)
 
 
+# Geometry of the stored burst A, the live burst B's data symbols and the seed of each case
+LIVE_AHEAD_CASES = {
+    "n128": (dict(fft_log2=7, cp_len=8, ant_mask=0xF, symbols=30, sample_period=8), 12, 521),
+    "n2048": (dict(fft_log2=11, cp_len=128, ant_mask=0x3, symbols=2, sample_period=4), 4, 522),
+}
+
+
+@cocotb.test()
+async def live_ahead_of_replay(dut):
+    """A live burst arrives while a stored burst that fills the store replays: live latency, replay progress, bit-exact records."""
+    case = os.environ.get("HM_LIVE_CASE", "n128")
+    geometry, live_symbols, seed = LIVE_AHEAD_CASES[case]
+    tb = await bench(dut, seed=seed, watchdog_cycles=400_000)
+    cfg_a = block_config(geometry["fft_log2"], geometry["cp_len"], geometry["ant_mask"], geometry["symbols"], 0x5B,
+                         sample_period=geometry["sample_period"])
+    cfg_b = dict(cfg_a, block_mode=0, num_symbols=live_symbols, tag=0x5C)
+    assert replay.burst_samples(cfg_a) == replay.STORE_DEPTH[tb.num_antennas], "A does not fill the store exactly"
+    period = period_clocks(cfg_a)
+    tb.log.info("%s: N=%d CP=%d mask 0x%x R=%d, A stores %d symbols, B has %d, T=%d clocks, replay frame %d clocks",
+                case, airif.fft_size(cfg_a), cfg_a["cp_len"], cfg_a["ant_mask"], cfg_a["sample_period"], cfg_a["num_symbols"],
+                live_symbols, period, airif.fft_size(cfg_a) * len(airif.antennas(cfg_a)))
+    tb.set_pacing(cfg_a["sample_period"])
+
+    # Send A, switch to successive mode once A's samples are in and send B right behind it
+    await configure(tb, cfg_a)
+    stream_a, offset_a = queue(tb, cfg_a, [scenario(cfg_a, tb)], lead=tracking.lead_vectors(cfg_a), tail=40)
+    await configure_after(tb, cfg_b, stream_a, offset_a)
+    stream_b, offset_b = queue(tb, cfg_b, [scenario(cfg_b, tb)], lead=60)
+    await tb.drain_inputs()
+    count = cfg_a["num_symbols"] + live_symbols
+    await finish(tb, count, 20 * count * period + 80_000)
+    assert tb.scoreboard.model_checked == count, f"{tb.scoreboard.model_checked} of {count} records compared with the model"
+    check_delivery(tb)
+    check_flags(tb, 0, 0)
+    check_flags(tb, 1, 0)
+    await check_counters(tb, CNT_BURSTS=2, CNT_MISSING_LOCKS=0, CNT_ABORTS=0, CNT_DROPPED_SYMBOLS=0, CNT_OVERFLOWS=0, CNT_REPLAY_TIMEOUTS=0)
+
+    # Latency of every live symbol of B from its last useful sample
+    bound = 2 * period + LATENCY_MARGIN
+    start = offset_b + stream_b.bursts[0].start
+    clocks = tb.taps.vector_clock
+    latencies = [tb.taps.record_end[(1, d)] - clocks[last_useful_vector(cfg_b, start, d)] for d in range(live_symbols)]
+    tb.log.info("%s: live latencies %s, bound %d", case, latencies, bound)
+
+    # The replay must still run when B arrives and must finish
+    assert tb.probe is not None, "hm_top has no hm_replay instance"
+    frames = 2 + cfg_a["num_symbols"]
+    b_first = clocks[start]
+    b_ces1 = clocks[start + 2 * airif.fft_size(cfg_b) - 1]
+    during = [c for c in tb.probe.takes if c > b_first]
+    beside = [c for c in tb.probe.takes if c > b_ces1]
+    tb.log.info("%s: %d replay frames taken, %d after B's first sample, %d after B's last training sample, the last at clock %s",
+                case, len(tb.probe.takes), len(during), len(beside), tb.probe.takes[-1] if tb.probe.takes else None)
+    assert len(tb.probe.takes) == frames, f"{len(tb.probe.takes)} replay frames taken, {frames} expected"
+    assert during, "the replay ended before the live burst arrived"
+    assert not tb.probe.aborts, "A's replay timed out"
+    assert max(latencies) <= bound, f"live symbol {int(np.argmax(latencies))} took {max(latencies)} clocks, bound {bound}"
+    check_replay_words(tb, 0, frames - 1)
+
+
 @cocotb.test()
 async def preempted_block_burst(dut):
     """A stored burst B cut by burst C during A's replay: A is untouched, B replays to its last valid symbol and closes with its abort record."""

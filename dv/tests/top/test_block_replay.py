@@ -71,6 +71,15 @@ def test_live_burst_during_replay():
     run_replay("live_burst_during_replay")
 
 
+def test_live_ahead_of_replay_128():
+    run_replay("live_ahead_of_replay", "live_ahead_128", HM_LIVE_CASE="n128")
+
+
+@full_only
+def test_fullcount_live_ahead_of_replay_2048():
+    run_replay("live_ahead_of_replay", "live_ahead_2048", HM_LIVE_CASE="n2048")
+
+
 def test_preempted_block_burst():
     run_replay("preempted_block_burst")
 

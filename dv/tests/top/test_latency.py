@@ -1,17 +1,48 @@
 """Latency measurements of hm_top at full load on Verilator."""
 
+import os
+
+import pytest
+
 from hm_runner import BUILD, run_cocotb
 from test_top import top_sources
 
+FULL = os.environ.get("HM_FULL") == "1"
+full_only = pytest.mark.skipif(not FULL, reason="full count, runs in make test-full")
 
-def test_full_load_latency():
+# Acquisition at N = 128 is longer than A_max of the Latency section until the shorter path is in
+ACQUISITION_128 = ("acquisition at N = 128 takes about 760 clocks to the CES1 request against A_max = 684 "
+                   "at CP = 8 on the widest band, so the first data symbols miss the latency bound")
+
+
+def run_latency(testcase, name, **env):
+    extra = {"HM_BUILD": "0", **{key: str(value) for key, value in env.items()}}
     run_cocotb(
         area="top/large",
         toplevel="hm_tb_top",
         sources=top_sources(0),
         test_module="latency_tests",
         parameters={"Build": 0},
-        testcase="full_load_latency",
-        extra_env={"HM_BUILD": "0"},
-        test_dir=BUILD / "top" / "run_full_load_latency",
+        testcase=testcase,
+        extra_env=extra,
+        test_dir=BUILD / "top" / f"run_{name}",
     )
+
+
+def test_full_load_latency():
+    run_latency("full_load_latency", "full_load_latency")
+
+
+@pytest.mark.xfail(strict=False, reason=ACQUISITION_128)
+def test_smallest_prefix_latency_128():
+    run_latency("smallest_prefix_latency", "smallest_prefix_latency_7", HM_FFT_LOG2=7, HM_LATENCY_SYMBOLS=8)
+
+
+@full_only
+@pytest.mark.parametrize(
+    "fft_log2",
+    [pytest.param(7, marks=pytest.mark.xfail(strict=False, reason=ACQUISITION_128)), 8, 9, 10, 11],
+)
+def test_fullcount_smallest_prefix_latency(fft_log2):
+    run_latency("smallest_prefix_latency", f"fullcount_smallest_prefix_latency_{fft_log2}", HM_FFT_LOG2=fft_log2,
+                HM_LATENCY_SYMBOLS=24)

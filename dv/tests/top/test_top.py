@@ -37,111 +37,78 @@ def run_top(testcase, build=0, seed=1, extra_env=None):
     )
 
 
-# hm_top is written when every unit is in; until then these fail and are expected to.
-needs_top = pytest.mark.xfail(
-    not (RTL / "hm_large.f").exists(),
-    reason="hm_top and rtl/hm_large.f are not in the tree yet",
-    raises=FileNotFoundError,
-    strict=True,
-)
-
-
-@needs_top
 def test_smoke_burst():
     run_top("smoke_burst")
 
 
-@needs_top
 def test_random_bursts_all_modulations():
     run_top("random_bursts_all_modulations")
 
 
-@needs_top
 def test_back_to_back():
     run_top("back_to_back")
 
 
-@needs_top
 def test_output_backpressure():
     run_top("output_backpressure")
 
 
-@needs_top
 def test_rst_n_mid_traffic():
     run_top("rst_n_mid_traffic")
 
 
-@needs_top
 def test_presetn_mid_traffic():
     run_top("presetn_mid_traffic")
 
 
-@needs_top
 @pytest.mark.parametrize("seed", [11, 12, 13])
 def test_random_initial_state(seed):
     run_top("smoke_burst", seed=seed)
 
 
-@needs_top
 def test_register_access():
     run_top("register_access")
 
 
-@needs_top
 def test_register_rules():
     run_top("register_rules")
 
 
-@needs_top
 def test_interrupt_and_w1c():
     run_top("interrupt_and_w1c")
 
 
-@needs_top
 def test_commit_validation():
     run_top("commit_validation")
 
 
-@needs_top
 def test_commit_one_cycle_before_burst():
     run_top("commit_one_cycle_before_burst")
 
 
-@needs_top
 def test_clipping_one_antenna():
     run_top("clipping_one_antenna")
 
 
-@needs_top
 def test_stalled_antenna():
     run_top("stalled_antenna")
 
 
-@needs_top
 def test_training_cut_by_new_burst():
     run_top("training_cut_by_new_burst")
 
 
-@needs_top
 def test_target1_acquisition():
     run_top("target1_acquisition")
 
 
-@needs_top
 def test_target2_fine_offset():
     run_top("target2_fine_offset")
 
 
-@needs_top
 def test_corner_offsets():
     run_top("corner_offsets")
 
 
-@pytest.mark.xfail(
-    not (RTL / "hm_small.f").exists(),
-    reason="rtl/hm_small.f is not in the tree yet",
-    raises=FileNotFoundError,
-    strict=True,
-)
 def test_small_build_smoke():
     run_top("smoke_burst", build=1)
