@@ -535,6 +535,40 @@ LB_RESULT              symbols, CAUSE 0, 2, 3 and 4, FALLBACK, ANT_DROP, DONE an
 ANT_POWERi             against the ingress model after every level of test_agc_loop
 =====================  ===================================================================================
 
+Last-burst registers and rotation check
+---------------------------------------
+
+These cocotb tests are in ``dv/tests/top/status_tests.py``, run by the
+pytest nodes of the same name in ``dv/tests/top/test_status.py``. The
+model applies the rotation check of the channel estimator specification
+when a test asks for it: a live burst whose CES rotation exceeds CP/(2N)
+turn either way is cut with none valid before any record.
+
+==================================  ====================================================================
+test                                what it checks
+==================================  ====================================================================
+test_rotation_limit_boundary        the model's limit CP 2^(31 - log2 N) at five geometries: the limit
+                                    itself passes either way, one unit beyond it fails
+test_lb_result_after_preemption     N = 128, CP = 16, full load, S = 20: a burst cut 4 vectors after
+                                    its data symbol 5 by a newer burst. Read as soon as the abort
+                                    record is out, LB_ID names the cut burst and LB_RESULT shows its
+                                    kept symbols, CAUSE 1 and DONE. After the newer burst, LB_* show
+                                    it with CAUSE 0, and the counters and interrupts match
+test_rotation_check                 N = 128, CP = 32, four antennas, 40 dB: five bursts whose carrier
+                                    steps after the training block by +0.06, +1.0, -0.14, -0.06 and
+                                    +0.14 subcarrier (limit 0.1). The three beyond the limit leave only
+                                    an abort record with none valid, the others every record, all
+                                    bit-exact with the model; LB_RESULT CAUSE 6 with 0 symbols for the
+                                    last burst, CNT_ROTATION_FAILS 3, CNT_ABORTS 3,
+                                    CNT_DROPPED_SYMBOLS 18 and BURST_ABORT
+==================================  ====================================================================
+
+A fine estimate that folds by a whole subcarrier cannot be produced from
+the training block alone at the ports, because acquisition would have to
+pick a grid point two or more steps off. The step of 1.0 subcarrier after
+the training block leaves the CES symbols with the residual that such a
+fold leaves, which is what the check measures.
+
 Replay tests
 ------------
 
@@ -570,10 +604,14 @@ every test checks the following:
 * stored bursts replay oldest first, so no record of a stored burst leaves
   before the last record of an older stored one.
 
-No register shows the free store or a pending replay. The tests therefore
-find the hm_replay instance inside hm_top by its ports, note the clocks of its
-takes, cuts and aborts and the fall of ``replay_pending_o``, and read
-``store_free_o``. A test fails when hm_top has no such instance.
+The tests read the free store and the pending replay from REPLAY_STATUS.
+A probe polls it all through the test, so a fall of REPLAY_PENDING is seen
+up to 16 clocks late, and the polls pause while a reset is applied. On RTL
+whose hm_ctrl lacks the rotation-check input that came with the register,
+they read ``store_free_o`` and ``replay_pending_o`` of hm_replay instead. No
+register shows replay takes, cuts or aborts, so the tests find the hm_replay
+instance inside hm_top by its ports and note the clocks of those events
+there. A test fails when hm_top has no such instance.
 
 Every legal burst needs a multiple of 128 samples of store, and the
 validator rejects a set that needs more than the whole store, so the
@@ -619,6 +657,14 @@ test_live_burst_during_replay           N = 256, CP = 64, two antennas: block bu
                                         burst B of the same geometry that arrives while A's frames are
                                         still being taken; every data symbol of B within
                                         2(N + CP)R + 600 clocks, both bursts bit-exact
+test_live_ahead_of_replay_128           N = 128, CP = 8, four antennas at R = 8: block burst A with S = 30   R4
+                                        fills the store exactly, then a successive burst B (S = 12) of the
+                                        same geometry 60 vectors after A, with the output always ready.
+                                        Every symbol of B within 2(N + CP)R + 600 clocks, all 32 replay
+                                        frames taken and some of them after B's first sample, no replay
+                                        timeout, every record bit-exact
+test_fullcount_live_ahead_of_replay     the same at N = 2048, CP = 128, two antennas at R = 4, A with
+_2048                                   S = 2 (the store exactly full), B with S = 4
 test_preempted_block_burst              N = 128, CP = 16, one antenna, S = 40, random output
                                         backpressure: block burst A, then burst B with 4 data symbols
                                         that burst C cuts while A replays. A is untouched, B replays up
@@ -646,6 +692,12 @@ test_target3_block                      target 3 in block mode at N = 128, two a
                                         bit-exact, no update for the replay context, EVM of the
                                         replayed records within 0.5 dB of the float64 model
 ======================================  ==================================================================  ======
+
+A live burst with four antennas at R = 4 can never meet a replay, because
+the validator rejects a block-mode set with 2 N n_act > (N + CP) R, and a
+set of another geometry is not activated while a replay is pending. The
+live-ahead tests therefore take the heaviest loads that can: four antennas
+at R = 8 at N = 128, and two antennas at R = 4 at N = 2048.
 
 The activation bound of test_s5 is the one of the Control unit section
 (Activation). Each burst stored before the commit ends its replay at most
@@ -841,6 +893,23 @@ training sample (deadline 2,774), the worst symbol took 4,487 clocks and the
 last one 2,639 clocks, against a bound of 5,208 clocks (two symbol durations
 plus 600 clocks).
 
+test_smallest_prefix_latency_128 and test_fullcount_smallest_prefix_latency
+(``dv/tests/top/test_latency.py``) send one QPSK burst at full load (four
+antennas, R = 4) with the shortest legal prefix CP = N/16 on the widest
+legal band (H = 7N/16 - 1, four pilot pairs below N = 512 and eight from
+it), which gives the smallest A_max of the Latency section. Every data
+symbol's last LLR must leave within 2(N + CP)R + 600 clocks of its last
+sample at the ports, and no bit may be in error at 30 dB. The first CES1
+request is logged against A_max but not checked. The N = 128 node runs 8
+symbols in ``make test``. The full-count nodes run 24 symbols at N = 128,
+256, 512, 1024 and 2048 in ``make test-full``.
+
+=====  ======  ===========  =================  ===========================  ==========
+N      CP      A_max        CES1 request       worst symbol (bound)         result
+=====  ======  ===========  =================  ===========================  ==========
+128    8       684          760                1,733 (1,688), symbols 0, 1  fails
+=====  ======  ===========  =================  ===========================  ==========
+
 Default suite results
 ---------------------
 
@@ -901,6 +970,14 @@ do not fail CI. Each one has a case with its owner.
   Latency section, which says so, and the first two data symbols miss the
   bound of 1,688 clocks, the first by 39 clocks. Requirement target 4 is
   therefore missed at N = 128 with the shortest prefixes.
+* test_smallest_prefix_latency_128 and test_fullcount_smallest_prefix_latency
+  at N = 128: the CES1 request comes 760 clocks after the last training
+  sample against A_max = 684 on the widest band, and the first two data
+  symbols miss the bound of 1,688 clocks, the first by 45 clocks. This is
+  the same cause as the R2 entry above.
+* test_lb_result_after_preemption and test_rotation_check need the
+  last-closed-burst registers, CNT_ROTATION_FAILS and the rotation check of
+  the Control unit and Channel estimator sections, which this RTL lacks.
 * test_target4_reconfiguration, full count: 18 of the 894 data records
   differ from the chunk model, 13 by 1 to 5 in one to three LLRs of a 64-
   or 256-QAM burst and 5 in the SNR code by more than two codes. Moving the
@@ -953,8 +1030,8 @@ The following are not run, and the reason is given for each.
 * The preemption of R3 runs at one phase of the symbol at N = 2048 and at
   random phases in the target-4 run. R2 runs at G_min and at gaps of 2,224,
   1,000 and 0 clocks, not as a sweep.
-* No register shows the free store or a pending replay, so the replay
-  tests read them at hm_replay's ports inside hm_top.
+* No register shows replay takes, cuts or aborts, so the replay tests note
+  them at hm_replay's ports inside hm_top.
 * A live cut that meets a replay abort in one clock is not run at the top
   level. The control unit test covers that order.
 * The AGC loop runs open: the channel model applies a fixed gain and does

@@ -76,6 +76,17 @@ def smooth(u, span):
     return common.saturate((window * factor + (1 << 15)) >> 16, STORE_BITS)
 
 
+def rotation_limit(cfg):
+    """Limit of the rotation check, CP/(2N) turn in units of 2^-32 turn."""
+    return cfg["cp_len"] << (31 - cfg["fft_log2"])
+
+
+def rotation_fails(angle, cfg):
+    """True when the CES2-to-CES1 rotation says that the fine estimate is a subcarrier off."""
+    limit = rotation_limit(cfg)
+    return angle > limit or angle < -limit
+
+
 def estimate(ces1, ces2, cfg, num_antennas):
     """Bank of a burst from its two CES frames.
 

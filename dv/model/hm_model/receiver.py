@@ -29,6 +29,7 @@ class Options:
     track_loop: bool = True
     replay_decisions: dict = None
     dc_state: list = None
+    rotation_check: bool = False
 
 
 @dataclass
@@ -64,6 +65,7 @@ class BurstTrace:
     orders: list = field(default_factory=list)
     stored: bool = False
     live: list = field(default_factory=list)
+    rotation_failed: bool = False
 
     @property
     def admitted(self):
@@ -367,6 +369,12 @@ class Receiver:
         ces1, ces2 = ces
         bank = chest.estimate(ces1, ces2, cfg, num)
         trace.chest = bank
+
+        # Cut a live burst whose CES rotation shows a folded fine estimate, before any record
+        if replay_of is None and self.options.rotation_check and trace.kept is None and chest.rotation_fails(bank.angle, cfg):
+            trace.kept = 0
+            trace.rotation_failed = True
+            count = 0
         weights = [eq.weight(int(code)) for code in bank.noise_code]
         data, lower, upper = eq.occupied_index(cfg)
         bins = airif.occupied(cfg) % n_fft

@@ -12,7 +12,7 @@ from hm_env import CLOCK_NS, ExpectedBurst
 from hm_model import airif, channel, nco, replay, stimulus
 from hm_model import float as reference
 from hm_monitors import equalized_points
-from hm_replay_env import PartialScoreboard, ReplayProbe, find_replay, hold_output, send_unmodelled
+from hm_replay_env import PartialScoreboard, ReplayProbe, find_replay, has_control_registers, hold_output, send_unmodelled
 
 FULL = os.environ.get("HM_FULL") == "1"
 SNR_DB = 30.0
@@ -59,10 +59,12 @@ async def bench(dut, seed, ports=True, records=False, watchdog_cycles=200_000):
     """Testbench with the derotator monitor, the stream taps and, where hm_top has hm_replay, the replay probe."""
     tb = await tracking.bench(dut, seed, records=records, ports=ports, watchdog_cycles=watchdog_cycles)
     handle = find_replay(dut.u_top)
-    tb.probe = ReplayProbe(dut, handle) if handle is not None else None
+    registers = has_control_registers(dut.u_top)
+    tb.probe = ReplayProbe(dut, handle, tb if registers else None) if handle is not None else None
     if tb.probe is not None:
         cocotb.start_soon(tb.probe.run())
-    tb.log.info("replay probe %s", "on " + handle._name if handle is not None else "off, hm_top has no hm_replay instance")
+    tb.log.info("replay probe %s, free store and pending replay from %s", "on " + handle._name if handle is not None else "off, hm_top has no hm_replay instance",
+                "REPLAY_STATUS" if registers else "the ports of hm_replay, as hm_top has no REPLAY_STATUS")
     return tb
 
 
@@ -247,7 +249,8 @@ async def two_bursts_against_store(dut, over):
         assert tb.probe.least_free == depth - need_a, f"least free store {tb.probe.least_free}, A alone leaves {depth - need_a}"
     else:
         assert tb.probe.least_free == 0, f"the store never filled, least free {tb.probe.least_free}"
-    assert int(tb.probe.replay.store_free_o.value) == depth, "the store is not empty after both bursts"
+    free, _ = await tb.probe.status()
+    assert free == depth, f"the store is not empty after both bursts, {free} samples free"
 
 
 @cocotb.test()
@@ -323,7 +326,7 @@ async def r4_full_store_then_geometry(dut):
     assert len(tb.probe.takes) == frames, f"{len(tb.probe.takes)} replay frames taken, {frames} expected"
     assert tb.probe.least_free == 0, f"the store never filled, least free {tb.probe.least_free}"
     assert not tb.probe.aborts, "A's replay timed out"
-    assert fall is not None and tb.probe.takes[-1] < fall <= applied, "the set activated before A's last frame was read and the entry released"
+    assert fall is not None and tb.probe.takes[-1] < fall <= applied + tb.probe.resolution, "the set activated before A's last frame was read and the entry released"
     check_replay_words(tb, 0, frames - 1)
 
 
@@ -682,8 +685,10 @@ async def rst_n_during_replay(dut):
             inside = True
             break
     before = len(tb.decoder.records)
-    pending = int(tb.probe.replay.replay_pending_o.value) if tb.probe is not None else None
+    pending = (await tb.probe.status())[1] if tb.probe is not None else None
     tb.log.info("rst_n after %d records of burst 0, inside a record %s, replay_pending %s", before, inside, pending)
+    if tb.probe is not None:
+        await tb.probe.pause()
     assert before >= 4 and inside, "no replayed record was leaving, so rst_n did not fall inside a replay"
 
     # Pulse rst_n alone and drop the samples the sources still hold
@@ -700,8 +705,9 @@ async def rst_n_during_replay(dut):
     await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE)
     await ClockCycles(dut.clk, 8)
     if tb.probe is not None:
-        replay_unit = tb.probe.replay
-        free, pending, offer = int(replay_unit.store_free_o.value), int(replay_unit.replay_pending_o.value), int(replay_unit.offer_valid_o.value)
+        tb.probe.resume()
+        free, pending = await tb.probe.status()
+        offer = int(tb.probe.replay.offer_valid_o.value)
         tb.log.info("after release: store_free %d, replay_pending %d, offer_valid %d", free, pending, offer)
         assert (free, pending, offer) == (replay.STORE_DEPTH[tb.num_antennas], 0, 0), "hm_replay kept an entry through rst_n"
 
@@ -854,8 +860,8 @@ async def presetn_during_replay(dut):
     inside = await wait_inside_replay(tb, cfg, 4)
     before = len(tb.decoder.records)
     assert tb.probe is not None, "hm_top has no hm_replay instance"
-    replay_unit = tb.probe.replay
-    free, pending = int(replay_unit.store_free_o.value), int(replay_unit.replay_pending_o.value)
+    free, pending = await tb.probe.status()
+    await tb.probe.pause()
     tb.log.info("presetn after %d records of burst 0, inside a record %s, store_free %d, replay_pending %d", before, inside, free, pending)
     assert inside and pending, "no replayed record was leaving, so presetn did not fall inside a replay"
 
@@ -872,7 +878,8 @@ async def presetn_during_replay(dut):
     shadow = await hm_regs.read_shadow(tb)
     kept_timeout = await hm_regs.read(tb, "REPLAY_TIMEOUT")
     ctrl = await hm_regs.read(tb, "CTRL")
-    still_pending = int(replay_unit.replay_pending_o.value)
+    tb.probe.resume()
+    still_pending = (await tb.probe.status())[1]
     tb.log.info("after presetn: IRQ_ENABLE 0x%03x, IRQ_STATUS 0x%03x, shadow tag 0x%02x, REPLAY_TIMEOUT %d, CTRL 0x%x, replay_pending %d",
                 enable, status, shadow["tag"], kept_timeout, ctrl, still_pending)
     assert enable == 0 and status == 0, f"IRQ_ENABLE 0x{enable:x} and IRQ_STATUS 0x{status:x} after presetn, reset value 0"
