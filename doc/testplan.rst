@@ -975,6 +975,11 @@ do not fail CI. Each one has a case with its owner.
   sample against A_max = 684 on the widest band, and the first two data
   symbols miss the bound of 1,688 clocks, the first by 45 clocks. This is
   the same cause as the R2 entry above.
+* test_fullcount_smallest_prefix_latency at N = 256 (CP = 16, K = 214): the
+  CES1 request comes 1,153 clocks after the last training sample against
+  A_max = 1,116, and the first data symbol leaves after 2,783 clocks against
+  the bound of 2,776. Target 4 is therefore also missed at N = 256 with the
+  shortest prefix on the widest band.
 * test_lb_result_after_preemption and test_rotation_check need the
   last-closed-burst registers, CNT_ROTATION_FAILS and the rotation check of
   the Control unit and Channel estimator sections, which this RTL lacks.

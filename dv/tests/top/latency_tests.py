@@ -89,7 +89,7 @@ def widest_config(log2, cp, symbols):
                              modulation=airif.QPSK, det_plateau=max(n_fft // 16, 8), tag=0x40 + log2)
 
 
-async def measure_latency(dut, cfg, seed, check_acquisition):
+async def measure_latency(dut, cfg, seed, check_acquisition, lead=600):
     """Send one full-load burst of `cfg` and check every data symbol against 2T + 600."""
     tb = Testbench(dut, build=BUILD, seed=seed)
     await tb.start()
@@ -102,7 +102,8 @@ async def measure_latency(dut, cfg, seed, check_acquisition):
     await hm_regs.configure(tb, cfg)
     n_fft, cp = airif.fft_size(cfg), cfg["cp_len"]
     period = 4 * (n_fft + cp)
-    stream = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=37.3 * n_fft / 512, snr_db=30.0)], tb.num_antennas, tb.rng)
+    stream = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=37.3 * n_fft / 512, snr_db=30.0)], tb.num_antennas, tb.rng,
+                                   lead=lead)
     start = stream.bursts[0].start
     tb.scoreboard.expect(ExpectedBurst(cfg, stream.bursts[0].burst))
     tb.log.info("N=%d CP=%d S=%d, burst start at vector %d, T=%d clocks", n_fft, cp, symbols, start, period)
@@ -170,4 +171,6 @@ async def smallest_prefix_latency(dut):
     log2 = int(os.environ.get("HM_FFT_LOG2", "7"))
     symbols = int(os.environ.get("HM_LATENCY_SYMBOLS", "8"))
     cfg = widest_config(log2, (1 << log2) // 16, symbols)
-    await measure_latency(dut, cfg, seed=40 + log2, check_acquisition=False)
+
+    # Start the burst after the detector's blind time of 2N + 1 vectors after reset
+    await measure_latency(dut, cfg, seed=40 + log2, check_acquisition=False, lead=2 * (1 << log2) + 600)
