@@ -768,6 +768,15 @@ test_preempted_block_burst                85 records bit-exact, 90 replay frames
                                           releasing another burst's bank for a discarded frame)
 ========================================  ===============================================================
 
+The live-ahead tests were run on the RTL of this release. At N = 128
+(``make test``) every symbol of B left 790 clocks after its last sample
+against 2,776, and 30 of A's 32 replay frames were taken after B's first
+sample, 27 of them after its last training sample. At N = 2048 (``make test-full``) every symbol of B left
+5,942 clocks after its last sample against 18,008. Only one of A's four
+replay frames was taken after B's last training sample, because B's first
+frame comes about 23,000 clocks after its start, so that run checks a live
+burst arriving during a replay but hardly any overlap of frames.
+
 Reconfiguration results
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -904,11 +913,18 @@ request is logged against A_max but not checked. The N = 128 node runs 8
 symbols in ``make test``. The full-count nodes run 24 symbols at N = 128,
 256, 512, 1024 and 2048 in ``make test-full``.
 
-=====  ======  ===========  =================  ===========================  ==========
-N      CP      A_max        CES1 request       worst symbol (bound)         result
-=====  ======  ===========  =================  ===========================  ==========
-128    8       684          760                1,733 (1,688), symbols 0, 1  fails
-=====  ======  ===========  =================  ===========================  ==========
+The table gives the full-count run on the RTL of this release. The N = 128
+node of ``make test`` gives the same first symbols.
+
+=====  ======  ===========  =================  ============================  ==========
+N      CP      A_max        CES1 request       worst symbol (bound)          result
+=====  ======  ===========  =================  ============================  ==========
+128    8       684          760                1,733 (1,688), symbols 0, 1   fails
+256    16      1,116        1,153              2,783 (2,776), symbol 0       fails
+512    32      1,988        1,926              4,879 (4,952)                 passes
+1024   64      3,716        3,459              9,037 (9,304)                 passes
+2048   128     7,172        6,540              17,373 (18,008)               passes
+=====  ======  ===========  =================  ============================  ==========
 
 Default suite results
 ---------------------
