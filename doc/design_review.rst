@@ -38,7 +38,10 @@ First review
        N = 2048, CP = 128, W = 16 and S = 30 in ``make test-full``: the
        first data symbol after acquisition is the worst at 17,255 clocks
        against 18,008, and the backlog shrinks by 512 clocks a symbol to
-       10,029
+       10,029. ``top/test_latency.py::test_fullcount_smallest_prefix_latency``
+       repeats it at every N with CP = N/16 on the widest band: N = 512 to
+       2048 hold the bound, and N = 128 and 256 miss it on the first
+       symbols (known failures, acquisition above A_max)
    * - R2
      - Back-to-back bursts from N = 2048 to N = 128 at full load. The old
        burst's last frame holds the FFT output for 8,192 clocks and about 200
@@ -90,7 +93,11 @@ First review
        bit-exact with no replay timeout), ``test_store_exact_fill``,
        ``test_store_one_over`` and ``test_live_burst_during_replay`` (a
        successive burst of the same set arriving during a replay, worst
-       symbol 905 clocks against 2(N + CP)R + 600 = 3,160)
+       symbol 905 clocks against 2(N + CP)R + 600 = 3,160);
+       ``test_live_ahead_of_replay_128`` and
+       ``test_fullcount_live_ahead_of_replay_2048`` do it behind a replay
+       that fills the store, at N = 128 with four antennas at R = 8 and at
+       N = 2048 with two antennas
    * - R5
      - Replay at one antenna and N = 128. Replay frames overtake the
        natural-order readout of the symbol buffer and LLRs are silently
