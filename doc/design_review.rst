@@ -38,7 +38,10 @@ First review
        N = 2048, CP = 128, W = 16 and S = 30 in ``make test-full``: the
        first data symbol after acquisition is the worst at 17,255 clocks
        against 18,008, and the backlog shrinks by 512 clocks a symbol to
-       10,029
+       10,029. ``top/test_latency.py::test_fullcount_smallest_prefix_latency``
+       repeats it at every N with CP = N/16 on the widest band: N = 512 to
+       2048 hold the bound, and N = 128 and 256 miss it on the first
+       symbols (known failures, acquisition above A_max)
    * - R2
      - Back-to-back bursts from N = 2048 to N = 128 at full load. The old
        burst's last frame holds the FFT output for 8,192 clocks and about 200
@@ -90,7 +93,11 @@ First review
        bit-exact with no replay timeout), ``test_store_exact_fill``,
        ``test_store_one_over`` and ``test_live_burst_during_replay`` (a
        successive burst of the same set arriving during a replay, worst
-       symbol 905 clocks against 2(N + CP)R + 600 = 3,160)
+       symbol 905 clocks against 2(N + CP)R + 600 = 3,160);
+       ``test_live_ahead_of_replay_128`` and
+       ``test_fullcount_live_ahead_of_replay_2048`` do it behind a replay
+       that fills the store, at N = 128 with four antennas at R = 8 and at
+       N = 2048 with two antennas
    * - R5
      - Replay at one antenna and N = 128. Replay frames overtake the
        natural-order readout of the symbol buffer and LLRs are silently
@@ -265,12 +272,18 @@ Second review
        synchronizer test; ``top/test_top.py::test_presetn_mid_traffic``. A
        pulse shorter than three clocks is not tested
 
-Review of the shorter acquisition path
---------------------------------------
+Review of the architecture changes
+----------------------------------
 
-The acquisition path was shortened so that the CES1 request of a burst at
-N = 128 and CP = 8 meets A_max. The changed Acquisition, Fine offset and
-Latency sections were reviewed in the same way before the RTL was changed.
+Three later changes were reviewed from the requirements and their changed
+specification sections alone: a shorter acquisition path, a join that never
+waits for a late antenna with drops kept per burst, and separate credit
+limits for live and replay frames. The credit change held in every case
+worked through it (a replay holding its two credits when a live CES1 is
+admitted, the last live burst still holding credits, a preemption during a
+replay, the output held off until live frames hold three credits, two replay
+records read ahead of a live one, a drop that gives the live frames another
+geometry, and N = 2048 with CP = 128), so it has no row below.
 
 .. list-table::
    :header-rows: 1
@@ -281,12 +294,56 @@ Latency sections were reviewed in the same way before the RTL was changed.
      - severity
      - fix
      - covered by
-   * - A1
-     - N = 128, CP = 8, K = 96, ``det_plateau`` at its reset value 32 (a
-       plateau of 128 vectors). The plateau of a clean burst has only
-       2N/3 + 17 = 102 vectors at the candidate vector the budget assumes,
-       so the candidate comes about 26 vectors later and A is near 744
-       clocks against A_max = 690.
+   * - T1
+     - The realignment flush drains every lane and restarts all antennas on
+       the samples accepted from one clock on. With antenna 1 accepted one
+       clock ahead of antenna 0 and the restart clock between them, antenna
+       1 loses sample i and antenna 0 keeps it, so every later vector pairs
+       i + k with i + k + 1 and neither antenna is ever late again. A fixed
+       skew of 5 to 7 clocks at R = 8 makes one antenna late after every
+       flush, and the repeated flushes blind the detector on every antenna.
+       A flush during an arriving training block removes 8 vectors from it
+       and places every window of that burst 8 samples late.
+     - serious
+     - Rejoin a late antenna alone at a vector start, by discarding its
+       samples until its head sample was accepted within the join skew of
+       the joined antennas' head. The joined lanes are never flushed.
+     - No test yet. The ingress unit bench needs a rejoin with the healthy
+       streams one clock apart on both sides of the restart, and a
+       permanently skewed antenna at R = 8
+   * - T2
+     - While a new candidate is pending, the earlier burst takes no new drops.
+       At N = 2048, CP = 128 and full load, an antenna late 100 clocks after
+       the candidate stays in the frames of the earlier burst that are
+       requested before the candidate is dropped as a missing lock, about
+       6,400 clocks later. Those records combine zeros at full weight and
+       carry no antenna-drop flag.
+     - serious
+     - Late antennas are never cleared when a burst starts, so hm_ctrl joins
+       the late set of hm_ingress into every open burst's set in every
+       clock. Only clip drops are frozen while a candidate is pending.
+     - No test yet. A top-level stall during a candidate that misses lock
+       must find every later record of the earlier burst without the
+       antenna
+   * - T3
+     - The antenna-loss cut still tests the live drop flags. With mask 0x3,
+       antenna 0 clip-dropped in a burst, a candidate that clears the clip
+       drop, antenna 1 dropped while it is pending and the candidate then
+       missing lock, the burst's own set holds both antennas while the live
+       flags hold one. No cut fires and the next frame is requested with an
+       empty antenna mask, a frame without beats or descriptor.
+     - serious
+     - Cut a burst for antenna loss when its own drop set covers its mask,
+       and assert that no live request has an empty antenna mask.
+     - No test yet. The hm_ctrl unit bench can drive that sequence of
+       drops and candidates directly
+   * - T4
+     - At N = 128, CP = 8 and K = 96 the acquisition budget (A = 640 against
+       A_max = 690) assumes the candidate 16 vectors after the training
+       block. With the plateau length at its reset value of 32 (128
+       vectors) the plateau is only about 102 vectors long by then, so the
+       candidate comes 26 vectors (104 clocks) later and A is near 744
+       clocks.
      - minor
      - The Latency section states the condition 4 ``det_plateau`` <=
        2N/3 + 17 and the growth of A by R clocks per vector of delay, and
@@ -294,12 +351,19 @@ Latency sections were reviewed in the same way before the RTL was changed.
        target applies. The budget itself is unchanged.
      - Not run. The top-level latency and R2 tests use ``det_plateau`` =
        max(N/16, 8), inside the condition
-   * - A2
-     - The timing and budget tables gave figures predicted from the step
-       sums as measured ones.
+   * - T5
+     - The acquisition timing table and the A column of the Latency section
+       were presented as measured before any test had run them.
      - minor
      - The tables now hold the values measured after the RTL change.
      - ``unit/acq`` ``acquire_case`` (engine time equal to T_acq and the
-       estimate 65 clocks after the last pair, in every acquisition case);
-       ``unit/fine`` ``test_mse_20db`` and ``test_random_pairs``;
+       estimate 65 clocks after the last pair in every acquisition case),
+       ``unit/fine`` ``test_mse_20db`` and ``test_random_pairs``, and
        ``top/test_latency.py``
+   * - T6
+     - Clipped samples of a late antenna are not reported, while the
+       interface says that CNT_CLIPSi counts every clipped sample that
+       arrives.
+     - minor
+     - The interface says which samples CNT_CLIPSi counts.
+     - No test yet

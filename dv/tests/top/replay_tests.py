@@ -12,7 +12,7 @@ from hm_env import CLOCK_NS, ExpectedBurst
 from hm_model import airif, channel, nco, replay, stimulus
 from hm_model import float as reference
 from hm_monitors import equalized_points
-from hm_replay_env import PartialScoreboard, ReplayProbe, find_replay, hold_output, send_unmodelled
+from hm_replay_env import PartialScoreboard, ReplayProbe, find_replay, has_control_registers, hold_output, send_unmodelled
 
 FULL = os.environ.get("HM_FULL") == "1"
 SNR_DB = 30.0
@@ -59,10 +59,12 @@ async def bench(dut, seed, ports=True, records=False, watchdog_cycles=200_000):
     """Testbench with the derotator monitor, the stream taps and, where hm_top has hm_replay, the replay probe."""
     tb = await tracking.bench(dut, seed, records=records, ports=ports, watchdog_cycles=watchdog_cycles)
     handle = find_replay(dut.u_top)
-    tb.probe = ReplayProbe(dut, handle) if handle is not None else None
+    registers = has_control_registers(dut.u_top)
+    tb.probe = ReplayProbe(dut, handle, tb if registers else None) if handle is not None else None
     if tb.probe is not None:
         cocotb.start_soon(tb.probe.run())
-    tb.log.info("replay probe %s", "on " + handle._name if handle is not None else "off, hm_top has no hm_replay instance")
+    tb.log.info("replay probe %s, free store and pending replay from %s", "on " + handle._name if handle is not None else "off, hm_top has no hm_replay instance",
+                "REPLAY_STATUS" if registers else "the ports of hm_replay, as hm_top has no REPLAY_STATUS")
     return tb
 
 
@@ -247,7 +249,8 @@ async def two_bursts_against_store(dut, over):
         assert tb.probe.least_free == depth - need_a, f"least free store {tb.probe.least_free}, A alone leaves {depth - need_a}"
     else:
         assert tb.probe.least_free == 0, f"the store never filled, least free {tb.probe.least_free}"
-    assert int(tb.probe.replay.store_free_o.value) == depth, "the store is not empty after both bursts"
+    free, _ = await tb.probe.status()
+    assert free == depth, f"the store is not empty after both bursts, {free} samples free"
 
 
 @cocotb.test()
@@ -323,7 +326,7 @@ async def r4_full_store_then_geometry(dut):
     assert len(tb.probe.takes) == frames, f"{len(tb.probe.takes)} replay frames taken, {frames} expected"
     assert tb.probe.least_free == 0, f"the store never filled, least free {tb.probe.least_free}"
     assert not tb.probe.aborts, "A's replay timed out"
-    assert fall is not None and tb.probe.takes[-1] < fall <= applied, "the set activated before A's last frame was read and the entry released"
+    assert fall is not None and tb.probe.takes[-1] < fall <= applied + tb.probe.resolution, "the set activated before A's last frame was read and the entry released"
     check_replay_words(tb, 0, frames - 1)
 
 
@@ -483,6 +486,66 @@ async def live_burst_during_replay(dut):
     check_replay_words(tb, 0, cfg_a["num_symbols"] + 1)
 
 
+# Geometry of the stored burst A, the live burst B's data symbols and the seed of each case
+LIVE_AHEAD_CASES = {
+    "n128": (dict(fft_log2=7, cp_len=8, ant_mask=0xF, symbols=30, sample_period=8), 12, 521),
+    "n2048": (dict(fft_log2=11, cp_len=128, ant_mask=0x3, symbols=2, sample_period=4), 4, 522),
+}
+
+
+@cocotb.test()
+async def live_ahead_of_replay(dut):
+    """A live burst arrives while a stored burst that fills the store replays: live latency, replay progress, bit-exact records."""
+    case = os.environ.get("HM_LIVE_CASE", "n128")
+    geometry, live_symbols, seed = LIVE_AHEAD_CASES[case]
+    tb = await bench(dut, seed=seed, watchdog_cycles=400_000)
+    cfg_a = block_config(geometry["fft_log2"], geometry["cp_len"], geometry["ant_mask"], geometry["symbols"], 0x5B,
+                         sample_period=geometry["sample_period"])
+    cfg_b = dict(cfg_a, block_mode=0, num_symbols=live_symbols, tag=0x5C)
+    assert replay.burst_samples(cfg_a) == replay.STORE_DEPTH[tb.num_antennas], "A does not fill the store exactly"
+    period = period_clocks(cfg_a)
+    tb.log.info("%s: N=%d CP=%d mask 0x%x R=%d, A stores %d symbols, B has %d, T=%d clocks, replay frame %d clocks",
+                case, airif.fft_size(cfg_a), cfg_a["cp_len"], cfg_a["ant_mask"], cfg_a["sample_period"], cfg_a["num_symbols"],
+                live_symbols, period, airif.fft_size(cfg_a) * len(airif.antennas(cfg_a)))
+    tb.set_pacing(cfg_a["sample_period"])
+
+    # Send A, switch to successive mode once A's samples are in and send B right behind it
+    await configure(tb, cfg_a)
+    stream_a, offset_a = queue(tb, cfg_a, [scenario(cfg_a, tb)], lead=tracking.lead_vectors(cfg_a), tail=40)
+    await configure_after(tb, cfg_b, stream_a, offset_a)
+    stream_b, offset_b = queue(tb, cfg_b, [scenario(cfg_b, tb)], lead=60)
+    await tb.drain_inputs()
+    count = cfg_a["num_symbols"] + live_symbols
+    await finish(tb, count, 20 * count * period + 80_000)
+    assert tb.scoreboard.model_checked == count, f"{tb.scoreboard.model_checked} of {count} records compared with the model"
+    check_delivery(tb)
+    check_flags(tb, 0, 0)
+    check_flags(tb, 1, 0)
+    await check_counters(tb, CNT_BURSTS=2, CNT_MISSING_LOCKS=0, CNT_ABORTS=0, CNT_DROPPED_SYMBOLS=0, CNT_OVERFLOWS=0, CNT_REPLAY_TIMEOUTS=0)
+
+    # Latency of every live symbol of B from its last useful sample
+    bound = 2 * period + LATENCY_MARGIN
+    start = offset_b + stream_b.bursts[0].start
+    clocks = tb.taps.vector_clock
+    latencies = [tb.taps.record_end[(1, d)] - clocks[last_useful_vector(cfg_b, start, d)] for d in range(live_symbols)]
+    tb.log.info("%s: live latencies %s, bound %d", case, latencies, bound)
+
+    # The replay must still run when B arrives and must finish
+    assert tb.probe is not None, "hm_top has no hm_replay instance"
+    frames = 2 + cfg_a["num_symbols"]
+    b_first = clocks[start]
+    b_ces1 = clocks[start + 2 * airif.fft_size(cfg_b) - 1]
+    during = [c for c in tb.probe.takes if c > b_first]
+    beside = [c for c in tb.probe.takes if c > b_ces1]
+    tb.log.info("%s: %d replay frames taken, %d after B's first sample, %d after B's last training sample, the last at clock %s",
+                case, len(tb.probe.takes), len(during), len(beside), tb.probe.takes[-1] if tb.probe.takes else None)
+    assert len(tb.probe.takes) == frames, f"{len(tb.probe.takes)} replay frames taken, {frames} expected"
+    assert during, "the replay ended before the live burst arrived"
+    assert not tb.probe.aborts, "A's replay timed out"
+    assert max(latencies) <= bound, f"live symbol {int(np.argmax(latencies))} took {max(latencies)} clocks, bound {bound}"
+    check_replay_words(tb, 0, frames - 1)
+
+
 @cocotb.test()
 async def preempted_block_burst(dut):
     """A stored burst B cut by burst C during A's replay: A is untouched, B replays to its last valid symbol and closes with its abort record."""
@@ -622,8 +685,10 @@ async def rst_n_during_replay(dut):
             inside = True
             break
     before = len(tb.decoder.records)
-    pending = int(tb.probe.replay.replay_pending_o.value) if tb.probe is not None else None
+    pending = (await tb.probe.status())[1] if tb.probe is not None else None
     tb.log.info("rst_n after %d records of burst 0, inside a record %s, replay_pending %s", before, inside, pending)
+    if tb.probe is not None:
+        await tb.probe.pause()
     assert before >= 4 and inside, "no replayed record was leaving, so rst_n did not fall inside a replay"
 
     # Pulse rst_n alone and drop the samples the sources still hold
@@ -640,8 +705,9 @@ async def rst_n_during_replay(dut):
     await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE)
     await ClockCycles(dut.clk, 8)
     if tb.probe is not None:
-        replay_unit = tb.probe.replay
-        free, pending, offer = int(replay_unit.store_free_o.value), int(replay_unit.replay_pending_o.value), int(replay_unit.offer_valid_o.value)
+        tb.probe.resume()
+        free, pending = await tb.probe.status()
+        offer = int(tb.probe.replay.offer_valid_o.value)
         tb.log.info("after release: store_free %d, replay_pending %d, offer_valid %d", free, pending, offer)
         assert (free, pending, offer) == (replay.STORE_DEPTH[tb.num_antennas], 0, 0), "hm_replay kept an entry through rst_n"
 
@@ -794,8 +860,8 @@ async def presetn_during_replay(dut):
     inside = await wait_inside_replay(tb, cfg, 4)
     before = len(tb.decoder.records)
     assert tb.probe is not None, "hm_top has no hm_replay instance"
-    replay_unit = tb.probe.replay
-    free, pending = int(replay_unit.store_free_o.value), int(replay_unit.replay_pending_o.value)
+    free, pending = await tb.probe.status()
+    await tb.probe.pause()
     tb.log.info("presetn after %d records of burst 0, inside a record %s, store_free %d, replay_pending %d", before, inside, free, pending)
     assert inside and pending, "no replayed record was leaving, so presetn did not fall inside a replay"
 
@@ -812,7 +878,8 @@ async def presetn_during_replay(dut):
     shadow = await hm_regs.read_shadow(tb)
     kept_timeout = await hm_regs.read(tb, "REPLAY_TIMEOUT")
     ctrl = await hm_regs.read(tb, "CTRL")
-    still_pending = int(replay_unit.replay_pending_o.value)
+    tb.probe.resume()
+    still_pending = (await tb.probe.status())[1]
     tb.log.info("after presetn: IRQ_ENABLE 0x%03x, IRQ_STATUS 0x%03x, shadow tag 0x%02x, REPLAY_TIMEOUT %d, CTRL 0x%x, replay_pending %d",
                 enable, status, shadow["tag"], kept_timeout, ctrl, still_pending)
     assert enable == 0 and status == 0, f"IRQ_ENABLE 0x{enable:x} and IRQ_STATUS 0x{status:x} after presetn, reset value 0"
