@@ -91,11 +91,31 @@ def mutate(text, rng):
     return kind, re.sub(pattern, replacement, text, count=1)
 
 
-def draw(count, units, tests, seed):
+def changed_lines(since):
+    """Return the set of (file, line) of rtl/ lines added or changed since a commit."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", "rtl"], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    changed = set()
+    path = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and path:
+            start, _, length = text.split("+", 1)[1].split(" ", 1)[0].partition(",")
+            for number in range(int(start), int(start) + int(length or 1)):
+                changed.add((path, str(number)))
+    return changed
+
+
+def draw(count, units, tests, seed, since=None):
     """Add `count` rows drawn with shuf, half of them on control lines."""
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     pool = [item for item in candidate_lines(units) if (str(item[0].relative_to(ROOT)), str(item[1])) not in taken]
+    if since:
+        changed = changed_lines(since)
+        pool = [item for item in pool if (str(item[0].relative_to(ROOT)), str(item[1])) in changed]
+        print(f"mutants: {len(pool)} candidate lines changed since {since}")
     rng = random.Random(seed)
     picked = []
     for want_control in (True, False):
@@ -184,12 +204,13 @@ def main():
     parser.add_argument("--units", nargs="*", default=[])
     parser.add_argument("--test", action="append", default=[], help="unit=pytest node")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--since", help="draw only lines changed since this commit")
     parser.add_argument("--ci", action="store_true", help="run the rows of the enabled units")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
 
     if args.draw:
-        draw(args.draw, args.units, dict(item.split("=", 1) for item in args.test), args.seed)
+        draw(args.draw, args.units, dict(item.split("=", 1) for item in args.test), args.seed, args.since)
         return 0
 
     enabled = (ROOT / "dv" / "mutants" / "enabled.txt").read_text().split()

@@ -10,13 +10,6 @@ from test_top import top_sources
 FULL = os.environ.get("HM_FULL") == "1"
 full_only = pytest.mark.skipif(not FULL, reason="full count, runs in make test-full")
 
-# Acquisition at N = 128 is longer than A_max of the Latency section until the shorter path is in
-ACQUISITION_128 = ("acquisition at N = 128 takes about 760 clocks to the CES1 request against A_max = 684 "
-                   "at CP = 8 on the widest band, so the first data symbols miss the latency bound")
-
-ACQUISITION_256 = ("at N = 256 with CP = 16 on the widest band (K = 214, A_max = 1,116) the first data symbol "
-                   "leaves 2,783 clocks after its last sample against the bound of 2,776")
-
 
 def run_latency(testcase, name, **env):
     extra = {"HM_BUILD": "0", **{key: str(value) for key, value in env.items()}}
@@ -36,7 +29,6 @@ def test_full_load_latency():
     run_latency("full_load_latency", "full_load_latency")
 
 
-@pytest.mark.xfail(strict=False, reason=ACQUISITION_128)
 def test_smallest_prefix_latency_128():
     run_latency("smallest_prefix_latency", "smallest_prefix_latency_7", HM_FFT_LOG2=7, HM_LATENCY_SYMBOLS=8)
 
@@ -44,13 +36,7 @@ def test_smallest_prefix_latency_128():
 @full_only
 @pytest.mark.parametrize(
     "fft_log2",
-    [
-        pytest.param(7, marks=pytest.mark.xfail(strict=False, reason=ACQUISITION_128)),
-        pytest.param(8, marks=pytest.mark.xfail(strict=False, reason=ACQUISITION_256)),
-        9,
-        10,
-        11,
-    ],
+    [7, 8, 9, 10, 11],
 )
 def test_fullcount_smallest_prefix_latency(fft_log2):
     run_latency("smallest_prefix_latency", f"fullcount_smallest_prefix_latency_{fft_log2}", HM_FFT_LOG2=fft_log2,

@@ -42,17 +42,11 @@ def test_target4_reconfiguration(part):
     run_reconfig("target4_reconfiguration", seed=1 + part, extra_env={"HM_TARGET4_PART": str(part)})
 
 
-# At N = 128 and CP = 8 acquisition misses A_max, as the Latency section says
-R2_ACQUISITION = ("the 128-point burst's CES1 is requested about 760 clocks after its last training sample, "
-                  "beyond A_max = 690 of the Latency section, so its first two data symbols miss the latency bound, "
-                  "the first by 39 clocks")
-
-
 @pytest.mark.parametrize(
     "case",
     [
-        pytest.param("n128_after_s16", marks=pytest.mark.xfail(strict=False, reason=R2_ACQUISITION)),
-        pytest.param("n128_after_s1", marks=pytest.mark.xfail(strict=False, reason=R2_ACQUISITION)),
+        "n128_after_s16",
+        "n128_after_s1",
         "n128_cp32_after_s16",
         "n512_after_s16",
     ],
