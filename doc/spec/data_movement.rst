@@ -85,11 +85,13 @@ antennas of one time index consecutive. The descriptor travels beside the
 first beat of its frame through every unit. Frames of one burst pass every
 unit in symbol order.
 
-Every frame needs one of ``HmSymbolCredits`` (3) credits, taken when the
+Every frame needs one of ``HmSymbolSlots`` (4) credits, taken when the
 frame starts and returned by hm_eq when the frame's symbol-buffer slot is
-free again, or when a channel-estimation frame has passed. With three
-slots, one frame can start every 3N + 43 clocks at N = 2048 and n_act = 4,
-which is faster than the symbol rate for every legal prefix.
+free again, or when a channel-estimation frame has passed. Live frames hold
+at most three of them and replay frames at most two (FFT section,
+Credits). With three credits, one live frame can start every 3N + 43
+clocks at N = 2048 and n_act = 4, which is faster than the symbol rate for
+every legal prefix.
 
 The first data frame of a burst may start before hm_chest has finished the
 burst's smoothing pass, because its first bin reaches hm_eq about 4N clocks
@@ -113,7 +115,7 @@ exactly.
 hm_track sends an update or an order no later than the clock in which the
 correction of symbol d leaves for hm_eq. At that time data frame d + 3 has
 not been requested, because frames are requested in order, each takes one
-of the three credits, and the credit that frame d + 3 needs comes back only
+of the three live credits, and the credit that frame d + 3 needs comes back only
 after the readout of symbol d, which waits for that correction. Both units
 assert that a waiting update or order is never overtaken by a later frame
 of its burst. One whose frame never comes, past the last symbol or after a

@@ -91,11 +91,10 @@ Each bin is divided by its own D through a pipelined Newton reciprocal:
 Symbol buffer
 -------------
 
-The buffer has 3 slots (``HmSymbolCredits``) of N_max entries, one 48-bit
+The buffer has 4 slots (``HmSymbolSlots``) of N_max entries, one 48-bit
 entry ``{x_re, x_im, r}`` per bin at address slot N_max + bin. Each data
 frame takes the lowest free slot when its descriptor arrives. The slots are
-read out in frame order. A slot is freed, and ``credit_o`` pulses once,
-when:
+read out in frame order. A slot is freed, and a credit is returned, when:
 
 * the last beat of its record has been handed to hm_demap,
 * its frame has emit = 0 and its correction has arrived,
@@ -106,9 +105,21 @@ A channel-estimation frame returns its credit when its last bin has passed
 the input register, without taking a slot. A frame of kind close is treated
 the same way.
 
-At most three data frames are ever in the unit, because every frame holds
-a credit. A data frame that arrives with no free slot is an error, which an
+Every returned credit is one ``credit_o`` pulse, and ``credit_replay_o``
+is high beside it when the frame that held the credit had ``replay`` set
+in its descriptor. Credits that come back in the same clock leave one per
+clock, live credits first, so no credit is lost or changes context.
+
+At most four frames are ever in the unit, because every frame holds a
+credit. A data frame that arrives with no free slot is an error, which an
 assertion reports.
+
+The buffer is one ``hm_ram_1r1w`` of 4 N_max words of 48 bits (8,192 x 48
+in the large build, 2,048 x 48 in the small one, about 393 and 98 kbit).
+The combiner writes it and the readout reads it in the same clock when
+they meet. The read word is registered before it is used (Latency), and a
+slot is never written while it is being read, because a slot is allocated
+only with a credit and freed only after its readout.
 
 Pilots
 ------
@@ -252,9 +263,9 @@ arrives, or until its entry is needed for a newer cut. An entry is pending
 from the cut until its abort record enters the readout. Every pending entry
 belongs to a different burst that has not yet raised ``burst_done_o``, that
 is an open burst of hm_ctrl, and hm_ctrl keeps at most ``HmMaxOpenBursts``
-(8) bursts open, so at most 8 entries are pending. The table has 12
-entries. The 4 spare entries keep finished cuts for frames of the burst
-that are still in flight, of which there are at most ``HmSymbolCredits``.
+(8) bursts open, so at most 8 entries are pending. The table has 13
+entries. The 5 spare entries keep finished cuts for frames of the burst
+that are still in flight, of which there are at most ``HmSymbolSlots``.
 A new cut replaces the first entry that is not pending, searching from the
 one after the entry last replaced, so the oldest finished cuts go first.
 The unit test cuts 8 bursts behind a held output twice over and checks that
@@ -317,7 +328,9 @@ period two credits would allow   9,073           1,290
 
 At full load a frame starts every symbol period and never waits for a
 credit. Two credits would not keep up with the symbol rate in the large
-build.
+build. The scheduler lets live frames hold three of the four credits and
+replay frames two (FFT section, Credits), so the live figures above do not
+change when a replay runs.
 
 Error bound
 -----------
@@ -363,7 +376,8 @@ port                      dir  width                        meaning
 ``cut_valid_i``           in   1                            cut valid
 ``cut_i``                 in   ``cut_t``                    cut
 ``cut_slot_i``            in   2                            configuration slot of the cut's burst
-``credit_o``              out  1                            one symbol-buffer slot freed
+``credit_o``              out  1                            one symbol-buffer credit returned
+``credit_replay_o``       out  1                            the credit was held by a replay frame
 ``rec_valid_o``           out  1                            record beat valid
 ``rec_ready_i``           in   1                            record beat ready
 ``rec_o``                 out  ``rec_t``                    record beat

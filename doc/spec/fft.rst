@@ -24,6 +24,7 @@ port                       type or width          dir  meaning
 ``now_time_i``             24                     in   time index of the last complete vector in the input ring
 ``ant_dropped_i``          4                      in   antennas to leave out of the next frame (hm_ctrl ``frame_drop_o``)
 ``credit_i``               1                      in   one symbol-buffer credit returned by hm_eq
+``credit_replay_i``        1                      in   the returned credit was held by a replay frame
 ``shift_valid_i``          1                      in   window shift order valid (one-cycle pulse)
 ``shift_i``                ``shift_t``            in   window shift order (``hm_window_shift_t``)
 ``chest_bank_valid_i``     2                      in   per hm_chest bank: bank held by a burst
@@ -129,9 +130,7 @@ Frame m of the oldest burst is requested when all of these hold.
    the exact (N - 1) n_act / R, so the rounding only delays the start. Q is
    computed once per burst by the iterative divider, about 25 clocks after
    admission. A frame that is already late (a backlog) starts at once.
-#. Credit. A credit is free. The scheduler holds ``HmSymbolCredits`` (3)
-   credits after reset, takes one when a request is taken and gets one back
-   with every ``credit_i`` pulse.
+#. Credit. The credit rule for live frames holds (Credits below).
 #. Channel estimate. For m = 0, ``chest_bank_free_i`` is high and no CES1
    frame is on its way to hm_chest. A CES1 frame is on its way from the
    clock in which its request is taken until the clock after its descriptor
@@ -146,7 +145,8 @@ Frame m of the oldest burst is requested when all of these hold.
    * some bank b has ``chest_bank_valid_i[b]`` set, the burst's id and
      ``chest_bank_replay_i[b]`` clear,
    * every other bank with ``chest_bank_valid_i`` set is ready,
-   * the frame has the n_act of the previous request.
+   * the frame has the n_act of the previous live request, which is the
+     burst's CES2. A replay frame requested after CES2 does not count.
 
    The second form lets the first data frame overlap the smoothing pass.
    hm_chest reports the bank ready N + 107 clocks after CES2's last bin,
@@ -209,7 +209,7 @@ these hold:
    because the live frame must then wait for the replay frame to leave the
    transform. T_h - d - 1 is clamped to 0 .. 2^15 - 1 and multiplied by R
    in a two-stage multiplier.
-#. Credit. A credit is free.
+#. Credit. The credit rule for replay frames holds (Credits below).
 #. Geometry. The rule of the live frames, on the offer's ``fft_log2`` and
    ``ant_mask``.
 #. Channel estimate. A replay CES1 needs the CES1 condition of the live
@@ -230,15 +230,111 @@ non-negative for a block-mode set, less the 4 clocks of the rule.
 
 A burst admitted while a replay frame is being read waits for that frame,
 at most N n_act clocks of the same geometry, because hm_ctrl does not
-activate a set of another geometry while a replay is pending. A replay
-frame takes a credit like a live one and keeps no credit in reserve for the
-live burst.
+activate a set of another geometry while a replay is pending.
 
 A replay request is taken in the clock after it is raised, so an offer
 that hm_replay withdraws from cycle x + 2 after a cut in cycle x can still
 be raised in cycle x + 1. That frame is served whole and counts for
 credits, geometry and CES1 like any other, and hm_eq discards it by the
 cut. Window shift orders and cuts with ``replay`` = 1 are ignored.
+
+Credits
+~~~~~~~
+
+hm_eq's symbol buffer has ``HmSymbolSlots`` (4) slots, and the scheduler
+holds one credit for each. A frame takes a credit in the clock in which its
+request is taken and holds it until hm_eq returns it with a ``credit_i``
+pulse. ``credit_replay_i`` beside the pulse is the context of the frame
+that held it. The scheduler counts the free credits, the credits held by
+live frames (h_l) and those held by replay frames (h_r). After ``rst_ni``
+all 4 are free, and the three counts always add up to 4.
+
+======  ==========================================================  ===================
+frame   takes a credit when                                         can always hold
+======  ==========================================================  ===================
+live    a credit is free and h_l < ``HmSymbolCredits`` (3)          4 - 2 = 2 credits
+replay  a credit is free and h_r < ``HmReplayCredits`` (2)          4 - 3 = 1 credit
+======  ==========================================================  ===================
+
+Whatever the replay holds, live frames can hold two credits, and replay
+frames can always hold one, so neither context starves the other. The live
+limit of three keeps the landing rule of window shifts and frequency
+updates (Window shift below), and three live credits keep up with full load
+at N = 2048 (Equalizer section, Credits).
+
+The two limits are chosen so that, with the output ready, a live frame
+never waits for a credit that a replay frame holds. While a replay is
+pending, the live traffic has the replay's N, CP, R and antenna mask
+(Control section, Activation), and the REPLAY_SLOT rule gives
+F = N n_act <= T/2 for the symbol period T = (N + CP) R. A frame's credit
+then comes back at most
+
+.. math::
+
+   RT = 2F + 2K + P + 3
+
+clocks after its request is taken, where K is the number of data
+subcarriers, P is the pipeline of the Data movement section (Latency, about
+216 clocks) and the second K + 3 is the readout of a record of the other
+context that is read ahead of it. Because K < 7N/8 and T >= 4.25 N,
+2T - RT >= 2.5 N - P - 3, which is positive at every legal N. At N = 128,
+CP = 8, two antennas and R = 4, RT is at most 947 clocks against
+2T = 1,088. This gives the following.
+
+* A live frame that starts on time starts one symbol period after the
+  previous one, so at most two live frames hold credits at once, and the
+  two credits that live frames always have are enough.
+* The first data frames of a burst are late (the backlog of acquisition)
+  and can use a third credit. No replay frame starts while a live frame is
+  late, because the slot rule needs positive slack. Data frame 2, the first
+  that needs a third live credit, is requested at least 4F + N + 112 clocks
+  after CES1, and every replay credit taken before CES1's request is back
+  by then, since 4F + N + 112 > RT for every N of at least 128.
+* Replay frames get a slot in every symbol period and hold up to two
+  credits, each for less than 2T, so a replay progresses by one frame per
+  live symbol period, as the Control section assumes for its activation
+  bound.
+
+With the output held off, records and their credits wait in hm_eq. Live
+frames then take up to three credits and wait, and the input ring fills
+until it overflows (Errors and limits). Replay frames take at most two.
+Because hm_eq frees its slots in frame order, a live frame can then wait
+behind a replay record, including the slot of a live frame with emit = 0
+that follows a replay slot. Once the output takes records again, the
+credits come back in frame order.
+
+The cases below were worked through these rules. The replay's set is the
+live set except for the mode bit, as activation requires.
+
+===========================================  ================================================================
+case                                         outcome
+===========================================  ================================================================
+Replay frames hold 2 credits and the last    CES1 and CES2 take the two credits that live frames always have.
+live burst has left when a live CES1 is      The replay takes no further credit while the burst is late, and
+admitted (N = 128, CP = 8, n_act = 2,        both replay credits are back before data frame 2 needs a third.
+R = 4)
+Replay frames hold 2 credits and the         The older burst's last frame started no later than its last
+previous live burst's last two frames hold   sample, and the new CES1 is requested at least 2N R clocks later,
+2 when a CES1 is admitted                    after its training block and acquisition. Both live credits are
+                                             back by then because RT - F < 2N R.
+Live burst at N = 128, CP = 8, four          Cannot meet a replay at R = 4: REPLAY_SLOT rejects a block-mode
+antennas, full load                          set with 2 N n_act = 1,024 > 544, and a set of another geometry is
+                                             not activated while a replay is pending. With four antennas the
+                                             heaviest legal load is R = 8 (T = 1,088, F = 512, RT <= 1,459 <
+                                             2T), where the rules above hold.
+N = 2048, CP = 128                           REPLAY_SLOT allows at most two antennas at R = 4 and REPLAY_FIT
+                                             at most 2 data symbols at n_act = 2 in the large store. F =
+                                             4,096, T = 8,704 and RT <= 11,987 < 2T.
+Output held off, credits exhausted by live   Live frames hold 3 credits and wait, replay frames hold at most
+traffic alone                                the fourth. No credit is lost, and frames resume in request order
+                                             when the output takes records again.
+Preemption during a replay                   The cut burst's frames past its last valid symbol are discarded
+                                             in hm_eq and return live credits. Replay credits are untouched,
+                                             and the new burst starts as in the first row.
+``rst_ni`` mid-replay                        All credits free, both counts zero. The first request after the
+                                             release can take a credit in its first clock.
+``presetn`` mid-replay                       No effect on the scheduler or its credits.
+===========================================  ================================================================
 
 Window shift
 ~~~~~~~~~~~~
@@ -274,9 +370,10 @@ ring. The landing normally falls in the settling clocks after the previous
 request and delays nothing.
 
 The landing rule guarantees that an order arrives before its frame is
-requested. Data frame d + 3 needs a credit that hm_eq frees only after the
-readout of symbol d, and that readout waits for the correction with which
-the order is sent. An order that names a frame already requested is
+requested. Live frames hold at most three credits (Credits above), so data
+frame d + 3 needs a credit that hm_eq frees only after the readout of
+symbol d, and that readout waits for the correction with which the order
+is sent. An order that names a frame already requested is
 ignored and fires an assertion. An order whose frame never comes (a symbol
 past the burst's last, or a cut) stays queued until the next burst starts
 and is then dropped. ``rst_ni`` empties the queue.
@@ -536,7 +633,7 @@ about 33 kbit.
 Reset
 -----
 
-``rst_ni`` clears the scheduler (bursts, credits, frames in flight) and
+``rst_ni`` clears the scheduler (bursts, credit counts, frames in flight) and
 the transform's control (frame timing, exponents, descriptors). A frame
 cut by the reset never leaves, and no bin or descriptor leaves until a
 frame has entered after the release. The delay lines are not cleared,
@@ -563,7 +660,8 @@ transform_geometry_changes      random sizes and antenna sets, back to back with
 transform_reset_mid_frame       reset inside a frame, nothing leaves afterwards, exact frames next
 sched_just_in_time              request fields, start rule, ring reads never ahead of the ring,
                                 backlog, antenna dropped in mid burst
-sched_credits                   three frames without credits, one frame per returned credit
+sched_credits                   three live frames without returned credits (the live limit),
+                                one frame per returned credit
 sched_chest_wait                first data frame waits for its burst in either bank
 sched_chest_early               first data frame N + 112 clocks after CES2 entered, and the
                                 fallback while an older bank is not ready
@@ -596,7 +694,19 @@ shift_near_decision          orders from 6 clocks before to 1 clock after the st
 replay_free_slots            24 replay frames between the frames of a 40-symbol live burst
                              (N = 128, two antennas, R = 4), every live frame within 8
                              clocks of its time rule
-replay_credit                three replay frames without credits, then one per credit
+replay_credit                two replay frames without returned credits, then one per
+                             returned replay credit, and live credits that do not release
+                             a third replay frame
+replay_credit_split          live frames keep two credits while replay frames hold two,
+                             replay frames keep one while live frames hold three, and the
+                             counts after a credit of each context in one clock
+replay_last_credit_ces1      a CES1 admitted while replay frames hold two credits starts
+                             on its time rule, and its data frames never wait for a credit
+replay_live_full_load        40-symbol live burst at N = 128, CP = 8, four antennas, R = 8
+                             with replay frames in its slots, no live frame delayed by a
+                             credit, one replay frame per symbol period
+replay_chest_early           a replay frame of another antenna count between CES2 and the
+                             first data frame, early start judged on CES2
 replay_bank_wait             CES1 without a free bank, with an older replay bank, while
                              another CES1 is on its way, and the first data frame on a live
                              bank of the same burst id
