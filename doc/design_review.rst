@@ -264,3 +264,51 @@ Second review
      - ``unit/ctrl`` ``test_apb_reset_alone``; ``unit/common`` reset
        synchronizer test; ``top/test_top.py::test_presetn_mid_traffic``. A
        pulse shorter than three clocks is not tested
+
+Credit reservation review
+-------------------------
+
+The change that keeps symbol-buffer credits back for live frames and adds a
+fourth slot (FFT section, Credits) was reviewed in the same way before its
+RTL was written. The reviewer found no fault in the rules. The cases worked
+through and found to hold are unit tests in ``unit/fft``
+(``test_fft_sched.py``): a late CES1 after replay frames took two credits
+and two bursts back to back while replay frames hold two
+(``replay_last_credit_ces1``), the live and replay limits
+(``replay_credit_split``), two replay frames in one live symbol period
+(``replay_two_per_period``), N = 2048 with CP = 128 (``replay_live_2048``)
+and the early first data frame judged on CES2 (``replay_chest_early``).
+Credits of both contexts with the output held are checked in ``unit/eq``
+(``credit_contexts``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - C1
+     - An antenna dropped on the live side while a two-antenna burst
+       replays at N = 128, CP = 8. The live CES1 has another antenna count
+       and waits for the replay frame to leave the transform, up to
+       F_r + D_r clocks (about 8,240 at N = 2048), not the N n_act clocks
+       that the specification stated.
+     - minor
+     - The FFT section (Replay frames) states the wait. The latency slack
+       of a block-mode geometry absorbs it.
+     - ``unit/fft`` ``replay_live_drop``: CES1 445 clocks after admission,
+       after the replay frame left the transform, and no late data frame
+       while a replay frame held a credit
+   * - C2
+     - Output taking one beat in two at N = 128, CP = 8, two antennas. A
+       live record read behind one replay record has a credit round trip
+       of 1,118 clocks against 2T = 1,088, so an on-time live frame can
+       wait about 30 clocks for a credit that a replay frame holds.
+     - minor
+     - None. The guarantee is stated for an output that is always ready,
+       and the FFT section (Credits) gives this case. The wait is inside
+       the latency slack.
+     - not run

@@ -230,7 +230,12 @@ non-negative for a block-mode set, less the 4 clocks of the rule.
 
 A burst admitted while a replay frame is being read waits for that frame,
 at most N n_act clocks of the same geometry, because hm_ctrl does not
-activate a set of another geometry while a replay is pending.
+activate a set of another geometry while a replay is pending. When an
+antenna has been dropped on the live side, the live frame has fewer
+antennas than the replay frame and also waits for it to leave the
+transform, at most F_r + D_r clocks of the replay frame (about 8,240 at
+N = 2048 with two antennas). The latency slack of a block-mode geometry
+absorbs this wait.
 
 A replay request is taken in the clock after it is raised, so an offer
 that hm_replay withdraws from cycle x + 2 after a cut in cycle x can still
@@ -279,7 +284,10 @@ subcarriers, P is the pipeline of the Data movement section (Latency, about
 context that is read ahead of it. Because K < 7N/8 and T >= 4.25 N,
 2T - RT >= 2.5 N - P - 3, which is positive at every legal N. At N = 128,
 CP = 8, two antennas and R = 4, RT is at most 947 clocks against
-2T = 1,088. This gives the following.
+2T = 1,088. Two replay records can be read ahead of a live record only
+when two replay frames fit in one live symbol period (F <= (T - 8)/3).
+RT is then 2F + 3K + P + 6, which is at most 814 clocks at N = 128, CP = 8
+and one antenna. This gives the following.
 
 * A live frame that starts on time starts one symbol period after the
   previous one, so at most two live frames hold credits at once, and the
@@ -302,6 +310,13 @@ Because hm_eq frees its slots in frame order, a live frame can then wait
 behind a replay record, including the slot of a live frame with emit = 0
 that follows a replay slot. Once the output takes records again, the
 credits come back in frame order.
+
+An output that is ready only part of the time lengthens RT by the extra
+readout time. With the output taking one beat in two at N = 128, CP = 8
+and two antennas, a live record read behind one replay record has
+RT = 2F + 4K + P + 6 = 1,118 clocks against 2T = 1,088, so an on-time live
+frame can wait about 30 clocks for a credit that a replay frame holds. The
+latency slack of a block-mode geometry absorbs this.
 
 The cases below were worked through these rules. The replay's set is the
 live set except for the mode bit, as activation requires.
@@ -700,13 +715,22 @@ replay_credit                two replay frames without returned credits, then on
 replay_credit_split          live frames keep two credits while replay frames hold two,
                              replay frames keep one while live frames hold three, and the
                              counts after a credit of each context in one clock
-replay_last_credit_ces1      a CES1 admitted while replay frames hold two credits starts
-                             on its time rule, and its data frames never wait for a credit
-replay_live_full_load        40-symbol live burst at N = 128, CP = 8, four antennas, R = 8
-                             with replay frames in its slots, no live frame delayed by a
-                             credit, one replay frame per symbol period
-replay_chest_early           a replay frame of another antenna count between CES2 and the
-                             first data frame, early start judged on CES2
+replay_last_credit_ces1      replay frames holding two credits for two bursts back to back,
+                             every live frame on its time rule, and a late CES1 after two
+                             replay frames, their credits back before data frame 2
+replay_live_full_load        40-symbol live burst at N = 128, CP = 8 with replay frames in
+                             its slots, four antennas at R = 8 (two at R = 4 in the small
+                             build), no live frame delayed, one replay frame per symbol
+                             period
+replay_chest_early           a replay frame of one antenna between CES2 and a first data
+                             frame with an antenna dropped, early start judged on CES2
+replay_two_per_period        one-antenna live burst at N = 128, CP = 8, two replay frames in
+                             most symbol periods, no live frame delayed
+replay_live_drop             live antenna dropped during a two-antenna replay, CES1 after the
+                             replay frame has left the transform, no late data frame while a
+                             replay frame holds a credit
+replay_live_2048             N = 2048, CP = 128, two antennas, R = 4 (large build), one replay
+                             frame per symbol period, no live frame delayed
 replay_bank_wait             CES1 without a free bank, with an older replay bank, while
                              another CES1 is on its way, and the first data frame on a live
                              bank of the same burst id

@@ -9,57 +9,58 @@ module hm_eq_intake
     parameter  type         cut_t       = hm_cut_t,
     localparam int unsigned NumAnt      = Build.num_antennas,
     localparam int unsigned NumBanks    = 2,
-    localparam int unsigned NumSlots    = HmSymbolCredits,
+    localparam int unsigned NumSlots    = HmSymbolSlots,
     localparam int unsigned SlotWidth   = hm_clog2(NumSlots),
     localparam int unsigned MantWidth   = 17,
     localparam int unsigned ShiftWidth  = 6,
     localparam int unsigned ZShiftWidth = 8
 ) (
-    input  logic                                                                 clk_i,
-    input  logic                                                                 rst_ni,
-    input  logic                                                                 bin_valid_i,
-    input  bin_t                                                                 bin_i,
-    input  logic                                                                 desc_valid_i,
-    input  desc_t                                                                desc_i,
-    input  logic        [      NumBanks-1:0]                                     bank_valid_i,
-    input  logic        [      NumBanks-1:0][HmBurstIdWidth-1:0]                 bank_burst_i,
-    input  logic        [      NumBanks-1:0]                                     bank_replay_i,
-    input  logic        [      NumBanks-1:0][        NumAnt-1:0][HmExpWidth-1:0] bank_exp_i,
-    input  logic        [      NumBanks-1:0][        NumAnt-1:0][ MantWidth-1:0] weight_mant_i,
-    input  logic        [      NumBanks-1:0][        NumAnt-1:0][ShiftWidth-1:0] weight_shift_i,
-    output logic        [      NumBanks-1:0]                                     bank_release_o,
-    output logic                                                                 ch_rd_valid_o,
-    output logic                                                                 ch_rd_bank_o,
-    output logic        [    HmBinWidth-1:0]                                     ch_rd_bin_o,
-    input  logic        [        NumAnt-1:0][ 2*HmChanWidth-1:0]                 ch_rd_data_i,
-    input  logic                                                                 cut_valid_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic bin_valid_i,
+    input bin_t bin_i,
+    input logic desc_valid_i,
+    input desc_t desc_i,
+    input logic [NumBanks-1:0] bank_valid_i,
+    input logic [NumBanks-1:0][HmBurstIdWidth-1:0] bank_burst_i,
+    input logic [NumBanks-1:0] bank_replay_i,
+    input logic [NumBanks-1:0][NumAnt-1:0][HmExpWidth-1:0] bank_exp_i,
+    input logic [NumBanks-1:0][NumAnt-1:0][MantWidth-1:0] weight_mant_i,
+    input logic [NumBanks-1:0][NumAnt-1:0][ShiftWidth-1:0] weight_shift_i,
+    output logic [NumBanks-1:0] bank_release_o,
+    output logic ch_rd_valid_o,
+    output logic ch_rd_bank_o,
+    output logic [HmBinWidth-1:0] ch_rd_bin_o,
+    input logic [NumAnt-1:0][2*HmChanWidth-1:0] ch_rd_data_i,
+    input logic cut_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cut_t                                                                 cut_i,
+    input cut_t cut_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic        [HmBurstIdWidth-1:0]                                     query_burst_o,
-    input  logic                                                                 query_hit_i,
-    input  logic                                                                 query_none_i,
-    input  logic        [ HmSymIdxWidth-1:0]                                     query_last_i,
-    output logic                                                                 frame_valid_o,
-    output desc_t                                                                frame_desc_o,
-    output logic                                                                 frame_no_bank_o,
-    input  logic        [     SlotWidth-1:0]                                     alloc_slot_i,
-    input  logic                                                                 alloc_discard_i,
-    output logic                                                                 ces_credit_o,
-    output logic                                                                 comb_valid_o,
-    output logic                                                                 comb_bin_start_o,
-    output logic                                                                 comb_bin_end_o,
-    output logic                                                                 comb_use_o,
-    output logic        [     SlotWidth-1:0]                                     comb_slot_o,
-    output logic        [    HmBinWidth-1:0]                                     comb_bin_o,
-    output logic                                                                 comb_frame_last_o,
-    output logic signed [HmBinDataWidth-1:0]                                     y_re_o,
-    output logic signed [HmBinDataWidth-1:0]                                     y_im_o,
-    output logic signed [   HmChanWidth-1:0]                                     h_re_o,
-    output logic signed [   HmChanWidth-1:0]                                     h_im_o,
-    output logic        [     MantWidth-1:0]                                     weight_mant_o,
-    output logic signed [   ZShiftWidth-1:0]                                     shift_z_o,
-    output logic        [    ShiftWidth-1:0]                                     shift_d_o
+    output logic [HmBurstIdWidth-1:0] query_burst_o,
+    input logic query_hit_i,
+    input logic query_none_i,
+    input logic [HmSymIdxWidth-1:0] query_last_i,
+    output logic frame_valid_o,
+    output desc_t frame_desc_o,
+    output logic frame_no_bank_o,
+    input logic [SlotWidth-1:0] alloc_slot_i,
+    input logic alloc_discard_i,
+    output logic ces_credit_o,
+    output logic ces_credit_replay_o,
+    output logic comb_valid_o,
+    output logic comb_bin_start_o,
+    output logic comb_bin_end_o,
+    output logic comb_use_o,
+    output logic [SlotWidth-1:0] comb_slot_o,
+    output logic [HmBinWidth-1:0] comb_bin_o,
+    output logic comb_frame_last_o,
+    output logic signed [HmBinDataWidth-1:0] y_re_o,
+    output logic signed [HmBinDataWidth-1:0] y_im_o,
+    output logic signed [HmChanWidth-1:0] h_re_o,
+    output logic signed [HmChanWidth-1:0] h_im_o,
+    output logic [MantWidth-1:0] weight_mant_o,
+    output logic signed [ZShiftWidth-1:0] shift_z_o,
+    output logic [ShiftWidth-1:0] shift_d_o
 );
 
   localparam int unsigned AntWidth = hm_clog2(NumAnt);
@@ -68,6 +69,7 @@ module hm_eq_intake
   localparam int unsigned ChanGainLog2 = HmBinDataWidth - HmChanWidth;
 
   typedef struct packed {
+    logic replay;
     logic data;
     logic discard;
     logic has_bank;
@@ -170,6 +172,7 @@ module hm_eq_intake
   assign frame_no_bank_o = !bank_found;
 
   assign new_ctx = '{
+          replay: s1_desc_q.replay,
           data: s1_desc_q.kind == HmFrameData,
           discard: alloc_discard_i || !bank_found,
           has_bank: bank_found,
@@ -273,6 +276,7 @@ module hm_eq_intake
 
   // Channel-estimation frames return their credit at once
   assign ces_credit_o = s1_valid_q && s1_bin_q.last && !ctx.data;
+  assign ces_credit_replay_o = ctx.replay;
 
   // Release a bank after its burst's last frame
   assign query_burst_o = ctx.burst_id;

@@ -4,7 +4,7 @@ module hm_eq_issue
   import hm_pkg::*;
 #(
     parameter  hm_build_t   Build     = HmBuildLarge,
-    localparam int unsigned NumSlots  = HmSymbolCredits,
+    localparam int unsigned NumSlots  = HmSymbolSlots,
     localparam int unsigned SlotWidth = hm_clog2(NumSlots),
     localparam int unsigned KWidth    = HmBinWidth + 1,
     localparam int unsigned AddrWidth = hm_clog2(NumSlots * (2 ** Build.fft_max_log2))

@@ -6,7 +6,7 @@ module hm_eq_slots
     parameter  type         desc_t    = hm_desc_t,
     parameter  type         corr_t    = hm_track_corr_t,
     parameter  type         cut_t     = hm_cut_t,
-    localparam int unsigned NumSlots  = HmSymbolCredits,
+    localparam int unsigned NumSlots  = HmSymbolSlots,
     localparam int unsigned SlotWidth = hm_clog2(NumSlots)
 ) (
     input  logic                                clk_i,
@@ -21,6 +21,7 @@ module hm_eq_slots
     input  logic                                alloc_discard_i,
     input  logic                                alloc_no_bank_i,
     input  logic                                ces_credit_i,
+    input  logic                                ces_credit_replay_i,
     // Combined frames
     input  logic                                fill_done_i,
     input  logic           [     SlotWidth-1:0] fill_slot_i,
@@ -61,7 +62,8 @@ module hm_eq_slots
     output logic                                head_discard_o,
     input  logic                                release_i,
     input  logic           [     SlotWidth-1:0] release_slot_i,
-    output logic                                credit_o
+    output logic                                credit_o,
+    output logic                                credit_replay_o
 );
 
   localparam int unsigned CreditWidth = hm_clog2(NumSlots + 2);
@@ -102,7 +104,10 @@ module hm_eq_slots
   logic [NumSlots-1:0] discard_q;
   slot_meta_t meta_q[NumSlots];
   slot_corr_t corr_q[NumSlots];
-  logic [CreditWidth-1:0] credits_q;
+  logic [CreditWidth-1:0] live_credits_q;
+  logic [CreditWidth-1:0] replay_credits_q;
+  logic [CreditWidth-1:0] live_returns;
+  logic [CreditWidth-1:0] replay_returns;
 
   logic alloc;
   logic [NumSlots-1:0] free;
@@ -326,17 +331,47 @@ module hm_eq_slots
     end
   end
 
-  // Credits, one pulse per freed slot
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credits_q <= '0;
-    end else begin
-      credits_q <= credits_q + CreditWidth'(ces_credit_i) + CreditWidth'(drop_release_i) +
-          CreditWidth'(release_i) - CreditWidth'(credits_q != '0);
+  // Sort the returned credits by the context of their frames
+  always_comb begin
+    live_returns   = '0;
+    replay_returns = '0;
+    if (ces_credit_i) begin
+      if (ces_credit_replay_i) begin
+        replay_returns = replay_returns + 1'b1;
+      end else begin
+        live_returns = live_returns + 1'b1;
+      end
+    end
+    if (drop_release_i) begin
+      if (meta_q[order_head_o].replay) begin
+        replay_returns = replay_returns + 1'b1;
+      end else begin
+        live_returns = live_returns + 1'b1;
+      end
+    end
+    if (release_i) begin
+      if (meta_q[release_slot_i].replay) begin
+        replay_returns = replay_returns + 1'b1;
+      end else begin
+        live_returns = live_returns + 1'b1;
+      end
     end
   end
 
-  assign credit_o = credits_q != '0;
+  // Return one credit per clock, live credits first
+  assign credit_o = (live_credits_q != '0) || (replay_credits_q != '0);
+  assign credit_replay_o = (live_credits_q == '0) && (replay_credits_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_credits_q   <= '0;
+      replay_credits_q <= '0;
+    end else begin
+      live_credits_q <= live_credits_q + live_returns - CreditWidth'(live_credits_q != '0);
+      replay_credits_q <= replay_credits_q + replay_returns -
+          CreditWidth'(credit_o && credit_replay_o);
+    end
+  end
 
   // Write permission and record metadata
   for (genvar s = 0; s < NumSlots; s++) begin : g_write
@@ -374,7 +409,7 @@ module hm_eq_slots
 
   logic [CreditWidth:0] held_credits;
   always_comb begin
-    held_credits = (CreditWidth + 1)'(credits_q);
+    held_credits = (CreditWidth + 1)'(live_credits_q) + (CreditWidth + 1)'(replay_credits_q);
     for (int unsigned s = 0; s < NumSlots; s++) begin
       held_credits = held_credits + (CreditWidth + 1)'(state_q[s] != SlotFree);
     end
@@ -398,7 +433,7 @@ module hm_eq_slots
   // Credits pending plus slots held never pass the credit count
   a_credit_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
-      credits_q <= CreditWidth'(NumSlots));
+      32'(live_credits_q) + 32'(replay_credits_q) <= NumSlots);
   a_queue_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       32'(order_count) <= NumSlots && 32'(corr_queue_count) <= NumSlots);

@@ -21,6 +21,7 @@ module hm_fft_sched
     input  logic          [  HmTimeWidth-1:0]                     now_time_i,
     input  logic          [HmMaxAntennas-1:0]                     ant_dropped_i,
     input  logic                                                  credit_i,
+    input  logic                                                  credit_replay_i,
     input  logic                                                  shift_valid_i,
     input  shift_t                                                shift_i,
     input  logic          [     NumBanks-1:0]                     chest_bank_valid_i,
@@ -47,7 +48,7 @@ module hm_fft_sched
   localparam int unsigned NumEntries = 2;
   localparam int unsigned FrameWidth = HmSymIdxWidth + 1;
   localparam int unsigned LaneWidth = hm_clog2(HmMaxAntennas + 1);
-  localparam int unsigned CreditWidth = hm_clog2(HmSymbolCredits + 1);
+  localparam int unsigned CreditWidth = hm_clog2(HmSymbolSlots + 1);
   localparam int unsigned FlightWidth = 3;
   localparam int unsigned QuotientWidth = 20;
   localparam int unsigned LeadFraction = 8;
@@ -84,6 +85,11 @@ module hm_fft_sched
   logic [HmTimeWidth-1:0] next_first_q;
   logic [SettleWidth-1:0] settle_q;
   logic [CreditWidth-1:0] credits_q;
+  logic [CreditWidth-1:0] live_held_q;
+  logic [CreditWidth-1:0] replay_held_q;
+  logic live_credit_ok;
+  logic replay_credit_ok;
+  logic [LaneWidth-1:0] live_lanes_q;
   logic [FlightWidth-1:0] flight_q;
   logic geometry_valid_q;
   logic [HmFftLog2Width-1:0] geometry_log2_q;
@@ -386,11 +392,12 @@ module hm_fft_sched
     end
   end
 
-  // Start early only on the antenna set of CES2. A frame with fewer antennas
-  // leaves the transform sooner and would reach hm_eq before the bank is ready.
+  // Start early only on the antenna set of CES2, the previous live request. A
+  // frame with fewer antennas leaves the transform sooner and would reach hm_eq
+  // before the bank is ready. A replay frame requested since then does not count.
   assign chest_early = chest_armed_q && (chest_wait_q == '0) &&
       (chest_burst_q == head.burst.burst_id) && chest_own && !chest_other_busy &&
-      (geometry_lanes_q == lanes);
+      (live_lanes_q == lanes);
 
   always_comb begin
     chest_ok = (next_frame_q != FrameWidth'(CesFrames)) || chest_early;
@@ -432,7 +439,7 @@ module hm_fft_sched
       decide_ok_q    <= 1'b0;
     end else begin
       eval_valid_q <= head_ready && head.quotient_valid && !head_done;
-      eval_ok_q      <= chest_ok && geometry_ok && (credits_q != '0) && (lanes != '0) &&
+      eval_ok_q      <= chest_ok && geometry_ok && live_credit_ok && (lanes != '0) &&
           (next_frame_q < head.frames);
       decide_valid_q <= eval_valid_q;
       decide_ok_q <= eval_ok_q;
@@ -475,7 +482,6 @@ module hm_fft_sched
       .NumBanks      (NumBanks),
       .LaneWidth     (LaneWidth),
       .FlightWidth   (FlightWidth),
-      .CreditWidth   (CreditWidth),
       .ThresholdWidth(ThresholdWidth)
   ) u_replay (
       .clk_i           (clk_i),
@@ -490,7 +496,7 @@ module hm_fft_sched
       .live_period_i   (head_cfg.sample_period),
       .live_log2_i     (head_cfg.fft_log2),
       .live_lanes_i    (decide_lanes_q),
-      .credits_i       (credits_q),
+      .credit_ok_i     (replay_credit_ok),
       .flight_i        (flight_q),
       .geometry_valid_i(geometry_valid_q),
       .geometry_log2_i (geometry_log2_q),
@@ -520,6 +526,7 @@ module hm_fft_sched
       geometry_valid_q <= 1'b0;
       geometry_log2_q  <= '0;
       geometry_lanes_q <= '0;
+      live_lanes_q     <= '0;
     end else begin
       if (take) begin
         req_valid_q <= 1'b0;
@@ -551,6 +558,7 @@ module hm_fft_sched
         geometry_valid_q <= 1'b1;
         geometry_log2_q <= head_cfg.fft_log2;
         geometry_lanes_q <= decide_lanes_q;
+        live_lanes_q <= decide_lanes_q;
       end
       if (replay_raise) begin
         req_valid_q      <= 1'b1;
@@ -565,14 +573,23 @@ module hm_fft_sched
   assign req_valid_o = req_valid_q;
   assign req_o = req_q;
 
-  // Credits and frames in flight
+  // Credits free and held by each context
+  assign live_credit_ok = (credits_q != '0) && (live_held_q < CreditWidth'(HmSymbolCredits));
+  assign replay_credit_ok = (credits_q != '0) && (replay_held_q < CreditWidth'(HmReplayCredits));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credits_q <= CreditWidth'(HmSymbolCredits);
-      flight_q  <= '0;
+      credits_q     <= CreditWidth'(HmSymbolSlots);
+      live_held_q   <= '0;
+      replay_held_q <= '0;
+      flight_q      <= '0;
     end else begin
       credits_q <= credits_q - CreditWidth'(take) + CreditWidth'(credit_i);
-      flight_q  <= flight_q + FlightWidth'(take) - FlightWidth'(frame_done_i);
+      live_held_q <= live_held_q + CreditWidth'(take && !req_q.replay) -
+          CreditWidth'(credit_i && !credit_replay_i);
+      replay_held_q <= replay_held_q + CreditWidth'(take && req_q.replay) -
+          CreditWidth'(credit_i && credit_replay_i);
+      flight_q <= flight_q + FlightWidth'(take) - FlightWidth'(frame_done_i);
     end
   end
 
@@ -614,12 +631,18 @@ module hm_fft_sched
       req_o
   ));
 
-  // Credits never negative or above the pool
+  // Credits never negative, every credit free or held by one context, and each
+  // context within its limit
   a_credit_take :
-  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) take |-> credits_q != '0);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      take |-> (req_q.replay ? replay_held_q < CreditWidth'(HmReplayCredits) :
+                live_held_q < CreditWidth'(HmSymbolCredits)) && credits_q != '0);
   a_credit_return :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
-      credit_i && !take |-> credits_q < CreditWidth'(HmSymbolCredits));
+      credit_i |-> (credit_replay_i ? replay_held_q != '0 : live_held_q != '0));
+  a_credit_sum :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      32'(credits_q) + 32'(live_held_q) + 32'(replay_held_q) == HmSymbolSlots);
 
   // Frames in flight never negative
   a_flight_range :

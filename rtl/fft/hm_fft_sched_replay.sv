@@ -7,7 +7,6 @@ module hm_fft_sched_replay
     parameter int unsigned NumBanks = 2,
     parameter int unsigned LaneWidth = 3,
     parameter int unsigned FlightWidth = 3,
-    parameter int unsigned CreditWidth = 2,
     parameter int unsigned ThresholdWidth = HmMaxFftLog2 + 3
 ) (
     input  logic                                                 clk_i,
@@ -25,7 +24,7 @@ module hm_fft_sched_replay
     input  logic        [ HmPeriodWidth-1:0]                     live_period_i,
     input  logic        [HmFftLog2Width-1:0]                     live_log2_i,
     input  logic        [     LaneWidth-1:0]                     live_lanes_i,
-    input  logic        [   CreditWidth-1:0]                     credits_i,
+    input  logic                                                 credit_ok_i,
     input  logic        [   FlightWidth-1:0]                     flight_i,
     input  logic                                                 geometry_valid_i,
     input  logic        [HmFftLog2Width-1:0]                     geometry_log2_i,
@@ -162,7 +161,7 @@ module hm_fft_sched_replay
     end
   end
 
-  assign ready_o = offer_valid_i && offer_ok_q && (settle_q == '0) && (credits_i != '0) &&
+  assign ready_o = offer_valid_i && offer_ok_q && (settle_q == '0) && credit_ok_i &&
       (!live_alive_i || fit_q);
 
 `ifndef SYNTHESIS

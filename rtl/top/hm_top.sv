@@ -117,6 +117,7 @@ module hm_top
   logic                                                                        bin_desc_valid;
   hm_desc_t                                                                    bin_desc;
   logic                                                                        credit;
+  logic                                                                        credit_replay;
   logic                                                                        window_shift_valid;
   hm_window_shift_t                                                            window_shift;
 
@@ -427,6 +428,7 @@ module hm_top
       .now_time_i          (now_time),
       .ant_dropped_i       (HmMaxAntennas'(frame_drop)),
       .credit_i            (credit),
+      .credit_replay_i     (credit_replay),
       .shift_valid_i       (window_shift_valid),
       .shift_i             (window_shift),
       .chest_bank_valid_i  (bank_valid),
@@ -510,6 +512,7 @@ module hm_top
       .cut_valid_i        (cut_valid),
       .cut_i              (cut),
       .credit_o           (credit),
+      .credit_replay_o    (credit_replay),
       .rec_valid_o        (rec_valid),
       .rec_ready_i        (rec_ready),
       .rec_o              (rec),

@@ -65,6 +65,8 @@ class Bench:
         self.truncated = []
         self.credit_times = []
         self.late_reads = 0
+        self.taken = [0, 0]
+        self.returned = [0, 0]
 
     async def start(self):
         dut = self.dut
@@ -129,6 +131,9 @@ class Bench:
                 self.credits += 1
                 self.credit_times.append(self.cycle_now())
                 assert self.credits <= self.max_credits, "more credits returned than taken"
+                context = int(self.dut.credit_replay_o.value)
+                self.returned[context] += 1
+                assert self.returned[context] <= self.taken[context], f"credit of context {context} never taken"
 
     async def track(self):
         dut = self.dut
@@ -204,6 +209,7 @@ class Bench:
         await FallingEdge(dut.clk_i)
         if wait_credit:
             self.credits -= 1
+        self.taken[desc >> (len_desc() - 1) & 1] += 1
         self.frame_starts.append(self.cycle_now())
         count = 0
         total = self.n * len(ant_use_list)
@@ -922,3 +928,66 @@ async def pilot_values(dut):
         dut._log.info("symbol %d: %d pilot pairs equal the x of both references, median magnitude %.0f", s,
                       len(got), level)
         assert 3000 < level < 5500, "pilots are not at the unit level of Q3.12"
+
+
+@cocotb.test()
+async def credit_contexts(dut):
+    """Four frames in the unit at once, each credit returned once in the context of its frame."""
+    rng = random.Random(64)
+    bench = Bench(dut, rng)
+    bench.credits = 4
+    bench.max_credits = 4
+    await bench.start()
+    chan = make_channel(rng, bench.n, [8000] * ANTENNAS)
+    noise = [(12 << 11) | 1000] * ANTENNAS
+    bench.set_bank(1, chan, noise)
+    exps = ref.pack([(1, 4)] * ANTENNAS)
+    words = ref.pack([(v, 16) for v in reversed(noise)])
+    dut.bank_valid_i.value = 0b11
+    dut.bank_ready_i.value = 0b11
+    dut.bank_replay_i.value = 0b01
+    dut.bank_burst_i.value = (2 << 8) | 1
+    dut.bank_exp_i.value = (exps << (4 * ANTENNAS)) | exps
+    dut.noise_var_i.value = (words << (16 * ANTENNAS)) | words
+    bench.exp_chan = [1] * ANTENNAS
+    await Timer(1000, unit="ns")
+    full = (1 << ANTENNAS) - 1
+    used = list(range(ANTENNAS))
+
+    # A replay CES frame returns a replay credit
+    await bench.send_frame(desc_word(1, 0, kind=KIND_CES1, replay=1), random_frame(rng, bench.n), used)
+    for _ in range(300):
+        await FallingEdge(dut.clk_i)
+    assert bench.returned == [0, 1], bench.returned
+    dut._log.info("replay CES frame returned a replay credit")
+
+    # Replay records held at the output, live frames with emit = 0 behind them
+    bench.ready_rate = 0.0
+    frames = {}
+    for s in range(2):
+        bench.corr_plan[s] = ((16384, 0), 0, 30 + s)
+    for s in range(2):
+        frames[s] = random_frame(rng, bench.n)
+        await bench.send_frame(desc_word(1, s, replay=1, last=int(s == 1), ant_use=full, exponents=(1, 1, 1, 1)),
+                               frames[s], used)
+        await bench.send_frame(desc_word(2, s, emit=0, ant_use=full, exponents=(1, 1, 1, 1)),
+                               random_frame(rng, bench.n), used)
+    for _ in range(1500):
+        await FallingEdge(dut.clk_i)
+    assert bench.credits == 0 and bench.returned == [0, 1], (bench.credits, bench.returned)
+    assert len(bench.pilot_frames) == 4
+    dut._log.info("four data frames in the unit, the live slots wait behind the held replay record")
+
+    # Release the output
+    bench.ready_rate = 1.0
+    for _ in range(3000):
+        await FallingEdge(dut.clk_i)
+        if bench.credits == 4:
+            break
+    assert bench.credits == 4, f"{bench.credits} credits back"
+    assert bench.taken == [2, 3] and bench.returned == [2, 3], (bench.taken, bench.returned)
+    assert [(r["burst"], r["symbol"]) for r in bench.records] == [(1, 0), (1, 1)]
+    for s in range(2):
+        want, _ = expected_symbol(bench, frames[s], full, (1, 1, 1, 1), (16384, 0), 0)
+        assert [tuple(b) for b in bench.records[s]["beats"]] == want, f"replay record {s} differs"
+    dut._log.info("replay records bit-exact, two live and three replay credits returned in their contexts")

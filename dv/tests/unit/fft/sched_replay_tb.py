@@ -1,12 +1,13 @@
 """cocotb tests of replay frames in hm_fft_sched, driven at its own ports."""
 
+import os
 import random
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from sched_shift_tb import BURST, CLOCK_NS, CUT, REQ, TIME_MOD, check_burst, check_time_rule, slot, watched
+from sched_shift_tb import BURST, CLOCK_NS, CUT, REQ, TIME_MOD, check_burst, check_time_rule, lanes_of, lead, slot, watched
 from hm_struct import DESC, KIND_CES1, KIND_CES2, KIND_DATA, pack_slots  # noqa: E402  (path set by sched_shift_tb)
 
 REPLAY_ID = 9
@@ -35,8 +36,10 @@ class SourceBench:
 
     Both sources take a request only when idle or on the last read of their
     frame, as in hm_top. A frame leaves the transform after its reads and
-    the transform delay, and its credit comes back N + 150 clocks later.
-    The replay store offers its next frame three clocks after a take.
+    the transform delay, and its credit comes back N + 150 clocks later
+    with the frame's context. The replay store offers its next frame three
+    clocks after a take. Held credits queue in return order and leave one
+    per clock as `release` allows.
     """
 
     def __init__(self, dut, period=4, seed=1):
@@ -54,17 +57,21 @@ class SourceBench:
         self.cut_fields = {}
         self.time_base = 0
         self.hold_credits = False
-        self.held_credits = 0
+        self.hold_replay = False
+        self.held = []
         self.release = 0
+        self.credit_log = []
         self.auto_chest = True
         self.banks = [dict(valid=0, ready=0, burst=0, replay=0, ready_at=None) for _ in range(2)]
         self.frame_done = []
         self.ces1_done = []
+        self.entries = {}
+        self.release_contexts = []
 
     async def start(self):
         dut = self.dut
         dut.rst_ni.value = 0
-        for name in ("burst_valid_i", "cut_valid_i", "credit_i", "shift_valid_i", "frame_done_i",
+        for name in ("burst_valid_i", "cut_valid_i", "credit_i", "credit_replay_i", "shift_valid_i", "frame_done_i",
                      "ces1_done_i", "rot_valid_i", "rot_last_i", "desc_valid_i", "burst_i", "cut_i",
                      "shift_i", "desc_i", "ant_dropped_i", "chest_bank_valid_i", "chest_bank_ready_i",
                      "chest_bank_burst_i", "chest_bank_replay_i", "replay_offer_valid_i",
@@ -128,22 +135,36 @@ class SourceBench:
             for _, request in finished:
                 if self.auto_chest:
                     self._chest(request, self.cycle)
-                self.events.append(("credit", self.cycle + (1 << request["fft_log2"]) + 150))
+                self.events.append(("credit", self.cycle + (1 << request["fft_log2"]) + 150, request["replay"]))
             due = [e for e in self.events if e[1] <= self.cycle]
-            credit = 0
+            credit = None
             if due:
                 self.events.remove(due[0])
-                if self.hold_credits and due[0][0] == "credit":
-                    self.held_credits += 1
+                kind, _, context = due[0]
+                if kind == "credit" and (self.hold_credits or (self.hold_replay and context)):
+                    self.held.append(context)
                 else:
-                    credit = 1
-            elif self.held_credits and self.release:
-                self.held_credits -= 1
+                    credit = context
+            elif self.held and self.release:
+                credit = self.held.pop(0)
                 self.release -= 1
-                credit = 1
-            dut.credit_i.value = credit
+            elif any(c in self.held for c in self.release_contexts[:1]):
+                credit = self.release_contexts.pop(0)
+                self.held.remove(credit)
+            dut.credit_i.value = int(credit is not None)
+            dut.credit_replay_i.value = int(bool(credit))
+            if credit is not None:
+                self.credit_log.append((self.cycle, credit))
             if self.auto_chest:
                 self._drive_chest()
+
+            # Descriptor beside the first beat into the transform, and the last beat
+            first, last = self.entries.pop(self.cycle, (None, False))
+            dut.desc_valid_i.value = int(first is not None)
+            if first is not None:
+                dut.desc_i.value = DESC.pack(**first)
+            dut.rot_valid_i.value = int(last)
+            dut.rot_last_i.value = int(last)
 
             # Cut in a chosen clock
             dut.cut_valid_i.value = int(self.cycle == self.cut_at)
@@ -175,10 +196,19 @@ class SourceBench:
         done = self.cycle + 3 + beats + transform_delay(request["fft_log2"], lanes)
         request["beats"] = beats
         request["done"] = done
+        self.entries[self.cycle + 3] = (request["desc"], beats == 1)
+        if beats > 1:
+            self.entries[self.cycle + 2 + beats] = (None, True)
         self.frame_done.append((done, request))
         if request["desc"]["kind"] == KIND_CES1:
             self.ces1_done.append(done)
         self.requests.append(request)
+
+    def held_by(self, context):
+        """Credits that frames of one context hold: taken and not yet returned."""
+        taken = sum(1 for r in self.requests if r["replay"] == context)
+        returned = sum(1 for _, c in self.credit_log if c == context)
+        return taken - returned
 
     async def admit(self, burst_id, slot_index, start, emit=1):
         dut = self.dut
@@ -238,20 +268,20 @@ async def replay_free_slots(dut):
 
 @watched(100_000)
 async def replay_credit(dut):
-    """Every replay frame takes a credit: three frames without returns, then one per credit."""
+    """Replay frames hold at most two credits: two frames without returns, then one per returned credit."""
     bench = SourceBench(dut)
     await bench.start()
     bench.hold_credits = True
     bench.offers = [replay_offer(REPLAY_ID, m, first=144 * m) for m in range(3, 9)]
     await bench.clocks(6000)
-    assert len(bench.replays()) == 3, f"{len(bench.replays())} replay frames on three credits"
-    dut._log.info("three replay frames on three credits, then a stop")
-    for count in (4, 5):
+    assert len(bench.replays()) == 2, f"{len(bench.replays())} replay frames with four credits free"
+    dut._log.info("two replay frames, then a stop with two credits still free")
+    for count in (3, 4):
         bench.release += 1
         await bench.wait_for(lambda: len(bench.replays()) == count, 3000, f"replay frame {count}")
         await bench.clocks(3000)
-        assert len(bench.replays()) == count, f"{len(bench.replays())} replay frames after {count - 3} returns"
-    dut._log.info("one replay frame per returned credit")
+        assert len(bench.replays()) == count, f"{len(bench.replays())} replay frames after {count - 2} returns"
+    dut._log.info("one replay frame per returned replay credit")
 
 
 @watched(100_000)
@@ -322,15 +352,15 @@ async def replay_withdrawn_after_cut(dut):
     await bench.start()
     bench.hold_credits = True
     bench.offers = [replay_offer(REPLAY_ID, m, first=144 * m) for m in range(3, 9)]
-    await bench.wait_for(lambda: len(bench.requests) == 3, 3000, "three replay frames")
+    await bench.wait_for(lambda: len(bench.requests) == 2, 3000, "two replay frames")
     await bench.clocks(3000)
-    assert len(bench.requests) == 3
+    assert len(bench.requests) == 2
     for late in (0, 1, 2):
         # Return one credit near a replay cut in cycle x, and withdraw the offer from x + 2
         count = len(bench.requests)
         cut_cycle = bench.cycle + 50
         bench.withdraw_at = cut_cycle + 2
-        bench.events.append(("force", cut_cycle + late - 1))
+        bench.events.append(("force", cut_cycle + late - 1, 1))
         bench.cut_at = cut_cycle
         bench.cut_fields = dict(replay=1, burst_id=REPLAY_ID, last_valid=3, none_valid=0)
         await bench.clocks(2000)
@@ -346,3 +376,286 @@ async def replay_withdrawn_after_cut(dut):
         bench.offers = [replay_offer(REPLAY_ID, m, first=144 * m) for m in range(3, 9)]
         bench.offer_from = bench.cycle + 10
     dut._log.info("every frame from a withdrawn offer was counted against the credits")
+
+
+def full_load_geometry():
+    """Heaviest live load that can meet a replay at N = 128, CP = 8 in this build."""
+    small = os.environ.get("HM_SMALL") == "1"
+    return (0b0011, 4) if small else (0b1111, 8)
+
+
+def backlog_flags(bench, live, cfg):
+    """Clocks by which each live request came after its time rule held."""
+    size = 1 << cfg["fft_log2"]
+    late = []
+    for request in live:
+        threshold = size - 1 - lead(size, cfg["sample_period"], lanes_of(request["ant_mask"]))
+        target = (request["first_sample"] + threshold - bench.time_base) % TIME_MOD
+        late.append(request["cycle"] - target * bench.period)
+    return late
+
+
+@watched(200_000)
+async def replay_credit_split(dut):
+    """Live frames keep two credits while replay frames hold two, and replay frames keep one while live frames hold three."""
+    cfg = slot(7, 16, 10, mask=0b0011)
+    bench = SourceBench(dut)
+    await bench.start()
+    dut.cfg_slots_i.value = pack_slots([cfg, cfg, cfg, cfg])
+    bench.hold_credits = True
+    bench.offers = [replay_offer(REPLAY_ID, m, first=144 * m) for m in range(3, 12)]
+    await bench.wait_for(lambda: len(bench.replays()) == 2, 3000, "two replay frames")
+    await bench.clocks(2000)
+    assert len(bench.replays()) == 2, f"{len(bench.replays())} replay frames"
+    dut._log.info("replay frames hold two credits and stop with two free")
+
+    # A live burst takes the other two
+    bench.offer_from = 10 ** 9
+    start = (bench.cycle // 4) - 3 * 144
+    await bench.admit(3, 0, start)
+    await bench.wait_for(lambda: len(bench.lives()) == 2, 6000, "live CES1 and CES2")
+    await bench.clocks(3000)
+    assert len(bench.lives()) == 2 and len(bench.replays()) == 2, (len(bench.lives()), len(bench.replays()))
+    dut._log.info("live CES1 and CES2 took the two credits that live frames always have")
+
+    # Each returned live credit releases one live frame, each replay credit nothing while live is late
+    bench.release_contexts = [0]
+    await bench.wait_for(lambda: len(bench.lives()) == 3, 3000, "live frame 3")
+    bench.offer_from = 0
+    bench.release_contexts = [1]
+    await bench.clocks(3000)
+    assert len(bench.lives()) == 4 and len(bench.replays()) == 2, (len(bench.lives()), len(bench.replays()))
+    dut._log.info("a returned replay credit went to the late live burst, not to the replay")
+
+    # Let the live burst finish, then hold three live credits with a short burst
+    bench.hold_credits = False
+    bench.events.extend(("credit", bench.cycle + 10 + k, c) for k, c in enumerate(bench.held))
+    bench.held.clear()
+    bench.offers = []
+    await bench.wait_for(lambda: len(bench.lives()) == 12, 40_000, "the rest of the live burst")
+    await bench.clocks(3000)
+    assert bench.held_by(0) == 0 and bench.held_by(1) == 0, (bench.held_by(0), bench.held_by(1))
+
+    short = slot(7, 16, 1, mask=0b0011)
+    dut.cfg_slots_i.value = pack_slots([cfg, short, cfg, cfg])
+    bench.hold_credits = True
+    start = (bench.cycle // 4) - 3 * 144
+    await bench.admit(4, 1, start)
+    await bench.wait_for(lambda: bench.held_by(0) == 3, 6000, "three live frames")
+    assert len(bench.lives()) == 15
+    bench.offers = [replay_offer(REPLAY_ID + 1, m, first=144 * m) for m in range(3, 9)]
+    bench.offer_from = bench.cycle + 10
+    await bench.wait_for(lambda: bench.held_by(1) == 1, 3000, "a replay frame on the fourth credit")
+    await bench.clocks(2000)
+    assert bench.held_by(1) == 1, f"replay frames hold {bench.held_by(1)} credits"
+    bench.release_contexts = [0]
+    await bench.wait_for(lambda: bench.held_by(1) == 2, 3000, "a second replay frame")
+    bench.release_contexts = [0]
+    await bench.clocks(3000)
+    assert bench.held_by(1) == 2, f"replay frames hold {bench.held_by(1)} credits with one free"
+    dut._log.info("with live frames on three credits the replay kept one, and never took a third")
+
+
+@watched(200_000)
+async def replay_last_credit_ces1(dut):
+    """A live burst admitted while replay frames hold two credits runs on the two it always has."""
+    cfg = slot(7, 16, 20, mask=0b0011)
+    bench = SourceBench(dut)
+    await bench.start()
+    dut.cfg_slots_i.value = pack_slots([cfg, cfg, cfg, cfg])
+
+    # On time: the replay keeps its two credits for the whole burst
+    bench.hold_replay = True
+    bench.offers = [replay_offer(REPLAY_ID, m, first=144 * m) for m in range(3, 6)]
+    await bench.wait_for(lambda: bench.held_by(1) == 2, 3000, "two replay frames")
+    # A second burst starts right after the first one's last sample, so the
+    # first burst's last two frames still hold credits when it is admitted
+    start = bench.cycle // 4 + 10
+    following = start + 2 * 128 + 22 * 144
+    await bench.admit(3, 0, start)
+    await bench.admit(5, 0, following)
+    await bench.wait_for(lambda: len(bench.lives()) == 44, 60_000, "two live bursts")
+    latest = 0
+    for burst_id, burst_start in ((3, start), (5, following)):
+        live = check_burst(dut._log, bench.lives(), burst_id, burst_start, cfg, {})
+        latest = max(latest, check_time_rule(dut._log, bench, [r for r in live if r is not live[2]], cfg))
+    assert latest <= 8, f"a live frame started {latest} clocks after its time rule held"
+    assert len(bench.replays()) == 2
+    dut._log.info("on time, two bursts back to back: replay held two credits, every live frame within %d clocks "
+                  "of its time rule", latest)
+
+    # Late: replay frames take two credits just before a CES1 that is already due
+    bench.hold_replay = False
+    bench.events.extend(("credit", bench.cycle + 10 + k, c) for k, c in enumerate(bench.held))
+    bench.held.clear()
+    bench.offers = []
+    await bench.clocks(3000)
+    bench.offers = [replay_offer(REPLAY_ID + 1, m, first=144 * m) for m in range(3, 9)]
+    bench.offer_from = bench.cycle
+    await bench.wait_for(lambda: bench.held_by(1) == 2, 3000, "two replay frames")
+    start = bench.cycle // 4 - 4 * 144
+    await bench.admit(4, 0, start)
+    count = len(bench.requests)
+    await bench.wait_for(lambda: len([r for r in bench.lives() if r["desc"]["burst_id"] == 4]) == 22, 60_000,
+                         "late live burst")
+    live = check_burst(dut._log, bench.lives(), 4, start, cfg, {})
+    late = backlog_flags(bench, live, cfg)
+    caught = next(k for k, value in enumerate(late) if k > 2 and value <= 8)
+    during = [r for r in bench.requests[count:] if r["replay"] and live[0]["cycle"] < r["cycle"] < live[caught]["cycle"]]
+    assert not during, f"replay frames at {[r['cycle'] for r in during]} while the live burst was late"
+    # Replay credits in hand whenever a data frame from symbol 2 on was requested late
+    for request, value in zip(live[4:caught + 1], late[4:caught + 1]):
+        held = sum(1 for r in bench.requests if r["replay"] and r["cycle"] < request["cycle"]) - \
+            sum(1 for c, ctx in bench.credit_log if ctx and c < request["cycle"])
+        assert held == 0, f"data frame {request['desc']['symbol']} requested {value} clocks late with {held} replay credits out"
+    dut._log.info("late: backlog of %d clocks cleared by live frame %d, no replay frame inside it, "
+                  "replay credits back before data frame 2", late[0], caught)
+
+
+@watched(300_000)
+async def replay_live_full_load(dut):
+    """Live burst at N = 128, CP = 8 and the heaviest legal load, replay frames in every free slot."""
+    mask, period = full_load_geometry()
+    symbols = 40
+    cfg = slot(7, 8, symbols, period=period, mask=mask)
+    bench = SourceBench(dut, period=period)
+    await bench.start()
+    dut.cfg_slots_i.value = pack_slots([cfg, cfg, cfg, cfg])
+    start = 2000 // period + 600
+    await bench.admit(3, 0, start)
+    bench.offers = [replay_offer(REPLAY_ID, m, mask=mask, symbols=60, first=136 * m) for m in range(62)]
+    bench.offer_from = bench.cycle + 20
+    dut._log.info("live N = 128, CP = 8, %d antennas, R = %d, with a 60-symbol replay offered", lanes_of(mask), period)
+    await bench.wait_for(lambda: len(bench.lives()) == symbols + 2, 200_000, "live frames")
+    live = check_burst(dut._log, bench.lives(), 3, start, cfg, {})
+    latest = check_time_rule(dut._log, bench, [r for r in live if r is not live[2]], cfg)
+    assert latest <= 8, f"a live frame started {latest} clocks after its time rule held"
+    gaps = 0
+    pairs = list(zip(live[3:], live[4:]))
+    for before, after in pairs:
+        inside = [r for r in bench.replays() if before["cycle"] < r["cycle"] < after["cycle"]]
+        gaps += int(len(inside) == 1)
+        assert len(inside) <= 1, f"{len(inside)} replay frames in one symbol period"
+    dut._log.info("every live frame within %d clocks of its time rule, a replay frame in %d of %d symbol periods",
+                  latest, gaps, len(pairs))
+    assert gaps == len(pairs), f"replay frames in only {gaps} of {len(pairs)} symbol periods"
+
+
+@watched(300_000)
+async def replay_chest_early(dut):
+    """A replay frame of one antenna between CES2 and a one-antenna first data frame: the early start is judged on CES2."""
+    cfg = slot(7, 16, 1, period=8, mask=0b0011)
+    bench = SourceBench(dut, period=8)
+    await bench.start()
+    dut.cfg_slots_i.value = pack_slots([cfg, cfg, cfg, cfg])
+    size = 1 << cfg["fft_log2"]
+    threshold = size - 1 - lead(size, cfg["sample_period"], 1)
+    meaningful = 0
+    for step, late in enumerate(range(150, 200, 3)):
+        # CES1 is late by `late` vectors, so the first data frame's time rule falls near the bank's ready time
+        ces1_due = bench.cycle // 8
+        start = ces1_due - 2 * size - cfg["cp_len"] + 4 - threshold - late
+        burst_id = 20 + step
+        count = len(bench.lives())
+        await bench.admit(burst_id, 0, start)
+        await bench.wait_for(lambda: len(bench.lives()) == count + 2, 20_000, "live CES2")
+        dut.ant_dropped_i.value = 0b0010
+        bench.offers = [replay_offer(REPLAY_ID, 3, mask=0b0001)]
+        bench.offer_from = bench.cycle
+        await bench.wait_for(lambda: len(bench.lives()) == count + 3, 20_000, "first data frame")
+        bench.offers = []
+        dut.ant_dropped_i.value = 0
+        ces2, data = bench.lives()[count + 1], bench.lives()[count + 2]
+        assert data["ant_mask"] == 0b0001
+        due = ((data["first_sample"] + threshold - bench.time_base) % TIME_MOD) * bench.period
+        ready_at = ces2["done"] + size + 107
+        between = [r for r in bench.replays() if ces2["cycle"] < r["cycle"] < data["cycle"]]
+        dut._log.info("late %d: CES1 %d CES2 %d replay %s due %d ready %d data %d", late, bench.lives()[count]["cycle"],
+                      ces2["cycle"], [r["cycle"] for r in between], due, ready_at, data["cycle"])
+        if between and due < ready_at:
+            meaningful += 1
+            dut._log.info("late %d: replay frame at %d, data frame due at %d, bank ready at %d, data frame at %d",
+                          late, between[0]["cycle"], due, ready_at, data["cycle"])
+            assert data["cycle"] >= ready_at, f"first data frame started {ready_at - data['cycle']} clocks before its bank was ready"
+        await bench.clocks(3000)
+    assert meaningful, "no case put a replay frame before a first data frame that was due before its bank"
+    dut._log.info("%d first data frames with fewer antennas than CES2 waited for their bank behind a replay frame", meaningful)
+
+
+@watched(200_000)
+async def replay_two_per_period(dut):
+    """One-antenna live burst at N = 128, CP = 8: two replay frames can share a symbol period, no live frame waits."""
+    cfg = slot(7, 8, 30, mask=0b0001)
+    bench = SourceBench(dut)
+    await bench.start()
+    dut.cfg_slots_i.value = pack_slots([cfg, cfg, cfg, cfg])
+    start = 2000 // 4 + 600
+    await bench.admit(3, 0, start)
+    bench.offers = [replay_offer(REPLAY_ID, m, mask=0b0001, symbols=100, first=136 * m) for m in range(102)]
+    bench.offer_from = bench.cycle + 20
+    await bench.wait_for(lambda: len(bench.lives()) == 32, 100_000, "live frames")
+    live = check_burst(dut._log, bench.lives(), 3, start, cfg, {})
+    latest = check_time_rule(dut._log, bench, [r for r in live if r is not live[2]], cfg)
+    assert latest <= 8, f"a live frame started {latest} clocks after its time rule held"
+    counts = [len([r for r in bench.replays() if a["cycle"] < r["cycle"] < b["cycle"]]) for a, b in zip(live[3:], live[4:])]
+    dut._log.info("replay frames per symbol period %s, every live frame within %d clocks of its time rule", counts, latest)
+    assert max(counts) == 2 and min(counts) >= 1, f"replay frames per period {counts}"
+
+
+@watched(200_000)
+async def replay_live_drop(dut):
+    """Live antenna dropped while a two-antenna replay runs: CES1 waits for the replay frame to leave, then no credit wait."""
+    cfg = slot(7, 8, 20, mask=0b0011)
+    bench = SourceBench(dut)
+    await bench.start()
+    dut.cfg_slots_i.value = pack_slots([cfg, cfg, cfg, cfg])
+    dut.ant_dropped_i.value = 0b0010
+    bench.offers = [replay_offer(REPLAY_ID, m, mask=0b0011, first=136 * m) for m in range(3, 40)]
+    await bench.wait_for(lambda: bench.held_by(1) == 2, 3000, "two replay frames")
+    await bench.clocks(100)
+    size = 1 << cfg["fft_log2"]
+    threshold = size - 1 - lead(size, cfg["sample_period"], 1)
+    start = bench.cycle // 4 - 2 * size - cfg["cp_len"] + 4 - threshold
+    admitted = bench.cycle
+    await bench.admit(3, 0, start)
+    await bench.wait_for(lambda: len(bench.lives()) == 22, 60_000, "live burst")
+    live = check_burst(dut._log, bench.lives(), 3, start, cfg, {})
+    assert all(r["ant_mask"] == 0b0001 for r in live)
+    before = [r for r in bench.replays() if r["cycle"] < live[0]["cycle"]]
+    last = max(before, key=lambda r: r["cycle"])
+    wait = live[0]["cycle"] - admitted
+    bound = last["beats"] + transform_delay(7, 2) + 3 + 40
+    dut._log.info("CES1 %d clocks after admission, the last replay frame left the transform at %d, CES1 at %d",
+                  wait, last["done"], live[0]["cycle"])
+    assert live[0]["cycle"] > last["done"], "CES1 of another antenna count entered while the replay frame was in the transform"
+    assert wait <= bound, f"CES1 waited {wait} clocks, bound {bound}"
+    for request in live[4:]:
+        held = sum(1 for r in bench.requests if r["replay"] and r["cycle"] < request["cycle"]) - \
+            sum(1 for c, ctx in bench.credit_log if ctx and c < request["cycle"])
+        late = backlog_flags(bench, [request], cfg)[0]
+        assert held == 0 or late <= 8, f"data frame {request['desc']['symbol']} {late} clocks late with {held} replay credits out"
+    dut._log.info("no live data frame from symbol 2 on was late while a replay frame held a credit")
+
+
+@watched(400_000)
+async def replay_live_2048(dut):
+    """N = 2048, CP = 128, two antennas, R = 4 with replay frames in its slots (large build)."""
+    if os.environ.get("HM_SMALL") == "1":
+        dut._log.info("the small build has no 2048-point frames, nothing to run")
+        return
+    symbols = 8
+    cfg = slot(11, 128, symbols, mask=0b0011)
+    bench = SourceBench(dut)
+    await bench.start()
+    dut.cfg_slots_i.value = pack_slots([cfg, cfg, cfg, cfg])
+    start = 2000 // 4 + 2000
+    await bench.admit(3, 0, start)
+    bench.offers = [replay_offer(REPLAY_ID, m, log2=11, mask=0b0011, symbols=20, first=2176 * m) for m in range(22)]
+    bench.offer_from = bench.cycle + 20
+    await bench.wait_for(lambda: len(bench.lives()) == symbols + 2, 300_000, "live frames")
+    live = check_burst(dut._log, bench.lives(), 3, start, cfg, {})
+    latest = check_time_rule(dut._log, bench, [r for r in live if r is not live[2]], cfg)
+    assert latest <= 8, f"a live frame started {latest} clocks after its time rule held"
+    counts = [len([r for r in bench.replays() if a["cycle"] < r["cycle"] < b["cycle"]]) for a, b in zip(live[3:], live[4:])]
+    dut._log.info("replay frames per symbol period %s, every live frame within %d clocks of its time rule", counts, latest)
+    assert counts == [1] * len(counts), f"replay frames per period {counts}"

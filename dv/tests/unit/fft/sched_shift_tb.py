@@ -87,7 +87,7 @@ class Bench:
 
     def quiet(self):
         dut = self.dut
-        for name in ("burst_valid_i", "cut_valid_i", "credit_i", "shift_valid_i", "frame_done_i",
+        for name in ("burst_valid_i", "cut_valid_i", "credit_i", "credit_replay_i", "shift_valid_i", "frame_done_i",
                      "rot_valid_i", "rot_last_i", "desc_valid_i", "burst_i", "cut_i", "shift_i",
                      "desc_i", "ant_dropped_i", "chest_bank_valid_i", "chest_bank_ready_i",
                      "chest_bank_burst_i", "chest_bank_replay_i", "replay_offer_valid_i",

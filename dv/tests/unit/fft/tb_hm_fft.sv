@@ -146,6 +146,7 @@ module tb_hm_fft
       .now_time_i          (now_time_i),
       .ant_dropped_i       (ant_dropped_i),
       .credit_i            (credit_i),
+      .credit_replay_i     (1'b0),
       .shift_valid_i       (1'b0),
       .shift_i             ('0),
       .chest_bank_valid_i  (chest_valid_i),

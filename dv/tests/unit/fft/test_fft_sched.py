@@ -32,6 +32,13 @@ REPLAY_TESTS = [
     "replay_bank_wait",
     "replay_geometry",
     "replay_withdrawn_after_cut",
+    "replay_credit_split",
+    "replay_last_credit_ces1",
+    "replay_live_full_load",
+    "replay_chest_early",
+    "replay_two_per_period",
+    "replay_live_drop",
+    "replay_live_2048",
 ]
 
 
