@@ -210,7 +210,8 @@ Second review
        N = 2048, CP = 128, while a symbol arrives every 8,704 clocks.
      - serious
      - hm_eq has three symbol-buffer slots and three credits, which allow a
-       frame every 3N + 43 clocks.
+       frame every 3N + 43 clocks. A fourth slot was added later for replay
+       frames, and live frames still hold at most three credits.
      - ``unit/eq`` ``full_load_credits`` (one frame per 6,049 clocks
        against a symbol every 8,704 at N = 2048, CP = 128)
    * - S3

@@ -30,7 +30,7 @@ bins                 hm_fft      hm_chest, hm_eq          ``hm_bin_t`` valid-onl
 channel read         hm_eq       hm_chest                 bank and bin in, every antenna's estimate out
 bank status          hm_chest    hm_eq, hm_fft            per bank: valid, ready, burst, replay, exponents, noise variances, and a free bank
 bank release         hm_eq       hm_chest                 one-cycle pulse per bank
-credit               hm_eq       hm_fft                   one-cycle pulse per freed symbol-buffer slot
+credit               hm_eq       hm_fft                   one-cycle pulse per returned symbol-buffer credit, with its context
 pilots               hm_eq       hm_track                 ``hm_pilot_t`` valid-only, one beat per pair
 correction           hm_track    hm_eq                    ``hm_track_corr_t`` once per data symbol
 frequency update     hm_track    hm_nco                   ``hm_nco_update_t``

@@ -411,9 +411,9 @@ the read position from data frame d + 3 on. An order whose frame never
 comes, past the last symbol or after the burst is cut, is dropped when the
 context reloads. The symbol-buffer credits guarantee that data frame d + 3
 has not been requested when its order leaves: frames are requested in
-order, each takes one of three credits, and the credit that frame d + 3
-needs is freed only after the readout of symbol d, which waits for this
-correction.
+order, the frames of one context hold at most three credits (FFT section,
+Credits), and the credit that frame d + 3 needs is freed only after the
+readout of symbol d, which waits for this correction.
 
 Final estimate for block mode
 -----------------------------
