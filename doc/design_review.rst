@@ -217,7 +217,8 @@ Second review
        N = 2048, CP = 128, while a symbol arrives every 8,704 clocks.
      - serious
      - hm_eq has three symbol-buffer slots and three credits, which allow a
-       frame every 3N + 43 clocks.
+       frame every 3N + 43 clocks. A fourth slot was added later for replay
+       frames, and live frames still hold at most three credits.
      - ``unit/eq`` ``full_load_credits`` (one frame per 6,049 clocks
        against a symbol every 8,704 at N = 2048, CP = 128)
    * - S3
@@ -283,7 +284,11 @@ worked through it (a replay holding its two credits when a live CES1 is
 admitted, the last live burst still holding credits, a preemption during a
 replay, the output held off until live frames hold three credits, two replay
 records read ahead of a live one, a drop that gives the live frames another
-geometry, and N = 2048 with CP = 128), so it has no row below.
+geometry, and N = 2048 with CP = 128). These cases are unit tests in
+``unit/fft`` (``test_fft_sched.py``: ``replay_last_credit_ces1``,
+``replay_credit_split``, ``replay_two_per_period``, ``replay_live_2048`` and
+``replay_chest_early``) and ``unit/eq`` (``credit_contexts``). Rows C1 and C2
+are limits of the credit change that its specification now states.
 
 .. list-table::
    :header-rows: 1
@@ -367,3 +372,25 @@ geometry, and N = 2048 with CP = 128), so it has no row below.
      - minor
      - The interface says which samples CNT_CLIPSi counts.
      - No test yet
+   * - C1
+     - An antenna dropped on the live side while a two-antenna burst
+       replays at N = 128, CP = 8. The live CES1 has another antenna count
+       and waits for the replay frame to leave the transform, up to
+       F_r + D_r clocks (about 8,240 at N = 2048), not the N n_act clocks
+       that the specification stated.
+     - minor
+     - The FFT section (Replay frames) states the wait. The latency slack
+       of a block-mode geometry absorbs it.
+     - ``unit/fft`` ``replay_live_drop``: CES1 445 clocks after admission,
+       after the replay frame left the transform, and no late data frame
+       while a replay frame held a credit
+   * - C2
+     - Output taking one beat in two at N = 128, CP = 8, two antennas. A
+       live record read behind one replay record has a credit round trip
+       of 1,118 clocks against 2T = 1,088, so an on-time live frame can
+       wait about 30 clocks for a credit that a replay frame holds.
+     - minor
+     - None. The guarantee is stated for an output that is always ready,
+       and the FFT section (Credits) gives this case. The wait is inside
+       the latency slack.
+     - not run
