@@ -1,0 +1,308 @@
+// Frame credit conservation harness
+
+module hm_credit_formal
+  import hm_pkg::*;
+#(
+    localparam hm_build_t Build = HmBuildSmall,
+    localparam int unsigned NumBanks = 2,
+    localparam int unsigned NumSlots = HmSymbolCredits,
+    localparam int unsigned SlotWidth = hm_clog2(NumSlots),
+    localparam int unsigned TallyWidth = 4
+) (
+    input logic                                                     clk_i,
+    input logic                                                     rst_ni,
+    input hm_cfg_slots_t                                            cfg_slots_i,
+    input logic                                                     burst_valid_i,
+    input hm_burst_t                                                burst_i,
+    input logic                                                     cut_valid_i,
+    input hm_cut_t                                                  cut_i,
+    input logic             [  HmTimeWidth-1:0]                     now_time_i,
+    input logic             [HmMaxAntennas-1:0]                     ant_dropped_i,
+    input logic                                                     shift_valid_i,
+    input hm_window_shift_t                                         shift_i,
+    input logic             [     NumBanks-1:0]                     chest_bank_valid_i,
+    input logic             [     NumBanks-1:0]                     chest_bank_ready_i,
+    input logic             [     NumBanks-1:0][HmBurstIdWidth-1:0] chest_bank_burst_i,
+    input logic             [     NumBanks-1:0]                     chest_bank_replay_i,
+    input logic                                                     chest_bank_free_i,
+    input logic                                                     replay_offer_valid_i,
+    input hm_frame_req_t                                            replay_offer_i,
+    input logic                                                     frame_done_i,
+    input logic                                                     ces1_done_i,
+    input logic                                                     rot_valid_i,
+    input logic                                                     rot_last_i,
+    input logic                                                     rot_desc_valid_i,
+    input hm_desc_t                                                 rot_desc_i,
+    input logic                                                     req_ready_i,
+    input logic                                                     frame_valid_i,
+    input hm_desc_t                                                 frame_desc_i,
+    input logic                                                     alloc_discard_i,
+    input logic                                                     alloc_no_bank_i,
+    input logic                                                     ces_credit_i,
+    input logic                                                     fill_done_i,
+    input logic             [    SlotWidth-1:0]                     fill_slot_i,
+    input logic                                                     corr_valid_i,
+    input hm_track_corr_t                                           corr_i,
+    input logic                                                     cut_take_i,
+    input logic                                                     drop_release_i,
+    input logic                                                     start_slot_i,
+    input logic             [    SlotWidth-1:0]                     issue_slot_i,
+    input logic             [    SlotWidth-1:0]                     tok_slot_i,
+    input logic             [    SlotWidth-1:0]                     head_slot_i,
+    input logic                                                     release_i,
+    input logic             [    SlotWidth-1:0]                     release_slot_i
+);
+
+  logic credit;
+  logic req_valid;
+  logic order_valid;
+  logic [SlotWidth-1:0] order_head;
+  logic order_ready;
+  logic order_drop;
+
+  hm_fft_sched #(
+      .Build(Build)
+  ) u_sched (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cfg_slots_i         (cfg_slots_i),
+      .burst_valid_i       (burst_valid_i),
+      .burst_i             (burst_i),
+      .cut_valid_i         (cut_valid_i),
+      .cut_i               (cut_i),
+      .now_time_i          (now_time_i),
+      .ant_dropped_i       (ant_dropped_i),
+      .credit_i            (credit),
+      .shift_valid_i       (shift_valid_i),
+      .shift_i             (shift_i),
+      .chest_bank_valid_i  (chest_bank_valid_i),
+      .chest_bank_ready_i  (chest_bank_ready_i),
+      .chest_bank_burst_i  (chest_bank_burst_i),
+      .chest_bank_replay_i (chest_bank_replay_i),
+      .chest_bank_free_i   (chest_bank_free_i),
+      .replay_offer_valid_i(replay_offer_valid_i),
+      .replay_offer_i      (replay_offer_i),
+      .frame_done_i        (frame_done_i),
+      .ces1_done_i         (ces1_done_i),
+      .rot_valid_i         (rot_valid_i),
+      .rot_last_i          (rot_last_i),
+      .desc_valid_i        (rot_desc_valid_i),
+      .desc_i              (rot_desc_i),
+      .req_valid_o         (req_valid),
+      .req_ready_i         (req_ready_i),
+      .req_o               ()
+  );
+
+  hm_eq_slots u_slots (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_slots_i     (cfg_slots_i),
+      .frame_valid_i   (frame_valid_i),
+      .frame_desc_i    (frame_desc_i),
+      .alloc_slot_o    (),
+      .alloc_discard_i (alloc_discard_i),
+      .alloc_no_bank_i (alloc_no_bank_i),
+      .ces_credit_i    (ces_credit_i),
+      .fill_done_i     (fill_done_i),
+      .fill_slot_i     (fill_slot_i),
+      .write_ok_o      (),
+      .discard_o       (),
+      .pilot_start_o   (),
+      .pilot_slot_o    (),
+      .corr_valid_i    (corr_valid_i),
+      .corr_i          (corr_i),
+      .cut_take_i      (cut_take_i),
+      .cut_i           (cut_i),
+      .order_valid_o   (order_valid),
+      .order_head_o    (order_head),
+      .order_ready_o   (order_ready),
+      .order_drop_o    (order_drop),
+      .order_cfg_slot_o(),
+      .issue_slot_i    (issue_slot_i),
+      .issue_cfg_slot_o(),
+      .issue_burst_o   (),
+      .issue_symbol_o  (),
+      .issue_replay_o  (),
+      .drop_release_i  (drop_release_i),
+      .start_slot_i    (start_slot_i),
+      .tok_slot_i      (tok_slot_i),
+      .tok_cpe_re_o    (),
+      .tok_cpe_im_o    (),
+      .tok_slope_o     (),
+      .head_slot_i     (head_slot_i),
+      .head_hdr_o      (),
+      .head_mod_o      (),
+      .head_replay_o   (),
+      .head_cfg_slot_o (),
+      .head_discard_o  (),
+      .release_i       (release_i),
+      .release_slot_i  (release_slot_i),
+      .credit_o        (credit)
+  );
+
+  // Reset in the first cycle only
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_ni == !init_q);
+  end
+
+  // Frames between the scheduler and hm_eq, neither made nor lost on the way
+  logic take;
+  logic arrive_data;
+  logic [TallyWidth-1:0] transit_q;
+
+  assign take = req_valid && req_ready_i;
+  assign arrive_data = frame_valid_i && frame_desc_i.kind == HmFrameData;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      transit_q <= '0;
+    end else begin
+      transit_q <= transit_q + TallyWidth'(take) - TallyWidth'(arrive_data)
+          - TallyWidth'(ces_credit_i);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (TallyWidth'(arrive_data) + TallyWidth'(ces_credit_i) <= transit_q);
+    end
+  end
+
+  // Slot states as the rest of hm_eq sees them
+  logic [  NumSlots-1:0] filling;
+  logic [  NumSlots-1:0] reading_q;
+  logic [  NumSlots-1:0] held;
+  logic [TallyWidth-1:0] held_count;
+
+  always_comb begin
+    held_count = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      filling[s] = u_slots.state_q[s] == 3'd1;
+      held[s] = u_slots.state_q[s] != 3'd0;
+      held_count = held_count + TallyWidth'(held[s]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reading_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        if (start_slot_i && order_head == SlotWidth'(s)) begin
+          reading_q[s] <= 1'b1;
+        end else if (release_i && release_slot_i == SlotWidth'(s)) begin
+          reading_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (32'(fill_slot_i) < NumSlots && 32'(release_slot_i) < NumSlots);
+      assume (!fill_done_i || filling[fill_slot_i]);
+      assume (!start_slot_i || (order_valid && order_ready && !drop_release_i));
+      assume (!drop_release_i || (order_valid && order_drop));
+      assume (!release_i || reading_q[release_slot_i]);
+      assume (!(release_i && start_slot_i));
+    end
+  end
+
+  // Owe corrections only for frames whose pilots went out
+  always_comb begin
+    if (rst_ni && corr_valid_i) begin
+      assume (u_slots.corr_queue_valid);
+    end
+  end
+
+  // Credits free, in transit, held and owed add up to the total
+  logic [TallyWidth-1:0] tally;
+
+  assign tally = TallyWidth'(u_sched.credits_q) + transit_q + held_count
+      + TallyWidth'(u_slots.credits_q);
+
+  a_credit_total :
+  assert property (@(posedge clk_i) !rst_ni || tally == TallyWidth'(HmSymbolCredits));
+
+  a_credit_range :
+  assert property (@(posedge clk_i) !rst_ni
+      || TallyWidth'(u_sched.credits_q) <= TallyWidth'(HmSymbolCredits));
+
+  a_transit_range :
+  assert property (@(posedge clk_i) !rst_ni
+      || (transit_q <= TallyWidth'(HmSymbolCredits)
+      && TallyWidth'(u_slots.credits_q) <= TallyWidth'(HmSymbolCredits)));
+
+  a_take_with_credit :
+  assert property (@(posedge clk_i) !rst_ni || !take || u_sched.credits_q != '0);
+
+  // Credit checks of the request pipeline, fresh once the settle count has run down
+  a_request_credit :
+  assert property (@(posedge clk_i) !rst_ni || !u_sched.req_valid_q || u_sched.credits_q != '0);
+
+  a_eval_credit :
+  assert property (@(posedge clk_i) !rst_ni || u_sched.settle_q > 3'd3 || !u_sched.eval_ok_q
+      || u_sched.credits_q != '0);
+
+  a_decide_credit :
+  assert property (@(posedge clk_i) !rst_ni || u_sched.settle_q > 3'd2 || !u_sched.decide_ok_q
+      || u_sched.credits_q != '0);
+
+  // Track the slots being read as the unit does
+  for (genvar s = 0; s < NumSlots; s++) begin : g_read
+    a_reading :
+    assert property (@(posedge clk_i) !rst_ni || reading_q[s] == (u_slots.state_q[s] == 3'd4));
+  end
+
+  // Readout order lists every held slot not yet read, once
+  localparam int unsigned OrderDepth = NumSlots + 1;
+
+  logic [TallyWidth-1:0] reading_count;
+
+  always_comb begin
+    reading_count = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      reading_count = reading_count + TallyWidth'(reading_q[s]);
+    end
+  end
+
+  a_order_count :
+  assert property (@(posedge clk_i) !rst_ni
+      || TallyWidth'(u_slots.u_order.count_q) + reading_count == held_count);
+
+  a_order_write :
+  assert property (@(posedge clk_i) !rst_ni || u_slots.u_order.write_ptr_q
+      == u_slots.u_order.read_ptr_q + 2'(u_slots.u_order.count_q));
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_state
+    a_state_legal :
+    assert property (@(posedge clk_i) !rst_ni || u_slots.state_q[s] <= 3'd5);
+  end
+
+  for (genvar i = 0; i < OrderDepth; i++) begin : g_order
+    logic [1:0] entry;
+
+    assign entry = u_slots.u_order.entry_q[2'(u_slots.u_order.read_ptr_q+2'(i))];
+
+    a_order_entry :
+    assert property (@(posedge clk_i) !rst_ni || 32'(u_slots.u_order.count_q) <= i
+        || (32'(entry) < NumSlots && held[entry] && !reading_q[entry]));
+
+    for (genvar j = 0; j < i; j++) begin : g_pair
+      a_order_once :
+      assert property (@(posedge clk_i) !rst_ni || 32'(u_slots.u_order.count_q) <= i
+          || entry != g_order[j].entry);
+    end
+  end
+
+  // Find a free slot for every data frame
+  a_slot_free :
+  assert property (@(posedge clk_i) !rst_ni || !arrive_data || held != '1);
+
+endmodule
