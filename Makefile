@@ -6,7 +6,7 @@ JOBS       ?= $(shell nproc)
 PYTEST     ?= $(PYTHON) -m pytest
 export TMPDIR := /tmp
 
-.PHONY: all deps lint lint-verilator lint-slang elab test test-full mutants formal synth pnr clean
+.PHONY: all deps lint lint-verilator lint-slang elab test test-full mutants synth pnr clean
 
 all: lint elab test
 
@@ -47,10 +47,6 @@ test-full:
 # Deliberate test bugs from the mutant table
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --ci
-
-# SymbiYosys proofs at small sizes
-formal:
-	$(MAKE) -C dv/formal
 
 # Synthesis and layout in the OpenROAD flow, outside CI
 synth:

@@ -28,3 +28,4 @@ combines the antennas by maximal ratio and delivers 6-bit LLRs for BPSK to
    spec/replay
    design_review
    testplan
+   formal

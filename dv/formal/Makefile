@@ -1,7 +1,7 @@
 # Formal proofs, one SymbiYosys run per harness folder
 
-PROOFS    ?= ctrl credit chest replay ring
-BUILD_DIR ?= ../../build/formal
+PROOFS    ?= ctrl symbols credit chest replay ring
+BUILD_DIR ?= $(or $(HM_BUILD_ROOT),../../build)/formal
 SBY       ?= sby
 export TMPDIR := /tmp
 

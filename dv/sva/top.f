@@ -3,3 +3,4 @@ dv/sva/hm_chest_sva.sv
 dv/sva/hm_replay_sva.sv
 dv/sva/hm_acq_ring_sva.sv
 dv/sva/hm_credit_sva.sv
+dv/sva/hm_eq_slots_sva.sv

@@ -4,7 +4,12 @@ module hm_replay_formal
   import hm_pkg::*;
   import hm_replay_pkg::*;
 #(
-    localparam hm_build_t Build = HmBuildSmall,
+    localparam hm_build_t Build = '{
+        num_antennas: 2,
+        fft_max_log2: 9,
+        replay_depth: 1024,
+        ring_depth: 1024
+    },
     localparam int unsigned Depth = Build.replay_depth,
     localparam int unsigned AddrWidth = hm_clog2(Depth),
     localparam int unsigned TableDepth = Depth / HmReplayMinFrame,

@@ -3,31 +3,31 @@
 module hm_symbols_formal
   import hm_pkg::*;
 #(
-    localparam int unsigned NumSlots = HmSymbolCredits,
-    localparam int unsigned SlotWidth = hm_clog2(NumSlots),
+    localparam int unsigned NumSlots   = HmSymbolCredits,
+    localparam int unsigned SlotWidth  = hm_clog2(NumSlots),
     localparam int unsigned TallyWidth = 4
 ) (
-    input logic                              clk_i,
-    input logic                              rst_ni,
-    input hm_cfg_slots_t                     cfg_slots_i,
-    input logic                              frame_valid_i,
-    input hm_desc_t                          frame_desc_i,
-    input logic                              alloc_discard_i,
-    input logic                              alloc_no_bank_i,
-    input logic                              ces_credit_i,
-    input logic                              fill_done_i,
-    input logic           [   SlotWidth-1:0] fill_slot_i,
-    input logic                              corr_valid_i,
-    input hm_track_corr_t                    corr_i,
-    input logic                              cut_take_i,
-    input hm_cut_t                           cut_i,
-    input logic                              drop_release_i,
-    input logic                              start_slot_i,
-    input logic           [   SlotWidth-1:0] tok_slot_i,
-    input logic                              release_i,
-    input logic           [   SlotWidth-1:0] release_slot_i,
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input hm_cfg_slots_t                       cfg_slots_i,
+    input logic                                frame_valid_i,
+    input hm_desc_t                            frame_desc_i,
+    input logic                                alloc_discard_i,
+    input logic                                alloc_no_bank_i,
+    input logic                                ces_credit_i,
+    input logic                                fill_done_i,
+    input logic           [     SlotWidth-1:0] fill_slot_i,
+    input logic                                corr_valid_i,
+    input hm_track_corr_t                      corr_i,
+    input logic                                cut_take_i,
+    input hm_cut_t                             cut_i,
+    input logic                                drop_release_i,
+    input logic                                start_slot_i,
+    input logic           [     SlotWidth-1:0] tok_slot_i,
+    input logic                                release_i,
+    input logic           [     SlotWidth-1:0] release_slot_i,
     input logic           [HmBurstIdWidth-1:0] watch_burst_i,
-    input logic                              watch_replay_i,
+    input logic                                watch_replay_i,
     input logic           [ HmSymIdxWidth-1:0] watch_symbol_i
 );
 
@@ -153,7 +153,16 @@ module hm_symbols_formal
   end
 
   // Keep the rest of hm_eq to its contracts, and send a frame only with a credit
+  logic running_q;
+
+  always_ff @(posedge clk_i) begin
+    running_q <= rst_ni;
+  end
+
   always_comb begin
+    if (!running_q) begin
+      assume (!frame_valid_i);
+    end
     if (rst_ni) begin
       assume (32'(fill_slot_i) < NumSlots && 32'(release_slot_i) < NumSlots);
       assume (!fill_done_i || filling[fill_slot_i]);
@@ -332,6 +341,10 @@ module hm_symbols_formal
         && meta_symbol[slot] > watch_symbol_i;
   endfunction
 
+  a_alive :
+  assert property (@(posedge clk_i) !running_q || !rst_ni
+      || (u_dut.u_order.alive_q && u_dut.u_corr_queue.alive_q));
+
   a_order_count :
   assert property (@(posedge clk_i) !rst_ni
       || TallyWidth'(u_dut.u_order.count_q) + reading_count == held_count);
@@ -342,8 +355,9 @@ module hm_symbols_formal
 
   a_watch_slot :
   assert property (@(posedge clk_i) !rst_ni || !watch_held_q
-      || (32'(watch_slot_q) < NumSlots && held[watch_slot_q] && is_watched(watch_slot_q)
-      && reading_q[watch_slot_q] == watch_record_q && watch_sent_q));
+      || (32'(watch_slot_q) < NumSlots && held[watch_slot_q] && is_watched(
+      watch_slot_q
+  ) && reading_q[watch_slot_q] == watch_record_q && watch_sent_q));
 
   a_watch_drop :
   assert property (@(posedge clk_i) !rst_ni || !watch_held_q || watch_dropped_q
@@ -368,26 +382,31 @@ module hm_symbols_formal
         || u_dut.discard_q[s] || !meta_emit[s]);
 
     a_one_copy :
-    assert property (@(posedge clk_i) !rst_ni || !held[s] || !is_watched(SlotWidth'(s))
-        || (watch_held_q && watch_slot_q == SlotWidth'(s)));
+    assert property (@(posedge clk_i) !rst_ni || !held[s] || !is_watched(
+        SlotWidth'(s)
+    ) || (watch_held_q && watch_slot_q == SlotWidth'(s)));
 
     a_after_sent :
-    assert property (@(posedge clk_i) !rst_ni || !held[s] || !is_after(SlotWidth'(s))
-        || sent_after_q);
+    assert property (@(posedge clk_i) !rst_ni || !held[s] || !is_after(
+        SlotWidth'(s)
+    ) || sent_after_q);
 
     a_before_done :
     assert property (@(posedge clk_i) !rst_ni || !watch_record_q || !held[s] || reading_q[s]
-        || !is_before(SlotWidth'(s)));
+        || !is_before(
+        SlotWidth'(s)
+    ));
 
     a_after_waits :
-    assert property (@(posedge clk_i) !rst_ni || !watch_sent_q || !held[s]
-        || !is_after(SlotWidth'(s)) || watch_record_q || !watch_held_q || !reading_q[s]);
+    assert property (@(posedge clk_i) !rst_ni || !watch_sent_q || !held[s] || !is_after(
+        SlotWidth'(s)
+    ) || watch_record_q || !watch_held_q || !reading_q[s]);
   end
 
   for (genvar i = 0; i < OrderDepth; i++) begin : g_order
     logic [1:0] entry;
 
-    assign entry = u_dut.u_order.entry_q[2'(u_dut.u_order.read_ptr_q + 2'(i))];
+    assign entry = u_dut.u_order.entry_q[2'(u_dut.u_order.read_ptr_q+2'(i))];
 
     a_order_entry :
     assert property (@(posedge clk_i) !rst_ni || 32'(u_dut.u_order.count_q) <= i
@@ -401,8 +420,11 @@ module hm_symbols_formal
       // Keep the watched frame behind earlier symbols and ahead of later ones
       a_order_rank :
       assert property (@(posedge clk_i) !rst_ni || 32'(u_dut.u_order.count_q) <= i
-          || !((g_order[j].entry == watch_slot_q && watch_held_q && is_before(entry))
-          || (entry == watch_slot_q && watch_held_q && is_after(g_order[j].entry))));
+          || !((g_order[j].entry == watch_slot_q && watch_held_q && is_before(
+          entry
+      )) || (entry == watch_slot_q && watch_held_q && is_after(
+          g_order[j].entry
+      ))));
     end
   end
 

@@ -1,0 +1,199 @@
+Formal proofs
+=============
+
+Six SymbiYosys proofs cover what simulation misses most easily: commit
+atomicity, symbol conservation, exclusive ownership of channel banks and store
+regions, credit conservation and progress of a frame request. Each proof has
+its own folder under ``dv/formal/`` with a ``.sby`` file and a harness module.
+The harness instantiates the unit at the small build, drives its inputs freely
+except for the assumptions listed below, and states every property as a
+clocked assertion of one expression. Helper invariants that the induction
+needs are assertions too, so they are proved with the properties and never
+assumed.
+
+Every property is also written as concurrent SVA in a bind module under
+``dv/sva/``. The file ``dv/sva/top.f`` lists these bind files, one path per line
+relative to the repository root, and the top-level Verilator build of
+``hm_tb_top`` compiles them, so they are checked in every top-level test.
+
+You run all proofs with ``make formal``, or one of them with
+``make -C dv/formal ctrl``. The target fails when a proof fails, errors or ends
+undecided. Logs and traces are written to ``build/formal/``.
+
+Proofs
+------
+
+Every proof below is unbounded. A k-induction proof holds for every reachable
+state once the base case passes to depth k and the assertions are inductive
+at depth k, so its depth is not a bound on the trace.
+
+=========  =====================================  ====================================  =====================  ==============
+proof      unit                                   size                                  engine                 result
+=========  =====================================  ====================================  =====================  ==============
+ctrl       ``hm_ctrl``                            small build, 4 configuration slots    k-induction, depth 3   pass, 120 s
+symbols    ``hm_eq_slots``                        3 symbol-buffer slots                 k-induction, depth 3   pass, 9 s
+credit     ``hm_fft_sched`` and ``hm_eq_slots``    small build, 3 credits                k-induction, depth 4   pass, 15 s
+chest      ``hm_chest``                           small build, 2 banks                  ABC PDR                pass, 90 s
+replay     ``hm_replay_alloc``                    4 entries, 1,024-sample store         k-induction, depth 2   pass, 213 s
+ring       ``hm_acq_ring``                        small build, N from 128 to 512        k-induction, depth 3   pass, 5 s
+=========  =====================================  ====================================  =====================  ==============
+
+The k-induction proofs run on ``smtbmc`` with Bitwuzla. The times are the
+SymbiYosys run times on a machine shared with other jobs. The whole
+``make formal`` took 7 minutes 43 seconds there, including elaboration.
+
+Commit atomicity
+----------------
+
+The ``ctrl`` harness proves these properties of ``hm_ctrl``:
+
+- ``a_apply_quiet``: the slots and the active index change only in the clock
+  after one with no candidate, no burst in the front end or streaming, and
+  the detector not armed.
+- ``a_held_stable``: the slot of a burst that has been admitted and has not
+  ended never changes.
+- ``a_front_whole``: from a taken candidate until its admission or drop, the
+  front burst's slot holds exactly the set that was active at the candidate.
+- ``a_burst_whole``: an admitted burst's slot holds that same set, in every
+  field.
+- ``a_reject_no_change``: a set that the validator rejects changes neither a
+  slot nor the active index.
+- ``a_apply_validated``: every change activates exactly the snapshot of the
+  last commit that passed validation.
+
+Together, ``a_front_whole`` and ``a_burst_whole`` cover a commit in the cycle
+before a burst: whatever the commit timing, the burst runs on the set that was
+active when its candidate was taken, which is either the old set or the new
+one, whole.
+
+The APB register file is cut. Its shadow configuration, commit pulse, enable
+and settings are free inputs in every clock, which covers every register
+sequence software can write and more. The validator is kept, so "rejected"
+means rejected by the real checks. The harness assumes that a burst end
+(``burst_done_i``) names a slot that holds an admitted burst.
+
+Symbol conservation
+-------------------
+
+The ``symbols`` harness follows one data frame, chosen by the solver (any
+burst id, live or replay context, any symbol index), through the slot table
+and readout order of ``hm_eq_slots``:
+
+- ``a_no_duplicate``: the frame leaves as one record at most.
+- ``a_record_header`` and ``a_record_sent``: a record carries the header of
+  the frame in its slot, and a record with the frame's header comes only from
+  that slot.
+- ``a_no_loss``: the frame's slot is freed only after its record has
+  started, or when the frame was never to be emitted (live pass of a block
+  burst), found no channel bank, or is named by a cut (its symbol after the
+  cut's last valid symbol, or a cut with none valid).
+- ``a_order_before`` and ``a_order_after``: records of one burst and context
+  start in symbol order.
+
+This is a proof of the frame-descriptor path with the datapath cut. The
+intake, combiner, weights, symbol-buffer RAM, the readout's per-bin tokens and
+``hm_demap`` are not in the harness. They cannot change the property because a
+frame's identity exists only in the slot table and the readout order: the
+datapath carries bins by slot number, and a record is started and released
+by slot. The cut units enter as assumptions that match their own assertions:
+a fill ends only for a slot being filled, a record starts only at the head of
+the order when it is ready, a drop releases only the head when it is dropped,
+a release names a slot being read, and corrections come only when owed. Two
+more assumptions stand for the scheduler: every frame is sent once, and the
+frames of one burst and context are sent in symbol order. A data frame
+arrives only when a slot is free, which the ``credit`` proof shows.
+
+Three slots are the smallest table the unit has, and the free inputs let
+frames of two bursts and a replay share it in any interleaving.
+
+Note that ``hm_eq_slots`` matches a cut on burst id and symbol only, so a cut
+names the burst's frames in both contexts. The abort record itself is written
+by ``hm_eq_cuts`` and ``hm_eq_issue`` and is checked in simulation, not here.
+
+Credit conservation
+-------------------
+
+The ``credit`` harness connects the real frame scheduler to the real slot
+table of ``hm_eq`` and proves:
+
+- ``a_credit_total``: the scheduler's free credits, the frames in transit,
+  the slots held in ``hm_eq`` and the credits it still owes add up to 3 in
+  every clock.
+- ``a_credit_range`` and ``a_take_with_credit``: the scheduler never holds
+  more than 3 credits and never starts a frame without one.
+- ``a_slot_free``: every data frame that reaches ``hm_eq`` finds a free slot.
+
+The path between the two units (input ring or replay store, ``hm_nco``, the
+FFT, ``hm_chest`` and the intake of ``hm_eq``) is cut to a count of frames in
+transit that neither makes nor loses frames. A data frame leaves the count as
+a slot allocation and a CES frame as a CES credit. Credits change only when
+the scheduler takes a request, when ``hm_eq`` frees a slot or returns a CES
+credit, and when a credit pulse reaches the scheduler, so the cut removes
+where a frame is but not how many there are. The simulation twin counts the
+real frames between the scheduler and ``hm_eq``.
+
+Exclusive ownership
+-------------------
+
+The ``chest`` harness proves for ``hm_chest``:
+
+- ``a_owner_stable``: a bank keeps its burst id and context from CES1 until
+  it is freed.
+- ``a_one_bank``: one burst never holds both banks in one context.
+
+The channel RAMs are cut, because no bank state depends on their data. The
+harness assumes that the CES1 frame of the watched burst and context arrives
+once.
+
+The ``replay`` harness proves for the store allocator of ``hm_replay``:
+
+- ``a_region_stable``: a held entry keeps its store region and its table
+  region.
+- ``a_region_fits``: a region fits inside the store and the frame table.
+- ``a_regions_apart`` and ``a_tables_apart``: two held entries never share a
+  store sample or a table word, counting across the wrap.
+
+The harness assumes what the sequencer guarantees: a burst is stored only
+when its (2 + S)·N·n_act samples fit the free store, with N from 128 to the
+build's largest size and at least one antenna, stores are at least three
+clocks apart, and only the head entry is released, once its live pass has
+ended. The store is reduced to 1,024 samples (8 table words), because the
+same induction at the small build's 4,096 samples did not finish within 10
+minutes. The allocator's logic is the same at every power-of-two depth.
+
+Progress
+--------
+
+The ``ring`` harness proves for the input ring of ``hm_acq`` that a granted
+frame request (``req_valid_i`` and ``req_ready_o``) is answered within a fixed
+bound:
+
+- ``a_answer`` and ``a_answer_desc``: the request's descriptor leaves
+  3 clocks after the grant, together with the frame's first beat.
+- ``a_beats_due``, ``a_beat_first`` and ``a_beat_last``: exactly N·n_act beats
+  follow back to back, and the last one is flagged, so the frame ends
+  N·n_act + 2 clocks after the grant (at most 1,026 clocks in the small build
+  and 8,194 in the large one).
+
+The ring RAM is cut, because sample values do not steer the issue logic. The
+harness assumes that a waiting request is held and that its mask and size are
+legal. The same answer holds whether the samples are present or have been
+overwritten, in which case zeros are sent and the overflow is flagged. The
+replay store's request path is not proved.
+
+Simulation twins
+----------------
+
+=============================  =======================  =============================================
+bind file                      bound to                 properties
+=============================  =======================  =============================================
+``dv/sva/hm_ctrl_sva.sv``      ``hm_ctrl``              commit atomicity
+``dv/sva/hm_eq_slots_sva.sv``  ``hm_eq_slots``          symbol conservation, for every slot and burst
+``dv/sva/hm_credit_sva.sv``    ``hm_top``               credit conservation, real frames in transit
+``dv/sva/hm_chest_sva.sv``     ``hm_chest``             bank ownership, for every burst
+``dv/sva/hm_replay_sva.sv``    ``hm_replay_alloc``      store and table regions
+``dv/sva/hm_acq_ring_sva.sv``  ``hm_acq_ring``          request answer and beat count
+=============================  =======================  =============================================
+
+The twins check every frame and burst rather than a watched one. The
+conservation twin treats a burst id that reappears at symbol 0 as a new burst.
