@@ -1,5 +1,6 @@
 [options]
 mode prove
+timeout 480
 
 [engines]
 abc pdr

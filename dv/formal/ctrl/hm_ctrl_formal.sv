@@ -124,7 +124,8 @@ module hm_ctrl_formal
       .replay_abort_dropped_i(replay_abort_dropped_i)
   );
 
-  // Reset in the first cycle only
+  // Reset in the first cycle only. The flag starts from its declared value, which the solver
+  // takes as the initial state.
   logic init_q = 1'b1;
 
   always_ff @(posedge clk_i) begin

@@ -42,7 +42,8 @@ module hm_ring_formal
       .now_valid_o    ()
   );
 
-  // Reset in the first cycle only
+  // Reset in the first cycle only. The flag starts from its declared value, which the solver
+  // takes as the initial state.
   logic init_q = 1'b1;
 
   always_ff @(posedge clk_i) begin
