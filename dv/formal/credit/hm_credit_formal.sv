@@ -140,6 +140,12 @@ module hm_credit_formal
       .credit_o        (credit)
   );
 
+  // State codes of hm_eq_slots
+  localparam logic [2:0] SlotFree = 3'd0;
+  localparam logic [2:0] SlotFill = 3'd1;
+  localparam logic [2:0] SlotRead = 3'd4;
+  localparam logic [2:0] SlotDrop = 3'd5;
+
   // Reset in the first cycle only. The flag starts from its declared value, which the solver
   // takes as the initial state.
   logic init_q = 1'b1;
@@ -184,8 +190,8 @@ module hm_credit_formal
   always_comb begin
     held_count = '0;
     for (int s = 0; s < NumSlots; s++) begin
-      filling[s] = u_slots.state_q[s] == 3'd1;
-      held[s] = u_slots.state_q[s] != 3'd0;
+      filling[s] = u_slots.state_q[s] == SlotFill;
+      held[s] = u_slots.state_q[s] != SlotFree;
       held_count = held_count + TallyWidth'(held[s]);
     end
   end
@@ -258,7 +264,7 @@ module hm_credit_formal
   // Track the slots being read as the unit does
   for (genvar s = 0; s < NumSlots; s++) begin : g_read
     a_reading :
-    assert property (@(posedge clk_i) !rst_ni || reading_q[s] == (u_slots.state_q[s] == 3'd4));
+    assert property (@(posedge clk_i) !rst_ni || reading_q[s] == (u_slots.state_q[s] == SlotRead));
   end
 
   // Readout order lists every held slot not yet read, once
@@ -283,7 +289,7 @@ module hm_credit_formal
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_state
     a_state_legal :
-    assert property (@(posedge clk_i) !rst_ni || u_slots.state_q[s] <= 3'd5);
+    assert property (@(posedge clk_i) !rst_ni || u_slots.state_q[s] <= SlotDrop);
   end
 
   for (genvar i = 0; i < OrderDepth; i++) begin : g_order

@@ -124,6 +124,12 @@ module hm_ctrl_formal
       .replay_abort_dropped_i(replay_abort_dropped_i)
   );
 
+  // State codes of the commit in hm_ctrl_slots
+  localparam logic [1:0] CommitIdle = 2'd0;
+  localparam logic [1:0] CommitCheck = 2'd1;
+  localparam logic [1:0] CommitWait = 2'd2;
+  localparam logic [1:0] CommitSpare = 2'd3;
+
   // Reset in the first cycle only. The flag starts from its declared value, which the solver
   // takes as the initial state.
   logic init_q = 1'b1;
@@ -144,7 +150,7 @@ module hm_ctrl_formal
 
   assign take = u_dut.take;
   assign commit_accept = u_dut.commit && !u_dut.u_slots.commit_busy_o;
-  assign check_done = u_dut.u_slots.commit_state_q == 2'd1 && u_dut.validate_done;
+  assign check_done = u_dut.u_slots.commit_state_q == CommitCheck && u_dut.validate_done;
   assign check_pass = u_dut.validate_reason == HmReasonNone;
 
   // Count admitted bursts per slot until their end
@@ -299,14 +305,14 @@ module hm_ctrl_formal
       || open_expected < 8'(HmMaxOpenBursts));
 
   a_pending :
-  assert property (@(posedge clk_i) !rst_ni || u_dut.u_slots.commit_state_q == 2'd0
+  assert property (@(posedge clk_i) !rst_ni || u_dut.u_slots.commit_state_q == CommitIdle
       || u_dut.u_slots.pending_q == accepted_q);
 
   a_passed :
   assert property (@(posedge clk_i) !rst_ni
-      || (passed_q == (u_dut.u_slots.commit_state_q == 2'd2)) || (passed_q && changed));
+      || (passed_q == (u_dut.u_slots.commit_state_q == CommitWait)) || (passed_q && changed));
 
   a_state :
-  assert property (@(posedge clk_i) !rst_ni || u_dut.u_slots.commit_state_q != 2'd3);
+  assert property (@(posedge clk_i) !rst_ni || u_dut.u_slots.commit_state_q != CommitSpare);
 
 endmodule

@@ -104,7 +104,7 @@ module hm_replay_formal
     if (rst_ni && store) begin
       assume (recent_q == '0);
       assume (antennas != '0);
-      assume (admit_cfg.fft_log2 >= HmFftLog2Width'(7)
+      assume (admit_cfg.fft_log2 >= HmFftLog2Width'(HmMinFftLog2)
           && admit_cfg.fft_log2 <= HmFftLog2Width'(Build.fft_max_log2));
       assume (store_free != '0 && need <= NeedWidth'(store_free));
     end
@@ -221,7 +221,7 @@ module hm_replay_formal
       || held_size + SumWidth'(u_dut.free_q) == SumWidth'(Depth));
 
   a_table_total :
-  assert property (@(posedge clk_i) !rst_ni || (held_frames << 7) <= held_size);
+  assert property (@(posedge clk_i) !rst_ni || (held_frames << HmMinFftLog2) <= held_size);
 
   a_store_free :
   assert property (@(posedge clk_i) !rst_ni
@@ -238,7 +238,7 @@ module hm_replay_formal
       || (32'(count) < Entries
       && (SumWidth'(u_dut.admit_units_q) << u_dut.admit_log2_q) <= SumWidth'(u_dut.free_q)
       && u_dut.admit_log2_q <= HmFftLog2Width'(Build.fft_max_log2)
-      && u_dut.admit_log2_q >= HmFftLog2Width'(7) && u_dut.admit_antennas_q != '0
+      && u_dut.admit_log2_q >= HmFftLog2Width'(HmMinFftLog2) && u_dut.admit_antennas_q != '0
       && ((u_dut.admit_antennas_q == 3'd1
       && SumWidth'(u_dut.admit_units_q) == SumWidth'(u_dut.admit_frames_q))
       || (u_dut.admit_antennas_q == 3'd2
@@ -282,23 +282,20 @@ module hm_replay_formal
 
     a_entry_shape :
     assert property (@(posedge clk_i) !rst_ni || entries[e].state == EntryFree
-        || (entries[e].fft_log2 >= HmFftLog2Width'(7) && entries[e].antennas != '0
+        || (entries[e].fft_log2 >= HmFftLog2Width'(HmMinFftLog2) && entries[e].antennas != '0
         && entries[e].frames >= HmFrameIdxWidth'(2)
-        && (SumWidth'(entries[e].frames) << 7) <= SumWidth'(entries[e].size)
+        && (SumWidth'(entries[e].frames) << HmMinFftLog2) <= SumWidth'(entries[e].size)
         && entries[e].base < HmReplayAddrWidth'(Depth)
         && entries[e].table_base < HmReplayTableWidth'(TableDepth)));
 
-    if (e + 1 < Entries || 1) begin : g_next
-      localparam int unsigned Next = (e + 1) % Entries;
-
-      a_packed :
-      assert property (@(posedge clk_i) !rst_ni
-          || !((HmReplayEntryWidth + 1)'(offset) + 1'b1 < count)
-          || (AddrWidth'(entries[Next].base)
-          == AddrWidth'(entries[e].base) + AddrWidth'(entries[e].size)
-          && TableWidth'(entries[Next].table_base)
-          == TableWidth'(entries[e].table_base) + TableWidth'(entries[e].frames)));
-    end
+    // Pack each held region against the next one in the ring
+    a_packed :
+    assert property (@(posedge clk_i) !rst_ni
+        || !((HmReplayEntryWidth + 1)'(offset) + 1'b1 < count)
+        || (AddrWidth'(entries[(e+1)%Entries].base)
+        == AddrWidth'(entries[e].base) + AddrWidth'(entries[e].size)
+        && TableWidth'(entries[(e+1)%Entries].table_base)
+        == TableWidth'(entries[e].table_base) + TableWidth'(entries[e].frames)));
   end
 
 endmodule

@@ -88,6 +88,12 @@ module hm_symbols_formal
       .credit_o        ()
   );
 
+  // State codes of hm_eq_slots
+  localparam logic [2:0] SlotFree = 3'd0;
+  localparam logic [2:0] SlotFill = 3'd1;
+  localparam logic [2:0] SlotRead = 3'd4;
+  localparam logic [2:0] SlotDrop = 3'd5;
+
   // Reset in the first cycle only. The flag starts from its declared value, which the solver
   // takes as the initial state.
   logic init_q = 1'b1;
@@ -132,8 +138,8 @@ module hm_symbols_formal
     held_count = '0;
     reading_count = '0;
     for (int s = 0; s < NumSlots; s++) begin
-      filling[s] = u_dut.state_q[s] == 3'd1;
-      held[s] = u_dut.state_q[s] != 3'd0;
+      filling[s] = u_dut.state_q[s] == SlotFill;
+      held[s] = u_dut.state_q[s] != SlotFree;
       held_count = held_count + TallyWidth'(held[s]);
       reading_count = reading_count + TallyWidth'(reading_q[s]);
     end
@@ -198,18 +204,13 @@ module hm_symbols_formal
   end
 
   // Send the frames of the watched burst in symbol order
-  logic sent_before_q;
   logic sent_after_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      sent_before_q <= 1'b0;
-      sent_after_q  <= 1'b0;
+      sent_after_q <= 1'b0;
     end else if (alloc && frame_desc_i.burst_id == watch_burst_i
         && frame_desc_i.replay == watch_replay_i) begin
-      if (frame_desc_i.symbol < watch_symbol_i) begin
-        sent_before_q <= 1'b1;
-      end
       if (frame_desc_i.symbol > watch_symbol_i) begin
         sent_after_q <= 1'b1;
       end
@@ -373,13 +374,13 @@ module hm_symbols_formal
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot
     a_state_legal :
-    assert property (@(posedge clk_i) !rst_ni || u_dut.state_q[s] <= 3'd5);
+    assert property (@(posedge clk_i) !rst_ni || u_dut.state_q[s] <= SlotDrop);
 
     a_reading :
-    assert property (@(posedge clk_i) !rst_ni || reading_q[s] == (u_dut.state_q[s] == 3'd4));
+    assert property (@(posedge clk_i) !rst_ni || reading_q[s] == (u_dut.state_q[s] == SlotRead));
 
     a_drop_cause :
-    assert property (@(posedge clk_i) !rst_ni || u_dut.state_q[s] != 3'd5
+    assert property (@(posedge clk_i) !rst_ni || u_dut.state_q[s] != SlotDrop
         || u_dut.discard_q[s] || !meta_emit[s]);
 
     a_one_copy :
