@@ -16,9 +16,9 @@ Every property is also written as concurrent SVA in a bind module under
 relative to the repository root, and the top-level Verilator build of
 ``hm_tb_top`` compiles them, so they are checked in every top-level test.
 
-You run all proofs with ``make formal``, or one of them with
-``make -C dv/formal ctrl``. The target fails when a proof fails, errors or ends
-undecided. Logs and traces are written to ``build/formal/``.
+You run all proofs with ``make formal`` (or ``make -C dv/formal``), or one of
+them with ``make -C dv/formal ctrl``. The target fails when a proof fails,
+errors, ends undecided or runs past its limit of 8 minutes. Logs and traces are written to ``build/formal/``.
 
 Proofs
 ------
@@ -30,17 +30,18 @@ at depth k, so its depth is not a bound on the trace.
 =========  =====================================  ====================================  =====================  ==============
 proof      unit                                   size                                  engine                 result
 =========  =====================================  ====================================  =====================  ==============
-ctrl       ``hm_ctrl``                            small build, 4 configuration slots    k-induction, depth 3   pass, 120 s
-symbols    ``hm_eq_slots``                        3 symbol-buffer slots                 k-induction, depth 3   pass, 9 s
-credit     ``hm_fft_sched`` and ``hm_eq_slots``    small build, 3 credits                k-induction, depth 4   pass, 15 s
-chest      ``hm_chest``                           small build, 2 banks                  ABC PDR                pass, 90 s
-replay     ``hm_replay_alloc``                    4 entries, 1,024-sample store         k-induction, depth 2   pass, 213 s
-ring       ``hm_acq_ring``                        small build, N from 128 to 512        k-induction, depth 3   pass, 5 s
+ctrl       ``hm_ctrl``                            small build, 4 configuration slots    k-induction, depth 3   pass, 34 s
+symbols    ``hm_eq_slots``                        3 symbol-buffer slots                 k-induction, depth 3   pass, 3 s
+credit     ``hm_fft_sched`` and ``hm_eq_slots``    small build, 3 credits                k-induction, depth 4   pass, 4 s
+chest      ``hm_chest``                           small build, 2 banks                  ABC PDR                pass, 27 s
+replay     ``hm_replay_alloc``                    4 entries, 1,024-sample store         k-induction, depth 2   pass, 56 s
+ring       ``hm_acq_ring``                        small build, N from 128 to 512        k-induction, depth 3   pass, 2 s
 =========  =====================================  ====================================  =====================  ==============
 
 The k-induction proofs run on ``smtbmc`` with Bitwuzla. The times are the
-SymbiYosys run times on a machine shared with other jobs. The whole
-``make formal`` took 7 minutes 43 seconds there, including elaboration.
+SymbiYosys run times of one ``make formal``, which took 2 minutes 11 seconds
+in all, elaboration included. On a machine shared with several simulation
+jobs the same run took 7 minutes 43 seconds.
 
 Commit atomicity
 ----------------
