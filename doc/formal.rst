@@ -18,7 +18,8 @@ relative to the repository root, and the top-level Verilator build of
 
 You run all proofs with ``make formal`` (or ``make -C dv/formal``), or one of
 them with ``make -C dv/formal ctrl``. The target fails when a proof fails,
-errors, ends undecided or runs past its limit of 8 minutes. Logs and traces are written to ``build/formal/``.
+errors, ends undecided or runs past its limit of 8 minutes. Logs and traces
+are written to ``build/formal/``.
 
 Proofs
 ------
