@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-Six SymbiYosys proofs cover what simulation misses most easily: commit
+Seven SymbiYosys proofs cover what simulation misses most easily: commit
 atomicity, symbol conservation, exclusive ownership of channel banks and store
 regions, credit conservation and progress of a frame request. Each proof has
 its own folder under ``dv/formal/`` with a ``.sby`` file and a harness module.
@@ -37,6 +37,7 @@ credit     ``hm_fft_sched`` and ``hm_eq_slots``    small build, 3 credits       
 chest      ``hm_chest``                           small build, 2 banks                  ABC PDR                pass, 27 s
 replay     ``hm_replay_alloc``                    4 entries, 1,024-sample store         k-induction, depth 2   pass, 56 s
 ring       ``hm_acq_ring``                        small build, N from 128 to 512        k-induction, depth 3   pass, 2 s
+reader     ``hm_replay_reader``                   small build, N from 128 to 512        k-induction, depth 3   pass, 6 s
 =========  =====================================  ====================================  =====================  ==============
 
 The k-induction proofs run on ``smtbmc`` with Bitwuzla. The times are the
@@ -180,22 +181,28 @@ bound:
 The ring RAM is cut, because sample values do not steer the issue logic. The
 harness assumes that a waiting request is held and that its mask and size are
 legal. The same answer holds whether the samples are present or have been
-overwritten, in which case zeros are sent and the overflow is flagged. The
-replay store's request path is not proved.
+overwritten, in which case zeros are sent and the overflow is flagged.
+
+The ``reader`` harness proves the same five properties, with the same bound,
+for the replay store's reader in ``hm_replay``. There the request is a copy of
+the reader's own offer (``offer_o``), which the harness assumes, as the
+scheduler raises a replay request only from a valid offer. The store, time
+and frequency words are free inputs, because the reader's RAMs sit in
+``hm_replay``.
 
 Simulation twins
 ----------------
 
-=============================  =======================  =============================================
-bind file                      bound to                 properties
-=============================  =======================  =============================================
-``dv/sva/hm_ctrl_sva.sv``      ``hm_ctrl``              commit atomicity
-``dv/sva/hm_eq_slots_sva.sv``  ``hm_eq_slots``          symbol conservation, for every slot and burst
-``dv/sva/hm_credit_sva.sv``    ``hm_top``               credit conservation, real frames in transit
-``dv/sva/hm_chest_sva.sv``     ``hm_chest``             bank ownership, for every burst
-``dv/sva/hm_replay_sva.sv``    ``hm_replay_alloc``      store and table regions
-``dv/sva/hm_acq_ring_sva.sv``  ``hm_acq_ring``          request answer and beat count
-=============================  =======================  =============================================
+=================================  =====================================  =============================================
+bind file                          bound to                               properties
+=================================  =====================================  =============================================
+``dv/sva/hm_ctrl_sva.sv``          ``hm_ctrl``                            commit atomicity
+``dv/sva/hm_eq_slots_sva.sv``      ``hm_eq_slots``                        symbol conservation, for every slot and burst
+``dv/sva/hm_credit_sva.sv``        ``hm_top``                             credit conservation, real frames in transit
+``dv/sva/hm_chest_sva.sv``         ``hm_chest``                           bank ownership, for every burst
+``dv/sva/hm_replay_sva.sv``        ``hm_replay_alloc``                    store and table regions
+``dv/sva/hm_frame_source_sva.sv``  ``hm_acq_ring``, ``hm_replay_reader``  request answer and beat count
+=================================  =====================================  =============================================
 
 The twins check every frame and burst rather than a watched one. The
 conservation twin treats a burst id that reappears at symbol 0 as a new burst.

@@ -15,6 +15,8 @@ module hm_replay_sva
 );
 
   // Circular distance between two bases
+  // A store smaller than the largest build uses only the low address bits
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [AddrWidth:0] gap(input logic [HmReplayAddrWidth-1:0] from,
                                              input logic [HmReplayAddrWidth-1:0] to);
     logic [AddrWidth-1:0] difference;
@@ -28,6 +30,7 @@ module hm_replay_sva
     difference = TableWidth'(to) - TableWidth'(from);
     return (TableWidth + 1)'(difference);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Waived because disable iff samples the asynchronous reset at the clock
   /* verilator lint_off SYNCASYNCNET */

@@ -1,6 +1,6 @@
 // Frame request progress checks
 
-module hm_acq_ring_sva
+module hm_frame_source_sva
   import hm_pkg::*;
 #(
     parameter int unsigned NumAntennas = 4,
@@ -88,7 +88,7 @@ module hm_acq_ring_sva
 
 endmodule
 
-bind hm_acq_ring hm_acq_ring_sva #(
+bind hm_acq_ring hm_frame_source_sva #(
     .NumAntennas(NumAntennas)
 ) u_ring_sva (
     .clk_i       (clk_i),
@@ -96,6 +96,20 @@ bind hm_acq_ring hm_acq_ring_sva #(
     .req_valid_i (req_valid_i),
     .req_ready_o (req_ready_o),
     .req_i       (req_i),
+    .beat_valid_o(beat_valid_o),
+    .beat_o      (beat_o),
+    .desc_valid_o(desc_valid_o),
+    .desc_o      (desc_o)
+);
+
+bind hm_replay_reader hm_frame_source_sva #(
+    .NumAntennas(Build.num_antennas)
+) u_reader_sva (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .req_valid_i (req_valid_i),
+    .req_ready_o (req_ready_o),
+    .req_i       (offer_o),
     .beat_valid_o(beat_valid_o),
     .beat_o      (beat_o),
     .desc_valid_o(desc_valid_o),
