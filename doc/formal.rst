@@ -41,9 +41,11 @@ reader     ``hm_replay_reader``                   small build, N from 128 to 512
 =========  =====================================  ====================================  =====================  ==============
 
 The k-induction proofs run on ``smtbmc`` with Bitwuzla. The times are the
-SymbiYosys run times of one ``make formal``, which took 2 minutes 11 seconds
-in all, elaboration included. On a machine shared with several simulation
-jobs the same run took 7 minutes 43 seconds.
+SymbiYosys run times on a lightly loaded machine, where ``make formal`` takes
+about 2 minutes 20 seconds, elaboration included. All seven proofs use 2
+minutes 41 seconds of processor time. On a machine shared with several
+simulation jobs (load above 20 on 8 cores) the same run took 9 minutes 30
+seconds.
 
 Commit atomicity
 ----------------
