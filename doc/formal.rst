@@ -41,9 +41,10 @@ reader     ``hm_replay_reader``                   small build, N from 128 to 512
 =========  =====================================  ====================================  =====================  ==============
 
 The k-induction proofs run on ``smtbmc`` with Bitwuzla. The times are the
-SymbiYosys run times on a lightly loaded machine, where ``make formal`` takes
-about 2 minutes 20 seconds, elaboration included. All seven proofs use 2
-minutes 41 seconds of processor time. On a machine shared with several
+SymbiYosys run times on a lightly loaded machine, where ``make formal`` took 2
+minutes 11 seconds for the first six proofs, elaboration included, and the
+``reader`` proof was run alone. All seven proofs use 2 minutes 41 seconds of
+processor time. On a machine shared with several
 simulation jobs (load above 20 on 8 cores) the same run took 9 minutes 30
 seconds.
 
