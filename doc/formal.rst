@@ -5,9 +5,9 @@ Seven SymbiYosys proofs cover what simulation misses most easily: commit
 atomicity, symbol conservation, exclusive ownership of channel banks and store
 regions, credit conservation and progress of a frame request. Each proof has
 its own folder under ``dv/formal/`` with a ``.sby`` file and a harness module.
-The harness instantiates the unit at the small build, drives its inputs freely
-except for the assumptions listed below, and states every property as a
-clocked assertion of one expression. Helper invariants that the induction
+The harness instantiates the unit at the small build or smaller, drives its
+inputs freely except for the assumptions listed below, and states every
+property as a clocked assertion of one expression. Helper invariants that the induction
 needs are assertions too, so they are proved with the properties and never
 assumed.
 
@@ -98,10 +98,12 @@ and readout order of ``hm_eq_slots``:
 
 This is a proof of the frame-descriptor path with the datapath cut. The
 intake, combiner, weights, symbol-buffer RAM, the readout's per-bin tokens and
-``hm_demap`` are not in the harness. They cannot change the property because a
-frame's identity exists only in the slot table and the readout order: the
-datapath carries bins by slot number, and a record is started and released
-by slot. The cut units enter as assumptions that match their own assertions:
+``hm_demap`` are not in the harness. Within ``hm_eq`` a frame's identity exists
+only in the slot table and the readout order, because the datapath carries
+bins by slot number and a record is started and released by slot, so the cut
+leaves the count and order of records unchanged. That ``hm_demap`` passes each
+record on as one output record is checked by the top-level scoreboard, not
+here. The cut units enter as assumptions that match their own assertions:
 a fill ends only for a slot being filled, a record starts only at the head of
 the order when it is ready, a drop releases only the head when it is dropped,
 a release names a slot being read, and corrections come only when owed. Two
