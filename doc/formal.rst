@@ -7,9 +7,9 @@ regions, credit conservation and progress of a frame request. Each proof has
 its own folder under ``dv/formal/`` with a ``.sby`` file and a harness module.
 The harness instantiates the unit at the small build or smaller, drives its
 inputs freely except for the assumptions listed below, and states every
-property as a clocked assertion of one expression. Helper invariants that the induction
-needs are assertions too, so they are proved with the properties and never
-assumed.
+property as a clocked assertion of one expression. Helper invariants that
+the induction needs are assertions too, so they are proved with the
+properties and never assumed.
 
 Every property is also written as concurrent SVA in a bind module under
 ``dv/sva/``. The file ``dv/sva/top.f`` lists these bind files, one path per line
