@@ -40,13 +40,14 @@ def sample_clocks(count, position, period):
     return np.arange(count, dtype=np.int64) * period + position
 
 
-def dc_remove(x, frozen, state=0, start=0, y=None, trajectory=None):
+def dc_remove(x, frozen, state=0, start=0, y=None, trajectory=None, substituted=None):
     """Output y and the final DC state for one component of one antenna.
 
     `frozen` marks the samples that see burst_active_i high, which neither
-    update the state nor stop the correction. With `start`, `y` and
-    `trajectory` from an earlier call, only the samples from `start` on are
-    recomputed from the state recorded before that sample.
+    update the state nor stop the correction. `substituted` marks the zeros
+    of a late antenna, which leave as exact zeros and never update. With
+    `start`, `y` and `trajectory` from an earlier call, only the samples
+    from `start` on are recomputed from the state recorded before that sample.
     """
     x = np.asarray(x, dtype=np.int64)
     if y is None:
@@ -58,13 +59,26 @@ def dc_remove(x, frozen, state=0, start=0, y=None, trajectory=None):
     half = 1 << (DC_FRACTION_BITS - 1)
     values = x[start:].tolist()
     hold = frozen[start:].tolist()
+    zero = [False] * len(values) if substituted is None else substituted[start:].tolist()
     for i, value in enumerate(values, start):
+        if zero[i - start]:
+            y[i] = 0
+            trajectory[i + 1] = d
+            continue
         out = value - ((d + half) >> DC_FRACTION_BITS)
         y[i] = SAMPLE_MIN if out < SAMPLE_MIN else SAMPLE_MAX if out > SAMPLE_MAX else out
         if not hold[i - start]:
             d += ((value << DC_FRACTION_BITS) - d) >> DC_SHIFT
         trajectory[i + 1] = d
     return y, d, trajectory
+
+
+def substitution(count, ranges):
+    """True for the vectors of one antenna that the join fills with zeros, from (first, end) ranges."""
+    mask = np.zeros(count, dtype=bool)
+    for first, end in ranges:
+        mask[max(first, 0) : count if end is None else min(end, count)] = True
+    return mask
 
 
 def active_mask(count, position, period, intervals):
@@ -79,11 +93,12 @@ def active_mask(count, position, period, intervals):
 class Conditioner:
     """Conditioned samples of every active antenna, recomputed only where the freeze intervals change."""
 
-    def __init__(self, re, im, period, initial=None):
+    def __init__(self, re, im, period, initial=None, substituted=None):
         self.re = [np.asarray(v, dtype=np.int64) for v in re]
         self.im = [np.asarray(v, dtype=np.int64) for v in im]
         self.period = period
         self.initial = initial or [(0, 0)] * len(self.re)
+        self.substituted = substituted or [np.zeros(len(v), dtype=bool) for v in self.re]
         self.state = None
 
     def run(self, intervals, changed_from=0):
@@ -94,15 +109,16 @@ class Conditioner:
         out_re, out_im, state = [], [], []
         for position, (x_re, x_im) in enumerate(zip(self.re, self.im)):
             frozen = active_mask(len(x_re), position, self.period, intervals)
+            zero = self.substituted[position]
             if self.state is None:
-                y_re, _, t_re = dc_remove(x_re, frozen, self.initial[position][0])
-                y_im, _, t_im = dc_remove(x_im, frozen, self.initial[position][1])
+                y_re, _, t_re = dc_remove(x_re, frozen, self.initial[position][0], substituted=zero)
+                y_im, _, t_im = dc_remove(x_im, frozen, self.initial[position][1], substituted=zero)
             else:
                 y_re, t_re, y_im, t_im = self.state[position]
                 first = max(0, -(-(changed_from - position) // self.period))
                 first = min(first, len(x_re))
-                dc_remove(x_re, frozen, start=first, y=y_re, trajectory=t_re)
-                dc_remove(x_im, frozen, start=first, y=y_im, trajectory=t_im)
+                dc_remove(x_re, frozen, start=first, y=y_re, trajectory=t_re, substituted=zero)
+                dc_remove(x_im, frozen, start=first, y=y_im, trajectory=t_im, substituted=zero)
             state.append((y_re, t_re, y_im, t_im))
             out_re.append(y_re)
             out_im.append(y_im)
@@ -154,23 +170,101 @@ def agc_codes(powers, target, frozen=None, code=AGC_RESET, step=AGC_STEP_FULL):
     return codes
 
 
-def clip_drops(re, im, period, symbol_vectors, clip_limit, active_start, active_end):
-    """Vector at which each antenna is dropped for clipping in a burst, or None.
+def first_vector(clock, position, period):
+    """First vector whose sample at `position` is loaded at or after `clock`."""
+    return max(-(-(clock - position) // period), 0)
 
-    Symbol periods of `symbol_vectors` start with the first vector after
-    burst_active_i rises (vector `active_start`).
+
+def clip_drop(flags, first, period_first, end, symbol_vectors, clip_limit):
+    """Vector of the first clipped sample that takes one antenna over the limit in a symbol period, or None.
+
+    Counting starts at vector `first` of the antenna. Periods are
+    `symbol_vectors` long and start at `period_first`, which is the first
+    vector whose vector_last is counted, so the first period of an antenna
+    whose own sample of that vector was loaded before the start is one
+    vector shorter.
     """
-    drops = []
-    for a in range(len(re)):
-        flags = clipped(re[a]) | clipped(im[a])
-        drop = None
-        stop = min(active_end, len(flags))
-        for first in range(active_start, stop, symbol_vectors):
-            window = flags[first : min(first + symbol_vectors, stop)]
-            running = np.cumsum(window)
-            over = np.nonzero(running > clip_limit)[0]
-            if len(over):
-                drop = first + int(over[0])
+    end = min(end, len(flags))
+    if first >= end:
+        return None
+    edges = list(range(period_first + symbol_vectors, end, symbol_vectors))
+    low = first
+    for high in [*edges, end]:
+        if high <= low:
+            continue
+        over = np.nonzero(np.cumsum(flags[low:high]) > clip_limit)[0]
+        if len(over):
+            return low + int(over[0])
+        low = high
+    return None
+
+
+def burst_drops(re, im, substituted, period, clip_limit, starts, activities, decisions):
+    """Drop vector of every antenna for every admitted burst, or None, under the per-burst drop rules.
+
+    `starts` lists the burst_start_i clock of every candidate the sequencer
+    takes, with its symbol period in vectors and whether it was admitted, in
+    time order. `activities` are the clock ranges of burst_active_i.
+    `decisions` maps a start's index to the vector of its burst_valid, or
+    of the release of a candidate that is not admitted. A burst takes the flags of hm_ingress from its admission until the next
+    start, and again after each later candidate that is not admitted, so its
+    drop is the first vector in those windows at which a flag is set. Clip
+    flags and counts restart at every start, while a late antenna stays
+    dropped. Clocks are those of the model, sample q of vector v at v R + q.
+    """
+    num = len(re)
+    last = num - 1
+    count = len(re[0]) if num else 0
+    clipped_flags = [(clipped(re[q]) | clipped(im[q])) & ~substituted[q] for q in range(num)]
+    late = [int(np.argmax(substituted[q])) if substituted[q].any() else None for q in range(num)]
+
+    def activity_end(clock):
+        return next((end for begin, end in activities if begin <= clock < end), clock)
+
+    # Clip drop of every antenna in every start's segment
+    segments = []
+    for index, (begin, symbol_vectors, _) in enumerate(starts):
+        stop = activity_end(begin)
+        if index + 1 < len(starts) and starts[index + 1][0] < stop:
+            stop = starts[index + 1][0]
+        period_first = first_vector(begin, last, period)
+        drops = []
+        for q in range(num):
+            drops.append(clip_drop(clipped_flags[q], first_vector(begin, q, period), period_first,
+                                   first_vector(stop, q, period), symbol_vectors, clip_limit))
+        segments.append((begin, stop, drops))
+
+    def flag_from(q, segment, low, high):
+        """First vector in [low, high) of the segment at which antenna q is flagged, or None."""
+        begin, stop, drops = segments[segment]
+        low = max(low, first_vector(begin, q, period))
+        high = min(high, first_vector(stop, q, period))
+        if low >= high:
+            return None
+        candidates = []
+        if late[q] is not None:
+            candidates.append(max(late[q], low))
+        if drops[q] is not None:
+            candidates.append(max(drops[q], low))
+        found = min(candidates) if candidates else None
+        return found if found is not None and found < high else None
+
+    out = {}
+    for index, (begin, _, admitted) in enumerate(starts):
+        if not admitted:
+            continue
+        windows = [(index, decisions[index])]
+        for later in range(index + 1, len(starts)):
+            if starts[later][2] or starts[later][0] >= activity_end(begin):
                 break
-        drops.append(drop)
-    return drops
+            windows.append((later, decisions.get(later, count)))
+        result = []
+        for q in range(num):
+            found = None
+            for segment, low in windows:
+                found = flag_from(q, segment, low, count)
+                if found is not None:
+                    break
+            result.append(found)
+        out[index] = result
+    return out

@@ -29,6 +29,8 @@ class Options:
     track_loop: bool = True
     replay_decisions: dict = None
     dc_state: list = None
+    substituted: dict = None
+    request_vectors: dict = None
 
 
 @dataclass
@@ -163,10 +165,13 @@ class Receiver:
         plateaus = per_vector(configs, count, "det_plateau")
 
         traces = []
+        self.started = []
         intervals = []
         handled = -1
         initial = None if opts.dc_state is None else [opts.dc_state[a] for a in antennas]
-        conditioner = ingress.Conditioner(x_re, x_im, period, initial)
+        late = opts.substituted or {}
+        self.substituted = [ingress.substitution(count, late.get(a, ())) for a in antennas]
+        conditioner = ingress.Conditioner(x_re, x_im, period, initial, self.substituted)
         self.conditioner = conditioner
         changed = 0
         while True:
@@ -184,6 +189,7 @@ class Receiver:
             changed_at = None
             if traces and traces[-1].done_vector > candidate.time:
                 superseded = traces.pop()
+                superseded.burst_id = None
                 if superseded.victim is not None:
                     superseded.victim.kept = None
                 begin, _ = intervals.pop()
@@ -192,6 +198,7 @@ class Receiver:
 
             trace = self._acquire(candidate, cfg, y_re, y_im, antennas, count)
             traces.append(trace)
+            self.started = [t for t in self.started if t.candidate.time < candidate.time] + [trace]
             begin = last_sample_clock(candidate.time, period, len(antennas)) + opts.freeze_lag
             if trace.admitted:
                 self._preempt(traces)
@@ -200,6 +207,7 @@ class Receiver:
                 end = last_sample_clock(trace.done_vector, period, len(antennas)) + opts.idle_lag
             intervals.append((begin, end))
             changed = min(changed_at, begin) if traces and changed_at is not None else begin
+        self.intervals = intervals
         return traces, alarms, (y_re, y_im), antennas, intervals
 
     def _correlate(self, y_re, y_im, configs, count):
@@ -280,20 +288,12 @@ class Receiver:
         y_re, y_im = conditioned
         records = []
         store = replay.Store(self.options.num_antennas, self.options.replay_decisions)
+        drops = self.drops(re, im, antennas)
         for trace in traces:
             if not trace.admitted:
                 continue
             trace.stored = store.admit(trace)
-            cfg = trace.cfg
-            period = cfg["sample_period"]
-
-            # Start the clip periods at the first vector whose first sample is frozen
-            frozen = last_sample_clock(trace.candidate.time, period, len(antennas)) + self.options.freeze_lag
-            begin = max(-(-frozen // period), 0)
-            trace.drops = ingress.clip_drops(
-                [re[a] for a in antennas], [im[a] for a in antennas], period, airif.fft_size(cfg) + cfg["cp_len"],
-                self.options.clip_limit, begin, trace.end_vector() + 1,
-            )
+            trace.drops = drops[id(trace)]
             burst_records = self.back_end(trace, y_re, y_im, antennas)
 
             # Replace the live pass of a stored burst with its replay
@@ -301,6 +301,35 @@ class Receiver:
                 burst_records = self.back_end(trace, y_re, y_im, antennas, replay_of=trace.live)
             records.extend(burst_records)
         return Run(records, traces, alarms, conditioned)
+
+    def drops(self, re, im, antennas):
+        """Drop vector of every active antenna for every admitted burst, keyed by the trace's id.
+
+        Every candidate that the sequencer takes starts a burst for the drop
+        rules at the clock in which its first sample is frozen.
+        """
+        opts = self.options
+        cfg0 = self.started[0].cfg if self.started else None
+        if cfg0 is None:
+            return {}
+        period = cfg0["sample_period"]
+        n_act = len(antennas)
+        starts, decisions = [], {}
+        for index, trace in enumerate(self.started):
+            begin = last_sample_clock(trace.candidate.time, period, n_act) + opts.freeze_lag
+            starts.append((begin, airif.fft_size(trace.cfg) + trace.cfg["cp_len"], trace.admitted))
+            decisions[index] = trace.done_vector
+        activities = []
+        for begin, end in sorted(self.intervals):
+            if activities and begin <= activities[-1][1]:
+                activities[-1] = (activities[-1][0], max(activities[-1][1], end))
+            else:
+                activities.append((begin, end))
+        found = ingress.burst_drops(
+            [np.asarray(re[a], dtype=np.int64) for a in antennas], [np.asarray(im[a], dtype=np.int64) for a in antennas],
+            self.substituted, period, opts.clip_limit, starts, activities, decisions,
+        )
+        return {id(trace): found[index] for index, trace in enumerate(self.started) if trace.admitted}
 
     def frame(self, trace, m, y_re, y_im, antennas, context, shift=0, word=None):
         """Derotated FFT bins (build antennas x N, natural order), exponents and ant_use of frame m.
@@ -311,6 +340,8 @@ class Receiver:
         n_fft = airif.fft_size(cfg)
         first = frame_first(trace.start, cfg, m) + shift
         request = request_vector(first, cfg)
+        if self.options.request_vectors is not None:
+            request = self.options.request_vectors.get(first, request)
         use = [a for i, a in enumerate(antennas) if trace.drops[i] is None or trace.drops[i] >= request]
         positions = [antennas.index(a) for a in use]
         mask = sum(1 << a for a in use)
