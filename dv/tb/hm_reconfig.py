@@ -383,3 +383,120 @@ class SetScoreboard:
             if item.kept is not None and item.burst_id is not None and not item.aborts and not item.left_whole:
                 self.error(f"planned burst {number} (id {item.burst_id}): no abort record")
         return lost, duplicated
+
+
+# Sample stream of hm_ingress (hm_sample_t), most significant field first
+SAMPLE_FIELDS = (
+    ("antenna", 2, False),
+    ("time_index", 24, False),
+    ("vector_last", 1, False),
+    ("clipped", 1, False),
+    ("substituted", 1, False),
+    ("re", 12, True),
+    ("im", 12, True),
+)
+TIME_WRAP = 1 << 24
+DC_ONE = 1 << 20
+
+
+class ConditioningProbe:
+    """Antennas of every vector at hm_ingress's output, and optionally every conditioned sample.
+
+    The join latches the antenna mask at each vector start, so the first
+    vector that holds a new set of antennas is where an activation took
+    effect. With `keep_samples` every sample is kept with the
+    burst_active_i value that it sampled. A sample on smp_o was loaded at
+    the previous edge, so that is the value seen one callback earlier.
+    """
+
+    def __init__(self, dut, num_antennas, log, keep_samples=False):
+        from hm_monitors import check_width
+
+        ingress = dut.u_top.u_ingress
+        self.clk = dut.clk
+        self.valid = ingress.smp_valid_o
+        self.data = ingress.smp_o
+        self.active = ingress.burst_active_i
+        check_width(self.data, SAMPLE_FIELDS, "smp_o")
+        self.keep_samples = keep_samples
+        self.samples = [{} for _ in range(num_antennas)]
+        self.mask_changes = []
+        self.log = log
+        self.reports = 0
+        self.compared = 0
+        self.differing = 0
+
+    async def run(self):
+        from cocotb.triggers import RisingEdge
+
+        from hm_monitors import read_struct
+
+        before = 0
+        mask = 0
+        last_mask = None
+        while True:
+            await RisingEdge(self.clk)
+            if int(self.valid.value):
+                s = read_struct(self.data, SAMPLE_FIELDS)
+                mask |= 1 << s["antenna"]
+                if s["vector_last"]:
+                    if mask != last_mask:
+                        self.mask_changes.append((s["time_index"], mask))
+                        last_mask = mask
+                    mask = 0
+                if self.keep_samples:
+                    self.samples[s["antenna"]][s["time_index"]] = (s["re"], s["im"], before, s["substituted"])
+            if self.keep_samples:
+                before = int(self.active.value)
+
+    def switch(self, first, length, mask):
+        """Chunk position of the first vector in the chunk with antenna set `mask` after another set, or None."""
+        for time_index, seen in self.mask_changes:
+            position = (time_index - first) % TIME_WRAP
+            if seen == mask and position < length:
+                return position
+        return None
+
+    def compare(self, label, antenna, first, x_re, x_im, y_re, y_im, frozen, t_re, t_im):
+        """Log the first output and the first freeze difference of one antenna over one chunk."""
+        if not self.keep_samples:
+            return True
+        seen = self.samples[antenna]
+        count = len(y_re)
+        rtl = [seen.pop((first + k) % TIME_WRAP, None) for k in range(count)]
+        missing = sum(1 for r in rtl if r is None)
+        out_bad = [k for k, r in enumerate(rtl) if r is not None and (r[0] != y_re[k] or r[1] != y_im[k])]
+        freeze_bad = [k for k, r in enumerate(rtl) if r is not None and bool(r[2]) != bool(frozen[k])]
+        self.compared += count - missing
+        if not out_bad and not freeze_bad:
+            return True
+        self.differing += 1
+        self.reports += 1
+        if self.reports > 40:
+            return False
+        text = [f"DC probe {label}: antenna {antenna}, chunk from vector {first}, {count} samples, {missing} not seen"]
+        if out_bad:
+            k = out_bad[0]
+            r = rtl[k]
+            text.append(
+                f"{len(out_bad)} outputs differ, first at chunk sample {k} (vector {first + k}): RTL ({r[0]}, {r[1]}), "
+                f"model ({y_re[k]}, {y_im[k]}), raw ({x_re[k]}, {x_im[k]}), model DC state before it "
+                f"({t_re[k] / DC_ONE:.4f}, {t_im[k] / DC_ONE:.4f}) LSB, RTL correction ({x_re[k] - r[0]}, {x_im[k] - r[1]})"
+            )
+        if freeze_bad:
+            k = freeze_bad[0]
+            text.append(f"{len(freeze_bad)} freeze flags differ, first at chunk sample {k} (vector {first + k}): "
+                        f"RTL {rtl[k][2]}, model {int(frozen[k])}; last at {freeze_bad[-1]}")
+            runs = np.flatnonzero(np.diff(np.asarray(frozen, dtype=np.int64)))
+            text.append(f"model freeze edges at chunk samples {runs[:8].tolist()}")
+            flags = np.array([r[2] if r is not None else -1 for r in rtl])
+            text.append(f"RTL freeze edges at chunk samples {np.flatnonzero(np.diff(flags)).tolist()[:8]}")
+        self.log.warning("; ".join(text))
+        return False
+
+    def forget(self, antenna, first, count):
+        if not self.keep_samples:
+            return
+        seen = self.samples[antenna]
+        for k in range(count):
+            seen.pop((first + k) % TIME_WRAP, None)

@@ -13,6 +13,7 @@ from hm_env import ABORT_FIELDS, CLOCK_NS, MODEL_FIELDS, ExpectedBurst, Testbenc
 from hm_model import airif, channel, ingress, receiver, stimulus
 from hm_reconfig import (
     UNKNOWN_CUT,
+    ConditioningProbe,
     PlannedBurst,
     SetScoreboard,
     describe,
@@ -102,6 +103,7 @@ class Harness:
         self.active = None
         self.slot = 0
         self.chunk_starts = {}
+        self.probe = None
         tb.bit_exact = False
         tb.scoreboard = self
 
@@ -118,7 +120,6 @@ class Harness:
         self.dc_high = [(0, 0)] * self.tb.num_antennas
         self.model_checked = 0
         self.model_ambiguous = 0
-        self.snr_near = []
 
     def switch_position(self, first, length, clock):
         """Chunk position of the first vector that starts in the join after `clock`."""
@@ -126,12 +127,28 @@ class Harness:
         return next((v - first for v in range(first, first + length) if v < len(arrivals) and arrivals[v] + 2 >= clock),
                     length)
 
-    def switch_vectors(self, first, length, applied):
+    def watch_activations(self):
+        """Follow the antenna set of every vector at hm_ingress's output, and keep every sample with HM_DC_PROBE=1."""
+        self.probe = ConditioningProbe(self.dut, self.tb.num_antennas, self.log, os.environ.get("HM_DC_PROBE") == "1")
+        cocotb.start_soon(self.probe.run())
+
+    def switch_vectors(self, first, length, applied, mask=None):
         """Chunk positions at which a set can take effect that STATUS showed applied at clock `applied`.
 
         The STATUS poll of a commit repeats every 19 clocks or so, so the set
-        became active up to 24 clocks earlier.
+        became active up to 24 clocks earlier. A change of the antenna mask
+        is placed exactly at the first vector that hm_ingress emits with the
+        new antennas, because the DC state of an antenna that joins or leaves
+        follows every sample and a few vectors of a training block or data
+        symbol move it across a rounding step.
         """
+        if mask is not None and self.probe is not None:
+            position = self.probe.switch(first, length, mask)
+            if position is None:
+                # The set was applied after the chunk's last vector, so the next chunk starts with it
+                self.log.info("antenna set 0x%x takes effect after the chunk from vector %d", mask, first)
+                position = length
+            return range(position, position + 1)
         low = self.switch_position(first, length, applied - 24)
         high = self.switch_position(first, length, applied + 4)
         return range(max(low - 1, 0), min(high + 1, length) + 1)
@@ -174,6 +191,15 @@ class Harness:
     def noise_dc(self, re, im, before, after=None, switch=None):
         """DC range after a noise chunk in which no burst runs, with a mask change at `switch`."""
         after = before if after is None else after
+        if self.probe is not None:
+            for a in range(self.tb.num_antennas):
+                if a in before and a in after:
+                    y_re, _, t_re = ingress.dc_remove(re[a], np.zeros(len(re[a]), dtype=bool), self.dc_low[a][0])
+                    y_im, _, t_im = ingress.dc_remove(im[a], np.zeros(len(im[a]), dtype=bool), self.dc_low[a][1])
+                    self.probe.compare("noise", a, self.chunk_first, re[a], im[a], y_re, y_im,
+                                       np.zeros(len(re[a]), dtype=bool), t_re, t_im)
+                else:
+                    self.probe.forget(a, self.chunk_first, len(re[a]))
         low, high = list(self.dc_low), list(self.dc_high)
         self.follow_dc(re, im, [a for a in before if a in after], low, high)
         if switch is not None:
@@ -182,8 +208,13 @@ class Harness:
             if a in after:
                 self.dc_low[a], self.dc_high[a] = low[a], high[a]
 
-    def model_chunk(self, stream, cfg, items, after=None, switch=None):
-        """Compare every record of the chunk's bursts with the model run on the chunk with their whole set."""
+    def model_chunk(self, stream, cfg, items, after=None, switch=None, late=None, requests=None):
+        """Compare every record of the chunk's bursts with the model run on the chunk with their whole set.
+
+        `late` maps an antenna to the (first, end) chunk vectors that the join
+        substitutes, and `requests` maps a frame's first chunk vector to the
+        vector from which a drop comes too late for its request.
+        """
         antennas = airif.antennas(cfg)
         decisions = {k: int(i.fallback == 0) for k, i in enumerate(items) if i.cfg["block_mode"] and i.fallback is not None}
         runs = []
@@ -191,9 +222,11 @@ class Harness:
         if any(self.dc_low[a] != self.dc_high[a] for a in antennas):
             ranges.append((self.dc_high, "high"))
         for states, _ in ranges:
-            options = receiver.Options(num_antennas=self.tb.num_antennas, dc_state=list(states), replay_decisions=decisions)
+            options = receiver.Options(num_antennas=self.tb.num_antennas, dc_state=list(states), replay_decisions=decisions,
+                                       substituted=late, request_vectors=requests)
             model = receiver.Receiver(options)
             run = model.run_stream(stream.re, stream.im, [(0, cfg)])
+            run.intervals = model.intervals
             runs.append((run, model.conditioner))
 
         # Check each burst against the runs, and keep the runs that it matches
@@ -202,7 +235,7 @@ class Harness:
             fits = []
             for number, (run, _) in enumerate(runs):
                 want = {(r.header["symbol"], r.header["abort"]): r for r in run.records if r.header["burst_id"] == k}
-                fits.append(self.compare(item, want, self.snr_near if number == 0 else []))
+                fits.append(self.compare(item, want))
             good = {n for n, problems in enumerate(fits) if not problems}
             if not good:
                 for text in fits[0][:4]:
@@ -215,6 +248,8 @@ class Harness:
 
         # Carry the DC states of the run that every burst matched
         keep = [runs[n] for n in sorted(matching)] or runs
+        if self.probe is not None:
+            self.probe_chunk(stream, cfg, keep[0], [i.burst_id for i in items])
         after = antennas if after is None else after
         trajectories = {}
         low, high = list(self.dc_low), list(self.dc_high)
@@ -233,14 +268,25 @@ class Harness:
                     low[a], high[a] = self.dc_low[a], self.dc_high[a]
         self.dc_low, self.dc_high = low, high
 
-    @staticmethod
-    def compare(item, want, snr_near):
-        """Differences between the item's records and the model's, as text.
+    def probe_chunk(self, stream, cfg, kept, burst_ids):
+        """Compare hm_ingress's output over a burst chunk with the conditioner of the run carried on."""
+        run, conditioner = kept
+        first = self.chunk_starts[id(stream)]
+        antennas = airif.antennas(cfg)
+        for a in range(self.tb.num_antennas):
+            if a not in antennas:
+                self.probe.forget(a, first, stream.length)
+                continue
+            position = antennas.index(a)
+            y_re, t_re, y_im, t_im = conditioner.state[position]
+            frozen = ingress.active_mask(len(y_re), position, cfg["sample_period"], run.intervals)
+            spread = "" if self.dc_low[a] == self.dc_high[a] else f", DC range {self.dc_low[a]} to {self.dc_high[a]}"
+            self.probe.compare(f"bursts {burst_ids} ({describe(cfg)}{spread})", a, first, stream.re[a], stream.im[a],
+                               y_re, y_im, frozen, t_re, t_im)
 
-        The SNR code also follows the DC correction of every antenna to the
-        LSB, which the test knows only as well as it places each activation,
-        so a code within SNR_TOLERANCE of the model's is noted in `snr_near`.
-        """
+    @staticmethod
+    def compare(item, want):
+        """Differences between the item's records and the model's, as text."""
         problems = []
         for record in item.records:
             hdr = record.header
@@ -253,9 +299,6 @@ class Harness:
             model = want[key]
             for name in ABORT_FIELDS if hdr["abort"] else MODEL_FIELDS:
                 if hdr[name] == model.header[name]:
-                    continue
-                if name == "snr" and abs(hdr[name] - model.header[name]) <= SNR_TOLERANCE:
-                    snr_near.append(hdr[name] - model.header[name])
                     continue
                 problems.append(f"symbol {hdr['symbol']}: header {name} {hdr[name]}, model {model.header[name]}")
             if hdr["abort"]:
@@ -518,9 +561,6 @@ async def bench(dut, seed, watchdog_cycles=400_000, max_bit_error_rate=0.0):
     return tb, harness
 
 
-# Largest difference of the header SNR code from the chunk model's that target 4 accepts
-SNR_TOLERANCE = 2
-
 # A record decoded on another set than its own gets about half its hard decisions
 # wrong. A 256-QAM burst with two pilot pairs on two antennas shows over ten percent
 # at the test's SNR, so the limit is thirty percent, and the error count of every
@@ -563,6 +603,7 @@ async def target4_reconfiguration(dut):
     first = random_set(rng, BUILD, tag, sizes=TARGET4_SIZES, max_symbols=4)
     await h.start(first)
     h.start_model()
+    h.watch_activations()
     h.log.info("target 4: %d bursts, first set %s", count, describe(first))
     await h.check_irq(irq_mask("COMMIT_APPLIED"), "first commit")
     stats = {"applied": 1, "rejected": 0, "busy": 0, "gap": 0, "inside": 0, "preempted": 0, "cut": 0, "left whole": 0, "block": 0, "replayed": 0}
@@ -598,9 +639,11 @@ async def target4_reconfiguration(dut):
             got = await hm_regs.commit_result(tb)
             applied = h.now()
             await h.drain()
+            await ClockCycles(dut.clk, 20)
 
-            # Follow the DC states over the noise, with the mask changing where STATUS showed the set applied
-            switch = h.switch_vectors(h.chunk_first, length, applied) if legal else None
+            # Follow the DC states over the noise, with the mask changing where hm_ingress first emits the new set
+            changed = nxt["ant_mask"] if nxt["ant_mask"] != h.active["ant_mask"] else None
+            switch = h.switch_vectors(h.chunk_first, length, applied, changed) if legal else None
             h.noise_dc(re, im, airif.antennas(h.active), airif.antennas(nxt) if legal else None, switch)
             if got != reason:
                 h.board.error(f"step {step}: commit of {describe(nxt)} gave reason {got}, expected {reason}")
@@ -673,10 +716,11 @@ async def target4_reconfiguration(dut):
             h.board.error(f"step {step}: bursts {[i.burst_id for i in items]} did not finish")
 
         # Compare the chunk with the model on its own set, with a set committed inside it
-        # taking effect where STATUS showed it applied
+        # taking effect at the first vector that holds its antennas
         after = switch = None
         if mode == "inside" and legal:
-            switch = h.switch_vectors(h.chunk_first, stream.length, applied)
+            changed = nxt["ant_mask"] if nxt["ant_mask"] != cfg["ant_mask"] else None
+            switch = h.switch_vectors(h.chunk_first, stream.length, applied, changed)
             after = airif.antennas(nxt)
         h.model_chunk(stream, cfg, items, after, switch)
         h.release(items)
@@ -720,8 +764,7 @@ async def target4_reconfiguration(dut):
             if item.bit_errors > model * (1 + MODEL_ERROR_SHARE) + MODEL_ERROR_MARGIN:
                 h.board.error(f"burst {item.burst_id}: {item.bit_errors} bit errors, the model {model}")
     tb.log.info("target 4: %d data records compared with the model run on their chunk and set, %d bursts modelled "
-                "from both ends of an antenna's DC range, %d SNR codes within %d of the model's (%s)", h.model_checked,
-                h.model_ambiguous, len(h.snr_near), SNR_TOLERANCE, sorted(h.snr_near))
+                "from both ends of an antenna's DC range", h.model_checked, h.model_ambiguous)
     lost, duplicated = h.finish()
     tb.log.info("target 4: %s", stats)
     tb.log.info("target 4: %d bursts, %d records, %d symbols lost, %d duplicated, worst latency %s",
