@@ -5,6 +5,7 @@ import os
 import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotbext.axi import AxiStreamFrame
 
 import hm_regs
 from hm_env import ExpectedBurst, Testbench
@@ -507,18 +508,23 @@ async def stalled_antenna(dut):
     await hm_regs.configure(tb, cfg)
     await send_and_check(tb, [cfg], [channel.Scenario(epsilon=0.7, snr_db=HIGH_SNR_DB)])
 
-    # Cut antenna 2 off 100 vectors into the next stream, well before the first burst
+    # Cut antenna 2 off 100 vectors into the next stream, well before the first burst. It is
+    # late from that vector on, so the model substitutes zeros there for the rest of the test.
     silent = 2
-    tb.model_unknown("the model does not place stall substitution")
     stream = stimulus.burst_stream([cfg] * 2, [channel.Scenario(epsilon=-3.3, snr_db=HIGH_SNR_DB)] * 2, tb.num_antennas, tb.rng)
     stop = 100
-    re = [r if a != silent else r[:stop] for a, r in enumerate(stream.re)]
-    im = [i if a != silent else i[:stop] for a, i in enumerate(stream.im)]
+    late = {silent: [(tb.stream.vectors + stop, None)]}
     before = len(tb.decoder.records)
     for placed in stream.bursts:
         tb.scoreboard.expect(ExpectedBurst(cfg, placed.burst))
     tb.log.info("antenna %d stops after %d of %d vectors, expecting %d records", silent, stop, stream.length, 2 * cfg["num_symbols"])
-    tb.send(re, im)
+    tb.stream.append(stream.re, stream.im)
+    if tb.bit_exact and tb.stream.exact:
+        options = receiver.Options(num_antennas=tb.num_antennas, substituted=late)
+        tb.scoreboard.set_model(tb.stream.evaluate(options), tb.stream)
+    for a, source in enumerate(tb.sources[: tb.num_antennas]):
+        count = stop if a == silent else stream.length
+        source.send_nowait(AxiStreamFrame([channel.pack_sample(r, i) for r, i in zip(stream.re[a][:count], stream.im[a][:count])]))
     await tb.drain_inputs()
     await tb.wait_records(before + 2 * cfg["num_symbols"], 4 * symbol_cycles(cfg, 8) + 20_000)
 
