@@ -3,8 +3,10 @@
 from dataclasses import dataclass, field
 
 import numpy as np
+from cocotb.triggers import RisingEdge
 
 from hm_model import airif
+from hm_monitors import check_width, read_struct
 
 LATENCY_MARGIN = 600
 UNKNOWN_CUT = -1
@@ -410,8 +412,6 @@ class ConditioningProbe:
     """
 
     def __init__(self, dut, num_antennas, log, keep_samples=False):
-        from hm_monitors import check_width
-
         ingress = dut.u_top.u_ingress
         self.clk = dut.clk
         self.valid = ingress.smp_valid_o
@@ -427,23 +427,20 @@ class ConditioningProbe:
         self.differing = 0
 
     async def run(self):
-        from cocotb.triggers import RisingEdge
-
-        from hm_monitors import read_struct
-
         before = 0
-        mask = 0
-        last_mask = None
+        mask = joined = 0
+        last = None
         while True:
             await RisingEdge(self.clk)
             if int(self.valid.value):
                 s = read_struct(self.data, SAMPLE_FIELDS)
                 mask |= 1 << s["antenna"]
+                joined |= (not s["substituted"]) << s["antenna"]
                 if s["vector_last"]:
-                    if mask != last_mask:
-                        self.mask_changes.append((s["time_index"], mask))
-                        last_mask = mask
-                    mask = 0
+                    if (mask, joined) != last:
+                        self.mask_changes.append((s["time_index"], mask, joined))
+                        last = (mask, joined)
+                    mask = joined = 0
                 if self.keep_samples:
                     self.samples[s["antenna"]][s["time_index"]] = (s["re"], s["im"], before, s["substituted"])
             if self.keep_samples:
@@ -451,11 +448,34 @@ class ConditioningProbe:
 
     def switch(self, first, length, mask):
         """Chunk position of the first vector in the chunk with antenna set `mask` after another set, or None."""
-        for time_index, seen in self.mask_changes:
+        previous = None
+        for time_index, seen, _ in self.mask_changes:
             position = (time_index - first) % TIME_WRAP
-            if seen == mask and position < length:
+            if seen == mask and seen != previous and position < length:
                 return position
+            previous = seen
         return None
+
+    def joined(self, first, length, antenna, position):
+        """Chunk position of the first vector from `position` on in which `antenna` is not substituted.
+
+        An antenna that enters the mask starts late and can be substituted in
+        its first vectors (Ingress section, Join).
+        """
+        state = None
+        for time_index, _, present in self.mask_changes:
+            at = (time_index - first) % TIME_WRAP
+            if at >= length:
+                continue
+            if at <= position:
+                state = present
+                continue
+            if state is not None and state >> antenna & 1:
+                return position
+            if present >> antenna & 1:
+                return at
+            state = present
+        return position if state is not None and state >> antenna & 1 else length
 
     def compare(self, label, antenna, first, x_re, x_im, y_re, y_im, frozen, t_re, t_im):
         """Log the first output and the first freeze difference of one antenna over one chunk."""

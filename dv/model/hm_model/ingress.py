@@ -206,17 +206,19 @@ def burst_drops(re, im, substituted, period, clip_limit, starts, activities, dec
     takes, with its symbol period in vectors and whether it was admitted, in
     time order. `activities` are the clock ranges of burst_active_i.
     `decisions` maps a start's index to the vector of its burst_valid, or
-    of the release of a candidate that is not admitted. A burst takes the flags of hm_ingress from its admission until the next
-    start, and again after each later candidate that is not admitted, so its
-    drop is the first vector in those windows at which a flag is set. Clip
-    flags and counts restart at every start, while a late antenna stays
-    dropped. Clocks are those of the model, sample q of vector v at v R + q.
+    of the release of a candidate that is not admitted. Clocks are those of
+    the model, sample q of vector v at v R + q.
+
+    The burst admitted last takes the late antennas until the next burst is
+    admitted or the activity ends. It takes the clip drops of hm_ingress only
+    while no candidate is pending, that is from its admission until the next
+    start and again after each later candidate that is not admitted. Clip
+    flags and counts restart at every start.
     """
     num = len(re)
     last = num - 1
     count = len(re[0]) if num else 0
     clipped_flags = [(clipped(re[q]) | clipped(im[q])) & ~substituted[q] for q in range(num)]
-    late = [int(np.argmax(substituted[q])) if substituted[q].any() else None for q in range(num)]
 
     def activity_end(clock):
         return next((end for begin, end in activities if begin <= clock < end), clock)
@@ -234,37 +236,41 @@ def burst_drops(re, im, substituted, period, clip_limit, starts, activities, dec
                                    first_vector(stop, q, period), symbol_vectors, clip_limit))
         segments.append((begin, stop, drops))
 
-    def flag_from(q, segment, low, high):
-        """First vector in [low, high) of the segment at which antenna q is flagged, or None."""
-        begin, stop, drops = segments[segment]
-        low = max(low, first_vector(begin, q, period))
-        high = min(high, first_vector(stop, q, period))
-        if low >= high:
+    def clip_from(q, segment, low):
+        """First vector from `low` in the segment at which antenna q is dropped for clipping, or None."""
+        _, stop, drops = segments[segment]
+        if drops[q] is None:
             return None
-        candidates = []
-        if late[q] is not None:
-            candidates.append(max(late[q], low))
-        if drops[q] is not None:
-            candidates.append(max(drops[q], low))
-        found = min(candidates) if candidates else None
-        return found if found is not None and found < high else None
+        found = max(drops[q], low)
+        return found if found < first_vector(stop, q, period) else None
 
     out = {}
     for index, (begin, _, admitted) in enumerate(starts):
         if not admitted:
             continue
+        end = activity_end(begin)
         windows = [(index, decisions[index])]
+        late_until = None
         for later in range(index + 1, len(starts)):
-            if starts[later][2] or starts[later][0] >= activity_end(begin):
+            if starts[later][0] >= end:
+                break
+            if starts[later][2]:
+                late_until = decisions[later]
                 break
             windows.append((later, decisions.get(later, count)))
         result = []
         for q in range(num):
             found = None
             for segment, low in windows:
-                found = flag_from(q, segment, low, count)
+                found = clip_from(q, segment, low)
                 if found is not None:
                     break
+            stop = first_vector(end, q, period) if late_until is None else late_until
+            low = min(max(decisions[index], 0), count)
+            late = np.flatnonzero(substituted[q][low:max(stop, low)])
+            if len(late):
+                taken = low + int(late[0])
+                found = taken if found is None else min(found, taken)
             result.append(found)
         out[index] = result
     return out

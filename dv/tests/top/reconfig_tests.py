@@ -183,7 +183,8 @@ class Harness:
                 elif leaving:
                     self.follow_dc(re, im, [a], low, high, 0, k)
                 else:
-                    self.follow_dc(re, im, [a], low, high, k)
+                    begin = k if self.probe is None else self.probe.joined(self.chunk_first, len(re[a]), a, k)
+                    self.follow_dc(re, im, [a], low, high, begin)
                 ends.extend([low[a], high[a]])
             self.dc_low[a] = (min(e[0] for e in ends), min(e[1] for e in ends))
             self.dc_high[a] = (max(e[0] for e in ends), max(e[1] for e in ends))

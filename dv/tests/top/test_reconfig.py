@@ -28,16 +28,7 @@ def run_reconfig(testcase, seed=1, extra_env=None):
     )
 
 
-CHUNK_MODEL = ("in 18 of 894 data records of the three runs a few 64- or 256-QAM LLRs differ from the chunk model "
-               "by 1 to 5, or the SNR code by more than 2; moving the DC state of one antenna by half an LSB removed "
-               "such a difference in the one burst examined, so the test's DC state is the likely cause, not found")
-
-
-@pytest.mark.parametrize(
-    "part",
-    [pytest.param(p, marks=pytest.mark.xfail(strict=False, reason=CHUNK_MODEL)) for p in (0, 1, 2)]
-    if os.environ.get("HM_FULL") == "1" else [0],
-)
+@pytest.mark.parametrize("part", [0, 1, 2] if os.environ.get("HM_FULL") == "1" else [0])
 def test_target4_reconfiguration(part):
     run_reconfig("target4_reconfiguration", seed=1 + part, extra_env={"HM_TARGET4_PART": str(part)})
 
