@@ -104,6 +104,7 @@ class Harness:
         self.slot = 0
         self.chunk_starts = {}
         self.probe = None
+        self.clip_limit = receiver.DEFAULT_CLIP_LIMIT
         tb.bit_exact = False
         tb.scoreboard = self
 
@@ -224,7 +225,7 @@ class Harness:
             ranges.append((self.dc_high, "high"))
         for states, _ in ranges:
             options = receiver.Options(num_antennas=self.tb.num_antennas, dc_state=list(states), replay_decisions=decisions,
-                                       substituted=late, request_vectors=requests)
+                                       substituted=late, request_vectors=requests, clip_limit=self.clip_limit)
             model = receiver.Receiver(options)
             run = model.run_stream(stream.re, stream.im, [(0, cfg)])
             run.intervals = model.intervals
