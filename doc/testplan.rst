@@ -67,7 +67,8 @@ depend on time:
   detector shows the candidate 27 clocks after that sample, the sequencer
   leaves IDLE and ``burst_active`` rises one clock later, and the sample
   loaded at the next edge is the first one that skips the update. Clip
-  periods start with the first vector whose first sample is frozen.
+  periods start with that sample, so an antenna whose sample of that vector
+  was loaded earlier starts counting one vector later.
 * After an admitted burst, the DC update resumes with the sample loaded
   three clocks after the last sample of the vector that holds the burst's
   last useful sample (Control unit, Burst activity). After a candidate that
@@ -85,13 +86,24 @@ depend on time:
 * A newer candidate replaces one still in acquisition or fine estimation,
   with the result times of the acquisition and fine specifications at the
   configured sample period.
-* The antennas of a frame are those not dropped for clipping by the vector
-  at which the scheduler's time rule lets the frame start.
+* The antennas of a frame are those not dropped by the vector at which the
+  scheduler's time rule lets the frame start. A test that reads the request
+  clock of each frame can give the model that vector instead.
+* An antenna that is late (Ingress section, Join) is given to the model as
+  the vectors from the first one that it misses to the one at which it is
+  realigned. Its samples there are zeros that neither update the DC state
+  nor count as clipped.
+* Every candidate that the sequencer takes starts a burst for the drop
+  rules at the first sample that it freezes, and clip counts restart there.
+  The burst admitted last takes the late antennas until the next burst is
+  admitted or the activity ends. It takes the clip drops from its admission
+  until the next candidate is taken, and again after a later candidate
+  that is not admitted (Control unit, Antenna drops in frames).
 
-The model does not follow stall substitution, activations that land inside
-a stream, or a change of antenna mask or sample period within one stream. A
-test that causes one of these turns the comparison off for its remaining
-records and says so in its log.
+The model does not find the realignment vector itself, and it does not
+follow activations that land inside a stream or a change of antenna mask or
+sample period within one stream. A test that causes one of these turns the comparison off
+for its remaining records and says so in its log.
 
 The testbench runs the model over everything sent since the last ``rst_n``
 whenever it sends a block. When a record differs, the scoreboard names the
@@ -403,24 +415,38 @@ antenna mask and sample period per stream. Every burst is led by 2N + 200
 vectors of noise, so the detector's window holds only samples of the chunk
 when the training block arrives. The test follows the DC state of every
 antenna from reset across all chunks. An antenna that joins or leaves the
-mask does so at an activation that the test places only to within a few
-vectors, from the STATUS poll that first shows the commit applied and
-repeats about every 19 clocks, so its state is then kept as a range. Where the range covers more than one
-state of a burst's antennas, the model runs from both ends, the burst must
-match one of them, and the state of the run it matched is carried on. A
+mask starts or stops updating its DC state at the first vector that holds
+the new set. The activation clock depends on the detector's ``armed``
+state, which the test does not model, so the test reads that vector from
+the antennas of the vectors at hm_ingress's sample output. An antenna that
+enters the mask starts late and can be substituted in its first vectors,
+so its DC state follows from the first vector in which it is not. A set
+applied after a chunk's last vector takes effect with the next chunk. Other
+activations are placed from the STATUS poll that first shows the commit
+applied, which is enough because they do not touch the DC state. A
 block-mode burst is modelled as stored or as fallen back according to the
 flag in its records, and its replayed records are compared in the same way.
-Every LLR and header field must be equal, except the SNR code, which may
-differ by up to two codes (0.5 dB). In the three 100-burst runs 144 of 894
-data records differed from the chunk model by one or two codes. For the
-one burst examined, moving the DC state of one antenna by half an LSB or
-one LSB made the model's code equal, so the test's DC state is the likely
-cause, but it was not found. Placing the activation from the STATUS poll
-instead of from the commit and burst end did not remove the differences
-in the first 50 bursts of seed 41, and neither did letting antennas outside
-the mask follow their DC state. The 6-bit LLRs respond to such a change only
-in a few lanes of 64- and 256-QAM bursts, which the full run lists as a
-known issue.
+Every LLR and every header field, the SNR code included, must be equal.
+
+The test used to place a mask change from the STATUS poll as well, which
+repeats about every 19 clocks, and kept the DC state of a joining or
+leaving antenna as a range that it modelled from both ends. A few vectors
+of a data symbol move the state by up to 0.035 LSB, and a state between
+the two ends crosses a rounding step at another sample of the next training
+block than either end does, which changes the acquisition inputs. In the
+first eight bursts of seed 41 the SNR code of burst 6, data symbol 2
+(N = 2048, 256-QAM, antennas 0 and 3 joined at the end of the chunk
+before), then differed from the model by one code. The first unit boundary
+that differed was hm_ingress's output, in that burst's training block,
+where antenna 3's Q correction was 1 LSB and the model's 0 (model state
+0.476 LSB at the low end of a range 0.035 LSB wide). With the mask change
+placed at its vector every conditioned sample and every record of the
+same run is equal. The 18 data records that differed in the three earlier
+100-burst runs, which allowed the SNR code to differ by two codes, were not
+examined one by one. With ``HM_DC_PROBE=1`` the test
+also compares every conditioned sample at hm_ingress's output, and the
+``burst_active_i`` value that it sampled, with the model, and logs the first
+difference of each antenna and chunk.
 
 The latency of each data symbol is the clock of its record's last beat less
 the clock at which the last useful sample of the symbol was complete at the
@@ -491,6 +517,56 @@ test_partial_mask_bit_exact            one burst each on antenna 2 alone (N = 51
                                        (N = 256, 64-QAM), every LLR against the bit-exact model
 =====================================  ===============================================================  ======
 
+Late antennas
+~~~~~~~~~~~~~
+
+These tests are in ``dv/tests/top/stall_tests.py``, run by the pytest node
+test_late_antenna in ``dv/tests/top/test_stall.py``. They run at N = 128
+with the smallest prefix (CP = 8), four antennas and R = 4, so the join has
+no spare clock. The source of a late antenna delivers nothing from its first
+missing vector to the end of the burst's chunk, or until it comes back in
+step with the others after the burst, and every record is compared with the
+model run with zeros in place of that antenna's samples over those
+vectors. A late antenna is always made late in the 8 vectors between two
+frames, so no frame holds a substituted zero.
+
+At full load the frames queue behind acquisition, so a frame can be
+requested long after its first useful sample. The tests therefore read the
+clock at which each frame request is taken at hm_top's frame-request
+handshake and give it to the model. A drop counts for a frame when it took
+effect before that clock, because a request can wait with its valid high
+behind the frame before it and still lose the antenna. The test places the drop 8 clocks after the
+missing vector arrived at the ports (K + 2 clocks to the vector start and
+two more to the drop, Ingress section) and warns when a drop lands within
+4 clocks of a request. The latency of each data symbol is measured from
+the arrival of its last useful sample on a healthy antenna.
+
+=====================================  ===============================================================
+test                                   what it checks
+=====================================  ===============================================================
+stall_two_late                         STALL_TIMEOUT 0xFFFF; antenna 1 late before data symbol 1 and
+                                       antenna 2 before data symbol 3 of an 8-symbol 16-QAM burst;
+                                       every record equal to the model, every data symbol within
+                                       2(N + CP)R + 600 = 1,688 clocks, ``s_ant_tready`` of antennas 0
+                                       and 3 never low, ANT_DROPPED 0x6 and ANT_STALLED 0 late in the
+                                       burst, CNT_ANT_DROPS 2
+stall_rejoin                           STALL_TIMEOUT 1,000; antenna 2 late before data symbol 2 and
+                                       back in step with the others 40 vectors after the burst's last
+                                       useful sample, where it is realigned; ANT_DROPPED and
+                                       ANT_STALLED 0x4 late in the burst and 0 after it; the next burst
+                                       is whole on every antenna with no antenna-drop flag; both
+                                       bursts equal to the model, ``s_ant_tready`` of antennas 0, 1
+                                       and 3 never low, CNT_ANT_DROPS 1
+stall_with_clip                        CLIP_LIMIT 2; antenna 1 late before data symbol 1 and six
+                                       clipped samples on antenna 3 before data symbol 3; ANT_DROPPED
+                                       0xa, CNT_ANT_DROPS 2, every record equal to the model
+preempt_clip_not_inherited             CLIP_LIMIT 2; six clipped samples on antenna 3 before data
+                                       symbol 1 of a burst that a second burst cuts in data symbol 3;
+                                       the first burst's records and abort record equal to the model,
+                                       every record of the second burst without the antenna-drop flag
+                                       and equal to the model, CNT_ANT_DROPS 1
+=====================================  ===============================================================
+
 Register coverage
 ~~~~~~~~~~~~~~~~~
 
@@ -513,8 +589,9 @@ STATUS                 COMMIT_BUSY, COMMIT_WAITING, RESULT and REASON in test_re
 IRQ_STATUS and ENABLE  every cause raised, masked and cleared in test_interrupt_causes; the exact set after
                        every target-4 step; W1C with a byte strobe low in test_interrupt_and_w1c
 AGC                    TARGET, STEP and ENABLE in test_agc_loop, the code holding while ENABLE is clear
-DROP                   STALL_TIMEOUT 40, 100, 200 and 256 in test_timeouts and test_antenna_drop;
-                       CLIP_LIMIT at its reset value 8 only
+DROP                   STALL_TIMEOUT 40, 100, 200 and 256 in test_timeouts and test_antenna_drop,
+                       1,000 and 0xFFFF in test_late_antenna; CLIP_LIMIT 8, and 2 in
+                       test_late_antenna
 BURST_TIMEOUT          3,000 and 0 (off) in test_timeouts
 REPLAY_TIMEOUT         test_replay_timeout (replay tests)
 ACQ_LOCK               0xFFFF (every candidate misses lock) and 0x4000 in test_interrupt_causes
@@ -727,7 +804,11 @@ took 38 to 42 minutes each on a loaded machine. Every other row is from
 corner cases, test_interrupt_causes, test_antenna_drop[3], test_timeouts,
 test_agc_loop, R2 at G_min to N = 128 with CP = 32, R2 at a gap of 2,224
 clocks, test_partial_mask_bit_exact[2] and test_full_load_latency passed
-again.
+again. The rows of target 4 with the SNR code exact and the late-antenna
+results under Known failing tests are from this change, on the design of
+main at 01c3808, with ``HM_FULL=1`` and ``HM_TARGET4_BURSTS`` for the
+shorter runs. Seed 43 and the remaining 60 bursts of seed 42 were not run
+with the SNR code exact.
 
 =====================================  ==========================================================
 measurement                            result
@@ -737,7 +818,8 @@ target 4, full                         300 bursts, 919 records, 0 symbols lost, 
                                        1,683 clocks against 1,712 (N = 128, CP = 11, full load,
                                        data symbol 0), no symbol over the bound; 894 data records
                                        compared with the chunk model, 876 equal in every LLR and
-                                       in the SNR code within 2, 18 not (known issue)
+                                       in the SNR code within 2, 18 not, with mask changes placed
+                                       from the STATUS poll
 target 4, fast run                     8 bursts, 23 records, 22 data records bit-exact with the
                                        chunk model, 0 symbols lost or duplicated, worst latency
                                        548 clocks against a bound of 2,904
@@ -745,6 +827,17 @@ target 4, 40 bursts (seed 42)          125 records, 119 data records with every 
                                        chunk model, 17 SNR codes within 2 of it, 4 block-mode
                                        bursts stored and replayed, 0 lost or duplicated, worst
                                        latency 426 against 1,736
+target 4, seed 41, 100 bursts, mask    321 records, all 315 data records equal to the chunk model in
+changes placed at their vector         every LLR and header field with the SNR code exact, every
+                                       conditioned sample at hm_ingress's output equal to the model
+                                       (``HM_DC_PROBE=1``), no burst modelled from two DC states, 0
+                                       lost or duplicated, worst latency 1,079 against 1,728
+target 4, seed 42, 40 bursts, the      125 records, all 119 data records equal to the chunk model
+same                                   with the SNR code exact, 0 lost or duplicated, worst latency
+                                       426 against 1,736
+target 4, seed 41, 8 bursts, mask      burst 6, data symbol 2: SNR code 157, model 156; the other 22
+changes from the STATUS poll, SNR      data records equal; first difference at hm_ingress's output in
+code exact                             burst 6's training block (antenna 3, Q correction 1, model 0)
 R2 at G_min, N = 128, CP = 32          gap 6,176 clocks (G_min 6,174), CES1 1,052 clocks after
                                        training (A_max 1,170), latencies 1,731 down to 842
                                        against 1,880
@@ -901,15 +994,23 @@ do not fail CI. Each one has a case with its owner.
   Latency section, which says so, and the first two data symbols miss the
   bound of 1,688 clocks, the first by 39 clocks. Requirement target 4 is
   therefore missed at N = 128 with the shortest prefixes.
-* test_target4_reconfiguration, full count: 18 of the 894 data records
-  differ from the chunk model, 13 by 1 to 5 in one to three LLRs of a 64-
-  or 256-QAM burst and 5 in the SNR code by more than two codes. Moving the
-  DC state of one antenna by half an LSB made one such burst equal to the
-  model, so the DC state that the test follows is the likely cause, but it
-  was not found. No record of the three runs left under another set, and
-  none was lost or repeated. A full-load burst at N = 128 with a short
-  prefix can also leave its first data symbol over the latency bound, for
-  the reason of the R2 entry above.
+* test_late_antenna, all four cases, on the join of main's hm_ingress,
+  which waits for a late antenna: in stall_two_late the join holds the
+  healthy sources off while it waits out the 65,535-clock timeout
+  (``s_ant_tready`` of antennas 0 and 3 low for 134,014 clocks), ANT_STALLED
+  reads 0x6 in the burst, and the frame of data symbol 0, taken after
+  antenna 1 went late, still combines it (antenna-drop flag 0 where the
+  model has 1). stall_rejoin fails the same way at STALL_TIMEOUT 1,000
+  (sources held off for 3,537 clocks, antenna 2 kept in data symbol 1,
+  ANT_STALLED still 0x4 after the antenna came back), and so does
+  stall_with_clip (data symbol 0). In preempt_clip_not_inherited every
+  record of the second burst carries the antenna-drop flag of the first
+  burst's clip drop. Every other record of the four cases equals the model.
+  The first data symbol of every burst at this geometry also leaves 1,727
+  clocks after its last sample (2,002 for the first burst of
+  preempt_clip_not_inherited), over the bound of 1,688, for the reason of
+  the R2 entry above, so the cases keep failing on latency until
+  acquisition at N = 128 is shortened.
 * test_pilot_span_ramp (R10): the tracked slope costs 0.65 dB of band-edge
   EVM against the review's 0.2 dB, and the float64 model of the same slope
   filter loses as much, so the case asks for a change of the algorithm.
