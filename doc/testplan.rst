@@ -224,7 +224,8 @@ test_commit_one_cycle_before_burst     commits swept from two blocks before the 
 test_clipping_one_antenna              full-scale clipping on antenna 1, drop flag, no bit error
 test_stalled_antenna                   antenna 2 stops for good 100 vectors before two bursts; both     S1
                                        leave whole with the drop flag in every record, no bit error,
-                                       and ANT_STALLED shows antenna 2
+                                       every record equal to the model with antenna 2 late from that
+                                       vector, and ANT_STALLED shows antenna 2
 test_training_cut_by_new_burst         a training block cut halfway by a new burst; the new burst       S4
                                        leaves whole
 test_target1_acquisition               target 1 with 24 (200) bursts, each burst's coarse-start error   R11
@@ -1047,6 +1048,14 @@ The following are not run, and the reason is given for each.
   lead of 2N + 200 noise vectors ahead of every burst. Bursts closer than
   that without a detector restart run only inside one chunk (preemption)
   and in the other top-level tests.
+* Target 4 takes the vector at which a mask change takes effect from
+  hm_ingress's output and does not check the activation clock against the
+  Activation rules of the Control unit section.
+* The late-antenna tests make an antenna late only between two frames, so
+  no frame that keeps a late antenna holding zeros is compared, and the
+  test, not the model, gives the vector at which a late antenna is
+  realigned. A late antenna that comes back during a burst and a late
+  antenna during a preemption are not run at the top level.
 * Target 4 does not check that a block-mode burst that ran in successive
   mode had a reason to (no fit or a set of another geometry waiting). It
   takes the decision from the records and models the burst accordingly.
