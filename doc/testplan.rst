@@ -821,9 +821,9 @@ target 4, full                         300 bursts, 919 records, 0 symbols lost, 
                                        compared with the chunk model, 876 equal in every LLR and
                                        in the SNR code within 2, 18 not, with mask changes placed
                                        from the STATUS poll
-target 4, fast run                     8 bursts, 23 records, 22 data records bit-exact with the
-                                       chunk model, 0 symbols lost or duplicated, worst latency
-                                       548 clocks against a bound of 2,904
+target 4, fast run                     8 bursts, 23 records, all 22 data records bit-exact with the
+                                       chunk model with the SNR code exact, 0 symbols lost or
+                                       duplicated, worst latency 548 clocks against a bound of 2,904
 target 4, 40 bursts (seed 42)          125 records, 119 data records with every LLR equal to the
                                        chunk model, 17 SNR codes within 2 of it, 4 block-mode
                                        bursts stored and replayed, 0 lost or duplicated, worst
@@ -836,7 +836,7 @@ changes placed at their vector         every LLR and header field with the SNR c
 target 4, seed 42, 40 bursts, the      125 records, all 119 data records equal to the chunk model
 same                                   with the SNR code exact, 0 lost or duplicated, worst latency
                                        426 against 1,736
-target 4, seed 41, 8 bursts, mask      burst 6, data symbol 2: SNR code 157, model 156; the other 22
+target 4, seed 41, 8 bursts, mask      burst 6, data symbol 2: SNR code 157, model 156; the other 21
 changes from the STATUS poll, SNR      data records equal; first difference at hm_ingress's output in
 code exact                             burst 6's training block (antenna 3, Q correction 1, model 0)
 R2 at G_min, N = 128, CP = 32          gap 6,176 clocks (G_min 6,174), CES1 1,052 clocks after
