@@ -808,8 +808,8 @@ clocks, test_partial_mask_bit_exact[2] and test_full_load_latency passed
 again. The rows of target 4 with the SNR code exact and the late-antenna
 results under Known failing tests are from this change, on the design of
 main at 01c3808, with ``HM_FULL=1`` and ``HM_TARGET4_BURSTS`` for the
-shorter runs. Seed 43 and the remaining 60 bursts of seed 42 were not run
-with the SNR code exact.
+shorter runs. The last 60 bursts of seeds 42 and 43 were not run with the
+SNR code exact.
 
 =====================================  ==========================================================
 measurement                            result
@@ -836,6 +836,9 @@ changes placed at their vector         every LLR and header field with the SNR c
 target 4, seed 42, 40 bursts, the      125 records, all 119 data records equal to the chunk model
 same                                   with the SNR code exact, 0 lost or duplicated, worst latency
                                        426 against 1,736
+target 4, seed 43, 40 bursts, the      120 records, all 115 data records equal to the chunk model
+same                                   with the SNR code exact, 10 block-mode bursts replayed, 0 lost
+                                       or duplicated, worst latency 1,097 against 1,744
 target 4, seed 41, 8 bursts, mask      burst 6, data symbol 2: SNR code 157, model 156; the other 21
 changes from the STATUS poll, SNR      data records equal; first difference at hm_ingress's output in
 code exact                             burst 6's training block (antenna 3, Q correction 1, model 0)
