@@ -76,13 +76,23 @@ Antenna streams
 
 Each antenna delivers complex samples at up to 24 Msps, one per transfer.
 The block takes exactly the antennas of the active configuration's antenna
-mask. A stream that stops is substituted with zeros after the stall timeout
-and the antenna leaves combining for the rest of the burst. Each antenna's
-input buffer holds 74 samples, so the stall timeout must not exceed 64 R
-clocks (R is the sample period of the active configuration). A longer
-timeout holds off the healthy antennas while it runs, and an ADC that cannot
-be held off then loses samples. The reset value of 256 clocks is legal for
-every configuration, and the register does not check larger values.
+mask and joins the samples of one instant into a vector. The samples of one
+instant must be accepted within 4 clocks of each other. An antenna whose
+sample is not there 4 clocks after the earliest sample of its vector is
+late. From that vector on it is replaced by zeros and leaves combining for
+the rest of the burst, and its samples are discarded until it is realigned
+while no burst is active. The other antennas keep their timing and are
+never held off. ``s_ant_tready`` of an antenna falls only when its own
+source delivers faster than one sample every 4 clocks for a while, never
+because another antenna stops, is late or is realigned. The ingress
+specification gives the exact rules.
+
+A late antenna that has delivered nothing for the stall timeout shows in
+STATUS.ANT_STALLED. The timeout only sets this flag, so every value of
+STALL_TIMEOUT is legal. A drop belongs to the burst in which it happens. A
+burst that starts while an earlier one is still active starts with only the
+late antennas dropped and does not take over a clip drop of the earlier
+burst.
 
 LLR records
 -----------
@@ -246,7 +256,7 @@ register        bits     access  reset value  field
 AGC             [15:0]   RW      0x1000       TARGET, AGC target power in the power meter's units
 AGC             [19:16]  RW      1            STEP, largest gain-code change per AGC update
 AGC             [31]     RW      1            ENABLE, AGC loop runs while set
-DROP            [15:0]   RW      256          STALL_TIMEOUT in clocks, at most 64 R
+DROP            [15:0]   RW      256          STALL_TIMEOUT in clocks, 0 never flags a stall
 DROP            [23:16]  RW      8            CLIP_LIMIT, clipped samples per symbol and antenna
 BURST_TIMEOUT   [23:0]   RW      65536        clocks without input before a streaming burst is cut, 0 off
 REPLAY_TIMEOUT  [23:0]   RW      65536        clocks without replay progress before a replay is aborted, 0 off
@@ -307,7 +317,9 @@ LB_RESULT  [21]     0            DONE, the burst's last record has left
 LB_RESULT  [31:24]  0            SNR of the burst's last record, 0.25 dB per LSB
 =========  =======  ===========  ==================================================================
 
-CNT_ANT_DROPS counts each antenna each time its drop flag rises.
+CNT_ANT_DROPS counts each antenna each time its drop flag rises. The flags
+clear between bursts, and the clip drops also clear when a new burst starts
+while one is active.
 CNT_CLIPSi counts every sample of antenna i that arrives clipped (raw I or
 Q at -2048 or 2047), inside and outside bursts. A read does not clear it.
 ANT_POWERi holds in bits [15:0] the mean power of antenna i over the last

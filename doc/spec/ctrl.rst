@@ -232,7 +232,10 @@ Burst activity
 
 ``burst_active_o`` is high while the sequencer is not idle or a burst
 streams. hm_ingress uses it to freeze the AGC and the DC estimate and to
-apply its drop rules.
+apply its drop rules. ``burst_start_o`` pulses for one clock in the clock
+after the sequencer takes a candidate (the clock in which it latches the
+active slot), so a candidate taken while idle gives the pulse in the first
+clock of ``burst_active_o``. hm_ingress starts the drops of a new burst on it.
 
 hm_ctrl reads the sample stream directly from hm_ingress. The rise and the
 fall of ``burst_active_o`` are timed as follows, counting the clock edge that
@@ -256,13 +259,14 @@ hm_fft). The scheduler clears them from the frame's ``ant_use`` when it
 forms the request, and hm_eq marks the record with antenna drop when
 ``ant_use`` differs from the slot's mask.
 
-A drop belongs to the period of activity in which it rises, that is the
-time from a rise of ``burst_active_o`` to its next fall. It holds for every
-frame of every burst admitted in that period that is requested after the
-drop, up to the burst's last frame, including the frames requested after
-``burst_active_o`` has fallen. At full load the last frames of a burst are
-requested after the fall, because the backlog of the Latency budget drains
-by only CP R clocks per symbol. These rules follow:
+A drop belongs to the burst in which it happens. hm_ingress starts the drops
+of a new burst at every ``burst_start_o``. It clears its clip drops then and
+keeps its late antennas dropped, as the Ingress section states. A drop holds
+for every frame of its burst that is requested after the drop, up to the
+burst's last frame, including the frames requested after ``burst_active_o``
+has fallen. At full load the last frames of a burst are requested after the
+fall, because the backlog of the Latency budget drains by only CP R clocks
+per symbol. These rules follow:
 
 * A frame requested before the drop keeps the antenna.
 * Every frame of the burst requested after the drop leaves it out, whatever
@@ -270,9 +274,13 @@ by only CP R clocks per symbol. These rules follow:
 * A burst whose candidate comes after the fall starts with no antenna
   dropped, so it uses the antenna again, even while frames of the earlier
   burst are still being requested.
-* Bursts that overlap in one period of activity (a candidate that arrives
-  before the previous burst has streamed to its end) share its drops,
-  because hm_ingress clears its flags only while ``burst_active_i`` is low.
+* A burst whose candidate is taken while an earlier burst is active starts
+  with only the late antennas dropped. The earlier burst keeps the drops it
+  had in the clock of that ``burst_start_o`` and takes no later ones, which
+  is all it needs, because a preemption cuts it before the new burst's
+  start. If the new candidate is dropped before admission (false alarm or
+  missing lock), the earlier burst takes the drops of hm_ingress again from
+  then on, on top of those it kept.
 
 Replayed frames keep the ``ant_use`` of their live frames.
 
@@ -280,13 +288,23 @@ To do this, hm_ctrl follows the two bursts that the scheduler holds. It
 watches the live frame requests that are taken (``frame_req_valid_i`` and
 ``frame_req_ready_i`` high with ``replay`` = 0) and counts them for each
 admitted burst against its 2 + S frames. A live cut lowers that number as
-the scheduler does, to last_valid + 3, or to 0 when none is valid. In the
-clock in which ``burst_active_o`` is first low, the drop flags of hm_ingress
-are still those of the period that ends, and hm_ctrl freezes them for every
-burst whose frames have not all been requested. ``frame_drop_o`` is the
-frozen set of the oldest such burst, and the live flags of hm_ingress when
-there is none. A burst leaves the table when its last frame has been
+the scheduler does, to last_valid + 3, or to 0 when none is valid. Each
+admitted burst keeps its own drop set, which starts as the drop flags of
+hm_ingress in the clock of ``burst_valid_o``. A candidate is pending from
+the clock of its ``burst_start_o`` until the clock after the sequencer
+admits it (the clock of ``burst_valid_o``) or releases its slot without
+taking a newer candidate in the same clock. The burst admitted
+last is current while no candidate is pending, and in every clock in which
+it is current its set takes the drop flags of hm_ingress as well. Because
+the flags of hm_ingress clear only in the clock after ``burst_active_o``
+falls, the set of a burst then holds every drop of its burst.
+``frame_drop_o`` is the set of the oldest burst in the table, joined with
+the live flags when that burst is current, and the live flags when the
+table is empty. A burst leaves the table when its last frame has been
 requested or when hm_eq reports its end. A request that was raised before
 a cut is still taken after it, so a burst with a request waiting stays in
 the table until that request is taken. STATUS.ANT_DROPPED,
-CNT_ANT_DROPS and LB_RESULT.ANT_DROP keep showing the live flags.
+CNT_ANT_DROPS and LB_RESULT.ANT_DROP keep showing the live flags, and so
+does the antenna-loss cut of the sequencer. After a candidate that is
+dropped again, the earlier burst's clip drops from before it therefore stay
+in its frames but no longer count toward that cut.

@@ -4,7 +4,10 @@ Ingress
 hm_ingress takes one AXI4-Stream per antenna, buffers each one, joins the
 active antennas into sample vectors and conditions every sample on its way
 out. It also meters the power of every antenna, drives the RF gain code and
-reports antennas that stall or clip.
+reports antennas that fall behind, stall or clip. The join runs on the
+timing of the healthy antennas. An antenna whose sample of a vector is
+missing when the vector starts is replaced by zeros, and the join never
+waits for it beyond a fixed skew of a few clocks.
 
 Ports
 -----
@@ -20,7 +23,8 @@ port                   width      dir     meaning
 ``s_tready_o``         A          out     AXI4-Stream ready, low while in reset
 ``s_tdata_i``          A x 24     in      I in bits 11:0, Q in bits 23:12, two's complement
 ``burst_active_i``     1          in      a burst is being acquired or streams
-``stall_timeout_i``    16         in      stall timeout in clocks, at most 64 R, 0 disables stall detection
+``burst_start_i``      1          in      pulse, the sequencer has taken a new candidate
+``stall_timeout_i``    16         in      stall timeout in clocks, 0 disables the stall flag
 ``clip_limit_i``       12         in      clipped samples allowed per symbol period
 ``agc_enable_i``       1          in      AGC loop enable
 ``agc_target_i``       16         in      AGC target in ``power_o`` units
@@ -28,43 +32,90 @@ port                   width      dir     meaning
 ``smp_valid_o``        1          out     sample stream valid
 ``smp_o``              sample_t   out     sample (``hm_sample_t``)
 ``agc_gain_o``         7          out     RF gain code, higher is more gain
-``ant_stalled_o``      A          out     level, the antenna is stalled
-``ant_dropped_o``      A          out     sticky during a burst, the antenna left the burst
+``ant_stalled_o``      A          out     level, the antenna is late and has stalled
+``ant_dropped_o``      A          out     level, the antenna has left the current burst
 ``clip_event_o``       A          out     one-clock pulse per clipped sample
 ``power_o``            A x 16     out     mean power of the last window
 =====================  =========  ======  =====================================================
 
+``burst_start_i`` comes from hm_ctrl one clock after the sequencer takes a
+candidate, so for a candidate that arrives while the sequencer is idle it is
+high in the first clock in which ``burst_active_i`` is high.
+
+Clocks are counted as cycles of ``clk``. A signal that is high in clock c is
+sampled by the rising edge that ends clock c. A sample is accepted in clock
+c when ``s_tvalid_i`` and ``s_tready_o`` of its antenna are both high in
+clock c.
+
 Input lanes
 -----------
 
-Every antenna has a skid buffer (``hm_skid``) followed by a 72-entry FIFO
-(``hm_fifo``), so a lane holds 74 samples. Nothing after the FIFOs has
-backpressure, so the AXI4-Stream ready of an antenna falls only when its
-lane is full. ``s_tready_o`` is the skid buffer's ready gated with
-``rst_ni``, so it is low from the first instant of a reset, also when the
-reset is low from power-up and no clock edge has cleared the flops yet. It
-rises at the first clock edge after the release, so a sample offered in the
-first cycle after reset is taken.
+Every antenna has a skid buffer (``hm_skid``) followed by a 16-entry FIFO
+(``hm_fifo``), so a lane holds 18 samples. Each sample carries the number
+of the clock in which it was accepted, modulo 256, into its lane. A sample
+accepted in clock c is at the head of an empty FIFO in clock c + 2, and the
+join can take it from then on.
 
-A lane is drained, that is its FIFO is popped whenever it holds a sample
-and the sample is thrown away, while its antenna is not in the active mask
-or is stalled, and during a flush. Draining keeps inactive and stalled
-sources from blocking.
+Nothing after the lanes has backpressure, and no lane is ever held for the
+sake of another antenna. The lane of an antenna outside the active mask, the
+lane of a late antenna and every lane during a realignment are drained, that
+is their FIFO is popped in every clock in which it holds a sample and the
+sample is thrown away. The lane of a joined antenna is popped once per
+vector. ``s_tready_o`` of an antenna therefore falls only when its own
+source delivers faster than the join takes samples. A source that delivers
+at most one sample every R clocks (R >= 4 for every legal configuration)
+never sees ``s_tready_o`` fall, whatever the other antennas do. A joined
+lane then holds at most three samples.
+
+``s_tready_o`` is the skid buffer's ready gated with ``rst_ni``, so it is
+low from the first instant of a reset, also when the reset is low from
+power-up and no clock edge has cleared the flops yet. It rises at the first
+clock edge after the release, so a sample offered in the first cycle after
+reset is taken.
 
 Join
 ----
 
-The active mask is ``ant_mask`` of ``cfg_slots_i[active_slot_i]``. A vector
-holds one sample of every active antenna, emitted in ascending antenna order
-at one sample per clock, with ``vector_last`` on the last one. A vector
-starts only when every active antenna that is not stalled has a sample in
-its FIFO. The first sample leaves in the cycle of that check, so vectors of
-n_act antennas can follow each other every n_act clocks without a gap. The
-masks are latched when a vector starts, so a change of the active slot
-takes effect at the next vector.
+The active mask is ``ant_mask`` of ``cfg_slots_i[active_slot_i]``. Every
+active antenna is either joined or late. A vector holds one sample of every
+active antenna, emitted in ascending antenna order at one sample per clock,
+with ``vector_last`` on the last one. A joined antenna contributes the
+sample at the head of its lane. A late antenna contributes a zero with
+``substituted`` set. ``time_index`` counts vectors from 0 after reset and
+wraps at 2^24.
 
-A stalled antenna gets a zero sample with ``substituted`` set in its place.
-``time_index`` counts vectors from 0 after reset and wraps at 2^24.
+The join is between vectors in every clock in which it emits nothing. In
+a clock j between vectors, outside a realignment, a vector starts when the
+lane of some joined antenna holds a sample that was accepted in clock
+j - K - 2 or earlier, with the join skew K = 4 clocks. The first sample of
+the vector is emitted in clock j, so vectors of n_act antennas can follow
+each other every n_act clocks without a gap. The masks are latched when a
+vector starts, so a change of the active slot takes effect at the next
+vector.
+
+A joined antenna whose lane holds no sample in clock j is late from that
+vector on. It is substituted in that vector and in every later one, its
+lane is drained, and it stays late until it is realigned. Its samples are
+discarded even when they flow again, because they could no longer be paired
+with the right vectors.
+
+The samples of one instant must therefore be accepted within K clocks of
+each other. The first sample of a vector whose earliest sample was accepted
+in clock c leaves on ``smp_o`` in clock c + K + 4 when the join is free,
+and K clocks later than that sample would have left without the skew
+allowance. The timing of the vectors does not change when an antenna
+becomes late, because the vector starts on its earliest sample. The only
+exception is an antenna that was ahead of all others and then stops. The
+next vectors then start on the next earliest antenna, up to K clocks later.
+hm_detect and hm_acq thus keep receiving one vector every R clocks while
+antennas fall out. All joined lanes hold the heads of the same vector at
+every vector start, and an assertion checks that their pop counts agree.
+
+An antenna whose samples persistently arrive more than K clocks after those
+of the other antennas is found late at the first vector after every
+realignment. While no burst is active it is realigned again at once, and
+the flushes then take most of the clocks, so such a skew must be removed
+before the receiver is used.
 
 Conditioning
 ------------
@@ -88,8 +139,10 @@ DC removal
     ``burst_active_i`` is high, so a burst sees one constant correction.
 
 Substituted samples leave as zeros, are never clipped and never update the
-DC state. The sample leaves on ``smp_o`` two clocks after its FIFO is
-popped.
+DC state. They are not the DC estimate subtracted from zero, so a late
+antenna shows exact zeros, and its DC state resumes from the value it had
+before the antenna became late once it has been realigned. A sample leaves
+on ``smp_o`` two clocks after the clock in which the join emits it.
 
 DC freeze timing
 ----------------
@@ -148,7 +201,8 @@ A window is 256 consecutive vectors and ends with the vector whose
 ``power_o`` of each antenna becomes ``min(floor(sum / 2^15), 65535)`` and
 the sums restart. A full-scale tone therefore reads about 32,700. An
 antenna outside the active mask reads 0 from the end of the first window
-after it left the mask.
+after it left the mask. Substituted samples add zero, so the power of an
+antenna that is late for part of a window reads low.
 
 AGC loop
 --------
@@ -156,9 +210,12 @@ AGC loop
 ``agc_gain_o`` is 64 after reset. At the end of every power window, when
 ``agc_enable_i`` is high and ``burst_active_i`` is low, the loop compares
 the peak P of the new ``power_o`` values with the target T. The peak is
-taken over the antennas that were active and not stalled one clock before
-the window end, because the set is registered to keep the slot select off
-the gain path. The first rule that holds gives the change c:
+taken over the antennas that were in the active mask one clock before the
+window end and had no substituted sample in the window. The mask is
+registered to keep the slot select off the gain path. A late antenna thus
+never pulls the gain up, and neither does an antenna that was realigned
+during the window. When no antenna qualifies, the code holds. Otherwise
+the first rule that holds gives the change c:
 
 =================  =========
 condition          c
@@ -182,60 +239,119 @@ follows a change mixes two gains, which only delays the next step.
 Stalls
 ------
 
-Stall detection runs at all times, inside and outside bursts. Each active
-antenna that is not stalled has a 16-bit counter. The counter clears while
-the antenna's FIFO holds a sample, counts up (saturating) while the FIFO is
-empty and another active antenna has a sample waiting, and holds otherwise.
-When it reaches ``stall_timeout_i`` the antenna is stalled. ``ant_stalled_o``
-shows the stalled antennas.
+The stall timeout decides only when a late antenna is reported as stalled.
+It plays no part in the join, so every 16-bit value of ``stall_timeout_i``
+is legal.
 
-A stalled antenna rejoins only when ``burst_active_i`` is low and its
-samples flow again. Its lane is still drained, so a sample that arrives while
-the join is inside a vector is remembered as a flag until the next clock
-between vectors. The flag is cleared while ``burst_active_i`` is high, so
-only samples seen while idle count. Rejoining starts a flush of 144 clocks.
-In the clock of the rejoin and during the flush every lane is drained and
-the join emits nothing. The streams then restart on the first samples that
-arrive after the flush. They are realigned exactly when every antenna
-delivers the samples of one instant in the same clock. With skewed streams
-the antennas can restart one sample apart. An antenna that leaves the active
-mask is no longer stalled.
+Each active antenna has a 16-bit counter. The counter clears in every clock
+in which the antenna is joined or its lane holds a sample, and otherwise
+counts up by one per clock, saturating at 65,535. A late antenna whose
+counter has reached ``stall_timeout_i`` (not 0) in a clock in which its lane
+is empty is stalled from the next clock on. An antenna that becomes late in
+clock j and delivers nothing more is therefore stalled from clock
+j + T + 2, with T the timeout. ``ant_stalled_o`` shows the stalled
+antennas. A stalled antenna stays stalled until it is realigned or leaves
+the active mask, also when its samples flow again during a burst.
 
-While an active antenna waits for its stall timeout, the other lanes fill at
-one sample every R clocks. A lane holds 74 samples, which covers a timeout of
-64 R clocks with a margin for the pipeline, so software must keep
-``stall_timeout_i`` at or below 64 R clocks, R being the sample period of
-the active configuration. Because R is at least 4, every timeout up to 256
-clocks is legal for every configuration. A larger timeout backpressures the
-healthy antennas while it runs, and an ADC that cannot be held off then
-loses samples. The lanes are deepened instead of covering the full 16-bit
-range because that would take a 16,384-sample memory per antenna.
+Realignment
+-----------
 
-At full load (as many active antennas as R) the join has no spare clock, so
-the samples that collected during a timeout stay in the lanes until the next
-rejoin flush. Every later sample then leaves up to 64 R clocks late, and a
-second antenna that stalls before that flush fills the healthy lanes and
-holds their sources off for the rest of its timeout. With fewer active
-antennas than R the join catches up, because a vector then takes only n_act
-of every R clocks.
+A late antenna is realigned only while ``burst_active_i`` is low and its
+samples flow again. Its lane is still drained, so a sample that shows in
+its lane while ``burst_active_i`` is low is remembered as a flag until the
+next clock between vectors. The flag is cleared while ``burst_active_i`` is
+high, so only samples seen while idle count. In a clock j between vectors,
+outside a running flush, with ``burst_active_i`` low and a flag or a sample
+present for some late active antenna, every such antenna becomes joined,
+is no longer stalled and has its counter cleared. A flush of 32 clocks
+starts at the same time. In clocks j to j + 32 every lane is drained and no
+vector starts. The streams then restart on the samples accepted from clock
+j + 31 on, which are the first ones kept. They are realigned exactly when
+every antenna delivers the samples of one instant within K clocks of each
+other and the sources run at R >= 4. A late antenna with no sample stays
+late. The time index continues from where it stopped, and every sample
+that arrives while no burst is active and a flush runs is lost, also on the
+healthy antennas. An antenna that leaves the active mask is no longer late
+or stalled, and an antenna that enters it starts joined.
 
 Drops
 -----
 
-``ant_dropped_o`` is cleared while ``burst_active_i`` is low. While it is
-high, an antenna is dropped when it is stalled or when its clip count
-exceeds ``clip_limit_i``, and it stays dropped until ``burst_active_i``
-falls. The clip count of an antenna is the number of its clipped samples
-within the current symbol period. Symbol periods are N + CP vectors long,
-with N and CP from the active slot, and the first one begins with the first
-vector after ``burst_active_i`` rises. A dropped antenna keeps its samples
-in the stream unless it is also stalled. hm_ctrl removes it from the
-antenna-use mask of every frame of the burst that is requested after the
-drop, also after ``burst_active_i`` has fallen, as the Control unit section
-states under Antenna drops in frames.
+A drop removes an antenna from combining. hm_ctrl leaves a dropped antenna
+out of every frame of the burst that is requested after the drop, as the
+Control unit section states under Antenna drops in frames. A drop belongs
+to the burst in which it happens. A new burst begins at every
+``burst_start_i``.
+
+``ant_dropped_o`` is low in every clock that follows a clock with
+``burst_active_i`` low. While ``burst_active_i`` is high, an antenna is
+dropped for one of two reasons:
+
+* Late. A late active antenna is dropped at once, from the second clock
+  after the start of the first vector that it misses, or from the clock
+  after ``burst_active_i`` rises when it is late already. Its samples are discarded for the rest of
+  the burst, so keeping it in combining would add zeros with the weight of
+  a real antenna. The stall timeout is not waited for.
+* Clipping. An antenna is dropped when its clip count exceeds
+  ``clip_limit_i`` in a symbol period. Its samples stay in the stream.
+
+At ``burst_start_i`` the clip drops clear and the clip counts restart,
+while late antennas stay dropped, because their samples stay substituted
+until realignment. A burst that starts while another one is active thus
+does not inherit a clip drop of the earlier burst.
+
+The clip count of an antenna is the number of its clipped samples loaded
+into ``smp_o`` within the current symbol period. A period is N + CP vectors
+long, with N and CP from the active slot, and ends with the (N + CP)-th
+sample with ``vector_last`` loaded since the period began. A new period
+and new counts begin at every ``burst_start_i`` and at every rise of
+``burst_active_i``. The sample loaded by the clock edge at which
+``burst_start_i`` is sampled high is the first one counted in the new
+period. An antenna whose count exceeds the limit with the sample loaded in
+clock k is dropped from clock k + 1 on, the clock in which that sample is
+on ``smp_o``. Clipped samples of a late antenna are discarded in its lane
+and are neither counted nor reported on ``clip_event_o``.
+
+Cases
+-----
+
+The table lists what you see in the cases that combine a late antenna with
+the burst timing.
+
+==========================================  ===================================================
+case                                        behaviour
+==========================================  ===================================================
+late at a symbol boundary                   The frame of the symbol before the boundary holds
+                                            only real samples. Frames are requested on or after
+                                            their first useful sample, so the frame of the next
+                                            symbol is requested after the drop and leaves the
+                                            antenna out.
+late inside a symbol                        The frame of that symbol may have been requested
+                                            before the drop. It then keeps the antenna with
+                                            zeros from the late vector on, and its record has
+                                            no antenna-drop flag. Every later frame leaves the
+                                            antenna out.
+late while a new burst preempts             The antenna stays late, so the new burst starts
+                                            with it dropped. The earlier burst keeps it dropped
+                                            if it became late before the new candidate.
+two antennas late one after the other       Each is substituted from its own first missed
+                                            vector, and the vector timing does not change. The
+                                            last joined antenna can never be late, because
+                                            lateness needs a sample of another joined antenna.
+clip drop on one antenna, another late      Both are dropped. When that leaves no antenna of
+                                            the burst, hm_ctrl cuts the burst for antenna loss.
+every active antenna stops                  No vector starts and nothing becomes late. The
+                                            burst timeout or an overflow ends the burst, as
+                                            the interface document states.
+late antenna returns between bursts         It is realigned after a flush of 32 clocks and is
+                                            joined in the next burst.
+late antenna never returns                  It stays late and stalled, and every later burst
+                                            starts with it dropped.
+==========================================  ===================================================
 
 Reset
 -----
 
-``rst_ni`` clears the lanes, the join, the DC states, the power sums, the
-stall and drop flags and the AGC code. The time index restarts at 0.
+``rst_ni`` clears the lanes, the join, the late, stalled and drop flags,
+the DC states, the power sums and the AGC code. The time index restarts at
+0, and every active antenna starts joined.
