@@ -76,13 +76,14 @@ Antenna streams
 
 Each antenna delivers complex samples at up to 24 Msps, one per transfer.
 The block takes exactly the antennas of the active configuration's antenna
-mask and joins the samples of one instant into a vector. The samples of one
-instant must be accepted within 4 clocks of each other. An antenna whose
+mask and joins the samples of one instant into a vector. An antenna whose
 sample is not there 4 clocks after the earliest sample of its vector is
 late. From that vector on it is replaced by zeros and leaves combining for
 the rest of the burst, and its samples are discarded until it is realigned
-while no burst is active. The other antennas keep their timing and are
-never held off. ``s_ant_tready`` of an antenna falls only when its own
+while no burst is active. The other antennas keep their timing, lose no
+sample and are never held off. A late antenna is realigned exactly when
+its samples of one instant are accepted within one clock of those of the
+other antennas, so keep the streams that close. ``s_ant_tready`` of an antenna falls only when its own
 source delivers faster than one sample every 4 clocks for a while, never
 because another antenna stops, is late or is realigned. The ingress
 specification gives the exact rules.
@@ -317,11 +318,16 @@ LB_RESULT  [21]     0            DONE, the burst's last record has left
 LB_RESULT  [31:24]  0            SNR of the burst's last record, 0.25 dB per LSB
 =========  =======  ===========  ==================================================================
 
-CNT_ANT_DROPS counts each antenna each time its drop flag rises. The flags
-clear between bursts, and the clip drops also clear when a new burst starts
-while one is active.
+CNT_ANT_DROPS counts each antenna each time it joins the drop set of the
+burst being received. A burst's set holds the late antennas and the drops
+raised since its candidate. An antenna that clips out of two bursts thus
+counts twice, also when the second burst starts before the first has ended,
+while an antenna that stays late through several bursts of one period of
+activity counts once.
 CNT_CLIPSi counts every sample of antenna i that arrives clipped (raw I or
-Q at -2048 or 2047), inside and outside bursts. A read does not clear it.
+Q at -2048 or 2047) and is passed on by the join, inside and outside bursts.
+Samples of an antenna outside the active mask and the discarded samples of
+a late antenna are not counted. A read does not clear it.
 ANT_POWERi holds in bits [15:0] the mean power of antenna i over the last
 power window of 256 sample vectors, in the units of the ingress
 specification. It changes at the end of every window, reads 0 until the
@@ -385,7 +391,7 @@ bit  name              set when
                        because eight bursts are open
 4    FALSE_ALARM       the detector reports a false alarm
 5    BURST_ABORT       a burst is cut
-6    ANT_DROP          an antenna's drop flag rises
+6    ANT_DROP          an antenna joins the drop set of the burst being received
 7    OVERFLOW          the input ring overflows
 8    FALLBACK          a block-mode burst is admitted in successive mode
 9    BURST_DONE        the last record of a burst has left

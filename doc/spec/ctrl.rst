@@ -271,16 +271,18 @@ per symbol. These rules follow:
 * A frame requested before the drop keeps the antenna.
 * Every frame of the burst requested after the drop leaves it out, whatever
   the backlog.
-* A burst whose candidate comes after the fall starts with no antenna
-  dropped, so it uses the antenna again, even while frames of the earlier
-  burst are still being requested.
+* A late antenna is left out of every frame requested while it is late,
+  whichever burst the frame belongs to, because its samples are zeros.
+* A burst whose candidate comes after the fall starts with no clip drop, so
+  it uses a clipping antenna again, even while frames of the earlier burst
+  are still being requested.
 * A burst whose candidate is taken while an earlier burst is active starts
-  with only the late antennas dropped. The earlier burst keeps the drops it
-  had in the clock of that ``burst_start_o`` and takes no later ones, which
-  is all it needs, because a preemption cuts it before the new burst's
-  start. If the new candidate is dropped before admission (false alarm or
-  missing lock), the earlier burst takes the drops of hm_ingress again from
-  then on, on top of those it kept.
+  with only the late antennas dropped. The earlier burst keeps the clip
+  drops it had in the clock of that ``burst_start_o`` and takes no later
+  clip drops, which is all it needs, because a preemption cuts it before
+  the new burst's start. If the new candidate is dropped before admission
+  (false alarm or missing lock), the earlier burst takes the clip drops of
+  hm_ingress again from then on, on top of those it kept.
 
 Replayed frames keep the ``ant_use`` of their live frames.
 
@@ -288,23 +290,32 @@ To do this, hm_ctrl follows the two bursts that the scheduler holds. It
 watches the live frame requests that are taken (``frame_req_valid_i`` and
 ``frame_req_ready_i`` high with ``replay`` = 0) and counts them for each
 admitted burst against its 2 + S frames. A live cut lowers that number as
-the scheduler does, to last_valid + 3, or to 0 when none is valid. Each
-admitted burst keeps its own drop set, which starts as the drop flags of
-hm_ingress in the clock of ``burst_valid_o``. A candidate is pending from
-the clock of its ``burst_start_o`` until the clock after the sequencer
-admits it (the clock of ``burst_valid_o``) or releases its slot without
-taking a newer candidate in the same clock. The burst admitted
-last is current while no candidate is pending, and in every clock in which
-it is current its set takes the drop flags of hm_ingress as well. Because
-the flags of hm_ingress clear only in the clock after ``burst_active_o``
-falls, the set of a burst then holds every drop of its burst.
-``frame_drop_o`` is the set of the oldest burst in the table, joined with
-the live flags when that burst is current, and the live flags when the
-table is empty. A burst leaves the table when its last frame has been
-requested or when hm_eq reports its end. A request that was raised before
-a cut is still taken after it, so a burst with a request waiting stays in
-the table until that request is taken. STATUS.ANT_DROPPED,
-CNT_ANT_DROPS and LB_RESULT.ANT_DROP keep showing the live flags, and so
-does the antenna-loss cut of the sequencer. After a candidate that is
-dropped again, the earlier burst's clip drops from before it therefore stay
-in its frames but no longer count toward that cut.
+the scheduler does, to last_valid + 3, or to 0 when none is valid. A burst
+leaves the table when its last frame has been requested or when hm_eq
+reports its end. A request that was raised before a cut is still taken
+after it, so a burst with a request waiting stays in the table until that
+request is taken.
+
+Each burst in the table keeps its own drop set, which starts as the drop
+flags and the late flags of hm_ingress in the clock of its
+``burst_valid_o``. A candidate is pending from the clock of its
+``burst_start_o`` until the clock after the sequencer admits it (the clock
+of ``burst_valid_o``) or releases its slot without taking a newer
+candidate in the same clock. In every clock, every set in the table takes
+the late flags, and the set of the burst admitted last also takes the drop
+flags while no candidate is pending. The flags of hm_ingress clear only in
+the clock after ``burst_active_o`` falls, so each set holds every drop of
+its burst. ``frame_drop_o`` is the set of the oldest burst in the table
+joined with the flags it would take in this clock, and the drop and late
+flags when the table is empty.
+
+The burst admitted last, which the sequencer streams, has one more copy of
+its set that does not leave with the table and is cleared in the clock
+after ``burst_active_o`` falls. While ``burst_active_o`` is high the
+sequencer reads this set, joined with the flags it would take in this
+clock, in place of the drop flags of hm_ingress, and it reads 0 while
+``burst_active_o`` is low. The antenna-loss cut thus fires when the
+streamed burst's own set covers its mask, also after a candidate that was
+dropped again. CNT_ANT_DROPS and IRQ ANT_DROP count the antennas that join
+this set, and LB_RESULT.ANT_DROP is set when one joins it.
+STATUS.ANT_DROPPED shows the drop flags of hm_ingress.

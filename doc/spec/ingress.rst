@@ -32,6 +32,7 @@ port                   width      dir     meaning
 ``smp_valid_o``        1          out     sample stream valid
 ``smp_o``              sample_t   out     sample (``hm_sample_t``)
 ``agc_gain_o``         7          out     RF gain code, higher is more gain
+``ant_late_o``         A          out     level, the antenna is late (substituted)
 ``ant_stalled_o``      A          out     level, the antenna is late and has stalled
 ``ant_dropped_o``      A          out     level, the antenna has left the current burst
 ``clip_event_o``       A          out     one-clock pulse per clipped sample
@@ -57,11 +58,12 @@ accepted in clock c is at the head of an empty FIFO in clock c + 2, and the
 join can take it from then on.
 
 Nothing after the lanes has backpressure, and no lane is ever held for the
-sake of another antenna. The lane of an antenna outside the active mask, the
-lane of a late antenna and every lane during a realignment are drained, that
-is their FIFO is popped in every clock in which it holds a sample and the
-sample is thrown away. The lane of a joined antenna is popped once per
-vector. ``s_tready_o`` of an antenna therefore falls only when its own
+sake of another antenna. The lane of an antenna outside the active mask and
+the lane of a late antenna while ``burst_active_i`` is high are drained,
+that is their FIFO is popped in every clock in which it holds a sample and
+the sample is thrown away. While ``burst_active_i`` is low a late lane is
+popped when its head has become too old to be realigned, as described
+under Realignment. The lane of a joined antenna is popped once per vector. ``s_tready_o`` of an antenna therefore falls only when its own
 source delivers faster than the join takes samples. A source that delivers
 at most one sample every R clocks (R >= 4 for every legal configuration)
 never sees ``s_tready_o`` fall, whatever the other antennas do. A joined
@@ -96,11 +98,14 @@ vector.
 A joined antenna whose lane holds no sample in clock j is late from that
 vector on. It is substituted in that vector and in every later one, its
 lane is drained, and it stays late until it is realigned. Its samples are
-discarded even when they flow again, because they could no longer be paired
-with the right vectors.
+discarded even when they flow again during a burst. ``ant_late_o`` shows the
+late antennas. An antenna that enters the active mask starts late and is
+realigned like any late antenna, unless no antenna of the old mask stays
+joined, in which case every antenna of the new mask starts joined.
 
-The samples of one instant must therefore be accepted within K clocks of
-each other. The first sample of a vector whose earliest sample was accepted
+The samples of one instant may be accepted up to K clocks apart without an
+antenna becoming late. Realignment is exact only for samples of one instant
+that are accepted within one clock of each other. The first sample of a vector whose earliest sample was accepted
 in clock c leaves on ``smp_o`` in clock c + K + 4 when the join is free,
 and K clocks later than that sample would have left without the skew
 allowance. The timing of the vectors does not change when an antenna
@@ -110,12 +115,6 @@ next vectors then start on the next earliest antenna, up to K clocks later.
 hm_detect and hm_acq thus keep receiving one vector every R clocks while
 antennas fall out. All joined lanes hold the heads of the same vector at
 every vector start, and an assertion checks that their pop counts agree.
-
-An antenna whose samples persistently arrive more than K clocks after those
-of the other antennas is found late at the first vector after every
-realignment. While no burst is active it is realigned again at once, and
-the flushes then take most of the clocks, so such a skew must be removed
-before the receiver is used.
 
 Conditioning
 ------------
@@ -256,30 +255,43 @@ the active mask, also when its samples flow again during a burst.
 Realignment
 -----------
 
-A late antenna is realigned only while ``burst_active_i`` is low and its
-samples flow again. Its lane is still drained, so a sample that shows in
-its lane while ``burst_active_i`` is low is remembered as a flag until the
-next clock between vectors. The flag is cleared while ``burst_active_i`` is
-high, so only samples seen while idle count. In a clock j between vectors,
-outside a running flush, with ``burst_active_i`` low and a flag or a sample
-present for some late active antenna, every such antenna becomes joined,
-is no longer stalled and has its counter cleared. A flush of 32 clocks
-starts at the same time. In clocks j to j + 32 every lane is drained and no
-vector starts. The streams then restart on the samples accepted from clock
-j + 31 on, which are the first ones kept. They are realigned exactly when
-every antenna delivers the samples of one instant within K clocks of each
-other and the sources run at R >= 4. A late antenna with no sample stays
-late. The time index continues from where it stopped, and every sample
-that arrives while no burst is active and a flush runs is lost, also on the
-healthy antennas. An antenna that leaves the active mask is no longer late
-or stalled, and an antenna that enters it starts joined.
+A late antenna is realigned only while ``burst_active_i`` is low, and only
+that antenna is touched. The joined antennas never lose a sample and never
+change their timing.
+
+While ``burst_active_i`` is low, the lane of a late antenna keeps its
+samples for a short time instead of being drained. In every clock n its
+head is popped and thrown away when it was accepted in clock n - K - 4 or
+earlier, because a vector that starts on time can no longer pair it. With a
+source at R >= 4 the lane then holds at most two samples.
+
+When a vector starts in clock j while ``burst_active_i`` is low, let c be
+the earliest acceptance clock of the joined antennas' head samples. A late
+antenna whose lane holds at its head, in clock j, a sample accepted in a
+clock from c - 1 to c + 1 is joined again. That sample becomes its sample
+of this vector, it is no longer stalled, and its counter clears. A late
+antenna whose head falls outside this window, or whose lane is empty,
+stays late and is substituted in this vector.
+
+The window is three clocks wide, narrower than the four clocks between two
+samples at R = 4, so it never holds two samples of one source. An antenna
+whose samples of one instant are accepted within one clock of the joined
+antennas' earliest sample is therefore paired with the right instant. An
+antenna that is two clocks off stays late. At R = 4 an antenna three clocks
+behind cannot be told from one that is one clock ahead, and it is joined
+again one sample off. Keep the streams within one clock of each other so
+that this cannot happen. A vector that starts later than on time, behind a
+backlog, may find the right sample already thrown away, and the antenna is
+then joined at a later vector.
 
 Drops
 -----
 
 A drop removes an antenna from combining. hm_ctrl leaves a dropped antenna
 out of every frame of the burst that is requested after the drop, as the
-Control unit section states under Antenna drops in frames. A drop belongs
+Control unit section states under Antenna drops in frames. It reads
+``ant_late_o`` as well and adds the late antennas to every burst whose
+frames are still being requested. A drop belongs
 to the burst in which it happens. A new burst begins at every
 ``burst_start_i``.
 
@@ -343,8 +355,9 @@ clip drop on one antenna, another late      Both are dropped. When that leaves n
 every active antenna stops                  No vector starts and nothing becomes late. The
                                             burst timeout or an overflow ends the burst, as
                                             the interface document states.
-late antenna returns between bursts         It is realigned after a flush of 32 clocks and is
-                                            joined in the next burst.
+late antenna returns between bursts         It is joined again at the first vector that pairs
+                                            its sample, and is joined in the next burst. The
+                                            other antennas are not touched.
 late antenna never returns                  It stays late and stalled, and every later burst
                                             starts with it dropped.
 ==========================================  ===================================================
@@ -354,4 +367,5 @@ Reset
 
 ``rst_ni`` clears the lanes, the join, the late, stalled and drop flags,
 the DC states, the power sums and the AGC code. The time index restarts at
-0, and every active antenna starts joined.
+0, and every active antenna starts joined. The first vector after reset
+pairs the first samples of the antennas.
