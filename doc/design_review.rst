@@ -264,3 +264,61 @@ Second review
      - ``unit/ctrl`` ``test_apb_reset_alone``; ``unit/common`` reset
        synchronizer test; ``top/test_top.py::test_presetn_mid_traffic``. A
        pulse shorter than three clocks is not tested
+
+Antenna join review
+-------------------
+
+The join of hm_ingress was redesigned so that it never waits for a late
+antenna, and antenna drops were given to the burst in which they happen.
+A reviewer who had no part in the change worked cases through the changed
+specification before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - J1
+     - A late antenna was realigned by draining every lane for 32 clocks.
+       The cut could split the samples of one instant between two healthy
+       antennas that are one clock apart, which left them one sample off
+       for good. An antenna five clocks behind at R = 8 was flushed again
+       after every vector, and a flush inside a training block shifted the
+       burst's windows by 8 vectors.
+     - serious
+     - No flush. A late antenna is joined again on its own, while no burst
+       is active, at a vector whose earliest joined head was accepted
+       within one clock of its own head. Its stale heads are dropped.
+       The joined antennas never lose a sample.
+     - ``unit/ingress`` ``realign_leaves_healthy_untouched``,
+       ``skewed_return_stays_late``, ``fixed_skew_at_slow_rate``
+   * - J2
+     - While a new candidate was pending, the earlier burst took no new
+       drops. An antenna late in that time stayed in its frames with zeros
+       at full weight when the candidate then failed to lock.
+     - serious
+     - hm_ingress reports its late antennas (``ant_late_o``), and the burst
+       admitted last takes them in every clock until its activity ends,
+       whether or not a candidate is pending. Only clip drops wait.
+     - ``unit/ingress`` ``drop_sets_follow_bursts``
+   * - J3
+     - The antenna-loss cut read the live flags of hm_ingress, which no
+       longer hold the earlier clip drops of a burst after a failed
+       candidate. Its set could cover its mask with no cut, and the frame
+       scheduler then waited for ever for an antenna.
+     - serious
+     - The sequencer reads the streamed burst's own set. A set that covers
+       its burst's mask gives the frames that the cut keeps only the late
+       antennas to leave out, so they are always read.
+     - ``unit/ingress`` ``drop_sets_follow_bursts``
+   * - J4
+     - The interface said that CNT_CLIPSi counts every clipped sample of
+       antenna i, but the discarded samples of a late antenna are not
+       counted.
+     - minor
+     - The interface states which samples are counted.
+     - Document change

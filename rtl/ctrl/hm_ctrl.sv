@@ -56,6 +56,7 @@ module hm_ctrl
     output cut_t                                                cut_o,
     output logic       [     HmSlotWidth-1:0]                   cut_slot_o,
     output logic                                                burst_active_o,
+    output logic                                                burst_start_o,
     input  logic                                                burst_done_i,
     input  logic       [  HmBurstIdWidth-1:0]                   done_burst_id_i,
     input  logic       [     HmSlotWidth-1:0]                   done_slot_i,
@@ -63,6 +64,7 @@ module hm_ctrl
     input  logic                                                overflow_i,
     input  desc_t                                               overflow_desc_i,
     input  logic       [     NumAntennas-1:0]                   ant_dropped_i,
+    input  logic       [     NumAntennas-1:0]                   ant_late_i,
     output logic       [     NumAntennas-1:0]                   frame_drop_o,
     input  logic                                                frame_req_valid_i,
     input  logic                                                frame_req_ready_i,
@@ -96,9 +98,12 @@ module hm_ctrl
 
   // Widen the antenna flags to the package width
   logic [HmMaxAntennas-1:0] ant_dropped;
+  logic [HmMaxAntennas-1:0] ant_late;
   logic [HmMaxAntennas-1:0] ant_stalled;
+  logic [HmMaxAntennas-1:0] stream_drop;
 
   assign ant_dropped = HmMaxAntennas'(ant_dropped_i);
+  assign ant_late = HmMaxAntennas'(ant_late_i);
   assign ant_stalled = HmMaxAntennas'(ant_stalled_i);
 
   // Register file
@@ -240,7 +245,7 @@ module hm_ctrl
       .fine_i                (fine_i),
       .overflow_i            (overflow_i),
       .overflow_desc_i       (overflow_desc_i),
-      .ant_dropped_i         (ant_dropped),
+      .ant_dropped_i         (stream_drop),
       .burst_done_i          (burst_done_i),
       .done_burst_id_i       (done_burst_id_i),
       .store_free_i          (store_free_i),
@@ -291,6 +296,9 @@ module hm_ctrl
       .cfg_slots_i    (cfg_slots_o),
       .burst_active_i (burst_active_o),
       .ant_dropped_i  (ant_dropped),
+      .ant_late_i     (ant_late),
+      .take_i         (take),
+      .release_i      (release_front),
       .burst_valid_i  (burst_valid_o),
       .burst_i        (burst_o),
       .cut_valid_i    (cut_valid_o),
@@ -300,7 +308,9 @@ module hm_ctrl
       .req_i          (frame_req_i),
       .burst_done_i   (burst_done_i),
       .done_burst_id_i(done_burst_id_i),
-      .frame_drop_o   (frame_drop)
+      .burst_start_o  (burst_start_o),
+      .frame_drop_o   (frame_drop),
+      .stream_drop_o  (stream_drop)
   );
 
   assign frame_drop_o = frame_drop[NumAntennas-1:0];

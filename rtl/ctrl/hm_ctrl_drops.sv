@@ -13,6 +13,9 @@ module hm_ctrl_drops
     input  cfg_t   [    HmNumSlots-1:0] cfg_slots_i,
     input  logic                        burst_active_i,
     input  logic   [ HmMaxAntennas-1:0] ant_dropped_i,
+    input  logic   [ HmMaxAntennas-1:0] ant_late_i,
+    input  logic                        take_i,
+    input  logic                        release_i,
     input  logic                        burst_valid_i,
     // Only the identity and slot of a burst are read here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -28,7 +31,9 @@ module hm_ctrl_drops
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        burst_done_i,
     input  logic   [HmBurstIdWidth-1:0] done_burst_id_i,
-    output logic   [ HmMaxAntennas-1:0] frame_drop_o
+    output logic                        burst_start_o,
+    output logic   [ HmMaxAntennas-1:0] frame_drop_o,
+    output logic   [ HmMaxAntennas-1:0] stream_drop_o
 );
 
   // The frame scheduler holds two bursts and requests their frames in admission order, so two
@@ -41,31 +46,71 @@ module hm_ctrl_drops
 
   typedef struct packed {
     logic [HmBurstIdWidth-1:0] burst_id;
+    logic [HmSlotWidth-1:0] slot;
     frames_t frames;
     frames_t taken;
-    logic closed;
     logic [HmMaxAntennas-1:0] dropped;
+    logic [HmMaxAntennas-1:0] late;
   } entry_t;
 
   entry_t [NumEntries-1:0] entry_q;
   logic [NumEntries-1:0] valid_q;
   logic older_q;
+  logic newest_q;
   logic active_q;
+  logic take_q;
+  logic release_q;
+  logic pending_q;
+  logic [HmMaxAntennas-1:0] stream_q;
 
   logic fall;
+  logic collecting;
   logic take;
   logic admit;
   logic tail;
   logic cut_live;
+  logic current;
   logic [NumEntries-1:0] retire;
   logic head;
+  logic [HmMaxAntennas-1:0] live_share;
+  logic [HmMaxAntennas-1:0] late_share;
+  logic [HmMaxAntennas-1:0] entry_gain;
+  logic [HmMaxAntennas-1:0] head_mask;
+  logic [HmMaxAntennas-1:0] head_dropped;
+  logic [HmMaxAntennas-1:0] head_late;
 
   // Classify the events
   assign fall = active_q && !burst_active_i;
+  assign collecting = burst_active_i || active_q;
   assign take = req_valid_i && req_ready_i && !req_i.replay;
   assign admit = burst_valid_i && !(&valid_q);
   assign tail = valid_q[older_q] ? !older_q : older_q;
   assign cut_live = cut_valid_i && !cut_i.replay;
+
+  // Line the candidate events up with the registered admission
+  // burst_valid_i leaves the sequencer one clock after its admit, so the take and release of
+  // the same clock are registered too, and a take in the admit clock then sets the pending flag
+  // in the clock in which the admission clears it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q  <= 1'b0;
+      take_q    <= 1'b0;
+      release_q <= 1'b0;
+      pending_q <= 1'b0;
+    end else begin
+      active_q  <= burst_active_i;
+      take_q    <= take_i;
+      release_q <= release_i;
+      pending_q <= take_q || (pending_q && !release_q && !burst_valid_i);
+    end
+  end
+
+  // The burst admitted last takes the late flags until its activity ends, and the drop flags
+  // while no newer candidate waits, whose drops belong to that candidate
+  assign current = !pending_q;
+  assign late_share = collecting ? ant_late_i : '0;
+  assign live_share = (collecting && current) ? ant_dropped_i : '0;
+  assign entry_gain = late_share | live_share;
 
   // Retire an entry once its last frame is requested or its burst has closed
   // A request raised before a cut is still taken after it, so an entry with a request waiting
@@ -80,17 +125,10 @@ module hm_ctrl_drops
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= burst_active_i;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-      older_q <= 1'b0;
-      entry_q <= '0;
+      valid_q  <= '0;
+      older_q  <= 1'b0;
+      newest_q <= 1'b0;
+      entry_q  <= '0;
     end else begin
       for (int unsigned e = 0; e < NumEntries; e++) begin
         // Count the live frames requested for the entry
@@ -108,10 +146,10 @@ module hm_ctrl_drops
           end
         end
 
-        // Freeze the drop set of every waiting burst when the activity ends
-        if (fall && valid_q[e] && !entry_q[e].closed) begin
-          entry_q[e].closed  <= 1'b1;
-          entry_q[e].dropped <= ant_dropped_i;
+        // Add the flags of its own burst to the newest entry
+        if (valid_q[e] && (e == 32'(newest_q))) begin
+          entry_q[e].dropped <= entry_q[e].dropped | entry_gain;
+          entry_q[e].late    <= entry_q[e].late | late_share;
         end
 
         if (retire[e]) begin
@@ -124,23 +162,54 @@ module hm_ctrl_drops
         older_q <= !older_q;
       end
 
-      // Take a newly admitted burst
+      // Take a newly admitted burst with the flags of its own drop period
       if (admit) begin
         valid_q[tail] <= 1'b1;
+        newest_q <= tail;
         entry_q[tail].burst_id <= burst_i.burst_id;
+        entry_q[tail].slot <= burst_i.slot;
         entry_q[tail].frames <= frames_t'(cfg_slots_i[burst_i.slot].num_symbols) +
             frames_t'(CesFrames);
         entry_q[tail].taken <= '0;
-        entry_q[tail].closed <= 1'b0;
-        entry_q[tail].dropped <= '0;
+        entry_q[tail].dropped <= ant_dropped_i | ant_late_i;
+        entry_q[tail].late <= ant_late_i;
       end
     end
   end
 
+  // Keep the streamed burst's set for the antenna-loss cut until its activity ends
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_q <= '0;
+    end else if (admit) begin
+      stream_q <= ant_dropped_i | ant_late_i;
+    end else if (fall) begin
+      stream_q <= '0;
+    end else begin
+      stream_q <= stream_q | entry_gain;
+    end
+  end
+
   // Give the scheduler the drop set of the burst whose frames it requests next
+  // A set that covers the burst's mask is cut by the sequencer, but the frames that the cut
+  // keeps must still be read, so they fall back to leaving out only the late antennas.
   assign head = valid_q[older_q] ? older_q : !older_q;
-  assign frame_drop_o = (valid_q[head] && entry_q[head].closed) ? entry_q[head].dropped :
-      ant_dropped_i;
+  assign head_mask = cfg_slots_i[entry_q[head].slot].ant_mask;
+  assign head_dropped = entry_q[head].dropped | ((head == newest_q) ? entry_gain : '0);
+  assign head_late = entry_q[head].late | ((head == newest_q) ? late_share : '0);
+
+  always_comb begin
+    if (!valid_q[head]) begin
+      frame_drop_o = ant_dropped_i | ant_late_i;
+    end else if ((head_mask & ~head_dropped) == '0) begin
+      frame_drop_o = head_late;
+    end else begin
+      frame_drop_o = head_dropped;
+    end
+  end
+
+  assign stream_drop_o = burst_active_i ? (stream_q | entry_gain) : '0;
+  assign burst_start_o = take_q;
 
 `ifndef SYNTHESIS
   // Waived because disable iff samples the asynchronous reset at the clock
@@ -154,13 +223,19 @@ module hm_ctrl_drops
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       take |-> valid_q[older_q] && (req_i.desc.burst_id == entry_q[older_q].burst_id));
 
-  // A closed entry keeps its set until it retires
+  // A waiting burst always keeps an antenna for its frames
+  a_frame_has_antenna :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[head] && head_mask != '0 |-> (head_mask & ~frame_drop_o) != '0);
+
+  // An entry's set only grows
   for (genvar e = 0; e < NumEntries; e++) begin : g_check
-    a_closed_stable :
+    a_set_grows :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        valid_q[e] && entry_q[e].closed && !retire[e] |=> $stable(
+        valid_q[e] && !retire[e] && !(admit && tail == 1'(e)) |=>
+        (($past(
         entry_q[e].dropped
-    ));
+    ) & ~entry_q[e].dropped) == '0));
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

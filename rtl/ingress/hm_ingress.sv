@@ -19,6 +19,7 @@ module hm_ingress
     output logic          [     NumAnt-1:0]                 s_tready_o,
     input  logic          [     NumAnt-1:0][ AxisWidth-1:0] s_tdata_i,
     input  logic                                            burst_active_i,
+    input  logic                                            burst_start_i,
     input  logic          [ StallWidth-1:0]                 stall_timeout_i,
     input  logic          [  ClipWidth-1:0]                 clip_limit_i,
     input  logic                                            agc_enable_i,
@@ -27,49 +28,75 @@ module hm_ingress
     output logic                                            smp_valid_o,
     output sample_t                                         smp_o,
     output logic          [ HmAgcWidth-1:0]                 agc_gain_o,
+    output logic          [     NumAnt-1:0]                 ant_late_o,
     output logic          [     NumAnt-1:0]                 ant_stalled_o,
     output logic          [     NumAnt-1:0]                 ant_dropped_o,
     output logic          [     NumAnt-1:0]                 clip_event_o,
     output logic          [     NumAnt-1:0][PowerWidth-1:0] power_o
 );
-  // Size each lane to ride out a stall timeout of 64 sample periods on the healthy antennas,
-  // plus eight samples for the pipeline between the skid buffer and the join.
-  localparam int unsigned StallCover = 64;
-  localparam int unsigned FifoDepth = StallCover + 8;
-  localparam int unsigned FifoCountWidth = hm_clog2(FifoDepth + 1);
-  localparam int unsigned FlushClocks = 2 * FifoDepth;
-  localparam int unsigned FlushWidth = hm_clog2(FlushClocks + 1);
+  localparam int unsigned LaneDepth = 16;
+  localparam int unsigned LaneCountWidth = hm_clog2(LaneDepth + 1);
+  localparam int unsigned StampWidth = 8;
   localparam int unsigned AntWidth = hm_clog2(NumAnt);
+  localparam int unsigned AgeWidth = StampWidth + 1;
   localparam logic [StallWidth-1:0] StallMax = '1;
 
+  // A head is due for its vector once it has waited the join skew after reaching the lane
+  localparam int unsigned JoinSkew = 4;
+  localparam int unsigned LaneLatency = 2;
+  localparam logic [StampWidth-1:0] DueAge = StampWidth'(JoinSkew + LaneLatency);
+
+  // A late head this old can no longer pair with a vector that starts on time
+  localparam logic [StampWidth-1:0] StaleAge = StampWidth'(JoinSkew + LaneLatency + 2);
+
   typedef logic [AxisWidth-1:0] axis_word_t;
+  typedef logic [StampWidth-1:0] stamp_t;
+
+  typedef struct packed {
+    stamp_t     stamp;
+    axis_word_t data;
+  } lane_word_t;
 
   // Active configuration
   hm_cfg_t cfg_active;
   logic [NumAnt-1:0] active_mask;
+  logic [NumAnt-1:0] active_q;
 
   // Lanes
+  stamp_t tick_q;
   logic [NumAnt-1:0] skid_ready;
   logic [NumAnt-1:0] skid_valid;
-  axis_word_t [NumAnt-1:0] skid_data;
+  lane_word_t [NumAnt-1:0] skid_data;
   logic [NumAnt-1:0] fifo_ready;
   logic [NumAnt-1:0] lane_valid;
-  axis_word_t [NumAnt-1:0] lane_data;
+  lane_word_t [NumAnt-1:0] lane_data;
   logic [NumAnt-1:0] lane_pop;
-  logic [NumAnt-1:0][FifoCountWidth-1:0] lane_count;
+  logic [NumAnt-1:0][LaneCountWidth-1:0] lane_count;
+  stamp_t [NumAnt-1:0] head_age;
 
   // Join
+  logic [NumAnt-1:0] late_q;
+  logic [NumAnt-1:0] late_now;
+  logic [NumAnt-1:0] joined;
+  logic [NumAnt-1:0] present;
+  logic [NumAnt-1:0] due;
+  logic [NumAnt-1:0] stale;
+  logic [NumAnt-1:0] in_window;
+  logic [NumAnt-1:0] rejoin;
+  logic [NumAnt-1:0] newly_late;
+  logic [NumAnt-1:0] entering_late;
+  logic [NumAnt-1:0] start_subst;
   logic [NumAnt-1:0] remain_q;
   logic [NumAnt-1:0] subst_q;
-  logic [NumAnt-1:0] include_mask;
   logic [NumAnt-1:0] vector_set;
   logic [NumAnt-1:0] vector_subst;
   logic [NumAnt-1:0] emit_onehot;
-  logic [AntWidth-1:0] emit_antenna;
   logic [NumAnt-1:0] protect_mask;
   logic [NumAnt-1:0] drain_mask;
+  logic [AntWidth-1:0] emit_antenna;
+  stamp_t first_age;
   logic between_vectors;
-  logic start_ok;
+  logic start;
   logic emit;
   logic emit_last;
   logic emit_subst;
@@ -83,45 +110,57 @@ module hm_ingress
   logic [HmTimeWidth-1:0] join_time_q;
   axis_word_t join_data_q;
 
-  // Stalls, flush and drops
+  // Stalls and drops
   logic [NumAnt-1:0][StallWidth-1:0] stall_count_q;
   logic [NumAnt-1:0] stalled_q;
   logic [NumAnt-1:0] stall_set;
-  logic [NumAnt-1:0] revive_q;
-  logic [NumAnt-1:0] rejoin_mask;
-  logic rejoin;
-  logic purge;
-  logic [FlushWidth-1:0] flush_count_q;
-  logic flushing;
-  logic [NumAnt-1:0] dropped_q;
   logic [NumAnt-1:0] clip_over;
+  logic [NumAnt-1:0] clip_drop_q;
+  logic [NumAnt-1:0] late_drop_q;
 
   // Power meter to AGC
   logic window_end;
-  logic [NumAnt-1:0] agc_mask_q;
+  logic [NumAnt-1:0] window_clean;
+  logic [NumAnt-1:0] agc_active_q;
 
   // Configuration fields in use
   assign cfg_active  = cfg_slots_i[active_slot_i];
   assign active_mask = cfg_active.ant_mask[NumAnt-1:0];
 
-  // Skid buffer and FIFO per antenna
+  // Number the clocks for the lane stamps
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_q <= '0;
+    end else begin
+      tick_q <= tick_q + 1'b1;
+    end
+  end
+
+  // Skid buffer and FIFO per antenna, each sample stamped with its acceptance clock
   for (genvar a = 0; a < NumAnt; a++) begin : g_lane
+    lane_word_t in_word;
+
+    assign in_word = '{stamp: tick_q, data: s_tdata_i[a]};
+
+    // The stamp moves while a sample waits at the port, so the AXI4-Stream checks of the skid
+    // buffer are left to the port checks below
     hm_skid #(
-        .T(axis_word_t)
+        .T         (lane_word_t),
+        .CheckInput(1'b0)
     ) u_skid (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .in_valid_i (s_tvalid_i[a]),
         .in_ready_o (skid_ready[a]),
-        .in_data_i  (s_tdata_i[a]),
+        .in_data_i  (in_word),
         .out_valid_o(skid_valid[a]),
         .out_ready_i(fifo_ready[a]),
         .out_data_o (skid_data[a])
     );
 
     hm_fifo #(
-        .T    (axis_word_t),
-        .Depth(FifoDepth)
+        .T    (lane_word_t),
+        .Depth(LaneDepth)
     ) u_fifo (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -133,6 +172,8 @@ module hm_ingress
         .out_data_o (lane_data[a]),
         .count_o    (lane_count[a])
     );
+
+    assign head_age[a] = tick_q - lane_data[a].stamp;
   end
 
   // Close the inputs in reset
@@ -140,14 +181,49 @@ module hm_ingress
   // when the reset is low from power-up, and the port must be closed from the first instant.
   assign s_tready_o = skid_ready & {NumAnt{rst_ni}};
 
-  // Pick the vector's antennas
+  // Classify the heads
+  // An antenna that enters the mask while another stays joined counts as late from its first clock
+  assign entering_late = ((active_mask & active_q & ~late_q) != '0) ? (active_mask & ~active_q) : '0;
+  assign late_now = (late_q & active_mask) | entering_late;
+  assign joined = active_mask & ~late_now;
+  assign present = joined & lane_valid;
   assign between_vectors = (remain_q == '0);
-  assign include_mask = active_mask & ~stalled_q;
-  assign start_ok = between_vectors && !flushing && !rejoin && (active_mask != '0) &&
-      ((include_mask & ~lane_valid) == '0);
-  assign emit = !between_vectors || start_ok;
+
+  always_comb begin
+    for (int unsigned a = 0; a < NumAnt; a++) begin
+      due[a]   = present[a] && (head_age[a] >= DueAge);
+      stale[a] = head_age[a] >= StaleAge;
+    end
+  end
+
+  // Find the earliest head of the joined antennas
+  always_comb begin
+    first_age = '0;
+    for (int unsigned a = 0; a < NumAnt; a++) begin
+      if (present[a] && head_age[a] > first_age) begin
+        first_age = head_age[a];
+      end
+    end
+  end
+
+  // Pair a late head accepted within one clock of that earliest head
+  always_comb begin
+    for (int unsigned a = 0; a < NumAnt; a++) begin
+      in_window[a] = (AgeWidth'(head_age[a]) + 1'b1 >= AgeWidth'(first_age)) &&
+          (AgeWidth'(head_age[a]) <= AgeWidth'(first_age) + 1'b1);
+    end
+  end
+
+  // Start a vector on its earliest due head, never later
+  assign start = between_vectors && (due != '0);
+  assign rejoin = (start && !burst_active_i) ? (late_now & lane_valid & in_window) : '0;
+  assign newly_late = start ? (joined & ~lane_valid) : '0;
+  assign start_subst = active_mask & ~(present | rejoin);
+
+  // Emit one sample per clock in ascending antenna order
+  assign emit = !between_vectors || start;
   assign vector_set = between_vectors ? active_mask : remain_q;
-  assign vector_subst = between_vectors ? (active_mask & stalled_q) : subst_q;
+  assign vector_subst = between_vectors ? start_subst : subst_q;
   assign emit_onehot = vector_set & (~vector_set + 1'b1);
   assign emit_last = ((vector_set & ~emit_onehot) == '0);
   assign emit_subst = |(emit_onehot & vector_subst);
@@ -160,12 +236,6 @@ module hm_ingress
       end
     end
   end
-
-  // Pop for the join, drain idle and stalled lanes, and every lane while purging
-  assign purge = rejoin || flushing;
-  assign protect_mask = purge ? '0 : (between_vectors ? include_mask : (remain_q & ~subst_q));
-  assign drain_mask = (~active_mask | stalled_q | {NumAnt{purge}}) & ~protect_mask;
-  assign lane_pop = lane_valid & (drain_mask | ((emit && !emit_subst) ? emit_onehot : '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,6 +250,11 @@ module hm_ingress
       end
     end
   end
+
+  // Pop for the join, drain idle lanes, late lanes in a burst and stale late heads
+  assign protect_mask = between_vectors ? rejoin : (remain_q & ~subst_q);
+  assign drain_mask = (~active_mask | (late_now & (burst_active_i ? '1 : stale))) & ~protect_mask;
+  assign lane_pop = lane_valid & (drain_mask | ((emit && !emit_subst) ? emit_onehot : '0));
 
   // Register the joined sample
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -196,71 +271,56 @@ module hm_ingress
       join_subst_q   <= emit_subst;
       join_antenna_q <= HmAntIdxWidth'(emit_antenna);
       join_time_q    <= time_q;
-      join_data_q    <= emit_subst ? '0 : lane_data[emit_antenna];
+      join_data_q    <= emit_subst ? '0 : lane_data[emit_antenna].data;
     end
   end
 
-  // Count clocks without a sample while others wait
-  for (genvar a = 0; a < NumAnt; a++) begin : g_stall
-    logic others_waiting;
-    logic watched;
+  // Mark late antennas
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= '0;
+      late_q   <= '0;
+    end else begin
+      active_q <= active_mask;
+      late_q   <= (late_now & ~rejoin) | newly_late;
+    end
+  end
 
-    assign others_waiting = |(lane_valid & include_mask & ~(NumAnt'(1) << a));
-    assign watched = active_mask[a] && !stalled_q[a] && !flushing;
-    assign stall_set[a] = watched && !lane_valid[a] && (stall_timeout_i != '0) &&
-        (stall_count_q[a] >= stall_timeout_i);
+  // Count clocks that a late antenna stays without a sample
+  for (genvar a = 0; a < NumAnt; a++) begin : g_stall
+    assign stall_set[a] = late_now[a] && !lane_valid[a] &&
+        (stall_timeout_i != '0) && (stall_count_q[a] >= stall_timeout_i);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         stall_count_q[a] <= '0;
-      end else if (!watched || lane_valid[a]) begin
+      end else if (!late_now[a] || lane_valid[a]) begin
         stall_count_q[a] <= '0;
-      end else if (others_waiting && stall_count_q[a] != StallMax) begin
+      end else if (stall_count_q[a] != StallMax) begin
         stall_count_q[a] <= stall_count_q[a] + 1'b1;
       end
     end
   end
 
-  // Remember idle samples of stalled antennas
-  // A stalled lane is drained in the clock its sample shows, which is rarely a clock between
-  // vectors when the streams are paced, so the sample is kept as a flag until the join can act.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      revive_q <= '0;
-    end else if (burst_active_i || rejoin) begin
-      revive_q <= '0;
+      stalled_q <= '0;
     end else begin
-      revive_q <= (revive_q | lane_valid) & stalled_q & active_mask;
+      stalled_q <= ((stalled_q & ~rejoin) | stall_set) & active_mask;
     end
   end
 
-  // Rejoin when idle, then flush every lane together
-  assign rejoin_mask = stalled_q & active_mask & (lane_valid | revive_q);
-  assign rejoin = !burst_active_i && (rejoin_mask != '0) && between_vectors && !flushing;
-  assign flushing = (flush_count_q != '0);
-
+  // Drop late antennas at once and clipping ones per burst
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stalled_q     <= '0;
-      flush_count_q <= '0;
-    end else begin
-      stalled_q <= (stalled_q & active_mask & ~(rejoin ? rejoin_mask : '0)) | stall_set;
-      if (rejoin) begin
-        flush_count_q <= FlushWidth'(FlushClocks);
-      end else if (flushing) begin
-        flush_count_q <= flush_count_q - 1'b1;
-      end
-    end
-  end
-
-  // Drop stalled or clipping antennas until the burst ends
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dropped_q <= '0;
+      late_drop_q <= '0;
+      clip_drop_q <= '0;
     end else if (!burst_active_i) begin
-      dropped_q <= '0;
+      late_drop_q <= '0;
+      clip_drop_q <= '0;
     end else begin
-      dropped_q <= dropped_q | (stalled_q & active_mask) | clip_over;
+      late_drop_q <= late_q & active_mask;
+      clip_drop_q <= (burst_start_i ? '0 : clip_drop_q) | clip_over;
     end
   end
 
@@ -276,6 +336,7 @@ module hm_ingress
       .cfg_active_i  (cfg_active),
       .active_mask_i (active_mask),
       .burst_active_i(burst_active_i),
+      .burst_start_i (burst_start_i),
       .clip_limit_i  (clip_limit_i),
       .valid_i       (join_valid_q),
       .last_i        (join_last_q),
@@ -288,17 +349,18 @@ module hm_ingress
       .clip_event_o  (clip_event_o),
       .clip_over_o   (clip_over),
       .window_end_o  (window_end),
+      .window_clean_o(window_clean),
       .power_o       (power_o)
   );
 
   // Register the AGC's antenna set
   // The slot select arrives late from hm_ctrl, and through the slot multiplexer it left no time
-  // for the peak search and the gain step in the same clock, so the loop sees the set one clock old.
+  // for the peak search and the gain step in the same clock, so the loop sees the mask one clock old.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      agc_mask_q <= '0;
+      agc_active_q <= '0;
     end else begin
-      agc_mask_q <= include_mask;
+      agc_active_q <= active_mask;
     end
   end
 
@@ -315,13 +377,14 @@ module hm_ingress
       .target_i      (agc_target_i),
       .step_i        (agc_step_i),
       .window_end_i  (window_end),
-      .mask_i        (agc_mask_q),
+      .mask_i        (agc_active_q & window_clean),
       .power_i       (power_o),
       .gain_o        (agc_gain_o)
   );
 
+  assign ant_late_o    = late_q;
   assign ant_stalled_o = stalled_q;
-  assign ant_dropped_o = dropped_q;
+  assign ant_dropped_o = late_drop_q | clip_drop_q;
 
   // Only the mask of the active slot is used here, and the FIFO levels are not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -362,6 +425,42 @@ module hm_ingress
         s_tvalid_i[a] && !s_tready_o[a] |=> $stable(
         s_tdata_i[a]
     ));
+
+    // Stamps of joined heads never wrap, because a joined lane is popped once per vector
+    a_joined_age :
+    assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+        joined[a] && lane_valid[a] |-> head_age[a] < StampWidth'(200));
+  end
+
+  // Joined lanes pop exactly once per vector they take part in
+  logic [NumAnt-1:0][31:0] used_q;
+  logic [NumAnt-1:0][31:0] offset_q;
+  logic [31:0] vectors_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q    <= '0;
+      offset_q  <= '0;
+      vectors_q <= '0;
+    end else begin
+      if (start) begin
+        vectors_q <= vectors_q + 1;
+      end
+      for (int unsigned a = 0; a < NumAnt; a++) begin
+        if (lane_pop[a] && !drain_mask[a]) begin
+          used_q[a] <= used_q[a] + 1;
+        end
+        if (!joined[a] && !(start && rejoin[a])) begin
+          offset_q[a] <= vectors_q - used_q[a] + (start ? 1 : 0);
+        end
+      end
+    end
+  end
+
+  for (genvar a = 0; a < NumAnt; a++) begin : g_align_check
+    a_heads_aligned :
+    assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+        start && present[a] |-> vectors_q == used_q[a] + offset_q[a]);
   end
 
   // The join pops only lanes that hold a sample
@@ -375,24 +474,25 @@ module hm_ingress
       emit_onehot
   ));
 
-  // Vectors are whole and the flush emits nothing
-  a_no_emit_in_flush :
-  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) flushing |-> between_vectors && !emit);
+  // Realignment only between bursts, and one joined antenna always stays
+  a_rejoin_idle :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) burst_active_i |-> rejoin == '0);
+  a_one_joined :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) $stable(
+      active_mask
+  ) && active_mask != '0 && $past(
+      joined != '0
+  ) |-> joined != '0);
 
-  // Rejoin evidence only from idle samples
-  a_revive_idle :
-  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) burst_active_i |=> revive_q == '0);
-
-  // Drops only during a burst, stalls only on active antennas
+  // Drops only during a burst, late and stalled flags only on active antennas
   a_drop_in_burst :
-  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) !burst_active_i |=> dropped_q == '0);
-  a_stall_active :
-  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) 1'b1 |=> (stalled_q & ~$past(
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) !burst_active_i |=> ant_dropped_o == '0);
+  a_late_active :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) 1'b1 |=> (late_q & ~$past(
       active_mask
   )) == '0);
-  a_flush_range :
-  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
-      flush_count_q <= FlushWidth'(FlushClocks));
+  a_stalled_late :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) (stalled_q & ~late_q) == '0);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

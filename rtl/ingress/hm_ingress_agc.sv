@@ -70,13 +70,13 @@ module hm_ingress_agc
     end
   end
 
-  // Step and saturate the code
+  // Step and saturate the code, and hold it when no antenna gave a clean window
   assign gain_sum = SumWidth'(gain_q) + step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gain_q <= GainReset;
-    end else if (window_end_i && enable_i && !burst_active_i) begin
+    end else if (window_end_i && enable_i && !burst_active_i && (mask_i != '0)) begin
       if (gain_sum < 0) begin
         gain_q <= '0;
       end else if (gain_sum > GainTop) begin

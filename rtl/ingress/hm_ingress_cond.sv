@@ -14,6 +14,7 @@ module hm_ingress_cond
     input  hm_cfg_t                                     cfg_active_i,
     input  logic    [       NumAnt-1:0]                 active_mask_i,
     input  logic                                        burst_active_i,
+    input  logic                                        burst_start_i,
     input  logic    [    ClipWidth-1:0]                 clip_limit_i,
     input  logic                                        valid_i,
     input  logic                                        last_i,
@@ -26,6 +27,7 @@ module hm_ingress_cond
     output logic    [       NumAnt-1:0]                 clip_event_o,
     output logic    [       NumAnt-1:0]                 clip_over_o,
     output logic                                        window_end_o,
+    output logic    [       NumAnt-1:0]                 window_clean_o,
     output logic    [       NumAnt-1:0][PowerWidth-1:0] power_o
 );
   localparam int unsigned DcWidth = 32;
@@ -71,13 +73,20 @@ module hm_ingress_cond
 
   // Clip counts per symbol period
   logic burst_q;
-  logic burst_rise;
+  logic restart;
   logic [PeriodWidth-1:0] period_q;
+  logic [PeriodWidth-1:0] period_base;
+  logic [PeriodWidth-1:0] period_next;
   logic [PeriodWidth-1:0] period_len;
   logic period_end;
   logic [NumAnt-1:0][ClipWidth-1:0] clip_count_q;
   logic [NumAnt-1:0][ClipWidth-1:0] clip_count_next;
-  logic [NumAnt-1:0] clip_over_q;
+  logic [NumAnt-1:0] clip_over;
+
+  // Antennas with a substituted sample in the window
+  logic [NumAnt-1:0] window_subst_q;
+  logic [NumAnt-1:0] window_clean_q;
+  logic [NumAnt-1:0] sample_onehot;
 
   // Power meter
   logic signed [SquareWidth-1:0] square_re;
@@ -165,16 +174,22 @@ module hm_ingress_cond
   end
 
   // Count clipped samples per symbol period
-  assign burst_rise = burst_active_i && !burst_q;
+  // A new burst restarts the period with the sample loaded at the same edge, so that sample
+  // and every later one count toward the new burst's drops.
+  assign restart = burst_start_i || (burst_active_i && !burst_q);
   assign period_len = PeriodWidth'(1 << cfg_active_i.fft_log2) + PeriodWidth'(cfg_active_i.cp_len);
-  assign period_end = valid_i && last_i && (period_q >= period_len - 1'b1);
+  assign period_base = restart ? '0 : period_q;
+  assign period_next = (valid_i && last_i) ? period_base + 1'b1 : period_base;
+  assign period_end = (period_next >= period_len);
 
   always_comb begin
     for (int unsigned a = 0; a < NumAnt; a++) begin
-      clip_count_next[a] = clip_count_q[a];
-      if (valid_i && clipped && (32'(antenna_i) == a) && (clip_count_q[a] != ClipCountMax)) begin
-        clip_count_next[a] = clip_count_q[a] + 1'b1;
+      sample_onehot[a]   = valid_i && (32'(antenna_i) == a);
+      clip_count_next[a] = restart ? '0 : clip_count_q[a];
+      if (sample_onehot[a] && clipped && (clip_count_next[a] != ClipCountMax)) begin
+        clip_count_next[a] = clip_count_next[a] + 1'b1;
       end
+      clip_over[a] = active_mask_i[a] && (clip_count_next[a] > clip_limit_i);
     end
   end
 
@@ -183,18 +198,23 @@ module hm_ingress_cond
       burst_q      <= 1'b0;
       period_q     <= '0;
       clip_count_q <= '0;
-      clip_over_q  <= '0;
     end else begin
-      burst_q <= burst_active_i;
-      if (burst_rise || period_end) begin
-        period_q <= '0;
-      end else if (valid_i && last_i) begin
-        period_q <= period_q + 1'b1;
-      end
-      for (int unsigned a = 0; a < NumAnt; a++) begin
-        clip_over_q[a]  <= active_mask_i[a] && (clip_count_next[a] > clip_limit_i);
-        clip_count_q[a] <= (burst_rise || period_end) ? '0 : clip_count_next[a];
-      end
+      burst_q      <= burst_active_i;
+      period_q     <= period_end ? '0 : period_next;
+      clip_count_q <= period_end ? '0 : clip_count_next;
+    end
+  end
+
+  // Note the antennas that had a substituted sample in each window
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_subst_q <= '0;
+      window_clean_q <= '0;
+    end else if (valid_i && window_end) begin
+      window_subst_q <= '0;
+      window_clean_q <= ~(window_subst_q | (subst_i ? sample_onehot : '0));
+    end else if (valid_i && subst_i) begin
+      window_subst_q <= window_subst_q | sample_onehot;
     end
   end
 
@@ -269,12 +289,13 @@ module hm_ingress_cond
     end
   end
 
-  assign smp_valid_o  = smp_valid_q;
-  assign smp_o        = smp_q;
-  assign clip_event_o = clip_event_q;
-  assign clip_over_o  = clip_over_q;
-  assign window_end_o = window_end_q;
-  assign power_o      = power_q;
+  assign smp_valid_o    = smp_valid_q;
+  assign smp_o          = smp_q;
+  assign clip_event_o   = clip_event_q;
+  assign clip_over_o    = clip_over;
+  assign window_end_o   = window_end_q;
+  assign window_clean_o = window_clean_q;
+  assign power_o        = power_q;
 
   // Only N and the prefix length of the active slot are used here
   /* verilator lint_off UNUSEDSIGNAL */

@@ -67,12 +67,14 @@ module hm_top
   logic           [     HmSlotWidth-1:0]                                       active_slot;
   logic           [     HmSlotWidth-1:0]                                       acq_slot;
   logic                                                                        burst_active;
+  logic                                                                        burst_start;
   logic                                                                        det_restart;
 
   // Front end
   logic                                                                        smp_valid;
   hm_sample_t                                                                  smp;
   logic           [        Antennas-1:0]                                       ant_stalled;
+  logic           [        Antennas-1:0]                                       ant_late;
   logic           [        Antennas-1:0]                                       ant_dropped;
   logic           [        Antennas-1:0]                                       frame_drop;
   logic           [        Antennas-1:0]                                       clip_event;
@@ -226,6 +228,7 @@ module hm_top
       .cut_o                 (cut),
       .cut_slot_o            (cut_slot),
       .burst_active_o        (burst_active),
+      .burst_start_o         (burst_start),
       .burst_done_i          (burst_done),
       .done_burst_id_i       (burst_done_id),
       .done_slot_i           (burst_done_slot),
@@ -233,6 +236,7 @@ module hm_top
       .overflow_i            (overflow),
       .overflow_desc_i       (overflow_desc),
       .ant_dropped_i         (ant_dropped),
+      .ant_late_i            (ant_late),
       .frame_drop_o          (frame_drop),
       .frame_req_valid_i     (req_valid),
       .frame_req_ready_i     (req_ready),
@@ -265,6 +269,7 @@ module hm_top
       .s_tready_o     (ingress_tready),
       .s_tdata_i      (s_ant_tdata),
       .burst_active_i (burst_active),
+      .burst_start_i  (burst_start),
       .stall_timeout_i(stall_timeout),
       .clip_limit_i   (12'(clip_limit)),
       .agc_enable_i   (agc_enable),
@@ -273,6 +278,7 @@ module hm_top
       .smp_valid_o    (smp_valid),
       .smp_o          (smp),
       .agc_gain_o     (agc_gain),
+      .ant_late_o     (ant_late),
       .ant_stalled_o  (ant_stalled),
       .ant_dropped_o  (ant_dropped),
       .clip_event_o   (clip_event),

@@ -10,7 +10,7 @@ from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from hm_struct import SAMPLE, pack_slots
-from ingress_ref import DC_STATE_WIDTH, DcModel, dc_correction, window_power
+from ingress_ref import DC_STATE_WIDTH, JOIN_SKEW, DcModel, JoinRef, dc_correction, window_power
 
 CLOCK_NS = 10
 ANTENNAS = 4
@@ -32,6 +32,7 @@ class Bench:
         dut.cfg_slots_i.value = pack_slots([self.config] * 4)
         dut.active_slot_i.value = 0
         dut.burst_active_i.value = 0
+        dut.burst_start_i.value = 0
         dut.stall_timeout_i.value = stall_timeout
         dut.clip_limit_i.value = clip_limit
         dut.agc_enable_i.value = agc_enable
@@ -102,15 +103,17 @@ def random_samples(rng, count, dc=(0, 0), spread=400):
 
 @cocotb.test()
 async def join_dc_power(dut):
-    """Four antennas with DC offsets and random backpressure: order, DC removal and power."""
+    """Four antennas with DC offsets and random pauses that back the lanes up: order, DC removal and power."""
     rng = random.Random(1)
     bench = Bench(dut, 0b1111)
     await bench.start()
     count = 600
     offsets = [(300, -200), (0, 0), (-500, 100), (50, 700)]
     inputs = [random_samples(rng, count, offsets[a]) for a in range(ANTENNAS)]
+    # Pause the four sources together, because the join pairs streams by time
+    pattern = [rng.random() < 0.6 for _ in range(97)]
     for a, source in enumerate(bench.sources):
-        source.set_pause_generator(itertools.cycle([rng.random() < 0.6 for _ in range(97 + a)]))
+        source.set_pause_generator(itertools.cycle(pattern))
         bench.send(a, inputs[a])
     dut._log.info("sending %d samples per antenna with random pauses", count)
     await bench.wait_sent()
@@ -158,10 +161,11 @@ async def stall_drop(dut):
 
 @cocotb.test()
 async def rejoin_after_burst(dut):
-    """After the burst, antenna 2 rejoins when its samples flow, and the lanes flush together."""
+    """After the burst, antenna 2 is joined again at the first vector that pairs its sample."""
     rng = random.Random(2)
     bench = Bench(dut, 0b1111)
     await bench.start(stall_timeout=40)
+    pace(bench.sources)
     for a in range(ANTENNAS):
         bench.send(a, random_samples(rng, 100))
     await bench.wait_sent()
@@ -184,7 +188,7 @@ async def rejoin_after_burst(dut):
     await bench.wait_sent()
     assert dut.ant_stalled_o.value.to_unsigned() == 0b0100, "rejoined inside a burst"
 
-    # Idle again: the flag clears, the lanes flush and the four streams join again
+    # Idle again: the drop clears, and antenna 2 is joined on its first paired sample
     dut.burst_active_i.value = 0
     await ClockCycles(dut.clk_i, 2)
     assert dut.ant_dropped_o.value.to_unsigned() == 0, "drop not cleared at burst end"
@@ -281,7 +285,7 @@ async def dead_antenna_later_bursts(dut):
         dut.burst_active_i.value = 0
         await ClockCycles(dut.clk_i, 50)
 
-    # Antenna 2 comes back while idle: flush, then aligned four-antenna vectors
+    # Antenna 2 comes back while idle and is joined on the same instant as the others
     groups, decoded = await run_phase([300, 300, 300, 300], False, "idle with antenna 2 back")
     assert dut.ant_stalled_o.value.to_unsigned() == 0, "antenna 2 did not rejoin"
     whole = [v for v in decoded if all(index is not None for _, index in v)]
@@ -401,19 +405,20 @@ async def dead_antenna_reset_timeout_skewed(dut):
 
 @cocotb.test()
 async def rejoin_skewed_stream(dut):
-    """Antenna 2 returns two clocks behind the others, so its samples never show between vectors."""
+    """Antenna 2 returns one clock behind the others, inside the realignment window."""
     rng = random.Random(7)
     bench = Bench(dut, 0b1111)
     await bench.start(stall_timeout=40)
-    pace(bench.sources, delays=(0, 0, 2, 0))
+    pace(bench.sources, delays=(0, 0, 1, 0))
     for a in (0, 1, 3):
         bench.send(a, index_samples(rng, 400))
     await ClockCycles(dut.clk_i, 400)
     assert dut.ant_stalled_o.value.to_unsigned() == 0b0100, "antenna 2 not stalled while idle"
-    dut._log.info("antenna 2 stalled while idle, sending it again two clocks behind the others")
-    bench.send(2, index_samples(rng, 300))
+    dut._log.info("antenna 2 stalled while idle, sending it again one clock behind the others")
+    bench.send(2, index_samples(rng, 250))
+    await ClockCycles(dut.clk_i, 600)
+    assert dut.ant_late_o.value.to_unsigned() == 0, "antenna 2 not joined again"
     await bench.wait_sent()
-    assert dut.ant_stalled_o.value.to_unsigned() == 0, "antenna 2 did not rejoin"
     models = [DcModel() for _ in range(ANTENNAS)]
     decoded = decode([(s, False) for g in bench.vectors() for s in g], models)
     vectors = [decoded[i:i + ANTENNAS] for i in range(0, len(decoded), ANTENNAS)]
@@ -611,15 +616,396 @@ async def stalled_lane_holdoff(dut, timeout, count=400):
 
 @cocotb.test()
 async def stall_cover(dut):
-    """A stall timeout of 64 R clocks at R = 4 never holds off the healthy antennas."""
+    """The reset stall timeout of 256 clocks at R = 4 never holds off the healthy antennas."""
     held = await stalled_lane_holdoff(dut, 64 * 4)
     dut._log.info("timeout 256 clocks: held-off clocks per antenna %s", held)
     assert held == [0] * ANTENNAS, f"healthy antennas held off: {held}"
 
 
+# Exact checks of the join against the reference
+
+PERIOD_VECTORS = 128 + 8
+
+
+def coded(index, clip=False):
+    """Sample whose Q value and I value carry its index; a clipped one has I at full scale."""
+    high = (index // 2000) % 8
+    return (2047 if clip else high * 100 - 350, index % 2000 - 1000)
+
+
+def index_of(raw):
+    re, im = raw
+    high = 0 if re == 2047 else (re + 350) // 100
+    return high * 2000 + im + 1000
+
+
+class Recorder:
+    """Port traffic and outputs in every clock, sampled at the falling edge."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.clock = 0
+        self.accepts = [[] for _ in range(ANTENNAS)]
+        self.outputs = []
+        self.stalled = []
+        self.dropped = []
+        self.burst = []
+        self.start = []
+        self.refused = [0] * ANTENNAS
+        self.watch = range(ANTENNAS)
+
+    async def run(self):
+        dut = self.dut
+        valid = [getattr(dut, f"s{a}_axis_tvalid") for a in range(ANTENNAS)]
+        ready = [getattr(dut, f"s{a}_axis_tready") for a in range(ANTENNAS)]
+        while True:
+            await FallingEdge(dut.clk_i)
+            if not int(dut.rst_ni.value):
+                continue
+            n = self.clock
+            for a in range(ANTENNAS):
+                offered = int(valid[a].value)
+                taken = offered and int(ready[a].value)
+                if taken:
+                    self.accepts[a].append(n)
+                elif offered and a in self.watch:
+                    self.refused[a] += 1
+            if int(dut.smp_valid_o.value):
+                self.outputs.append((n, SAMPLE.unpack(dut.smp_o.value.to_unsigned())))
+            self.stalled.append(dut.ant_stalled_o.value.to_unsigned())
+            self.dropped.append(dut.ant_dropped_o.value.to_unsigned())
+            self.burst.append(int(dut.burst_active_i.value))
+            self.start.append(int(dut.burst_start_i.value))
+            self.clock += 1
+
+    def decoded(self):
+        """(clock, antenna, index or None, time index, last) of every output sample, DC removal undone."""
+        models = [DcModel() for _ in range(ANTENNAS)]
+        out = []
+        for n, sample in self.outputs:
+            a = sample["antenna"]
+            index = None
+            if not sample["substituted"]:
+                model = models[a]
+                raw = [value + dc_correction(model.state[c]) for c, value in enumerate((sample["re"], sample["im"]))]
+                model.step(*raw, update=not self.burst[n - 1])
+                index = index_of(raw)
+            out.append((n, a, index, sample["time_index"], sample["vector_last"]))
+        return out
+
+
+async def start_recorded(dut, mask=0b1111, **settings):
+    bench = Bench(dut, mask)
+    await bench.start(**settings)
+    recorder = Recorder(dut)
+    cocotb.start_soon(recorder.run())
+    return bench, recorder
+
+
+def paced_offsets(period=4, offset=0, holds=()):
+    """One beat every `period` clocks after `offset` idle clocks, with (after beat, clocks) holds."""
+    for _ in range(offset):
+        yield True
+    holds = sorted(holds)
+    sent = 0
+    while True:
+        while holds and holds[0][0] == sent:
+            for _ in range(holds.pop(0)[1]):
+                yield True
+        for _ in range(period - 1):
+            yield True
+        yield False
+        sent += 1
+
+
+def set_level(dut, name, value):
+    getattr(dut, name).value = value
+
+
+async def pulse_start(dut):
+    """One clock of burst_start_i, driven from a rising edge like the other inputs."""
+    await RisingEdge(dut.clk_i)
+    dut.burst_start_i.value = 1
+    await RisingEdge(dut.clk_i)
+    dut.burst_start_i.value = 0
+
+
+def compare_with_reference(dut, recorder, ref, clipped=None, settle=0, sent=None):
+    """Every output sample and every flag level must equal the reference, clock for clock.
+
+    `sent` maps the reference's sample numbers to the codes each antenna sent, where a
+    test skips codes.
+    """
+    clocks = recorder.clock
+    emitted, stalled, dropped, _ = ref.run(recorder.accepts, clocks, lambda n: bool(recorder.burst[n]),
+                                           lambda n: bool(recorder.start[n]), clipped)
+    emitted = [e for e in emitted if e[0] < clocks]
+    if sent is not None:
+        emitted = [(n, a, None if i is None else sent[a][i], t, last) for n, a, i, t, last in emitted]
+    got = recorder.decoded()
+    dut._log.info("comparing %d output samples and %d clocks of flags with the reference", len(got), clocks)
+    for number, (mine, want) in enumerate(zip(got, emitted)):
+        assert mine == want, f"output sample {number}: {mine}, reference {want}"
+    assert len(got) == len(emitted), f"{len(got)} output samples, reference {len(emitted)}"
+    for n in range(settle, clocks):
+        assert recorder.stalled[n] == stalled[n], f"clock {n}: ant_stalled_o {recorder.stalled[n]:04b}, reference {stalled[n]:04b}"
+        assert recorder.dropped[n] == dropped[n], f"clock {n}: ant_dropped_o {recorder.dropped[n]:04b}, reference {dropped[n]:04b}"
+    return got
+
+
+def vector_starts(decoded):
+    """Clock of the first output sample of every vector, by time index."""
+    starts = {}
+    for n, _, _, t, _ in decoded:
+        starts.setdefault(t, n)
+    return starts
+
+
 @cocotb.test()
-async def stall_over_cover(dut):
-    """A timeout well above 64 R clocks does hold them off, so the bound above is a real one."""
-    held = await stalled_lane_holdoff(dut, 96 * 4)
-    dut._log.info("timeout 384 clocks: held-off clocks per antenna %s", held)
-    assert all(held[a] > 0 for a in (0, 1, 3)), f"no hold-off seen: {held}"
+async def late_antenna_keeps_timing(dut):
+    """Antenna 2 stops inside a burst: zeros from the missed vector on, timing and healthy sources untouched."""
+    timeout = 100
+    bench, recorder = await start_recorded(dut, stall_timeout=timeout)
+    count, stop = 600, 150
+    for a, source in enumerate(bench.sources):
+        source.set_pause_generator(paced_offsets(offset=a % 2))
+    dut.burst_active_i.value = 1
+    for a in range(ANTENNAS):
+        bench.send(a, [coded(k) for k in range(stop if a == 2 else count)])
+    dut._log.info("four antennas paced at R = 4, antenna 2 stops after %d samples, stall timeout %d", stop, timeout)
+    await bench.wait_sent(antennas=(0, 1, 3))
+    got = compare_with_reference(dut, recorder, JoinRef(0b1111, stall_timeout=timeout))
+
+    # The healthy antennas set the timing before and after the stop
+    starts = vector_starts(got)
+    for t in range(count):
+        want = min(recorder.accepts[a][t] for a in (0, 1, 3)) + JOIN_SKEW + 4
+        assert starts[t] == want, f"vector {t} leaves in clock {starts[t]}, healthy timing gives {want}"
+    gaps = {starts[t + 1] - starts[t] for t in range(count - 1)}
+    assert gaps == {4}, f"vector spacing {sorted(gaps)}"
+    assert recorder.refused == [0] * ANTENNAS, f"sources held off: {recorder.refused}"
+    late_from = next(t for n, a, index, t, _ in got if a == 2 and index is None)
+    assert late_from == stop, f"antenna 2 substituted from vector {late_from}"
+    dut._log.info("%d vectors one every 4 clocks, antenna 2 substituted from vector %d, no source held off",
+                  count, late_from)
+
+
+@cocotb.test()
+async def second_stall_before_rejoin(dut):
+    """Antennas 1 and 3 fall out one after the other; 1 returns between bursts, 3 stays out of the next burst."""
+    timeout = 60
+    bench, recorder = await start_recorded(dut, stall_timeout=timeout)
+    for source in bench.sources:
+        source.set_pause_generator(paced_offsets())
+
+    # Burst: antenna 1 loses 10 samples in a 40-clock gap and comes back, antenna 3 stops at sample 180
+    dut.burst_active_i.value = 1
+    bench.sources[1].set_pause_generator(paced_offsets(holds=[(100, 40)]))
+    sent = [list(range(400)) for _ in range(ANTENNAS)]
+    sent[1] = list(range(100)) + list(range(110, 400))
+    sent[3] = list(range(180))
+    for a in range(ANTENNAS):
+        bench.send(a, [coded(k) for k in sent[a]])
+    await ClockCycles(dut.clk_i, 1400)
+    stalled = dut.ant_stalled_o.value.to_unsigned()
+    dropped = dut.ant_dropped_o.value.to_unsigned()
+    dut._log.info("in the burst: stalled %s, dropped %s", f"{stalled:04b}", f"{dropped:04b}")
+    assert dropped == 0b1010 and stalled == 0b1000, "antenna 1 late and back, antenna 3 stalled"
+
+    # Idle: antenna 1 delivers, so it is realigned; antenna 3 stays late and stalled
+    await bench.wait_sent(antennas=(0, 1, 2))
+    dut.burst_active_i.value = 0
+    for a in (0, 1, 2):
+        bench.send(a, [coded(k) for k in range(400, 700)])
+        sent[a] += list(range(400, 700))
+    await bench.wait_sent(antennas=(0, 1, 2))
+    assert dut.ant_stalled_o.value.to_unsigned() == 0b1000, "antenna 3 not stalled while idle"
+
+    # Next burst: antenna 3 dropped from its first clock, antenna 1 joined
+    dut.burst_active_i.value = 1
+    for a in (0, 1, 2):
+        bench.send(a, [coded(k) for k in range(700, 900)])
+        sent[a] += list(range(700, 900))
+    await bench.wait_sent(antennas=(0, 1, 2))
+    assert dut.ant_dropped_o.value.to_unsigned() == 0b1000, "only antenna 3 dropped in the next burst"
+    got = compare_with_reference(dut, recorder, JoinRef(0b1111, stall_timeout=timeout), sent=sent)
+    last_burst = [e for e in got if recorder.burst[e[0] - 2]][-400:]
+    assert all(index is not None for _, a, index, _, _ in last_burst if a == 1), "antenna 1 not joined again"
+    assert all(index is None for _, a, index, _, _ in last_burst if a == 3), "antenna 3 not substituted"
+    assert recorder.refused[0] == recorder.refused[2] == 0, f"healthy sources held off: {recorder.refused}"
+    dut._log.info("second stall, realignment of antenna 1 and the next burst match the reference")
+
+
+@cocotb.test()
+async def clip_drop_during_stall(dut):
+    """Antenna 0 clips over the limit while antenna 2 is late; a new burst clears the clip drop only."""
+    limit = 5
+    bench, recorder = await start_recorded(dut, stall_timeout=50, clip_limit=limit)
+    for source in bench.sources:
+        source.set_pause_generator(paced_offsets())
+    clips = set(range(300, 300 + 8 * 10, 10))
+    clipped = [[k in clips if a == 0 else False for k in range(900)] for a in range(ANTENNAS)]
+    dut.burst_active_i.value = 1
+    for a in range(ANTENNAS):
+        bench.send(a, [coded(k, clip=clipped[a][k]) for k in range(200 if a == 2 else 900)])
+    await ClockCycles(dut.clk_i, 4 * 420)
+    dropped = dut.ant_dropped_o.value.to_unsigned()
+    dut._log.info("antenna 2 late, antenna 0 clipped %d times: dropped %s", len(clips), f"{dropped:04b}")
+    assert dropped == 0b0101, "antenna 0 and antenna 2 not both dropped"
+
+    # A new burst starts while this one is active: antenna 2 stays dropped, antenna 0 does not
+    await pulse_start(dut)
+    await ClockCycles(dut.clk_i, 8)
+    dropped = dut.ant_dropped_o.value.to_unsigned()
+    dut._log.info("after burst_start_i: dropped %s", f"{dropped:04b}")
+    assert dropped == 0b0100, "the new burst inherited the clip drop or lost the late antenna"
+    await bench.wait_sent(antennas=(0, 1, 3))
+    dut.burst_active_i.value = 0
+    await ClockCycles(dut.clk_i, 4)
+    compare_with_reference(dut, recorder, JoinRef(0b1111, stall_timeout=50, clip_limit=limit,
+                                                  period_vectors=PERIOD_VECTORS), clipped=clipped)
+    dut._log.info("clip and late drops match the reference clock for clock")
+
+
+@cocotb.test()
+async def stall_timeout_maximum(dut):
+    """STALL_TIMEOUT 65535: the stall flag rises exactly then, and no source is ever held off."""
+    timeout = 65535
+    bench, recorder = await start_recorded(dut, stall_timeout=timeout)
+    for source in bench.sources:
+        source.set_pause_generator(paced_offsets())
+    count = 16800
+    dut.burst_active_i.value = 1
+    for a in range(ANTENNAS):
+        bench.send(a, [coded(k) for k in range(300 if a == 1 else count)])
+    dut._log.info("antenna 1 stops after 300 samples, the others run %d samples", count)
+    await bench.wait_sent(antennas=(0, 2, 3), quiet=8, extra=40)
+    _, stalled, dropped, late = JoinRef(0b1111, stall_timeout=timeout).run(
+        recorder.accepts, recorder.clock, lambda n: bool(recorder.burst[n]))
+    late_at = next(n for n, level in enumerate(late) if level)
+    want = next(n for n, level in enumerate(stalled) if level)
+    seen = next(n for n, level in enumerate(recorder.stalled) if level)
+    dropped_at = next(n for n, level in enumerate(recorder.dropped) if level)
+    dut._log.info("antenna 1 late in clock %d, dropped in clock %d, stalled in clock %d (reference %d)",
+                  late_at, dropped_at, seen, want)
+    assert seen == want == late_at + timeout + 1, "stall flag not at the timeout"
+    assert dropped_at == late_at + 1, "drop not at once"
+    assert recorder.refused == [0] * ANTENNAS, f"sources held off: {recorder.refused}"
+
+
+@cocotb.test()
+async def skew_at_the_bound(dut):
+    """A stream 4 clocks behind the others stays joined; one clock more makes it late."""
+    bench, recorder = await start_recorded(dut, stall_timeout=0)
+    offsets = (0, 4, 0, 0)
+    for a, source in enumerate(bench.sources):
+        holds = [(250, 1)] if a == 1 else []
+        source.set_pause_generator(paced_offsets(offset=offsets[a], holds=holds))
+    dut.burst_active_i.value = 1
+    for a in range(ANTENNAS):
+        bench.send(a, [coded(k) for k in range(400)])
+    await bench.wait_sent(antennas=(0, 2, 3))
+    got = compare_with_reference(dut, recorder, JoinRef(0b1111))
+    late_from = next(t for n, a, index, t, _ in got if a == 1 and index is None)
+    dut._log.info("antenna 1 four clocks behind: joined up to vector %d, late after its one-clock hold", late_from - 1)
+    assert late_from == 250, f"antenna 1 late from vector {late_from}"
+
+
+def healthy_pairs(got, antennas):
+    """Indices per time index of the given antennas."""
+    table = {}
+    for _, a, index, t, _ in got:
+        if a in antennas:
+            table.setdefault(t, {})[a] = index
+    return table
+
+
+@cocotb.test()
+async def realign_leaves_healthy_untouched(dut):
+    """Antenna 3 comes back between bursts: the skewed healthy antennas lose nothing and stay paired."""
+    bench, recorder = await start_recorded(dut, stall_timeout=30)
+    for a, source in enumerate(bench.sources):
+        holds = [(100, 200)] if a == 3 else []
+        source.set_pause_generator(paced_offsets(offset=0 if a == 1 else 1, holds=holds))
+
+    # Burst: antenna 3 is away for 200 clocks and its ADC loses those 50 samples
+    sent = [list(range(400)) for _ in range(ANTENNAS)]
+    sent[3] = list(range(100)) + list(range(150, 400))
+    dut.burst_active_i.value = 1
+    for a in range(ANTENNAS):
+        bench.send(a, [coded(k) for k in sent[a]])
+    await bench.wait_sent()
+    assert dut.ant_late_o.value.to_unsigned() == 0b1000, "antenna 3 not late after its gap"
+
+    # Idle: every antenna delivers, so antenna 3 is joined again on the same instant
+    dut.burst_active_i.value = 0
+    for a in range(ANTENNAS):
+        bench.send(a, [coded(k) for k in range(400, 700)])
+        sent[a] += list(range(400, 700))
+    await bench.wait_sent()
+    assert dut.ant_late_o.value.to_unsigned() == 0, "antenna 3 not joined again"
+
+    # Next burst on all four
+    dut.burst_active_i.value = 1
+    for a in range(ANTENNAS):
+        bench.send(a, [coded(k) for k in range(700, 900)])
+        sent[a] += list(range(700, 900))
+    await bench.wait_sent()
+    assert dut.ant_dropped_o.value.to_unsigned() == 0, "antenna 3 dropped in the next burst"
+    got = compare_with_reference(dut, recorder, JoinRef(0b1111, stall_timeout=30), sent=sent)
+
+    # The healthy antennas deliver every sample once, always paired with each other
+    table = healthy_pairs(got, (0, 1, 2, 3))
+    for a in (0, 1, 2):
+        indices = [table[t][a] for t in sorted(table)]
+        assert indices == sent[a], f"antenna {a} lost or repeated samples"
+    assert all(table[t][0] == table[t][1] == table[t][2] for t in table), "healthy antennas split"
+    rejoined = [t for t in sorted(table) if table[t][3] is not None and table[t][0] >= 400]
+    assert rejoined and all(table[t][3] == table[t][0] for t in rejoined), "antenna 3 joined on another instant"
+    assert recorder.refused == [0] * ANTENNAS, f"sources held off: {recorder.refused}"
+    dut._log.info("antenna 3 joined again at vector %d on the same instant, healthy antennas untouched",
+                  rejoined[0])
+
+
+@cocotb.test()
+async def skewed_return_stays_late(dut):
+    """An antenna that returns two clocks off stays late rather than joining one sample off."""
+    bench, recorder = await start_recorded(dut, stall_timeout=30)
+    for a, source in enumerate(bench.sources):
+        source.set_pause_generator(paced_offsets(offset=2 if a == 2 else 0))
+    sent = [list(range(300)) for _ in range(ANTENNAS)]
+    sent[2] = list(range(100))
+    for a in range(ANTENNAS):
+        bench.send(a, [coded(k) for k in sent[a]])
+    await bench.wait_sent(antennas=(0, 1, 3))
+    assert dut.ant_late_o.value.to_unsigned() == 0b0100, "antenna 2 not late"
+
+    # Antenna 2 returns with its samples two clocks after the others
+    for a in range(ANTENNAS):
+        bench.send(a, [coded(k) for k in range(300, 600)])
+        sent[a] += list(range(300, 600))
+    await bench.wait_sent()
+    assert dut.ant_late_o.value.to_unsigned() == 0b0100, "antenna 2 joined two clocks off"
+    got = compare_with_reference(dut, recorder, JoinRef(0b1111, stall_timeout=30), sent=sent)
+    table = healthy_pairs(got, (0, 1, 3))
+    for a in (0, 1, 3):
+        assert [table[t][a] for t in sorted(table)] == sent[a], f"antenna {a} lost or repeated samples"
+    dut._log.info("antenna 2 stays late two clocks off, the others lose nothing")
+
+
+@cocotb.test()
+async def fixed_skew_at_slow_rate(dut):
+    """R = 8 with antenna 3 five clocks behind: it stays late, the others lose nothing."""
+    bench, recorder = await start_recorded(dut, stall_timeout=0)
+    for a, source in enumerate(bench.sources):
+        source.set_pause_generator(paced_offsets(period=8, offset=5 if a == 3 else 0))
+    for a in range(ANTENNAS):
+        bench.send(a, [coded(k) for k in range(300)])
+    await bench.wait_sent()
+    got = compare_with_reference(dut, recorder, JoinRef(0b1111))
+    table = healthy_pairs(got, (0, 1, 2, 3))
+    for a in (0, 1, 2):
+        assert [table[t][a] for t in sorted(table)] == list(range(300)), f"antenna {a} lost samples"
+    assert all(table[t][3] is None for t in table), "antenna 3 joined although five clocks behind"
+    assert recorder.refused == [0] * ANTENNAS, f"sources held off: {recorder.refused}"
+    dut._log.info("antenna 3 late throughout, %d vectors of the others whole", len(table))

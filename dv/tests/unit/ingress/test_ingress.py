@@ -26,6 +26,15 @@ def test_ingress():
     )
 
 
+def test_ctrl_drops():
+    run_cocotb(
+        area="front3/ctrl_drops",
+        toplevel="hm_ctrl_drops_tb_wrap",
+        sources=[RTL / "pkg" / "hm_pkg.sv", RTL / "ctrl" / "hm_ctrl_drops.sv", HERE / "hm_ctrl_drops_tb_wrap.sv"],
+        test_module="drops_tb",
+    )
+
+
 @pytest.mark.parametrize("epsilon", [10.3, -37.5])
 def test_dc_residue(epsilon):
     """At N = 512, 30 dB and 64-QAM the DC remover costs under 0.2 dB of EVM and no bit error."""
