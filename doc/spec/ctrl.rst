@@ -271,8 +271,9 @@ per symbol. These rules follow:
 * A frame requested before the drop keeps the antenna.
 * Every frame of the burst requested after the drop leaves it out, whatever
   the backlog.
-* A late antenna is left out of every frame requested while it is late,
-  whichever burst the frame belongs to, because its samples are zeros.
+* A late antenna is left out of every later frame of the burst admitted
+  last, also while a newer candidate is pending, because its samples are
+  zeros.
 * A burst whose candidate comes after the fall starts with no clip drop, so
   it uses a clipping antenna again, even while frames of the earlier burst
   are still being requested.
@@ -301,13 +302,17 @@ flags and the late flags of hm_ingress in the clock of its
 ``burst_valid_o``. A candidate is pending from the clock of its
 ``burst_start_o`` until the clock after the sequencer admits it (the clock
 of ``burst_valid_o``) or releases its slot without taking a newer
-candidate in the same clock. In every clock, every set in the table takes
-the late flags, and the set of the burst admitted last also takes the drop
-flags while no candidate is pending. The flags of hm_ingress clear only in
-the clock after ``burst_active_o`` falls, so each set holds every drop of
-its burst. ``frame_drop_o`` is the set of the oldest burst in the table
-joined with the flags it would take in this clock, and the drop and late
-flags when the table is empty.
+candidate in the same clock. In every clock up to the first one with
+``burst_active_o`` low, the set of the burst admitted last takes the late
+flags, and the drop flags as well while no candidate is pending. The
+flags of hm_ingress clear only in the clock after ``burst_active_o``
+falls, so each set holds every drop of its burst. ``frame_drop_o`` is the
+set of the oldest burst in the table joined with the flags it would take
+in this clock, and the drop and late flags when the table is empty. When
+that set covers the burst's whole antenna mask, ``frame_drop_o`` holds
+only the burst's late antennas instead. The sequencer has then cut the
+burst, and the frames that the cut keeps must still be read, which a frame
+with no antenna never is.
 
 The burst admitted last, which the sequencer streams, has one more copy of
 its set that does not leave with the table and is cleared in the clock
