@@ -63,8 +63,9 @@ the lane of a late antenna while ``burst_active_i`` is high are drained,
 that is their FIFO is popped in every clock in which it holds a sample and
 the sample is thrown away. While ``burst_active_i`` is low a late lane is
 popped when its head has become too old to be realigned, as described
-under Realignment. The lane of a joined antenna is popped once per vector. ``s_tready_o`` of an antenna therefore falls only when its own
-source delivers faster than the join takes samples. A source that delivers
+under Realignment. The lane of a joined antenna is popped once per vector.
+``s_tready_o`` of an antenna therefore falls only when its own source
+delivers faster than the join takes samples. A source that delivers
 at most one sample every R clocks (R >= 4 for every legal configuration)
 never sees ``s_tready_o`` fall, whatever the other antennas do. A joined
 lane then holds at most three samples.
@@ -87,9 +88,9 @@ sample at the head of its lane. A late antenna contributes a zero with
 wraps at 2^24.
 
 The join is between vectors in every clock in which it emits nothing. In
-a clock j between vectors, outside a realignment, a vector starts when the
-lane of some joined antenna holds a sample that was accepted in clock
-j - K - 2 or earlier, with the join skew K = 4 clocks. The first sample of
+a clock j between vectors, a vector starts when the lane of some joined
+antenna holds a sample that was accepted in clock j - K - 2 or earlier,
+with the join skew K = 4 clocks. The first sample of
 the vector is emitted in clock j, so vectors of n_act antennas can follow
 each other every n_act clocks without a gap. The masks are latched when a
 vector starts, so a change of the active slot takes effect at the next
@@ -105,10 +106,10 @@ joined, in which case every antenna of the new mask starts joined.
 
 The samples of one instant may be accepted up to K clocks apart without an
 antenna becoming late. Realignment is exact only for samples of one instant
-that are accepted within one clock of each other. The first sample of a vector whose earliest sample was accepted
-in clock c leaves on ``smp_o`` in clock c + K + 4 when the join is free,
-and K clocks later than that sample would have left without the skew
-allowance. The timing of the vectors does not change when an antenna
+that are accepted within one clock of each other. The first sample of a
+vector whose earliest sample was accepted in clock c leaves on ``smp_o`` in
+clock c + K + 4 when the join is free, so the skew allowance adds K clocks
+to the latency of the front end. The timing of the vectors does not change when an antenna
 becomes late, because the vector starts on its earliest sample. The only
 exception is an antenna that was ahead of all others and then stops. The
 next vectors then start on the next earliest antenna, up to K clocks later.
@@ -290,10 +291,9 @@ Drops
 A drop removes an antenna from combining. hm_ctrl leaves a dropped antenna
 out of every frame of the burst that is requested after the drop, as the
 Control unit section states under Antenna drops in frames. It reads
-``ant_late_o`` as well and adds the late antennas to every burst whose
-frames are still being requested. A drop belongs
-to the burst in which it happens. A new burst begins at every
-``burst_start_i``.
+``ant_late_o`` as well and adds the late antennas to the burst received
+last, also while a newer candidate is pending. A drop belongs to the burst
+in which it happens. A new burst begins at every ``burst_start_i``.
 
 ``ant_dropped_o`` is low in every clock that follows a clock with
 ``burst_active_i`` low. While ``burst_active_i`` is high, an antenna is
@@ -301,9 +301,10 @@ dropped for one of two reasons:
 
 * Late. A late active antenna is dropped at once, from the second clock
   after the start of the first vector that it misses, or from the clock
-  after ``burst_active_i`` rises when it is late already. Its samples are discarded for the rest of
-  the burst, so keeping it in combining would add zeros with the weight of
-  a real antenna. The stall timeout is not waited for.
+  after ``burst_active_i`` rises when it is late already. Its samples are
+  discarded for the rest of the burst, so keeping it in combining would
+  add zeros with the weight of a real antenna. The stall timeout is not
+  waited for.
 * Clipping. An antenna is dropped when its clip count exceeds
   ``clip_limit_i`` in a symbol period. Its samples stay in the stream.
 
