@@ -345,8 +345,8 @@ late inside a symbol                        The frame of that symbol may have be
                                             no antenna-drop flag. Every later frame leaves the
                                             antenna out.
 late while a new burst preempts             The antenna stays late, so the new burst starts
-                                            with it dropped. The earlier burst keeps it dropped
-                                            if it became late before the new candidate.
+                                            with it dropped. The earlier burst drops it as well
+                                            if it became late before the new burst's admission.
 two antennas late one after the other       Each is substituted from its own first missed
                                             vector, and the vector timing does not change. The
                                             last joined antenna can never be late, because
