@@ -311,9 +311,9 @@ specification before the RTL was written.
        candidate. Its set could cover its mask with no cut, and the frame
        scheduler then waited for ever for an antenna.
      - serious
-     - The sequencer reads the streamed burst's own set. A set that covers
-       its burst's mask gives the frames that the cut keeps only the late
-       antennas to leave out, so they are always read.
+     - The antenna-loss cut reads the streamed burst's own set. A set that
+       covers its burst's mask gives the frames that the cut keeps only the
+       late antennas to leave out, so they are always read.
      - ``unit/ingress`` ``drop_sets_follow_bursts``
    * - J4
      - The interface said that CNT_CLIPSi counts every clipped sample of

@@ -318,12 +318,10 @@ LB_RESULT  [21]     0            DONE, the burst's last record has left
 LB_RESULT  [31:24]  0            SNR of the burst's last record, 0.25 dB per LSB
 =========  =======  ===========  ==================================================================
 
-CNT_ANT_DROPS counts each antenna each time it joins the drop set of the
-burst being received. A burst's set holds the late antennas and the drops
-raised since its candidate. An antenna that clips out of two bursts thus
-counts twice, also when the second burst starts before the first has ended,
-while an antenna that stays late through several bursts of one period of
-activity counts once.
+CNT_ANT_DROPS counts each antenna each time its drop flag rises. The drop
+flags clear between bursts, and the clip drops also clear when a new burst
+starts while one is active, so an antenna that clips out of two bursts
+counts twice.
 CNT_CLIPSi counts every sample of antenna i that arrives clipped (raw I or
 Q at -2048 or 2047) and is passed on by the join, inside and outside bursts.
 Samples of an antenna outside the active mask and the discarded samples of
@@ -391,7 +389,7 @@ bit  name              set when
                        because eight bursts are open
 4    FALSE_ALARM       the detector reports a false alarm
 5    BURST_ABORT       a burst is cut
-6    ANT_DROP          an antenna joins the drop set of the burst being received
+6    ANT_DROP          an antenna's drop flag rises
 7    OVERFLOW          the input ring overflows
 8    FALLBACK          a block-mode burst is admitted in successive mode
 9    BURST_DONE        the last record of a burst has left

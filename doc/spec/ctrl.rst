@@ -316,11 +316,9 @@ with no antenna never is.
 
 The burst admitted last, which the sequencer streams, has one more copy of
 its set that does not leave with the table and is cleared in the clock
-after ``burst_active_o`` falls. While ``burst_active_o`` is high the
-sequencer reads this set, joined with the flags it would take in this
-clock, in place of the drop flags of hm_ingress, and it reads 0 while
-``burst_active_o`` is low. The antenna-loss cut thus fires when the
-streamed burst's own set covers its mask, also after a candidate that was
-dropped again. CNT_ANT_DROPS and IRQ ANT_DROP count the antennas that join
-this set, and LB_RESULT.ANT_DROP is set when one joins it.
-STATUS.ANT_DROPPED shows the drop flags of hm_ingress.
+after ``burst_active_o`` falls. The antenna-loss cut of the sequencer reads
+this set, joined with the flags it would take in this clock, and 0 while
+``burst_active_o`` is low. The cut thus fires when the streamed burst's own
+set covers its mask, also after a candidate that was dropped again.
+STATUS.ANT_DROPPED, CNT_ANT_DROPS, IRQ ANT_DROP and LB_RESULT.ANT_DROP
+follow the drop flags of hm_ingress.

@@ -36,6 +36,7 @@ module hm_ctrl_seq
     input  desc_t                                   overflow_desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [      HmMaxAntennas-1:0] ant_dropped_i,
+    input  logic          [      HmMaxAntennas-1:0] stream_dropped_i,
     input  logic                                    burst_done_i,
     input  logic          [     HmBurstIdWidth-1:0] done_burst_id_i,
     input  logic          [   HmStoreFreeWidth-1:0] store_free_i,
@@ -190,7 +191,7 @@ module hm_ctrl_seq
   assign preempt = admit && open_record && (walk_count_q < stream_symbols_q);
   assign overflow_hit = overflow_i && open_record && !overflow_desc_i.replay
       && (overflow_desc_i.burst_id == stream_id_q);
-  assign antennas_lost = live && ((ant_dropped_i & stream_mask_q) == stream_mask_q);
+  assign antennas_lost = live && ((stream_dropped_i & stream_mask_q) == stream_mask_q);
   assign timed_out = live && (burst_timeout_i != '0) && (quiet_clocks_q >= burst_timeout_i);
   assign cut = preempt || overflow_hit || antennas_lost || timed_out;
 
