@@ -92,9 +92,10 @@ a clock j between vectors, a vector starts when the lane of some joined
 antenna holds a sample that was accepted in clock j - K - 2 or earlier,
 with the join skew K = 4 clocks. The first sample of
 the vector is emitted in clock j, so vectors of n_act antennas can follow
-each other every n_act clocks without a gap. The masks are latched when a
-vector starts, so a change of the active slot takes effect at the next
-vector.
+each other every n_act clocks without a gap. The join uses the active mask
+registered one clock late, so a change of the active slot takes effect at
+the first vector that starts at least one clock after it, and the mask of
+a running vector never changes.
 
 A joined antenna whose lane holds no sample in clock j is late from that
 vector on. It is substituted in that vector and in every later one, its

@@ -60,7 +60,8 @@ module hm_ingress
   // Active configuration
   hm_cfg_t cfg_active;
   logic [NumAnt-1:0] active_mask;
-  logic [NumAnt-1:0] active_q;
+  logic [NumAnt-1:0] mask_q;
+  logic [NumAnt-1:0] mask_before_q;
 
   // Lanes
   stamp_t tick_q;
@@ -121,11 +122,23 @@ module hm_ingress
   // Power meter to AGC
   logic window_end;
   logic [NumAnt-1:0] window_clean;
-  logic [NumAnt-1:0] agc_active_q;
 
   // Configuration fields in use
   assign cfg_active  = cfg_slots_i[active_slot_i];
   assign active_mask = cfg_active.ant_mask[NumAnt-1:0];
+
+  // Register the antenna mask of the join
+  // The slot select arrives late from hm_ctrl, and through the slot multiplexer the join's start
+  // and pop decisions missed the clock, so the join and the AGC use the mask one clock old.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q        <= '0;
+      mask_before_q <= '0;
+    end else begin
+      mask_q        <= active_mask;
+      mask_before_q <= mask_q;
+    end
+  end
 
   // Number the clocks for the lane stamps
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -183,9 +196,9 @@ module hm_ingress
 
   // Classify the heads
   // An antenna that enters the mask while another stays joined counts as late from its first clock
-  assign entering_late = ((active_mask & active_q & ~late_q) != '0) ? (active_mask & ~active_q) : '0;
-  assign late_now = (late_q & active_mask) | entering_late;
-  assign joined = active_mask & ~late_now;
+  assign entering_late = ((mask_q & mask_before_q & ~late_q) != '0) ? (mask_q & ~mask_before_q) : '0;
+  assign late_now = (late_q & mask_q) | entering_late;
+  assign joined = mask_q & ~late_now;
   assign present = joined & lane_valid;
   assign between_vectors = (remain_q == '0);
 
@@ -218,11 +231,11 @@ module hm_ingress
   assign start = between_vectors && (due != '0);
   assign rejoin = (start && !burst_active_i) ? (late_now & lane_valid & in_window) : '0;
   assign newly_late = start ? (joined & ~lane_valid) : '0;
-  assign start_subst = active_mask & ~(present | rejoin);
+  assign start_subst = mask_q & ~(present | rejoin);
 
   // Emit one sample per clock in ascending antenna order
   assign emit = !between_vectors || start;
-  assign vector_set = between_vectors ? active_mask : remain_q;
+  assign vector_set = between_vectors ? mask_q : remain_q;
   assign vector_subst = between_vectors ? start_subst : subst_q;
   assign emit_onehot = vector_set & (~vector_set + 1'b1);
   assign emit_last = ((vector_set & ~emit_onehot) == '0);
@@ -253,7 +266,7 @@ module hm_ingress
 
   // Pop for the join, drain idle lanes, late lanes in a burst and stale late heads
   assign protect_mask = between_vectors ? rejoin : (remain_q & ~subst_q);
-  assign drain_mask = (~active_mask | (late_now & (burst_active_i ? '1 : stale))) & ~protect_mask;
+  assign drain_mask = (~mask_q | (late_now & (burst_active_i ? '1 : stale))) & ~protect_mask;
   assign lane_pop = lane_valid & (drain_mask | ((emit && !emit_subst) ? emit_onehot : '0));
 
   // Register the joined sample
@@ -278,11 +291,9 @@ module hm_ingress
   // Mark late antennas
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q <= '0;
-      late_q   <= '0;
+      late_q <= '0;
     end else begin
-      active_q <= active_mask;
-      late_q   <= (late_now & ~rejoin) | newly_late;
+      late_q <= (late_now & ~rejoin) | newly_late;
     end
   end
 
@@ -306,7 +317,7 @@ module hm_ingress
     if (!rst_ni) begin
       stalled_q <= '0;
     end else begin
-      stalled_q <= ((stalled_q & ~rejoin) | stall_set) & active_mask;
+      stalled_q <= ((stalled_q & ~rejoin) | stall_set) & mask_q;
     end
   end
 
@@ -319,7 +330,7 @@ module hm_ingress
       late_drop_q <= '0;
       clip_drop_q <= '0;
     end else begin
-      late_drop_q <= late_q & active_mask;
+      late_drop_q <= late_q & mask_q;
       clip_drop_q <= (burst_start_i ? '0 : clip_drop_q) | clip_over;
     end
   end
@@ -353,17 +364,6 @@ module hm_ingress
       .power_o       (power_o)
   );
 
-  // Register the AGC's antenna set
-  // The slot select arrives late from hm_ctrl, and through the slot multiplexer it left no time
-  // for the peak search and the gain step in the same clock, so the loop sees the mask one clock old.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      agc_active_q <= '0;
-    end else begin
-      agc_active_q <= active_mask;
-    end
-  end
-
   // Gain code
   hm_ingress_agc #(
       .NumAnt    (NumAnt),
@@ -377,7 +377,7 @@ module hm_ingress
       .target_i      (agc_target_i),
       .step_i        (agc_step_i),
       .window_end_i  (window_end),
-      .mask_i        (agc_active_q & window_clean),
+      .mask_i        (mask_q & window_clean),
       .power_i       (power_o),
       .gain_o        (agc_gain_o)
   );
@@ -479,8 +479,8 @@ module hm_ingress
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) burst_active_i |-> rejoin == '0);
   a_one_joined :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) $stable(
-      active_mask
-  ) && active_mask != '0 && $past(
+      mask_q
+  ) && mask_q != '0 && $past(
       joined != '0
   ) |-> joined != '0);
 
@@ -489,7 +489,7 @@ module hm_ingress
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) !burst_active_i |=> ant_dropped_o == '0);
   a_late_active :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) 1'b1 |=> (late_q & ~$past(
-      active_mask
+      mask_q
   )) == '0);
   a_stalled_late :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) (stalled_q & ~late_q) == '0);
