@@ -314,7 +314,10 @@ specification before the RTL was written.
      - The antenna-loss cut reads the streamed burst's own set. A set that
        covers its burst's mask gives the frames that the cut keeps only the
        late antennas to leave out, so they are always read.
-     - ``unit/ingress`` ``drop_sets_follow_bursts``
+     - ``unit/ingress`` ``drop_sets_follow_bursts``,
+       ``covered_set_keeps_clipped_antenna``;
+       ``top/test_reconfig.py::test_timeouts`` (antenna loss of a
+       two-antenna burst)
    * - J4
      - The interface said that CNT_CLIPSi counts every clipped sample of
        antenna i, but the discarded samples of a late antenna are not
