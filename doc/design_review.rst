@@ -310,12 +310,12 @@ are limits of the credit change that its specification now states.
        A flush during an arriving training block removes 8 vectors from it
        and places every window of that burst 8 samples late.
      - serious
-     - Rejoin a late antenna alone at a vector start, by discarding its
-       samples until its head sample was accepted within the join skew of
-       the joined antennas' head. The joined lanes are never flushed.
-     - No test yet. The ingress unit bench needs a rejoin with the healthy
-       streams one clock apart on both sides of the restart, and a
-       permanently skewed antenna at R = 8
+     - No flush. A late antenna is joined again on its own, while no burst
+       is active, at a vector whose earliest joined head was accepted
+       within one clock of its own head. Its stale heads are dropped.
+       The joined antennas never lose a sample.
+     - ``unit/ingress`` ``realign_leaves_healthy_untouched``,
+       ``skewed_return_stays_late``, ``fixed_skew_at_slow_rate``
    * - T2
      - While a new candidate is pending, the earlier burst takes no new drops.
        At N = 2048, CP = 128 and full load, an antenna late 100 clocks after
@@ -324,12 +324,10 @@ are limits of the credit change that its specification now states.
        6,400 clocks later. Those records combine zeros at full weight and
        carry no antenna-drop flag.
      - serious
-     - Late antennas are never cleared when a burst starts, so hm_ctrl joins
-       the late set of hm_ingress into every open burst's set in every
-       clock. Only clip drops are frozen while a candidate is pending.
-     - No test yet. A top-level stall during a candidate that misses lock
-       must find every later record of the earlier burst without the
-       antenna
+     - hm_ingress reports its late antennas (``ant_late_o``), and the burst
+       admitted last takes them in every clock until its activity ends,
+       whether or not a candidate is pending. Only clip drops wait.
+     - ``unit/ingress`` ``drop_sets_follow_bursts``
    * - T3
      - The antenna-loss cut still tests the live drop flags. With mask 0x3,
        antenna 0 clip-dropped in a burst, a candidate that clears the clip
@@ -338,10 +336,13 @@ are limits of the credit change that its specification now states.
        flags hold one. No cut fires and the next frame is requested with an
        empty antenna mask, a frame without beats or descriptor.
      - serious
-     - Cut a burst for antenna loss when its own drop set covers its mask,
-       and assert that no live request has an empty antenna mask.
-     - No test yet. The hm_ctrl unit bench can drive that sequence of
-       drops and candidates directly
+     - The antenna-loss cut reads the streamed burst's own set. A set that
+       covers its burst's mask gives the frames that the cut keeps only the
+       late antennas to leave out, so they are always read.
+     - ``unit/ingress`` ``drop_sets_follow_bursts``,
+       ``covered_set_keeps_clipped_antenna``;
+       ``top/test_reconfig.py::test_timeouts`` (antenna loss of a
+       two-antenna burst)
    * - T4
      - At N = 128, CP = 8 and K = 96 the acquisition budget (A = 640 against
        A_max = 690) assumes the candidate 16 vectors after the training
@@ -370,8 +371,8 @@ are limits of the credit change that its specification now states.
        interface says that CNT_CLIPSi counts every clipped sample that
        arrives.
      - minor
-     - The interface says which samples CNT_CLIPSi counts.
-     - No test yet
+     - The interface states which samples are counted.
+     - Document change
    * - C1
      - An antenna dropped on the live side while a two-antenna burst
        replays at N = 128, CP = 8. The live CES1 has another antenna count
