@@ -1170,7 +1170,8 @@ async def timeouts(dut):
     await h.check_irq(0, "stall outside bursts")
     await hm_regs.write(tb, "DROP", 256 | 8 << 16)
 
-    # Time the stall timeout inside a burst, where the antenna is stalled and dropped together
+    # Time the drop and the stall timeout inside a burst. A late antenna is dropped at
+    # its first missed vector and reported as stalled at the timeout.
     timeout = 100
     await hm_regs.write(tb, "DROP", timeout | 8 << 16)
     stream = h.burst_chunk([cfg], lead=2 * n_fft + 200, tail=200)
@@ -1188,8 +1189,13 @@ async def timeouts(dut):
     stalled = hm_regs.field(await hm_regs.read(tb, "STATUS"), 24, 4)
     tb.log.info("stall timeout %d in a burst: ANT_DROPPED rose %s clocks after antenna 2 stopped, ANT_STALLED 0x%x",
                 timeout, waited, stalled)
-    if waited is None or not timeout <= waited <= timeout + period + 12 or stalled != 1 << 2:
+    if waited is None or not 0 <= waited <= period + 12 or stalled:
         h.board.error(f"stall timeout {timeout} in a burst: ANT_DROPPED after {waited} clocks, ANT_STALLED 0x{stalled:x}")
+    seen = await first_status_change(tb, 26, 1, 1, 4 * timeout + 400)
+    waited = None if seen is None else seen - stopped
+    tb.log.info("stall timeout %d in a burst: ANT_STALLED rose %s clocks after antenna 2 stopped", timeout, waited)
+    if waited is None or not timeout <= waited <= timeout + period + 12:
+        h.board.error(f"stall timeout {timeout} in a burst: ANT_STALLED after {waited} clocks")
     await h.drain()
     await h.wait_complete([item], 40_000)
     await ClockCycles(dut.clk, 400)
