@@ -5,6 +5,7 @@ import pytest
 from hm_runner import BUILD, run_cocotb
 from test_top import top_sources
 
+
 @pytest.mark.parametrize("testcase", ["stall_two_late", "stall_rejoin", "stall_with_clip", "preempt_clip_not_inherited"])
 def test_late_antenna(testcase):
     run_cocotb(
