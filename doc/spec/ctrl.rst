@@ -204,6 +204,11 @@ the causes below.
 These events cut the stream record, in this order of precedence within one
 cycle:
 
+#. Rotation check. hm_chest reports a failed check
+   (``rotation_fail_valid_i``) that names the record's burst
+   (``rotation_fail_burst_i``) while the record has not been cut. The cut
+   keeps no symbol. A report that names another burst, or a record that
+   was already cut, cuts nothing.
 #. Preemption. A new candidate locks while the record has not been cut. The
    cut keeps every data symbol d with e(d) - s_new < 0, where s_new is the
    new burst's start. If that is all S symbols, there is no cut.
@@ -226,6 +231,47 @@ candidate, which may differ from the old burst's slot.
 
 The dropped-symbol counter adds S - (last_valid + 1) for each cut, or S
 when none is valid.
+
+A failed rotation check always reaches hm_ctrl before the burst's first
+data record can leave, because hm_chest reports it when the rotation is
+known, more than N clocks before the bank is ready, and hm_eq combines no
+data symbol before that. It also normally arrives while the burst is still
+the stream record. A later burst replaces the record only when it locks,
+at least 2N sample vectors after its own start (8N clocks at R = 4), and a start
+after the checked burst's CES2 leaves the check that long to finish. The
+check can find the record already cut in two cases. A preemption whose
+new burst starts before the end of CES2 has cut it with none valid
+already, which is harmless. Output held off long enough to delay the CES2
+frame by many symbols can let a preemption that keeps some symbols come
+first, and those symbols then leave with the folded frequency. Every
+failure is counted in CNT_ROTATION_FAILS, so software can see the second
+case.
+
+Counters and last burst
+-----------------------
+
+The two counters that follow hm_chest count these events, each in the
+clock after it. The interface document gives the meaning of every register.
+
+=====================  ==========================================================
+counter                increment
+=====================  ==========================================================
+CNT_ROTATION_FAILS     1 for every pulse of ``rotation_fail_valid_i``
+CNT_CHEST_ERRORS       1 for every pulse of ``chest_error_i`` (hm_chest ``error_o``)
+=====================  ==========================================================
+
+The last-burst registers show the last burst to close. hm_ctrl keeps one
+entry for every open burst, eight entries in all (``HmMaxOpenBursts``), so
+an admission always finds a free entry. An admission writes the burst's id,
+slot, tag, start, coarse offset, frequency word, S, fallback flag and the
+level of the antenna drop flags into the lowest free entry. A cut that
+names an open burst writes the cut's symbol count and cause into its entry,
+and a rising drop flag sets ANT_DROP in every open entry. When
+``burst_done_i`` names an open burst, its entry is copied into the
+last-burst registers with the SNR of its final record and freed. A drop
+that rises in that same clock is included. Assertions check that every
+admission finds a free entry under an id that no open burst has, and that
+every cut and every close names an open burst.
 
 Burst activity
 --------------

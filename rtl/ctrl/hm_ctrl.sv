@@ -77,7 +77,10 @@ module hm_ctrl
     input  logic       [     HmSlotWidth-1:0]                   replay_abort_slot_i,
     input  logic       [   HmSymIdxWidth-1:0]                   replay_abort_last_i,
     input  logic                                                replay_abort_none_i,
-    input  logic       [ HmSymCountWidth-1:0]                   replay_abort_dropped_i
+    input  logic       [ HmSymCountWidth-1:0]                   replay_abort_dropped_i,
+    input  logic                                                rotation_fail_valid_i,
+    input  logic       [  HmBurstIdWidth-1:0]                   rotation_fail_burst_i,
+    input  logic                                                chest_error_i
 );
 
   // APB reset, both edges synchronized, joined with the block reset
@@ -117,30 +120,32 @@ module hm_ctrl
       .Build(Build),
       .cfg_t(cfg_t)
   ) u_regs (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .apb_rst_ni  (apb_rst_n),
-      .psel_i      (psel_i),
-      .penable_i   (penable_i),
-      .pwrite_i    (pwrite_i),
-      .paddr_i     (paddr_i),
-      .pwdata_i    (pwdata_i),
-      .pstrb_i     (pstrb_i),
-      .pprot_i     (pprot_i),
-      .prdata_o    (prdata_o),
-      .pready_o    (pready_o),
-      .pslverr_o   (pslverr_o),
-      .shadow_o    (shadow),
-      .commit_o    (commit),
-      .clear_o     (clear),
-      .enable_o    (enable),
-      .settings_o  (settings),
-      .status_i    (status),
-      .counters_i  (counters),
-      .last_burst_i(last_burst),
-      .power_i     (power_words),
-      .irq_events_i(irq_events),
-      .irq_o       (irq_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .apb_rst_ni      (apb_rst_n),
+      .psel_i          (psel_i),
+      .penable_i       (penable_i),
+      .pwrite_i        (pwrite_i),
+      .paddr_i         (paddr_i),
+      .pwdata_i        (pwdata_i),
+      .pstrb_i         (pstrb_i),
+      .pprot_i         (pprot_i),
+      .prdata_o        (prdata_o),
+      .pready_o        (pready_o),
+      .pslverr_o       (pslverr_o),
+      .shadow_o        (shadow),
+      .commit_o        (commit),
+      .clear_o         (clear),
+      .enable_o        (enable),
+      .settings_o      (settings),
+      .status_i        (status),
+      .store_free_i    (store_free_i),
+      .replay_pending_i(replay_pending_i),
+      .counters_i      (counters),
+      .last_burst_i    (last_burst),
+      .power_i         (power_words),
+      .irq_events_i    (irq_events),
+      .irq_o           (irq_o)
   );
 
   // Validator
@@ -251,6 +256,8 @@ module hm_ctrl
       .replay_abort_last_i   (replay_abort_last_i),
       .replay_abort_none_i   (replay_abort_none_i),
       .replay_abort_dropped_i(replay_abort_dropped_i),
+      .rotation_fail_valid_i (rotation_fail_valid_i),
+      .rotation_fail_burst_i (rotation_fail_burst_i),
       .burst_valid_o         (burst_valid_o),
       .burst_o               (burst_o),
       .cut_valid_o           (cut_valid_o),
@@ -326,6 +333,8 @@ module hm_ctrl
       increments[HmCntClips+a] = HmIncrementWidth'(clip_event_i[a]);
     end
     increments[HmCntReplayTimeouts] = HmIncrementWidth'(cut_valid_o && cut_o.replay);
+    increments[HmCntRotationFails] = HmIncrementWidth'(rotation_fail_valid_i);
+    increments[HmCntChestErrors] = HmIncrementWidth'(chest_error_i);
   end
 
   // Read zero power past the build's antennas

@@ -16,6 +16,7 @@ package hm_ctrl_pkg;
   localparam logic [HmApbAddrWidth-1:0] HmRegStatus = 12'h00C;
   localparam logic [HmApbAddrWidth-1:0] HmRegIrqStatus = 12'h010;
   localparam logic [HmApbAddrWidth-1:0] HmRegIrqEnable = 12'h014;
+  localparam logic [HmApbAddrWidth-1:0] HmRegReplayStatus = 12'h018;
   localparam logic [HmApbAddrWidth-1:0] HmRegAgc = 12'h020;
   localparam logic [HmApbAddrWidth-1:0] HmRegCfgTag = 12'h040;
   localparam logic [HmApbAddrWidth-1:0] HmRegCfgPilot = 12'h080;
@@ -82,7 +83,8 @@ package hm_ctrl_pkg;
     HmCutOverflow = 3'd2,
     HmCutAntennas = 3'd3,
     HmCutTimeout  = 3'd4,
-    HmCutReplay   = 3'd5
+    HmCutReplay   = 3'd5,
+    HmCutRotation = 3'd6
   } hm_cut_cause_e;
 
   // Interrupt bits
@@ -100,7 +102,7 @@ package hm_ctrl_pkg;
 
   // Counters
   localparam int unsigned HmCounterWidth = 32;
-  localparam int unsigned HmNumCounters = 9 + HmMaxAntennas;
+  localparam int unsigned HmNumCounters = 11 + HmMaxAntennas;
   localparam int unsigned HmCntBursts = 0;
   localparam int unsigned HmCntFalseAlarms = 1;
   localparam int unsigned HmCntMissingLocks = 2;
@@ -111,6 +113,8 @@ package hm_ctrl_pkg;
   localparam int unsigned HmCntRejects = 7;
   localparam int unsigned HmCntClips = 8;
   localparam int unsigned HmCntReplayTimeouts = 8 + HmMaxAntennas;
+  localparam int unsigned HmCntRotationFails = 9 + HmMaxAntennas;
+  localparam int unsigned HmCntChestErrors = 10 + HmMaxAntennas;
 
   // Largest increment of one counter in one clock
   localparam int unsigned HmIncrementWidth = HmSymCountWidth + 1;

@@ -7,30 +7,32 @@ module hm_ctrl_regs
     parameter hm_build_t Build = HmBuildLarge,
     parameter type cfg_t = hm_cfg_t
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic                                         apb_rst_ni,
-    input  logic                                         psel_i,
-    input  logic                                         penable_i,
-    input  logic                                         pwrite_i,
-    input  logic              [HmApbAddrWidth-1:0]       paddr_i,
-    input  logic              [HmApbDataWidth-1:0]       pwdata_i,
-    input  logic              [HmApbStrbWidth-1:0]       pstrb_i,
-    input  logic              [               2:0]       pprot_i,
-    output logic              [HmApbDataWidth-1:0]       prdata_o,
-    output logic                                         pready_o,
-    output logic                                         pslverr_o,
-    output cfg_t                                         shadow_o,
-    output logic                                         commit_o,
-    output logic                                         clear_o,
-    output logic                                         enable_o,
-    output hm_ctrl_settings_t                            settings_o,
-    input  hm_ctrl_status_t                              status_i,
-    input  logic              [ HmNumCounters-1:0][31:0] counters_i,
-    input  logic              [HmNumLastBurst-1:0][31:0] last_burst_i,
-    input  logic              [ HmMaxAntennas-1:0][31:0] power_i,
-    input  logic              [    HmIrqWidth-1:0]       irq_events_i,
-    output logic                                         irq_o
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           apb_rst_ni,
+    input  logic                                           psel_i,
+    input  logic                                           penable_i,
+    input  logic                                           pwrite_i,
+    input  logic              [  HmApbAddrWidth-1:0]       paddr_i,
+    input  logic              [  HmApbDataWidth-1:0]       pwdata_i,
+    input  logic              [  HmApbStrbWidth-1:0]       pstrb_i,
+    input  logic              [                 2:0]       pprot_i,
+    output logic              [  HmApbDataWidth-1:0]       prdata_o,
+    output logic                                           pready_o,
+    output logic                                           pslverr_o,
+    output cfg_t                                           shadow_o,
+    output logic                                           commit_o,
+    output logic                                           clear_o,
+    output logic                                           enable_o,
+    output hm_ctrl_settings_t                              settings_o,
+    input  hm_ctrl_status_t                                status_i,
+    input  logic              [HmStoreFreeWidth-1:0]       store_free_i,
+    input  logic                                           replay_pending_i,
+    input  logic              [   HmNumCounters-1:0][31:0] counters_i,
+    input  logic              [  HmNumLastBurst-1:0][31:0] last_burst_i,
+    input  logic              [   HmMaxAntennas-1:0][31:0] power_i,
+    input  logic              [      HmIrqWidth-1:0]       irq_events_i,
+    output logic                                           irq_o
 );
 
   localparam logic [HmApbAddrWidth-1:0] SettingSpan = HmApbAddrWidth'(4 * HmNumSettingWords);
@@ -137,6 +139,11 @@ module hm_ctrl_regs
         read_word[23:20] = status_i.ant_dropped;
         read_word[27:24] = status_i.ant_stalled;
         read_word[31:28] = status_i.slot_held;
+        writable = 1'b0;
+      end
+      HmRegReplayStatus: begin
+        read_word[HmStoreFreeWidth-1:0] = store_free_i;
+        read_word[16] = replay_pending_i;
         writable = 1'b0;
       end
       HmRegIrqStatus: begin

@@ -46,6 +46,8 @@ module hm_ctrl_seq
     input  logic          [      HmSymIdxWidth-1:0] replay_abort_last_i,
     input  logic                                    replay_abort_none_i,
     input  logic          [    HmSymCountWidth-1:0] replay_abort_dropped_i,
+    input  logic                                    rotation_fail_valid_i,
+    input  logic          [     HmBurstIdWidth-1:0] rotation_fail_burst_i,
     output logic                                    burst_valid_o,
     output burst_t                                  burst_o,
     output logic                                    cut_valid_o,
@@ -146,6 +148,7 @@ module hm_ctrl_seq
   logic walk_done;
   logic fine_lock;
   logic admit;
+  logic rotation_hit;
   logic preempt;
   logic overflow_hit;
   logic antennas_lost;
@@ -187,17 +190,22 @@ module hm_ctrl_seq
   assign admit = (fine_lock || (state_q == HmSeqAdmit)) && walk_done;
 
   // Collect cut causes, highest precedence first
+  assign rotation_hit = rotation_fail_valid_i && open_record
+      && (rotation_fail_burst_i == stream_id_q);
   assign preempt = admit && open_record && (walk_count_q < stream_symbols_q);
   assign overflow_hit = overflow_i && open_record && !overflow_desc_i.replay
       && (overflow_desc_i.burst_id == stream_id_q);
   assign antennas_lost = live && ((ant_dropped_i & stream_mask_q) == stream_mask_q);
   assign timed_out = live && (burst_timeout_i != '0) && (quiet_clocks_q >= burst_timeout_i);
-  assign cut = preempt || overflow_hit || antennas_lost || timed_out;
+  assign cut = rotation_hit || preempt || overflow_hit || antennas_lost || timed_out;
 
   always_comb begin
     cause = HmCutNone;
     delivered = stream_count_q;
-    if (preempt) begin
+    if (rotation_hit) begin
+      cause = HmCutRotation;
+      delivered = '0;
+    end else if (preempt) begin
       cause = HmCutPreempt;
       delivered = walk_count_q;
     end else if (overflow_hit) begin

@@ -32,24 +32,31 @@ module hm_ctrl_stats
     output logic          [ HmNumLastBurst-1:0][  HmCounterWidth-1:0] last_burst_o
 );
 
+  localparam int unsigned NumEntries = HmMaxOpenBursts;
+  localparam int unsigned EntryWidth = $clog2(NumEntries);
+
   typedef logic [HmCounterWidth-1:0] counter_t;
 
+  // Statistics of one open burst
+  typedef struct packed {
+    logic valid;
+    logic [HmBurstIdWidth-1:0] burst_id;
+    logic [HmSlotWidth-1:0] slot;
+    logic [HmTagWidth-1:0] tag;
+    logic [HmTimeWidth-1:0] start;
+    logic signed [HmCoarseWidth-1:0] coarse;
+    logic signed [HmFreqWidth-1:0] freq;
+    logic [HmSymCountWidth-1:0] symbols;
+    hm_cut_cause_e cause;
+    logic fallback;
+    logic ant_drop;
+  } entry_t;
 
   counter_t [HmNumCounters-1:0] counters_q;
+  entry_t [NumEntries-1:0] entries_q;
 
-  // Last burst fields
-  logic last_valid_q;
-  logic [HmBurstIdWidth-1:0] last_id_q;
-  logic [HmSlotWidth-1:0] last_slot_q;
-  logic [HmTagWidth-1:0] last_tag_q;
-  logic [HmTimeWidth-1:0] last_start_q;
-  logic signed [HmCoarseWidth-1:0] last_coarse_q;
-  logic signed [HmFreqWidth-1:0] last_freq_q;
-  logic [HmSymCountWidth-1:0] last_symbols_q;
-  hm_cut_cause_e last_cause_q;
-  logic last_fallback_q;
-  logic last_ant_drop_q;
-  logic last_done_q;
+  // Last closed burst
+  entry_t last_q;
   logic [HmSnrWidth-1:0] last_snr_q;
 
   // Saturating counters. A clear and an event in one clock leave the event's increment.
@@ -67,49 +74,84 @@ module hm_ctrl_stats
     end
   end
 
-  // Last burst, an admission replaces it
+  // Find a free entry and the entries that a cut or a close names
+  logic free_found;
+  logic [EntryWidth-1:0] free_index;
+  logic done_found;
+  logic [EntryWidth-1:0] done_index;
+  logic [NumEntries-1:0] cut_hit;
+  logic [NumEntries-1:0] done_hit;
+
+  always_comb begin
+    free_found = 1'b0;
+    free_index = '0;
+    done_found = 1'b0;
+    done_index = '0;
+    for (int e = NumEntries - 1; e >= 0; e--) begin
+      cut_hit[e] = cut_valid_i && entries_q[e].valid && (entries_q[e].burst_id == cut_i.burst_id);
+      done_hit[e] = burst_done_i && entries_q[e].valid
+          && (entries_q[e].burst_id == done_burst_id_i);
+      if (!entries_q[e].valid) begin
+        free_found = 1'b1;
+        free_index = EntryWidth'(e);
+      end
+      if (done_hit[e]) begin
+        done_found = 1'b1;
+        done_index = EntryWidth'(e);
+      end
+    end
+  end
+
+  // Open an entry at admission, update it by cuts and drops, free it at the close
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_valid_q <= 1'b0;
-      last_id_q <= '0;
-      last_slot_q <= '0;
-      last_tag_q <= '0;
-      last_start_q <= '0;
-      last_coarse_q <= '0;
-      last_freq_q <= '0;
-      last_symbols_q <= '0;
-      last_cause_q <= HmCutNone;
-      last_fallback_q <= 1'b0;
-      last_ant_drop_q <= 1'b0;
-      last_done_q <= 1'b0;
+      entries_q <= '0;
+    end else begin
+      for (int e = 0; e < NumEntries; e++) begin
+        if (burst_valid_i && free_found && (free_index == EntryWidth'(e))) begin
+          entries_q[e].valid <= 1'b1;
+          entries_q[e].burst_id <= burst_i.burst_id;
+          entries_q[e].slot <= burst_i.slot;
+          entries_q[e].tag <= admit_tag_i;
+          entries_q[e].start <= burst_i.start;
+          entries_q[e].coarse <= admit_coarse_i;
+          entries_q[e].freq <= burst_i.freq;
+          entries_q[e].symbols <= admit_symbols_i;
+          entries_q[e].cause <= HmCutNone;
+          entries_q[e].fallback <= burst_i.fallback;
+          // A drop that rose before admission already leaves the antenna out of the burst's frames
+          entries_q[e].ant_drop <= ant_dropped_i;
+        end else begin
+          if (cut_hit[e]) begin
+            entries_q[e].symbols <= cut_delivered_i;
+            entries_q[e].cause   <= cut_cause_i;
+          end
+          if (ant_drop_i) begin
+            entries_q[e].ant_drop <= 1'b1;
+          end
+          if (done_hit[e]) begin
+            entries_q[e].valid <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Copy the closing burst into the last-burst registers
+  entry_t closing;
+
+  always_comb begin
+    closing = entries_q[done_index];
+    closing.ant_drop = entries_q[done_index].ant_drop || ant_drop_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_q <= '0;
       last_snr_q <= '0;
-    end else if (burst_valid_i) begin
-      last_valid_q <= 1'b1;
-      last_id_q <= burst_i.burst_id;
-      last_slot_q <= burst_i.slot;
-      last_tag_q <= admit_tag_i;
-      last_start_q <= burst_i.start;
-      last_coarse_q <= admit_coarse_i;
-      last_freq_q <= burst_i.freq;
-      last_symbols_q <= admit_symbols_i;
-      last_cause_q <= HmCutNone;
-      last_fallback_q <= burst_i.fallback;
-      // A drop that rose before admission already leaves the antenna out of the burst's frames
-      last_ant_drop_q <= ant_dropped_i;
-      last_done_q <= 1'b0;
-      last_snr_q <= '0;
-    end else if (last_valid_q) begin
-      if (cut_valid_i && (cut_i.burst_id == last_id_q)) begin
-        last_symbols_q <= cut_delivered_i;
-        last_cause_q   <= cut_cause_i;
-      end
-      if (ant_drop_i && !last_done_q) begin
-        last_ant_drop_q <= 1'b1;
-      end
-      if (burst_done_i && (done_burst_id_i == last_id_q)) begin
-        last_done_q <= 1'b1;
-        last_snr_q  <= done_snr_i;
-      end
+    end else if (done_found) begin
+      last_q <= closing;
+      last_snr_q <= done_snr_i;
     end
   end
 
@@ -118,18 +160,18 @@ module hm_ctrl_stats
   // Pack the last-burst words
   always_comb begin
     last_burst_o = '0;
-    last_burst_o[0][HmBurstIdWidth-1:0] = last_id_q;
-    last_burst_o[0][8+:HmSlotWidth] = last_slot_q;
-    last_burst_o[0][16+:HmTagWidth] = last_tag_q;
-    last_burst_o[0][31] = last_valid_q;
-    last_burst_o[1][HmTimeWidth-1:0] = last_start_q;
-    last_burst_o[2] = HmCounterWidth'(last_coarse_q);
-    last_burst_o[3] = HmCounterWidth'(last_freq_q);
-    last_burst_o[4][HmSymCountWidth-1:0] = last_symbols_q;
-    last_burst_o[4][18:16] = last_cause_q;
-    last_burst_o[4][19] = last_fallback_q;
-    last_burst_o[4][20] = last_ant_drop_q;
-    last_burst_o[4][21] = last_done_q;
+    last_burst_o[0][HmBurstIdWidth-1:0] = last_q.burst_id;
+    last_burst_o[0][8+:HmSlotWidth] = last_q.slot;
+    last_burst_o[0][16+:HmTagWidth] = last_q.tag;
+    last_burst_o[0][31] = last_q.valid;
+    last_burst_o[1][HmTimeWidth-1:0] = last_q.start;
+    last_burst_o[2] = HmCounterWidth'(last_q.coarse);
+    last_burst_o[3] = HmCounterWidth'(last_q.freq);
+    last_burst_o[4][HmSymCountWidth-1:0] = last_q.symbols;
+    last_burst_o[4][18:16] = last_q.cause;
+    last_burst_o[4][19] = last_q.fallback;
+    last_burst_o[4][20] = last_q.ant_drop;
+    last_burst_o[4][21] = last_q.valid;
     last_burst_o[4][24+:HmSnrWidth] = last_snr_q;
   end
 
@@ -143,10 +185,21 @@ module hm_ctrl_stats
         (counters_q[c] == '1) && !clear_i |=> counters_q[c] == '1);
   end
 
-  // A cut never names a burst after the last admitted one
-  a_cut_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cut_valid_i |-> last_valid_q
-      || burst_valid_i);
+  // Every admission finds a free entry under a new id, and every cut and close names an open burst
+  a_entry_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_valid_i |-> free_found);
+
+  for (genvar e = 0; e < NumEntries; e++) begin : g_entry_checks
+    a_id_unique :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        burst_valid_i && entries_q[e].valid |-> entries_q[e].burst_id != burst_i.burst_id);
+  end
+
+  a_cut_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cut_valid_i |-> cut_hit != '0);
+
+  a_done_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_done_i |-> done_found);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

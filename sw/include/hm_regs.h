@@ -12,6 +12,7 @@
 #define HM_REG_STATUS              0x00Cu
 #define HM_REG_IRQ_STATUS          0x010u
 #define HM_REG_IRQ_ENABLE          0x014u
+#define HM_REG_REPLAY_STATUS       0x018u
 #define HM_REG_AGC                 0x020u
 #define HM_REG_DROP                0x024u
 #define HM_REG_BURST_TIMEOUT       0x028u
@@ -36,6 +37,8 @@
 #define HM_REG_CNT_REJECTS         0x11Cu
 #define HM_REG_CNT_CLIPS(i)        (0x120u + 4u * (unsigned)(i))
 #define HM_REG_CNT_REPLAY_TIMEOUTS 0x130u
+#define HM_REG_CNT_ROTATION_FAILS  0x134u
+#define HM_REG_CNT_CHEST_ERRORS    0x138u
 #define HM_REG_LB_ID               0x140u
 #define HM_REG_LB_START            0x144u
 #define HM_REG_LB_COARSE           0x148u
@@ -102,6 +105,14 @@
 #define HM_STATUS_SLOT_HELD_SHIFT      28u
 #define HM_STATUS_SLOT_HELD_MASK       0xFu
 #define HM_STATUS_RESET                0x00000000u
+
+/* REPLAY_STATUS */
+#define HM_REPLAY_STATUS_STORE_FREE_SHIFT 0u
+#define HM_REPLAY_STATUS_STORE_FREE_MASK  0x7FFFu
+#define HM_REPLAY_STATUS_PENDING_SHIFT    16u
+#define HM_REPLAY_STATUS_PENDING_MASK     0x1u
+#define HM_REPLAY_STATUS_RESET_LARGE      0x00004000u
+#define HM_REPLAY_STATUS_RESET_SMALL      0x00001000u
 
 /* STATUS.RESULT values */
 #define HM_RESULT_NONE     0u
@@ -276,5 +287,6 @@
 #define HM_CUT_ANTENNAS 3u
 #define HM_CUT_TIMEOUT  4u
 #define HM_CUT_REPLAY   5u
+#define HM_CUT_ROTATION 6u
 
 #endif

@@ -20,6 +20,7 @@ CTRL = 0x008
 STATUS = 0x00C
 IRQ_STATUS = 0x010
 IRQ_ENABLE = 0x014
+REPLAY_STATUS = 0x018
 AGC = 0x020
 DROP = 0x024
 BURST_TIMEOUT = 0x028
@@ -40,7 +41,9 @@ CNT_OVERFLOWS = 6
 CNT_REJECTS = 7
 CNT_CLIPS = 8
 CNT_REPLAY_TIMEOUTS = 12
-NUM_COUNTERS = 13
+CNT_ROTATION_FAILS = 13
+CNT_CHEST_ERRORS = 14
+NUM_COUNTERS = 15
 OPEN_LIMIT = 8
 
 # Interrupt bits
@@ -61,7 +64,8 @@ INPUTS = (
     "fine_valid fine_in_range fine_freq burst_done done_id done_slot done_snr overflow "
     "overflow_id overflow_kind overflow_symbol ant_dropped ant_stalled clip_event ant_power replay_pending "
     "store_free replay_abort_valid replay_abort_burst replay_abort_last replay_abort_none replay_abort_dropped "
-    "frame_req_valid frame_req_ready frame_req_replay frame_req_id replay_abort_slot"
+    "frame_req_valid frame_req_ready frame_req_replay frame_req_id replay_abort_slot "
+    "rotation_fail_valid rotation_fail_burst chest_error"
 ).split()
 
 
@@ -337,6 +341,8 @@ def reset_table(build):
         BUILD: h["HM_BUILD_LARGE"] if large else h["HM_BUILD_SMALL"],
         CTRL: h["HM_CTRL_RESET"],
         STATUS: h["HM_STATUS_RESET"],
+        # The harness drives no free store space and no pending replay
+        REPLAY_STATUS: 0,
         IRQ_STATUS: 0,
         IRQ_ENABLE: 0,
         AGC: h["HM_AGC_RESET"],
@@ -387,7 +393,7 @@ RW_MASKS = {
 }
 for _i in range(16):
     RW_MASKS[0x080 + 4 * _i] = 0x7FF
-READ_ONLY = [ID, BUILD, STATUS] + [CNT + 4 * i for i in range(NUM_COUNTERS)] + [LB + 4 * i for i in range(5)]
+READ_ONLY = [ID, BUILD, STATUS, REPLAY_STATUS] + [CNT + 4 * i for i in range(NUM_COUNTERS)] + [LB + 4 * i for i in range(5)]
 READ_ONLY += [POWER + 4 * i for i in range(4)]
 
 
@@ -805,13 +811,13 @@ async def test_sequencer_paths(dut):
     start = env.now - 300
     burst = await env.lock_burst(start, freq=-12345, coarse=-7)
     assert burst == dict(id=0, slot=0, start=start, freq=(-12345) & 0xFFFFFFFF, emit=1, fallback=0, tag=0, cand_tag=0, time=start)
+    assert await env.rd(LB) == 0, "LB_ID changed before the burst closed"
+    await env.done(burst, snr=0x55)
+    await env.clocks(2)
     assert await env.rd(LB) == 1 << 31
     assert await env.rd(LB + 4) == start
     assert await env.rd(LB + 8) == (-7) & 0xFFFFFFFF
     assert await env.rd(LB + 12) == (-12345) & 0xFFFFFFFF
-    assert await env.rd(LB + 16) == 16
-    await env.done(burst, snr=0x55)
-    await env.clocks(2)
     assert await env.rd(LB + 16) == 16 | 1 << 21 | 0x55 << 24
     second = await env.lock_burst(env.now - 300)
     assert second["id"] == 1
@@ -905,11 +911,11 @@ async def test_aborts(dut):
     await env.clocks(2)
     assert env.cuts[-1] == dict(id=burst["id"], last_valid=4, none_valid=0)
     assert await env.counter(CNT_DROPPED) == 11
-    assert (await env.rd(LB + 16)) & 0x703FF == 2 << 16 | 5
     await env.pulse(overflow=1, overflow_id=burst["id"], overflow_kind=2, overflow_symbol=7)
     await env.clocks(2)
     assert len(env.cuts) == 1, "a burst is cut only once"
     await env.done(burst)
+    assert (await env.rd(LB + 16)) & 0x703FF == 2 << 16 | 5
     log(dut, "overflow cut keeps the symbols before the lost frame")
 
     # Overflow on a channel-estimation frame keeps nothing
@@ -933,8 +939,8 @@ async def test_aborts(dut):
     assert env.cuts[-1]["last_valid"] == expected - 1, f"{env.cuts[-1]} expected {expected}"
     dut.ant_dropped.value = 0
     assert await env.counter(CNT_ANT_DROPS) == env.build.num_antennas
-    assert (await env.rd(LB + 16)) >> 20 & 1 == 1
     await env.done(burst)
+    assert (await env.rd(LB + 16)) >> 20 & 1 == 1
     log(dut, "losing every antenna cut the burst after its arrived symbols")
 
     # Timeout after the input stops
@@ -948,8 +954,8 @@ async def test_aborts(dut):
     await env.clocks(10)
     expected = model.symbols_before(burst["time"], size, cp, symbols, stop + 1)
     assert env.cuts[-1]["last_valid"] == expected - 1 and len(env.cuts) == 4
-    assert (await env.rd(LB + 16)) >> 16 & 7 == 4
     await env.done(burst)
+    assert (await env.rd(LB + 16)) >> 16 & 7 == 4
     assert await env.counter(CNT_ABORTS) == 4
     assert await env.counter(CNT_OVERFLOWS) == 3
     log(dut, "burst timeout cut the burst after its arrived symbols")
@@ -1338,17 +1344,17 @@ async def test_drop_before_admission(dut):
     await env.fine(0x77)
     await env.clocks(4)
     assert env.bursts, "burst not admitted"
-    result = await env.rd(LB + 16)
-    assert result >> 20 & 1 == 1, f"LB_RESULT 0x{result:08x} misses ANT_DROP"
     assert await env.counter(CNT_ANT_DROPS) == 1
-    log(dut, "drop that rose before admission is kept in LB_RESULT.ANT_DROP")
     dut.ant_dropped.value = 0
     await env.done(env.bursts[-1])
+    result = await env.rd(LB + 16)
+    assert result >> 20 & 1 == 1, f"LB_RESULT 0x{result:08x} misses ANT_DROP"
+    log(dut, "drop that rose before admission is kept in LB_RESULT.ANT_DROP")
 
     # A later burst without a drop starts clean
     second = await env.lock_burst(env.now - 300)
-    assert (await env.rd(LB + 16)) >> 20 & 1 == 0
     await env.done(second)
+    assert (await env.rd(LB + 16)) >> 20 & 1 == 0
     env.samples_on = False
 
 
@@ -1404,12 +1410,14 @@ async def test_replay_fit_and_abort(dut):
     assert (live["replay"], live["id"]) == (0, fallback["id"]), env.cut_log[-2:]
     assert (replay["replay"], replay["id"], replay["none_valid"]) == (1, stored["id"], 1), env.cut_log[-2:]
     assert replay["cycle"] == live["cycle"] + 1, env.cut_log[-2:]
-    result = await env.rd(LB + 16)
-    assert result >> 16 & 7 == 2, f"LB_RESULT 0x{result:08x}"
     assert await env.counter(CNT_REPLAY_TIMEOUTS) == 2
     log(dut, "live cut first, replay cut one clock later")
     await env.done(stored)
+    result = await env.rd(LB + 16)
+    assert result >> 16 & 7 == 5 and result & 0x3FF == 0, f"stored burst: LB_RESULT 0x{result:08x}"
     await env.done(fallback)
+    result = await env.rd(LB + 16)
+    assert result >> 16 & 7 == 2 and result & 0x3FF == 1, f"fallback burst: LB_RESULT 0x{result:08x}"
 
     # A set of another geometry waiting behind a replay sends block bursts to successive mode
     dut.replay_pending.value = 1
@@ -1654,3 +1662,127 @@ async def test_cut_names_slot(dut):
     await env.done(stored)
     await env.done(live)
     env.samples_on = False
+
+
+async def last_burst(env):
+    """LB_ID, LB_START, LB_FREQ and LB_RESULT, decoded."""
+    ident = await env.rd(LB)
+    result = await env.rd(LB + 16)
+    return dict(
+        valid=ident >> 31,
+        id=ident & 0xFF,
+        start=await env.rd(LB + 4),
+        freq=await env.rd(LB + 12),
+        symbols=result & 0x3FF,
+        cause=result >> 16 & 7,
+        done=result >> 21 & 1,
+        snr=result >> 24,
+    )
+
+
+@watched(60_000)
+async def test_last_burst_after_preemption(dut):
+    """LB_* name the last burst to close, so a preempted burst shows cause 1 once its abort record has left."""
+    env = await setup(dut, enable=True, samples=True)
+    size, cp, symbols = 128, 16, 16
+    old = await env.lock_burst(env.now - 400, freq=0x1111)
+    new_start = old["time"] + model.symbol_end(0, size, cp, 5) + 10
+    while env.now < new_start + 2 * size:
+        await env.clocks(1)
+    expected = model.symbols_before(old["time"], size, cp, symbols, new_start)
+    new = await env.lock_burst(new_start, freq=0x2222)
+    await env.clocks(2)
+    assert env.cuts[-1] == dict(id=old["id"], last_valid=expected - 1, none_valid=0), env.cuts[-1]
+    seen = await last_burst(env)
+    assert seen["valid"] == 0, f"LB changed before any burst closed: {seen}"
+    log(dut, f"burst {new['id']} preempted burst {old['id']} after {expected} symbols")
+
+    # The preempted burst's abort record leaves first
+    await env.done(old, snr=0x21)
+    seen = await last_burst(env)
+    want = dict(valid=1, id=old["id"], start=old["start"], freq=0x1111, symbols=expected, cause=1, done=1, snr=0x21)
+    assert seen == want, f"after the old burst closed: {seen}, expected {want}"
+    log(dut, f"LB_RESULT shows cause 1 and {expected} symbols for burst {old['id']}")
+
+    # The new burst closes later and replaces it
+    await env.done(new, snr=0x30)
+    seen = await last_burst(env)
+    want = dict(valid=1, id=new["id"], start=new["start"], freq=0x2222, symbols=symbols, cause=0, done=1, snr=0x30)
+    assert seen == want, f"after the new burst closed: {seen}, expected {want}"
+    log(dut, "the burst that cut in shows cause 0 once it closes")
+
+    # Bursts that close out of admission order each show their own statistics
+    first = await env.lock_burst(env.now - 300, freq=0x3333)
+    while env.now < model.symbol_end(first["time"], size, cp, symbols - 1) + 4:
+        await env.clocks(16)
+    second = await env.lock_burst(env.now - 300, freq=0x4444)
+    await env.done(second)
+    assert (await last_burst(env))["freq"] == 0x4444
+    await env.done(first)
+    assert (await last_burst(env))["freq"] == 0x3333
+    log(dut, "bursts closing out of order keep their own last-burst values")
+    env.samples_on = False
+
+
+@watched(40_000)
+async def test_rotation_check(dut):
+    """A failed rotation check aborts the streaming burst before any symbol, with cause 6 and its counter."""
+    env = await setup(dut, enable=True, samples=True)
+    await env.wr(IRQ_ENABLE, 0x3FF)
+    symbols = 16
+
+    burst = await env.lock_burst(env.now - 300)
+    await env.wr(IRQ_STATUS, 0x3FF)
+    await env.pulse(rotation_fail_valid=1, rotation_fail_burst=burst["id"])
+    await env.clocks(2)
+    assert env.cuts[-1] == dict(id=burst["id"], last_valid=0, none_valid=1), env.cuts[-1]
+    assert await env.counter(CNT_ROTATION_FAILS) == 1
+    assert await env.counter(CNT_ABORTS) == 1
+    assert await env.counter(CNT_DROPPED) == symbols
+    assert (await env.rd(IRQ_STATUS)) & IRQ_ABORT
+    await env.done(burst)
+    seen = await last_burst(env)
+    assert (seen["id"], seen["symbols"], seen["cause"]) == (burst["id"], 0, 6), seen
+    log(dut, "rotation check failure cut the burst with none valid and cause 6")
+
+    # A failure for a burst that is not streaming counts but cuts nothing
+    cuts = len(env.cut_log)
+    burst = await env.lock_burst(env.now - 300)
+    await env.pulse(rotation_fail_valid=1, rotation_fail_burst=(burst["id"] + 5) & 0xFF)
+    await env.clocks(3)
+    assert len(env.cut_log) == cuts, env.cut_log[-1]
+    assert await env.counter(CNT_ROTATION_FAILS) == 2
+
+    # The check wins over an overflow in the same clock
+    await env.pulse(rotation_fail_valid=1, rotation_fail_burst=burst["id"], overflow=1, overflow_id=burst["id"],
+                    overflow_kind=2, overflow_symbol=3)
+    await env.clocks(2)
+    assert env.cuts[-1] == dict(id=burst["id"], last_valid=0, none_valid=1), env.cuts[-1]
+    assert len(env.cut_log) == cuts + 1
+    await env.done(burst)
+    assert (await last_burst(env))["cause"] == 6
+    assert await env.counter(CNT_ROTATION_FAILS) == 3
+    log(dut, "a failure for another burst only counts, and the check names the cut over an overflow")
+    env.samples_on = False
+
+
+@watched(20_000)
+async def test_replay_status_and_chest_errors(dut):
+    """REPLAY_STATUS follows the free store space and the pending flag, CNT_CHEST_ERRORS counts error pulses."""
+    env = await setup(dut)
+    for free, pending in ((16384, 0), (0x7FFF, 1), (123, 1), (0, 0)):
+        dut.store_free.value = free
+        dut.replay_pending.value = pending
+        await env.clocks(1)
+        word = await env.rd(REPLAY_STATUS)
+        assert word == free | pending << 16, f"REPLAY_STATUS 0x{word:08x} for free {free}, pending {pending}"
+    await env.wr(REPLAY_STATUS, 1, error=True)
+    log(dut, "REPLAY_STATUS shows STORE_FREE and REPLAY_PENDING and rejects writes")
+
+    for _ in range(3):
+        await env.pulse(chest_error=1)
+        await env.clocks(1)
+    assert await env.counter(CNT_CHEST_ERRORS) == 3
+    await env.wr(CTRL, 0x4)
+    assert await env.counter(CNT_CHEST_ERRORS) == 0
+    log(dut, "CNT_CHEST_ERRORS counts every error pulse and clears")

@@ -60,6 +60,9 @@ module hm_ctrl_tb
     input  logic [  HmSymIdxWidth-1:0]                 replay_abort_last,
     input  logic                                       replay_abort_none,
     input  logic [HmSymCountWidth-1:0]                 replay_abort_dropped,
+    input  logic                                       rotation_fail_valid,
+    input  logic [ HmBurstIdWidth-1:0]                 rotation_fail_burst,
+    input  logic                                       chest_error,
     output logic                                       burst_valid,
     output logic [ HmBurstIdWidth-1:0]                 burst_id,
     output logic [    HmSlotWidth-1:0]                 burst_slot,
@@ -185,7 +188,10 @@ module hm_ctrl_tb
       .replay_abort_slot_i   (replay_abort_slot),
       .replay_abort_last_i   (replay_abort_last),
       .replay_abort_none_i   (replay_abort_none),
-      .replay_abort_dropped_i(replay_abort_dropped)
+      .replay_abort_dropped_i(replay_abort_dropped),
+      .rotation_fail_valid_i (rotation_fail_valid),
+      .rotation_fail_burst_i (rotation_fail_burst),
+      .chest_error_i         (chest_error)
   );
 
   // Flatten the outputs for the test
