@@ -49,6 +49,8 @@ port                      width                  dir  meaning
 ``ch_rd_bank_i``          1                      in   bank to read
 ``ch_rd_bin_i``           11                     in   natural bin index, 0 to N-1
 ``ch_rd_data_o``          A x (16 + 16)          out  channel estimate of every antenna, ``re`` above ``im``
+``check_fail_o``          1                      out  pulse, the rotation check of a live burst failed
+``check_burst_o``         8                      out  burst id of that burst, valid with ``check_fail_o``
 ``error_o``               1                      out  pulse, a CES frame found no bank
 ========================  =====================  ===  ========================================================
 
@@ -114,6 +116,93 @@ micro-rotation stage that is used 32 times. Each micro-rotation takes two
 clocks and the arithmetic is that of ``hm_cordic``, so the results and the
 timing are those of two pipelined CORDICs. The pass over both takes 71
 clocks, and the next CES2 frame ends at least 128 clocks later.
+
+Rotation check
+--------------
+
+The rotation also tells whether the fine estimate of hm_fine is right.
+Let δ be the carrier offset, in subcarriers, that is left after the fine
+estimate at the time of the CES symbols: the estimate's own error plus any
+drift since the training block. CES2 starts N + CP samples after CES1, so
+the angle of C is
+
+.. math::
+
+   \theta = 2\pi \delta \frac{N + CP}{N} + \nu
+
+where ν collects the noise and the change of phase noise between the two
+symbols. A fine estimate that has folded back by one subcarrier leaves
+δ ± 1 instead, and since 2π(N + CP)/N is 2π CP/N modulo 2π,
+
+.. math::
+
+   \theta' = \pm 2\pi \frac{CP}{N} + 2\pi \delta \frac{N + CP}{N} + \nu
+
+The check puts its limit halfway, at π CP/N rad or CP/(2N) turn. In the
+units of θ (2^-32 turn) the limit is
+
+.. math::
+
+   T = CP \cdot 2^{31 - L}
+
+with L = ``fft_log2`` and CP = ``cp_len`` of the bank's slot. It is at most
+2^29 because CP <= N/4. The check fails when θ > T or θ < -T, with θ the
+signed 32-bit vectoring angle that also gives the phasor r. Both outcomes
+are right whenever \|2π δ (N + CP)/N + ν\| < π CP/N, so the margin on each
+side is π CP/N minus that term. With ν = 0 this holds for the residual
+offsets below.
+
+================  ===============  ==============  ===========================
+prefix            limit T (rad)    fold θ' (rad)   largest \|δ\| (subcarrier)
+================  ===============  ==============  ===========================
+CP = N/16         0.196            0.393           0.029
+CP = N/8          0.393            0.785           0.056
+CP = N/4          0.785            1.571           0.100
+================  ===============  ==============  ===========================
+
+The largest \|δ\| is CP / (2 (N + CP)).
+
+Target 3's conditions (2% drift after the training block, phase noise at
+-30 dB, the four-tap channel and 30 dB, with CP = N/4 as in the test plan)
+were run through the NumPy model with four antennas. The fine estimate's
+error in the four-tap channel has a standard deviation of about 0.013
+subcarrier at N = 128 and at N = 512 alike, so θ has a mean of ±0.16 rad
+(the drift) and a standard deviation of 0.094 to 0.10 rad.
+
+=================================  ======  ======  ==========  ===============  =========
+case                               N       bursts  mean θ      largest \|θ\|      limit T
+=================================  ======  ======  ==========  ===============  =========
+target 3, drift +2%                128     37      +0.143      0.335            0.785
+target 3, drift -2%                128     37      -0.171      0.427            0.785
+target 3, drift +2%                512     6       +0.155      0.273            0.785
+target 1 (CP = N/8, 10 dB AWGN)    512     40      +0.004      0.038            0.393
+=================================  ======  ======  ==========  ===============  =========
+
+All angles are in radians. At target 3 the limit is 6 standard deviations
+beyond the mean, and at target 1 it is 20. A fold at CP = N/16 with a 2%
+residual against it still gives \|θ'\| = 0.259 rad, 0.063 rad beyond its
+limit.
+
+The check cannot separate a fold from a large residual when \|δ\| comes
+near CP / (2 (N + CP)). At CP = N/16 that is 0.029 subcarrier, which
+target 3's drift plus the fine estimate's error in the four-tap channel
+reaches often. The same model run at CP = N/16 and N = 128 gave a mean of
+±0.13 rad and a largest \|θ\| of 0.33 rad against T = 0.196 rad, so there
+the check fails roughly one good burst in four. Below CP = N/8 the check
+should therefore be trusted only with a residual offset under about 1%. A
+fold of k subcarriers gives 2π k CP/N, which the check misses when k CP/N
+is within CP/(2N) of a whole number (k = 4 at CP = N/4, for example). Such
+a fold needs an acquisition error of 2k grid points and is left to the
+missing-lock rule of hm_acq.
+
+Only banks of the live context are checked, because a replay uses the
+final estimate of hm_track. The result is formed two clocks after the
+phasor is complete: ``check_fail_o`` pulses for one clock with
+``check_burst_o`` when the check fails, and nothing is reported when it
+passes. This is more than N clocks before ``bank_ready_o`` rises. A bank
+that a cut frees in the clock in which its phasor completes is not
+checked. hm_ctrl turns the failure into a cut of the burst, which frees
+the bank through ``cut_i`` as for any cut with ``none_valid``.
 
 Derotation, average and noise
 -----------------------------
@@ -234,7 +323,22 @@ high and no CES1 frame that it started earlier is still on its way to
 hm_chest. A CES1 frame that nevertheless finds no free bank, and a CES2
 frame whose burst has no bank waiting for it, raise ``error_o`` for one
 clock at their first beat. Their bins are dropped, and the burst is never
-reported ready.
+reported ready. hm_ctrl counts these pulses in CNT_CHEST_ERRORS.
+
+``error_o`` is a counted event rather than an assertion because it can
+occur. hm_chest remembers only the last cut with ``none_valid`` of each
+context, while the FFT finishes every frame that has entered it, which
+takes up to N n_act + D clocks (about 16,400 at N = 2048 and four
+antennas). Take three live bursts A, B and C. B preempts A before A's
+first data symbol has ended, which cuts A with none valid while A's CES2
+is still in the FFT, and frees A's bank. C then locks within those
+16,400 clocks, which needs only its candidate soon after B's admission,
+and preempts B in the same way. The second cut replaces the first in
+hm_chest, so A's CES2 arrives unmatched and finds no bank. The frame is
+dropped as it should be, and only the pulse is left. In the same sequence
+a CES1 of A that is still in the FFT takes a free bank after A's cut. hm_eq
+released A at the cut, so that bank is held until ``rst_ni``, and the unit
+runs on one bank from then on. No pulse marks this case.
 
 A cut that leaves valid data symbols does not touch the bank. A cut that
 frees a bank in the middle of a frame, a pass or a noise scaling stops

@@ -4,5 +4,6 @@ chest/hm_chest_phasor.sv
 chest/hm_chest_noise.sv
 chest/hm_chest_smooth.sv
 chest/hm_chest_rotation.sv
+chest/hm_chest_check.sv
 chest/hm_chest_store.sv
 chest/hm_chest.sv

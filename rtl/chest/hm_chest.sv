@@ -11,34 +11,36 @@ module hm_chest
     localparam int unsigned NumAntennas = Build.num_antennas,
     localparam int unsigned NumBanks    = 2
 ) (
-    input  logic                                                                  clk_i,
-    input  logic                                                                  rst_ni,
-    input  hm_cfg_slots_t                                                         cfg_slots_i,
-    input  logic                                                                  bin_valid_i,
-    input  bin_t                                                                  bin_i,
-    input  logic                                                                  desc_valid_i,
-    input  desc_t                                                                 desc_i,
-    input  logic                                                                  cut_valid_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input hm_cfg_slots_t cfg_slots_i,
+    input logic bin_valid_i,
+    input bin_t bin_i,
+    input logic desc_valid_i,
+    input desc_t desc_i,
+    input logic cut_valid_i,
     // Only the identity and none_valid of a cut matter here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cut_t                                                                  cut_i,
+    input cut_t cut_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          [   NumBanks-1:0]                                       bank_release_i,
-    output logic                                                                  bank_free_o,
-    output logic          [   NumBanks-1:0]                                       bank_valid_o,
-    output logic          [   NumBanks-1:0]                                       bank_ready_o,
-    output logic          [   NumBanks-1:0][HmBurstIdWidth-1:0]                   bank_burst_o,
-    output logic          [   NumBanks-1:0]                                       bank_replay_o,
-    output logic          [   NumBanks-1:0][   NumAntennas-1:0][  HmExpWidth-1:0] bank_exp_o,
-    output logic          [   NumBanks-1:0][   NumAntennas-1:0][HmNoiseWidth-1:0] noise_var_o,
-    input  logic                                                                  ch_rd_valid_i,
-    input  logic                                                                  ch_rd_bank_i,
+    input logic [NumBanks-1:0] bank_release_i,
+    output logic bank_free_o,
+    output logic [NumBanks-1:0] bank_valid_o,
+    output logic [NumBanks-1:0] bank_ready_o,
+    output logic [NumBanks-1:0][HmBurstIdWidth-1:0] bank_burst_o,
+    output logic [NumBanks-1:0] bank_replay_o,
+    output logic [NumBanks-1:0][NumAntennas-1:0][HmExpWidth-1:0] bank_exp_o,
+    output logic [NumBanks-1:0][NumAntennas-1:0][HmNoiseWidth-1:0] noise_var_o,
+    input logic ch_rd_valid_i,
+    input logic ch_rd_bank_i,
     // Bins above the build's largest FFT size are never read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic          [ HmBinWidth-1:0]                                       ch_rd_bin_i,
+    input logic [HmBinWidth-1:0] ch_rd_bin_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output hm_chan_t      [NumAntennas-1:0]                                       ch_rd_data_o,
-    output logic                                                                  error_o
+    output hm_chan_t [NumAntennas-1:0] ch_rd_data_o,
+    output logic check_fail_o,
+    output logic [HmBurstIdWidth-1:0] check_burst_o,
+    output logic error_o
 );
 
   localparam int unsigned ReadLatency = 2;
@@ -47,6 +49,7 @@ module hm_chest
   localparam int unsigned AntIdxWidth = hm_clog2(NumAntennas);
   localparam int unsigned ValueWidth = HmBinDataWidth + 1;
   localparam int unsigned RotWidth = 16;
+  localparam int unsigned AngleWidth = 32;
   localparam int unsigned ScaleWidth = 28;
   localparam int unsigned DivWidth = 32;
   localparam int unsigned CountWidth = hm_clog2(NumAntennas + 1);
@@ -220,15 +223,18 @@ module hm_chest
   // same values as the slot itself and the configuration port is kept off the beat path.
   logic [HmNumSlots-1:0][  HmFftLog2Width-1:0] slot_log2_q;
   logic [HmNumSlots-1:0][HmHalfWidthWidth-1:0] slot_half_q;
+  logic [HmNumSlots-1:0][       HmCpWidth-1:0] slot_cp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_log2_q <= '0;
       slot_half_q <= '0;
+      slot_cp_q   <= '0;
     end else begin
       for (int unsigned s = 0; s < HmNumSlots; s++) begin
         slot_log2_q[s] <= cfg_slots_i[s].fft_log2;
         slot_half_q[s] <= cfg_slots_i[s].occ_half;
+        slot_cp_q[s]   <= cfg_slots_i[s].cp_len;
       end
     end
   end
@@ -309,6 +315,7 @@ module hm_chest
   logic [HmExpWidth-1:0] beat_shift_second;
   logic phasor_valid;
   logic [BankWidth-1:0] phasor_bank;
+  logic signed [AngleWidth-1:0] phasor_angle;
   logic signed [RotWidth-1:0] phasor_c;
   logic signed [RotWidth-1:0] phasor_s;
 
@@ -337,6 +344,7 @@ module hm_chest
       .first_words_i (est_rdata),
       .phasor_valid_o(phasor_valid),
       .phasor_bank_o (phasor_bank),
+      .phasor_angle_o(phasor_angle),
       .phasor_c_o    (phasor_c),
       .phasor_s_o    (phasor_s)
   );
@@ -581,6 +589,26 @@ module hm_chest
       end
     end
   end
+
+  // Rotation check of a live burst
+  logic check_start;
+  logic [HmSlotWidth-1:0] check_slot;
+
+  assign check_start = phasor_valid && (state_q[phasor_bank] == BankRotate)
+      && !replay_q[phasor_bank] && !bank_cut[phasor_bank];
+  assign check_slot = slot_q[phasor_bank];
+
+  hm_chest_check u_check (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (check_start),
+      .angle_i   (phasor_angle),
+      .cp_len_i  (slot_cp_q[check_slot]),
+      .fft_log2_i(slot_log2_q[check_slot]),
+      .burst_i   (burst_q[phasor_bank]),
+      .fail_o    (check_fail_o),
+      .burst_o   (check_burst_o)
+  );
 
   // Read port, the request goes straight to the arrays and the word is registered
   logic [BankWidth-1:0] rd_bank_q;

@@ -38,6 +38,7 @@ class Bench:
         self.dut = dut
         self.slots = [slot_config(8, 100, 1) for _ in range(4)]
         self.errors = 0
+        self.check_fails = []
 
     async def start(self):
         dut = self.dut
@@ -72,6 +73,9 @@ class Bench:
             await FallingEdge(self.dut.clk_i)
             if self.dut.rst_ni.value == 1 and int(self.dut.error_o.value):
                 self.errors += 1
+            if self.dut.rst_ni.value == 1 and int(self.dut.check_fail_o.value):
+                ready = int(self.dut.bank_ready_o.value)
+                self.check_fails.append((int(self.dut.check_burst_o.value), ready))
 
     async def frame(self, kind, burst, values, exps, use, slot=0, replay=0, stop_after=None,
                     cut_at=None):
@@ -390,3 +394,72 @@ async def reset_in_traffic(dut):
     await bench.wait_ready(0)
     check_bank(bench, 0, expect, await read_all(bench, 0, 128), "after reset")
     assert bench.errors == 0
+
+
+def rotation_limit(cfg):
+    """Rotation check limit in 2^-32 turn, CP / (2 N) turn."""
+    return cfg["cp_len"] << (31 - cfg["fft_log2"])
+
+
+@cocotb.test()
+async def rotation_check(dut):
+    """The rotation check fails a live burst just outside CP / (2 N) turn and passes it just inside."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(31)
+    fft_log2 = 8
+    fft_size = 1 << fft_log2
+    half = 100
+    use = (1 << ANTENNAS) - 1
+    exps = (2, 2)
+    gains = [1.0, 0.6, 0.8, 0.4][:ANTENNAS]
+    burst = 60
+    for cp in (fft_size // 16, fft_size // 8, fft_size // 4):
+        bench.slots[2] = slot_config(fft_log2, half, 3, cp=cp)
+        bench.set_slots()
+        limit = rotation_limit(bench.slots[2])
+        limit_rad = 2 * math.pi * limit / 2**32
+        for sign in (1, -1):
+            for side, scale in (("inside", 0.99), ("outside", 1.01)):
+                rotation = sign * scale * limit_rad
+                fails = len(bench.check_fails)
+                expect, _ = await run_burst(bench, rng, burst, 3, 40.0, rotation, gains, exps=exps,
+                                            slot=2, use=use)
+                angle = int(expect["angle"]) & 0xFFFFFFFF
+                angle -= (angle >> 31) << 32
+                want = abs(angle) > limit
+                assert want == (side == "outside"), f"reference angle {angle} on the wrong side of {limit}"
+                await bench.wait_ready(0)
+                got = bench.check_fails[fails:]
+                print(f"CP {cp}: rotation {rotation:+.4f} rad ({side}), reference angle {angle}, "
+                      f"limit {limit}, failures reported {got}", flush=True)
+                if want:
+                    assert got == [(burst, 0)], f"CP {cp} {side}: expected one failure before ready, saw {got}"
+                else:
+                    assert not got, f"CP {cp} {side}: unexpected failure {got}"
+                await bench.release(0)
+                burst += 1
+
+    # A fine estimate off by one subcarrier at the smallest prefix, with 2% residual against it
+    cp = fft_size // 16
+    bench.slots[2] = slot_config(fft_log2, half, 3, cp=cp)
+    bench.set_slots()
+    rotation = 2 * math.pi * (1 - 0.02) * (fft_size + cp) / fft_size
+    fails = len(bench.check_fails)
+    await run_burst(bench, rng, burst, 3, 10.0, rotation, gains, exps=exps, slot=2, use=use)
+    await bench.wait_ready(0)
+    assert bench.check_fails[fails:] == [(burst, 0)], "a fold by one subcarrier at CP = N/16 was not caught"
+    print(f"fold at CP = N/16 and 10 dB: failure reported for burst {burst}", flush=True)
+    await bench.release(0)
+    burst += 1
+
+    # A replay pass is never checked
+    fails = len(bench.check_fails)
+    cfg = bench.slots[2]
+    c1, c2, _ = make_ces(rng, fft_size, half, 30.0, 1.0, gains, exps=exps)
+    await bench.frame(KIND_CES1, burst, c1, [exps[0]] * ANTENNAS, use, slot=2, replay=1)
+    await bench.frame(KIND_CES2, burst, c2, [exps[1]] * ANTENNAS, use, slot=2, replay=1)
+    await bench.wait_ready(0)
+    assert len(bench.check_fails) == fails, "a replay pass was checked"
+    print(f"replay pass with a rotation of 1 rad: no check, limit {cfg['cp_len']} samples", flush=True)
+    await bench.release(0)

@@ -29,6 +29,8 @@ module hm_chest_tb_wrap
     input  logic                                                                  ch_rd_bank_i,
     input  logic          [ HmBinWidth-1:0]                                       ch_rd_bin_i,
     output hm_chan_t      [NumAntennas-1:0]                                       ch_rd_data_o,
+    output logic                                                                  check_fail_o,
+    output logic          [HmBurstIdWidth-1:0]                                    check_burst_o,
     output logic                                                                  error_o
 );
 
@@ -56,6 +58,8 @@ module hm_chest_tb_wrap
       .ch_rd_bank_i  (ch_rd_bank_i),
       .ch_rd_bin_i   (ch_rd_bin_i),
       .ch_rd_data_o  (ch_rd_data_o),
+      .check_fail_o  (check_fail_o),
+      .check_burst_o (check_burst_o),
       .error_o       (error_o)
   );
 
