@@ -169,6 +169,7 @@ offset  register             access  reset       content
 0x00C   STATUS               RO      rst_n       commit, sequencer and antenna status
 0x010   IRQ_STATUS           W1C     presetn     interrupt status
 0x014   IRQ_ENABLE           RW      presetn     interrupt enables
+0x018   REPLAY_STATUS        RO      rst_n       free replay store and pending replay
 0x020   AGC                  RW      rst_n       AGC target, step and enable
 0x024   DROP                 RW      rst_n       stall timeout and clip limit
 0x028   BURST_TIMEOUT        RW      rst_n       burst timeout
@@ -193,11 +194,13 @@ offset  register             access  reset       content
 0x11C   CNT_REJECTS          RO      rst_n       rejected commits
 0x120   CNT_CLIPS0..3        RO      rst_n       clipped samples of antenna i at 0x120 + 4i
 0x130   CNT_REPLAY_TIMEOUTS  RO      rst_n       replays aborted by the replay timeout
-0x140   LB_ID                RO      rst_n       last burst: id, slot, tag
-0x144   LB_START             RO      rst_n       last burst: start time
-0x148   LB_COARSE            RO      rst_n       last burst: coarse offset
-0x14C   LB_FREQ              RO      rst_n       last burst: frequency word
-0x150   LB_RESULT            RO      rst_n       last burst: symbols, cause, flags, SNR
+0x134   CNT_ROTATION_FAILS   RO      rst_n       failed rotation checks
+0x138   CNT_CHEST_ERRORS     RO      rst_n       CES frames that found no channel-estimate bank
+0x140   LB_ID                RO      rst_n       last closed burst: id, slot, tag
+0x144   LB_START             RO      rst_n       last closed burst: start time
+0x148   LB_COARSE            RO      rst_n       last closed burst: coarse offset
+0x14C   LB_FREQ              RO      rst_n       last closed burst: frequency word
+0x150   LB_RESULT            RO      rst_n       last closed burst: symbols, cause, flags, SNR
 0x160   ANT_POWER0..3        RO      rst_n       window power of antenna i at 0x160 + 4i
 ======  ===================  ======  ==========  ==================================================
 
@@ -229,10 +232,22 @@ STATUS             [19]     RO      0            STREAMING, a burst's samples ar
 STATUS             [23:20]  RO      0            ANT_DROPPED, live drop flag per antenna
 STATUS             [27:24]  RO      0            ANT_STALLED, live stall flag per antenna
 STATUS             [31:28]  RO      0            SLOT_HELD, one bit per slot that a burst refers to
+REPLAY_STATUS      [14:0]   RO      see below    STORE_FREE, free replay store in samples
+REPLAY_STATUS      [16]     RO      0            REPLAY_PENDING, a stored burst has not finished its replay
 =================  =======  ======  ===========  ==========================================================
 
 Writing CTRL with COMMIT and ENABLE in the same write sets ENABLE in the
 same cycle as the commit snapshot.
+
+REPLAY_STATUS shows the free store space that the block-mode admission
+rule compares against and the pending flag that holds back a set of
+another geometry (Configuration commit). STORE_FREE counts samples, one
+antenna's complex sample each, so a burst needs (2 + S) N n_act of them.
+It is 16,384 or 4,096 after ``rst_n``, drops at the admission of a stored
+burst and rises again as its entry is released, and reads 0 while four
+stored bursts hold the store. REPLAY_PENDING is high from the admission of
+a stored burst until the last stored burst has been released. Both fields
+show the values of the current cycle.
 
 Front-end settings
 ~~~~~~~~~~~~~~~~~~
@@ -291,21 +306,35 @@ Counters and last burst
 =========  =======  ===========  ==================================================================
 register   bits     reset value  field
 =========  =======  ===========  ==================================================================
-LB_ID      [7:0]    0            burst id of the last admitted burst
+LB_ID      [7:0]    0            burst id of the last closed burst
 LB_ID      [9:8]    0            its configuration slot
 LB_ID      [23:16]  0            its configuration tag
-LB_ID      [31]     0            VALID, a burst has been admitted since ``rst_n``
+LB_ID      [31]     0            VALID, a burst has closed since ``rst_n``
 LB_START   [23:0]   0            burst start, time index in sample vectors
 LB_COARSE  [31:0]   0            coarse offset from acquisition, sign-extended from 12 bits
 LB_FREQ    [31:0]   0            frequency word from the fine estimate
 LB_RESULT  [9:0]    0            data symbols delivered (S, or last valid + 1 after a cut)
 LB_RESULT  [18:16]  0            CAUSE of a cut (0 none, 1 preemption, 2 overflow, 3 antennas, 4 timeout,
-                                 5 replay timeout)
+                                 5 replay timeout, 6 rotation check)
 LB_RESULT  [19]     0            FALLBACK
-LB_RESULT  [20]     0            ANT_DROP, an antenna dropped during the burst
-LB_RESULT  [21]     0            DONE, the burst's last record has left
+LB_RESULT  [20]     0            ANT_DROP, an antenna dropped while the burst was open
+LB_RESULT  [21]     0            DONE, set together with LB_ID.VALID
 LB_RESULT  [31:24]  0            SNR of the burst's last record, 0.25 dB per LSB
 =========  =======  ===========  ==================================================================
+
+The last-burst registers describe the last burst to close. A burst closes
+when its final record, or its abort record, leaves the equalizer for the
+output stage. All five registers change together, on the clock edge that
+sets BURST_DONE for that burst, so they always describe one burst, and
+they keep their values until the next burst closes. A burst that is cut shows its cause and the symbols it
+delivers as soon as it closes. A burst preempted by a newer one therefore
+shows CAUSE 1, because its abort record leaves before the newer burst's
+last record. Bursts can close out of admission order (a stored burst
+closes after its replay), and each then shows its own values. A candidate
+that is dropped before admission (false alarm or missing lock) has no
+burst id and never appears here. If a replay timeout cuts a burst that
+was already cut in its live pass, the later cut gives CAUSE and the symbol
+count.
 
 CNT_ANT_DROPS counts each antenna each time its drop flag rises.
 CNT_CLIPSi counts every sample of antenna i that arrives clipped (raw I or
@@ -324,8 +353,30 @@ usually well before the timeout. The cut keeps the symbols before that
 frame in both cases.
 
 CNT_DROPPED_SYMBOLS adds, for every cut, the data symbols that the burst
-will not deliver. CLEAR in CTRL sets every counter to zero. A counter
+will not deliver. CNT_ROTATION_FAILS counts every burst whose rotation
+check failed (Rotation check), whether or not the failure cut it.
+CNT_CHEST_ERRORS counts every CES frame that the channel estimator could
+not place in a bank (its error pulse, see the channel estimator
+specification). CLEAR in CTRL sets every counter to zero. A counter
 event in the same cycle as CLEAR counts on top of the zero.
+
+Rotation check
+--------------
+
+The channel estimator measures the common rotation between the two
+channel-estimation symbols of every burst in its live pass. A correct fine
+estimate leaves a rotation of a few hundredths of a turn. A fine estimate
+that has folded back by one subcarrier leaves about CP/N of a turn. When
+the rotation is more than CP/(2N) of a turn, by the exact rule of the
+channel estimator specification (section Rotation check), the check fails.
+
+A failed check cuts the burst with none valid and CAUSE 6, before any of
+its records, provided it is still the last admitted burst and has not been
+cut. Its abort record then closes it. The cut is handled like
+any other cut: it counts in CNT_ABORTS, adds S to CNT_DROPPED_SYMBOLS and
+sets BURST_ABORT. A block-mode burst cut by the check is not replayed. A
+failure that names an older burst, or one that was already cut, only
+counts in CNT_ROTATION_FAILS. Replays are not checked.
 
 Open bursts
 -----------
@@ -397,8 +448,8 @@ read while a counter increments           the read returns the value before the 
 CLEAR and counter event in one cycle      the counter becomes the event's increment
 ``presetn`` during a commit               the commit continues, is validated and applied as usual,
                                           while its interrupt bit is lost if it is set during reset
-two cut causes in one cycle               the first in the order preemption, overflow, antennas,
-                                          timeout names the cut
+two cut causes in one cycle               the first in the order rotation check, preemption,
+                                          overflow, antennas, timeout names the cut
 live cut and replay abort in one cycle    the live cut goes out first and the replay cut one clock
                                           later
 ========================================  ==========================================================

@@ -161,16 +161,19 @@ module hm_top
   logic           [     HmSlotWidth-1:0]                                       burst_done_slot;
   logic           [      HmSnrWidth-1:0]                                       burst_done_snr;
 
-  // Status that no register reads yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                                        acq_busy;
   logic           [        Antennas-1:0]                                       fine_pair_valid;
   hm_pair_t       [        Antennas-1:0]                                       fine_pair;
   logic                                                                        fine_abort;
+  logic           [                 1:0][      Antennas-1:0][  HmExpWidth-1:0] bank_exp;
+  logic                                                                        rotation_fail_valid;
+  logic           [  HmBurstIdWidth-1:0]                                       rotation_fail_burst;
+  logic                                                                        chest_error;
+
+  // Unit status that no register or unit reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                                        acq_busy;
   logic                                                                        now_valid;
   logic                                                                        fft_idle;
-  logic                                                                        chest_error;
-  logic           [                 1:0][      Antennas-1:0][  HmExpWidth-1:0] bank_exp;
   logic                                                                        burst_done_replay;
   /* verilator lint_on UNUSEDSIGNAL */
   logic           [                 3:0]                                       agc_step;
@@ -247,7 +250,10 @@ module hm_top
       .replay_abort_slot_i   (replay_abort.slot),
       .replay_abort_last_i   (replay_abort.last_valid),
       .replay_abort_none_i   (replay_abort.none_valid),
-      .replay_abort_dropped_i(replay_abort.dropped)
+      .replay_abort_dropped_i(replay_abort.dropped),
+      .rotation_fail_valid_i (rotation_fail_valid),
+      .rotation_fail_burst_i (rotation_fail_burst),
+      .chest_error_i         (chest_error)
   );
 
   // Acquisition and fine estimate use the slot that is active while a candidate exists
@@ -475,6 +481,8 @@ module hm_top
       .ch_rd_bank_i  (ch_rd_bank),
       .ch_rd_bin_i   (ch_rd_bin),
       .ch_rd_data_o  (ch_rd_data),
+      .check_fail_o  (rotation_fail_valid),
+      .check_burst_o (rotation_fail_burst),
       .error_o       (chest_error)
   );
 
