@@ -325,20 +325,25 @@ frame whose burst has no bank waiting for it, raise ``error_o`` for one
 clock at their first beat. Their bins are dropped, and the burst is never
 reported ready. hm_ctrl counts these pulses in CNT_CHEST_ERRORS.
 
-``error_o`` is a counted event rather than an assertion because it can
-occur. hm_chest remembers only the last cut with ``none_valid`` of each
-context, while the FFT finishes every frame that has entered it, which
-takes up to N n_act + D clocks (about 16,400 at N = 2048 and four
-antennas). Take three live bursts A, B and C. B preempts A before A's
-first data symbol has ended, which cuts A with none valid while A's CES2
-is still in the FFT, and frees A's bank. C then locks within those
-16,400 clocks, which needs only its candidate soon after B's admission,
-and preempts B in the same way. The second cut replaces the first in
-hm_chest, so A's CES2 arrives unmatched and finds no bank. The frame is
-dropped as it should be, and only the pulse is left. In the same sequence
-a CES1 of A that is still in the FFT takes a free bank after A's cut. hm_eq
-released A at the cut, so that bank is held until ``rst_ni``, and the unit
-runs on one bank from then on. No pulse marks this case.
+hm_chest remembers the last four cuts with ``none_valid`` of each context
+and forgets them all when a CES1 frame of that context starts that is not
+cut. A CES frame of a remembered burst is dropped without a pulse and
+takes no bank. Four are needed because the FFT finishes every frame that
+has entered it. A frame takes up to about 2 N n_act clocks from its request
+to its last bin here (about 16,400 at N = 2048 with four antennas), so the
+CES frames of a burst that is cut early still arrive after the cut. Every
+later cut with ``none_valid`` in the live context names another admitted
+burst, and admissions are at least one acquisition apart (about 3N
+clocks). At most three more such cuts therefore fall within the flight of
+a frame, and the memory still holds the first one when its frames arrive.
+The unit test ``cut_memory`` drives these cases.
+
+``error_o`` nevertheless stays a counted event rather than an assertion.
+The bound above rests on the spacing of admissions and on the scheduler
+rule for CES1 frames, and neither can be checked inside hm_chest. If more
+cuts came, the CES2 of the oldest cut burst would raise ``error_o`` and be
+dropped, and a late CES1 of it would take a free bank that nothing
+releases until ``rst_ni``.
 
 A cut that leaves valid data symbols does not touch the bank. A cut that
 frees a bank in the middle of a frame, a pass or a noise scaling stops

@@ -118,9 +118,15 @@ module hm_chest
     desc_q <= desc_i;
   end
 
-  // Cuts that leave no valid symbol, one per context
-  logic [1:0] cut_seen_q;
-  logic [1:0][HmBurstIdWidth-1:0] cut_burst_q;
+  // Last cuts that leave no valid symbol, per context
+  // Four are kept because the frames of a cut burst that are already in the FFT still arrive
+  // while further bursts are cut. A late CES1 of a cut burst that is not recognized would hold a
+  // bank that nothing releases.
+  localparam int unsigned CutDepth = 4;
+
+  logic [1:0][CutDepth-1:0] cut_seen_q;
+  logic [1:0][CutDepth-1:0][HmBurstIdWidth-1:0] cut_burst_q;
+  logic [CutDepth-1:0] cut_match;
   logic frame_start;
   logic frame_cut;
   logic frame_first_kind;
@@ -129,19 +135,33 @@ module hm_chest
   assign frame_start = beat_valid_q && beat_q.first;
   assign frame_first_kind = desc_q.kind == HmFrameCes1;
   assign frame_second_kind = desc_q.kind == HmFrameCes2;
-  assign frame_cut = cut_seen_q[desc_q.replay] && (cut_burst_q[desc_q.replay] == desc_q.burst_id);
 
+  always_comb begin
+    for (int unsigned e = 0; e < CutDepth; e++) begin
+      cut_match[e] = cut_seen_q[desc_q.replay][e]
+          && (cut_burst_q[desc_q.replay][e] == desc_q.burst_id);
+    end
+  end
+
+  assign frame_cut = |cut_match;
+
+  // Forget the cuts of a context at a CES1 that is not cut, and shift a new cut in
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cut_seen_q  <= '0;
       cut_burst_q <= '0;
     end else begin
-      if (frame_start && frame_first_kind && !frame_cut) begin
-        cut_seen_q[desc_q.replay] <= 1'b0;
-      end
-      if (cut_valid_i && cut_i.none_valid) begin
-        cut_seen_q[cut_i.replay]  <= 1'b1;
-        cut_burst_q[cut_i.replay] <= cut_i.burst_id;
+      for (int unsigned c = 0; c < 2; c++) begin
+        automatic logic [CutDepth-1:0] seen = cut_seen_q[c];
+        if (frame_start && frame_first_kind && !frame_cut && (desc_q.replay == 1'(c))) begin
+          seen = '0;
+        end
+        if (cut_valid_i && cut_i.none_valid && (cut_i.replay == 1'(c))) begin
+          cut_seen_q[c]  <= {seen[CutDepth-2:0], 1'b1};
+          cut_burst_q[c] <= {cut_burst_q[c][CutDepth-2:0], cut_i.burst_id};
+        end else begin
+          cut_seen_q[c] <= seen;
+        end
       end
     end
   end

@@ -463,3 +463,56 @@ async def rotation_check(dut):
     assert len(bench.check_fails) == fails, "a replay pass was checked"
     print(f"replay pass with a rotation of 1 rad: no check, limit {cfg['cp_len']} samples", flush=True)
     await bench.release(0)
+
+
+@cocotb.test()
+async def cut_memory(dut):
+    """Frames of a burst cut before three later cuts are dropped silently, a fifth cut forgets the first."""
+    bench = Bench(dut)
+    bench.slots[0] = slot_config(7, 50, 3)
+    await bench.start()
+    bench.set_slots()
+    rng = np.random.default_rng(8)
+    use = (1 << ANTENNAS) - 1
+    exps = [1] * ANTENNAS
+    c1, c2, _ = make_ces(rng, 128, 50, 20.0, 0.1, [1.0] * ANTENNAS, exps=(1, 1))
+
+    # CES2 of a burst whose bank was freed by its cut, three cuts later
+    await bench.frame(KIND_CES1, 20, c1, exps, use)
+    assert int(dut.bank_valid_o.value) == 1
+    for burst in (20, 21, 22, 23):
+        await bench.cut(burst)
+    assert int(dut.bank_valid_o.value) == 0, "the cut did not free the bank"
+    await bench.frame(KIND_CES2, 20, c2, exps, use)
+    await FallingEdge(dut.clk_i)
+    assert bench.errors == 0, "CES2 of a burst cut three cuts earlier raised the error"
+    print("CES2 of a burst cut three cuts earlier dropped without an error", flush=True)
+
+    # A late CES1 of a cut burst takes no bank
+    for burst in (30, 31, 32, 33):
+        await bench.cut(burst)
+    await bench.frame(KIND_CES1, 30, c1, exps, use)
+    await bench.frame(KIND_CES2, 30, c2, exps, use)
+    await FallingEdge(dut.clk_i)
+    assert int(dut.bank_valid_o.value) == 0, "a late CES1 of a cut burst took a bank"
+    assert bench.errors == 0
+    print("late CES1 and CES2 of a cut burst dropped, both banks stay free", flush=True)
+
+    # A CES1 that is not cut clears the memory, so a reused id is taken again
+    await bench.frame(KIND_CES1, 40, c1, exps, use)
+    await bench.frame(KIND_CES2, 40, c2, exps, use)
+    await bench.wait_ready(0)
+    await bench.release(0)
+    await bench.frame(KIND_CES1, 30, c1, exps, use)
+    assert int(dut.bank_valid_o.value) == 1, "the memory was not cleared by a CES1 that is not cut"
+    await bench.cut(30)
+    print("memory cleared by burst 40, burst id 30 taken again", flush=True)
+
+    # A fifth cut forgets the first, and its CES2 is then an error
+    await bench.frame(KIND_CES1, 50, c1, exps, use)
+    for burst in (50, 51, 52, 53, 54):
+        await bench.cut(burst)
+    await bench.frame(KIND_CES2, 50, c2, exps, use)
+    await FallingEdge(dut.clk_i)
+    assert bench.errors == 1, f"expected one error after five cuts, saw {bench.errors}"
+    print("CES2 of a burst cut five cuts earlier raised the error", flush=True)
