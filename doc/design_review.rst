@@ -264,3 +264,45 @@ Second review
      - ``unit/ctrl`` ``test_apb_reset_alone``; ``unit/common`` reset
        synchronizer test; ``top/test_top.py::test_presetn_mid_traffic``. A
        pulse shorter than three clocks is not tested
+
+Faults found in the built design
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D1
+     - A burst preempted by a newer one never showed cause 1 in LB_RESULT,
+       because the last-burst registers followed admissions and the newer
+       burst was admitted in the clock of the cut.
+     - minor
+     - The last-burst registers show the last burst to close. hm_ctrl keeps
+       the statistics of every open burst until its final or abort record
+       leaves.
+     - ``unit/ctrl`` ``test_last_burst_after_preemption``
+   * - D2
+     - An acquisition error of one subcarrier left a fine estimate that had
+       folded back and was flagged in range, so the burst was decoded with
+       a frequency one subcarrier off.
+     - serious
+     - hm_chest checks the CES rotation against CP/(2N) turn and hm_ctrl
+       cuts a failing burst with none valid and cause 6 before its first
+       record. The check misfires at CP below N/8 when the residual offset
+       nears 3%.
+     - ``unit/chest`` ``rotation_check``; ``unit/ctrl``
+       ``test_rotation_check``. No top-level test forces a fold
+   * - D3
+     - Three bursts preempting each other within one frame's flight through
+       the FFT. hm_chest remembered only the last cut with none valid, so
+       the first burst's late CES2 raised ``error_o`` and a late CES1 took a
+       bank that nothing released.
+     - serious
+     - hm_chest remembers the last four such cuts per context, and
+       CNT_CHEST_ERRORS counts any pulse of ``error_o`` that remains.
+     - ``unit/chest`` ``cut_memory``
