@@ -189,7 +189,8 @@ target 3's drift plus the fine estimate's error in the four-tap channel
 reaches often. The same model run at CP = N/16 and N = 128 gave a mean of
 ±0.13 rad and a largest \|θ\| of 0.33 rad against T = 0.196 rad, so there
 the check fails roughly one good burst in four. Below CP = N/8 the check
-should therefore be trusted only with a residual offset under about 1%. A
+is therefore reliable only while the residual offset, drift and
+fine-estimate error together, stays under about 0.02 subcarrier. A
 fold of k subcarriers gives 2π k CP/N, which the check misses when k CP/N
 is within CP/(2N) of a whole number (k = 4 at CP = N/4, for example). Such
 a fold needs an acquisition error of 2k grid points and is left to the
