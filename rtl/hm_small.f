@@ -31,6 +31,7 @@ chest/hm_chest_pkg.sv
 chest/hm_phasor.sv
 chest/hm_chest_phasor.sv
 chest/hm_chest_noise.sv
+chest/hm_chest_coherence.sv
 chest/hm_chest_smooth.sv
 chest/hm_chest_rotation.sv
 chest/hm_chest_check.sv

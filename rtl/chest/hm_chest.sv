@@ -49,10 +49,10 @@ module hm_chest
   localparam int unsigned AntIdxWidth = hm_clog2(NumAntennas);
   localparam int unsigned ValueWidth = HmBinDataWidth + 1;
   localparam int unsigned RotWidth = 16;
-  localparam int unsigned AngleWidth = 32;
   localparam int unsigned ScaleWidth = 28;
   localparam int unsigned DivWidth = 32;
   localparam int unsigned CountWidth = hm_clog2(NumAntennas + 1);
+  localparam int unsigned SumWidth = 2 * (HmChanWidth + 2) + AddrWidth + AntIdxWidth + 1;
   localparam logic signed [ValueWidth-3:0] StoreMax = (ValueWidth - 2)'(2 ** (HmChanWidth - 1) - 1);
   localparam logic signed [ValueWidth-3:0] StoreMin = -(ValueWidth - 2)'(2 ** (HmChanWidth - 1));
 
@@ -243,18 +243,15 @@ module hm_chest
   // same values as the slot itself and the configuration port is kept off the beat path.
   logic [HmNumSlots-1:0][  HmFftLog2Width-1:0] slot_log2_q;
   logic [HmNumSlots-1:0][HmHalfWidthWidth-1:0] slot_half_q;
-  logic [HmNumSlots-1:0][       HmCpWidth-1:0] slot_cp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_log2_q <= '0;
       slot_half_q <= '0;
-      slot_cp_q   <= '0;
     end else begin
       for (int unsigned s = 0; s < HmNumSlots; s++) begin
         slot_log2_q[s] <= cfg_slots_i[s].fft_log2;
         slot_half_q[s] <= cfg_slots_i[s].occ_half;
-        slot_cp_q[s]   <= cfg_slots_i[s].cp_len;
       end
     end
   end
@@ -335,7 +332,6 @@ module hm_chest
   logic [HmExpWidth-1:0] beat_shift_second;
   logic phasor_valid;
   logic [BankWidth-1:0] phasor_bank;
-  logic signed [AngleWidth-1:0] phasor_angle;
   logic signed [RotWidth-1:0] phasor_c;
   logic signed [RotWidth-1:0] phasor_s;
 
@@ -364,7 +360,6 @@ module hm_chest
       .first_words_i (est_rdata),
       .phasor_valid_o(phasor_valid),
       .phasor_bank_o (phasor_bank),
-      .phasor_angle_o(phasor_angle),
       .phasor_c_o    (phasor_c),
       .phasor_s_o    (phasor_s)
   );
@@ -426,6 +421,10 @@ module hm_chest
   logic [AddrWidth-1:0] pass_wr_addr;
   hm_chan_t [NumAntennas-1:0] pass_wr_data;
   logic [NumAntennas-1:0][HmNoiseWidth-1:0] pass_noise;
+  logic pass_sums_done;
+  logic signed [SumWidth-1:0] pass_corr_re;
+  logic signed [SumWidth-1:0] pass_corr_im;
+  logic signed [SumWidth-1:0] pass_energy;
   logic [NumAntennas-1:0][HmExpWidth-1:0] pass_shift_first;
   logic [NumAntennas-1:0][HmExpWidth-1:0] pass_shift_second;
   hm_chan_t [NumBanks-1:0][NumAntennas-1:0] second_rdata;
@@ -487,6 +486,10 @@ module hm_chest
       .wr_data_o     (pass_wr_data),
       .busy_o        (pass_busy),
       .done_o        (pass_done),
+      .sums_done_o   (pass_sums_done),
+      .corr_re_o     (pass_corr_re),
+      .corr_im_o     (pass_corr_im),
+      .energy_o      (pass_energy),
       .noise_o       (pass_noise)
   );
 
@@ -610,24 +613,24 @@ module hm_chest
     end
   end
 
-  // Rotation check of a live burst
+  // Coherence check of a live burst
   logic check_start;
-  logic [HmSlotWidth-1:0] check_slot;
 
-  assign check_start = phasor_valid && (state_q[phasor_bank] == BankRotate)
-      && !replay_q[phasor_bank] && !bank_cut[phasor_bank];
-  assign check_slot = slot_q[phasor_bank];
+  assign check_start = pass_sums_done && !replay_q[pass_bank_q];
 
-  hm_chest_check u_check (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .start_i   (check_start),
-      .angle_i   (phasor_angle),
-      .cp_len_i  (slot_cp_q[check_slot]),
-      .fft_log2_i(slot_log2_q[check_slot]),
-      .burst_i   (burst_q[phasor_bank]),
-      .fail_o    (check_fail_o),
-      .burst_o   (check_burst_o)
+  hm_chest_check #(
+      .SumWidth(SumWidth)
+  ) u_check (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (check_start),
+      .abort_i  (pass_abort),
+      .corr_re_i(pass_corr_re),
+      .corr_im_i(pass_corr_im),
+      .energy_i (pass_energy),
+      .burst_i  (burst_q[pass_bank_q]),
+      .fail_o   (check_fail_o),
+      .burst_o  (check_burst_o)
   );
 
   // Read port, the request goes straight to the arrays and the word is registered

@@ -1,53 +1,66 @@
-// Rotation check of the fine estimate
+// Coherence check of the channel estimate
 
 module hm_chest_check
   import hm_pkg::*;
 #(
-    localparam int unsigned AngleWidth = 32
+    parameter int unsigned SumWidth = 50
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic                             start_i,
-    input  logic signed [    AngleWidth-1:0] angle_i,
-    input  logic        [     HmCpWidth-1:0] cp_len_i,
-    input  logic        [HmFftLog2Width-1:0] fft_log2_i,
+    input  logic                             abort_i,
+    input  logic signed [      SumWidth-1:0] corr_re_i,
+    input  logic signed [      SumWidth-1:0] corr_im_i,
+    input  logic signed [      SumWidth-1:0] energy_i,
     input  logic        [HmBurstIdWidth-1:0] burst_i,
     output logic                             fail_o,
     output logic        [HmBurstIdWidth-1:0] burst_o
 );
 
-  localparam int unsigned ShiftWidth = $clog2(AngleWidth);
+  localparam int unsigned BoundWidth = SumWidth + 3;
 
-  logic valid_q;
-  logic signed [AngleWidth-1:0] angle_q;
-  logic signed [AngleWidth-1:0] limit_q;
+  logic [2:0] valid_q;
+  logic [SumWidth-1:0] mag_re_q;
+  logic [SumWidth-1:0] mag_im_q;
+  logic [SumWidth-1:0] energy_q;
+  logic [BoundWidth-1:0] bound_q;
   logic [HmBurstIdWidth-1:0] burst_q;
-  logic [ShiftWidth-1:0] shift;
 
-  // The limit is half the rotation 2 pi CP / N that a fine estimate off by one subcarrier
-  // leaves, so it is CP / (2 N) turn, or cp_len << (31 - fft_log2) in units of 2^-32 turn.
-  assign shift = ShiftWidth'(AngleWidth - 1) - ShiftWidth'(fft_log2_i);
-
-  // Register the angle and its limit
-  always_ff @(posedge clk_i) begin
-    if (start_i) begin
-      angle_q <= angle_i;
-      limit_q <= AngleWidth'(cp_len_i) << shift;
-      burst_q <= burst_i;
-    end
-    if (valid_q) begin
-      burst_o <= burst_q;
+  // Step the valid bits, an abort drops the check in flight
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      fail_o  <= 1'b0;
+    end else if (abort_i) begin
+      valid_q <= '0;
+      fail_o  <= 1'b0;
+    end else begin
+      valid_q <= {valid_q[1:0], start_i};
+      fail_o  <= valid_q[1] && (bound_q < BoundWidth'(energy_q));
     end
   end
 
-  // Compare in the next clock
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= 1'b0;
-      fail_o  <= 1'b0;
-    end else begin
-      valid_q <= start_i;
-      fail_o  <= valid_q && ((angle_q > limit_q) || (angle_q < -limit_q));
+  // Take the magnitudes of both parts
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      mag_re_q <= corr_re_i[SumWidth-1] ? SumWidth'(-corr_re_i) : SumWidth'(corr_re_i);
+      mag_im_q <= corr_im_i[SumWidth-1] ? SumWidth'(-corr_im_i) : SumWidth'(corr_im_i);
+      energy_q <= SumWidth'(energy_i);
+      burst_q  <= burst_i;
+    end
+  end
+
+  // Form 4 |C| by 4 max + 2 min, which lies between 4 |C| and 4.48 |C|
+  always_ff @(posedge clk_i) begin
+    if (valid_q[0]) begin
+      if (mag_re_q > mag_im_q) begin
+        bound_q <= (BoundWidth'(mag_re_q) << 2) + (BoundWidth'(mag_im_q) << 1);
+      end else begin
+        bound_q <= (BoundWidth'(mag_im_q) << 2) + (BoundWidth'(mag_re_q) << 1);
+      end
+    end
+    if (valid_q[1]) begin
+      burst_o <= burst_q;
     end
   end
 
@@ -59,10 +72,12 @@ module hm_chest_check
   logic checks_off;
   assign checks_off = !rst_ni || $time == 0;
 
-  // A legal prefix keeps the limit within an eighth of a turn
-  a_limit_range :
-  assert property (@(posedge clk_i) disable iff (checks_off)
-      valid_q |-> (limit_q > 0) && (limit_q <= (AngleWidth'(1) <<< (AngleWidth - 3))));
+  // One check at a time
+  a_one_check :
+  assert property (@(posedge clk_i) disable iff (checks_off) start_i |-> valid_q == '0);
+  // The energy sum is never negative
+  a_energy_positive :
+  assert property (@(posedge clk_i) disable iff (checks_off) start_i |-> !energy_i[SumWidth-1]);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -1,27 +1,26 @@
 // Iterative unit phasor of the CES correlation
 
 module hm_chest_phasor #(
-    parameter  int unsigned InWidth    = 46,
-    parameter  type         T          = logic,
-    localparam int unsigned OutWidth   = 16,
-    localparam int unsigned AngleWidth = 32
+    parameter  int unsigned InWidth  = 46,
+    parameter  type         T        = logic,
+    localparam int unsigned OutWidth = 16
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         in_valid_i,
-    input  T                             in_user_i,
-    input  logic signed [   InWidth-1:0] re_i,
-    input  logic signed [   InWidth-1:0] im_i,
-    output logic                         busy_o,
-    output logic                         out_valid_o,
-    output T                             out_user_o,
-    output logic signed [AngleWidth-1:0] angle_o,
-    output logic signed [  OutWidth-1:0] cos_o,
-    output logic signed [  OutWidth-1:0] sin_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       in_valid_i,
+    input  T                           in_user_i,
+    input  logic signed [ InWidth-1:0] re_i,
+    input  logic signed [ InWidth-1:0] im_i,
+    output logic                       busy_o,
+    output logic                       out_valid_o,
+    output T                           out_user_o,
+    output logic signed [OutWidth-1:0] cos_o,
+    output logic signed [OutWidth-1:0] sin_o
 );
 
   localparam int unsigned Stages = 16;
   localparam int unsigned VectorWidth = 18;
+  localparam int unsigned AngleWidth = 32;
   localparam int unsigned GuardBits = hm_pkg::hm_clog2(Stages);
   localparam int unsigned IntWidth = VectorWidth + 2 + GuardBits;
   localparam int unsigned RotateOutWidth = OutWidth + 2;
@@ -237,7 +236,6 @@ module hm_chest_phasor #(
   assign busy_o = (state_q != PhasorIdle) || (norm_valid_q != '0);
   assign out_valid_o = (state_q == PhasorDone);
   assign out_user_o = user_q;
-  assign angle_o = angle_q;
   assign cos_o = cos_q;
   assign sin_o = sin_q;
 

@@ -9,8 +9,7 @@ module hm_chest_rotation
     localparam int unsigned NumAntennas = Build.num_antennas,
     localparam int unsigned BankWidth   = hm_clog2(NumBanks),
     localparam int unsigned AntIdxWidth = hm_clog2(NumAntennas),
-    localparam int unsigned RotWidth    = 16,
-    localparam int unsigned AngleWidth  = 32
+    localparam int unsigned RotWidth    = 16
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -26,7 +25,6 @@ module hm_chest_rotation
     input  hm_chan_t    [   NumBanks-1:0][NumAntennas-1:0] first_words_i,
     output logic                                           phasor_valid_o,
     output logic        [  BankWidth-1:0]                  phasor_bank_o,
-    output logic signed [ AngleWidth-1:0]                  phasor_angle_o,
     output logic signed [   RotWidth-1:0]                  phasor_c_o,
     output logic signed [   RotWidth-1:0]                  phasor_s_o
 );
@@ -194,7 +192,6 @@ module hm_chest_rotation
       .busy_o     (phasor_busy),
       .out_valid_o(phasor_valid_o),
       .out_user_o (phasor_bank_o),
-      .angle_o    (phasor_angle_o),
       .cos_o      (phasor_c_o),
       .sin_o      (phasor_s_o)
   );

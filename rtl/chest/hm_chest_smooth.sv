@@ -4,11 +4,12 @@ module hm_chest_smooth
   import hm_pkg::*;
   import hm_chest_pkg::*;
 #(
-    parameter  hm_build_t   Build       = HmBuildLarge,
+    parameter hm_build_t Build = HmBuildLarge,
     localparam int unsigned NumAntennas = Build.num_antennas,
-    localparam int unsigned AddrWidth   = Build.fft_max_log2,
-    localparam int unsigned RotWidth    = 16,
-    localparam int unsigned ScaleWidth  = 28
+    localparam int unsigned AddrWidth = Build.fft_max_log2,
+    localparam int unsigned RotWidth = 16,
+    localparam int unsigned ScaleWidth = 28,
+    localparam int unsigned SumWidth = 2 * (HmChanWidth + 2) + AddrWidth + hm_clog2(NumAntennas) + 1
 ) (
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
@@ -32,6 +33,10 @@ module hm_chest_smooth
     output hm_chan_t    [     NumAntennas-1:0]                   wr_data_o,
     output logic                                                 busy_o,
     output logic                                                 done_o,
+    output logic                                                 sums_done_o,
+    output logic signed [        SumWidth-1:0]                   corr_re_o,
+    output logic signed [        SumWidth-1:0]                   corr_im_o,
+    output logic signed [        SumWidth-1:0]                   energy_o,
     output logic        [     NumAntennas-1:0][HmNoiseWidth-1:0] noise_o
 );
 
@@ -270,6 +275,40 @@ module hm_chest_smooth
       diff_q[a].im <= SumPartWidth'(first_delayed[a].im) - SumPartWidth'(derot_im[a]);
     end
   end
+
+  // Coherence sums of adjacent bins
+  logic [NumAntennas-1:0][SumPartWidth-1:0] sum_re;
+  logic [NumAntennas-1:0][SumPartWidth-1:0] sum_im;
+  logic coherence_busy;
+
+  always_comb begin
+    for (int unsigned a = 0; a < NumAntennas; a++) begin
+      sum_re[a] = sum_q[a].re;
+      sum_im[a] = sum_q[a].im;
+    end
+  end
+
+  hm_chest_coherence #(
+      .Build     (Build),
+      .ValueWidth(SumPartWidth)
+  ) u_coherence (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (start_i && state_q == PassIdle),
+      .abort_i        (abort_i),
+      .beat_valid_i   (valid_q[6]),
+      .beat_occupied_i(tag_sum_q.occupied),
+      .use_i          (use_q),
+      .re_i           (sum_re),
+      .im_i           (sum_im),
+      .busy_o         (coherence_busy),
+      .corr_re_o      (corr_re_o),
+      .corr_im_o      (corr_im_o),
+      .energy_o       (energy_o)
+  );
+
+  // The sums are complete when the drain ends
+  assign sums_done_o = (state_q == PassDrain) && (valid_q == '0) && !abort_i;
 
   // Smoothing window, DC never enters it
   entry_t window_q  [WindowSize];
@@ -520,6 +559,9 @@ module hm_chest_smooth
   a_read_in_range :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) rd_en_o |-> (rd_addr_o & ~bin_mask_q)
                    == '0);
+  a_sums_settled :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) sums_done_o |->
+                   !coherence_busy);
   a_done_after_scale :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) done_o |-> $past(
       state_q == PassScale

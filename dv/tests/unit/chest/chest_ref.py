@@ -92,6 +92,30 @@ def noise_value(code):
     return (code & 2047) << (code >> 11)
 
 
+def coherence(sums, active, half):
+    """Sums of u(k) conj(u(k+1)) and |u(k)|^2 over adjacent occupied pairs that skip no bin."""
+    corr_re = 0
+    corr_im = 0
+    energy = 0
+    for a in active:
+        for k in range(-half, half):
+            if k in (-1, 0):
+                continue
+            p = sums[(a, k)]
+            c = sums[(a, k + 1)]
+            corr_re += p[0] * c[0] + p[1] * c[1]
+            corr_im += p[1] * c[0] - p[0] * c[1]
+            energy += p[0] ** 2 + p[1] ** 2
+    return corr_re, corr_im, energy
+
+
+def coherence_fails(corr_re, corr_im, energy):
+    """The check fails when 4 max(|C_re|, |C_im|) + 2 min(|C_re|, |C_im|) < E."""
+    big = max(abs(corr_re), abs(corr_im))
+    small = min(abs(corr_re), abs(corr_im))
+    return 4 * big + 2 * small < energy
+
+
 def estimate(ces1, ces2, exp1, exp2, use1, use2, fft_size, half, span):
     """Bank contents after the pass.
 
@@ -139,6 +163,8 @@ def estimate(ces1, ces2, exp1, exp2, use1, use2, fft_size, half, span):
             sums[(a, k)] = u
         codes[a] = noise_code((energy * scale) >> SCALE_SHIFT)
 
+    corr_re, corr_im, energy = coherence(sums, active, half)
+
     # Smoothing over the occupied list, DC skipped
     h = (span - 1) // 2
     estimate_map = {(a, b): (0, 0) for a in range(antennas) for b in range(fft_size)}
@@ -158,4 +184,6 @@ def estimate(ces1, ces2, exp1, exp2, use1, use2, fft_size, half, span):
         "angle": angle,
         "phasor": (rot_c, rot_s),
         "scale": scale,
+        "coherence": (corr_re, corr_im, energy),
+        "check_fail": coherence_fails(corr_re, corr_im, energy),
     }

@@ -9,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 import chest_ref
+import chest_stimulus
 from hm_structs import BIN, CUT, DESC, KIND_CES1, KIND_CES2, KIND_DATA, pack_exponents, pack_slots
 
 ANTENNAS = int(os.environ.get("HM_CHEST_ANTENNAS", "4"))
@@ -396,73 +397,110 @@ async def reset_in_traffic(dut):
     assert bench.errors == 0
 
 
-def rotation_limit(cfg):
-    """Rotation check limit in 2^-32 turn, CP / (2 N) turn."""
-    return cfg["cp_len"] << (31 - cfg["fft_log2"])
+async def checked_burst(bench, burst, ces1, ces2, exps, slot, label, replay=0):
+    """Send one burst, compare the bank with the reference and return the check result."""
+    cfg = bench.slots[slot]
+    fft_size = 1 << cfg["fft_log2"]
+    use = (1 << ANTENNAS) - 1
+    expect = chest_ref.estimate(ces1, ces2, [exps[0]] * ANTENNAS, [exps[1]] * ANTENNAS, use, use,
+                                fft_size, cfg["occ_half"], cfg["smooth_span"])
+    fails = len(bench.check_fails)
+    await bench.frame(KIND_CES1, burst, ces1, [exps[0]] * ANTENNAS, use, slot=slot, replay=replay)
+    await bench.frame(KIND_CES2, burst, ces2, [exps[1]] * ANTENNAS, use, slot=slot, replay=replay)
+    await bench.wait_ready(0)
+    check_bank(bench, 0, expect, await read_all(bench, 0, fft_size), label)
+    got = bench.check_fails[fails:]
+    ratio, bound = chest_stimulus.coherence_ratio(expect)
+    print(f"{label}: |C|/E {ratio:.3f}, (4 max + 2 min) / 4E {bound:.3f}, "
+          f"reference {'fails' if expect['check_fail'] else 'passes'}, reported {got}", flush=True)
+    want = [(burst, 0)] if expect["check_fail"] and not replay else []
+    assert got == want, f"{label}: expected failures {want} (burst, ready), saw {got}"
+    await bench.release(0)
+    return expect["check_fail"]
 
 
 @cocotb.test()
-async def rotation_check(dut):
-    """The rotation check fails a live burst just outside CP / (2 N) turn and passes it just inside."""
+async def coherence_good_bursts(dut):
+    """Correct bursts in the four-tap channel at CP = N/16, 2% residual and 10 dB never fail."""
     bench = Bench(dut)
     await bench.start()
-    rng = np.random.default_rng(31)
-    fft_log2 = 8
+    rng = np.random.default_rng(41)
+    fft_log2 = 7
     fft_size = 1 << fft_log2
-    half = 100
-    use = (1 << ANTENNAS) - 1
+    cp = fft_size // 16
+    half = 7 * fft_size // 16 - 1
+    bench.slots[1] = slot_config(fft_log2, half, 3, cp=cp)
+    bench.set_slots()
     exps = (2, 2)
-    gains = [1.0, 0.6, 0.8, 0.4][:ANTENNAS]
-    burst = 60
+    for count in range(8):
+        residual = 0.02 if count % 2 == 0 else -0.02
+        ces1, ces2 = chest_stimulus.four_tap_ces(rng, fft_size, cp, half, ANTENNAS, 10.0, residual)
+        failed = await checked_burst(bench, 70 + count, ces1, ces2, exps, 1,
+                                     f"good burst {count}, residual {residual:+.2f}")
+        assert not failed, f"the reference fails good burst {count}"
+
+
+@cocotb.test()
+async def coherence_folded_bursts(dut):
+    """A fine estimate one subcarrier off fails at CP = N/16, N/8 and N/4, a replay is not checked."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(43)
+    fft_log2 = 7
+    fft_size = 1 << fft_log2
+    half = 7 * fft_size // 16 - 1
+    exps = (2, 2)
+    burst = 80
     for cp in (fft_size // 16, fft_size // 8, fft_size // 4):
         bench.slots[2] = slot_config(fft_log2, half, 3, cp=cp)
         bench.set_slots()
-        limit = rotation_limit(bench.slots[2])
-        limit_rad = 2 * math.pi * limit / 2**32
-        for sign in (1, -1):
-            for side, scale in (("inside", 0.99), ("outside", 1.01)):
-                rotation = sign * scale * limit_rad
-                fails = len(bench.check_fails)
-                expect, _ = await run_burst(bench, rng, burst, 3, 40.0, rotation, gains, exps=exps,
-                                            slot=2, use=use)
-                angle = int(expect["angle"]) & 0xFFFFFFFF
-                angle -= (angle >> 31) << 32
-                want = abs(angle) > limit
-                assert want == (side == "outside"), f"reference angle {angle} on the wrong side of {limit}"
-                await bench.wait_ready(0)
-                got = bench.check_fails[fails:]
-                print(f"CP {cp}: rotation {rotation:+.4f} rad ({side}), reference angle {angle}, "
-                      f"limit {limit}, failures reported {got}", flush=True)
-                if want:
-                    assert got == [(burst, 0)], f"CP {cp} {side}: expected one failure before ready, saw {got}"
-                else:
-                    assert not got, f"CP {cp} {side}: unexpected failure {got}"
-                await bench.release(0)
-                burst += 1
+        for fold in (1, -1):
+            residual = -0.02 * fold
+            ces1, ces2 = chest_stimulus.four_tap_ces(rng, fft_size, cp, half, ANTENNAS, 10.0,
+                                                     residual, fold=fold)
+            failed = await checked_burst(bench, burst, ces1, ces2, exps, 2,
+                                         f"CP {cp}, fold {fold:+d}, residual {residual:+.2f}")
+            assert failed, f"the reference passes a fold at CP {cp}"
+            burst += 1
 
-    # A fine estimate off by one subcarrier at the smallest prefix, with 2% residual against it
-    cp = fft_size // 16
-    bench.slots[2] = slot_config(fft_log2, half, 3, cp=cp)
+    # The same fold in a replay pass raises nothing
+    await checked_burst(bench, burst, ces1, ces2, exps, 2, "replay of a folded burst", replay=1)
+
+
+@cocotb.test()
+async def coherence_threshold(dut):
+    """Constructed estimates just above and just below E/4, with C real and at 45 degrees."""
+    bench = Bench(dut)
+    await bench.start()
+    fft_log2 = 7
+    fft_size = 1 << fft_log2
+    half = 52
+    bench.slots[3] = slot_config(fft_log2, half, 1, cp=fft_size // 8)
     bench.set_slots()
-    rotation = 2 * math.pi * (1 - 0.02) * (fft_size + cp) / fft_size
-    fails = len(bench.check_fails)
-    await run_burst(bench, rng, burst, 3, 10.0, rotation, gains, exps=exps, slot=2, use=use)
-    await bench.wait_ready(0)
-    assert bench.check_fails[fails:] == [(burst, 0)], "a fold by one subcarrier at CP = N/16 was not caught"
-    print(f"fold at CP = N/16 and 10 dB: failure reported for burst {burst}", flush=True)
-    await bench.release(0)
-    burst += 1
-
-    # A replay pass is never checked
-    fails = len(bench.check_fails)
-    cfg = bench.slots[2]
-    c1, c2, _ = make_ces(rng, fft_size, half, 30.0, 1.0, gains, exps=exps)
-    await bench.frame(KIND_CES1, burst, c1, [exps[0]] * ANTENNAS, use, slot=2, replay=1)
-    await bench.frame(KIND_CES2, burst, c2, [exps[1]] * ANTENNAS, use, slot=2, replay=1)
-    await bench.wait_ready(0)
-    assert len(bench.check_fails) == fails, "a replay pass was checked"
-    print(f"replay pass with a rotation of 1 rad: no check, limit {cfg['cp_len']} samples", flush=True)
-    await bench.release(0)
+    burst = 100
+    for turn in (0.0, math.pi / 4):
+        # Find the flip count at which the reference starts to fail
+        outcomes = {}
+        flips = 0
+        while True:
+            ces, pairs = chest_stimulus.sign_pattern_ces(fft_size, half, ANTENNAS, flips, turn)
+            use = (1 << ANTENNAS) - 1
+            expect = chest_ref.estimate(ces, ces, [0] * ANTENNAS, [0] * ANTENNAS, use, use,
+                                        fft_size, half, 1)
+            outcomes[flips] = (ces, expect["check_fail"])
+            if expect["check_fail"]:
+                break
+            flips += 1
+        assert flips > 0
+        print(f"C at {math.degrees(-turn):.0f} degrees: the reference fails from {flips} sign "
+              f"changes in {pairs} pairs", flush=True)
+        for count in (flips - 1, flips):
+            ces, want = outcomes[count]
+            failed = await checked_burst(bench, burst, ces, ces, (0, 0), 3,
+                                         f"{count} sign changes, C at {math.degrees(-turn):.0f} "
+                                         "degrees")
+            assert failed == want
+            burst += 1
 
 
 @cocotb.test()
