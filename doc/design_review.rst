@@ -291,11 +291,13 @@ Faults found in the built design
        folded back and was flagged in range, so the burst was decoded with
        a frequency one subcarrier off.
      - serious
-     - hm_chest checks the CES rotation against CP/(2N) turn and hm_ctrl
-       cuts a failing burst with none valid and cause 6 before its first
-       record. The check misfires at CP below N/8 when the residual offset
-       nears 3%.
-     - ``unit/chest`` ``rotation_check``; ``unit/ctrl``
+     - hm_chest checks the correlation of adjacent bins of the estimate
+       against a quarter of their energy, and hm_ctrl cuts a failing burst
+       with none valid and cause 6 before its first record. A rotation
+       limit of CP/(2N) turn was tried first and dropped good bursts at
+       CP = N/16.
+     - ``unit/chest`` ``coherence_good_bursts``,
+       ``coherence_folded_bursts``, ``coherence_threshold``; ``unit/ctrl``
        ``test_rotation_check``. No top-level test forces a fold
    * - D3
      - Three bursts preempting each other within one frame's flight through

@@ -194,7 +194,7 @@ offset  register             access  reset       content
 0x11C   CNT_REJECTS          RO      rst_n       rejected commits
 0x120   CNT_CLIPS0..3        RO      rst_n       clipped samples of antenna i at 0x120 + 4i
 0x130   CNT_REPLAY_TIMEOUTS  RO      rst_n       replays aborted by the replay timeout
-0x134   CNT_ROTATION_FAILS   RO      rst_n       failed rotation checks
+0x134   CNT_COHERENCE_FAILS  RO      rst_n       failed coherence checks
 0x138   CNT_CHEST_ERRORS     RO      rst_n       CES frames that found no channel-estimate bank
 0x140   LB_ID                RO      rst_n       last closed burst: id, slot, tag
 0x144   LB_START             RO      rst_n       last closed burst: start time
@@ -315,7 +315,7 @@ LB_COARSE  [31:0]   0            coarse offset from acquisition, sign-extended f
 LB_FREQ    [31:0]   0            frequency word from the fine estimate
 LB_RESULT  [9:0]    0            data symbols delivered (S, or last valid + 1 after a cut)
 LB_RESULT  [18:16]  0            CAUSE of a cut (0 none, 1 preemption, 2 overflow, 3 antennas, 4 timeout,
-                                 5 replay timeout, 6 rotation check)
+                                 5 replay timeout, 6 coherence check)
 LB_RESULT  [19]     0            FALLBACK
 LB_RESULT  [20]     0            ANT_DROP, an antenna dropped while the burst was open
 LB_RESULT  [21]     0            DONE, set together with LB_ID.VALID
@@ -353,22 +353,24 @@ usually well before the timeout. The cut keeps the symbols before that
 frame in both cases.
 
 CNT_DROPPED_SYMBOLS adds, for every cut, the data symbols that the burst
-will not deliver. CNT_ROTATION_FAILS counts every burst whose rotation
-check failed (Rotation check), whether or not the failure cut it.
+will not deliver. CNT_COHERENCE_FAILS counts every burst whose coherence
+check failed (Coherence check), whether or not the failure cut it.
 CNT_CHEST_ERRORS counts every CES frame that the channel estimator could
 not place in a bank (its error pulse, see the channel estimator
 specification). CLEAR in CTRL sets every counter to zero. A counter
 event in the same cycle as CLEAR counts on top of the zero.
 
-Rotation check
---------------
+Coherence check
+---------------
 
-The channel estimator measures the common rotation between the two
-channel-estimation symbols of every burst in its live pass. A correct fine
-estimate leaves a rotation of a few hundredths of a turn. A fine estimate
-that has folded back by one subcarrier leaves about CP/N of a turn. When
-the rotation is more than CP/(2N) of a turn, by the exact rule of the
-channel estimator specification (section Rotation check), the check fails.
+The channel estimator checks the channel estimate of every burst in its
+live pass. A fine estimate that has folded past half a subcarrier shifts
+every CES bin by one, which multiplies the estimate by a pseudo-random
+sign sequence. The check correlates adjacent occupied bins over all active
+antennas and fails when the correlation is below about a quarter of the
+energy, by the exact rule of the channel estimator specification (section
+Coherence check). A true channel whose delay spread fits in the prefix
+stays above 0.7.
 
 A failed check cuts the burst with none valid and CAUSE 6, before any of
 its records, provided it is still the last admitted burst and has not been
@@ -376,7 +378,7 @@ cut. Its abort record then closes it. The cut is handled like
 any other cut: it counts in CNT_ABORTS, adds S to CNT_DROPPED_SYMBOLS and
 sets BURST_ABORT. A block-mode burst cut by the check is not replayed. A
 failure that names an older burst, or one that was already cut, only
-counts in CNT_ROTATION_FAILS. Replays are not checked.
+counts in CNT_COHERENCE_FAILS. Replays are not checked.
 
 Open bursts
 -----------
@@ -448,7 +450,7 @@ read while a counter increments           the read returns the value before the 
 CLEAR and counter event in one cycle      the counter becomes the event's increment
 ``presetn`` during a commit               the commit continues, is validated and applied as usual,
                                           while its interrupt bit is lost if it is set during reset
-two cut causes in one cycle               the first in the order rotation check, preemption,
+two cut causes in one cycle               the first in the order coherence check, preemption,
                                           overflow, antennas, timeout names the cut
 live cut and replay abort in one cycle    the live cut goes out first and the replay cut one clock
                                           later

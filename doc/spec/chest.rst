@@ -16,9 +16,10 @@ A bank goes through these steps for every burst:
 #. Two CORDICs turn the correlation into the unit phasor of the common
    rotation between CES1 and CES2.
 #. One pass in subcarrier order derotates CES2, averages it with CES1,
-   accumulates the noise energy and smooths. It writes the final estimate
-   over the CES1 values.
-#. The noise variances are scaled and the bank is reported ready.
+   accumulates the noise energy and the coherence sums, and smooths. It
+   writes the final estimate over the CES1 values.
+#. The coherence check of a live burst is decided, the noise variances are
+   scaled and the bank is reported ready.
 
 hm_eq reads the bank by bin until it releases it.
 
@@ -49,7 +50,7 @@ port                      width                  dir  meaning
 ``ch_rd_bank_i``          1                      in   bank to read
 ``ch_rd_bin_i``           11                     in   natural bin index, 0 to N-1
 ``ch_rd_data_o``          A x (16 + 16)          out  channel estimate of every antenna, ``re`` above ``im``
-``check_fail_o``          1                      out  pulse, the rotation check of a live burst failed
+``check_fail_o``          1                      out  pulse, the coherence check of a live burst failed
 ``check_burst_o``         8                      out  burst id of that burst, valid with ``check_fail_o``
 ``error_o``               1                      out  pulse, a CES frame found no bank
 ========================  =====================  ===  ========================================================
@@ -117,94 +118,6 @@ clocks and the arithmetic is that of ``hm_cordic``, so the results and the
 timing are those of two pipelined CORDICs. The pass over both takes 71
 clocks, and the next CES2 frame ends at least 128 clocks later.
 
-Rotation check
---------------
-
-The rotation also tells whether the fine estimate of hm_fine is right.
-Let δ be the carrier offset, in subcarriers, that is left after the fine
-estimate at the time of the CES symbols: the estimate's own error plus any
-drift since the training block. CES2 starts N + CP samples after CES1, so
-the angle of C is
-
-.. math::
-
-   \theta = 2\pi \delta \frac{N + CP}{N} + \nu
-
-where ν collects the noise and the change of phase noise between the two
-symbols. A fine estimate that has folded back by one subcarrier leaves
-δ ± 1 instead, and since 2π(N + CP)/N is 2π CP/N modulo 2π,
-
-.. math::
-
-   \theta' = \pm 2\pi \frac{CP}{N} + 2\pi \delta \frac{N + CP}{N} + \nu
-
-The check puts its limit halfway, at π CP/N rad or CP/(2N) turn. In the
-units of θ (2^-32 turn) the limit is
-
-.. math::
-
-   T = CP \cdot 2^{31 - L}
-
-with L = ``fft_log2`` and CP = ``cp_len`` of the bank's slot. It is at most
-2^29 because CP <= N/4. The check fails when θ > T or θ < -T, with θ the
-signed 32-bit vectoring angle that also gives the phasor r. Both outcomes
-are right whenever \|2π δ (N + CP)/N + ν\| < π CP/N, so the margin on each
-side is π CP/N minus that term. With ν = 0 this holds for the residual
-offsets below.
-
-================  ===============  ==============  ===========================
-prefix            limit T (rad)    fold θ' (rad)   largest \|δ\| (subcarrier)
-================  ===============  ==============  ===========================
-CP = N/16         0.196            0.393           0.029
-CP = N/8          0.393            0.785           0.056
-CP = N/4          0.785            1.571           0.100
-================  ===============  ==============  ===========================
-
-The largest \|δ\| is CP / (2 (N + CP)).
-
-Target 3's conditions (2% drift after the training block, phase noise at
--30 dB, the four-tap channel and 30 dB, with CP = N/4 as in the test plan)
-were run through the NumPy model with four antennas. The fine estimate's
-error in the four-tap channel has a standard deviation of about 0.013
-subcarrier at N = 128 and at N = 512 alike, so θ has a mean of ±0.16 rad
-(the drift) and a standard deviation of 0.094 to 0.10 rad.
-
-=================================  ======  ======  ==========  ===============  =========
-case                               N       bursts  mean θ      largest \|θ\|      limit T
-=================================  ======  ======  ==========  ===============  =========
-target 3, drift +2%                128     37      +0.143      0.335            0.785
-target 3, drift -2%                128     37      -0.171      0.427            0.785
-target 3, drift +2%                512     6       +0.155      0.273            0.785
-target 1 (CP = N/8, 10 dB AWGN)    512     40      +0.004      0.038            0.393
-=================================  ======  ======  ==========  ===============  =========
-
-All angles are in radians. At target 3 the limit is 6 standard deviations
-beyond the mean, and at target 1 it is 20. A fold at CP = N/16 with a 2%
-residual against it still gives \|θ'\| = 0.259 rad, 0.063 rad beyond its
-limit.
-
-The check cannot separate a fold from a large residual when \|δ\| comes
-near CP / (2 (N + CP)). At CP = N/16 that is 0.029 subcarrier, which
-target 3's drift plus the fine estimate's error in the four-tap channel
-reaches often. The same model run at CP = N/16 and N = 128 gave a mean of
-±0.13 rad and a largest \|θ\| of 0.33 rad against T = 0.196 rad, so there
-the check fails roughly one good burst in four. Below CP = N/8 the check
-is therefore reliable only while the residual offset, drift and
-fine-estimate error together, stays under about 0.02 subcarrier. A
-fold of k subcarriers gives 2π k CP/N, which the check misses when k CP/N
-is within CP/(2N) of a whole number (k = 4 at CP = N/4, for example). Such
-a fold needs an acquisition error of 2k grid points and is left to the
-missing-lock rule of hm_acq.
-
-Only banks of the live context are checked, because a replay uses the
-final estimate of hm_track. The result is formed two clocks after the
-phasor is complete: ``check_fail_o`` pulses for one clock with
-``check_burst_o`` when the check fails, and nothing is reported when it
-passes. This is more than N clocks before ``bank_ready_o`` rises. A bank
-that a cut frees in the clock in which its phasor completes is not
-checked. hm_ctrl turns the failure into a cut of the burst, which frees
-the bank through ``cut_i`` as for any cut with ``none_valid``.
-
 Derotation, average and noise
 -----------------------------
 
@@ -247,6 +160,109 @@ arrives,
 
 and the variance is V_a = floor(D_a q / 2^28), an integer in units of the
 estimate's LSB squared.
+
+Coherence check
+---------------
+
+The check tells whether the fine estimate of hm_fine has folded past half
+a subcarrier. A burst that is derotated f subcarriers off puts the content
+of subcarrier k - f into bin k, so its least-squares value becomes
+H(k - f) X(k - f) X(k). The product X(k - f) X(k) of two values of the CES
+sequence is itself a shifted output of the same generator, so the folded
+estimate is the channel multiplied by a pseudo-random sign sequence and the
+correlation of adjacent bins nearly cancels. A true channel keeps its
+adjacent bins strongly correlated.
+
+Let u(k) be the sum of CES1 and derotated CES2 of the pass (twice the
+unsmoothed estimate, 18 bits per part, as defined above). A pair is two occupied
+subcarriers k and k + 1, so that k runs over -H to -2 and over 1 to H - 1
+(2H - 2 pairs per antenna, none across DC). Over the pairs of every active
+antenna the pass forms
+
+.. math::
+
+   C = \sum_a \sum_{pairs} u(k, a)\, u^*(k + 1, a), \quad
+   E = \sum_a \sum_{pairs} |u(k, a)|^2
+
+exactly, as signed integers of 2 \cdot 18 + L_max + log2(A) + 1 bits
+(50 in the large build and 47 in the small build), with L_max the build's
+largest FFT size in bits. Every antenna counts in its own unit
+2^(e_c + 2), so the antennas are weighted by their exponents. The check
+fails when
+
+.. math::
+
+   4 \max(|C_{re}|, |C_{im}|) + 2 \min(|C_{re}|, |C_{im}|) < E
+
+and passes otherwise, in integers and without rounding. The left side is
+4 times max + min/2, which lies between \|C\| and 1.118 \|C\|. A
+ratio \|C\| / E below 0.2236 therefore always fails, a ratio of 0.25 or
+more never fails, and between the two the outcome depends on the angle
+of C. E = 0 passes.
+
+For a channel with taps g_l at delays τ_l, the mean of
+H(k) H^*(k + 1) over the bins is the sum of \|g_l\|² e^{j 2π τ_l / N}.
+Every delay lies within the prefix, at most N/4, so these terms lie within
+a quarter turn of one another, and \|C\| / E is at least cos(π/4) = 0.707
+apart from the spread of a finite band. Two equal taps N/4 apart reach
+that bound. A timing offset within the prefix turns C without changing its
+magnitude. Noise adds to E but not to C, which lowers the ratio by
+1 / (1 + 1 / (2 SNR)), 0.95 at 10 dB, because u averages two symbols. The
+residual offset is removed with the common rotation and does not enter.
+
+The NumPy reference of this rule was run on bursts in the four-tap channel
+of the tracking target (Rayleigh taps drawn per antenna, a residual offset
+of ±0.02 plus a fine-estimate error of 0.013 subcarrier rms, N = 128,
+H = 55, 200 bursts per row). The worst bound is the smallest
+(max + min/2) / E of the good bursts and the largest of the folded ones,
+to be compared with 1/4.
+
+==================  ===  ======  ===============  ===========  ========
+case                A    SNR     \|C\| / E range   worst bound  failed
+==================  ===  ======  ===============  ===========  ========
+good, CP = N/16     4    10 dB   0.857 to 0.966   0.891        0
+good, CP = N/16     4    30 dB   0.970 to 0.994   0.981        0
+good, CP = N/16     2    10 dB   0.808 to 0.978   0.874        0
+good, CP = N/8      2    10 dB   0.815 to 0.973   0.864        0
+fold +1, CP = N/16  4    10 dB   0.001 to 0.097   0.103        200
+fold -1, CP = N/16  4    10 dB   0.001 to 0.111   0.114        200
+fold +1, CP = N/16  2    10 dB   0.002 to 0.153   0.169        200
+fold -1, CP = N/16  2    10 dB   0.002 to 0.156   0.162        200
+fold +1, CP = N/8   2    10 dB   0.002 to 0.165   0.170        200
+good, CP = N/4      2    10 dB   0.736 to 0.981   0.814        0
+fold -1, CP = N/4   2    10 dB   0.001 to 0.136   0.151        200
+==================  ===  ======  ===============  ===========  ========
+
+Good bursts therefore keep a factor of more than 3 above the limit, and
+folded bursts at four antennas a factor of more than 2 below it. The margin
+of a fold shrinks as fewer independent bins take part, which leaves these
+blind spots:
+
+* Few antennas and a narrow band. The fading of the four-tap channel can
+  put most of the energy in a few bins. With H = 55, 1,500 folded bursts
+  at one antenna all failed (largest bound 0.216), and so did 1,500 at two
+  antennas (0.198). With H = 20 at one antenna, 257 of 1,500 folded bursts
+  (17%) passed.
+* In a flat channel the ratio of a fold is fixed by the sequence and H. A
+  one-subcarrier fold stays at or below 0.146 for every H from 20 upwards,
+  but reaches 0.5 at H = 4.
+* A fold of two or more subcarriers also scrambles the estimate and is
+  caught in the four-tap channel (largest bound 0.13 in 30 bursts at four
+  antennas, H = 55), but in a flat channel a two-subcarrier fold at
+  H = 27 gives 0.245, within 2% of the limit.
+* A channel with strong taps more than N/4 apart, beyond the prefix, can
+  fail a good burst. Two equal taps N/2 apart give a ratio of zero.
+
+Only banks of the live context are checked. A replay pass uses the final
+estimate of hm_track and reports nothing, and a burst that fails the check
+is cut before its replay. The sums are complete when the pass has drained,
+and ``check_fail_o`` pulses for one clock with ``check_burst_o`` three
+clocks later, which is A + 2 clocks before ``bank_ready_o`` rises (N + 101
+clocks after the last bin of CES2 when no other pass is running). Nothing
+is reported when the check passes. A cut that frees the bank before the
+pulse drops the check. hm_ctrl turns the failure into a cut of the burst,
+which frees the bank through ``cut_i`` as for any cut with
+``none_valid``.
 
 Noise variance code
 -------------------

@@ -204,7 +204,7 @@ the causes below.
 These events cut the stream record, in this order of precedence within one
 cycle:
 
-#. Rotation check. hm_chest reports a failed check
+#. Coherence check. hm_chest reports a failed check
    (``rotation_fail_valid_i``) that names the record's burst
    (``rotation_fail_burst_i``) while the record has not been cut. The cut
    keeps no symbol. A report that names another burst, or a record that
@@ -232,11 +232,11 @@ candidate, which may differ from the old burst's slot.
 The dropped-symbol counter adds S - (last_valid + 1) for each cut, or S
 when none is valid.
 
-A failed rotation check always reaches hm_ctrl before the burst's first
-data record can leave, because hm_chest reports it when the rotation is
-known, more than N clocks before the bank is ready, and hm_eq combines no
-data symbol before that. It also normally arrives while the burst is still
-the stream record. A later burst replaces the record only when it locks,
+A failed coherence check always reaches hm_ctrl before the burst's first
+data record can leave, because hm_chest reports it A + 2 clocks before
+the bank is ready, hm_eq combines no data symbol before that, and a
+combined symbol takes more than N clocks to become a record. It also
+normally arrives while the burst is still the stream record. A later burst replaces the record only when it locks,
 at least 2N sample vectors after its own start (8N clocks at R = 4), and a start
 after the checked burst's CES2 leaves the check that long to finish. The
 check can find the record already cut in two cases. A preemption whose
@@ -244,7 +244,7 @@ new burst starts before the end of CES2 has cut it with none valid
 already, which is harmless. Output held off long enough to delay the CES2
 frame by many symbols can let a preemption that keeps some symbols come
 first, and those symbols then leave with the folded frequency. Every
-failure is counted in CNT_ROTATION_FAILS, so software can see the second
+failure is counted in CNT_COHERENCE_FAILS, so software can see the second
 case.
 
 Counters and last burst
@@ -256,7 +256,7 @@ clock after it. The interface document gives the meaning of every register.
 =====================  ==========================================================
 counter                increment
 =====================  ==========================================================
-CNT_ROTATION_FAILS     1 for every pulse of ``rotation_fail_valid_i``
+CNT_COHERENCE_FAILS    1 for every pulse of ``rotation_fail_valid_i``
 CNT_CHEST_ERRORS       1 for every pulse of ``chest_error_i`` (hm_chest ``error_o``)
 =====================  ==========================================================
 

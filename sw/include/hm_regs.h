@@ -37,7 +37,7 @@
 #define HM_REG_CNT_REJECTS         0x11Cu
 #define HM_REG_CNT_CLIPS(i)        (0x120u + 4u * (unsigned)(i))
 #define HM_REG_CNT_REPLAY_TIMEOUTS 0x130u
-#define HM_REG_CNT_ROTATION_FAILS  0x134u
+#define HM_REG_CNT_COHERENCE_FAILS 0x134u
 #define HM_REG_CNT_CHEST_ERRORS    0x138u
 #define HM_REG_LB_ID               0x140u
 #define HM_REG_LB_START            0x144u
@@ -287,6 +287,6 @@
 #define HM_CUT_ANTENNAS 3u
 #define HM_CUT_TIMEOUT  4u
 #define HM_CUT_REPLAY   5u
-#define HM_CUT_ROTATION 6u
+#define HM_CUT_COHERENCE 6u
 
 #endif

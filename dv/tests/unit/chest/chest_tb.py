@@ -40,6 +40,9 @@ class Bench:
         self.slots = [slot_config(8, 100, 1) for _ in range(4)]
         self.errors = 0
         self.check_fails = []
+        self.fail_clocks = []
+        self.ready_clocks = []
+        self.clock = 0
 
     async def start(self):
         dut = self.dut
@@ -70,13 +73,19 @@ class Bench:
         self.dut.rst_ni.value = 1
 
     async def monitor(self):
+        ready_before = False
         while True:
             await FallingEdge(self.dut.clk_i)
+            self.clock += 1
             if self.dut.rst_ni.value == 1 and int(self.dut.error_o.value):
                 self.errors += 1
             if self.dut.rst_ni.value == 1 and int(self.dut.check_fail_o.value):
                 ready = int(self.dut.bank_ready_o.value)
                 self.check_fails.append((int(self.dut.check_burst_o.value), ready))
+                self.fail_clocks.append(self.clock)
+            if self.dut.rst_ni.value == 1 and int(self.dut.bank_ready_o.value) & 1 and not ready_before:
+                self.ready_clocks.append(self.clock)
+            ready_before = self.dut.rst_ni.value == 1 and int(self.dut.bank_ready_o.value) & 1
 
     async def frame(self, kind, burst, values, exps, use, slot=0, replay=0, stop_after=None,
                     cut_at=None):
@@ -407,9 +416,15 @@ async def checked_burst(bench, burst, ces1, ces2, exps, slot, label, replay=0):
     fails = len(bench.check_fails)
     await bench.frame(KIND_CES1, burst, ces1, [exps[0]] * ANTENNAS, use, slot=slot, replay=replay)
     await bench.frame(KIND_CES2, burst, ces2, [exps[1]] * ANTENNAS, use, slot=slot, replay=replay)
-    await bench.wait_ready(0)
+    clocks = await bench.wait_ready(0)
+    assert clocks == fft_size + 103 + ANTENNAS, f"{label}: ready after {clocks} clocks"
     check_bank(bench, 0, expect, await read_all(bench, 0, fft_size), label)
     got = bench.check_fails[fails:]
+    if got:
+        lead = bench.ready_clocks[-1] - bench.fail_clocks[-1]
+        print(f"{label}: failure {lead} clocks before ready", flush=True)
+        assert lead == ANTENNAS + 2, f"{label}: failure {lead} clocks before ready, expected A + 2"
+
     ratio, bound = chest_stimulus.coherence_ratio(expect)
     print(f"{label}: |C|/E {ratio:.3f}, (4 max + 2 min) / 4E {bound:.3f}, "
           f"reference {'fails' if expect['check_fail'] else 'passes'}, reported {got}", flush=True)
@@ -492,12 +507,12 @@ async def coherence_threshold(dut):
                 break
             flips += 1
         assert flips > 0
-        print(f"C at {math.degrees(-turn):.0f} degrees: the reference fails from {flips} sign "
+        print(f"C at {round(-math.degrees(turn))} degrees: the reference fails from {flips} sign "
               f"changes in {pairs} pairs", flush=True)
         for count in (flips - 1, flips):
             ces, want = outcomes[count]
             failed = await checked_burst(bench, burst, ces, ces, (0, 0), 3,
-                                         f"{count} sign changes, C at {math.degrees(-turn):.0f} "
+                                         f"{count} sign changes, C at {round(-math.degrees(turn))} "
                                          "degrees")
             assert failed == want
             burst += 1
