@@ -241,8 +241,8 @@ blind spots:
 * Few antennas and a narrow band. The fading of the four-tap channel can
   put most of the energy in a few bins. With H = 55, 1,500 folded bursts
   at one antenna all failed (largest bound 0.216), and so did 1,500 at two
-  antennas (0.198). With H = 20 at one antenna, 257 of 1,500 folded bursts
-  (17%) passed.
+  antennas (0.198). With H = 20, 257 of 1,500 folded bursts (17%) passed
+  at one antenna and 130 of 1,500 (8.7%) at two.
 * In a flat channel the ratio of a fold is fixed by the sequence and H. A
   one-subcarrier fold stays at or below 0.146 for every H from 20 upwards,
   but reaches 0.5 at H = 4.
