@@ -130,6 +130,14 @@ test_acq_transform_against_numpy            engine transform against ``numpy.fft
 test_acq_and_fine_on_clean_burst            exact start, nearest grid point, fine offset within
                                             0.01 at 0, 12.25, -63.75 and both range edges
 test_chest_noise_variance_and_estimate      noise variance within 0.5 dB, CES rotation removed
+unit/chest coherence_good_bursts            good four-tap bursts at CP = N/16, 2% residual and 10 dB never
+                                            fail the coherence check
+unit/chest coherence_folded_bursts          one-subcarrier folds at CP = N/16, N/8 and N/4 fail A + 2 clocks
+                                            before the bank is ready, a folded replay is not checked
+unit/chest coherence_threshold              constructed estimates on both sides of E/4, with C real and at
+                                            45 degrees
+unit/chest test_coherence_margins           reference rule on 100 good and 100 folded bursts per case,
+                                            four and two antennas
 test_eq_division_error_bound                division within 2 LSB and correction within 4 LSB
 test_eq_weight_scale                        1/sigma^2 from the noise code within 0.1%
 test_track_phase_and_snr                    common phase within 1e-3 rad, SNR code within 0.225 dB
