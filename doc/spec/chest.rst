@@ -16,9 +16,10 @@ A bank goes through these steps for every burst:
 #. Two CORDICs turn the correlation into the unit phasor of the common
    rotation between CES1 and CES2.
 #. One pass in subcarrier order derotates CES2, averages it with CES1,
-   accumulates the noise energy and smooths. It writes the final estimate
-   over the CES1 values.
-#. The noise variances are scaled and the bank is reported ready.
+   accumulates the noise energy and the coherence sums, and smooths. It
+   writes the final estimate over the CES1 values.
+#. The coherence check of a live burst is decided, the noise variances are
+   scaled and the bank is reported ready.
 
 hm_eq reads the bank by bin until it releases it.
 
@@ -49,6 +50,8 @@ port                      width                  dir  meaning
 ``ch_rd_bank_i``          1                      in   bank to read
 ``ch_rd_bin_i``           11                     in   natural bin index, 0 to N-1
 ``ch_rd_data_o``          A x (16 + 16)          out  channel estimate of every antenna, ``re`` above ``im``
+``check_fail_o``          1                      out  pulse, the coherence check of a live burst failed
+``check_burst_o``         8                      out  burst id of that burst, valid with ``check_fail_o``
 ``error_o``               1                      out  pulse, a CES frame found no bank
 ========================  =====================  ===  ========================================================
 
@@ -158,6 +161,109 @@ arrives,
 and the variance is V_a = floor(D_a q / 2^28), an integer in units of the
 estimate's LSB squared.
 
+Coherence check
+---------------
+
+The check tells whether the fine estimate of hm_fine has folded past half
+a subcarrier. A burst that is derotated f subcarriers off puts the content
+of subcarrier k - f into bin k, so its least-squares value becomes
+H(k - f) X(k - f) X(k). The product X(k - f) X(k) of two values of the CES
+sequence is itself a shifted output of the same generator, so the folded
+estimate is the channel multiplied by a pseudo-random sign sequence and the
+correlation of adjacent bins nearly cancels. A true channel keeps its
+adjacent bins strongly correlated.
+
+Let u(k) be the sum of CES1 and derotated CES2 of the pass (twice the
+unsmoothed estimate, 18 bits per part, as defined above). A pair is two occupied
+subcarriers k and k + 1, so that k runs over -H to -2 and over 1 to H - 1
+(2H - 2 pairs per antenna, none across DC). Over the pairs of every active
+antenna the pass forms
+
+.. math::
+
+   C = \sum_a \sum_{pairs} u(k, a)\, u^*(k + 1, a), \quad
+   E = \sum_a \sum_{pairs} |u(k, a)|^2
+
+exactly, as signed integers of 2 \cdot 18 + L_max + log2(A) + 1 bits
+(50 in the large build and 47 in the small build), with L_max the build's
+largest FFT size in bits. Every antenna counts in its own unit
+2^(e_c + 2), so the antennas are weighted by their exponents. The check
+fails when
+
+.. math::
+
+   4 \max(|C_{re}|, |C_{im}|) + 2 \min(|C_{re}|, |C_{im}|) < E
+
+and passes otherwise, in integers and without rounding. The left side is
+4 times max + min/2, which lies between \|C\| and 1.118 \|C\|. A
+ratio \|C\| / E below 0.2236 therefore always fails, a ratio of 0.25 or
+more never fails, and between the two the outcome depends on the angle
+of C. E = 0 passes.
+
+For a channel with taps g_l at delays τ_l, the mean of
+H(k) H^*(k + 1) over the bins is the sum of \|g_l\|² e^{j 2π τ_l / N}.
+Every delay lies within the prefix, at most N/4, so these terms lie within
+a quarter turn of one another, and \|C\| / E is at least cos(π/4) = 0.707
+apart from the spread of a finite band. Two equal taps N/4 apart reach
+that bound. A timing offset within the prefix turns C without changing its
+magnitude. Noise adds to E but not to C, which lowers the ratio by
+1 / (1 + 1 / (2 SNR)), 0.95 at 10 dB, because u averages two symbols. The
+residual offset is removed with the common rotation and does not enter.
+
+The NumPy reference of this rule was run on bursts in the four-tap channel
+of the tracking target (Rayleigh taps drawn per antenna, a residual offset
+of ±0.02 plus a fine-estimate error of 0.013 subcarrier rms, N = 128,
+H = 55, 200 bursts per row). The worst bound is the smallest
+(max + min/2) / E of the good bursts and the largest of the folded ones,
+to be compared with 1/4.
+
+==================  ===  ======  ===============  ===========  ========
+case                A    SNR     \|C\| / E range   worst bound  failed
+==================  ===  ======  ===============  ===========  ========
+good, CP = N/16     4    10 dB   0.857 to 0.966   0.891        0
+good, CP = N/16     4    30 dB   0.970 to 0.994   0.981        0
+good, CP = N/16     2    10 dB   0.808 to 0.978   0.874        0
+good, CP = N/8      2    10 dB   0.815 to 0.973   0.864        0
+fold +1, CP = N/16  4    10 dB   0.001 to 0.097   0.103        200
+fold -1, CP = N/16  4    10 dB   0.001 to 0.111   0.114        200
+fold +1, CP = N/16  2    10 dB   0.002 to 0.153   0.169        200
+fold -1, CP = N/16  2    10 dB   0.002 to 0.156   0.162        200
+fold +1, CP = N/8   2    10 dB   0.002 to 0.165   0.170        200
+good, CP = N/4      2    10 dB   0.736 to 0.981   0.814        0
+fold -1, CP = N/4   2    10 dB   0.001 to 0.136   0.151        200
+==================  ===  ======  ===============  ===========  ========
+
+Good bursts therefore keep a factor of more than 3 above the limit, and
+folded bursts at four antennas a factor of more than 2 below it. The margin
+of a fold shrinks as fewer independent bins take part, which leaves these
+blind spots:
+
+* Few antennas and a narrow band. The fading of the four-tap channel can
+  put most of the energy in a few bins. With H = 55, 1,500 folded bursts
+  at one antenna all failed (largest bound 0.216), and so did 1,500 at two
+  antennas (0.198). With H = 20, 257 of 1,500 folded bursts (17%) passed
+  at one antenna and 130 of 1,500 (8.7%) at two.
+* In a flat channel the ratio of a fold is fixed by the sequence and H. A
+  one-subcarrier fold stays at or below 0.146 for every H from 20 upwards,
+  but reaches 0.5 at H = 4.
+* A fold of two or more subcarriers also scrambles the estimate and is
+  caught in the four-tap channel (largest bound 0.13 in 30 bursts at four
+  antennas, H = 55), but in a flat channel a two-subcarrier fold at
+  H = 27 gives 0.245, within 2% of the limit.
+* A channel with strong taps more than N/4 apart, beyond the prefix, can
+  fail a good burst. Two equal taps N/2 apart give a ratio of zero.
+
+Only banks of the live context are checked. A replay pass uses the final
+estimate of hm_track and reports nothing, and a burst that fails the check
+is cut before its replay. The sums are complete when the pass has drained,
+and ``check_fail_o`` pulses for one clock with ``check_burst_o`` three
+clocks later, which is A + 2 clocks before ``bank_ready_o`` rises (N + 101
+clocks after the last bin of CES2 when no other pass is running). Nothing
+is reported when the check passes. A cut that frees the bank before the
+pulse drops the check. hm_ctrl turns the failure into a cut of the burst,
+which frees the bank through ``cut_i`` as for any cut with
+``none_valid``.
+
 Noise variance code
 -------------------
 
@@ -234,7 +340,27 @@ high and no CES1 frame that it started earlier is still on its way to
 hm_chest. A CES1 frame that nevertheless finds no free bank, and a CES2
 frame whose burst has no bank waiting for it, raise ``error_o`` for one
 clock at their first beat. Their bins are dropped, and the burst is never
-reported ready.
+reported ready. hm_ctrl counts these pulses in CNT_CHEST_ERRORS.
+
+hm_chest remembers the last four cuts with ``none_valid`` of each context
+and forgets them all when a CES1 frame of that context starts that is not
+cut. A CES frame of a remembered burst is dropped without a pulse and
+takes no bank. Four are needed because the FFT finishes every frame that
+has entered it. A frame takes up to about 2 N n_act clocks from its request
+to its last bin here (about 16,400 at N = 2048 with four antennas), so the
+CES frames of a burst that is cut early still arrive after the cut. Every
+later cut with ``none_valid`` in the live context names another admitted
+burst, and admissions are at least one acquisition apart (about 3N
+clocks). At most three more such cuts therefore fall within the flight of
+a frame, and the memory still holds the first one when its frames arrive.
+The unit test ``cut_memory`` drives these cases.
+
+``error_o`` nevertheless stays a counted event rather than an assertion.
+The bound above rests on the spacing of admissions and on the scheduler
+rule for CES1 frames, and neither can be checked inside hm_chest. If more
+cuts came, the CES2 of the oldest cut burst would raise ``error_o`` and be
+dropped, and a late CES1 of it would take a free bank that nothing
+releases until ``rst_ni``.
 
 A cut that leaves valid data symbols does not touch the bank. A cut that
 frees a bank in the middle of a frame, a pass or a noise scaling stops

@@ -11,34 +11,36 @@ module hm_chest
     localparam int unsigned NumAntennas = Build.num_antennas,
     localparam int unsigned NumBanks    = 2
 ) (
-    input  logic                                                                  clk_i,
-    input  logic                                                                  rst_ni,
-    input  hm_cfg_slots_t                                                         cfg_slots_i,
-    input  logic                                                                  bin_valid_i,
-    input  bin_t                                                                  bin_i,
-    input  logic                                                                  desc_valid_i,
-    input  desc_t                                                                 desc_i,
-    input  logic                                                                  cut_valid_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input hm_cfg_slots_t cfg_slots_i,
+    input logic bin_valid_i,
+    input bin_t bin_i,
+    input logic desc_valid_i,
+    input desc_t desc_i,
+    input logic cut_valid_i,
     // Only the identity and none_valid of a cut matter here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cut_t                                                                  cut_i,
+    input cut_t cut_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          [   NumBanks-1:0]                                       bank_release_i,
-    output logic                                                                  bank_free_o,
-    output logic          [   NumBanks-1:0]                                       bank_valid_o,
-    output logic          [   NumBanks-1:0]                                       bank_ready_o,
-    output logic          [   NumBanks-1:0][HmBurstIdWidth-1:0]                   bank_burst_o,
-    output logic          [   NumBanks-1:0]                                       bank_replay_o,
-    output logic          [   NumBanks-1:0][   NumAntennas-1:0][  HmExpWidth-1:0] bank_exp_o,
-    output logic          [   NumBanks-1:0][   NumAntennas-1:0][HmNoiseWidth-1:0] noise_var_o,
-    input  logic                                                                  ch_rd_valid_i,
-    input  logic                                                                  ch_rd_bank_i,
+    input logic [NumBanks-1:0] bank_release_i,
+    output logic bank_free_o,
+    output logic [NumBanks-1:0] bank_valid_o,
+    output logic [NumBanks-1:0] bank_ready_o,
+    output logic [NumBanks-1:0][HmBurstIdWidth-1:0] bank_burst_o,
+    output logic [NumBanks-1:0] bank_replay_o,
+    output logic [NumBanks-1:0][NumAntennas-1:0][HmExpWidth-1:0] bank_exp_o,
+    output logic [NumBanks-1:0][NumAntennas-1:0][HmNoiseWidth-1:0] noise_var_o,
+    input logic ch_rd_valid_i,
+    input logic ch_rd_bank_i,
     // Bins above the build's largest FFT size are never read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic          [ HmBinWidth-1:0]                                       ch_rd_bin_i,
+    input logic [HmBinWidth-1:0] ch_rd_bin_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output hm_chan_t      [NumAntennas-1:0]                                       ch_rd_data_o,
-    output logic                                                                  error_o
+    output hm_chan_t [NumAntennas-1:0] ch_rd_data_o,
+    output logic check_fail_o,
+    output logic [HmBurstIdWidth-1:0] check_burst_o,
+    output logic error_o
 );
 
   localparam int unsigned ReadLatency = 2;
@@ -50,6 +52,7 @@ module hm_chest
   localparam int unsigned ScaleWidth = 28;
   localparam int unsigned DivWidth = 32;
   localparam int unsigned CountWidth = hm_clog2(NumAntennas + 1);
+  localparam int unsigned SumWidth = 2 * (HmChanWidth + 2) + AddrWidth + AntIdxWidth + 1;
   localparam logic signed [ValueWidth-3:0] StoreMax = (ValueWidth - 2)'(2 ** (HmChanWidth - 1) - 1);
   localparam logic signed [ValueWidth-3:0] StoreMin = -(ValueWidth - 2)'(2 ** (HmChanWidth - 1));
 
@@ -115,9 +118,15 @@ module hm_chest
     desc_q <= desc_i;
   end
 
-  // Cuts that leave no valid symbol, one per context
-  logic [1:0] cut_seen_q;
-  logic [1:0][HmBurstIdWidth-1:0] cut_burst_q;
+  // Last cuts that leave no valid symbol, per context
+  // Four are kept because the frames of a cut burst that are already in the FFT still arrive
+  // while further bursts are cut. A late CES1 of a cut burst that is not recognized would hold a
+  // bank that nothing releases.
+  localparam int unsigned CutDepth = 4;
+
+  logic [1:0][CutDepth-1:0] cut_seen_q;
+  logic [1:0][CutDepth-1:0][HmBurstIdWidth-1:0] cut_burst_q;
+  logic [CutDepth-1:0] cut_match;
   logic frame_start;
   logic frame_cut;
   logic frame_first_kind;
@@ -126,19 +135,33 @@ module hm_chest
   assign frame_start = beat_valid_q && beat_q.first;
   assign frame_first_kind = desc_q.kind == HmFrameCes1;
   assign frame_second_kind = desc_q.kind == HmFrameCes2;
-  assign frame_cut = cut_seen_q[desc_q.replay] && (cut_burst_q[desc_q.replay] == desc_q.burst_id);
 
+  always_comb begin
+    for (int unsigned e = 0; e < CutDepth; e++) begin
+      cut_match[e] = cut_seen_q[desc_q.replay][e]
+          && (cut_burst_q[desc_q.replay][e] == desc_q.burst_id);
+    end
+  end
+
+  assign frame_cut = |cut_match;
+
+  // Forget the cuts of a context at a CES1 that is not cut, and shift a new cut in
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cut_seen_q  <= '0;
       cut_burst_q <= '0;
     end else begin
-      if (frame_start && frame_first_kind && !frame_cut) begin
-        cut_seen_q[desc_q.replay] <= 1'b0;
-      end
-      if (cut_valid_i && cut_i.none_valid) begin
-        cut_seen_q[cut_i.replay]  <= 1'b1;
-        cut_burst_q[cut_i.replay] <= cut_i.burst_id;
+      for (int unsigned c = 0; c < 2; c++) begin
+        automatic logic [CutDepth-1:0] seen = cut_seen_q[c];
+        if (frame_start && frame_first_kind && !frame_cut && (desc_q.replay == 1'(c))) begin
+          seen = '0;
+        end
+        if (cut_valid_i && cut_i.none_valid && (cut_i.replay == 1'(c))) begin
+          cut_seen_q[c]  <= {seen[CutDepth-2:0], 1'b1};
+          cut_burst_q[c] <= {cut_burst_q[c][CutDepth-2:0], cut_i.burst_id};
+        end else begin
+          cut_seen_q[c] <= seen;
+        end
       end
     end
   end
@@ -398,6 +421,10 @@ module hm_chest
   logic [AddrWidth-1:0] pass_wr_addr;
   hm_chan_t [NumAntennas-1:0] pass_wr_data;
   logic [NumAntennas-1:0][HmNoiseWidth-1:0] pass_noise;
+  logic pass_sums_done;
+  logic signed [SumWidth-1:0] pass_corr_re;
+  logic signed [SumWidth-1:0] pass_corr_im;
+  logic signed [SumWidth-1:0] pass_energy;
   logic [NumAntennas-1:0][HmExpWidth-1:0] pass_shift_first;
   logic [NumAntennas-1:0][HmExpWidth-1:0] pass_shift_second;
   hm_chan_t [NumBanks-1:0][NumAntennas-1:0] second_rdata;
@@ -459,6 +486,10 @@ module hm_chest
       .wr_data_o     (pass_wr_data),
       .busy_o        (pass_busy),
       .done_o        (pass_done),
+      .sums_done_o   (pass_sums_done),
+      .corr_re_o     (pass_corr_re),
+      .corr_im_o     (pass_corr_im),
+      .energy_o      (pass_energy),
       .noise_o       (pass_noise)
   );
 
@@ -581,6 +612,26 @@ module hm_chest
       end
     end
   end
+
+  // Coherence check of a live burst
+  logic check_start;
+
+  assign check_start = pass_sums_done && !replay_q[pass_bank_q];
+
+  hm_chest_check #(
+      .SumWidth(SumWidth)
+  ) u_check (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (check_start),
+      .abort_i  (pass_abort),
+      .corr_re_i(pass_corr_re),
+      .corr_im_i(pass_corr_im),
+      .energy_i (pass_energy),
+      .burst_i  (burst_q[pass_bank_q]),
+      .fail_o   (check_fail_o),
+      .burst_o  (check_burst_o)
+  );
 
   // Read port, the request goes straight to the arrays and the word is registered
   logic [BankWidth-1:0] rd_bank_q;

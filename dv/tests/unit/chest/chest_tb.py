@@ -9,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 import chest_ref
+import chest_stimulus
 from hm_structs import BIN, CUT, DESC, KIND_CES1, KIND_CES2, KIND_DATA, pack_exponents, pack_slots
 
 ANTENNAS = int(os.environ.get("HM_CHEST_ANTENNAS", "4"))
@@ -38,6 +39,10 @@ class Bench:
         self.dut = dut
         self.slots = [slot_config(8, 100, 1) for _ in range(4)]
         self.errors = 0
+        self.check_fails = []
+        self.fail_clocks = []
+        self.ready_clocks = []
+        self.clock = 0
 
     async def start(self):
         dut = self.dut
@@ -68,10 +73,19 @@ class Bench:
         self.dut.rst_ni.value = 1
 
     async def monitor(self):
+        ready_before = False
         while True:
             await FallingEdge(self.dut.clk_i)
+            self.clock += 1
             if self.dut.rst_ni.value == 1 and int(self.dut.error_o.value):
                 self.errors += 1
+            if self.dut.rst_ni.value == 1 and int(self.dut.check_fail_o.value):
+                ready = int(self.dut.bank_ready_o.value)
+                self.check_fails.append((int(self.dut.check_burst_o.value), ready))
+                self.fail_clocks.append(self.clock)
+            if self.dut.rst_ni.value == 1 and int(self.dut.bank_ready_o.value) & 1 and not ready_before:
+                self.ready_clocks.append(self.clock)
+            ready_before = self.dut.rst_ni.value == 1 and int(self.dut.bank_ready_o.value) & 1
 
     async def frame(self, kind, burst, values, exps, use, slot=0, replay=0, stop_after=None,
                     cut_at=None):
@@ -390,3 +404,168 @@ async def reset_in_traffic(dut):
     await bench.wait_ready(0)
     check_bank(bench, 0, expect, await read_all(bench, 0, 128), "after reset")
     assert bench.errors == 0
+
+
+async def checked_burst(bench, burst, ces1, ces2, exps, slot, label, replay=0):
+    """Send one burst, compare the bank with the reference and return the check result."""
+    cfg = bench.slots[slot]
+    fft_size = 1 << cfg["fft_log2"]
+    use = (1 << ANTENNAS) - 1
+    expect = chest_ref.estimate(ces1, ces2, [exps[0]] * ANTENNAS, [exps[1]] * ANTENNAS, use, use,
+                                fft_size, cfg["occ_half"], cfg["smooth_span"])
+    fails = len(bench.check_fails)
+    await bench.frame(KIND_CES1, burst, ces1, [exps[0]] * ANTENNAS, use, slot=slot, replay=replay)
+    await bench.frame(KIND_CES2, burst, ces2, [exps[1]] * ANTENNAS, use, slot=slot, replay=replay)
+    clocks = await bench.wait_ready(0)
+    assert clocks == fft_size + 103 + ANTENNAS, f"{label}: ready after {clocks} clocks"
+    check_bank(bench, 0, expect, await read_all(bench, 0, fft_size), label)
+    got = bench.check_fails[fails:]
+    if got:
+        lead = bench.ready_clocks[-1] - bench.fail_clocks[-1]
+        print(f"{label}: failure {lead} clocks before ready", flush=True)
+        assert lead == ANTENNAS + 2, f"{label}: failure {lead} clocks before ready, expected A + 2"
+
+    ratio, bound = chest_stimulus.coherence_ratio(expect)
+    print(f"{label}: |C|/E {ratio:.3f}, (4 max + 2 min) / 4E {bound:.3f}, "
+          f"reference {'fails' if expect['check_fail'] else 'passes'}, reported {got}", flush=True)
+    want = [(burst, 0)] if expect["check_fail"] and not replay else []
+    assert got == want, f"{label}: expected failures {want} (burst, ready), saw {got}"
+    await bench.release(0)
+    return expect["check_fail"]
+
+
+@cocotb.test()
+async def coherence_good_bursts(dut):
+    """Correct bursts in the four-tap channel at CP = N/16, 2% residual and 10 dB never fail."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(41)
+    fft_log2 = 7
+    fft_size = 1 << fft_log2
+    cp = fft_size // 16
+    half = 7 * fft_size // 16 - 1
+    bench.slots[1] = slot_config(fft_log2, half, 3, cp=cp)
+    bench.set_slots()
+    exps = (2, 2)
+    for count in range(8):
+        residual = 0.02 if count % 2 == 0 else -0.02
+        ces1, ces2 = chest_stimulus.four_tap_ces(rng, fft_size, cp, half, ANTENNAS, 10.0, residual)
+        failed = await checked_burst(bench, 70 + count, ces1, ces2, exps, 1,
+                                     f"good burst {count}, residual {residual:+.2f}")
+        assert not failed, f"the reference fails good burst {count}"
+
+
+@cocotb.test()
+async def coherence_folded_bursts(dut):
+    """A fine estimate one subcarrier off fails at CP = N/16, N/8 and N/4, a replay is not checked."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(43)
+    fft_log2 = 7
+    fft_size = 1 << fft_log2
+    half = 7 * fft_size // 16 - 1
+    exps = (2, 2)
+    burst = 80
+    for cp in (fft_size // 16, fft_size // 8, fft_size // 4):
+        bench.slots[2] = slot_config(fft_log2, half, 3, cp=cp)
+        bench.set_slots()
+        for fold in (1, -1):
+            residual = -0.02 * fold
+            ces1, ces2 = chest_stimulus.four_tap_ces(rng, fft_size, cp, half, ANTENNAS, 10.0,
+                                                     residual, fold=fold)
+            failed = await checked_burst(bench, burst, ces1, ces2, exps, 2,
+                                         f"CP {cp}, fold {fold:+d}, residual {residual:+.2f}")
+            assert failed, f"the reference passes a fold at CP {cp}"
+            burst += 1
+
+    # The same fold in a replay pass raises nothing
+    await checked_burst(bench, burst, ces1, ces2, exps, 2, "replay of a folded burst", replay=1)
+
+
+@cocotb.test()
+async def coherence_threshold(dut):
+    """Constructed estimates just above and just below E/4, with C real and at 45 degrees."""
+    bench = Bench(dut)
+    await bench.start()
+    fft_log2 = 7
+    fft_size = 1 << fft_log2
+    half = 52
+    bench.slots[3] = slot_config(fft_log2, half, 1, cp=fft_size // 8)
+    bench.set_slots()
+    burst = 100
+    for turn in (0.0, math.pi / 4):
+        # Find the flip count at which the reference starts to fail
+        outcomes = {}
+        flips = 0
+        while True:
+            ces, pairs = chest_stimulus.sign_pattern_ces(fft_size, half, ANTENNAS, flips, turn)
+            use = (1 << ANTENNAS) - 1
+            expect = chest_ref.estimate(ces, ces, [0] * ANTENNAS, [0] * ANTENNAS, use, use,
+                                        fft_size, half, 1)
+            outcomes[flips] = (ces, expect["check_fail"])
+            if expect["check_fail"]:
+                break
+            flips += 1
+        assert flips > 0
+        print(f"C at {round(-math.degrees(turn))} degrees: the reference fails from {flips} sign "
+              f"changes in {pairs} pairs", flush=True)
+        for count in (flips - 1, flips):
+            ces, want = outcomes[count]
+            failed = await checked_burst(bench, burst, ces, ces, (0, 0), 3,
+                                         f"{count} sign changes, C at {round(-math.degrees(turn))} "
+                                         "degrees")
+            assert failed == want
+            burst += 1
+
+
+@cocotb.test()
+async def cut_memory(dut):
+    """Frames of a burst cut before three later cuts are dropped silently, a fifth cut forgets the first."""
+    bench = Bench(dut)
+    bench.slots[0] = slot_config(7, 50, 3)
+    await bench.start()
+    bench.set_slots()
+    rng = np.random.default_rng(8)
+    use = (1 << ANTENNAS) - 1
+    exps = [1] * ANTENNAS
+    c1, c2, _ = make_ces(rng, 128, 50, 20.0, 0.1, [1.0] * ANTENNAS, exps=(1, 1))
+
+    # CES2 of a burst whose bank was freed by its cut, three cuts later
+    await bench.frame(KIND_CES1, 20, c1, exps, use)
+    assert int(dut.bank_valid_o.value) == 1
+    for burst in (20, 21, 22, 23):
+        await bench.cut(burst)
+    assert int(dut.bank_valid_o.value) == 0, "the cut did not free the bank"
+    await bench.frame(KIND_CES2, 20, c2, exps, use)
+    await FallingEdge(dut.clk_i)
+    assert bench.errors == 0, "CES2 of a burst cut three cuts earlier raised the error"
+    print("CES2 of a burst cut three cuts earlier dropped without an error", flush=True)
+
+    # A late CES1 of a cut burst takes no bank
+    for burst in (30, 31, 32, 33):
+        await bench.cut(burst)
+    await bench.frame(KIND_CES1, 30, c1, exps, use)
+    await bench.frame(KIND_CES2, 30, c2, exps, use)
+    await FallingEdge(dut.clk_i)
+    assert int(dut.bank_valid_o.value) == 0, "a late CES1 of a cut burst took a bank"
+    assert bench.errors == 0
+    print("late CES1 and CES2 of a cut burst dropped, both banks stay free", flush=True)
+
+    # A CES1 that is not cut clears the memory, so a reused id is taken again
+    await bench.frame(KIND_CES1, 40, c1, exps, use)
+    await bench.frame(KIND_CES2, 40, c2, exps, use)
+    await bench.wait_ready(0)
+    await bench.release(0)
+    await bench.frame(KIND_CES1, 30, c1, exps, use)
+    assert int(dut.bank_valid_o.value) == 1, "the memory was not cleared by a CES1 that is not cut"
+    await bench.cut(30)
+    print("memory cleared by burst 40, burst id 30 taken again", flush=True)
+
+    # A fifth cut forgets the first, and its CES2 is then an error
+    await bench.frame(KIND_CES1, 50, c1, exps, use)
+    for burst in (50, 51, 52, 53, 54):
+        await bench.cut(burst)
+    await bench.frame(KIND_CES2, 50, c2, exps, use)
+    await FallingEdge(dut.clk_i)
+    assert bench.errors == 1, f"expected one error after five cuts, saw {bench.errors}"
+    print("CES2 of a burst cut five cuts earlier raised the error", flush=True)
