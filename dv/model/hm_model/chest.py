@@ -31,6 +31,7 @@ class Estimate:
     active: list
     phasor: tuple
     angle: int
+    coherence: tuple
 
 
 def rsh(x, shift):
@@ -76,15 +77,23 @@ def smooth(u, span):
     return common.saturate((window * factor + (1 << 15)) >> 16, STORE_BITS)
 
 
-def rotation_limit(cfg):
-    """Limit of the rotation check, CP/(2N) turn in units of 2^-32 turn."""
-    return cfg["cp_len"] << (31 - cfg["fft_log2"])
+def coherence(u_re, u_im, half):
+    """Adjacent-pair sums C and E of one antenna's doubled values u, pairs taken inside each half of the band."""
+    u_re = np.asarray(u_re, dtype=np.int64)
+    u_im = np.asarray(u_im, dtype=np.int64)
+    first = np.r_[0 : half - 1, half : 2 * half - 1]
+    a_re, a_im = u_re[first], u_im[first]
+    b_re, b_im = u_re[first + 1], u_im[first + 1]
+    c_re = int(np.sum(a_re * b_re + a_im * b_im))
+    c_im = int(np.sum(a_im * b_re - a_re * b_im))
+    energy = int(np.sum(a_re * a_re + a_im * a_im))
+    return c_re, c_im, energy
 
 
-def rotation_fails(angle, cfg):
-    """True when the CES2-to-CES1 rotation says that the fine estimate is a subcarrier off."""
-    limit = rotation_limit(cfg)
-    return angle > limit or angle < -limit
+def coherence_fails(c_re, c_im, energy):
+    """True when 4 max + 2 min of |C| parts is below E, which a folded fine estimate gives."""
+    large, small = max(abs(c_re), abs(c_im)), min(abs(c_re), abs(c_im))
+    return 4 * large + 2 * small < energy
 
 
 def estimate(ces1, ces2, cfg, num_antennas):
@@ -124,13 +133,16 @@ def estimate(ces1, ces2, cfg, num_antennas):
     h_im = np.zeros((num_antennas, count), dtype=np.int64)
     variance = np.zeros(num_antennas, dtype=np.int64)
     codes = np.zeros(num_antennas, dtype=np.int64)
+    c_re = c_im = pair_energy = 0
     for a in active:
         w_re, w_im = common.cmult(a2[a][0], a2[a][1], r_c, r_s, DEROTATE_BITS, PHASOR_SHIFT, conjugate=True)
         u_re, u_im = a1[a][0] + w_re, a1[a][1] + w_im
         d_re, d_im = a1[a][0] - w_re, a1[a][1] - w_im
+        pair = coherence(u_re, u_im, half)
+        c_re, c_im, pair_energy = c_re + pair[0], c_im + pair[1], pair_energy + pair[2]
         energy = int(np.sum(d_re * d_re + d_im * d_im))
         variance[a] = (energy * divisor) >> VARIANCE_SHIFT
         codes[a] = noise_code(variance[a])
         h_re[a] = smooth(u_re, cfg["smooth_span"])
         h_im[a] = smooth(u_im, cfg["smooth_span"])
-    return Estimate(h_re, h_im, exponent, codes, variance, active, (r_c, r_s), angle)
+    return Estimate(h_re, h_im, exponent, codes, variance, active, (r_c, r_s), angle, (c_re, c_im, pair_energy))

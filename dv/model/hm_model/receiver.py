@@ -29,7 +29,7 @@ class Options:
     track_loop: bool = True
     replay_decisions: dict = None
     dc_state: list = None
-    rotation_check: bool = False
+    coherence_check: bool = False
 
 
 @dataclass
@@ -65,7 +65,7 @@ class BurstTrace:
     orders: list = field(default_factory=list)
     stored: bool = False
     live: list = field(default_factory=list)
-    rotation_failed: bool = False
+    coherence_failed: bool = False
 
     @property
     def admitted(self):
@@ -370,10 +370,10 @@ class Receiver:
         bank = chest.estimate(ces1, ces2, cfg, num)
         trace.chest = bank
 
-        # Cut a live burst whose CES rotation shows a folded fine estimate, before any record
-        if replay_of is None and self.options.rotation_check and trace.kept is None and chest.rotation_fails(bank.angle, cfg):
+        # Cut a live burst whose estimate has lost its adjacent-bin coherence, before any record
+        if replay_of is None and self.options.coherence_check and trace.kept is None and chest.coherence_fails(*bank.coherence):
             trace.kept = 0
-            trace.rotation_failed = True
+            trace.coherence_failed = True
             count = 0
         weights = [eq.weight(int(code)) for code in bank.noise_code]
         data, lower, upper = eq.occupied_index(cfg)
