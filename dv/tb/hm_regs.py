@@ -13,6 +13,7 @@ ADDRESS = {
     "STATUS": 0x00C,
     "IRQ_STATUS": 0x010,
     "IRQ_ENABLE": 0x014,
+    "REPLAY_STATUS": 0x018,
     "AGC": 0x020,
     "DROP": 0x024,
     "BURST_TIMEOUT": 0x028,
@@ -39,6 +40,8 @@ ADDRESS = {
     "CNT_CLIPS2": 0x128,
     "CNT_CLIPS3": 0x12C,
     "CNT_REPLAY_TIMEOUTS": 0x130,
+    "CNT_COHERENCE_FAILS": 0x134,
+    "CNT_CHEST_ERRORS": 0x138,
     "LB_ID": 0x140,
     "LB_START": 0x144,
     "LB_COARSE": 0x148,
@@ -50,7 +53,7 @@ ADDRESS = {
     "ANT_POWER3": 0x16C,
 }
 PILOT_BASE = 0x080
-READ_ONLY = ("ID", "BUILD", "STATUS", *[n for n in ADDRESS if n.startswith(("CNT_", "LB_", "ANT_POWER"))])
+READ_ONLY = ("ID", "BUILD", "STATUS", "REPLAY_STATUS", *[n for n in ADDRESS if n.startswith(("CNT_", "LB_", "ANT_POWER"))])
 
 # Shadow fields as register, lsb, width
 SHADOW = {
@@ -97,6 +100,7 @@ CTRL_COMMIT = 1 << 1
 CTRL_CLEAR = 1 << 2
 RESULT_APPLIED = 1
 RESULT_REJECTED = 2
+LB_VALID = 1 << 31
 
 
 def default_config(build):
@@ -237,22 +241,39 @@ async def commit_at(tb, cycle, lead):
     return tb.commit_cycles[count] if len(tb.commit_cycles) > count else None
 
 
-async def read_burst_stats(tb):
-    """Last-burst registers and the lock counters, decoded."""
-    ident = await read(tb, "LB_ID")
-    start = await read(tb, "LB_START")
-    coarse = await read(tb, "LB_COARSE")
-    freq = await read(tb, "LB_FREQ")
+async def read_burst_stats(tb, timeout=200_000):
+    """Last-burst registers and the lock counters, decoded, once the burst admitted last has closed."""
     missing = await read(tb, "CNT_MISSING_LOCKS")
     bursts = await read(tb, "CNT_BURSTS")
     previous = getattr(tb, "_last_counts", (0, 0))
     tb._last_counts = (bursts, missing)
+    locked = bursts > previous[0]
+
+    # Wait for the burst to close, since LB_* change only then; after a missing lock they keep the burst before
+    ident = await read(tb, "LB_ID")
+    if locked:
+        want = (bursts - 1) & 0xFF
+        waited = 0
+        while not (ident & LB_VALID and field(ident, 0, 8) == want):
+            if waited >= timeout:
+                raise TimeoutError(f"LB_ID 0x{ident:08x} after {timeout} clocks, burst {want} has not closed")
+            await ClockCycles(tb.dut.clk, 32)
+            waited += 32
+            ident = await read(tb, "LB_ID")
+
+    start = await read(tb, "LB_START")
+    coarse = await read(tb, "LB_COARSE")
+    freq = await read(tb, "LB_FREQ")
+    result = await read(tb, "LB_RESULT")
     return {
         "id": field(ident, 0, 8),
-        "locked": bursts > previous[0],
+        "locked": locked,
         "start": start,
         "coarse": coarse - (1 << 32) if coarse >> 31 else coarse,
         "freq": freq - (1 << 32) if freq >> 31 else freq,
+        "symbols": field(result, 0, 10),
+        "cause": field(result, 16, 3),
+        "done": field(result, 21, 1),
         "missing_delta": missing - previous[1],
     }
 
@@ -271,6 +292,7 @@ async def check_reset_values(tb, build):
         "BURST_TIMEOUT": 65536,
         "REPLAY_TIMEOUT": 65536,
         "ACQ_LOCK": 0x4000,
+        "REPLAY_STATUS": 16384 if build == 0 else 4096,
     }
     for address, value in shadow_words(default_config(build)).items():
         expected[address] = value
@@ -287,4 +309,4 @@ async def check_reset_values(tb, build):
 
 def unmapped_addresses():
     """A sample of addresses outside the map, misaligned ones included."""
-    return [0x001, 0x002, 0x018, 0x01C, 0x034, 0x060, 0x07C, 0x0C0, 0x134, 0x13C, 0x154, 0x170, 0x200, 0x7FC, 0xFFC]
+    return [0x001, 0x002, 0x01A, 0x01C, 0x034, 0x060, 0x07C, 0x0C0, 0x136, 0x13C, 0x154, 0x170, 0x200, 0x7FC, 0xFFC]

@@ -623,7 +623,7 @@ async def acquisition_run(tb, cfg, offsets, snr_db, model_bursts=MODEL_BURSTS):
         tb.scoreboard.expect(item)
         tb.send(stream.re, stream.im)
 
-        # Read the last-burst registers once the tail is in, because they change at admission
+        # Read the last-burst registers once the burst has closed
         await tb.drain_inputs()
         stats = await hm_regs.read_burst_stats(tb)
         stats["true_start"] = stream.bursts[0].start + tb.stream.vectors - stream.length
