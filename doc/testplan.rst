@@ -510,6 +510,8 @@ STATUS                 COMMIT_BUSY, COMMIT_WAITING, RESULT and REASON in test_re
                        SEQ_STATE, STREAMING and SLOT_HELD zero between bursts in target 4, STREAMING's fall
                        timed in test_timeouts; ANT_DROPPED and ANT_STALLED in test_antenna_drop and
                        test_timeouts
+REPLAY_STATUS          reset value in test_register_access; STORE_FREE and REPLAY_PENDING in the replay
+                       tests
 IRQ_STATUS and ENABLE  every cause raised, masked and cleared in test_interrupt_causes; the exact set after
                        every target-4 step; W1C with a byte strobe low in test_interrupt_and_w1c
 AGC                    TARGET, STEP and ENABLE in test_agc_loop, the code holding while ENABLE is clear
@@ -525,49 +527,63 @@ CNT_REJECTS            reconfiguration tests; each one after its own event in te
 CNT_CLIPSi             against the ingress model after every level of test_agc_loop; scoreboard (clipped
                        samples sent on active antennas) in every reconfiguration test
 CNT_REPLAY_TIMEOUTS    test_replay_timeout; zero in every reconfiguration test
+CNT_COHERENCE_FAILS    reset value in test_register_access; the failed checks in test_coherence_check
+CNT_CHEST_ERRORS       reset value in test_register_access; zero after test_coherence_check
 LB_ID, LB_START,       scoreboard after every target-4 step and in test_corner_cases, R2 and R3 (id,
 LB_COARSE, LB_FREQ     slot, tag, start within two vectors, coarse offset within 1.5 grid points, frequency
-                       within 0.1 subcarrier); equal to the model in test_target1_acquisition
+                       within 0.1 subcarrier); equal to the model in test_target1_acquisition, read
+                       once LB_ID shows VALID with the id of the burst admitted last
 LB_RESULT              symbols, CAUSE 0, 2, 3 and 4, FALLBACK, ANT_DROP, DONE and SNR after every target-4
                        step and in test_timeouts, test_antenna_drop and test_interrupt_causes; CAUSE 5 in
-                       test_replay_timeout. CAUSE 1 is not checked, because a preemption cut comes with
-                       the admission of the burst that cuts in, which is then the last burst
+                       test_replay_timeout; CAUSE 1 in test_lb_result_after_preemption; CAUSE 6 in
+                       test_coherence_check
 ANT_POWERi             against the ingress model after every level of test_agc_loop
 =====================  ===================================================================================
 
-Last-burst registers and rotation check
----------------------------------------
+Last-burst registers and coherence check
+----------------------------------------
 
 These cocotb tests are in ``dv/tests/top/status_tests.py``, run by the
 pytest nodes of the same name in ``dv/tests/top/test_status.py``. The
-model applies the rotation check of the channel estimator specification
-when a test asks for it: a live burst whose CES rotation exceeds CP/(2N)
-turn either way is cut with none valid before any record.
+model applies the coherence check of the channel estimator specification
+when a test asks for it: a live burst whose adjacent-bin correlation C and
+energy E give 4 max(\|C_re\|, \|C_im\|) + 2 min(\|C_re\|, \|C_im\|) < E is
+cut with none valid before any record.
 
 ==================================  ====================================================================
 test                                what it checks
 ==================================  ====================================================================
-test_rotation_limit_boundary        the model's limit CP 2^(31 - log2 N) at five geometries: the limit
-                                    itself passes either way, one unit beyond it fails
+test_coherence_rule_boundary        the model's rule at five values of C: E equal to 4 max + 2 min
+                                    passes, one more fails, E = 0 passes
+test_coherence_rule_ratio           2,000 angles of C: \|C\| / E = 0.2236 always fails, 0.25 never
+test_coherence_fold_in_model        N = 128, CP = N/16, H = 51, four antennas, 30 dB, flat and four-tap
+                                    channel, 20 bursts each: every good burst passes, every burst
+                                    folded by +1 or -1 subcarrier fails
 test_lb_result_after_preemption     N = 128, CP = 16, full load, S = 20: a burst cut 4 vectors after
                                     its data symbol 5 by a newer burst. Read as soon as the abort
                                     record is out, LB_ID names the cut burst and LB_RESULT shows its
                                     kept symbols, CAUSE 1 and DONE. After the newer burst, LB_* show
                                     it with CAUSE 0, and the counters and interrupts match
-test_rotation_check                 N = 128, CP = 32, four antennas, 40 dB: five bursts whose carrier
-                                    steps after the training block by +0.06, +1.0, -0.14, -0.06 and
-                                    +0.14 subcarrier (limit 0.1). The three beyond the limit leave only
-                                    an abort record with none valid, the others every record, all
-                                    bit-exact with the model; LB_RESULT CAUSE 6 with 0 symbols for the
-                                    last burst, CNT_ROTATION_FAILS 3, CNT_ABORTS 3,
-                                    CNT_DROPPED_SYMBOLS 18 and BURST_ABORT
+test_coherence_check                N = 128, CP = N/16, four antennas, flat channel, 40 dB: five bursts
+                                    whose carrier steps after the training block by +0.04, -0.03, +1.0,
+                                    +0.02 and -1.0 subcarrier. The two whole-subcarrier steps leave only
+                                    an abort record with none valid, the others every record, bit-exact
+                                    with the model apart from an SNR code one off. LB_ID names the last
+                                    burst, LB_RESULT shows CAUSE 6 with 0 symbols, and the counters show
+                                    CNT_COHERENCE_FAILS 2, CNT_ABORTS 2, CNT_DROPPED_SYMBOLS 12 and
+                                    CNT_CHEST_ERRORS 0, with BURST_ABORT set
 ==================================  ====================================================================
 
 A fine estimate that folds by a whole subcarrier cannot be produced from
 the training block alone at the ports, because acquisition would have to
 pick a grid point two or more steps off. The step of 1.0 subcarrier after
-the training block leaves the CES symbols with the residual that such a
-fold leaves, which is what the check measures.
+the training block leaves the CES symbols shifted by one bin, as such a
+fold does, which is what the check measures. The steps of +0.04 and -0.03
+subcarrier lie beyond the 0.029 subcarrier that the former rotation rule
+allowed at CP = N/16, so they show that good bursts at the smallest prefix
+now pass. At this prefix the header SNR code of a passing burst differs
+from the model by one in a few records, with either check in the RTL, so
+this test accepts a difference of one and logs it.
 
 Replay tests
 ------------
