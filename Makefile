@@ -6,9 +6,19 @@ JOBS       ?= $(shell nproc)
 PYTEST     ?= $(PYTHON) -m pytest
 export TMPDIR := /tmp
 
-.PHONY: all deps lint lint-verilator lint-slang elab test test-full mutants synth pnr clean
+.PHONY: all deps lint lint-verilator lint-slang elab test test-full coverage formal mutants synth pnr clean
 
-all: lint elab test
+# Build outputs, and the coverage data of the last make test with HM_COVERAGE=1
+HM_BUILD_ROOT ?= $(CURDIR)/build
+HM_COVERAGE   ?= 0
+COVERAGE_DATA := $(HM_BUILD_ROOT)/coverage/data
+export HM_BUILD_ROOT HM_COVERAGE
+
+# Tests go to workers one by one in the order that dv/tests/conftest.py
+# sets, so that long runs and shared builds start first
+XDIST := -n $(JOBS) --dist loadgroup --no-loadscope-reorder
+
+all: lint elab test coverage formal
 
 # Install the pinned Python packages
 deps:
@@ -38,11 +48,31 @@ elab:
 
 # Unit and top-level tests, directed and random on fixed seeds
 test:
-	$(PYTEST) -n $(JOBS) --dist loadfile -q dv/tests
+ifeq ($(HM_COVERAGE),1)
+	rm -rf $(COVERAGE_DATA)
+	$(PYTEST) $(XDIST) -q -m "not full" dv/tests
+	touch $(COVERAGE_DATA)/.complete
+else
+	$(PYTEST) $(XDIST) -q -m "not full" dv/tests
+endif
 
-# Full-count target runs
+# Full-count target runs and the long runs kept out of make test
 test-full:
-	HM_FULL=1 $(PYTEST) -n $(JOBS) --dist loadfile -q -s dv/tests/top -k "target or fullcount"
+	HM_FULL=1 $(PYTEST) $(XDIST) -q -s dv/tests -m full
+	HM_FULL=1 $(PYTEST) $(XDIST) -q -s dv/tests/top -m "not full" -k "target or fullcount"
+
+# Line, branch and cover-point coverage, collecting it first when the data is missing or older than a source
+coverage:
+	@if [ ! -f $(COVERAGE_DATA)/.complete ] || \
+	    [ -n "$$(find rtl dv -newer $(COVERAGE_DATA)/.complete -type f ! -path '*/__pycache__/*' -print -quit)" ]; then \
+	  echo "coverage: collecting with make test"; \
+	  $(MAKE) test HM_COVERAGE=1 || exit 1; \
+	fi
+	$(PYTHON) dv/coverage/report.py
+
+# Formal proofs at small sizes
+formal:
+	$(MAKE) -C dv/formal
 
 # Deliberate test bugs from the mutant table
 mutants:
@@ -56,4 +86,4 @@ pnr:
 	$(MAKE) -C syn pnr
 
 clean:
-	rm -rf build
+	rm -rf build $(HM_BUILD_ROOT)

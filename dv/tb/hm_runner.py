@@ -2,6 +2,9 @@
 
 import fcntl
 import os
+import re
+import shutil
+import time
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
@@ -11,6 +14,31 @@ from cocotb_tools.runner import get_runner
 ROOT = Path(__file__).resolve().parents[2]
 RTL = Path(os.environ.get("HM_RTL_ROOT", ROOT / "rtl"))
 BUILD = Path(os.environ.get("HM_BUILD_ROOT", ROOT / "build"))
+COVERAGE = os.environ.get("HM_COVERAGE") == "1"
+COVERAGE_DATA = BUILD / "coverage" / "data"
+
+# Bind files added to every top-level build
+TOP_LEVEL = "hm_tb_top"
+SVA_LIST = ROOT / "dv" / "sva" / "top.f"
+COVER_LIST = ROOT / "dv" / "coverage" / "top.f"
+
+COMMON_ARGS = [
+    "--assert",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+    "-Wno-fatal",
+    "--timescale",
+    "1ns/1ps",
+]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
+# Cache the C++ objects across builds, because every build area compiles
+# the same Verilator runtime and cocotb harness
+if shutil.which("ccache") and "OBJCACHE" not in os.environ:
+    os.environ["OBJCACHE"] = "ccache"
+    os.environ.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
 
 
 def read_filelist(name):
@@ -35,6 +63,39 @@ def read_defines(name):
     return defines
 
 
+def read_bind_list(path):
+    """Return the files of a bind list, one path per line relative to the repository root."""
+    files = []
+    for line in path.read_text().splitlines():
+        line = line.split("#")[0].split("//")[0].strip()
+        if not line:
+            continue
+        source = ROOT / line
+        if not source.is_file():
+            raise FileNotFoundError(f"{path.relative_to(ROOT)} lists {line}, which is not in the tree")
+        files.append(source)
+    return files
+
+
+def bind_sources(toplevel):
+    """Assertion and cover-point bind files that a build of `toplevel` takes."""
+    if toplevel != TOP_LEVEL:
+        return []
+    files = read_bind_list(SVA_LIST) if SVA_LIST.exists() else []
+    if COVERAGE:
+        files += read_bind_list(COVER_LIST)
+    return files
+
+
+def current_test_name():
+    """The running pytest test as a file name, or None outside pytest."""
+    current = os.environ.get("PYTEST_CURRENT_TEST")
+    if not current:
+        return None
+    node = current.rsplit(" ", 1)[0].split("/")[-1]
+    return re.sub(r"[^A-Za-z0-9_.=-]+", "_", node).strip("_")
+
+
 def run_cocotb(
     area,
     toplevel,
@@ -51,33 +112,32 @@ def run_cocotb(
 ):
     """Build `toplevel` into build/<area>/ and run the cocotb module on it.
 
-    Fails the calling pytest test when any cocotb test fails or the
-    simulator dies before writing its results.
+    Every test that names the same area reuses its build. Fails the calling
+    pytest test when any cocotb test fails or the simulator dies before
+    writing its results.
     """
+    if COVERAGE:
+        area = f"cov/{area}"
     build_dir = BUILD / area
     runner = get_runner("verilator")
     threads = os.environ.get("HM_VERILATOR_JOBS", "2")
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(threads)
+    name = current_test_name() or f"{test_module}_{seed}"
 
     # Build one area at a time, because several pytest workers can share it
     build_dir.mkdir(parents=True, exist_ok=True)
     with open(build_dir.parent / f".{build_dir.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
+        started = time.monotonic()
         runner.build(
-            sources=[Path(s) for s in sources],
+            sources=[Path(s) for s in sources] + bind_sources(toplevel),
             includes=[RTL / "pkg"],
             hdl_toplevel=toplevel,
             parameters=parameters or {},
             defines=defines or {},
             build_args=[
-                "--assert",
-                "--x-assign",
-                "unique",
-                "--x-initial",
-                "unique",
-                "-Wno-fatal",
-                "--timescale",
-                "1ns/1ps",
+                *COMMON_ARGS,
+                *(COVERAGE_ARGS if COVERAGE else []),
                 "-j",
                 threads,
                 *build_args,
@@ -85,16 +145,36 @@ def run_cocotb(
             build_dir=build_dir,
             always=False,
         )
-    results = runner.test(
-        test_module=test_module,
-        hdl_toplevel=toplevel,
-        testcase=testcase,
-        seed=seed,
-        build_dir=build_dir,
-        test_dir=test_dir or build_dir,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
-        extra_env=extra_env or {},
-    )
-    total, failed = get_results(Path(results))
+        print(f"{name}: build {area} ready after {time.monotonic() - started:.0f} s", flush=True)
+
+    # Give each pytest test its own run folder unless the caller names one
+    run_dir = Path(test_dir) if test_dir else build_dir / "runs" / name
+    run_dir.mkdir(parents=True, exist_ok=True)
+    run_plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs]
+    if COVERAGE:
+        COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
+        data = COVERAGE_DATA / f"{name}.dat"
+        count = 1
+        while data.exists():
+            count += 1
+            data = COVERAGE_DATA / f"{name}_{count}.dat"
+        run_plusargs.append(f"+verilator+coverage+file+{data}")
+
+    # Hold the run folder, because two tests may name the same one
+    with open(run_dir / ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        started = time.monotonic()
+        results = runner.test(
+            test_module=test_module,
+            hdl_toplevel=toplevel,
+            testcase=testcase,
+            seed=seed,
+            build_dir=build_dir,
+            test_dir=run_dir,
+            plusargs=run_plusargs,
+            extra_env=extra_env or {},
+        )
+        total, failed = get_results(Path(results))
+        print(f"{name}: {total} cocotb tests in {time.monotonic() - started:.0f} s", flush=True)
     assert total > 0, f"no cocotb test ran in {test_module}"
     assert failed == 0, f"{failed} of {total} cocotb tests failed in {test_module}"

@@ -1,0 +1,278 @@
+#!/usr/bin/env python3
+"""Coverage report of the shipped RTL."""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+RTL = ROOT / "rtl"
+EXCLUSIONS = Path(__file__).resolve().parent / "exclusions.txt"
+BUILD = Path(os.environ.get("HM_BUILD_ROOT", ROOT / "build"))
+TARGET = 90.0
+HEADER = "# SystemC::Coverage-3"
+RECORD = re.compile(r"^C '(?P<key>.*)' (?P<count>\d+)$")
+
+
+class CoverageError(Exception):
+    pass
+
+
+def parse_point(key):
+    """Split one coverage key into its fields."""
+    fields = {}
+    for item in key.split("\x01"):
+        if not item:
+            continue
+        name, separator, value = item.partition("\x02")
+        if not separator:
+            raise CoverageError(f"field without a value in key {key!r}")
+        fields[name] = value
+    return fields
+
+
+def read_data(path):
+    """Every point of one coverage data file as (fields, count)."""
+    points = []
+    for number, line in enumerate(path.read_text(errors="strict").splitlines(), 1):
+        if not line or line == HEADER:
+            continue
+        match = RECORD.match(line)
+        if not match:
+            raise CoverageError(f"{path}:{number}: cannot parse {line[:80]!r}")
+        fields = parse_point(match["key"])
+        for required in ("t", "page"):
+            if required not in fields:
+                raise CoverageError(f"{path}:{number}: point has no {required!r} field")
+        points.append((fields, int(match["count"])))
+    return points
+
+
+def line_set(text):
+    """Lines of an S field such as '12,14-16'."""
+    lines = set()
+    for part in text.split(","):
+        if not part:
+            continue
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def read_exclusions(path):
+    """Excluded line ranges, source regions and cover points, each with its reason."""
+    ranges = defaultdict(list)
+    regions = []
+    covers = {}
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        parts = line.split(None, 2)
+        if len(parts) < 3:
+            raise CoverageError(f"{path.name}:{number}: an exclusion needs a kind, a target and a reason")
+        kind, target, reason = parts
+        if kind == "lines":
+            file, _, span = target.rpartition(":")
+            if not (ROOT / file).is_file():
+                raise CoverageError(f"{path.name}:{number}: {file} is not in the tree")
+            ranges[file].append((line_set(span), reason))
+        elif kind == "region":
+            regions.append((target, reason))
+        elif kind == "cover":
+            covers[target] = reason
+        else:
+            raise CoverageError(f"{path.name}:{number}: unknown exclusion kind {kind!r}")
+    return ranges, regions, covers
+
+
+def region_lines(file, start, end):
+    """Lines from each `start` directive to the matching `end` in one source file."""
+    lines = set()
+    depth = 0
+    for number, text in enumerate((ROOT / file).read_text().splitlines(), 1):
+        stripped = text.strip()
+        if depth == 0 and stripped.startswith(start):
+            depth = 1
+        elif depth and stripped.startswith("`if"):
+            depth += 1
+        elif depth and stripped.startswith(end):
+            depth -= 1
+        if depth or stripped.startswith(end):
+            lines.add(number)
+    return lines
+
+
+REGIONS = {"ifndef-synthesis": ("`ifndef SYNTHESIS", "`endif")}
+
+
+def source_name(fields):
+    """The file of a point relative to the repository root, or None outside rtl/."""
+    file = fields.get("f")
+    if not file:
+        return None
+    path = Path(file)
+    if not path.is_absolute():
+        path = (ROOT / path).resolve()
+    try:
+        path.relative_to(RTL)
+    except ValueError:
+        return None
+    return str(path.relative_to(ROOT))
+
+
+def merge(data_dir, merged):
+    """Merge every data file of data_dir into one file with verilator_coverage."""
+    files = sorted(data_dir.glob("*.dat"))
+    if not files:
+        raise CoverageError(f"no coverage data in {data_dir}; run make test with HM_COVERAGE=1")
+    print(f"coverage: merging {len(files)} data files", flush=True)
+    subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, files)], check=True)
+    return files
+
+
+def code_coverage(points, ranges, regions):
+    """Per-unit line and branch counts as {unit: [lines hit, lines, branches hit, branches]}."""
+    line_hits = defaultdict(dict)
+    branches = {}
+    excluded = defaultdict(int)
+    region_cache = {}
+    for fields, count in points:
+        if fields["t"] not in ("line", "branch"):
+            continue
+        file = source_name(fields)
+        if file is None:
+            continue
+        if file not in region_cache:
+            region_cache[file] = set()
+            for name, _ in regions:
+                region_cache[file] |= region_lines(file, *REGIONS[name])
+        lines = line_set(fields.get("S", fields.get("l", "")))
+        skipped = set(region_cache[file])
+        for span, _ in ranges.get(file, []):
+            skipped |= span
+        lines -= skipped
+        if not lines:
+            excluded[file] += 1
+            continue
+
+        # Count a line as hit only when every point that lists it was hit
+        for line in lines:
+            previous = line_hits[file].get(line, True)
+            line_hits[file][line] = previous and count > 0
+        is_branch = fields["t"] == "branch" or fields.get("o", "").startswith("case")
+        if is_branch:
+            key = (file, fields.get("l"), fields.get("n"), fields.get("o"))
+            branches[key] = branches.get(key, 0) + count
+
+    units = defaultdict(lambda: [0, 0, 0, 0])
+    for file, lines in line_hits.items():
+        unit = Path(file).parts[1]
+        units[unit][0] += sum(lines.values())
+        units[unit][1] += len(lines)
+    for (file, *_), count in branches.items():
+        unit = Path(file).parts[1]
+        units[unit][2] += count > 0
+        units[unit][3] += 1
+    return units, excluded
+
+
+def cover_points(points):
+    """Cover properties and covergroup bins as {name: count}, summed over instances and builds."""
+    covers = defaultdict(int)
+    for fields, count in points:
+        if fields["t"] == "user":
+            name = fields.get("h", fields.get("o", "")).split("u_cover.")[-1]
+        elif fields["t"] == "covergroup":
+            name = fields.get("h", "")
+        else:
+            continue
+        if not name:
+            raise CoverageError(f"cover point without a name: {fields}")
+        covers[name] += count
+    return covers
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--data", type=Path, default=BUILD / "coverage" / "data")
+    parser.add_argument("--out", type=Path, default=BUILD / "coverage")
+    args = parser.parse_args()
+
+    try:
+        args.out.mkdir(parents=True, exist_ok=True)
+        merged = args.out / "merged.dat"
+        merge(args.data, merged)
+        points = read_data(merged)
+        print(f"coverage: {len(points)} points read from {merged}", flush=True)
+        ranges, regions, waived = read_exclusions(EXCLUSIONS)
+        units, excluded = code_coverage(points, ranges, regions)
+        covers = cover_points(points)
+    except (CoverageError, OSError, subprocess.CalledProcessError) as error:
+        print(f"coverage: {error}", file=sys.stderr)
+        return 1
+
+    report = []
+    failures = []
+
+    # Line and branch table
+    report.append(f"{'unit':<10} {'lines':>15} {'%':>7} {'branches':>15} {'%':>7}")
+    totals = [0, 0, 0, 0]
+    for unit in sorted(units):
+        lines_hit, lines, branches_hit, branch_count = units[unit]
+        totals = [a + b for a, b in zip(totals, units[unit])]
+        line_pct = percent(lines_hit, lines)
+        branch_pct = percent(branches_hit, branch_count)
+        mark = "" if min(line_pct, branch_pct) >= TARGET else "  below 90%"
+        report.append(f"{unit:<10} {lines_hit:>7}/{lines:<7} {line_pct:>6.1f}% "
+                      f"{branches_hit:>7}/{branch_count:<7} {branch_pct:>6.1f}%{mark}")
+    line_total = percent(totals[0], totals[1])
+    branch_total = percent(totals[2], totals[3])
+    report.append(f"{'design':<10} {totals[0]:>7}/{totals[1]:<7} {line_total:>6.1f}% "
+                  f"{totals[2]:>7}/{totals[3]:<7} {branch_total:>6.1f}%")
+    if line_total < TARGET:
+        failures.append(f"line coverage {line_total:.1f}% is below {TARGET:.0f}%")
+    if branch_total < TARGET:
+        failures.append(f"branch coverage {branch_total:.1f}% is below {TARGET:.0f}%")
+    if excluded:
+        report.append(f"points wholly inside exclusions: {sum(excluded.values())}")
+
+    # Cover points
+    report.append("")
+    report.append(f"{'cover point':<58} {'count':>10}  result")
+    missed = []
+    for name in sorted(covers):
+        count = covers[name]
+        if count:
+            result = "hit"
+        elif name in waived:
+            result = f"missed, waived: {waived[name]}"
+        else:
+            result = "missed"
+            missed.append(name)
+        report.append(f"{name:<58} {count:>10}  {result}")
+    for name in sorted(set(waived) - set(covers)):
+        failures.append(f"exclusion names cover point {name}, which the data does not have")
+    hit = sum(1 for count in covers.values() if count)
+    report.append(f"{hit} of {len(covers)} cover points hit, {len(missed)} missed without a reason")
+    if missed:
+        failures.append(f"{len(missed)} cover points missed: {', '.join(missed)}")
+
+    text = "\n".join(report) + "\n"
+    (args.out / "report.txt").write_text(text)
+    print(text, end="", flush=True)
+    for failure in failures:
+        print(f"coverage: {failure}", file=sys.stderr)
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
