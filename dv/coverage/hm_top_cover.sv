@@ -21,7 +21,7 @@ module hm_top_cover
 
     // Unit ports inside hm_top
     input hm_cfg_slots_t                      cfg_slots,
-    input logic          [  HmSlotWidth-1:0]  acq_slot,
+    input logic          [   HmSlotWidth-1:0] acq_slot,
     input logic                               burst_active,
     input logic                               burst_valid,
     input hm_burst_t                          burst,
@@ -29,21 +29,21 @@ module hm_top_cover
     input logic                               cand_valid,
     input logic                               fine_valid,
     input hm_fine_t                           fine,
-    input logic          [     Antennas-1:0]  clip_event,
-    input logic          [     Antennas-1:0]  ant_stalled,
-    input logic          [     Antennas-1:0]  ant_dropped,
+    input logic          [      Antennas-1:0] clip_event,
+    input logic          [      Antennas-1:0] ant_stalled,
+    input logic          [      Antennas-1:0] ant_dropped,
     input logic          [StoreFreeWidth-1:0] store_free,
 
     // Control unit internals
-    input logic                            commit,
-    input logic          [ HmIrqWidth-1:0] irq_events,
-    input hm_cut_cause_e                   cut_cause,
-    input logic                            validate_done,
-    input hm_reason_e                      validate_reason,
-    input hm_seq_state_e                   seq_state,
-    input logic                            admit,
-    input logic                            front_block,
-    input logic          [  NeedWidth-1:0] front_need
+    input logic                           commit,
+    input logic          [HmIrqWidth-1:0] irq_events,
+    input hm_cut_cause_e                  cut_cause,
+    input logic                           validate_done,
+    input hm_reason_e                     validate_reason,
+    input hm_seq_state_e                  seq_state,
+    input logic                           admit,
+    input logic                           front_block,
+    input logic          [ NeedWidth-1:0] front_need
 );
 
   localparam int unsigned LongStall = 3000;
@@ -69,12 +69,18 @@ module hm_top_cover
     }
     cp_mode: coverpoint burst_cfg.block_mode {bins successive = {0}; bins block = {1};}
     cp_prefix: coverpoint {
-      burst_cfg.cp_len == HmCpWidth'(burst_size >> 4), burst_cfg.cp_len == HmCpWidth'(burst_size >> 2)
+      burst_cfg.cp_len == HmCpWidth'(burst_size >> 4),
+      burst_cfg.cp_len == HmCpWidth'(burst_size >> 2)
     } {
       bins shortest = {2'b10}; bins between = {2'b00}; bins longest = {2'b01};
     }
     cp_track_period: coverpoint burst_cfg.track_period {
-      bins m2 = {2}; bins m3 = {3}; bins m4 = {4}; bins m5 = {5}; bins m6 = {6}; bins m7 = {7};
+      bins m2 = {2};
+      bins m3 = {3};
+      bins m4 = {4};
+      bins m5 = {5};
+      bins m6 = {6};
+      bins m7 = {7};
       bins m8 = {8};
     }
     cp_fallback: coverpoint burst.fallback {bins stored = {0}; bins fell_back = {1};}
@@ -192,8 +198,7 @@ module hm_top_cover
   c_clip_one_antenna :
   cover property (@(posedge clk) disable iff (!rst_n) burst_active && $onehot(clip_event));
   c_drop_clip :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    $rose(|ant_dropped) && !(|ant_stalled));
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(|ant_dropped) && !(|ant_stalled));
   c_drop_stall :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(|ant_dropped) && |ant_stalled);
 
