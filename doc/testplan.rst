@@ -850,8 +850,8 @@ test, on one Verilator build per build size. It was run serially in one
 process at commit 3e90a0a on a shared 8-core machine with a load average of
 8 to 12. The run took 581 s, which includes about 91 s to compile the small
 build, so the suite takes about 490 s with both builds compiled. Each build
-adds about 90 to 100 s of compilation at three threads. ``make test`` places
-each file on its own worker.
+adds about 90 to 100 s of compilation at three threads. ``make test`` hands
+the tests to its workers one at a time, both top-level builds first.
 
 =====================================  ======  =======
 test                                   result  seconds
@@ -924,18 +924,69 @@ After those changes seed 12 passes bit-exact.
 Cover points
 ------------
 
-The tests must reach these points, which are logged by the tests that
-reach them.
+The cover points are covergroups and cover properties in
+``dv/coverage/hm_top_cover.sv``, which ``dv/coverage/hm_top_cover_bind.sv``
+binds into ``hm_top``. They sample the ports of ``hm_top`` and the ports of
+the units inside it, and three internal signals of the control unit (the
+commit pulse, the interrupt events and the replay-store need at admission).
+Each covergroup bin and each cover property is one point of the report.
 
-* every modulation, and a burst at each end of the offset range
-* a record cut by ``rst_n`` and a header-only abort record
-* ``m_llr_tready`` held low for more than 3,000 clocks
-* an APB access in the first cycle after each reset
-* every validator reason code from 1 to 17 except 5 (FFT_SLOTS), which
-  cannot fail because PERIOD rejects R < 4 and no build has more than four
-  antennas, and 17 on the small build, where two antennas always fit
-* a commit within one cycle of a candidate
-* an antenna dropped for clipping and for a stall
+==============================================  ================================================================
+cover point                                     event
+==============================================  ================================================================
+``cg_burst`` FFT size, modulation, mode         every FFT size, modulation and mode of an admitted burst, and
+                                                their cross (small-build sizes 128 to 512 only)
+``cg_burst`` prefix                             the shortest (N/16), the longest (N/4) and a prefix between
+``cg_burst`` track period                       every M from 2 to 8
+``cg_burst`` fallback                           a block-mode burst that is stored and one that falls back
+``cg_cut``                                      every abort cause (preemption, overflow, antennas, timeout,
+                                                replay)
+``cg_reason``                                   every validator reason code from 0 to 17
+``c_irq_*``                                     every interrupt cause of IRQ_STATUS
+``c_offset_midway``                             a fine estimate within 1/8 of a grid step of the midpoint
+                                                between two grid points
+``c_offset_positive_edge``, ``_negative_edge``  a fine estimate within one subcarrier of either end of the range
+``c_commit_before_candidate``                   a commit pulse one clock before a candidate
+``c_commit_with_candidate``                     a commit pulse in the clock of a candidate
+``c_training_cut``                              a candidate while the sequencer acquires or estimates the
+                                                previous one
+``c_store_exactly_full``, ``c_store_one_over``  a block-mode burst admitted with a need equal to the free store,
+                                                and one sample more
+``c_clip_one_antenna``                          a clip event on exactly one antenna during a burst
+``c_drop_clip``, ``c_drop_stall``               an antenna dropped with no antenna stalled, and one dropped for a
+                                                stall
+``c_output_backpressure``, ``_long_stall``      ``m_llr_tready`` low with ``m_llr_tvalid`` high, and for 3,000
+                                                clocks in a row
+``c_rst_n_mid_traffic``, ``c_presetn_...``      each reset asserted during a burst or with output pending
+``c_record_cut_by_rst_n``                       ``rst_n`` asserted between the header and ``tlast`` of a record
+``c_apb_after_rst_n``, ``c_apb_after_presetn``  an APB access in the first clock after each reset
+==============================================  ================================================================
+
+Reason 5 (FFT_SLOTS) cannot fail, because PERIOD rejects R < 4 and no build
+has more than four antennas. Reason 17 cannot fail on the small build, where
+two antennas always fit. A header-only abort record is not yet a cover
+point. The tests that reach it log it.
+
+Coverage
+--------
+
+You collect coverage with ``make coverage``. It runs ``make test`` with
+``HM_COVERAGE=1`` when the data is missing or older than a source, merges the
+data files with ``verilator_coverage`` and runs ``dv/coverage/report.py``.
+With ``HM_COVERAGE=1`` every build is made with ``--coverage-line`` and
+``--coverage-user`` into ``build/cov/``, the top-level builds also take the
+files of ``dv/coverage/top.f``, and every simulation writes its data file to
+``build/coverage/data/``. CI collects coverage in its test step, so its
+coverage step only merges and reports.
+
+The report gives the lines and branches of the shipped RTL per unit
+(``rtl/<unit>/``), from the unit and the top-level tests together. A line
+counts as hit when every coverage point that lists it was hit. The branches
+are the arms of every ``if`` and ``case``. The target fails when the lines or
+the branches of the whole design fall below 90%, when a cover point is missed
+and not excluded, or when a data file is missing or has a line that it cannot
+parse. Every exclusion is listed in ``dv/coverage/exclusions.txt`` with its
+reason.
 
 Not covered yet
 ---------------
