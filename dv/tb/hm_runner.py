@@ -72,7 +72,7 @@ def read_bind_list(path):
             continue
         source = ROOT / line
         if not source.is_file():
-            raise FileNotFoundError(f"{path.relative_to(ROOT)} lists {line}, which is not in the tree")
+            raise FileNotFoundError(f"{path} lists {line}, which is not in the tree")
         files.append(source)
     return files
 
