@@ -35,10 +35,11 @@ COMMON_ARGS = [
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 # Cache the C++ objects across builds, because every build area compiles
-# the same Verilator runtime and cocotb harness
+# the same Verilator runtime and cocotb harness. The cache stays in the
+# repository's own build folder, so that mutant copies share it.
 if shutil.which("ccache") and "OBJCACHE" not in os.environ:
     os.environ["OBJCACHE"] = "ccache"
-    os.environ.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
 
 
 def read_filelist(name):

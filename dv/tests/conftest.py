@@ -5,8 +5,14 @@ import pytest
 # Tests that read what an earlier test of the same file wrote run on one worker
 SAME_WORKER = ("unit/detect/test_detect.py",)
 
-# Long runs kept for make test-full, each with the test in make test that keeps its case
-FULL_ONLY = {}
+# Long runs kept for make test-full, each with the tests in make test that keep its case
+FULL_ONLY = {
+    # Known failures of R2 at N = 128 with CP = 8, strict=False, so they cannot fail make test
+    "top/test_reconfig.py::test_r2_minimum_gap[n128_after_s16]": "test_r2_minimum_gap[n128_cp32_after_s16], "
+    "test_r2_short_gap[n128_after_s16-*]",
+    "top/test_reconfig.py::test_r2_minimum_gap[n128_after_s1]": "test_r2_minimum_gap[n128_cp32_after_s16], "
+    "test_r2_short_gap[n128_after_s16-*]",
+}
 
 # Top-level simulations, as opposed to the model self-tests beside them
 TOP_SIMULATIONS = (
