@@ -137,8 +137,7 @@ def merge(data_dir, merged):
 
 def code_coverage(points, ranges, regions):
     """Per-unit line and branch counts as {unit: [lines hit, lines, branches hit, branches]}."""
-    line_hits = defaultdict(dict)
-    branches = {}
+    merged = {}
     excluded = defaultdict(int)
     region_cache = {}
     for fields, count in points:
@@ -160,24 +159,25 @@ def code_coverage(points, ranges, regions):
             excluded[file] += 1
             continue
 
-        # Count a line as hit only when every point that lists it was hit
-        for line in lines:
-            previous = line_hits[file].get(line, True)
-            line_hits[file][line] = previous and count > 0
-        is_branch = fields["t"] == "branch" or fields.get("o", "").startswith("case")
-        if is_branch:
-            key = (file, fields.get("l"), fields.get("n"), fields.get("o"))
-            branches[key] = branches.get(key, 0) + count
+        # Sum each point over instances and parameter sets
+        key = (file, fields.get("l"), fields.get("n"), fields["t"], fields.get("o", ""))
+        previous = merged.get(key, (frozenset(), 0))
+        merged[key] = (previous[0] | frozenset(lines), previous[1] + count)
 
+    # Count a line as hit only when every point that lists it was hit
+    line_hits = defaultdict(dict)
     units = defaultdict(lambda: [0, 0, 0, 0])
+    for (file, _, _, kind, comment), (lines, count) in merged.items():
+        for line in lines:
+            line_hits[file][line] = line_hits[file].get(line, True) and count > 0
+        if kind == "branch" or comment.startswith("case"):
+            unit = Path(file).parts[1]
+            units[unit][2] += count > 0
+            units[unit][3] += 1
     for file, lines in line_hits.items():
         unit = Path(file).parts[1]
         units[unit][0] += sum(lines.values())
         units[unit][1] += len(lines)
-    for (file, *_), count in branches.items():
-        unit = Path(file).parts[1]
-        units[unit][2] += count > 0
-        units[unit][3] += 1
     return units, excluded
 
 
@@ -224,7 +224,7 @@ def main():
     failures = []
 
     # Line and branch table
-    report.append(f"{'unit':<10} {'lines':>15} {'%':>7} {'branches':>15} {'%':>7}")
+    report.append(f"{'unit':<10} {'lines':>13} {'%':>7} {'branches':>13} {'%':>7}")
     totals = [0, 0, 0, 0]
     for unit in sorted(units):
         lines_hit, lines, branches_hit, branch_count = units[unit]
@@ -232,12 +232,12 @@ def main():
         line_pct = percent(lines_hit, lines)
         branch_pct = percent(branches_hit, branch_count)
         mark = "" if min(line_pct, branch_pct) >= TARGET else "  below 90%"
-        report.append(f"{unit:<10} {lines_hit:>7}/{lines:<7} {line_pct:>6.1f}% "
-                      f"{branches_hit:>7}/{branch_count:<7} {branch_pct:>6.1f}%{mark}")
+        report.append(f"{unit:<10} {f'{lines_hit}/{lines}':>13} {line_pct:>6.1f}% "
+                      f"{f'{branches_hit}/{branch_count}':>13} {branch_pct:>6.1f}%{mark}")
     line_total = percent(totals[0], totals[1])
     branch_total = percent(totals[2], totals[3])
-    report.append(f"{'design':<10} {totals[0]:>7}/{totals[1]:<7} {line_total:>6.1f}% "
-                  f"{totals[2]:>7}/{totals[3]:<7} {branch_total:>6.1f}%")
+    report.append(f"{'design':<10} {f'{totals[0]}/{totals[1]}':>13} {line_total:>6.1f}% "
+                  f"{f'{totals[2]}/{totals[3]}':>13} {branch_total:>6.1f}%")
     if line_total < TARGET:
         failures.append(f"line coverage {line_total:.1f}% is below {TARGET:.0f}%")
     if branch_total < TARGET:
