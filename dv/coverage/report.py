@@ -125,11 +125,23 @@ def source_name(fields):
     return str(path.relative_to(ROOT))
 
 
+def check_lines(path):
+    """Fail on any line of a data file that is neither the header nor a point."""
+    with path.open(errors="strict") as data:
+        for number, line in enumerate(data, 1):
+            line = line.rstrip("\n")
+            if line and line != HEADER and not RECORD.match(line):
+                raise CoverageError(f"{path}:{number}: cannot parse {line[:80]!r}")
+
+
 def merge(data_dir, merged):
-    """Merge every data file of data_dir into one file with verilator_coverage."""
+    """Check every data file of data_dir and merge them into one with verilator_coverage."""
     files = sorted(data_dir.glob("*.dat"))
     if not files:
         raise CoverageError(f"no coverage data in {data_dir}; run make test with HM_COVERAGE=1")
+    print(f"coverage: checking {len(files)} data files", flush=True)
+    for path in files:
+        check_lines(path)
     print(f"coverage: merging {len(files)} data files", flush=True)
     subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, files)], check=True)
     return files
@@ -238,6 +250,8 @@ def main():
     branch_total = percent(totals[2], totals[3])
     report.append(f"{'design':<10} {f'{totals[0]}/{totals[1]}':>13} {line_total:>6.1f}% "
                   f"{f'{totals[2]}/{totals[3]}':>13} {branch_total:>6.1f}%")
+    if not totals[1]:
+        failures.append("the data holds no line of the RTL")
     if line_total < TARGET:
         failures.append(f"line coverage {line_total:.1f}% is below {TARGET:.0f}%")
     if branch_total < TARGET:
