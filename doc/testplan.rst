@@ -982,7 +982,7 @@ coverage step only merges and reports.
 The report gives the lines and branches of the shipped RTL per unit
 (``rtl/<unit>/``), from the unit and the top-level tests together. A line
 counts as hit when every coverage point that lists it was hit. The branches
-are the arms of every ``if`` and ``case``. The target fails when the lines or
+are the arms of every ``if``, ``case`` and conditional operator. The target fails when the lines or
 the branches of the whole design fall below 90%, when a cover point is missed
 and not excluded, or when a data file is missing or has a line that it cannot
 parse. Every exclusion is listed in ``dv/coverage/exclusions.txt`` with its

@@ -109,6 +109,9 @@ def region_lines(file, start, end):
 
 REGIONS = {"ifndef-synthesis": ("`ifndef SYNTHESIS", "`endif")}
 
+# Line points that are arms of an if or case, beside the branch points of if-else and ?:
+BRANCH_ARMS = ("if", "elsif", "else", "case")
+
 
 def source_name(fields):
     """The file of a point relative to the repository root, or None outside rtl/."""
@@ -182,7 +185,7 @@ def code_coverage(points, ranges, regions):
     for (file, _, _, kind, comment), (lines, count) in merged.items():
         for line in lines:
             line_hits[file][line] = line_hits[file].get(line, True) and count > 0
-        if kind == "branch" or comment.startswith("case"):
+        if kind == "branch" or comment in BRANCH_ARMS:
             unit = Path(file).parts[1]
             units[unit][2] += count > 0
             units[unit][3] += 1
