@@ -988,6 +988,37 @@ and not excluded, or when a data file is missing or has a line that it cannot
 parse. Every exclusion is listed in ``dv/coverage/exclusions.txt`` with its
 reason.
 
+Coverage costs little simulation time but much compilation. The control unit
+test (23 cocotb tests, 2.09 ms simulated) took 57.3 s of CPU with coverage
+and 56.5 s without, from cached builds. Its coverage build took 166 s against
+83 s. The coverage build of ``hm_tb_top`` is far larger (44 MB of C++ against
+29 MB), and Verilator groups it into one file per build job. On the shared
+machine at a load average of 15 to 30 it had not finished after 100 minutes,
+so no top-level coverage and no cover point has been measured yet.
+
+The partial run below used the unit tests of ``ctrl``, ``replay``,
+``common``, ``nco``, ``demap``, ``fine``, ``ingress``, ``track``, ``chest``
+and ``eq`` only. The acquisition, detector, FFT and top-level tests are not
+in it, so ``acq``, ``detect``, ``fft`` and ``top`` have no figures, and the
+figures of the other units can change when those tests are added.
+
+=======  ==================  ==================
+unit     lines               branches
+=======  ==================  ==================
+chest    504/548 (92.0%)     183/207 (88.4%)
+common   159/163 (97.5%)     78/80 (97.5%)
+ctrl     623/665 (93.7%)     206/227 (90.7%)
+demap    93/97 (95.9%)       25/27 (92.6%)
+eq       581/611 (95.1%)     245/261 (93.9%)
+fine     93/97 (95.9%)       35/37 (94.6%)
+ingress  167/176 (94.9%)     79/84 (94.0%)
+nco      117/117 (100.0%)    44/44 (100.0%)
+pkg      0/2 (0.0%)          none
+replay   414/419 (98.8%)     142/147 (96.6%)
+track    592/617 (95.9%)     256/264 (97.0%)
+design   3343/3512 (95.2%)   1293/1378 (93.8%)
+=======  ==================  ==================
+
 Not covered yet
 ---------------
 
