@@ -6,19 +6,15 @@ import pytest
 SAME_WORKER = ("unit/detect/test_detect.py",)
 
 # Long runs kept for make test-full, each with the tests in make test that keep its case
-FULL_ONLY = {
-    # Known failures of R2 at N = 128 with CP = 8, strict=False, so they cannot fail make test
-    "top/test_reconfig.py::test_r2_minimum_gap[n128_after_s16]": "test_r2_minimum_gap[n128_cp32_after_s16], "
-    "test_r2_short_gap[n128_after_s16-*]",
-    "top/test_reconfig.py::test_r2_minimum_gap[n128_after_s1]": "test_r2_minimum_gap[n128_cp32_after_s16], "
-    "test_r2_short_gap[n128_after_s16-*]",
-}
+FULL_ONLY = {}
 
 # Top-level simulations, as opposed to the model self-tests beside them
 TOP_SIMULATIONS = (
     "top/test_block_replay.py",
     "top/test_latency.py",
     "top/test_reconfig.py",
+    "top/test_stall.py",
+    "top/test_status.py",
     "top/test_top.py",
     "top/test_tracking.py",
     "top/test_tracking_drift.py",
