@@ -52,7 +52,9 @@ module hm_chest_formal
       .ch_rd_bank_i  (ch_rd_bank_i),
       .ch_rd_bin_i   (ch_rd_bin_i),
       .ch_rd_data_o  (),
-      .error_o       ()
+      .error_o       (),
+      .check_fail_o  (),
+      .check_burst_o ()
   );
 
   // Reset in the first cycle only. The flag starts from its declared value, which the solver
