@@ -3,7 +3,7 @@
 module hm_symbols_formal
   import hm_pkg::*;
 #(
-    localparam int unsigned NumSlots   = HmSymbolCredits,
+    localparam int unsigned NumSlots   = HmSymbolSlots,
     localparam int unsigned SlotWidth  = hm_clog2(NumSlots),
     localparam int unsigned TallyWidth = 4
 ) (
@@ -15,6 +15,7 @@ module hm_symbols_formal
     input logic                                alloc_discard_i,
     input logic                                alloc_no_bank_i,
     input logic                                ces_credit_i,
+    input logic                                ces_credit_replay_i,
     input logic                                fill_done_i,
     input logic           [     SlotWidth-1:0] fill_slot_i,
     input logic                                corr_valid_i,
@@ -42,50 +43,52 @@ module hm_symbols_formal
 
   // The issue stage always reads the head of the readout order
   hm_eq_slots u_dut (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .cfg_slots_i     (cfg_slots_i),
-      .frame_valid_i   (frame_valid_i),
-      .frame_desc_i    (frame_desc_i),
-      .alloc_slot_o    (alloc_slot),
-      .alloc_discard_i (alloc_discard_i),
-      .alloc_no_bank_i (alloc_no_bank_i),
-      .ces_credit_i    (ces_credit_i),
-      .fill_done_i     (fill_done_i),
-      .fill_slot_i     (fill_slot_i),
-      .write_ok_o      (),
-      .discard_o       (),
-      .pilot_start_o   (),
-      .pilot_slot_o    (),
-      .corr_valid_i    (corr_valid_i),
-      .corr_i          (corr_i),
-      .cut_take_i      (cut_take_i),
-      .cut_i           (cut_i),
-      .order_valid_o   (order_valid),
-      .order_head_o    (order_head),
-      .order_ready_o   (order_ready),
-      .order_drop_o    (order_drop),
-      .order_cfg_slot_o(),
-      .issue_slot_i    (order_head),
-      .issue_cfg_slot_o(),
-      .issue_burst_o   (issue_burst),
-      .issue_symbol_o  (issue_symbol),
-      .issue_replay_o  (issue_replay),
-      .drop_release_i  (drop_release_i),
-      .start_slot_i    (start_slot_i),
-      .tok_slot_i      (tok_slot_i),
-      .tok_cpe_re_o    (),
-      .tok_cpe_im_o    (),
-      .tok_slope_o     (),
-      .head_slot_i     (order_head),
-      .head_hdr_o      (),
-      .head_mod_o      (),
-      .head_replay_o   (),
-      .head_cfg_slot_o (),
-      .head_discard_o  (),
-      .release_i       (release_i),
-      .release_slot_i  (release_slot_i),
-      .credit_o        ()
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_slots_i        (cfg_slots_i),
+      .frame_valid_i      (frame_valid_i),
+      .frame_desc_i       (frame_desc_i),
+      .alloc_slot_o       (alloc_slot),
+      .alloc_discard_i    (alloc_discard_i),
+      .alloc_no_bank_i    (alloc_no_bank_i),
+      .ces_credit_i       (ces_credit_i),
+      .ces_credit_replay_i(ces_credit_replay_i),
+      .fill_done_i        (fill_done_i),
+      .fill_slot_i        (fill_slot_i),
+      .write_ok_o         (),
+      .discard_o          (),
+      .pilot_start_o      (),
+      .pilot_slot_o       (),
+      .corr_valid_i       (corr_valid_i),
+      .corr_i             (corr_i),
+      .cut_take_i         (cut_take_i),
+      .cut_i              (cut_i),
+      .order_valid_o      (order_valid),
+      .order_head_o       (order_head),
+      .order_ready_o      (order_ready),
+      .order_drop_o       (order_drop),
+      .order_cfg_slot_o   (),
+      .issue_slot_i       (order_head),
+      .issue_cfg_slot_o   (),
+      .issue_burst_o      (issue_burst),
+      .issue_symbol_o     (issue_symbol),
+      .issue_replay_o     (issue_replay),
+      .drop_release_i     (drop_release_i),
+      .start_slot_i       (start_slot_i),
+      .tok_slot_i         (tok_slot_i),
+      .tok_cpe_re_o       (),
+      .tok_cpe_im_o       (),
+      .tok_slope_o        (),
+      .head_slot_i        (order_head),
+      .head_hdr_o         (),
+      .head_mod_o         (),
+      .head_replay_o      (),
+      .head_cfg_slot_o    (),
+      .head_discard_o     (),
+      .release_i          (release_i),
+      .release_slot_i     (release_slot_i),
+      .credit_o           (),
+      .credit_replay_o    ()
   );
 
   // State codes of hm_eq_slots
@@ -313,6 +316,15 @@ module hm_symbols_formal
 
   // Slot table and readout order behind the checks above
   localparam int unsigned OrderDepth = NumSlots + 1;
+  localparam int unsigned OrderPtrWidth = hm_clog2(OrderDepth);
+
+  // Step a readout-order pointer, which wraps at the depth and not at a power of two
+  function automatic logic [OrderPtrWidth-1:0] order_index(input logic [OrderPtrWidth-1:0] base,
+                                                           input int unsigned step);
+    int unsigned sum;
+    sum = 32'(base) + step;
+    return OrderPtrWidth'(sum >= OrderDepth ? sum - OrderDepth : sum);
+  endfunction
 
   logic [NumSlots-1:0][HmBurstIdWidth-1:0] meta_burst;
   logic [NumSlots-1:0][HmSymIdxWidth-1:0] meta_symbol;
@@ -351,9 +363,14 @@ module hm_symbols_formal
   assert property (@(posedge clk_i) !rst_ni
       || TallyWidth'(u_dut.u_order.count_q) + reading_count == held_count);
 
-  a_order_write :
+  a_order_pointers :
   assert property (@(posedge clk_i) !rst_ni
-      || u_dut.u_order.write_ptr_q == u_dut.u_order.read_ptr_q + 2'(u_dut.u_order.count_q));
+      || (32'(u_dut.u_order.read_ptr_q) < OrderDepth && 32'(u_dut.u_order.count_q) <= OrderDepth));
+
+  a_order_write :
+  assert property (@(posedge clk_i) !rst_ni || u_dut.u_order.write_ptr_q == order_index(
+      u_dut.u_order.read_ptr_q, u_dut.u_order.count_q
+  ));
 
   a_watch_slot :
   assert property (@(posedge clk_i) !rst_ni || !watch_held_q
@@ -406,9 +423,9 @@ module hm_symbols_formal
   end
 
   for (genvar i = 0; i < OrderDepth; i++) begin : g_order
-    logic [1:0] entry;
+    logic [SlotWidth-1:0] entry;
 
-    assign entry = u_dut.u_order.entry_q[2'(u_dut.u_order.read_ptr_q+2'(i))];
+    assign entry = u_dut.u_order.entry_q[order_index(u_dut.u_order.read_ptr_q, i)];
 
     a_order_entry :
     assert property (@(posedge clk_i) !rst_ni || 32'(u_dut.u_order.count_q) <= i
