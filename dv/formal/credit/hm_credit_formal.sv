@@ -5,9 +5,9 @@ module hm_credit_formal
 #(
     localparam hm_build_t Build = HmBuildSmall,
     localparam int unsigned NumBanks = 2,
-    localparam int unsigned NumSlots = HmSymbolCredits,
+    localparam int unsigned NumSlots = HmSymbolSlots,
     localparam int unsigned SlotWidth = hm_clog2(NumSlots),
-    localparam int unsigned TallyWidth = 4
+    localparam int unsigned TallyWidth = 5
 ) (
     input logic                                                     clk_i,
     input logic                                                     rst_ni,
@@ -39,6 +39,7 @@ module hm_credit_formal
     input logic                                                     alloc_discard_i,
     input logic                                                     alloc_no_bank_i,
     input logic                                                     ces_credit_i,
+    input logic                                                     ces_credit_replay_i,
     input logic                                                     fill_done_i,
     input logic             [    SlotWidth-1:0]                     fill_slot_i,
     input logic                                                     corr_valid_i,
@@ -54,7 +55,9 @@ module hm_credit_formal
 );
 
   logic credit;
+  logic credit_replay;
   logic req_valid;
+  hm_frame_req_t req;
   logic order_valid;
   logic [SlotWidth-1:0] order_head;
   logic order_ready;
@@ -73,6 +76,7 @@ module hm_credit_formal
       .now_time_i          (now_time_i),
       .ant_dropped_i       (ant_dropped_i),
       .credit_i            (credit),
+      .credit_replay_i     (credit_replay),
       .shift_valid_i       (shift_valid_i),
       .shift_i             (shift_i),
       .chest_bank_valid_i  (chest_bank_valid_i),
@@ -90,54 +94,56 @@ module hm_credit_formal
       .desc_i              (rot_desc_i),
       .req_valid_o         (req_valid),
       .req_ready_i         (req_ready_i),
-      .req_o               ()
+      .req_o               (req)
   );
 
   hm_eq_slots u_slots (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .cfg_slots_i     (cfg_slots_i),
-      .frame_valid_i   (frame_valid_i),
-      .frame_desc_i    (frame_desc_i),
-      .alloc_slot_o    (),
-      .alloc_discard_i (alloc_discard_i),
-      .alloc_no_bank_i (alloc_no_bank_i),
-      .ces_credit_i    (ces_credit_i),
-      .fill_done_i     (fill_done_i),
-      .fill_slot_i     (fill_slot_i),
-      .write_ok_o      (),
-      .discard_o       (),
-      .pilot_start_o   (),
-      .pilot_slot_o    (),
-      .corr_valid_i    (corr_valid_i),
-      .corr_i          (corr_i),
-      .cut_take_i      (cut_take_i),
-      .cut_i           (cut_i),
-      .order_valid_o   (order_valid),
-      .order_head_o    (order_head),
-      .order_ready_o   (order_ready),
-      .order_drop_o    (order_drop),
-      .order_cfg_slot_o(),
-      .issue_slot_i    (issue_slot_i),
-      .issue_cfg_slot_o(),
-      .issue_burst_o   (),
-      .issue_symbol_o  (),
-      .issue_replay_o  (),
-      .drop_release_i  (drop_release_i),
-      .start_slot_i    (start_slot_i),
-      .tok_slot_i      (tok_slot_i),
-      .tok_cpe_re_o    (),
-      .tok_cpe_im_o    (),
-      .tok_slope_o     (),
-      .head_slot_i     (head_slot_i),
-      .head_hdr_o      (),
-      .head_mod_o      (),
-      .head_replay_o   (),
-      .head_cfg_slot_o (),
-      .head_discard_o  (),
-      .release_i       (release_i),
-      .release_slot_i  (release_slot_i),
-      .credit_o        (credit)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_slots_i        (cfg_slots_i),
+      .frame_valid_i      (frame_valid_i),
+      .frame_desc_i       (frame_desc_i),
+      .alloc_slot_o       (),
+      .alloc_discard_i    (alloc_discard_i),
+      .alloc_no_bank_i    (alloc_no_bank_i),
+      .ces_credit_i       (ces_credit_i),
+      .ces_credit_replay_i(ces_credit_replay_i),
+      .fill_done_i        (fill_done_i),
+      .fill_slot_i        (fill_slot_i),
+      .write_ok_o         (),
+      .discard_o          (),
+      .pilot_start_o      (),
+      .pilot_slot_o       (),
+      .corr_valid_i       (corr_valid_i),
+      .corr_i             (corr_i),
+      .cut_take_i         (cut_take_i),
+      .cut_i              (cut_i),
+      .order_valid_o      (order_valid),
+      .order_head_o       (order_head),
+      .order_ready_o      (order_ready),
+      .order_drop_o       (order_drop),
+      .order_cfg_slot_o   (),
+      .issue_slot_i       (issue_slot_i),
+      .issue_cfg_slot_o   (),
+      .issue_burst_o      (),
+      .issue_symbol_o     (),
+      .issue_replay_o     (),
+      .drop_release_i     (drop_release_i),
+      .start_slot_i       (start_slot_i),
+      .tok_slot_i         (tok_slot_i),
+      .tok_cpe_re_o       (),
+      .tok_cpe_im_o       (),
+      .tok_slope_o        (),
+      .head_slot_i        (head_slot_i),
+      .head_hdr_o         (),
+      .head_mod_o         (),
+      .head_replay_o      (),
+      .head_cfg_slot_o    (),
+      .head_discard_o     (),
+      .release_i          (release_i),
+      .release_slot_i     (release_slot_i),
+      .credit_o           (credit),
+      .credit_replay_o    (credit_replay)
   );
 
   // State codes of hm_eq_slots
@@ -158,26 +164,43 @@ module hm_credit_formal
     assume (rst_ni == !init_q);
   end
 
-  // Frames between the scheduler and hm_eq, neither made nor lost on the way
+  // Frames between the scheduler and hm_eq by context, neither made nor lost on the way
   logic take;
   logic arrive_data;
-  logic [TallyWidth-1:0] transit_q;
+  logic take_live;
+  logic take_replay;
+  logic arrive_live;
+  logic arrive_replay;
+  logic ces_live;
+  logic ces_replay;
+  logic [TallyWidth-1:0] transit_live_q;
+  logic [TallyWidth-1:0] transit_replay_q;
 
   assign take = req_valid && req_ready_i;
   assign arrive_data = frame_valid_i && frame_desc_i.kind == HmFrameData;
+  assign take_live = take && !req.replay;
+  assign take_replay = take && req.replay;
+  assign arrive_live = arrive_data && !frame_desc_i.replay;
+  assign arrive_replay = arrive_data && frame_desc_i.replay;
+  assign ces_live = ces_credit_i && !ces_credit_replay_i;
+  assign ces_replay = ces_credit_i && ces_credit_replay_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      transit_q <= '0;
+      transit_live_q   <= '0;
+      transit_replay_q <= '0;
     end else begin
-      transit_q <= transit_q + TallyWidth'(take) - TallyWidth'(arrive_data)
-          - TallyWidth'(ces_credit_i);
+      transit_live_q <= transit_live_q + TallyWidth'(take_live) - TallyWidth'(arrive_live)
+          - TallyWidth'(ces_live);
+      transit_replay_q <= transit_replay_q + TallyWidth'(take_replay)
+          - TallyWidth'(arrive_replay) - TallyWidth'(ces_replay);
     end
   end
 
   always_comb begin
     if (rst_ni) begin
-      assume (TallyWidth'(arrive_data) + TallyWidth'(ces_credit_i) <= transit_q);
+      assume (TallyWidth'(arrive_live) + TallyWidth'(ces_live) <= transit_live_q);
+      assume (TallyWidth'(arrive_replay) + TallyWidth'(ces_replay) <= transit_replay_q);
     end
   end
 
@@ -186,13 +209,19 @@ module hm_credit_formal
   logic [  NumSlots-1:0] reading_q;
   logic [  NumSlots-1:0] held;
   logic [TallyWidth-1:0] held_count;
+  logic [TallyWidth-1:0] held_live;
+  logic [TallyWidth-1:0] held_replay;
 
   always_comb begin
-    held_count = '0;
+    held_count  = '0;
+    held_live   = '0;
+    held_replay = '0;
     for (int s = 0; s < NumSlots; s++) begin
       filling[s] = u_slots.state_q[s] == SlotFill;
       held[s] = u_slots.state_q[s] != SlotFree;
       held_count = held_count + TallyWidth'(held[s]);
+      held_live = held_live + TallyWidth'(held[s] && !u_slots.meta_q[s].replay);
+      held_replay = held_replay + TallyWidth'(held[s] && u_slots.meta_q[s].replay);
     end
   end
 
@@ -221,6 +250,13 @@ module hm_credit_formal
     end
   end
 
+  // Offer only replay frames from the replay store
+  always_comb begin
+    if (rst_ni && replay_offer_valid_i) begin
+      assume (replay_offer_i.replay);
+    end
+  end
+
   // Owe corrections only for frames whose pilots went out
   always_comb begin
     if (rst_ni && corr_valid_i) begin
@@ -228,38 +264,70 @@ module hm_credit_formal
     end
   end
 
-  // Credits free, in transit, held and owed add up to the total
-  logic [TallyWidth-1:0] tally;
+  // Credits held by each context, in transit, in a slot or owed back
+  logic [TallyWidth-1:0] live_tally;
+  logic [TallyWidth-1:0] replay_tally;
+  logic [TallyWidth-1:0] sched_free;
+  logic [TallyWidth-1:0] sched_live;
+  logic [TallyWidth-1:0] sched_replay;
 
-  assign tally = TallyWidth'(u_sched.credits_q) + transit_q + held_count
-      + TallyWidth'(u_slots.credits_q);
+  assign live_tally   = transit_live_q + held_live + TallyWidth'(u_slots.live_credits_q);
+  assign replay_tally = transit_replay_q + held_replay + TallyWidth'(u_slots.replay_credits_q);
+  assign sched_free   = TallyWidth'(u_sched.credits_q);
+  assign sched_live   = TallyWidth'(u_sched.live_held_q);
+  assign sched_replay = TallyWidth'(u_sched.replay_held_q);
 
   a_credit_total :
-  assert property (@(posedge clk_i) !rst_ni || tally == TallyWidth'(HmSymbolCredits));
+  assert property (@(posedge clk_i) !rst_ni
+      || sched_free + live_tally + replay_tally == TallyWidth'(HmSymbolSlots));
+
+  a_live_held :
+  assert property (@(posedge clk_i) !rst_ni || sched_live == live_tally);
+
+  a_replay_held :
+  assert property (@(posedge clk_i) !rst_ni || sched_replay == replay_tally);
 
   a_credit_range :
-  assert property (@(posedge clk_i) !rst_ni
-      || TallyWidth'(u_sched.credits_q) <= TallyWidth'(HmSymbolCredits));
+  assert property (@(posedge clk_i) !rst_ni || (sched_free <= TallyWidth'(HmSymbolSlots)
+      && sched_live <= TallyWidth'(HmSymbolCredits) && sched_replay <= TallyWidth'(HmReplayCredits)));
 
-  a_transit_range :
-  assert property (@(posedge clk_i) !rst_ni
-      || (transit_q <= TallyWidth'(HmSymbolCredits)
-      && TallyWidth'(u_slots.credits_q) <= TallyWidth'(HmSymbolCredits)));
+  a_tally_range :
+  assert property (@(posedge clk_i) !rst_ni || (live_tally <= TallyWidth'(HmSymbolCredits)
+      && replay_tally <= TallyWidth'(HmReplayCredits)));
+
+  // Bound each term, so that no sum above wraps
+  a_live_terms :
+  assert property (@(posedge clk_i) !rst_ni || (transit_live_q <= TallyWidth'(HmSymbolCredits)
+      && TallyWidth'(u_slots.live_credits_q) <= TallyWidth'(HmSymbolCredits)));
+
+  a_replay_terms :
+  assert property (@(posedge clk_i) !rst_ni || (transit_replay_q <= TallyWidth'(HmReplayCredits)
+      && TallyWidth'(u_slots.replay_credits_q) <= TallyWidth'(HmReplayCredits)));
+
+  // Take and return credits only within each context's limit
+  logic credit_room;
+
+  assign credit_room = u_sched.credits_q != '0 && (req.replay ?
+      sched_replay < TallyWidth'(HmReplayCredits) : sched_live < TallyWidth'(HmSymbolCredits));
 
   a_take_with_credit :
-  assert property (@(posedge clk_i) !rst_ni || !take || u_sched.credits_q != '0);
+  assert property (@(posedge clk_i) !rst_ni || !take || credit_room);
+
+  a_credit_return :
+  assert property (@(posedge clk_i) !rst_ni || !credit
+      || (credit_replay ? sched_replay != '0 : sched_live != '0));
 
   // Credit checks of the request pipeline, fresh once the settle count has run down
   a_request_credit :
-  assert property (@(posedge clk_i) !rst_ni || !u_sched.req_valid_q || u_sched.credits_q != '0);
+  assert property (@(posedge clk_i) !rst_ni || !u_sched.req_valid_q || credit_room);
 
   a_eval_credit :
   assert property (@(posedge clk_i) !rst_ni || u_sched.settle_q > 3'd3 || !u_sched.eval_ok_q
-      || u_sched.credits_q != '0);
+      || u_sched.live_credit_ok);
 
   a_decide_credit :
   assert property (@(posedge clk_i) !rst_ni || u_sched.settle_q > 3'd2 || !u_sched.decide_ok_q
-      || u_sched.credits_q != '0);
+      || u_sched.live_credit_ok);
 
   // Track the slots being read as the unit does
   for (genvar s = 0; s < NumSlots; s++) begin : g_read
@@ -269,6 +337,15 @@ module hm_credit_formal
 
   // Readout order lists every held slot not yet read, once
   localparam int unsigned OrderDepth = NumSlots + 1;
+  localparam int unsigned OrderPtrWidth = hm_clog2(OrderDepth);
+
+  // Step a readout-order pointer, which wraps at the depth and not at a power of two
+  function automatic logic [OrderPtrWidth-1:0] order_index(input logic [OrderPtrWidth-1:0] base,
+                                                           input int unsigned step);
+    int unsigned sum;
+    sum = 32'(base) + step;
+    return OrderPtrWidth'(sum >= OrderDepth ? sum - OrderDepth : sum);
+  endfunction
 
   logic [TallyWidth-1:0] reading_count;
 
@@ -283,9 +360,14 @@ module hm_credit_formal
   assert property (@(posedge clk_i) !rst_ni
       || TallyWidth'(u_slots.u_order.count_q) + reading_count == held_count);
 
+  a_order_pointers :
+  assert property (@(posedge clk_i) !rst_ni
+      || (32'(u_slots.u_order.read_ptr_q) < OrderDepth && 32'(u_slots.u_order.count_q) <= OrderDepth));
+
   a_order_write :
-  assert property (@(posedge clk_i) !rst_ni || u_slots.u_order.write_ptr_q
-      == u_slots.u_order.read_ptr_q + 2'(u_slots.u_order.count_q));
+  assert property (@(posedge clk_i) !rst_ni || u_slots.u_order.write_ptr_q == order_index(
+      u_slots.u_order.read_ptr_q, u_slots.u_order.count_q
+  ));
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_state
     a_state_legal :
@@ -293,13 +375,13 @@ module hm_credit_formal
   end
 
   for (genvar i = 0; i < OrderDepth; i++) begin : g_order
-    logic [1:0] entry;
+    logic [SlotWidth-1:0] entry;
 
-    assign entry = u_slots.u_order.entry_q[2'(u_slots.u_order.read_ptr_q+2'(i))];
+    assign entry = u_slots.u_order.entry_q[order_index(u_slots.u_order.read_ptr_q, i)];
 
     a_order_entry :
     assert property (@(posedge clk_i) !rst_ni || 32'(u_slots.u_order.count_q) <= i
-        || (32'(entry) < NumSlots && held[entry] && !reading_q[entry]));
+        || (held[entry] && !reading_q[entry]));
 
     for (genvar j = 0; j < i; j++) begin : g_pair
       a_order_once :
