@@ -3,55 +3,101 @@
 module hm_credit_sva
   import hm_pkg::*;
 #(
-    localparam int unsigned NumSlots   = HmSymbolCredits,
-    localparam int unsigned TallyWidth = 4
+    localparam int unsigned NumSlots    = HmSymbolSlots,
+    localparam int unsigned SlotWidth   = hm_clog2(NumSlots),
+    localparam int unsigned TallyWidth  = 5,
+    localparam int unsigned CreditWidth = hm_clog2(HmSymbolSlots + 1),
+    localparam int unsigned OwedWidth   = hm_clog2(NumSlots + 2)
 ) (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input logic                take,
-    input logic [         1:0] sched_credits,
-    input logic                arrive_data,
-    input logic                ces_credit,
-    input logic [NumSlots-1:0] slot_free,
-    input logic [         2:0] eq_credits,
-    input logic                alloc_found
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   take,
+    input logic                   take_replay,
+    input logic [CreditWidth-1:0] sched_credits,
+    input logic [CreditWidth-1:0] sched_live,
+    input logic [CreditWidth-1:0] sched_replay,
+    input logic                   credit,
+    input logic                   credit_replay,
+    input logic                   arrive_data,
+    input logic                   arrive_replay,
+    input logic [  SlotWidth-1:0] arrive_slot,
+    input logic                   ces_credit,
+    input logic                   ces_credit_replay,
+    input logic [   NumSlots-1:0] slot_free,
+    input logic [  OwedWidth-1:0] owed_live,
+    input logic [  OwedWidth-1:0] owed_replay,
+    input logic                   alloc_found
 );
 
-  // Frames between the scheduler and hm_eq
-  logic [TallyWidth-1:0] transit_q;
+  // Frames between the scheduler and hm_eq by context
+  logic [TallyWidth-1:0] transit_live_q;
+  logic [TallyWidth-1:0] transit_replay_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      transit_q <= '0;
+      transit_live_q   <= '0;
+      transit_replay_q <= '0;
     end else begin
-      transit_q <= transit_q + TallyWidth'(take) - TallyWidth'(arrive_data)
-          - TallyWidth'(ces_credit);
+      transit_live_q <= transit_live_q + TallyWidth'(take && !take_replay)
+          - TallyWidth'(arrive_data && !arrive_replay) - TallyWidth'(ces_credit && !ces_credit_replay);
+      transit_replay_q <= transit_replay_q + TallyWidth'(take && take_replay)
+          - TallyWidth'(arrive_data && arrive_replay) - TallyWidth'(ces_credit && ces_credit_replay);
     end
   end
 
-  logic [TallyWidth-1:0] held_count;
-  logic [TallyWidth-1:0] tally;
+  // Context of the frame in each slot
+  logic [NumSlots-1:0] slot_replay_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_replay_q <= '0;
+    end else if (arrive_data) begin
+      slot_replay_q[arrive_slot] <= arrive_replay;
+    end
+  end
+
+  logic [TallyWidth-1:0] held_live;
+  logic [TallyWidth-1:0] held_replay;
+  logic [TallyWidth-1:0] live_tally;
+  logic [TallyWidth-1:0] replay_tally;
 
   always_comb begin
-    held_count = '0;
+    held_live   = '0;
+    held_replay = '0;
     for (int s = 0; s < NumSlots; s++) begin
-      held_count = held_count + TallyWidth'(!slot_free[s]);
+      held_live   = held_live + TallyWidth'(!slot_free[s] && !slot_replay_q[s]);
+      held_replay = held_replay + TallyWidth'(!slot_free[s] && slot_replay_q[s]);
     end
   end
 
-  assign tally = TallyWidth'(sched_credits) + transit_q + held_count + TallyWidth'(eq_credits);
+  assign live_tally   = transit_live_q + held_live + TallyWidth'(owed_live);
+  assign replay_tally = transit_replay_q + held_replay + TallyWidth'(owed_replay);
 
   // Waived because disable iff samples the asynchronous reset at the clock
   /* verilator lint_off SYNCASYNCNET */
   a_credit_total :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tally == TallyWidth'(HmSymbolCredits));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      TallyWidth'(sched_credits) + live_tally + replay_tally == TallyWidth'(HmSymbolSlots));
+
+  a_live_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) TallyWidth'(sched_live) == live_tally);
+
+  a_replay_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      TallyWidth'(sched_replay) == replay_tally);
 
   a_credit_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      TallyWidth'(sched_credits) <= TallyWidth'(HmSymbolCredits));
+      sched_live <= CreditWidth'(HmSymbolCredits) && sched_replay <= CreditWidth'(HmReplayCredits));
 
   a_take_with_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> sched_credits != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take |-> sched_credits != '0 && (take_replay ? sched_replay < CreditWidth'(HmReplayCredits) :
+      sched_live < CreditWidth'(HmSymbolCredits)));
+
+  a_credit_return :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      credit |-> (credit_replay ? sched_replay != '0 : sched_live != '0));
 
   a_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) arrive_data |-> alloc_found);
@@ -60,13 +106,22 @@ module hm_credit_sva
 endmodule
 
 bind hm_top hm_credit_sva u_credit_sva (
-    .clk_i        (clk),
-    .rst_ni       (rst_core_n),
-    .take         (u_fft.u_sched.take),
-    .sched_credits(u_fft.u_sched.credits_q),
-    .arrive_data  (u_eq.u_slots.alloc),
-    .ces_credit   (u_eq.ces_credit),
-    .slot_free    (u_eq.u_slots.free),
-    .eq_credits   (u_eq.u_slots.credits_q),
-    .alloc_found  (u_eq.u_slots.alloc_found)
+    .clk_i            (clk),
+    .rst_ni           (rst_core_n),
+    .take             (u_fft.u_sched.take),
+    .take_replay      (u_fft.u_sched.req_q.replay),
+    .sched_credits    (u_fft.u_sched.credits_q),
+    .sched_live       (u_fft.u_sched.live_held_q),
+    .sched_replay     (u_fft.u_sched.replay_held_q),
+    .credit           (credit),
+    .credit_replay    (credit_replay),
+    .arrive_data      (u_eq.u_slots.alloc),
+    .arrive_replay    (u_eq.u_slots.frame_desc_i.replay),
+    .arrive_slot      (u_eq.u_slots.alloc_slot_o),
+    .ces_credit       (u_eq.ces_credit),
+    .ces_credit_replay(u_eq.ces_credit_replay),
+    .slot_free        (u_eq.u_slots.free),
+    .owed_live        (u_eq.u_slots.live_credits_q),
+    .owed_replay      (u_eq.u_slots.replay_credits_q),
+    .alloc_found      (u_eq.u_slots.alloc_found)
 );

@@ -3,7 +3,7 @@
 module hm_eq_slots_sva
   import hm_pkg::*;
 #(
-    localparam int unsigned NumSlots  = HmSymbolCredits,
+    localparam int unsigned NumSlots  = HmSymbolSlots,
     localparam int unsigned SlotWidth = hm_clog2(NumSlots),
     localparam int unsigned Contexts  = 2 ** (HmBurstIdWidth + 1)
 ) (
