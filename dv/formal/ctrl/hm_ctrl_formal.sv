@@ -48,7 +48,10 @@ module hm_ctrl_formal
     input logic           [     HmSlotWidth-1:0]                   replay_abort_slot_i,
     input logic           [   HmSymIdxWidth-1:0]                   replay_abort_last_i,
     input logic                                                    replay_abort_none_i,
-    input logic           [ HmSymCountWidth-1:0]                   replay_abort_dropped_i
+    input logic           [ HmSymCountWidth-1:0]                   replay_abort_dropped_i,
+    input logic                                                    rotation_fail_valid_i,
+    input logic           [  HmBurstIdWidth-1:0]                   rotation_fail_burst_i,
+    input logic                                                    chest_error_i
 );
 
   hm_cfg_slots_t cfg_slots;
@@ -121,7 +124,10 @@ module hm_ctrl_formal
       .replay_abort_slot_i   (replay_abort_slot_i),
       .replay_abort_last_i   (replay_abort_last_i),
       .replay_abort_none_i   (replay_abort_none_i),
-      .replay_abort_dropped_i(replay_abort_dropped_i)
+      .replay_abort_dropped_i(replay_abort_dropped_i),
+      .rotation_fail_valid_i (rotation_fail_valid_i),
+      .rotation_fail_burst_i (rotation_fail_burst_i),
+      .chest_error_i         (chest_error_i)
   );
 
   // State codes of the commit in hm_ctrl_slots
