@@ -13,8 +13,11 @@ properties and never assumed.
 
 Every property is also written as concurrent SVA in a bind module under
 ``dv/sva/``. The file ``dv/sva/top.f`` lists these bind files, one path per line
-relative to the repository root, and the top-level Verilator build of
-``hm_tb_top`` compiles them, so they are checked in every top-level test.
+relative to the repository root. They compile with both builds of ``hm_top``
+and with ``hm_tb_top``, and a failing bound assertion fails the cocotb test.
+Note that the top-level test runner does not add them to its sources yet, so
+you must add the files of ``dv/sva/top.f`` to the ``hm_tb_top`` build to
+check them in a top-level test.
 
 You run all proofs with ``make formal`` (or ``make -C dv/formal``), or one of
 them with ``make -C dv/formal ctrl``. The target fails when a proof fails,
@@ -31,22 +34,20 @@ at depth k, so its depth is not a bound on the trace.
 =========  =====================================  ====================================  =====================  ==============
 proof      unit                                   size                                  engine                 result
 =========  =====================================  ====================================  =====================  ==============
-ctrl       ``hm_ctrl``                            small build, 4 configuration slots    k-induction, depth 3   pass, 34 s
-symbols    ``hm_eq_slots``                        3 symbol-buffer slots                 k-induction, depth 3   pass, 3 s
-credit     ``hm_fft_sched`` and ``hm_eq_slots``    small build, 3 credits                k-induction, depth 4   pass, 4 s
-chest      ``hm_chest``                           small build, 2 banks                  ABC PDR                pass, 27 s
-replay     ``hm_replay_alloc``                    4 entries, 1,024-sample store         k-induction, depth 2   pass, 56 s
+ctrl       ``hm_ctrl``                            small build, 4 configuration slots    k-induction, depth 3   pass, 46 s
+symbols    ``hm_eq_slots``                        4 symbol-buffer slots                 k-induction, depth 3   pass, 6 s
+credit     ``hm_fft_sched`` and ``hm_eq_slots``    small build, 4 slots                  k-induction, depth 4   pass, 8 s
+chest      ``hm_chest``                           small build, 2 banks                  ABC PDR                pass, 43 s
+replay     ``hm_replay_alloc``                    4 entries, 1,024-sample store         k-induction, depth 2   pass, 103 s
 ring       ``hm_acq_ring``                        small build, N from 128 to 512        k-induction, depth 3   pass, 2 s
-reader     ``hm_replay_reader``                   small build, N from 128 to 512        k-induction, depth 3   pass, 6 s
+reader     ``hm_replay_reader``                   small build, N from 128 to 512        k-induction, depth 3   pass, 2 s
 =========  =====================================  ====================================  =====================  ==============
 
 The k-induction proofs run on ``smtbmc`` with Bitwuzla. The times are the
-SymbiYosys run times on a lightly loaded machine, where ``make formal`` took 2
-minutes 11 seconds for the first six proofs, elaboration included, and the
-``reader`` proof was run alone. All seven proofs use 2 minutes 41 seconds of
-processor time. On a machine shared with several
-simulation jobs (load above 20 on 8 cores) the same run took 9 minutes 30
-seconds.
+SymbiYosys run times, elaboration included, on a machine shared with several
+simulation jobs (load about 14 on 8 cores). There ``make formal`` took
+3 minutes 36 seconds for all seven proofs and 2 minutes 44 seconds of
+processor time.
 
 Commit atomicity
 ----------------
@@ -75,7 +76,8 @@ one, whole.
 The APB register file is cut. Its shadow configuration, commit pulse, enable
 and settings are free inputs in every clock, which covers every register
 sequence software can write and more. The validator is kept, so "rejected"
-means rejected by the real checks. The harness assumes that a burst end
+means rejected by the real checks. The fold-check failure reports and the
+channel-estimator error are free inputs too. The harness assumes that a burst end
 (``burst_done_i``) names a slot that holds an admitted burst.
 
 Symbol conservation
@@ -111,8 +113,10 @@ more assumptions stand for the scheduler: every frame is sent once, and the
 frames of one burst and context are sent in symbol order. A data frame
 arrives only when a slot is free, which the ``credit`` proof shows.
 
-Three slots are the smallest table the unit has, and the free inputs let
-frames of two bursts and a replay share it in any interleaving.
+The harness uses the unit's own four slots (``HmSymbolSlots``), and the free
+inputs let frames of two bursts and a replay share them in any interleaving.
+The readout order then holds five entries, so the harness steps its pointers
+modulo five.
 
 Note that ``hm_eq_slots`` matches a cut on burst id and symbol only, so a cut
 names the burst's frames in both contexts. The abort record itself is written
@@ -124,11 +128,19 @@ Credit conservation
 The ``credit`` harness connects the real frame scheduler to the real slot
 table of ``hm_eq`` and proves:
 
-- ``a_credit_total``: the scheduler's free credits, the frames in transit,
-  the slots held in ``hm_eq`` and the credits it still owes add up to 3 in
-  every clock.
-- ``a_credit_range`` and ``a_take_with_credit``: the scheduler never holds
-  more than 3 credits and never starts a frame without one.
+- ``a_credit_total``: the scheduler's free credits and, for each context,
+  the frames in transit, the slots held in ``hm_eq`` and the credits it still
+  owes add up to ``HmSymbolSlots`` (4) in every clock.
+- ``a_live_held`` and ``a_replay_held``: the scheduler's count of credits
+  held by live frames (replay frames) equals the live (replay) frames in
+  transit, in slots and owed back.
+- ``a_credit_range`` and ``a_tally_range``: live frames hold at most
+  ``HmSymbolCredits`` (3) credits and replay frames at most
+  ``HmReplayCredits`` (2).
+- ``a_take_with_credit``: a frame starts only with a free credit and with
+  its context below its limit.
+- ``a_credit_return``: a returned credit (``credit_o``, with its context on
+  ``credit_replay_o``) is held by that context, so no count goes negative.
 - ``a_slot_free``: every data frame that reaches ``hm_eq`` finds a free slot.
 
 The path between the two units (input ring or replay store, ``hm_nco``, the
@@ -137,7 +149,10 @@ transit that neither makes nor loses frames. A data frame leaves the count as
 a slot allocation and a CES frame as a CES credit. Credits change only when
 the scheduler takes a request, when ``hm_eq`` frees a slot or returns a CES
 credit, and when a credit pulse reaches the scheduler, so the cut removes
-where a frame is but not how many there are. The simulation twin counts the
+where a frame is but not how many there are. The transit count is kept per
+context, and a frame leaves it in the context it was requested in. The
+harness assumes that the replay store offers only replay frames, as the
+scheduler's own assertion requires. The simulation twin counts the
 real frames between the scheduler and ``hm_eq``.
 
 Exclusive ownership
@@ -150,6 +165,7 @@ The ``chest`` harness proves for ``hm_chest``:
 - ``a_one_bank``: one burst never holds both banks in one context.
 
 The channel RAMs are cut, because no bank state depends on their data. The
+fold check (``hm_chest_check``) is kept, and its outputs are left open. The
 harness assumes that the CES1 frame of the watched burst and context arrives
 once.
 
@@ -198,16 +214,16 @@ and frequency words are free inputs, because the reader's RAMs sit in
 Simulation twins
 ----------------
 
-=================================  =====================================  =============================================
+=================================  =====================================  =========================================================
 bind file                          bound to                               properties
-=================================  =====================================  =============================================
+=================================  =====================================  =========================================================
 ``dv/sva/hm_ctrl_sva.sv``          ``hm_ctrl``                            commit atomicity
 ``dv/sva/hm_eq_slots_sva.sv``      ``hm_eq_slots``                        symbol conservation, for every slot and burst
-``dv/sva/hm_credit_sva.sv``        ``hm_top``                             credit conservation, real frames in transit
+``dv/sva/hm_credit_sva.sv``        ``hm_top``                             credit conservation per context, real frames in transit
 ``dv/sva/hm_chest_sva.sv``         ``hm_chest``                           bank ownership, for every burst
 ``dv/sva/hm_replay_sva.sv``        ``hm_replay_alloc``                    store and table regions
 ``dv/sva/hm_frame_source_sva.sv``  ``hm_acq_ring``, ``hm_replay_reader``  request answer and beat count
-=================================  =====================================  =============================================
+=================================  =====================================  =========================================================
 
 The twins check every frame and burst rather than a watched one. The
 conservation twin treats a burst id that reappears at symbol 0 as a new burst.
