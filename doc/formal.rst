@@ -36,7 +36,7 @@ proof      unit                                   size                          
 =========  =====================================  ====================================  =====================  ==============
 ctrl       ``hm_ctrl``                            small build, 4 configuration slots    k-induction, depth 3   pass, 46 s
 symbols    ``hm_eq_slots``                        4 symbol-buffer slots                 k-induction, depth 3   pass, 6 s
-credit     ``hm_fft_sched`` and ``hm_eq_slots``    small build, 4 slots                  k-induction, depth 4   pass, 8 s
+credit     ``hm_fft_sched`` and ``hm_eq_slots``   small build, 4 slots                  k-induction, depth 4   pass, 8 s
 chest      ``hm_chest``                           small build, 2 banks                  ABC PDR                pass, 43 s
 replay     ``hm_replay_alloc``                    4 entries, 1,024-sample store         k-induction, depth 2   pass, 103 s
 ring       ``hm_acq_ring``                        small build, N from 128 to 512        k-induction, depth 3   pass, 2 s
