@@ -15,9 +15,8 @@ Every property is also written as concurrent SVA in a bind module under
 ``dv/sva/``. The file ``dv/sva/top.f`` lists these bind files, one path per line
 relative to the repository root. They compile with both builds of ``hm_top``
 and with ``hm_tb_top``, and a failing bound assertion fails the cocotb test.
-Note that the top-level test runner does not add them to its sources yet, so
-you must add the files of ``dv/sva/top.f`` to the ``hm_tb_top`` build to
-check them in a top-level test.
+The test runner adds every file of ``dv/sva/top.f`` to each ``hm_tb_top``
+build, so every top-level test checks them.
 
 You run all proofs with ``make formal`` (or ``make -C dv/formal``), or one of
 them with ``make -C dv/formal ctrl``. The target fails when a proof fails,
