@@ -153,7 +153,7 @@ def read_table():
 def write_table(rows):
     with TABLE.open("w", newline="") as handle:
         handle.write("# Deliberate test bugs. Each row is applied to a copy of rtl/ and never to the product.\n")
-        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
 
