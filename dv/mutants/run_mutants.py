@@ -126,7 +126,7 @@ def draw(count, units, tests, seed, since=None):
             input="\n".join(str(i) for i in range(len(subset))),
             capture_output=True, text=True, check=True).stdout.split()
         picked += [subset[int(i)] for i in order]
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for path, number, text, control in picked:
         result = mutate(text, rng)
         if result is None:
