@@ -30,18 +30,19 @@ runs on one 96 MHz clock, and the reference technology is IHP SG13G2.
 | feature | state |
 |---|---|
 | Two builds from one source: large (4 antennas, N up to 2048) and small (2 antennas, N up to 512) | in RTL |
-| AXI4-Stream antenna inputs with skid buffers, DC removal, clip and stall handling, AGC code with a step limit | in RTL |
+| AXI4-Stream antenna inputs with skid buffers, DC removal, AGC code with a step limit, and a join that never waits for a late antenna (zeros substituted, the antenna dropped from its burst, the healthy sources never held off) | in RTL |
 | Delay-correlator detection with plateau logic and false-alarm abort | in RTL |
 | Acquisition over half the bandwidth on a 0.5-subcarrier grid, joint timing | in RTL |
 | Maximum-likelihood fine offset with CORDIC and energy-weighted combining | in RTL |
+| Check of the fine estimate by the coherence of adjacent channel-estimate bins, which cuts a burst whose offset folded by a subcarrier | in RTL |
 | Phase-continuous 32-bit derotator, frequency updates landing on the data symbol they name | in RTL |
 | Frame scheduler with prefix removal at the read and a one-sample window shift for sampling-clock drift, radix-2^2 SDF FFT with block floating point | in RTL |
 | Channel estimate with CES rotation removal, smoothing and per-antenna noise variance | in RTL |
 | Maximal-ratio combining, Newton reciprocal, common-phase and sampling-offset ramp correction | in RTL |
 | Residual-offset loop over M = 2 to 8 symbols, limited pilot-pair estimate as branch check, pilot phase slope with line-fit tracking | in RTL |
 | Max-log Gray LLRs, BPSK to 256-QAM, record output with tuser header | in RTL |
-| APB4 registers, validated atomic commit, four configuration slots, per-antenna power and clip counters, interrupt | in RTL |
-| Block processing: replay store with fit at admission, replay frames in free FFT slots, replay timeout | in RTL |
+| APB4 registers, validated atomic commit, four configuration slots, per-antenna power and clip counters, last-closed-burst registers, replay store status, interrupt | in RTL |
+| Block processing: replay store with fit at admission, replay frames in free FFT slots with their own credit limit so live frames never wait for them, replay timeout | in RTL |
 
 ## Using it
 
@@ -58,8 +59,10 @@ register header `sw/include/hm_regs.h`.
 | `make elab` | Yosys reads both builds and fails on a latch, a loop or a driver fault |
 | `make test` | unit and top-level cocotb tests on Verilator |
 | `make test-full` | target measurements at their full burst counts (several hours) |
+| `make coverage` | line, branch and cover-point coverage of the RTL from the tests (collects with `make test HM_COVERAGE=1` first when the data is missing or stale) |
+| `make formal` | SymbiYosys proofs of `dv/formal/` (`doc/formal.rst`) |
 | `make mutants` | runs the deliberate test bugs of `dv/mutants/mutants.csv` |
-| `make synth`, `make pnr` | synthesis and layout in the OpenROAD flow, outside CI |
+| `make synth`, `make pnr` | synthesis and layout in the OpenROAD flow, outside CI (`syn/README.rst`) |
 
 The test command that CI runs is `bash .ci/run`, which installs what it
 needs and then runs `make lint`, `make elab`, `make test` and `make mutants`.
