@@ -89,10 +89,12 @@ named beside it. The test plan (`doc/testplan.rst`) has the per-test detail.
 | 3. tracking EVM, N = 128 and 2048 | same | -0.05 dB and +0.10 dB | `make test-full` |
 | 3. tracking EVM, block mode, N = 128, two antennas | same, block mode | -0.01 dB (RTL -19.14 dB, float64 -19.14 dB) | `make test` |
 | 3. tracking EVM, block mode, N = 128 two antennas and N = 256 one antenna, two bursts each | same | -0.01 dB and -0.07 dB | `make test-full` |
-| 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | 919 records, none lost or duplicated, no mixed set; 876 of 894 data records equal to the model, 18 differ slightly (known issue) | `make test-full` |
-| 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | worst 1,683 clocks against 1,712 (N = 128, CP = 11), no symbol over | `make test-full` |
-| 4. reconfiguration, fast run | same, fewer bursts | 23 records, 22 data records equal to the model, worst latency 548 against 2,904 | `make test` |
-| acquisition limit, N = 512, CP = 64, full load | A_max = 3N + 20 CP - K + 242 = 2,674 clocks (Latency section) | 1,926 clocks | `make test` |
+| 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | before the join, credit and acquisition changes of this release: 919 records, none lost or duplicated, no mixed set, 876 of 894 data records equal to the model. The 18 differences came from where the test placed antenna-mask changes; with that fixed and the SNR code compared exactly, 100 bursts of seed 41 gave 315 of 315 data records equal and 40 bursts each of seeds 42 and 43 gave 119 of 119 and 115 of 115. Not rerun on this release's RTL | `make test-full` (`HM_FULL=1`, fewer bursts for the reruns) |
+| 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | before this release's changes: worst 1,683 clocks against 1,712 (N = 128, CP = 11); reruns above 1,097 against 1,744 | `make test-full` |
+| 4. reconfiguration, fast run | same, 8 bursts | passes: 23 records, 22 data records equal to the model with the SNR code exact | `make test` |
+| acquisition limit, N = 512, CP = 64, full load | A_max = 3N + 20 CP - K + 242 = 2,674 clocks (Latency section) | 1,926 clocks before the shorter acquisition path, not remeasured; the acquisition unit tests show every size 121 clocks shorter | `make test` |
+| acquisition at the smallest prefix, N = 128, CP = 8, widest band, full load | A_max = 678 clocks (Latency section) | 639 clocks (was 760) measured on the acquisition change alone; with every change of this release every data symbol is within 2(N + CP)R + 600 | `make test` |
+| same at N = 256, 512, 1024 and 2048 | A_max of each size | 1,032 at N = 256 (was 1,153, a miss) on the acquisition change alone; N = 512 to 2048 passed before it. Not run on this release's RTL | `make test-full` |
 | worst data latency, same burst | 2T + 600 = 5,208 clocks | 4,449 clocks | `make test` |
 | latency of a symbol on time | 2T + 600 = 5,208 clocks (Latency section: 4N + K + P = 2,648) | 2,648 clocks on the last symbol | `make test` |
 
@@ -109,7 +111,7 @@ Design-review cases measured at the top level:
 |---|---|---|---|
 | R1, full load, N = 2048, CP = 128, W = 16, S = 30 | every data symbol within 18,008 clocks | worst 17,255 clocks (first data symbol) | `make test-full` |
 | R2, 2048 to 128 (CP = 32) and to 512 at the Latency section's minimum gap | latency bound held | worst 1,731 against 1,880 and 4,879 against 4,952 | `make test` |
-| R2, 2048 to 128 with CP = 8 at the minimum gap | latency bound held | first two symbols miss, worst 1,727 against 1,688 (known issue) | `make test` |
+| R2, 2048 to 128 with CP = 8 at the minimum gap, after 16 and after one old symbol | latency bound held | both cases pass (they missed by up to 39 clocks before the shorter acquisition path) | `make test` |
 | R2, shorter gaps (2,224, 1,032, 1,000 and 0 clocks) | records correct, only later | every record correct and once; with no gap the burst is not received, as the Latency section states | `make test` |
 | R3, preemption after a symbol boundary at N = 2048 | new CES1 by its deadline, abort record names the last valid symbol | CES1 at 6,662 clocks against A_max = 7,172, abort names symbol 1, worst latency 17,495 against 18,008 | `make test` |
 | R8, combined SNR at 2% residual, N = 128, 30 dB | within 0.5 dB of ideal MRC | +0.32 dB | `make test` |
@@ -190,65 +192,106 @@ Unit-level figures, all from `make test`:
 ## Known issues
 
 Missed targets and failing tests (each failing test is marked as an
-expected failure):
+expected failure, so it does not fail `make test`):
 
-- R2 and target 4 at N = 128 with CP = 8: acquisition at N = 128 takes
-  about 760 clocks from the last training sample to the CES1 request,
-  against A_max = 690 of the Latency section, so the first two data
-  symbols of such a burst miss the latency bound, the first by 39 clocks
-  (test_r2_minimum_gap, two cases). Two attempts took 82 clocks off the
-  first-symbol path (the tracker's correction now leaves 34 clocks sooner,
-  and the first data frame waits 48 clocks less for the channel estimate).
-  The rest is in the hypothesis engine (about 3.5N at N = 128) and the fine
-  estimate (about 1.4N), which were not shortened. The N = 128 bursts with
-  CP = 11 of the target-4 run met the bound (worst 1,683 clocks against
-  1,712), and with CP = 32 R2 holds.
-- Target 4, full count: 18 of 894 data records differ slightly from the
-  model of their set, 13 by 1 to 5 in one to three LLRs of a 64- or
-  256-QAM burst and 5 in the SNR code by more than two codes. In the one
-  burst examined, moving the model's DC state of one antenna by half an LSB
-  made it match, so the testbench's DC following is the likely cause, but
-  this is not proven. The test also lets the SNR code differ by up to two.
+- Target 4 latency after an antenna drop (test_late_antenna, four cases at
+  N = 128, CP = 8, four antennas, full load). A dropped antenna is left out
+  of the frames requested after the drop, so the next frame has another
+  antenna count and waits for the previous frame to leave the transform.
+  The data symbols after the drop leave up to 1,896 clocks after their last
+  sample (2,141 in the preemption case) against the bound of 1,688. Every
+  record of these tests equals the model, and the healthy sources are never
+  held off. Keeping the frame geometry for the rest of the burst and taking
+  the antenna out of combining only would remove the wait; it is not built.
 - R10: with two pilot pairs at the minimum span and 25 dB, the tracked
   slope costs 0.65 dB of band-edge EVM against the 0.2 dB of the review.
   The float64 model of the same slope filter loses as much, so the slope
   filter itself must change. Two attempts did not reach 0.2 dB while still
   following 20 ppm of drift.
-- Timing: no layout has been run, so no figure includes wire delay, and
-  the hold paths into the SRAM macros (up to -0.73 ns) wait for the layout
-  flow's hold repair.
-- Code and functional coverage and formal property proofs are not run.
+
+Checks not run or not complete:
+
+- Coverage (`make coverage`) is built but not in CI, because no full
+  collection has run yet: the top-level coverage build did not finish on
+  the loaded machine. From the unit tests of ctrl, replay, common, nco,
+  demap, fine, ingress, track, chest and eq alone, lines are at 95.2% and
+  branches at 93.8%, with hm_chest's branches at 88.4%. No cover point has
+  been measured. `make test` time on an idle machine and the CI time on two
+  cores were not measured.
+- Targets 1 and 2 at full count, target 3 at N = 128 and 2048 and in block
+  mode at full count, target 4 over 300 bursts, R1 and S3 at N = 2048 and
+  the FFT-size sweep were not rerun on this release's RTL. The fast runs of
+  targets 1 to 4 in `make test` pass on it.
+- Layout (`make pnr`): see the layout section above. No other unit has been
+  laid out, the small build has not been timed, and the synthesized netlist
+  has not run a top-level test.
+- test_coherence_check accepts a header SNR code one off the model on the
+  burst with a 0.02-subcarrier carrier step (seen on symbols 0, 3 and 4 in
+  two runs). Its LLRs match. The cause was not found.
 
 Open faults and weaknesses:
 
 - hm_acq is still the largest unit, 19.91 mm2 of which 9.93 mm2 are its 64
-  SRAM macros.
-- The frame scheduler keeps no credit back for live frames, so a live frame
-  can wait for a credit that a replay frame holds. Reserving one starved the
-  replay at N = 128 with two antennas. Live latency during a replay was
-  measured in one geometry (N = 128), as was the wait of a burst admitted
-  while a replay frame is being read (up to N n_act clocks) and of a live
-  CES1 waiting for the chest bank that a replay holds.
-- The first data frame starts early only when it has as many antennas as
-  the previous request. If a replay frame was requested between CES2 and
-  that frame, the check compares against the replay frame.
-- Block mode is not tested at the top level on the small build, and
-  `presetn` during a replay and a live cut meeting a replay abort in the
-  same clock are tested only in the unit benches. No register shows the
-  free store or a pending replay, so the replay tests read them at
-  hm_replay's ports. The replay tests' model of the store release is
-  approximate, so those tests keep bursts well apart.
-- Bursts that overlap within one active period share their antenna drops,
-  because hm_ingress clears its drop flags only while no burst is active.
-  hm_ctrl's per-burst drop tracking follows the scheduler's two-entry
-  request order, which an assertion checks.
+  SRAM macros, and the peak search now has four wide multipliers instead of
+  one. hm_acq was not synthesized again after that change.
+- The acquisition budget at N = 128 holds only while 4 det_plateau <=
+  2N/3 + 17. The reset value of det_plateau (32) gives about 744 clocks
+  against A_max = 690, so set it to N/8 or less where the latency target
+  applies. N = 128 keeps 39 clocks of margin on the widest band.
+- With the LLR output held off, hm_eq frees symbol-buffer slots in frame
+  order, so a live frame can wait behind a replay record, and a block-mode
+  live pass can overflow the input ring under a long hold-off. With an
+  output that takes one beat in two at N = 128, CP = 8, a live frame can wait
+  about 30 clocks for a replay credit (not run).
+- A live antenna dropped while a burst with more antennas replays makes the
+  live CES1 wait until the replay frame has left the transform, and replay
+  frames of the other antenna count may not fit until the live burst ends,
+  so a long live burst could reach the replay timeout. Not tested at the top
+  level.
+- Realignment of a late antenna is exact only when its stream is within
+  one clock of the others. At R = 4 an antenna three clocks behind is joined
+  again one sample off.
+- A frame requested before an antenna goes late inside that symbol keeps
+  the antenna, with zeros for the rest of the symbol, and its record has no
+  antenna-drop flag. The join's 4-clock skew allowance adds 4 clocks to
+  every latency from the ports.
+- After a candidate that is dropped, STATUS.ANT_DROPPED no longer shows the
+  earlier burst's clip drops from before the candidate, although that
+  burst's frames and its antenna-loss cut still use them.
+- The coherence check lets some one-subcarrier folds pass in a narrow band
+  with few antennas: 17% at 20 occupied bins per side with one antenna and
+  8.7% with two, in the chest reference. A flat channel with very few
+  occupied bins, or a fold of two subcarriers in a flat channel, comes
+  close to the limit. A channel with strong taps further apart than the
+  prefix can fail a good burst. A burst that locks on noise is expected to
+  be cut with cause 6 (inferred, not run). A check failure that arrives
+  after a preemption that kept some symbols is only counted, and those
+  symbols leave with the wrong frequency.
+- hm_chest remembers the last four cuts with no valid symbol per context.
+  More than three later cuts within one frame's flight through the FFT
+  would raise CNT_CHEST_ERRORS and could leave a bank held.
+- In the model, 7 of 48 bursts in the four-tap channel at N = 128,
+  CP = N/16 and 40 dB missed lock. No target covers this case. In the same
+  channel at 30 dB the reset lock threshold (0x4000) misses lock on about
+  17% of bursts, and the dispersive-channel threshold of the Acquisition
+  section (0x2000) on 0.5% to 0.8% (model of the engine, 1,000 bursts per
+  size). The unit test at 0x2000 finds 2 of 200 at N = 128 and at N = 256,
+  exactly the 1% limit, and 6% to 10% of bursts report a start 5 to 7
+  samples late.
+- The target-4 test places each antenna-mask change at the first vector
+  that hm_ingress emits with the new set, read from the design, instead of
+  checking the activation clock against the Activation rules.
+- Formal: the replay-region proof runs on a 1,024-sample store, because at
+  4,096 samples it did not finish in 21 minutes. Symbol conservation is
+  proved on the slot table of hm_eq only; abort-record contents, the
+  readout and hm_demap are checked in simulation. The credit proof treats
+  the path from the scheduler to hm_eq as lossless, which only the bound
+  assertion checks, and no cover trace reaches three live credits.
+- Replay takes, cuts and aborts are read at hm_replay's ports in the
+  replay tests, because no register shows them.
 - A burst whose training block arrives while the detector refills after an
   activation that changes N or the antenna mask is not received. The
   Latency section states this.
-- LB_RESULT never shows cause 1 (preemption), because the burst that cuts
-  in becomes the last burst first.
-- The specification does not say whether CNT_CLIPS counts clipped samples
-  of an antenna outside the mask.
 - A frame past a preemption cut that the input ring has already started is
   read in full, so the new burst's CES1 can wait up to N n_act clocks at
   some cut phases.
@@ -258,20 +301,7 @@ Open faults and weaknesses:
   document states this.
 - At most eight bursts can be open (admitted and not yet closed). A lock
   beyond that is dropped as a missing lock, which happens only while the
-  LLR output is held off for several bursts. If hm_eq ever failed to close
-  a burst, the count would stay up until `rst_n`.
-- hm_fine flags a residual beyond half a subcarrier as in range when it
-  folds back, so such a missing lock is not detected.
-- In the four-tap channel at 30 dB the reset lock threshold (0x4000) misses
-  lock on about 17% of bursts, and the dispersive-channel threshold of the
-  Acquisition section (0x2000) on 0.5% to 0.8% (model of the engine, 1,000
-  bursts per size). The unit test at 0x2000 finds 2 of 200 at N = 128 and
-  at N = 256, exactly the 1% limit, and 6% to 10% of bursts report a start
-  5 to 7 samples late.
-- During a stall timeout at full load the healthy antennas' samples queue
-  in their lanes until the stalled antenna rejoins, which adds up to 64 R
-  clocks of latency. A second antenna stalling before the rejoin holds off
-  the healthy sources.
+  LLR output is held off for several bursts.
 - The slow DC loop (time constant 65,536 samples) takes milliseconds to
   follow a DC step, and a large DC offset after reset can raise false
   alarms until it settles.
@@ -284,6 +314,3 @@ Open faults and weaknesses:
 - The four-tap channel of the testbench uses path gains of 0, -5, -9 and
   -12 dB, because the gains of the reference letter's Section IV are
   illegible in the available copy.
-- Once, on a heavily loaded machine, Verilator crashed with a segmentation
-  fault while building the hm_demap unit test. The rerun passed and the
-  crash was not reproduced.
