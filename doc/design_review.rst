@@ -40,8 +40,9 @@ First review
        against 18,008, and the backlog shrinks by 512 clocks a symbol to
        10,029. ``top/test_latency.py::test_fullcount_smallest_prefix_latency``
        repeats it at every N with CP = N/16 on the widest band: N = 512 to
-       2048 hold the bound, and N = 128 and 256 miss it on the first
-       symbols (known failures, acquisition above A_max)
+       2048 hold the bound. N = 128 and 256 missed it on the first
+       symbols until the acquisition path was shortened, and N = 128 now
+       holds it in ``make test`` (``test_smallest_prefix_latency_128``)
    * - R2
      - Back-to-back bursts from N = 2048 to N = 128 at full load. The old
        burst's last frame holds the FFT output for 8,192 clocks and about 200
@@ -54,9 +55,9 @@ First review
        Latency section, from N = 2048 to N = 128 with CP = 32 and to
        N = 512 with CP = 32: every data symbol within the bound. From
        N = 2048 to N = 128 with CP = 8, after 16 and after one old data
-       symbol, the first two symbols miss the bound by up to 39 clocks,
-       a known failure, because acquisition at N = 128 takes longer than
-       A_max, as that section states. ``test_r2_short_gap`` at 2,224,
+       symbol, every data symbol is within the bound since the acquisition
+       path was shortened (it missed by up to 39 clocks before).
+       ``test_r2_short_gap`` at 2,224,
        1,032, 1,000 and 0 clocks to N = 128 and at 0 to N = 512: every
        record that leaves is correct and leaves once, and from 2N + 1
        vectors on the burst is received
@@ -429,7 +430,9 @@ Faults found in the built design
        CP = N/16.
      - ``unit/chest`` ``coherence_good_bursts``,
        ``coherence_folded_bursts``, ``coherence_threshold``; ``unit/ctrl``
-       ``test_rotation_check``. No top-level test forces a fold
+       ``test_rotation_check``; ``top/test_status.py::test_coherence_check``
+       (carrier steps of a whole subcarrier after the training block, which
+       the check must cut, and of a few hundredths, which it must pass)
    * - D3
      - Three bursts preempting each other within one frame's flight through
        the FFT. hm_chest remembered only the last cut with none valid, so
@@ -439,3 +442,16 @@ Faults found in the built design
      - hm_chest remembers the last four such cuts per context, and
        CNT_CHEST_ERRORS counts any pulse of ``error_o`` that remains.
      - ``unit/chest`` ``cut_memory``
+   * - D4
+     - An antenna goes late or clips out in a burst at N = 128, CP = 8 with
+       four antennas at full load. The frames requested after the drop
+       leave the antenna out, so the next frame has three antennas and
+       waits for the previous four-antenna frame to leave the transform.
+       The data symbols after the drop leave up to 1,896 clocks after
+       their last sample against the latency bound of 1,688.
+     - serious
+     - None yet. Keeping the burst's frame geometry after a drop and
+       taking the antenna out of combining only would remove the wait.
+       Listed as a known issue.
+     - ``top/test_stall.py::test_late_antenna``, four cases, expected
+       failures. Every record equals the model

@@ -1102,50 +1102,14 @@ Known failing tests
 These tests fail and are marked as expected failures that
 do not fail CI. Each one has a case with its owner.
 
-* test_r2_minimum_gap, N = 128 with CP = 8 after 16 and after one old data
-  symbol: acquisition takes about 760 clocks against A_max = 690 of the
-  Latency section, which says so, and the first two data symbols miss the
-  bound of 1,688 clocks, the first by 39 clocks. Requirement target 4 is
-  therefore missed at N = 128 with the shortest prefixes.
-* test_smallest_prefix_latency_128 and test_fullcount_smallest_prefix_latency
-  at N = 128: the CES1 request comes 760 clocks after the last training
-  sample against A_max = 684 on the widest band, and the first two data
-  symbols miss the bound of 1,688 clocks, the first by 45 clocks. This is
-  the same cause as the R2 entry above.
-* test_fullcount_smallest_prefix_latency at N = 256 (CP = 16, K = 214): the
-  CES1 request comes 1,153 clocks after the last training sample against
-  A_max = 1,116, and the first data symbol leaves after 2,783 clocks against
-  the bound of 2,776. Target 4 is therefore also missed at N = 256 with the
-  shortest prefix on the widest band.
-* test_lb_result_after_preemption and test_rotation_check need the
-  last-closed-burst registers, CNT_ROTATION_FAILS and the rotation check of
-  the Control unit and Channel estimator sections, which this RTL lacks.
-* test_target4_reconfiguration, full count: 18 of the 894 data records
-  differ from the chunk model, 13 by 1 to 5 in one to three LLRs of a 64-
-  or 256-QAM burst and 5 in the SNR code by more than two codes. Moving the
-  DC state of one antenna by half an LSB made one such burst equal to the
-  model, so the DC state that the test follows is the likely cause, but it
-  was not found. No record of the three runs left under another set, and
-  none was lost or repeated. A full-load burst at N = 128 with a short
-  prefix can also leave its first data symbol over the latency bound, for
-  the reason of the R2 entry above.
-* test_late_antenna, all four cases, on the join of main's hm_ingress,
-  which waits for a late antenna: in stall_two_late the join holds the
-  healthy sources off while it waits out the 65,535-clock timeout
-  (``s_ant_tready`` of antennas 0 and 3 low for 134,014 clocks), ANT_STALLED
-  reads 0x6 in the burst, and the frame of data symbol 0, taken after
-  antenna 1 went late, still combines it (antenna-drop flag 0 where the
-  model has 1). stall_rejoin fails the same way at STALL_TIMEOUT 1,000
-  (sources held off for 3,537 clocks, antenna 2 kept in data symbol 1,
-  ANT_STALLED still 0x4 after the antenna came back), and so does
-  stall_with_clip (data symbol 0). In preempt_clip_not_inherited every
-  record of the second burst carries the antenna-drop flag of the first
-  burst's clip drop. Every other record of the four cases equals the model.
-  The first data symbol of every burst at this geometry also leaves 1,727
-  clocks after its last sample (2,002 for the first burst of
-  preempt_clip_not_inherited), over the bound of 1,688, for the reason of
-  the R2 entry above, so the cases keep failing on latency until
-  acquisition at N = 128 is shortened.
+* test_late_antenna, all four cases (N = 128, CP = 8, four antennas, full
+  load): every record equals the model, the healthy sources are never held
+  off and ANT_STALLED and ANT_DROPPED read as specified, but a drop leaves
+  the antenna out of the frames requested after it. The next frame then has
+  another antenna count and waits for the previous frame to leave the
+  transform, so the data symbols after the drop leave up to 1,896 clocks
+  after their last sample (2,141 in preempt_clip_not_inherited) against the
+  bound of 1,688.
 * test_pilot_span_ramp (R10): the tracked slope costs 0.65 dB of band-edge
   EVM against the review's 0.2 dB, and the float64 model of the same slope
   filter loses as much, so the case asks for a change of the algorithm.

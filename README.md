@@ -65,13 +65,11 @@ register header `sw/include/hm_regs.h`.
 | `make synth`, `make pnr` | synthesis and layout in the OpenROAD flow, outside CI (`syn/README.rst`) |
 
 The test command that CI runs is `bash .ci/run`, which installs what it
-needs and then runs `make lint`, `make elab`, `make test` and `make mutants`.
-On a clean clone with 8 cores, with a synthesis run sharing the machine, it
-took 31 minutes. `make test` took 19 minutes: 212 tests passed, 26
-full-count tests were skipped because they run in `make test-full`, and the
-3 expected failures listed under Known issues failed as expected. All 37
-mutant rows passed: 33 killed, M10 and M31 proved equivalent by eqy, and M01
-and M09 waived with their reasons in `dv/mutants/mutants.csv`.
+needs (apt packages too) and then runs `make lint`, `make elab`, `make
+test`, `make formal` and `make mutants`. `make coverage` is not in CI yet
+(see Known issues).
+
+@@CI@@
 
 ## Measured results
 
