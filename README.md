@@ -128,8 +128,8 @@ Design-review cases measured at the top level:
 Synthesis in IHP SG13G2 at 96 MHz (10.416 ns), after rebuffering and before
 layout, so without wire delay. Hold slack is before hold repair, which the
 layout flow does; every negative hold path found ends at an SRAM macro
-input. The whole design was synthesized from this release's RTL with `make
-synth`, which maps with the ABC area script (see `syn/README.rst`); the 157
+input. The whole large build was synthesized from the previous release's
+RTL with `make synth`, which maps with the ABC area script (see `syn/README.rst`); the 157
 SRAM macros take 27.78 mm2 of its area. The worst setup path runs from a
 capture-ring macro of hm_acq into the engine's window register.
 
@@ -149,22 +149,46 @@ capture-ring macro of hm_acq into the engine's window register.
 | u_ctrl | 42,741 | 0.56 | +2.77 ns | +0.07 ns |
 | u_nco | 27,475 | 0.31 | +5.14 ns | +0.07 ns |
 
+The small build (two antennas, N up to 512) was synthesized and timed the
+same way with `make synth SYNTH_BUILD=small SYNTH_FILELIST=rtl/hm_small.f`,
+from the RTL of the previous release (before the acquisition, join, credit
+and control changes of this one). It has 1,501,665 cells and 24.26 mm2 with
+macros, and its worst setup slack at the slow corner is +1.68 ns.
+@@SMALLHOLD@@
+
+| instance, small build | cells | area (mm2, with macros) | worst setup slack, slow corner |
+|---|---|---|---|
+| u_acq | 569,121 | 9.09 | +2.37 ns |
+| u_eq | 207,160 | 3.34 | +3.25 ns |
+| u_track | 173,764 | 2.11 | +5.35 ns |
+| u_chest | 118,605 | 2.23 | +2.95 ns |
+| u_fft | 93,039 | 1.74 | +3.27 ns |
+| u_fine | 90,208 | 1.13 | +5.11 ns |
+| u_detect | 81,676 | 1.41 | +2.56 ns |
+| u_demap | 46,310 | 0.51 | +5.32 ns |
+| u_ctrl | 42,041 | 0.56 | +2.01 ns |
+| u_ingress | 30,594 | 0.44 | +5.33 ns |
+| u_nco | 27,534 | 0.31 | +5.14 ns |
+| u_replay | 21,135 | 1.40 | +1.94 ns |
+
 Each unit synthesized on its own with the flow's speed script (`make -C syn
 synth-units`), which buffers more than the area script, so its cell counts
-are not comparable with the table above. Every row is from this release's
-RTL except hm_demap, which did not change.
+are not comparable with the table above. The rows of hm_eq, hm_fft, hm_fine
+and hm_ingress are from this release's RTL. hm_acq, hm_chest and hm_ctrl
+changed in this release and were not synthesized again, and the other units
+did not change.
 
 | unit (`make -C syn synth-units`) | cells | area (mm2, with macros) | worst setup slack, slow corner | worst hold slack, fast corner |
 |---|---|---|---|---|
 | hm_acq | 958,311 (was 1,625,619) | 19.91 (was 26.07) | +1.54 ns | -0.73 ns |
 | hm_chest | 249,963 | 8.96 | +0.99 ns | -0.57 ns |
-| hm_eq | 216,712 | 5.32 | +1.50 ns | -0.44 ns |
+| hm_eq | 218,536 | 6.27 | +1.52 ns | -0.29 ns |
 | hm_track | 172,305 | 1.96 | +0.43 ns | +0.06 ns |
-| hm_fft | 147,880 | 3.79 | +0.06 ns (input `cfg_slots_i`; register to register +1.61 ns) | -0.77 ns |
-| hm_fine | 98,687 | 1.27 | +2.23 ns | +0.06 ns |
+| hm_fft | 147,507 | 3.78 | +0.29 ns (input `cfg_slots_i`; register to register +1.69 ns) | -0.77 ns |
+| hm_fine | 103,348 | 1.33 | +2.63 ns | +0.06 ns |
 | hm_detect | 89,716 | 3.45 | +2.11 ns | -0.57 ns |
 | hm_demap | 40,192 | 0.47 | +2.67 ns | +0.06 ns |
-| hm_ingress | 39,659 | 0.80 | +0.91 ns (was -1.20 ns) | +0.06 ns |
+| hm_ingress | 17,363 | 0.33 | +1.03 ns | +0.06 ns |
 | hm_ctrl | 39,898 | 0.54 | +0.22 ns | +0.06 ns |
 | hm_nco | 17,900 | 0.24 | +1.20 ns | +0.06 ns |
 | hm_replay | 39,242 | 5.09 | +1.83 ns | -0.50 ns |
@@ -176,6 +200,18 @@ twiddles of the first stage into swaps, which takes the engine from about
 reset check (`make -C syn gls`) passed on the hm_ctrl netlist: all 18
 checked outputs known in each of the 64 clocks after reset. It was not run
 on the whole netlist.
+
+Layout has been started on one unit. `make -C syn pnr PNR_TOP=hm_nco` took
+hm_nco of the large build (18,803 cells after placement) through placement,
+clock tree and global routing: after the clock tree the worst setup slack
+over both corners was +0.53 ns and the worst hold slack +0.20 ns, and after
+global routing +0.05 ns and +0.20 ns. Detailed routing had not converged when
+this release was made (11,595 violations in its second iteration, on a
+machine shared with the test runs), so no unit has passed the sign-off check
+of `make pnr` yet, and no netlist has run the gate-level tests. The flow
+reported a setup path of -0.22 ns after placement from the input `desc_i`
+through an adder into the phase-advance multiplier of hm_nco, which the
+later repair steps closed.
 
 Unit-level figures, all from `make test`:
 
