@@ -139,7 +139,11 @@ def run_cocotb(
             build_args=[
                 *COMMON_ARGS,
                 *(COVERAGE_ARGS if COVERAGE else []),
-                "-j",
+                # Verilate on one thread. Verilator 5.052 crashed now and then with a
+                # segmentation fault while verilating on two threads under load.
+                "--verilate-jobs",
+                "1",
+                "--build-jobs",
                 threads,
                 *build_args,
             ],
