@@ -228,6 +228,11 @@ Unit-level figures, all from `make test`:
 Missed targets and failing tests (each failing test is marked as an
 expected failure, so it does not fail `make test`):
 
+- test_target4_reconfiguration, fast run: two bursts after commits inside
+  a burst (steps 6 and 7) read LB_START 3 vectors before the burst start,
+  against the test's limit of 2. The cause was not found. The full-count
+  parts carry the same mark.
+
 - Target 4 latency after an antenna drop (test_late_antenna, four cases at
   N = 128, CP = 8, four antennas, full load). A dropped antenna is left out
   of the frames requested after the drop, so the next frame has another
@@ -345,6 +350,10 @@ Open faults and weaknesses:
   the sampling-offset ramp at DC, so a pilot map centred off DC leaves a
   small phase error. The Pilot tracker section asks for pilots placed
   symmetrically about DC.
+- Verilator 5.052 crashed twice with a segmentation fault while verilating
+  on two threads during the runs of this release, which fails the test
+  whose build it was. The runner now verilates on one thread
+  (`--verilate-jobs 1`); no crash has been seen with it, over fewer runs.
 - The four-tap channel of the testbench uses path gains of 0, -5, -9 and
   -12 dB, because the gains of the reference letter's Section IV are
   illegible in the available copy.
