@@ -12,11 +12,13 @@ module hm_chest_sva
     input logic [NumBanks-1:0]                     bank_replay_o
 );
 
-  // Waived because disable iff samples the asynchronous reset at the clock
+  // Waived because disable iff samples the asynchronous reset at the clock. The
+  // checks skip time 0, where a random initial state can meet a clock edge
+  // before the reset is driven.
   /* verilator lint_off SYNCASYNCNET */
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     a_owner_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
         bank_valid_o[b] |=> !bank_valid_o[b] || ($stable(
         bank_burst_o[b]
     ) && $stable(
@@ -25,7 +27,7 @@ module hm_chest_sva
   end
 
   a_one_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
       bank_valid_o[0] && bank_valid_o[1] |-> bank_burst_o[0] != bank_burst_o[1]
       || bank_replay_o[0] != bank_replay_o[1]);
   /* verilator lint_on SYNCASYNCNET */

@@ -73,34 +73,36 @@ module hm_credit_sva
   assign live_tally   = transit_live_q + held_live + TallyWidth'(owed_live);
   assign replay_tally = transit_replay_q + held_replay + TallyWidth'(owed_replay);
 
-  // Waived because disable iff samples the asynchronous reset at the clock
+  // Waived because disable iff samples the asynchronous reset at the clock. The
+  // checks skip time 0, where a random initial state can meet a clock edge
+  // before the reset is driven.
   /* verilator lint_off SYNCASYNCNET */
   a_credit_total :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
       TallyWidth'(sched_credits) + live_tally + replay_tally == TallyWidth'(HmSymbolSlots));
 
   a_live_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) TallyWidth'(sched_live) == live_tally);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) TallyWidth'(sched_live) == live_tally);
 
   a_replay_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
       TallyWidth'(sched_replay) == replay_tally);
 
   a_credit_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
       sched_live <= CreditWidth'(HmSymbolCredits) && sched_replay <= CreditWidth'(HmReplayCredits));
 
   a_take_with_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
       take |-> sched_credits != '0 && (take_replay ? sched_replay < CreditWidth'(HmReplayCredits) :
       sched_live < CreditWidth'(HmSymbolCredits)));
 
   a_credit_return :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
       credit |-> (credit_replay ? sched_replay != '0 : sched_live != '0));
 
   a_slot_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive_data |-> alloc_found);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) arrive_data |-> alloc_found);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

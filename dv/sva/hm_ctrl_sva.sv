@@ -106,10 +106,12 @@ module hm_ctrl_sva
     end
   end
 
-  // Waived because disable iff samples the asynchronous reset at the clock
+  // Waived because disable iff samples the asynchronous reset at the clock. The
+  // checks skip time 0, where a random initial state can meet a clock edge
+  // before the reset is driven.
   /* verilator lint_off SYNCASYNCNET */
   a_apply_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
       cand_valid_i || burst_active_o || armed_i |=> $stable(
       cfg_slots_o
   ) && $stable(
@@ -118,18 +120,18 @@ module hm_ctrl_sva
 
   for (genvar s = 0; s < HmNumSlots; s++) begin : g_held
     a_held_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) held[s] |=> $stable(cfg_slots_o[s]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) held[s] |=> $stable(cfg_slots_o[s]));
   end
 
   a_reject_no_change :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) check_done && !check_pass |=> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) check_done && !check_pass |=> $stable(
       cfg_slots_o
   ) && $stable(
       active_slot_o
   ));
 
   a_apply_validated :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) $past(
       rst_ni
   ) && changed |-> $past(
       passed_q
@@ -138,11 +140,11 @@ module hm_ctrl_sva
   ));
 
   a_front_whole :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
       seq_state != HmSeqIdle |-> front_valid_q && cfg_slots_o[front_slot] == front_cfg_q);
 
   a_burst_whole :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
       burst_valid_o |-> cfg_slots_o[burst_o.slot] == $past(
       front_cfg_q
   ));

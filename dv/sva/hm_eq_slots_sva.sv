@@ -98,27 +98,29 @@ module hm_eq_slots_sva
     end
   end
 
-  // Waived because disable iff samples the asynchronous reset at the clock
+  // Waived because disable iff samples the asynchronous reset at the clock. The
+  // checks skip time 0, where a random initial state can meet a clock edge
+  // before the reset is driven.
   /* verilator lint_off SYNCASYNCNET */
   a_record_header :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
       start_slot_i |-> held_q[order_head_o] && start_burst == burst_q[order_head_o]
       && start_symbol == symbol_q[order_head_o] && start_replay == replay_q[order_head_o]);
 
   a_no_duplicate :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
       start_slot_i |-> !started_q[order_head_o]);
 
   a_no_loss :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
       drop_release_i |-> dropped_q[order_head_o] && !started_q[order_head_o]);
 
   a_release_started :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
       release_i |-> held_q[release_slot_i] && started_q[release_slot_i]);
 
   a_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
       start_slot_i && any_started_q[start_context] |->
       start_symbol > last_started_q[start_context]);
   /* verilator lint_on SYNCASYNCNET */

@@ -55,32 +55,34 @@ module hm_frame_source_sva
   assign owed_valid = owed_q != '0;
   assign owed_last  = owed_q == BeatWidth'(1);
 
-  // Waived because disable iff samples the asynchronous reset at the clock
+  // Waived because disable iff samples the asynchronous reset at the clock. The
+  // checks skip time 0, where a random initial state can meet a clock edge
+  // before the reset is driven.
   /* verilator lint_off SYNCASYNCNET */
   a_answer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
       grant |-> ##Latency desc_valid_o && desc_o == $past(
       req_i.desc, Latency
   ));
 
   a_answer_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_valid_o |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) desc_valid_o |-> $past(
       owed_valid && owed_first_q, Latency - 1
   ));
 
   a_beats_due :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ##(Latency-1) beat_valid_o == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) ##(Latency-1) beat_valid_o == $past(
       owed_valid, Latency - 1
   ));
 
   a_beat_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
       ##(Latency - 1) beat_valid_o |-> beat_o.first == $past(
       owed_first_q, Latency - 1
   ));
 
   a_beat_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
       ##(Latency - 1) beat_valid_o |-> beat_o.last == $past(
       owed_last, Latency - 1
   ));

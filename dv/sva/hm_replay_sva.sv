@@ -32,7 +32,9 @@ module hm_replay_sva
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Waived because disable iff samples the asynchronous reset at the clock
+  // Waived because disable iff samples the asynchronous reset at the clock. The
+  // checks skip time 0, where a random initial state can meet a clock edge
+  // before the reset is driven.
   /* verilator lint_off SYNCASYNCNET */
   for (genvar e = 0; e < HmReplayEntries; e++) begin : g_entry
     logic held;
@@ -40,7 +42,7 @@ module hm_replay_sva
     assign held = entries_o[e].state != EntryFree;
 
     a_region_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
         held ##1 entries_o[e].state != EntryFree |-> $stable(
         entries_o[e].base
     ) && $stable(
@@ -52,12 +54,12 @@ module hm_replay_sva
     ));
 
     a_region_fits :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
         held |-> 32'(entries_o[e].size) <= Depth && 32'(entries_o[e].frames) <= TableDepth);
 
     for (genvar f = e + 1; f < HmReplayEntries; f++) begin : g_other
       a_regions_apart :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
+      assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
           held && entries_o[f].state != EntryFree |->
           (AddrWidth + 1)'(entries_o[e].size) <= gap(
           entries_o[e].base, entries_o[f].base
@@ -66,7 +68,7 @@ module hm_replay_sva
       ));
 
       a_tables_apart :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
+      assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
           held && entries_o[f].state != EntryFree |->
           (TableWidth + 1)'(entries_o[e].frames)
           <= table_gap(

@@ -176,30 +176,32 @@ module hm_ctrl_stats
   end
 
 `ifndef SYNTHESIS
-  // Waived because disable iff samples the asynchronous reset at the clock
+  // Waived because disable iff samples the asynchronous reset at the clock. The
+  // checks also skip time 0, where a random initial state can meet a clock edge
+  // before the reset is driven.
   /* verilator lint_off SYNCASYNCNET */
   // Counters never wrap back to zero
   for (genvar c = 0; c < HmNumCounters; c++) begin : g_counter_checks
     a_saturate :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
         (counters_q[c] == '1) && !clear_i |=> counters_q[c] == '1);
   end
 
   // Every admission finds a free entry under a new id, and every cut and close names an open burst
   a_entry_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_valid_i |-> free_found);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) burst_valid_i |-> free_found);
 
   for (genvar e = 0; e < NumEntries; e++) begin : g_entry_checks
     a_id_unique :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
         burst_valid_i && entries_q[e].valid |-> entries_q[e].burst_id != burst_i.burst_id);
   end
 
   a_cut_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cut_valid_i |-> cut_hit != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) cut_valid_i |-> cut_hit != '0);
 
   a_done_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_done_i |-> done_found);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) burst_done_i |-> done_found);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -69,7 +69,21 @@ needs (apt packages too) and then runs `make lint`, `make elab`, `make
 test`, `make formal` and `make mutants`. `make coverage` is not in CI yet
 (see Known issues).
 
-@@CI@@
+A clean-clone run of `bash .ci/run` was started on 8 cores for this
+release while a layout and a synthesis run shared the machine. Lint and
+elab passed. Its `make test` found the failures now marked as expected
+(test_late_antenna, four cases, and the target-4 fast run) and one more,
+test_random_initial_state[11]: an assertion of hm_ctrl_stats, and then one
+of the bound formal twins, fired at time 0, where the random initial state
+met a clock edge before the reset was driven. Those checks now skip time 0
+as the older checks of the design do, and the three seeds of that test
+pass. The run had not finished when this release was made, so its
+`make test` and total times are not given. `make formal` passed every proof
+in a separate run (3 minutes 36 seconds on a loaded machine), and `make
+mutants` passed all 42 rows on this RTL in a separate run with 4 workers
+(38 killed, M10 and M31 proved equivalent by eqy, M01 and M09 waived with
+their reasons in `dv/mutants/mutants.csv`). The CI time on two cores was
+not measured.
 
 ## Measured results
 
@@ -154,7 +168,8 @@ same way with `make synth SYNTH_BUILD=small SYNTH_FILELIST=rtl/hm_small.f`,
 from the RTL of the previous release (before the acquisition, join, credit
 and control changes of this one). It has 1,501,665 cells and 24.26 mm2 with
 macros, and its worst setup slack at the slow corner is +1.68 ns.
-@@SMALLHOLD@@
+The hold check at the fast corner had not finished when this release was
+made.
 
 | instance, small build | cells | area (mm2, with macros) | worst setup slack, slow corner |
 |---|---|---|---|
