@@ -288,6 +288,8 @@ Open faults and weaknesses:
 - hm_acq is still the largest unit, 19.91 mm2 of which 9.93 mm2 are its 64
   SRAM macros, and the peak search now has four wide multipliers instead of
   one. hm_acq was not synthesized again after that change.
+- The radix-4 restoring division step is written twice, in hm_acq_metric
+  and hm_fine_divider, instead of once in the common blocks.
 - The acquisition budget at N = 128 holds only while 4 det_plateau <=
   2N/3 + 17. The reset value of det_plateau (32) gives about 744 clocks
   against A_max = 690, so set it to N/8 or less where the latency target
