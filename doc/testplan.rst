@@ -576,6 +576,71 @@ preempt_clip_not_inherited             CLIP_LIMIT 2; six clipped samples on ante
                                        and equal to the model, CNT_ANT_DROPS 1
 =====================================  ===============================================================
 
+Antenna drops
+~~~~~~~~~~~~~
+
+These tests are in ``dv/tests/top/drop_tests.py``, run by the pytest node
+test_antenna_drop in ``dv/tests/top/test_drop.py`` on the large build. They
+use the harness and port watch of the late-antenna tests, so the clock at
+which each frame request is taken is given to the model. Only the first
+request of a frame counts, because a replay frame is requested again with
+its live first_time. A clip drop is made with CLIP_LIMIT 0, so that one
+full-scale sample places it exactly.
+
+Every record is compared with the model. Every data symbol of a
+successive-mode burst must leave within 2(N + CP)R + 600 clocks of the
+arrival of its last useful sample on a healthy antenna, and ``s_ant_tready``
+of a healthy antenna must never fall. A data symbol whose first vector comes
+after the drop must carry the antenna-drop flag, while an earlier one may
+carry it when its frame is requested after the drop behind the acquisition
+backlog. Each test also reads ANT_DROPPED late in the burst, every counter,
+LB_RESULT and IRQ_STATUS.
+
+=====================================  ===============================================================
+test                                   what it checks
+=====================================  ===============================================================
+clip_at_symbol_boundary                one clipped sample on antenna 3 at the first vector of data
+                                       symbol 3, N = 128, CP = 8, four antennas at R = 4 (full load),
+                                       8 symbols of 16-QAM
+clip_at_symbol_boundary_2048           ``make test-full`` only; one clipped sample on antenna 2 at the
+                                       first vector of data symbol 1, N = 2048, CP = 128, four
+                                       antennas at R = 4 (full load), 2 data symbols
+late_antenna_2048                      antenna 1 late from the first vector of data symbol 1, N = 2048,
+                                       CP = 128, antennas 0 and 1 at R = 4, 2 data symbols
+late_antenna_block                     antenna 1 late from the first vector of data symbol 3 of a
+                                       block-mode burst, N = 128, CP = 8, two antennas; the burst is
+                                       stored and replayed whole (10 replay frames, no fallback)
+late_inside_symbol_block               as late_antenna_block, with antenna 1 late in the middle of data
+                                       symbol 3, whose frame keeps the antenna with zeros when it was
+                                       requested before the drop
+live_drop_beside_replay                block burst A (N = 128, CP = 8, four antennas, R = 8, 28
+                                       symbols), then successive burst B of 12 symbols whose antenna 3
+                                       is late from the first vector of CES1 while A replays. B must
+                                       stay within its bound of 2,776 clocks, A's replay frames must be
+                                       taken after B's first sample, and A must either replay whole
+                                       (30 frames) or close by a replay timeout with cause 5 and its
+                                       counters
+clip_on_last_symbol                    one clipped sample on antenna 1 at the first vector of the last
+                                       data symbol, otherwise as clip_at_symbol_boundary
+clip_between_ces                       one clipped sample on antenna 2 at the first vector of CES2, N =
+                                       128, four antennas at R = 8; CES1 must be requested before the
+                                       drop and CES2 after it, so the channel estimate takes the
+                                       antennas of both frames, and every data record is flagged
+late_in_training                       antenna 2 late from the middle of the training block, N = 128,
+                                       four antennas at R = 8; the burst locks on the others, the
+                                       antenna is dropped when the burst starts and every data record
+                                       is flagged
+live_drop_beside_replay_2048           ``make test-full`` only. Block burst A (N = 2048, CP = 128,
+                                       two antennas, R = 4, 2 symbols, a full store), then successive
+                                       burst B of 4 symbols with 20 full-scale samples on antenna 1
+                                       from vector 1,000 of its CES1 at the reset CLIP_LIMIT of 8, so
+                                       that B is active and its CES1 frame is requested after the
+                                       drop. A replay frame of A must be taken after B's last training
+                                       sample and A must replay whole. B must stay within its bound of
+                                       18,008 clocks, and every record of B is flagged and equal to the
+                                       whole-stream model
+=====================================  ===============================================================
+
 Register coverage
 ~~~~~~~~~~~~~~~~~
 
@@ -1114,6 +1179,14 @@ do not fail CI. Each one has a case with its owner.
   transform, so the data symbols after the drop leave up to 1,896 clocks
   after their last sample (2,141 in preempt_clip_not_inherited) against the
   bound of 1,688.
+* test_antenna_drop[clip_at_symbol_boundary] and
+  test_antenna_drop[clip_on_last_symbol] fail for the same reason. Every
+  record equals the model, but the first data symbol whose frame loses the
+  antenna leaves 1,845 and 1,721 clocks after its last sample against the
+  bound of 1,688. In test_antenna_drop[clip_at_symbol_boundary_2048]
+  (``make test-full``) that symbol leaves after 20,898 clocks against
+  18,008. A separate run of the same burst without the clipped sample,
+  which is not in the suite, had its worst symbol at 17,256 clocks.
 * test_pilot_span_ramp (R10): the tracked slope costs 0.65 dB of band-edge
   EVM against the review's 0.2 dB, and the float64 model of the same slope
   filter loses as much, so the case asks for a change of the algorithm.

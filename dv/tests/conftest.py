@@ -11,6 +11,7 @@ FULL_ONLY = {}
 # Top-level simulations, as opposed to the model self-tests beside them
 TOP_SIMULATIONS = (
     "top/test_block_replay.py",
+    "top/test_drop.py",
     "top/test_latency.py",
     "top/test_reconfig.py",
     "top/test_stall.py",

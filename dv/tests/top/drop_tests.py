@@ -3,10 +3,13 @@
 from bisect import bisect_left
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 import hm_regs
-from hm_model import airif, receiver
+import replay_tests as replay
+import tracking_tests as tracking
+from hm_env import ExpectedBurst
+from hm_model import airif, receiver, stimulus
 from hm_reconfig import UNKNOWN_CUT, latency_bound, symbol_end, validate
 from hm_replay_env import ReplayProbe, find_replay
 from reconfig_tests import BUILD, bench, clip_samples, full_load_config, irq_mask, status_bits
@@ -16,6 +19,13 @@ from stall_tests import DROP_DELAY, DROP_MARGIN, STALL_TIMEOUT_MAX, TIME_MASK, P
 CLIP_LIMIT_ZERO = 0
 
 DATA_FRAME = 2
+
+# Clipped samples that exceed the reset CLIP_LIMIT of 8 in one symbol period, wherever the period boundary falls
+CLIP_RUN = 20
+
+# Start the N = 2048 clip run this far into CES1. A burst becomes active only when its candidate is taken,
+# about 23 vectors into CES1 at that size, and clipped samples before then are not counted.
+CES1_CLIP_OFFSET = 1000
 
 
 def boundary(start, cfg, frame):
@@ -149,6 +159,17 @@ async def clip_at_symbol_boundary(dut):
     clips = [(3, lambda s: boundary(s, cfg, DATA_FRAME + 3), 1)]
     shot = Shot(h, cfg, clips=clips, ant_drop=(3,), drop_edges=range(3), label="clip at the boundary of data symbol 3")
     await single_drop(h, watch, shot, 0b1000)
+    finish(h, watch)
+
+
+@cocotb.test()
+async def clip_at_symbol_boundary_2048(dut):
+    """A clip drop on antenna 2 at the first vector of data symbol 1, N = 2048, CP = 128, four antennas at full load."""
+    cfg = drop_config(11, 128, 0x7B, num_symbols=2)
+    tb, h, watch = await drop_bench(dut, seed=90, cfg=cfg, healthy=(0, 1, 3))
+    clips = [(2, lambda s: boundary(s, cfg, DATA_FRAME + 1), 1)]
+    shot = Shot(h, cfg, clips=clips, ant_drop=(1,), drop_edges=(0,), label="clip at the boundary of data symbol 1")
+    await single_drop(h, watch, shot, 0b0100, clocks=160_000)
     finish(h, watch)
 
 
@@ -301,3 +322,135 @@ async def clip_between_ces(dut):
     elif not taken[0] < drop_clock < taken[1]:
         h.board.error("CES1 and CES2 were not requested on either side of the drop, so the case was not reached")
     finish(h, watch)
+
+
+@cocotb.test()
+async def late_inside_symbol_block(dut):
+    """Antenna 1 goes late in the middle of data symbol 3 of a block-mode burst; the replay keeps each live frame's antennas and zeros."""
+    cfg = drop_config(7, 8, 0x77, num_symbols=8, ant_mask=0x3, block_mode=1)
+    tb, h, watch = await drop_bench(dut, seed=97, cfg=cfg, healthy=(0,))
+    handle = find_replay(dut.u_top)
+    assert handle is not None, "hm_top has no hm_replay instance"
+    probe = ReplayProbe(dut, handle)
+    cocotb.start_soon(probe.run())
+
+    # The frame of data symbol 3 keeps the antenna with zeros when it was requested before the drop
+    middle = cfg["cp_len"] + airif.fft_size(cfg) // 2
+    late = {1: lambda s: boundary(s, cfg, DATA_FRAME + 3) + middle}
+    shot = Shot(h, cfg, late=late, ant_drop=(4,), drop_edges=range(4), label="antenna 1 late inside data symbol 3")
+    await single_drop(h, watch, shot, 0b0010)
+    frames = 2 + cfg["num_symbols"]
+    tb.log.info("block pass: fallback %s, %d replay frames taken, %d replay aborts", shot.item.fallback, len(probe.takes),
+                len(probe.aborts))
+    if shot.item.fallback != 0:
+        h.board.error(f"the block-mode burst fell back to successive mode (fallback {shot.item.fallback})")
+    if len(probe.takes) != frames or probe.aborts:
+        h.board.error(f"{len(probe.takes)} replay frames taken and {len(probe.aborts)} aborts, expected {frames} and none")
+    finish(h, watch)
+
+
+@cocotb.test()
+async def late_in_training(dut):
+    """Antenna 2 goes late in the middle of the training block; the burst locks on the others and every record is flagged."""
+    cfg = drop_config(7, 8, 0x78, num_symbols=6, sample_period=8)
+    tb, h, watch = await drop_bench(dut, seed=98, cfg=cfg, healthy=(0, 1, 3))
+    late = {2: lambda s: s + airif.fft_size(cfg)}
+    shot = Shot(h, cfg, late=late, ant_drop=(0,), label="antenna 2 late in the training block")
+    await single_drop(h, watch, shot, 0b0100)
+    finish(h, watch)
+
+
+async def watch_ready(dut, antennas, low):
+    """Count the clocks out of reset in which s_tready of each healthy antenna is low."""
+    readies = {a: getattr(dut, f"s_ant{a}_tready") for a in antennas}
+    while True:
+        await RisingEdge(dut.clk)
+        if not int(dut.rst_n.value):
+            continue
+        for a, ready in readies.items():
+            if not int(ready.value):
+                low[a] += 1
+
+
+async def watch_activity(tb, rises):
+    """Note the clock, on the port taps' count, of every rise of burst_active at hm_ingress."""
+    active = tb.dut.u_top.u_ingress.burst_active_i
+    before = 0
+    while True:
+        await RisingEdge(tb.dut.clk)
+        now = int(active.value)
+        if now and not before:
+            rises.append(tb.taps.clock)
+        before = now
+
+
+@cocotb.test()
+async def live_drop_beside_replay_2048(dut):
+    """A live burst loses antenna 1 at its CES1 while a two-antenna block burst replays, N = 2048, CP = 128."""
+    tb = await replay.bench(dut, seed=99, watchdog_cycles=400_000)
+    cfg_a = replay.block_config(11, 128, 0x3, 2, 0x79, sample_period=4)
+    cfg_b = dict(cfg_a, block_mode=0, num_symbols=4, tag=0x7A)
+    low = {0: 0}
+    cocotb.start_soon(watch_ready(dut, (0,), low))
+    rises = []
+    cocotb.start_soon(watch_activity(tb, rises))
+    tb.set_pacing(cfg_a["sample_period"])
+    period = replay.period_clocks(cfg_a)
+    tb.log.info("N=2048 CP=128 mask 0x3 R=4: A stores %d symbols, B has %d, T=%d clocks, bound %d clocks",
+                cfg_a["num_symbols"], cfg_b["num_symbols"], period, 2 * period + replay.LATENCY_MARGIN)
+
+    # Send A, switch to successive mode once A's samples are in, and send B right behind it
+    await replay.configure(tb, cfg_a)
+    stream_a, offset_a = replay.queue(tb, cfg_a, [replay.scenario(cfg_a, tb)], lead=tracking.lead_vectors(cfg_a), tail=40)
+    await replay.configure_after(tb, cfg_b, stream_a, offset_a)
+    stream_b = stimulus.burst_stream([cfg_b], [replay.scenario(cfg_b, tb)], tb.num_antennas, tb.rng, gap=600, tail=600,
+                                     lead=60)
+    start_b = stream_b.bursts[0].start
+
+    # Clip inside CES1, where B is active and before the time rule lets its CES1 frame start
+    clip_first = boundary(start_b, cfg_b, 0) + CES1_CLIP_OFFSET
+    clip_samples(stream_b, 1, clip_first, CLIP_RUN)
+    offset_b = tb.stream.vectors
+    tb.scoreboard.expect(ExpectedBurst(cfg_b, stream_b.bursts[0].burst))
+    tb.log.info("B at vector %d, %d full-scale samples on antenna 1 from vector %d of its CES1", offset_b + start_b,
+                CLIP_RUN, CES1_CLIP_OFFSET)
+    tb.send(stream_b.re, stream_b.im)
+    await tb.drain_inputs()
+    count = cfg_a["num_symbols"] + cfg_b["num_symbols"]
+    await replay.finish(tb, count, 20 * count * period + 80_000)
+    assert tb.scoreboard.model_checked == count, f"{tb.scoreboard.model_checked} of {count} records compared with the model"
+    replay.check_delivery(tb)
+    replay.check_flags(tb, 0, 0)
+    replay.check_flags(tb, 1, 0)
+    await replay.check_counters(tb, CNT_BURSTS=2, CNT_MISSING_LOCKS=0, CNT_ABORTS=0, CNT_DROPPED_SYMBOLS=0, CNT_OVERFLOWS=0,
+                                CNT_REPLAY_TIMEOUTS=0)
+    drops = await hm_regs.read(tb, "CNT_ANT_DROPS")
+    assert drops == 1, f"CNT_ANT_DROPS reads {drops}, expected 1"
+
+    # Every frame of B is requested after its CES1 begins, so each record of B carries the drop flag
+    flags = {b: [r.header["ant_drop"] for r in replay.burst_records(tb, b) if not r.header["abort"]] for b in (0, 1)}
+    tb.log.info("antenna-drop flags: A %s, B %s", flags[0], flags[1])
+    assert not any(flags[0]) and all(flags[1]), f"antenna-drop flags A {flags[0]}, B {flags[1]}"
+
+    # Check the latency of every data symbol of B and that A replayed beside it
+    bound = 2 * period + replay.LATENCY_MARGIN
+    start = offset_b + start_b
+    clocks = tb.taps.vector_clock
+    latencies = [tb.taps.record_end[(1, d)] - clocks[replay.last_useful_vector(cfg_b, start, d)]
+                 for d in range(cfg_b["num_symbols"])]
+    b_ces1 = clocks[start + 2 * airif.fft_size(cfg_b) - 1]
+    clipped = clocks[offset_b + clip_first]
+    rise = max((c for c in rises if c < clipped), default=None)
+    tb.log.info("burst_active rose %s clocks before the first clipped sample arrived",
+                None if rise is None else clipped - rise)
+    assert rise is not None and rise > clocks[start], "B was not active when the clipped samples arrived"
+    beside = [c for c in tb.probe.takes if c > b_ces1] if tb.probe is not None else []
+    frames = 2 + cfg_a["num_symbols"]
+    tb.log.info("B latencies %s, bound %d; %d replay frames of A taken, %d after B's last training sample, %d aborts; "
+                "healthy s_tready low %s clocks", latencies, bound, len(tb.probe.takes) if tb.probe else 0, len(beside),
+                len(tb.probe.aborts) if tb.probe else 0, low)
+    assert tb.probe is not None, "hm_top has no hm_replay instance"
+    assert len(tb.probe.takes) == frames and not tb.probe.aborts, f"{len(tb.probe.takes)} replay frames taken, {frames} expected"
+    assert beside, "A's replay had ended before B's CES1, so the case was not reached"
+    assert not low[0], f"s_ant0_tready was low for {low[0]} clocks"
+    assert max(latencies) <= bound, f"symbol {latencies.index(max(latencies))} of B took {max(latencies)} clocks, bound {bound}"
