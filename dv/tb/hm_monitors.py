@@ -20,6 +20,7 @@ DESC_FIELDS = (
     ("emit", 1, False),
     ("aborted", 1, False),
     ("fallback", 1, False),
+    ("ant_frame", 4, False),
     ("ant_use", 4, False),
     ("exponent", 16, False),
     ("first_time", 24, False),
@@ -245,7 +246,8 @@ class Frame:
         self.start = start
         self.freq = freq
         self.out_desc = None
-        self.n_act = max(bin(desc["ant_use"]).count("1"), 1)
+        # Count the frame's lanes, which include a dropped antenna
+        self.n_act = max(bin(desc.get("ant_frame", desc["ant_use"])).count("1"), 1)
         self.head_in, self.head_out = [], []
         self.tail_in = deque(maxlen=self.n_act)
         self.tail_out = deque(maxlen=self.n_act)

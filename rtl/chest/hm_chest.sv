@@ -336,7 +336,9 @@ module hm_chest
   logic signed [RotWidth-1:0] phasor_s;
 
   assign beat_second = stored_valid_q && stored_q.second;
-  assign beat_counted = stored_q.occupied && use_first_q[stored_q.bank][stored_q.antenna];
+  // Count CES2 beats against both symbols' sets, because the lane of an antenna dropped
+  // after CES1 still carries beats
+  assign beat_counted = stored_q.occupied && use_q[stored_q.bank][stored_q.antenna];
   assign beat_shift_first = exp_common[stored_q.bank][stored_q.antenna] -
       exp_first_q[stored_q.bank][stored_q.antenna];
   assign beat_shift_second = exp_common[stored_q.bank][stored_q.antenna] -

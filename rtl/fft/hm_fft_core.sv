@@ -140,7 +140,7 @@ module hm_fft_core
 
   // Latch the geometry with each frame
   assign new_log2  = cfg_slots_i[desc_i.slot].fft_log2;
-  assign new_lanes = count_ones(desc_i.ant_use);
+  assign new_lanes = count_ones(desc_i.ant_frame);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,7 +212,7 @@ module hm_fft_core
     for (int unsigned a = 0; a < HmMaxAntennas; a++) begin
       sum = (HmExpWidth + 2)'(log2_q) + (HmExpWidth + 2)'(bit_length(peak_next[a]));
       exponents[a] = '0;
-      if (desc_q.ant_use[a] && (sum > (HmExpWidth + 2)'(ExponentBase))) begin
+      if (desc_q.ant_frame[a] && (sum > (HmExpWidth + 2)'(ExponentBase))) begin
         exponents[a] = HmExpWidth'(sum - (HmExpWidth + 2)'(ExponentBase));
       end
     end
@@ -301,7 +301,7 @@ module hm_fft_core
   );
 
   // Look up the exponent and add the rounding half
-  assign out_antenna = lane_antenna(head.ant_use, out_lane);
+  assign out_antenna = lane_antenna(head.ant_frame, out_lane);
   assign out_shift = head.exponent[out_antenna];
   assign out_half = (out_shift == '0) ? '0 : RoundWidth'(1) << (out_shift - 1'b1);
   assign head_pop = out_last;
@@ -438,7 +438,7 @@ module hm_fft_core
   a_input_antenna :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       in_valid_q |-> in_antenna_q == lane_antenna(
-      desc_q.ant_use, check_lane
+      desc_q.ant_frame, check_lane
   ));
 
   // Geometry changes only into an empty pipeline

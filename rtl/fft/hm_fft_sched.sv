@@ -130,16 +130,19 @@ module hm_fft_sched
 
   // Evaluation pipeline
   logic eval_valid_q;
+  logic [HmMaxAntennas-1:0] eval_ant_frame_q;
   logic [HmMaxAntennas-1:0] eval_ant_use_q;
   logic [LaneWidth-1:0] eval_lanes_q;
   logic [HmTimeWidth-1:0] eval_diff_q;
   logic eval_ok_q;
   logic decide_valid_q;
+  logic [HmMaxAntennas-1:0] decide_ant_frame_q;
   logic [HmMaxAntennas-1:0] decide_ant_use_q;
   logic [LaneWidth-1:0] decide_lanes_q;
   logic signed [HmTimeWidth-1:0] decide_diff_q;
   logic signed [ThresholdWidth-1:0] decide_threshold_q;
   logic decide_ok_q;
+  logic [HmMaxAntennas-1:0] ant_frame;
   logic [HmMaxAntennas-1:0] ant_use;
   logic [LaneWidth-1:0] lanes;
   logic [HmMaxFftLog2:0] size;
@@ -346,8 +349,11 @@ module hm_fft_sched
   );
 
   // Evaluate the start conditions through registers
-  assign ant_use = head_cfg.ant_mask & ~ant_dropped_i & BuildAntennas;
-  assign lanes   = count_ones(ant_use);
+  // A dropped antenna keeps its lane and leaves only the combining set. The lane count then
+  // stays fixed for the burst, so no frame after a drop waits for the transform to drain.
+  assign ant_frame = head_cfg.ant_mask & BuildAntennas;
+  assign ant_use   = ant_frame & ~ant_dropped_i;
+  assign lanes     = count_ones(ant_frame);
 
   // Note the last beat of every live CES2 frame entering the transform
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -452,9 +458,11 @@ module hm_fft_sched
       (eval_lanes_q[2] ? (LeadProductWidth'(head.quotient) << 2) : '0);
 
   always_ff @(posedge clk_i) begin
+    eval_ant_frame_q <= ant_frame;
     eval_ant_use_q <= ant_use;
     eval_lanes_q <= lanes;
     eval_diff_q <= now_time_i - next_first_q;
+    decide_ant_frame_q <= eval_ant_frame_q;
     decide_ant_use_q <= eval_ant_use_q;
     decide_lanes_q <= eval_lanes_q;
     decide_diff_q <= $signed(eval_diff_q);
@@ -540,7 +548,7 @@ module hm_fft_sched
             head_cfg.cp_len - HmCpWidth'(HmWindowAdvance) :
             head_cfg.cp_len + HmCpWidth'(step_shift_q);
         req_q.fft_log2 <= head_cfg.fft_log2;
-        req_q.ant_mask <= decide_ant_use_q;
+        req_q.ant_mask <= decide_ant_frame_q;
         req_q.desc.replay <= 1'b0;
         req_q.desc.burst_id <= head.burst.burst_id;
         req_q.desc.slot <= head.burst.slot;
@@ -552,6 +560,7 @@ module hm_fft_sched
             FrameWidth'(head_cfg.num_symbols) + FrameWidth'(CesFrames - 1));
         req_q.desc.emit <= head.burst.emit;
         req_q.desc.fallback <= head.burst.fallback;
+        req_q.desc.ant_frame <= decide_ant_frame_q;
         req_q.desc.ant_use <= decide_ant_use_q;
         req_q.desc.first_time <= next_first_q;
         req_q.desc.freq <= head.burst.freq;

@@ -181,6 +181,9 @@ package hm_pkg;
     logic emit;
     logic aborted;
     logic fallback;
+    // Lanes of the frame, fixed for the burst
+    logic [HmMaxAntennas-1:0] ant_frame;
+    // Antennas combined, without those dropped
     logic [HmMaxAntennas-1:0] ant_use;
     logic [HmMaxAntennas-1:0][HmExpWidth-1:0] exponent;
     logic [HmTimeWidth-1:0] first_time;

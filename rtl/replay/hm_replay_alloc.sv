@@ -66,6 +66,7 @@ module hm_replay_alloc
   logic [HmFftLog2Width-1:0] admit_log2_q;
   logic [HmCpWidth-1:0] admit_cp_q;
   logic [HmAntIdxWidth:0] admit_antennas_q;
+  logic [HmMaxAntennas-1:0] admit_mask_q;
   logic [HmFrameIdxWidth-1:0] admit_frames_q;
   logic [HmReplayUnitsWidth-1:0] admit_units_q;
   logic [HmReplaySizeWidth-1:0] admit_size;
@@ -112,6 +113,7 @@ module hm_replay_alloc
       admit_log2_q     <= '0;
       admit_cp_q       <= '0;
       admit_antennas_q <= '0;
+      admit_mask_q     <= '0;
       admit_frames_q   <= '0;
       admit_units_q    <= '0;
     end else begin
@@ -122,6 +124,7 @@ module hm_replay_alloc
         admit_log2_q     <= admit_cfg.fft_log2;
         admit_cp_q       <= admit_cfg.cp_len;
         admit_antennas_q <= admit_antennas;
+        admit_mask_q     <= admit_mask;
         admit_frames_q   <= admit_frames;
         admit_units_q    <= admit_units;
       end
@@ -233,6 +236,7 @@ module hm_replay_alloc
           entries_q[e].fft_log2    <= admit_log2_q;
           entries_q[e].cp_len      <= admit_cp_q;
           entries_q[e].antennas    <= admit_antennas_q;
+          entries_q[e].ant_frame   <= admit_mask_q;
           entries_q[e].final_frame <= admit_frames_q - 1'b1;
           entries_q[e].base        <= HmReplayAddrWidth'(next_base_q);
           entries_q[e].size        <= admit_size;

@@ -29,6 +29,7 @@ package hm_replay_pkg;
     logic [HmFftLog2Width-1:0] fft_log2;
     logic [HmCpWidth-1:0] cp_len;
     logic [HmAntIdxWidth:0] antennas;
+    logic [HmMaxAntennas-1:0] ant_frame;
     logic [HmFrameIdxWidth-1:0] final_frame;
     logic [HmReplayAddrWidth-1:0] base;
     logic [HmReplaySizeWidth-1:0] size;

@@ -212,7 +212,7 @@ module hm_replay_reader
       offer_q.prefix_skipped   <= frame_q == '0 ? record.cp_len - HmCpWidth'(HmWindowAdvance) :
           record.cp_len;
       offer_q.fft_log2 <= record.fft_log2;
-      offer_q.ant_mask <= time_rdata_i[HmMaxAntennas-1:0];
+      offer_q.ant_mask <= record.ant_frame;
       offer_q.desc.replay <= 1'b1;
       offer_q.desc.burst_id <= record.burst_id;
       offer_q.desc.slot <= record.slot;
@@ -221,6 +221,7 @@ module hm_replay_reader
       offer_q.desc.emit <= 1'b1;
       offer_q.desc.aborted <= 1'b0;
       offer_q.desc.fallback <= 1'b0;
+      offer_q.desc.ant_frame <= record.ant_frame;
       offer_q.desc.ant_use <= time_rdata_i[HmMaxAntennas-1:0];
       offer_q.desc.exponent <= '0;
       offer_q.desc.first_time <= time_rdata_i[TimeWordWidth-1:HmMaxAntennas];

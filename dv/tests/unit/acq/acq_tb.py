@@ -62,6 +62,7 @@ DESC_FIELDS = [
     ("emit", 1),
     ("abort", 1),
     ("fallback", 1),
+    ("ant_frame", 4),
     ("ant_use", 4),
     ("exponent", 16),
     ("first_time", 24),

@@ -88,14 +88,18 @@ class Bench:
             ready_before = self.dut.rst_ni.value == 1 and int(self.dut.bank_ready_o.value) & 1
 
     async def frame(self, kind, burst, values, exps, use, slot=0, replay=0, stop_after=None,
-                    cut_at=None):
-        """Send one frame in bit-reversed order, the used antennas of a bin in a row."""
+                    cut_at=None, lanes=None):
+        """Send one frame in bit-reversed order, the antennas of a bin in a row.
+
+        `lanes` is the frame's antenna set, by default the used set.
+        """
         dut = self.dut
         fft_log2 = self.slots[slot]["fft_log2"]
         fft_size = 1 << fft_log2
-        active = [a for a in range(ANTENNAS) if (use >> a) & 1]
-        desc = DESC.pack(replay=replay, burst_id=burst, slot=slot, kind=kind, ant_use=use,
-                         exponent=pack_exponents(exps))
+        lanes = use if lanes is None else lanes
+        active = [a for a in range(ANTENNAS) if (lanes >> a) & 1]
+        desc = DESC.pack(replay=replay, burst_id=burst, slot=slot, kind=kind, ant_frame=lanes,
+                         ant_use=use, exponent=pack_exponents(exps))
         beats = [(bitrev(i, fft_log2), a) for i in range(fft_size) for a in active]
         for index, (b, a) in enumerate(beats):
             if stop_after is not None and index == stop_after:
@@ -569,3 +573,39 @@ async def cut_memory(dut):
     await FallingEdge(dut.clk_i)
     assert bench.errors == 1, f"expected one error after five cuts, saw {bench.errors}"
     print("CES2 of a burst cut five cuts earlier raised the error", flush=True)
+
+
+@cocotb.test()
+async def drop_between_symbols(dut):
+    """An antenna dropped after CES1 keeps its CES2 lane but leaves the rotation, estimate and noise."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(61)
+    bench.slots[0] = slot_config(7, 50, 3)
+    bench.set_slots()
+    gains = [1.0, 0.5, 0.8, 0.3][:ANTENNAS]
+    full = (1 << ANTENNAS) - 1
+    for dropped in range(ANTENNAS):
+        use2 = full & ~(1 << dropped)
+        exps = (2, 3)
+        ces1, ces2, _ = make_ces(rng, 128, 50, 20.0, 0.4, gains, exps=exps)
+
+        # Swing the dropped lane so that counting it would move the common rotation
+        for b in range(128):
+            if (dropped, b) in ces2:
+                ces2[(dropped, b)] = (-ces2[(dropped, b)][0], -ces2[(dropped, b)][1])
+        expect = chest_ref.estimate(ces1, ces2, [exps[0]] * ANTENNAS, [exps[1]] * ANTENNAS, full, use2,
+                                    128, 50, 3)
+        print(f"antenna {dropped} dropped between CES1 and CES2, CES2 with {ANTENNAS} lanes", flush=True)
+        await bench.frame(KIND_CES1, 80 + dropped, ces1, [exps[0]] * ANTENNAS, full)
+        await bench.frame(KIND_CES2, 80 + dropped, ces2, [exps[1]] * ANTENNAS, use2, lanes=full)
+        await bench.wait_ready(0)
+        got = await read_all(bench, 0, 128)
+        kept = {key: value for key, value in expect["estimate"].items() if key[0] != dropped}
+        mismatches = [key for key, value in kept.items() if got[key] != value]
+        assert not mismatches, f"antenna {dropped} dropped: {len(mismatches)} estimate mismatches, first {mismatches[0]}"
+        codes = bench.noise_codes(0)
+        assert codes == expect["noise"], f"antenna {dropped} dropped: noise codes {codes}, expected {expect['noise']}"
+        await bench.release(0)
+        print(f"antenna {dropped} dropped: estimate of the others and noise codes match", flush=True)
+    assert bench.errors == 0

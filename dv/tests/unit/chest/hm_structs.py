@@ -70,6 +70,7 @@ DESC = Struct(
     ("emit", 1),
     ("abort", 1),
     ("fallback", 1),
+    ("ant_frame", 4),
     ("ant_use", 4),
     ("exponent", 4 * MAX_ANTENNAS),
     ("first_time", 24),

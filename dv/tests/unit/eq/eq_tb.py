@@ -27,9 +27,11 @@ def cfg_word(fft_log2, half, pilots, modulation=1, tag=0x5A, ant_mask=0xF):
     return ref.pack(fields)
 
 
-def desc_word(burst, symbol, kind=KIND_DATA, last=0, emit=1, ant_use=0xF, exponents=(0, 0, 0, 0), replay=0, slot=0):
+def desc_word(burst, symbol, kind=KIND_DATA, last=0, emit=1, ant_use=0xF, exponents=(0, 0, 0, 0), replay=0, slot=0,
+              ant_frame=None):
+    ant_frame = ant_use if ant_frame is None else ant_frame
     fields = [(replay, 1), (burst, 8), (slot, 2), (kind, 2), (symbol, 10), (last, 1), (emit, 1), (0, 1), (0, 1),
-              (ant_use, 4)]
+              (ant_frame, 4), (ant_use, 4)]
     fields += [(e, 4) for e in reversed(exponents)]
     fields += [(0, 24), (0, 32)]
     return ref.pack(fields)

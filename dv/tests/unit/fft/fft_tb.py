@@ -89,6 +89,7 @@ def idle_inputs(dut):
         "rot_im_i",
         "desc_valid_i",
         "desc_slot_i",
+        "desc_ant_frame_i",
         "desc_ant_use_i",
         "desc_burst_i",
         "desc_symbol_i",
@@ -207,6 +208,7 @@ class TransformBench:
                 dut.desc_valid_i.value = int(first)
                 if first:
                     dut.desc_slot_i.value = frame.slot
+                    dut.desc_ant_frame_i.value = frame.mask
                     dut.desc_ant_use_i.value = frame.mask
                     dut.desc_burst_i.value = frame.tag & 0xFF
                     dut.desc_symbol_i.value = frame.tag & 0x3FF
@@ -459,6 +461,7 @@ class Request:
         self.last_symbol = int(dut.req_last_symbol_o.value)
         self.emit = int(dut.req_emit_o.value)
         self.fallback = int(dut.req_fallback_o.value)
+        self.ant_frame = int(dut.req_ant_frame_o.value)
         self.ant_use = int(dut.req_ant_use_o.value)
         self.first_time = int(dut.req_first_time_o.value)
         self.freq = int(dut.req_freq_o.value)
@@ -546,6 +549,7 @@ class SchedBench:
                 dut.rot_im_i.value = self.rng.randrange(1 << 14)
                 dut.desc_valid_i.value = int(first)
                 dut.desc_slot_i.value = request.slot
+                dut.desc_ant_frame_i.value = request.ant_frame
                 dut.desc_ant_use_i.value = request.ant_use
                 dut.desc_burst_i.value = request.burst
                 dut.desc_symbol_i.value = request.symbol
@@ -622,12 +626,13 @@ def frame_first(start, log2, cp, m):
     return (start + 2 * size + m * (size + cp) + cp - WINDOW_ADVANCE) & TIME_MASK
 
 
-def check_fields(request, burst_id, slot_cfg, start, m, freq=0x1234567, mask=None):
+def check_fields(request, burst_id, slot_cfg, start, m, freq=0x1234567, use=None):
     """Compare every request field with the rule for frame m."""
     size_log2 = slot_cfg["log2"]
     cp = slot_cfg["cp"]
     symbols = slot_cfg["symbols"]
-    mask = slot_cfg["mask"] if mask is None else mask
+    mask = slot_cfg["mask"]
+    use = mask if use is None else use
     first = frame_first(start, size_log2, cp, m)
     kind = KIND_CES1 if m == 0 else KIND_CES2 if m == 1 else KIND_DATA
     expected = {
@@ -636,7 +641,8 @@ def check_fields(request, burst_id, slot_cfg, start, m, freq=0x1234567, mask=Non
         "skip": cp - WINDOW_ADVANCE if m == 0 else cp,
         "log2": size_log2,
         "mask": mask,
-        "ant_use": mask,
+        "ant_frame": mask,
+        "ant_use": use,
         "burst": burst_id,
         "kind": kind,
         "symbol": m - 2 if m >= 2 else 0,
@@ -757,10 +763,10 @@ async def sched_just_in_time(dut):
         log("antenna 2 dropped after the third request")
         await bench.wait_requests(slot["symbols"] + 2, 200000)
         for m, request in enumerate(bench.requests):
-            mask = slot["mask"] if m < 3 else slot["mask"] & ~0b0100
-            check_fields(request, 5, slot, start, m, mask=mask)
+            use = slot["mask"] if m < 3 else slot["mask"] & ~0b0100
+            check_fields(request, 5, slot, start, m, use=use)
             check_timing(bench, request, slot, strict=False)
-        log("requests after the drop leave the antenna out")
+        log("requests after the drop keep the antenna's lane and leave it out of combining")
         dut.ant_dropped_i.value = 0
 
 

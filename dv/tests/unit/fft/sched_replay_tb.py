@@ -22,7 +22,7 @@ def replay_offer(burst_id, m, log2=7, mask=0b0011, symbols=30, first=0, freq=0x2
     """The request that hm_replay offers for frame m of a stored burst."""
     kind = KIND_CES1 if m == 0 else KIND_CES2 if m == 1 else KIND_DATA
     desc = dict(replay=1, burst_id=burst_id, slot=1, kind=kind, symbol=max(0, m - 2),
-                last_symbol=int(m == symbols + 1), emit=1, ant_use=mask, first_time=first, freq=freq)
+                last_symbol=int(m == symbols + 1), emit=1, ant_frame=mask, ant_use=mask, first_time=first, freq=freq)
     return dict(replay=1, first_sample=first, prefix_skipped=12 if m == 0 else 16, fft_log2=log2,
                 ant_mask=mask, desc=desc)
 
@@ -543,13 +543,14 @@ async def replay_live_full_load(dut):
 
 @watched(300_000)
 async def replay_chest_early(dut):
-    """A replay frame of one antenna between CES2 and a one-antenna first data frame: the early start is judged on CES2."""
+    """An antenna dropped after CES2 and a replay frame before the first data frame: the data frame keeps CES2's lanes
+    and its first bin trails the ready bank."""
     cfg = slot(7, 16, 1, period=8, mask=0b0011)
     bench = SourceBench(dut, period=8)
     await bench.start()
     dut.cfg_slots_i.value = pack_slots([cfg, cfg, cfg, cfg])
     size = 1 << cfg["fft_log2"]
-    threshold = size - 1 - lead(size, cfg["sample_period"], 1)
+    threshold = size - 1 - lead(size, cfg["sample_period"], 2)
     meaningful = 0
     for step, late in enumerate(range(150, 200, 3)):
         # CES1 is late by `late` vectors, so the first data frame's time rule falls near the bank's ready time
@@ -560,13 +561,15 @@ async def replay_chest_early(dut):
         await bench.admit(burst_id, 0, start)
         await bench.wait_for(lambda: len(bench.lives()) == count + 2, 20_000, "live CES2")
         dut.ant_dropped_i.value = 0b0010
-        bench.offers = [replay_offer(REPLAY_ID, 3, mask=0b0001)]
+        bench.offers = [replay_offer(REPLAY_ID, 3, mask=0b0011)]
         bench.offer_from = bench.cycle
         await bench.wait_for(lambda: len(bench.lives()) == count + 3, 20_000, "first data frame")
         bench.offers = []
         dut.ant_dropped_i.value = 0
         ces2, data = bench.lives()[count + 1], bench.lives()[count + 2]
-        assert data["ant_mask"] == 0b0001
+        assert data["ant_mask"] == 0b0011 and data["desc"]["ant_frame"] == 0b0011
+        assert data["desc"]["ant_use"] == 0b0001, f"data frame combines {data['desc']['ant_use']:#06b}"
+        first_bin = data["cycle"] + 3 + transform_delay(cfg["fft_log2"], 2)
         due = ((data["first_sample"] + threshold - bench.time_base) % TIME_MOD) * bench.period
         ready_at = ces2["done"] + size + 107
         between = [r for r in bench.replays() if ces2["cycle"] < r["cycle"] < data["cycle"]]
@@ -576,10 +579,10 @@ async def replay_chest_early(dut):
             meaningful += 1
             dut._log.info("late %d: replay frame at %d, data frame due at %d, bank ready at %d, data frame at %d",
                           late, between[0]["cycle"], due, ready_at, data["cycle"])
-            assert data["cycle"] >= ready_at, f"first data frame started {ready_at - data['cycle']} clocks before its bank was ready"
+            assert first_bin >= ready_at, f"first data frame's first bin {ready_at - first_bin} clocks before its bank was ready"
         await bench.clocks(3000)
     assert meaningful, "no case put a replay frame before a first data frame that was due before its bank"
-    dut._log.info("%d first data frames with fewer antennas than CES2 waited for their bank behind a replay frame", meaningful)
+    dut._log.info("%d first data frames after a drop kept CES2's lanes and met their bank behind a replay frame", meaningful)
 
 
 @watched(200_000)
@@ -604,7 +607,8 @@ async def replay_two_per_period(dut):
 
 @watched(200_000)
 async def replay_live_drop(dut):
-    """Live antenna dropped while a two-antenna replay runs: CES1 waits for the replay frame to leave, then no credit wait."""
+    """Live antenna dropped while a two-antenna replay runs: the live frames keep both lanes, so CES1 follows the replay
+    frame without waiting for it to leave the transform, and no data frame waits for a credit."""
     cfg = slot(7, 8, 20, mask=0b0011)
     bench = SourceBench(dut)
     await bench.start()
@@ -614,20 +618,21 @@ async def replay_live_drop(dut):
     await bench.wait_for(lambda: bench.held_by(1) == 2, 3000, "two replay frames")
     await bench.clocks(100)
     size = 1 << cfg["fft_log2"]
-    threshold = size - 1 - lead(size, cfg["sample_period"], 1)
+    threshold = size - 1 - lead(size, cfg["sample_period"], 2)
     start = bench.cycle // 4 - 2 * size - cfg["cp_len"] + 4 - threshold
     admitted = bench.cycle
     await bench.admit(3, 0, start)
     await bench.wait_for(lambda: len(bench.lives()) == 22, 60_000, "live burst")
     live = check_burst(dut._log, bench.lives(), 3, start, cfg, {})
-    assert all(r["ant_mask"] == 0b0001 for r in live)
+    assert all(r["ant_mask"] == 0b0011 and r["desc"]["ant_frame"] == 0b0011 for r in live)
+    assert all(r["desc"]["ant_use"] == 0b0001 for r in live), "a live frame combines the dropped antenna"
     before = [r for r in bench.replays() if r["cycle"] < live[0]["cycle"]]
     last = max(before, key=lambda r: r["cycle"])
     wait = live[0]["cycle"] - admitted
-    bound = last["beats"] + transform_delay(7, 2) + 3 + 40
+    bound = last["beats"] + 3 + 40
     dut._log.info("CES1 %d clocks after admission, the last replay frame left the transform at %d, CES1 at %d",
                   wait, last["done"], live[0]["cycle"])
-    assert live[0]["cycle"] > last["done"], "CES1 of another antenna count entered while the replay frame was in the transform"
+    assert live[0]["cycle"] < last["done"], "CES1 waited for a replay frame of the same lanes to leave the transform"
     assert wait <= bound, f"CES1 waited {wait} clocks, bound {bound}"
     for request in live[4:]:
         held = sum(1 for r in bench.requests if r["replay"] and r["cycle"] < request["cycle"]) - \

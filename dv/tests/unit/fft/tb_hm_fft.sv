@@ -47,6 +47,7 @@ module tb_hm_fft
     output logic                                                     req_last_symbol_o,
     output logic                                                     req_emit_o,
     output logic                                                     req_fallback_o,
+    output logic [           HmMaxAntennas-1:0]                      req_ant_frame_o,
     output logic [           HmMaxAntennas-1:0]                      req_ant_use_o,
     output logic [             HmTimeWidth-1:0]                      req_first_time_o,
     output logic [             HmFreqWidth-1:0]                      req_freq_o,
@@ -59,6 +60,7 @@ module tb_hm_fft
     input  logic [              HmRotWidth-1:0]                      rot_im_i,
     input  logic                                                     desc_valid_i,
     input  logic [             HmSlotWidth-1:0]                      desc_slot_i,
+    input  logic [           HmMaxAntennas-1:0]                      desc_ant_frame_i,
     input  logic [           HmMaxAntennas-1:0]                      desc_ant_use_i,
     input  logic [          HmBurstIdWidth-1:0]                      desc_burst_i,
     input  logic [           HmSymIdxWidth-1:0]                      desc_symbol_i,
@@ -125,6 +127,7 @@ module tb_hm_fft
     rot.im = rot_im_i;
     desc_in = '0;
     desc_in.slot = desc_slot_i;
+    desc_in.ant_frame = desc_ant_frame_i;
     desc_in.ant_use = desc_ant_use_i;
     desc_in.burst_id = desc_burst_i;
     desc_in.symbol = desc_symbol_i;
@@ -197,6 +200,7 @@ module tb_hm_fft
   assign req_last_symbol_o = req.desc.last_symbol;
   assign req_emit_o = req.desc.emit;
   assign req_fallback_o = req.desc.fallback;
+  assign req_ant_frame_o = req.desc.ant_frame;
   assign req_ant_use_o = req.desc.ant_use;
   assign req_first_time_o = req.desc.first_time;
   assign req_freq_o = req.desc.freq;

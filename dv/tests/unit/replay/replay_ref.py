@@ -41,7 +41,8 @@ class Entry:
         self.slot = slot
         self.cfg = cfg
         self.log2 = cfg["fft_log2"]
-        self.n_cfg = ones(cfg["ant_mask"] & ((1 << antennas) - 1))
+        self.ant_frame = cfg["ant_mask"] & ((1 << antennas) - 1)
+        self.n_cfg = ones(self.ant_frame)
         self.frames = cfg["num_symbols"] + 2
         self.final = cfg["num_symbols"] + 1
         self.size = self.frames * (1 << self.log2) * self.n_cfg
@@ -164,11 +165,11 @@ class ReplayRef:
         kind = KIND_CES1 if m == 0 else KIND_CES2 if m == 1 else KIND_DATA
         desc = dict(replay=1, burst_id=entry.burst_id, slot=entry.slot, kind=kind,
                     symbol=m - 2 if m >= 2 else 0, last_symbol=int(m == entry.final), emit=1,
-                    aborted=0, fallback=0, ant_use=entry.uses[m], exponent=0,
+                    aborted=0, fallback=0, ant_frame=entry.ant_frame, ant_use=entry.uses[m], exponent=0,
                     first_time=entry.times[m], freq=entry.freqs[entry.limit])
         return dict(replay=1, first_sample=entry.times[m],
                     prefix_skipped=cp - WINDOW_ADVANCE if m == 0 else cp,
-                    fft_log2=entry.log2, ant_mask=entry.uses[m], desc=desc)
+                    fft_log2=entry.log2, ant_mask=entry.ant_frame, desc=desc)
 
     def take(self):
         """Take the head's offer. Return the offer and the beats it reads."""
@@ -177,7 +178,7 @@ class ReplayRef:
         entry = self.head()
         m = entry.next_frame
         address = entry.frame_address(m)
-        count = (1 << entry.log2) * ones(entry.uses[m])
+        count = (1 << entry.log2) * entry.n_cfg
         beats = []
         for k in range(count):
             word = self.store[(address + k) % self.depth]

@@ -46,6 +46,7 @@ DESC = Struct(
     ("emit", 1, False),
     ("aborted", 1, False),
     ("fallback", 1, False),
+    ("ant_frame", 4, False),
     ("ant_use", 4, False),
     ("exponent", 16, False),
     ("first_time", 24, False),

@@ -50,17 +50,18 @@ class Burst:
         self.frames = []
         n = 1 << cfg["fft_log2"]
         cp = cfg["cp_len"]
-        use = cfg["ant_mask"] & ALL_ANTENNAS
+        frame_mask = cfg["ant_mask"] & ALL_ANTENNAS
+        use = frame_mask
         for m in range(cfg["num_symbols"] + 2):
             use &= ~self.drops.get(m, 0)
             kind = KIND_CES1 if m == 0 else KIND_CES2 if m == 1 else KIND_DATA
             first_time = (start + 2 * n + m * (n + cp) + cp - 4 + rng.choice((0, 0, 0, 1, -1))) % (1 << 24)
             desc = dict(replay=0, burst_id=burst_id, slot=slot, kind=kind, symbol=max(m - 2, 0),
                         last_symbol=int(m == cfg["num_symbols"] + 1), emit=0, aborted=0, fallback=0,
-                        ant_use=use, exponent=0, first_time=first_time, freq=0)
+                        ant_frame=frame_mask, ant_use=use, exponent=0, first_time=first_time, freq=0)
             beats = []
             for _ in range(n):
-                for antenna in antennas_of(use):
+                for antenna in antennas_of(frame_mask):
                     beats.append(dict(first=int(not beats), last=0, antenna=antenna,
                                       re=rng.randint(-2048, 2047), im=rng.randint(-2048, 2047)))
             beats[-1]["last"] = 1
