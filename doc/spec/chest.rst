@@ -97,8 +97,12 @@ Common rotation
 ---------------
 
 The active antennas of a bank are those in the ``ant_use`` masks of both
-CES1 and CES2, and n_act is their number. The correlation is summed while
-CES2 streams in:
+CES1 and CES2, and n_act is their number. A CES frame carries a beat for
+every antenna in its ``ant_frame`` mask, so the beats of an antenna that was
+dropped after CES1 still arrive with CES2 and are stored, but they are left
+out of the correlation, the noise estimate and the smoothing pass (unit
+test ``drop_between_symbols``). The correlation is summed while CES2
+streams in:
 
 .. math::
 

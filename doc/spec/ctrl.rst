@@ -299,10 +299,11 @@ loads a sample into ``smp_o`` as edge 0.
 Antenna drops in frames
 -----------------------
 
-hm_ctrl tells the frame scheduler which antennas to leave out of the frame
-it requests next (``frame_drop_o``, connected to ``ant_dropped_i`` of
-hm_fft). The scheduler clears them from the frame's ``ant_use`` when it
-forms the request, and hm_eq marks the record with antenna drop when
+hm_ctrl tells the frame scheduler which antennas to leave out of combining
+in the frame it requests next (``frame_drop_o``, connected to
+``ant_dropped_i`` of hm_fft). The scheduler clears them from the frame's
+``ant_use`` when it forms the request and keeps their lanes in
+``ant_frame``, and hm_eq marks the record with antenna drop when
 ``ant_use`` differs from the slot's mask.
 
 A drop belongs to the burst in which it happens. hm_ingress starts the drops
@@ -314,12 +315,12 @@ has fallen. At full load the last frames of a burst are requested after the
 fall, because the backlog of the Latency budget drains by only CP R clocks
 per symbol. These rules follow:
 
-* A frame requested before the drop keeps the antenna.
-* Every frame of the burst requested after the drop leaves it out, whatever
-  the backlog.
-* A late antenna is left out of every later frame of the burst admitted
-  last, also while a newer candidate is pending, because its samples are
-  zeros.
+* A frame requested before the drop combines the antenna.
+* Every frame of the burst requested after the drop leaves it out of
+  combining, whatever the backlog.
+* A late antenna is left out of combining in every later frame of the
+  burst admitted last, also while a newer candidate is pending, because its
+  samples are zeros.
 * A burst whose candidate comes after the fall starts with no clip drop, so
   it uses a clipping antenna again, even while frames of the earlier burst
   are still being requested.

@@ -45,11 +45,17 @@ configuration slots  hm_ctrl     every unit               ``hm_cfg_slots_t`` and
 Frames
 ------
 
-A frame is the N useful samples of one symbol of every antenna that the
-frame's descriptor uses. The frame scheduler in hm_fft issues a request with
+A frame is the N useful samples of one symbol of every antenna in the
+burst's mask. The frame scheduler in hm_fft issues a request with
 the time index of the first useful sample and the number of prefix samples
 skipped since the previous frame of the same burst. The prefix is never
 read, so a frame costs N times n_act clocks.
+
+The descriptor carries two antenna masks. ``ant_frame`` names the lanes of
+the frame and stays the same for every frame of a burst. ``ant_use`` names
+the antennas that hm_chest and hm_eq combine, which are those of
+``ant_frame`` less the antennas dropped before the frame was requested. A
+drop therefore never changes the geometry of the frames that follow it.
 
 The scheduler places every window ``HmWindowAdvance`` (4) samples early,
 inside the prefix. The linear phase that this adds across the bins is common

@@ -55,7 +55,9 @@ Combining
 ---------
 
 Beats of one bin (its antennas) are consecutive. Only antennas whose bit is
-set in the descriptor's ``ant_use`` contribute. For each contributing beat,
+set in the descriptor's ``ant_use`` contribute. The lane of a dropped
+antenna (set in ``ant_frame`` but not in ``ant_use``) still arrives and is
+ignored. For each contributing beat,
 with e_d the frame's exponent of that antenna and delta = e_d - e_c (from
 -15 to 15), all products are exact and every shift is arithmetic:
 

@@ -22,7 +22,7 @@ port                       type or width          dir  meaning
 ``cut_valid_i``            1                      in   burst cut (one-cycle pulse)
 ``cut_i``                  ``cut_t``              in   cut (``hm_cut_t``)
 ``now_time_i``             24                     in   time index of the last complete vector in the input ring
-``ant_dropped_i``          4                      in   antennas to leave out of the next frame (hm_ctrl ``frame_drop_o``)
+``ant_dropped_i``          4                      in   antennas to leave out of combining from the next frame (hm_ctrl ``frame_drop_o``)
 ``credit_i``               1                      in   one symbol-buffer credit returned by hm_eq
 ``credit_replay_i``        1                      in   the returned credit was held by a replay frame
 ``shift_valid_i``          1                      in   window shift order valid (one-cycle pulse)
@@ -88,7 +88,7 @@ field                      value
 ``first_sample``           f_m
 ``prefix_skipped``         CP - 4 for m = 0, CP + σ_m - σ_(m-1) otherwise
 ``fft_log2``               c.fft_log2
-``ant_mask``               c.ant_mask with the bits of ``ant_dropped_i`` cleared
+``ant_mask``               c.ant_mask, limited to the build's antennas
 ``desc.replay``            0
 ``desc.burst_id``          burst id
 ``desc.slot``              burst slot
@@ -98,16 +98,21 @@ field                      value
 ``desc.emit``              burst emit flag
 ``desc.aborted``           0
 ``desc.fallback``          burst fallback flag
-``desc.ant_use``           same as ``ant_mask``
+``desc.ant_frame``         same as ``ant_mask``
+``desc.ant_use``           ``ant_mask`` with the bits of ``ant_dropped_i`` cleared
 ``desc.exponent``          0 (filled by the transform)
 ``desc.first_time``        f_m
 ``desc.freq``              burst frequency word (hm_nco replaces it)
 =========================  ===============================================================
 
-``ant_dropped_i`` is sampled when the request is formed. hm_acq must turn
-every request it takes into exactly one frame of N n_act beats into the
-transform, in request order, because the scheduler counts frames in flight
-to decide geometry changes.
+``ant_dropped_i`` is sampled when the request is formed and changes only
+``desc.ant_use``. A dropped antenna keeps its lane in every frame of the
+burst (hm_ingress substitutes zeros for a late antenna, and a clipped one
+keeps its samples), so the geometry of a burst never changes and no frame
+after a drop waits for the transform to drain. n_act below is the number of
+ones in ``ant_mask``. hm_acq must turn every request it takes into exactly
+one frame of N n_act beats into the transform, in request order, because
+the scheduler counts frames in flight to decide geometry changes.
 
 Start conditions
 ~~~~~~~~~~~~~~~~
@@ -147,6 +152,8 @@ Frame m of the oldest burst is requested when all of these hold.
    * every other bank with ``chest_bank_valid_i`` set is ready,
    * the frame has the n_act of the previous live request, which is the
      burst's CES2. A replay frame requested after CES2 does not count.
+     Because a drop keeps the lane, this holds for every first data frame
+     and is kept as a guard.
 
    The second form lets the first data frame overlap the smoothing pass.
    hm_chest reports the bank ready N + 107 clocks after CES2's last bin,
@@ -155,8 +162,7 @@ Frame m of the oldest burst is requested when all of these hold.
    The data frame therefore reaches hm_eq about 23 clocks after the bank
    is ready and 7 clocks after hm_eq has computed its weights, at every N
    and n_act. An older bank that is not yet ready may delay this burst's
-   pass, and a frame with fewer antennas than CES2 has a shorter D, so
-   both fall back to the first form.
+   pass, so it falls back to the first form.
 #. Geometry. If (fft_log2, n_act) differs from that of the previous
    request, every frame requested so far has left the transform.
 #. Cut. The frame is not beyond the burst's cut.
@@ -230,12 +236,9 @@ non-negative for a block-mode set, less the 4 clocks of the rule.
 
 A burst admitted while a replay frame is being read waits for that frame,
 at most N n_act clocks of the same geometry, because hm_ctrl does not
-activate a set of another geometry while a replay is pending. When an
-antenna has been dropped on the live side, the live frame has fewer
-antennas than the replay frame and also waits for it to leave the
-transform, at most F_r + D_r clocks of the replay frame (about 8,240 at
-N = 2048 with two antennas). The latency slack of a block-mode geometry
-absorbs this wait.
+activate a set of another geometry while a replay is pending. A live drop
+does not change this, because the live frames keep the lane of the
+dropped antenna and replay frames carry the stored burst's full set.
 
 A replay request is taken in the clock after it is raised, so an offer
 that hm_replay withdraws from cycle x + 2 after a cut in cycle x can still
@@ -449,6 +452,11 @@ Transform
 Pipeline
 ~~~~~~~~
 
+The transform takes the frame's size from the slot that ``desc_i.slot``
+names and its lanes from ``desc_i.ant_frame``, so n_act here is the number
+of ones in ``desc_i.ant_frame``. ``desc_i.ant_use`` passes through
+unchanged.
+
 The pipeline has n_max = log2 of the build's largest size physical stages,
 stage j with a delay of 2^(n_max - 1 - j) vectors, that is 2^(n_max - 1 - j)
 n_act beats. A frame of size 2^n enters at stage n_max - n and uses the
@@ -561,8 +569,8 @@ With X the 26-bit pipeline output, the bin is
 
 saturated to 18 bits. The bound \|X\| < N P_a sqrt(2) + 1 keeps the bin
 below 2^16 sqrt(2) in magnitude, so the saturation never acts.
-``desc_o.exponent[a]`` carries e_a, and the exponent of an antenna that the
-frame does not use is 0.
+``desc_o.exponent[a]`` carries e_a for every antenna in ``desc.ant_frame``,
+and the exponent of an antenna outside it is 0.
 
 You can read a bin as
 
@@ -674,7 +682,8 @@ transform_gaussian_and_small    Gaussian frames for the SQNR bound, tiny frames 
 transform_geometry_changes      random sizes and antenna sets, back to back within a geometry
 transform_reset_mid_frame       reset inside a frame, nothing leaves afterwards, exact frames next
 sched_just_in_time              request fields, start rule, ring reads never ahead of the ring,
-                                backlog, antenna dropped in mid burst
+                                backlog, antenna dropped in mid burst (lane kept, combining set
+                                without it)
 sched_credits                   three live frames without returned credits (the live limit),
                                 one frame per returned credit
 sched_chest_wait                first data frame waits for its burst in either bank
@@ -722,13 +731,14 @@ replay_live_full_load        40-symbol live burst at N = 128, CP = 8 with replay
                              its slots, four antennas at R = 8 (two at R = 4 in the small
                              build), no live frame delayed, one replay frame per symbol
                              period
-replay_chest_early           a replay frame of one antenna between CES2 and a first data
-                             frame with an antenna dropped, early start judged on CES2
+replay_chest_early           antenna dropped after CES2 with a replay frame before the first
+                             data frame, which keeps CES2's lanes, combines without the
+                             antenna and leaves its first bin after the bank is ready
 replay_two_per_period        one-antenna live burst at N = 128, CP = 8, two replay frames in
                              most symbol periods, no live frame delayed
-replay_live_drop             live antenna dropped during a two-antenna replay, CES1 after the
-                             replay frame has left the transform, no late data frame while a
-                             replay frame holds a credit
+replay_live_drop             live antenna dropped during a two-antenna replay, live frames
+                             keep both lanes, CES1 before the replay frame has left the
+                             transform, no late data frame while a replay frame holds a credit
 replay_live_2048             N = 2048, CP = 128, two antennas, R = 4 (large build), one replay
                              frame per symbol period, no live frame delayed
 replay_bank_wait             CES1 without a free bank, with an older replay bank, while

@@ -290,8 +290,10 @@ Drops
 -----
 
 A drop removes an antenna from combining. hm_ctrl leaves a dropped antenna
-out of every frame of the burst that is requested after the drop, as the
-Control unit section states under Antenna drops in frames. It reads
+out of the combining set of every frame of the burst that is requested
+after the drop, as the Control unit section states under Antenna drops in
+frames. The frame keeps the antenna's lane, which carries zeros for a late
+antenna and the received samples for a clipped one. It reads
 ``ant_late_o`` as well and adds the late antennas to the burst received
 last, also while a newer candidate is pending. A drop belongs to the burst
 in which it happens. A new burst begins at every ``burst_start_i``.

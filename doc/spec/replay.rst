@@ -57,9 +57,9 @@ d) starts at store address
    a_m = b + m\, N\, n_{act} \pmod{D}
 
 where b is the entry's first address and D the store depth. The samples of
-a frame lie at a_m, a_m + 1, ... in the order in which they arrived. A frame
-whose antenna set shrank after an antenna drop simply leaves the end of its
-range unused.
+a frame lie at a_m, a_m + 1, ... in the order in which they arrived. Every
+live frame of a burst carries the lanes of all n_act antennas, including one
+that was dropped, so every frame fills its range.
 
 Live pass
 ---------
@@ -68,8 +68,14 @@ hm_replay watches the frame beats that the input ring sends to hm_nco. A
 frame is written when its descriptor has ``replay`` = 0, its ``burst_id``
 belongs to an entry whose live pass is still running, and its kind is CES1,
 CES2 or data. Every beat of such a frame is written, from the first to the
-last, N times the number of ones in ``desc.ant_use``. At the first beat the
+last, N times the number of ones in ``desc.ant_frame``. At the first beat the
 frame's ``first_time`` and ``ant_use`` go into the time table.
+
+The store therefore keeps every antenna of the burst's mask, and the time
+table keeps the combining set of each frame. A replay transforms the same
+lanes as the live pass and combines, frame by frame, the antennas that the
+live frame combined. A burst with a drop therefore gives the records of a
+live pass that had used the final frequency word.
 
 hm_replay also watches the descriptors that leave hm_nco. For a live frame of
 an entry still in its live pass it writes ``desc.freq``, the word that the
@@ -101,7 +107,7 @@ field of ``offer_o``         value
 ``first_sample``             ``first_time`` of live frame m
 ``prefix_skipped``           cp_len - 4 for m = 0, cp_len otherwise
 ``fft_log2``                 the burst's fft_log2
-``ant_mask``                 ``ant_use`` of live frame m
+``ant_mask``                 the burst's ``ant_mask``, limited to the build's antennas
 ``desc.replay``              1
 ``desc.burst_id``            burst id
 ``desc.slot``                the burst's configuration slot
@@ -111,6 +117,7 @@ field of ``offer_o``         value
 ``desc.emit``                1
 ``desc.aborted``             0
 ``desc.fallback``            0
+``desc.ant_frame``           same as ``ant_mask``
 ``desc.ant_use``             ``ant_use`` of live frame m
 ``desc.exponent``            0
 ``desc.first_time``          ``first_time`` of live frame m
