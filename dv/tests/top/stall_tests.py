@@ -64,6 +64,7 @@ class PortWatch:
         top = dut.u_top
         self.req_valid, self.req_ready, self.req = top.req_valid, top.req_ready, top.req
         self.time_shift = len(self.req) - 25
+        self.replay_shift = len(self.req) - 1
         self.arrivals = []
         self.requests = []
         self.low = {a: 0 for a in healthy}
@@ -80,8 +81,11 @@ class PortWatch:
             now = self.harness.now()
             if int(self.valid.value) and int(self.ready.value):
                 self.arrivals.append(now)
+            # Keep live requests only, because a replay frame combines the set of its live frame
             if int(self.req_valid.value) and int(self.req_ready.value):
-                self.requests.append((now, int(self.req.value) >> self.time_shift & TIME_MASK))
+                word = int(self.req.value)
+                if not word >> self.replay_shift & 1:
+                    self.requests.append((now, word >> self.time_shift & TIME_MASK))
             if not int(dut.rst_n.value):
                 continue
             for a, ready in self.healthy.items():
@@ -116,9 +120,9 @@ class PortWatch:
                                          f"first at clock {self.first_low[a]}")
 
 
-async def stall_bench(dut, seed, timeout, clip_limit=8, reference=0, healthy=(0, 3)):
+async def stall_bench(dut, seed, timeout, clip_limit=8, reference=0, healthy=(0, 3), cfg=None):
     tb, h = await bench(dut, seed=seed)
-    cfg = stall_config()
+    cfg = cfg or stall_config()
     await h.start(cfg)
     h.start_model()
     await h.check_irq(irq_mask("COMMIT_APPLIED"), "first commit")
@@ -126,7 +130,8 @@ async def stall_bench(dut, seed, timeout, clip_limit=8, reference=0, healthy=(0,
     h.clip_limit = clip_limit
     watch = PortWatch(h, reference, healthy)
     cocotb.start_soon(watch.run())
-    tb.log.info("stall test: N = 128, CP = 8, R = 4, four antennas, STALL_TIMEOUT %d, CLIP_LIMIT %d, latency bound %d clocks",
+    tb.log.info("stall test: N = %d, CP = %d, R = %d, block mode %d, four antennas, STALL_TIMEOUT %d, CLIP_LIMIT %d, "
+                "latency bound %d clocks", airif.fft_size(cfg), cfg["cp_len"], cfg["sample_period"], cfg["block_mode"],
                 timeout, clip_limit, latency_bound(cfg))
     return tb, h, cfg, watch
 
@@ -234,6 +239,25 @@ async def stall_with_clip(dut):
     if dropped != 0b1010:
         h.board.error(f"ANT_DROPPED 0x{dropped:x} late in the burst, expected 0xa")
     await check_drops(h, 2, "late and clipped")
+    finish(h, watch)
+
+
+@cocotb.test()
+async def stall_block_replay(dut):
+    """A block-mode burst with a late antenna is stored with every lane, and its replay combines as the live frames did."""
+    cfg = stall_config(block_mode=1, sample_period=8)
+    tb, h, cfg, watch = await stall_bench(dut, seed=85, timeout=STALL_TIMEOUT_MAX, cfg=cfg)
+
+    # Antenna 1 stops before data symbol 2, so the stored frames hold its zero lane from there on
+    late = {1: lambda s: gap_vector(s, cfg, 2)}
+    _, item, (dropped, stalled) = await run_burst(h, watch, cfg, late=late, label="late antenna in a stored burst")
+    if dropped != 0b0010 or stalled:
+        h.board.error(f"ANT_DROPPED 0x{dropped:x} ANT_STALLED 0x{stalled:x} late in the burst, expected 0x2 and 0")
+    if item.fallback != 0:
+        h.board.error("the burst ran in successive mode, so its replay was not checked")
+    tb.log.info("stored burst: records %s", [(r.header["symbol"], r.header["fallback"], r.header["ant_drop"])
+                                             for r in item.records])
+    await check_drops(h, 1, "late antenna in a stored burst")
     finish(h, watch)
 
 
