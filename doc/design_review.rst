@@ -381,10 +381,11 @@ are limits of the credit change that its specification now states.
        F_r + D_r clocks (about 8,240 at N = 2048), not the N n_act clocks
        that the specification stated.
      - minor
-     - The FFT section (Replay frames) states the wait. The latency slack
-       of a block-mode geometry absorbs it.
-     - ``unit/fft`` ``replay_live_drop``: CES1 445 clocks after admission,
-       after the replay frame left the transform, and no late data frame
+     - Removed with row D4. The live frames keep the dropped antenna's
+       lane, so the live CES1 has the replay frame's geometry and does
+       not wait for it to leave the transform.
+     - ``unit/fft`` ``replay_live_drop``: CES1 157 clocks after admission,
+       before the replay frame left the transform, and no late data frame
        while a replay frame held a credit
    * - C2
      - Output taking one beat in two at N = 128, CP = 8, two antennas. A
@@ -450,8 +451,18 @@ Faults found in the built design
        The data symbols after the drop leave up to 1,896 clocks after
        their last sample against the latency bound of 1,688.
      - serious
-     - None yet. Keeping the burst's frame geometry after a drop and
-       taking the antenna out of combining only would remove the wait.
-       Listed as a known issue.
-     - ``top/test_stall.py::test_late_antenna``, four cases, expected
-       failures. Every record equals the model
+     - Every frame of a burst keeps the lanes of the slot's antenna mask
+       (descriptor field ``ant_frame``), and a drop clears the antenna from
+       ``ant_use`` only. hm_chest, hm_eq and the replay time table use
+       ``ant_use``, and a stored burst keeps every lane. The geometry no
+       longer changes within a burst, so no frame waits for the transform.
+     - ``top/test_stall.py::test_late_antenna``: stall_two_late,
+       stall_rejoin and stall_with_clip pass with every record equal to
+       the model and a worst latency of 1,610 clocks against 1,688, and
+       stall_block_replay checks a stored burst with a drop. In
+       preempt_clip_not_inherited the preempting burst still reaches
+       1,954 clocks, and the same stream without clipping gives the same
+       figure, so that excess is listed as a separate known issue.
+       ``unit/chest`` ``drop_between_symbols``, ``unit/fft``
+       ``sched_just_in_time``, ``replay_live_drop`` and
+       ``replay_chest_early``, ``unit/replay`` ``frames_and_drops``

@@ -532,17 +532,19 @@ Late antennas
 These tests are in ``dv/tests/top/stall_tests.py``, run by the pytest node
 test_late_antenna in ``dv/tests/top/test_stall.py``. They run at N = 128
 with the smallest prefix (CP = 8), four antennas and R = 4, so the join has
-no spare clock. The source of a late antenna delivers nothing from its first
+no spare clock (stall_block_replay runs at R = 8). The source of a late antenna delivers nothing from its first
 missing vector to the end of the burst's chunk, or until it comes back in
 step with the others after the burst, and every record is compared with the
 model run with zeros in place of that antenna's samples over those
 vectors. A late antenna is always made late in the 8 vectors between two
-frames, so no frame holds a substituted zero.
+frames, so no frame that combines it holds a substituted zero. The frames
+after the drop keep the antenna's lane, which carries zeros.
 
 At full load the frames queue behind acquisition, so a frame can be
 requested long after its first useful sample. The tests therefore read the
 clock at which each frame request is taken at hm_top's frame-request
-handshake and give it to the model. A drop counts for a frame when it took
+handshake and give it to the model. Only live requests are read, because a
+replay frame combines the set of its live frame. A drop counts for a frame when it took
 effect before that clock, because a request can wait with its valid high
 behind the frame before it and still lose the antenna. The test places the drop 8 clocks after the
 missing vector arrived at the ports (K + 2 clocks to the vector start and
@@ -569,6 +571,11 @@ stall_rejoin                           STALL_TIMEOUT 1,000; antenna 2 late befor
 stall_with_clip                        CLIP_LIMIT 2; antenna 1 late before data symbol 1 and six
                                        clipped samples on antenna 3 before data symbol 3; ANT_DROPPED
                                        0xa, CNT_ANT_DROPS 2, every record equal to the model
+stall_block_replay                     block mode at R = 8, the heaviest load at which a four-antenna
+                                       block-mode set is accepted; antenna 1 late before data symbol 2;
+                                       the burst is stored (fallback 0), every replayed record equal to
+                                       the model with the antenna-drop flag from data symbol 2 on,
+                                       ANT_DROPPED 0x2, CNT_ANT_DROPS 1
 preempt_clip_not_inherited             CLIP_LIMIT 2; six clipped samples on antenna 3 before data
                                        symbol 1 of a burst that a second burst cuts in data symbol 3;
                                        the first burst's records and abort record equal to the model,
@@ -1106,14 +1113,13 @@ do not fail CI. Each one has a case with its owner.
   after commits inside a burst (steps 6 and 7 of seed 1) read LB_START 3
   vectors before the burst start against the limit of 2 of the test. No
   other check of the run failed. The cause was not found.
-* test_late_antenna, all four cases (N = 128, CP = 8, four antennas, full
-  load): every record equals the model, the healthy sources are never held
-  off and ANT_STALLED and ANT_DROPPED read as specified, but a drop leaves
-  the antenna out of the frames requested after it. The next frame then has
-  another antenna count and waits for the previous frame to leave the
-  transform, so the data symbols after the drop leave up to 1,896 clocks
-  after their last sample (2,141 in preempt_clip_not_inherited) against the
-  bound of 1,688.
+* test_late_antenna[preempt_clip_not_inherited] (N = 128, CP = 8, four
+  antennas, full load): every record equals the model, but the data
+  symbols of the burst that preempts the clipped one leave up to 1,954
+  clocks after their last sample against the bound of 1,688. The same
+  stream without any clipping was run once outside the suite and gave the
+  same 1,954 clocks, so the excess does not come from the drop. The cause
+  was not found.
 * test_pilot_span_ramp (R10): the tracked slope costs 0.65 dB of band-edge
   EVM against the review's 0.2 dB, and the float64 model of the same slope
   filter loses as much, so the case asks for a change of the algorithm.

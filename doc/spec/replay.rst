@@ -355,7 +355,9 @@ exact_fill             a burst of exactly the store depth is stored and replayed
                        that needs more than the free store is admitted in
                        successive mode and not stored
 frames_and_drops       every N of the build and several antenna sets, an antenna
-                       dropped in mid burst, random scheduler delays
+                       dropped in mid burst with its lane still stored and the
+                       offers carrying the full lanes and each live frame's
+                       combining set, random scheduler delays
 back_to_back           frames at one beat per clock with no gap, first offer at
                        t + 9, later offers at c + 3, first beat at c + 3
 release_timing         ``store_free_o`` rises three clocks after the last read
