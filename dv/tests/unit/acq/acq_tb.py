@@ -74,7 +74,7 @@ REQ_FIELDS = [
     ("prefix_skipped", 10),
     ("fft_log2", 4),
     ("ant_mask", 4),
-    ("desc", 103),
+    ("desc", sum(w for _, w in DESC_FIELDS)),
 ]
 BEAT_FIELDS = [("first", 1), ("last", 1), ("antenna", 2), ("re", 12), ("im", 12)]
 FINE_FIELDS = [("in_range", 1), ("freq", 32), ("residual", 32)]

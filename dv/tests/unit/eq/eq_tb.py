@@ -234,7 +234,7 @@ class Bench:
 
 
 def len_desc():
-    return 1 + 8 + 2 + 2 + 10 + 1 + 1 + 1 + 1 + 4 + 16 + 24 + 32
+    return 1 + 8 + 2 + 2 + 10 + 1 + 1 + 1 + 1 + 4 + 4 + 16 + 24 + 32
 
 
 def random_frame(rng, n, scale=20000):
