@@ -1172,7 +1172,7 @@ Known failing tests
 -------------------
 
 These tests fail and are marked as expected failures that
-do not fail CI. Each one has a case with its owner.
+do not fail CI.
 
 * test_target4_reconfiguration, fast run and full-count parts: two bursts
   after commits inside a burst (steps 6 and 7 of seed 1) read LB_START 3
