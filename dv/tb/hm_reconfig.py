@@ -409,10 +409,24 @@ class ConditioningProbe:
     effect. With `keep_samples` every sample is kept with the
     burst_active_i value that it sampled. A sample on smp_o was loaded at
     the previous edge, so that is the value seen one callback earlier.
+
+    Positions are instants at the ports, not time indices. A change to a
+    mask with no antenna of the old one drains the instants that the old
+    lanes still hold, and they form no vector (Ingress section, Join), so
+    the time index falls behind the instants by one or two.
+    Each vector's instant is found from the clock of its first sample and
+    the arrival clocks of `tb`.
     """
 
-    def __init__(self, dut, num_antennas, log, keep_samples=False):
+    # Clocks by which a vector may start later than the first one, below R = 4
+    ARRIVAL_SLACK = 2
+
+    def __init__(self, dut, num_antennas, log, keep_samples=False, tb=None):
         ingress = dut.u_top.u_ingress
+        self.tb = tb
+        self.offsets = [(0, 0)]
+        self.lag = None
+        self.instant = -1
         self.clk = dut.clk
         self.valid = ingress.smp_valid_o
         self.data = ingress.smp_o
@@ -430,21 +444,50 @@ class ConditioningProbe:
         before = 0
         mask = joined = 0
         last = None
+        opened = False
         while True:
             await RisingEdge(self.clk)
             if int(self.valid.value):
                 s = read_struct(self.data, SAMPLE_FIELDS)
+                if not opened:
+                    self.follow(s["time_index"])
+                    opened = True
+                position = (s["time_index"] + self.offsets[-1][1]) % TIME_WRAP
                 mask |= 1 << s["antenna"]
                 joined |= (not s["substituted"]) << s["antenna"]
                 if s["vector_last"]:
                     if (mask, joined) != last:
-                        self.mask_changes.append((s["time_index"], mask, joined))
+                        self.mask_changes.append((position, mask, joined))
                         last = (mask, joined)
                     mask = joined = 0
+                    opened = False
                 if self.keep_samples:
-                    self.samples[s["antenna"]][s["time_index"]] = (s["re"], s["im"], before, s["substituted"])
+                    self.samples[s["antenna"]][position] = (s["re"], s["im"], before, s["substituted"])
             if self.keep_samples:
                 before = int(self.active.value)
+
+    def follow(self, time_index):
+        """Find the instant of the vector that starts now, and note a change of its distance to the time index."""
+        if self.tb is None:
+            return
+        arrivals = self.tb.arrivals
+        if self.lag is None:
+            if time_index >= len(arrivals):
+                return
+            self.lag = self.tb.cycle - arrivals[time_index]
+            self.instant = time_index
+            return
+        while self.instant + 1 < len(arrivals) and arrivals[self.instant + 1] + self.lag <= self.tb.cycle + self.ARRIVAL_SLACK:
+            self.instant += 1
+        offset = self.instant - time_index
+        if offset != self.offsets[-1][1]:
+            self.log.info("time index %d holds instant %d, %d behind", time_index, self.instant, offset)
+            self.offsets.append((self.instant, offset))
+
+    def time_index(self, instant):
+        """Time index that the design gives the samples of `instant` at the ports."""
+        offset = next(o for first, o in reversed(self.offsets) if first <= instant)
+        return (instant - offset) % TIME_WRAP
 
     def switch(self, first, length, mask):
         """Chunk position of the first vector in the chunk with antenna set `mask` after another set, or None."""

@@ -130,7 +130,7 @@ class Harness:
 
     def watch_activations(self):
         """Follow the antenna set of every vector at hm_ingress's output, and keep every sample with HM_DC_PROBE=1."""
-        self.probe = ConditioningProbe(self.dut, self.tb.num_antennas, self.log, os.environ.get("HM_DC_PROBE") == "1")
+        self.probe = ConditioningProbe(self.dut, self.tb.num_antennas, self.log, os.environ.get("HM_DC_PROBE") == "1", self.tb)
         cocotb.start_soon(self.probe.run())
 
     def switch_vectors(self, first, length, applied, mask=None):
@@ -483,9 +483,15 @@ class Harness:
         want_id = (item.burst_id or 0) | item.slot << 8 | item.cfg["tag"] << 16 | 1 << 31
         if ident != want_id:
             problems.append(f"LB_ID 0x{ident:08x}, expected 0x{want_id:08x}")
-        timing = signed((start - item.start) & TIME_MASK, 24)
+        # Count the start in time indices, which fall behind the instants after some mask changes
+        true_start = item.start if self.probe is None else self.probe.time_index(item.start)
+        timing = signed((start - true_start) & TIME_MASK, 24)
+        if timing or true_start != item.start & TIME_MASK:
+            self.log.info("%s: LB_START %d, %+d from the burst start at time index %d (instant %d)",
+                          label, start, timing, true_start, item.start)
         if abs(timing) > 2:
-            problems.append(f"LB_START {start} is {timing:+d} vectors from the burst start {item.start & TIME_MASK}")
+            problems.append(f"LB_START {start} is {timing:+d} vectors from the burst start {true_start & TIME_MASK}"
+                            f" (instant {item.start})")
         if abs(coarse - 2 * item.epsilon) > 1.5:
             problems.append(f"LB_COARSE {coarse} for an offset of {item.epsilon:+.3f}")
         estimate = freq * n_fft / 2.0**32

@@ -28,12 +28,6 @@ def run_reconfig(testcase, seed=1, extra_env=None):
     )
 
 
-# Two bursts after commits inside a burst read LB_START 3 vectors before their start
-LB_START_EARLY = ("on this RTL the bursts of steps 6 and 7 (commits inside a burst) read LB_START 3 vectors "
-                  "before the burst start against the test's limit of 2; the cause is not found")
-
-
-@pytest.mark.xfail(strict=False, reason=LB_START_EARLY)
 @pytest.mark.parametrize("part", [0, 1, 2] if os.environ.get("HM_FULL") == "1" else [0])
 def test_target4_reconfiguration(part):
     run_reconfig("target4_reconfiguration", seed=1 + part, extra_env={"HM_TARGET4_PART": str(part)})
