@@ -88,6 +88,11 @@ source delivers faster than one sample every 4 clocks for a while, never
 because another antenna stops, is late or is realigned. The ingress
 specification gives the exact rules.
 
+Time indices (LB_START, the burst start) count vectors. An activation whose
+antenna mask has no joined antenna in common with the old one drops the
+one or two instants that the old antennas still held, and the time index
+then counts that many fewer vectors than instants.
+
 A late antenna that has delivered nothing for the stall timeout shows in
 STATUS.ANT_STALLED. The timeout only sets this flag, so every value of
 STALL_TIMEOUT is legal. A drop belongs to the burst in which it happens. A

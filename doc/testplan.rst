@@ -418,6 +418,17 @@ allows. A new burst id is placed by its distance from the next expected id,
 because a stored burst's records leave only with its replay, after the
 records of later bursts.
 
+LB_START and the mask-change vectors are counted in time indices, which are
+not the instants at the ports. A change to an antenna mask with no joined
+antenna in common drops the instants that the old lanes still hold (Ingress
+section, Join), so the testbench finds the instant of every vector from the
+clock of its first sample on hm_ingress's output and the clock at which each
+instant is complete at the ports, and logs every change of the difference.
+In the first eight bursts of seed 41 the changes from mask 0x3 to 0xc, 0xc to
+0x2 and 0x2 to 0x9 each dropped one instant, so the last two bursts read
+LB_START 3 below their instant, which an earlier version of the test took
+for a timing error.
+
 Target 4 also compares every record bit for bit with the model run on the
 record's own chunk with the chunk's whole set, since the model runs one
 antenna mask and sample period per stream. Every burst is led by 2N + 200
@@ -616,7 +627,7 @@ CNT_REPLAY_TIMEOUTS    test_replay_timeout; zero in every reconfiguration test
 CNT_COHERENCE_FAILS    reset value in test_register_access; the failed checks in test_coherence_check
 CNT_CHEST_ERRORS       reset value in test_register_access; zero after test_coherence_check
 LB_ID, LB_START,       scoreboard after every target-4 step and in test_corner_cases, R2 and R3 (id,
-LB_COARSE, LB_FREQ     slot, tag, start within two vectors, coarse offset within 1.5 grid points, frequency
+LB_COARSE, LB_FREQ     slot, tag, start within two time indices, coarse offset within 1.5 grid points, frequency
                        within 0.1 subcarrier); equal to the model in test_target1_acquisition, read
                        once LB_ID shows VALID with the id of the burst admitted last
 LB_RESULT              symbols, CAUSE 0, 2, 3 and 4, FALLBACK, ANT_DROP, DONE and SNR after every target-4
@@ -1102,10 +1113,6 @@ Known failing tests
 These tests fail and are marked as expected failures that
 do not fail CI. Each one has a case with its owner.
 
-* test_target4_reconfiguration, fast run and full-count parts: two bursts
-  after commits inside a burst (steps 6 and 7 of seed 1) read LB_START 3
-  vectors before the burst start against the limit of 2 of the test. No
-  other check of the run failed. The cause was not found.
 * test_late_antenna, all four cases (N = 128, CP = 8, four antennas, full
   load): every record equals the model, the healthy sources are never held
   off and ANT_STALLED and ANT_DROPPED read as specified, but a drop leaves

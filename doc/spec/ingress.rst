@@ -105,6 +105,16 @@ late antennas. An antenna that enters the active mask starts late and is
 realigned like any late antenna, unless no antenna of the old mask stays
 joined, in which case every antenna of the new mask starts joined.
 
+Such a change to a mask with no joined antenna in common drops a few
+instants. The old lanes are drained from the change on, like every lane
+outside the mask, together with the samples that they still hold (those
+accepted in the last K + 2 clocks, one or two at R = 4). The samples of
+the new antennas for those instants were drained before the change, so
+the instants form no vector. ``time_index`` counts vectors, so from then on
+it is behind the count of instants at the ports by the number dropped.
+Burst starts, LB_START and every other time index follow the vectors. A
+change that keeps a joined antenna drops no instant.
+
 The samples of one instant may be accepted up to K clocks apart without an
 antenna becoming late. Realignment is exact only for samples of one instant
 that are accepted within one clock of each other. The first sample of a
