@@ -14,6 +14,24 @@ DEFAULT_LOCK_THRESHOLD = 0x4000
 DEFAULT_CLIP_LIMIT = 8
 PAIR_LEAD_CLOCKS = 2
 
+# Coherence cut timing on an idle transform, in clocks. The candidate leaves the
+# detector 27 clocks after its vector, the engine starts one clock later, and the
+# pairs follow the result by 2 clocks (Acquisition section). The fine estimate
+# follows the last pair by 65 clocks (Fine section). The CES1 request is taken 28
+# clocks after the fine estimate, once the sequencer has admitted the burst and
+# the scheduler has its sample-period quotient. CES2 is taken in the clock after
+# CES1's last beat is read, and its first beat leaves 3 clocks later (FFT
+# section). hm_chest reports the failed check N + 101 clocks after CES2's last
+# bin (Channel estimator section), and the failure reaches the sequencer 11
+# clocks after that, which cuts the burst and drops burst_active in the next
+# clock.
+CUT_CANDIDATE_CLOCKS = 27 + 1
+CUT_FINE_CLOCKS = PAIR_LEAD_CLOCKS + 65
+CUT_REQUEST_CLOCKS = 28
+CUT_BEAT_CLOCKS = 3
+CUT_CHECK_CLOCKS = 101
+CUT_REPORT_CLOCKS = 11 + 1
+
 
 @dataclass
 class Options:
@@ -119,6 +137,29 @@ def restarts(configs):
     return out
 
 
+def acquisition_clocks(n, window):
+    """Clocks from the engine start to the result (Acquisition section, Timing)."""
+    half = 1 << (n - 1)
+    return (window // 4) * half + half + 5 * (n - 3) + 42
+
+
+def coherence_cut_end(trace, period, n_act):
+    """First clock with burst_active low after a failed coherence check, on an idle transform.
+
+    The check fails on the burst's own CES frames, which the transform takes
+    right after the admission when no other frame is waiting.
+    """
+    cfg = trace.cfg
+    n = cfg["fft_log2"]
+    n_fft = 1 << n
+    beats = n_fft * n_act
+    candidate = last_sample_clock(trace.candidate.time, period, n_act) + CUT_CANDIDATE_CLOCKS
+    estimate = candidate + acquisition_clocks(n, cfg["acq_window"]) + n_fft // 2 - 1 + CUT_FINE_CLOCKS
+    ces2_taken = estimate + CUT_REQUEST_CLOCKS + beats + 1
+    last_bin = ces2_taken + CUT_BEAT_CLOCKS + beats - 1 + fft.latency(n_fft, n_act)
+    return last_bin + n_fft + CUT_CHECK_CLOCKS + CUT_REPORT_CLOCKS + 1
+
+
 def per_vector(configs, count, name):
     values = np.zeros(count, dtype=np.int64)
     for first, cfg in configs:
@@ -151,8 +192,13 @@ class Receiver:
     def __init__(self, options=None):
         self.options = options or Options()
 
-    def front_end(self, re, im, configs):
-        """Candidates and acquisitions, iterating until the DC freeze intervals settle."""
+    def front_end(self, re, im, configs, cut_ends=None):
+        """Candidates and acquisitions, iterating until the DC freeze intervals settle.
+
+        `cut_ends` maps the candidate vector of a burst that the coherence
+        check cuts to the clock at which burst_active falls for it.
+        """
+        cut_ends = cut_ends or {}
         opts = self.options
         cfg0 = configs[0][1]
         antennas = airif.antennas(cfg0)
@@ -205,6 +251,7 @@ class Receiver:
             if trace.admitted:
                 self._preempt(traces)
                 end = last_sample_clock(trace.end_vector(), period, len(antennas)) + opts.release_lag
+                end = min(end, cut_ends.get(candidate.time, end))
             else:
                 end = last_sample_clock(trace.done_vector, period, len(antennas)) + opts.idle_lag
             intervals.append((begin, end))
@@ -286,23 +333,31 @@ class Receiver:
         """
         if isinstance(configs, dict):
             configs = [(0, configs)]
-        traces, alarms, conditioned, antennas, intervals = self.front_end(re, im, configs)
-        y_re, y_im = conditioned
-        records = []
-        store = replay.Store(self.options.num_antennas, self.options.replay_decisions)
-        drops = self.drops(re, im, antennas)
-        for trace in traces:
-            if not trace.admitted:
-                continue
-            trace.stored = store.admit(trace)
-            trace.drops = drops[id(trace)]
-            burst_records = self.back_end(trace, y_re, y_im, antennas)
 
-            # Replace the live pass of a stored burst with its replay
-            if trace.stored:
-                burst_records = self.back_end(trace, y_re, y_im, antennas, replay_of=trace.live)
-            records.extend(burst_records)
-        return Run(records, traces, alarms, conditioned)
+        # Run again with the DC released at every coherence cut, which the back end finds
+        cut_ends = {}
+        while True:
+            traces, alarms, conditioned, antennas, intervals = self.front_end(re, im, configs, cut_ends)
+            y_re, y_im = conditioned
+            records = []
+            store = replay.Store(self.options.num_antennas, self.options.replay_decisions)
+            drops = self.drops(re, im, antennas)
+            for trace in traces:
+                if not trace.admitted:
+                    continue
+                trace.stored = store.admit(trace)
+                trace.drops = drops[id(trace)]
+                burst_records = self.back_end(trace, y_re, y_im, antennas)
+
+                # Replace the live pass of a stored burst with its replay
+                if trace.stored:
+                    burst_records = self.back_end(trace, y_re, y_im, antennas, replay_of=trace.live)
+                records.extend(burst_records)
+            period = configs[0][1]["sample_period"]
+            found = {t.candidate.time: coherence_cut_end(t, period, len(antennas)) for t in traces if t.coherence_failed}
+            if found == cut_ends:
+                return Run(records, traces, alarms, conditioned)
+            cut_ends = found
 
     def drops(self, re, im, antennas):
         """Drop vector of every active antenna for every admitted burst, keyed by the trace's id.

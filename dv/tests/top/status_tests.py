@@ -1,7 +1,6 @@
 """Top-level tests of the last-burst registers and the coherence check."""
 
 import os
-import re
 
 import cocotb
 import numpy as np
@@ -20,8 +19,6 @@ BUILD = int(os.environ.get("HM_BUILD", "0"))
 # Cause codes of LB_RESULT
 CAUSE_PREEMPTION = 1
 CAUSE_COHERENCE = 6
-
-SNR_ERROR = re.compile(r"header snr (\d+), model (\d+)$")
 
 
 def lb_fields(result):
@@ -119,12 +116,6 @@ async def coherence_check(dut):
         records = [r.header for r in tb.decoder.records if r.header["burst_id"] == number]
         tb.log.info("burst %d: %d records, abort %s", number, len(records), [(h["abort"], h["none_valid"]) for h in records])
         assert [(h["abort"], h["none_valid"]) for h in records] == [(1, 1)], f"burst {number} was not closed by one abort record with none valid"
-    # Let the SNR code differ from the model by one. It does so at CP = N/16 on RTL with either check,
-    # which is a separate known issue, and this test is about the check.
-    near = [e for e in tb.scoreboard.errors if (m := SNR_ERROR.search(e)) and abs(int(m[1]) - int(m[2])) <= 1]
-    for text in near:
-        tb.log.warning("SNR code one off the model, accepted here: %s", text)
-    tb.scoreboard.errors = [e for e in tb.scoreboard.errors if e not in near]
     tb.assert_clean()
     assert tb.scoreboard.model_checked == count, f"{tb.scoreboard.model_checked} of {count} records compared with the model"
 
