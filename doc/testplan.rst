@@ -665,7 +665,7 @@ test_coherence_check                N = 128, CP = N/16, four antennas, flat chan
                                     whose carrier steps after the training block by +0.04, -0.03, +1.0,
                                     +0.02 and -1.0 subcarrier. The two whole-subcarrier steps leave only
                                     an abort record with none valid, the others every record, bit-exact
-                                    with the model apart from an SNR code one off. LB_ID names the last
+                                    with the model, SNR code included. LB_ID names the last
                                     burst, LB_RESULT shows CAUSE 6 with 0 symbols, and the counters show
                                     CNT_COHERENCE_FAILS 2, CNT_ABORTS 2, CNT_DROPPED_SYMBOLS 12 and
                                     CNT_CHEST_ERRORS 0, with BURST_ABORT set
@@ -678,9 +678,16 @@ the training block leaves the CES symbols shifted by one bin, as such a
 fold does, which is what the check measures. The steps of +0.04 and -0.03
 subcarrier lie beyond the 0.029 subcarrier that the former rotation rule
 allowed at CP = N/16, so they show that good bursts at the smallest prefix
-now pass. At this prefix the header SNR code of a passing burst differs
-from the model by one in a few records, with either check in the RTL, so
-this test accepts a difference of one and logs it.
+now pass.
+
+A burst cut by the check stops streaming when the failure reaches
+hm_ctrl, so ``burst_active`` falls there and the DC estimate of hm_ingress
+updates again long before the burst's nominal end. The model releases the
+DC state at that clock too. It is computed from the candidate through the
+acquisition, fine-estimate, transform and channel-estimator latencies on an
+idle transform. A model that kept the DC frozen to the nominal end gave the
+next burst (+0.02 subcarrier) a frequency word 2,006 LSB off, through its
+training-block pairs, and header SNR codes one off on data symbols 0 and 3.
 
 Replay tests
 ------------
