@@ -603,9 +603,10 @@ CTRL                   ENABLE and COMMIT in every top-level test; CLEAR in test_
 STATUS                 COMMIT_BUSY, COMMIT_WAITING, RESULT and REASON in test_register_rules,
                        test_commit_validation and after every step of test_target4_reconfiguration (BUSY
                        from a second commit); ACTIVE_SLOT against LB_ID wherever LB_ID is checked;
-                       SEQ_STATE, STREAMING and SLOT_HELD zero between bursts in target 4, STREAMING's fall
-                       timed in test_timeouts; ANT_DROPPED and ANT_STALLED in test_antenna_drop and
-                       test_timeouts
+                       SEQ_STATE, STREAMING, ANT_DROPPED and SLOT_HELD zero between bursts in target 4,
+                       ANT_STALLED too except for an antenna that entered the mask after the chunk's last
+                       vector; STREAMING's fall timed in test_timeouts; ANT_DROPPED and ANT_STALLED in
+                       test_antenna_drop and test_timeouts
 REPLAY_STATUS          reset value in test_register_access; STORE_FREE and REPLAY_PENDING in the replay
                        tests
 IRQ_STATUS and ENABLE  every cause raised, masked and cleared in test_interrupt_causes; the exact set after

@@ -726,10 +726,16 @@ async def target4_reconfiguration(dut):
         # Compare the chunk with the model on its own set, with a set committed inside it
         # taking effect at the first vector that holds its antennas
         after = switch = None
+        may_stall = 0
         if mode == "inside" and legal:
             changed = nxt["ant_mask"] if nxt["ant_mask"] != cfg["ant_mask"] else None
             switch = h.switch_vectors(h.chunk_first, stream.length, applied, changed)
             after = airif.antennas(nxt)
+
+            # An antenna that enters after the chunk's last vector, beside one that stays, is late with
+            # an empty lane until the next chunk, so it shows ANT_STALLED once the stall timeout passes
+            if changed is not None and switch[0] == stream.length and nxt["ant_mask"] & cfg["ant_mask"]:
+                may_stall = nxt["ant_mask"] & ~cfg["ant_mask"]
         h.model_chunk(stream, cfg, items, after, switch)
         h.release(items)
         restarted = False
@@ -760,7 +766,7 @@ async def target4_reconfiguration(dut):
         status = await hm_regs.read(tb, "STATUS")
         want_result = 1 if legal else 2
         if hm_regs.field(status, 0, 2) or hm_regs.field(status, 2, 2) != want_result or hm_regs.field(status, 4, 5) != reason \
-                or hm_regs.field(status, 16, 16):
+                or hm_regs.field(status, 16, 8) or hm_regs.field(status, 24, 4) & ~may_stall or hm_regs.field(status, 28, 4):
             h.board.error(f"{label}: STATUS 0x{status:08x} after the step")
         tb.log.info("%s: %d bursts so far, %s, records %d, errors %d", label, burst_number, describe(h.active),
                     h.board.records, len(h.board.errors))
