@@ -686,7 +686,11 @@ hm_ctrl, so ``burst_active`` falls there and the DC estimate of hm_ingress
 updates again long before the burst's nominal end. The model releases the
 DC state at that clock too. It is computed from the candidate through the
 acquisition, fine-estimate, transform and channel-estimator latencies on an
-idle transform. A model that kept the DC frozen to the nominal end gave the
+idle transform. Two of these steps are given only roughly by the
+specifications, the CES1 request after the fine estimate and the path from
+hm_chest's failure pulse to the sequencer, so the model takes the 28 and 11
+clocks measured in this test at N = 128 with four antennas. A cut while
+other frames wait in the transform is not modelled to the clock. A model that kept the DC frozen to the nominal end gave the
 next burst (+0.02 subcarrier) a frequency word 2,006 LSB off, through its
 training-block pairs, and header SNR codes one off on data symbols 0 and 3.
 
