@@ -24,7 +24,8 @@ PAIR_LEAD_CLOCKS = 2
 # section). hm_chest reports the failed check N + 101 clocks after CES2's last
 # bin (Channel estimator section), and the failure reaches the sequencer 11
 # clocks after that, which cuts the burst and drops burst_active in the next
-# clock.
+# clock. The 28 and 11 clocks were measured at N = 128 with four antennas,
+# because the specifications give these two steps only as ranges.
 CUT_CANDIDATE_CLOCKS = 27 + 1
 CUT_FINE_CLOCKS = PAIR_LEAD_CLOCKS + 65
 CUT_REQUEST_CLOCKS = 28
