@@ -1125,6 +1125,11 @@ Known failing tests
 These tests fail and are marked as expected failures that
 do not fail CI. Each one has a case with its owner.
 
+* test_target4_reconfiguration, full-count part 1 (seed 42): burst 48
+  (N = 1024, CP = 184, mask 0x5, 256-QAM, block mode, S = 2, the second
+  burst on its set) leaves data symbol 1 with header SNR code 163 against
+  the model's 162. Its LLRs are equal, and the other 206 data records of
+  the 70 bursts run are equal to the model. The cause was not found.
 * test_late_antenna, all four cases (N = 128, CP = 8, four antennas, full
   load): every record equals the model, the healthy sources are never held
   off and ANT_STALLED and ANT_DROPPED read as specified, but a drop leaves
