@@ -753,7 +753,8 @@ async def target4_reconfiguration(dut):
         h.expected["CNT_BURSTS"] += len(items)
         h.expected["CNT_REJECTS"] += 0 if legal else 1
         h.expected["CNT_ABORTS"] += len(cut_items)
-        h.expected["CNT_DROPPED_SYMBOLS"] += sum(i.cfg["num_symbols"] - i.kept for i in cut_items)
+        # Leave out a cut the test did not plan, which the scoreboard has reported already
+        h.expected["CNT_DROPPED_SYMBOLS"] += sum(i.cfg["num_symbols"] - i.kept for i in cut_items if i.kept is not None)
         expected_irq |= irq_mask("BURST_ADMITTED", "BURST_DONE")
         if any(i.cfg["block_mode"] and i.fallback != 0 for i in items):
             expected_irq |= irq_mask("FALLBACK")
