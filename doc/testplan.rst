@@ -917,7 +917,10 @@ again. The rows of target 4 with the SNR code exact and the late-antenna
 results under Known failing tests are from this change, on the design of
 main at 01c3808, with ``HM_FULL=1`` and ``HM_TARGET4_BURSTS`` for the
 shorter runs. The last 60 bursts of seeds 42 and 43 were not run with the
-SNR code exact.
+SNR code exact. The rows marked 52132fc are from that commit, with starts
+counted in time indices. The full 300 bursts did not fit the time
+available, so seeds 41 and 42 ran 50 and 70 bursts, two at a time, in 34
+and 37 minutes, and seed 43 stopped at its step 5 (Known failing tests).
 
 =====================================  ==========================================================
 measurement                            result
@@ -947,6 +950,13 @@ same                                   with the SNR code exact, 0 lost or duplic
 target 4, seed 43, 40 bursts, the      120 records, all 115 data records equal to the chunk model
 same                                   with the SNR code exact, 10 block-mode bursts replayed, 0 lost
                                        or duplicated, worst latency 1,097 against 1,744
+target 4, seed 41, 50 bursts,          161 records, all 157 data records equal to the chunk model
+52132fc                                with the SNR code exact, 9 block-mode bursts replayed, 4 cuts,
+                                       0 lost or duplicated, no mixed set, worst latency 916 against
+                                       1,736
+target 4, seed 42, 70 bursts,          215 records, 206 of 207 data records equal to the chunk model,
+52132fc                                one SNR code one above it (burst 48, LLRs equal), 0 lost or
+                                       duplicated, no mixed set, worst latency 1,329 against 1,840
 target 4, seed 41, 8 bursts, mask      burst 6, data symbol 2: SNR code 157, model 156; the other 21
 changes from the STATUS poll, SNR      data records equal; first difference at hm_ingress's output in
 code exact                             burst 6's training block (antenna 3, Q correction 1, model 0)
