@@ -1142,10 +1142,12 @@ do not fail CI. Each one has a case with its owner.
   the 70 bursts run are equal to the model. The cause was not found.
 * test_target4_reconfiguration, full-count part 2 (seed 43): in step 5,
   with N = 128, CP = 21, R = 5, mask 0xc, BPSK, block mode and S = 3, the
-  test sends burst 5 cut by burst 6. Burst 6 leaves an abort record for
-  data symbol 0 although nothing cuts it, and neither burst has left whole
-  or been closed when the test stops waiting, about 0.48 ms after that
-  record. The cause was not found.
+  test sends burst 5 cut by burst 6. Burst 6 is closed by the replay
+  timeout with none valid (LB_RESULT 0x00250000, CAUSE 5, and
+  CNT_REPLAY_TIMEOUTS 1), its abort record leaves, and neither burst has
+  left whole or been closed by the cut the test planned when the test
+  stops waiting, about 0.48 ms after that record. CNT_DROPPED_SYMBOLS then
+  reads 9 against the 6 expected. The cause was not found.
 * test_late_antenna, all four cases (N = 128, CP = 8, four antennas, full
   load): every record equals the model, the healthy sources are never held
   off and ANT_STALLED and ANT_DROPPED read as specified, but a drop leaves

@@ -33,8 +33,9 @@ SNR_OFF_SEED_42 = ("burst 48 of seed 42 (N = 1024, CP = 184, mask 0x5, 256-QAM, 
                    "symbol 1 with header SNR 163 against the model's 162, its LLRs equal; the cause is not found")
 # Seed 43 gets an abort record for the newer of two bursts in step 5
 ABORT_SEED_43 = ("in step 5 of seed 43 (N = 128, CP = 21, R = 5, mask 0xc, BPSK, block mode, S = 3) the newer of two "
-                 "bursts (burst 6, planned to preempt burst 5) leaves an abort record for symbol 0, and neither "
-                 "burst finishes within the test's wait; the cause is not found")
+                 "bursts (burst 6, planned to preempt burst 5) is closed by the replay timeout with none valid "
+                 "(LB_RESULT CAUSE 5, CNT_REPLAY_TIMEOUTS 1), and neither burst finishes within the test's wait; "
+                 "the cause is not found")
 TARGET4_PARTS = [
     0,
     pytest.param(1, marks=pytest.mark.xfail(strict=False, reason=SNR_OFF_SEED_42)),
