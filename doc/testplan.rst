@@ -418,6 +418,17 @@ allows. A new burst id is placed by its distance from the next expected id,
 because a stored burst's records leave only with its replay, after the
 records of later bursts.
 
+LB_START and the mask-change vectors are counted in time indices, which are
+not the instants at the ports. A change to an antenna mask with no joined
+antenna in common drops the instants that the old lanes still hold (Ingress
+section, Join), so the testbench finds the instant of every vector from the
+clock of its first sample on hm_ingress's output and the clock at which each
+instant is complete at the ports, and logs every change of the difference.
+In the first eight bursts of seed 41 the changes from mask 0x3 to 0xc, 0xc to
+0x2 and 0x2 to 0x9 each dropped one instant, so the last two bursts read
+LB_START 3 below their instant, which an earlier version of the test took
+for a timing error.
+
 Target 4 also compares every record bit for bit with the model run on the
 record's own chunk with the chunk's whole set, since the model runs one
 antenna mask and sample period per stream. Every burst is led by 2N + 200
@@ -664,9 +675,10 @@ CTRL                   ENABLE and COMMIT in every top-level test; CLEAR in test_
 STATUS                 COMMIT_BUSY, COMMIT_WAITING, RESULT and REASON in test_register_rules,
                        test_commit_validation and after every step of test_target4_reconfiguration (BUSY
                        from a second commit); ACTIVE_SLOT against LB_ID wherever LB_ID is checked;
-                       SEQ_STATE, STREAMING and SLOT_HELD zero between bursts in target 4, STREAMING's fall
-                       timed in test_timeouts; ANT_DROPPED and ANT_STALLED in test_antenna_drop and
-                       test_timeouts
+                       SEQ_STATE, STREAMING, ANT_DROPPED and SLOT_HELD zero between bursts in target 4,
+                       ANT_STALLED too except for an antenna that entered the mask after the chunk's last
+                       vector; STREAMING's fall timed in test_timeouts; ANT_DROPPED and ANT_STALLED in
+                       test_antenna_drop and test_timeouts
 REPLAY_STATUS          reset value in test_register_access; STORE_FREE and REPLAY_PENDING in the replay
                        tests
 IRQ_STATUS and ENABLE  every cause raised, masked and cleared in test_interrupt_causes; the exact set after
@@ -688,7 +700,7 @@ CNT_REPLAY_TIMEOUTS    test_replay_timeout; zero in every reconfiguration test
 CNT_COHERENCE_FAILS    reset value in test_register_access; the failed checks in test_coherence_check
 CNT_CHEST_ERRORS       reset value in test_register_access; zero after test_coherence_check
 LB_ID, LB_START,       scoreboard after every target-4 step and in test_corner_cases, R2 and R3 (id,
-LB_COARSE, LB_FREQ     slot, tag, start within two vectors, coarse offset within 1.5 grid points, frequency
+LB_COARSE, LB_FREQ     slot, tag, start within two time indices, coarse offset within 1.5 grid points, frequency
                        within 0.1 subcarrier); equal to the model in test_target1_acquisition, read
                        once LB_ID shows VALID with the id of the burst admitted last
 LB_RESULT              symbols, CAUSE 0, 2, 3 and 4, FALLBACK, ANT_DROP, DONE and SNR after every target-4
@@ -726,7 +738,7 @@ test_coherence_check                N = 128, CP = N/16, four antennas, flat chan
                                     whose carrier steps after the training block by +0.04, -0.03, +1.0,
                                     +0.02 and -1.0 subcarrier. The two whole-subcarrier steps leave only
                                     an abort record with none valid, the others every record, bit-exact
-                                    with the model apart from an SNR code one off. LB_ID names the last
+                                    with the model, SNR code included. LB_ID names the last
                                     burst, LB_RESULT shows CAUSE 6 with 0 symbols, and the counters show
                                     CNT_COHERENCE_FAILS 2, CNT_ABORTS 2, CNT_DROPPED_SYMBOLS 12 and
                                     CNT_CHEST_ERRORS 0, with BURST_ABORT set
@@ -739,9 +751,20 @@ the training block leaves the CES symbols shifted by one bin, as such a
 fold does, which is what the check measures. The steps of +0.04 and -0.03
 subcarrier lie beyond the 0.029 subcarrier that the former rotation rule
 allowed at CP = N/16, so they show that good bursts at the smallest prefix
-now pass. At this prefix the header SNR code of a passing burst differs
-from the model by one in a few records, with either check in the RTL, so
-this test accepts a difference of one and logs it.
+now pass.
+
+A burst cut by the check stops streaming when the failure reaches
+hm_ctrl, so ``burst_active`` falls there and the DC estimate of hm_ingress
+updates again long before the burst's nominal end. The model releases the
+DC state at that clock too. It is computed from the candidate through the
+acquisition, fine-estimate, transform and channel-estimator latencies on an
+idle transform. Two of these steps are given only roughly by the
+specifications, the CES1 request after the fine estimate and the path from
+hm_chest's failure pulse to the sequencer, so the model takes the 28 and 11
+clocks measured in this test at N = 128 with four antennas. A cut while
+other frames wait in the transform is not modelled to the clock. A model that kept the DC frozen to the nominal end gave the
+next burst (+0.02 subcarrier) a frequency word 2,006 LSB off, through its
+training-block pairs, and header SNR codes one off on data symbols 0 and 3.
 
 Replay tests
 ------------
@@ -966,7 +989,10 @@ again. The rows of target 4 with the SNR code exact and the late-antenna
 results under Known failing tests are from this change, on the design of
 main at 01c3808, with ``HM_FULL=1`` and ``HM_TARGET4_BURSTS`` for the
 shorter runs. The last 60 bursts of seeds 42 and 43 were not run with the
-SNR code exact.
+SNR code exact. The rows marked 52132fc are from that commit, with starts
+counted in time indices. The full 300 bursts did not fit the time
+available, so seeds 41 and 42 ran 50 and 70 bursts, two at a time, in 34
+and 37 minutes, and seed 43 stopped at its step 5 (Known failing tests).
 
 =====================================  ==========================================================
 measurement                            result
@@ -996,6 +1022,13 @@ same                                   with the SNR code exact, 0 lost or duplic
 target 4, seed 43, 40 bursts, the      120 records, all 115 data records equal to the chunk model
 same                                   with the SNR code exact, 10 block-mode bursts replayed, 0 lost
                                        or duplicated, worst latency 1,097 against 1,744
+target 4, seed 41, 50 bursts,          161 records, all 157 data records equal to the chunk model
+52132fc                                with the SNR code exact, 9 block-mode bursts replayed, 4 cuts,
+                                       0 lost or duplicated, no mixed set, worst latency 916 against
+                                       1,736
+target 4, seed 42, 70 bursts,          215 records, 206 of 207 data records equal to the chunk model,
+52132fc                                one SNR code one above it (burst 48, LLRs equal), 0 lost or
+                                       duplicated, no mixed set, worst latency 1,329 against 1,840
 target 4, seed 41, 8 bursts, mask      burst 6, data symbol 2: SNR code 157, model 156; the other 21
 changes from the STATUS poll, SNR      data records equal; first difference at hm_ingress's output in
 code exact                             burst 6's training block (antenna 3, Q correction 1, model 0)
@@ -1174,10 +1207,19 @@ Known failing tests
 These tests fail and are marked as expected failures that
 do not fail CI.
 
-* test_target4_reconfiguration, fast run and full-count parts: two bursts
-  after commits inside a burst (steps 6 and 7 of seed 1) read LB_START 3
-  vectors before the burst start against the limit of 2 of the test. No
-  other check of the run failed. The cause was not found.
+* test_target4_reconfiguration, full-count part 1 (seed 42): burst 48
+  (N = 1024, CP = 184, mask 0x5, 256-QAM, block mode, S = 2, the second
+  burst on its set) leaves data symbol 1 with header SNR code 163 against
+  the model's 162. Its LLRs are equal, and the other 206 data records of
+  the 70 bursts run are equal to the model. The cause was not found.
+* test_target4_reconfiguration, full-count part 2 (seed 43): in step 5,
+  with N = 128, CP = 21, R = 5, mask 0xc, BPSK, block mode and S = 3, the
+  test sends burst 5 cut by burst 6. Burst 6 is closed by the replay
+  timeout with none valid (LB_RESULT 0x00250000, CAUSE 5, and
+  CNT_REPLAY_TIMEOUTS 1), its abort record leaves, and neither burst has
+  left whole or been closed by the cut the test planned when the test
+  stops waiting, about 0.48 ms after that record. CNT_DROPPED_SYMBOLS then
+  reads 9 against the 6 expected. The cause was not found.
 * test_late_antenna[preempt_clip_not_inherited] (N = 128, CP = 8, four
   antennas, full load): every record equals the model, but the data
   symbols of the burst that preempts the clipped one leave up to 1,954

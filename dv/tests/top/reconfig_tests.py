@@ -130,7 +130,7 @@ class Harness:
 
     def watch_activations(self):
         """Follow the antenna set of every vector at hm_ingress's output, and keep every sample with HM_DC_PROBE=1."""
-        self.probe = ConditioningProbe(self.dut, self.tb.num_antennas, self.log, os.environ.get("HM_DC_PROBE") == "1")
+        self.probe = ConditioningProbe(self.dut, self.tb.num_antennas, self.log, os.environ.get("HM_DC_PROBE") == "1", self.tb)
         cocotb.start_soon(self.probe.run())
 
     def switch_vectors(self, first, length, applied, mask=None):
@@ -483,9 +483,15 @@ class Harness:
         want_id = (item.burst_id or 0) | item.slot << 8 | item.cfg["tag"] << 16 | 1 << 31
         if ident != want_id:
             problems.append(f"LB_ID 0x{ident:08x}, expected 0x{want_id:08x}")
-        timing = signed((start - item.start) & TIME_MASK, 24)
+        # Count the start in time indices, which fall behind the instants after some mask changes
+        true_start = item.start if self.probe is None else self.probe.time_index(item.start)
+        timing = signed((start - true_start) & TIME_MASK, 24)
+        if timing or true_start != item.start & TIME_MASK:
+            self.log.info("%s: LB_START %d, %+d from the burst start at time index %d (instant %d)",
+                          label, start, timing, true_start, item.start)
         if abs(timing) > 2:
-            problems.append(f"LB_START {start} is {timing:+d} vectors from the burst start {item.start & TIME_MASK}")
+            problems.append(f"LB_START {start} is {timing:+d} vectors from the burst start {true_start & TIME_MASK}"
+                            f" (instant {item.start})")
         if abs(coarse - 2 * item.epsilon) > 1.5:
             problems.append(f"LB_COARSE {coarse} for an offset of {item.epsilon:+.3f}")
         estimate = freq * n_fft / 2.0**32
@@ -720,10 +726,16 @@ async def target4_reconfiguration(dut):
         # Compare the chunk with the model on its own set, with a set committed inside it
         # taking effect at the first vector that holds its antennas
         after = switch = None
+        may_stall = 0
         if mode == "inside" and legal:
             changed = nxt["ant_mask"] if nxt["ant_mask"] != cfg["ant_mask"] else None
             switch = h.switch_vectors(h.chunk_first, stream.length, applied, changed)
             after = airif.antennas(nxt)
+
+            # An antenna that enters after the chunk's last vector, beside one that stays, is late with
+            # an empty lane until the next chunk, so it shows ANT_STALLED once the stall timeout passes
+            if changed is not None and switch[0] == stream.length and nxt["ant_mask"] & cfg["ant_mask"]:
+                may_stall = nxt["ant_mask"] & ~cfg["ant_mask"]
         h.model_chunk(stream, cfg, items, after, switch)
         h.release(items)
         restarted = False
@@ -741,7 +753,8 @@ async def target4_reconfiguration(dut):
         h.expected["CNT_BURSTS"] += len(items)
         h.expected["CNT_REJECTS"] += 0 if legal else 1
         h.expected["CNT_ABORTS"] += len(cut_items)
-        h.expected["CNT_DROPPED_SYMBOLS"] += sum(i.cfg["num_symbols"] - i.kept for i in cut_items)
+        # Leave out a cut the test did not plan, which the scoreboard has reported already
+        h.expected["CNT_DROPPED_SYMBOLS"] += sum(i.cfg["num_symbols"] - i.kept for i in cut_items if i.kept is not None)
         expected_irq |= irq_mask("BURST_ADMITTED", "BURST_DONE")
         if any(i.cfg["block_mode"] and i.fallback != 0 for i in items):
             expected_irq |= irq_mask("FALLBACK")
@@ -754,7 +767,7 @@ async def target4_reconfiguration(dut):
         status = await hm_regs.read(tb, "STATUS")
         want_result = 1 if legal else 2
         if hm_regs.field(status, 0, 2) or hm_regs.field(status, 2, 2) != want_result or hm_regs.field(status, 4, 5) != reason \
-                or hm_regs.field(status, 16, 16):
+                or hm_regs.field(status, 16, 8) or hm_regs.field(status, 24, 4) & ~may_stall or hm_regs.field(status, 28, 4):
             h.board.error(f"{label}: STATUS 0x{status:08x} after the step")
         tb.log.info("%s: %d bursts so far, %s, records %d, errors %d", label, burst_number, describe(h.active),
                     h.board.records, len(h.board.errors))

@@ -28,13 +28,22 @@ def run_reconfig(testcase, seed=1, extra_env=None):
     )
 
 
-# Two bursts after commits inside a burst read LB_START 3 vectors before their start
-LB_START_EARLY = ("on this RTL the bursts of steps 6 and 7 (commits inside a burst) read LB_START 3 vectors "
-                  "before the burst start against the test's limit of 2; the cause is not found")
+# Seed 42 gives one header SNR code one above the model in burst 48 (N = 1024, 256-QAM, block mode)
+SNR_OFF_SEED_42 = ("burst 48 of seed 42 (N = 1024, CP = 184, mask 0x5, 256-QAM, block mode, S = 2) leaves data "
+                   "symbol 1 with header SNR 163 against the model's 162, its LLRs equal; the cause is not found")
+# Seed 43 gets an abort record for the newer of two bursts in step 5
+ABORT_SEED_43 = ("in step 5 of seed 43 (N = 128, CP = 21, R = 5, mask 0xc, BPSK, block mode, S = 3) the newer of two "
+                 "bursts (burst 6, planned to preempt burst 5) is closed by the replay timeout with none valid "
+                 "(LB_RESULT CAUSE 5, CNT_REPLAY_TIMEOUTS 1), and neither burst finishes within the test's wait; "
+                 "the cause is not found")
+TARGET4_PARTS = [
+    0,
+    pytest.param(1, marks=pytest.mark.xfail(strict=False, reason=SNR_OFF_SEED_42)),
+    pytest.param(2, marks=pytest.mark.xfail(strict=False, reason=ABORT_SEED_43)),
+]
 
 
-@pytest.mark.xfail(strict=False, reason=LB_START_EARLY)
-@pytest.mark.parametrize("part", [0, 1, 2] if os.environ.get("HM_FULL") == "1" else [0])
+@pytest.mark.parametrize("part", TARGET4_PARTS if os.environ.get("HM_FULL") == "1" else [0])
 def test_target4_reconfiguration(part):
     run_reconfig("target4_reconfiguration", seed=1 + part, extra_env={"HM_TARGET4_PART": str(part)})
 
