@@ -43,6 +43,21 @@ export MACRO_PLACE_HALO  ?= 20 20
 export PDN_TCL            = $(HM_SYN_DIR)/pdn.tcl
 export TNS_END_PERCENT    = 100
 
+# Spread the sine table of hm_nco. Its two 1,024-word copies become dense
+# logic of many-pin cells, and at a density of 0.60 the detailed router still
+# had 8,377 violations, nearly all on Metal2, after its second pass. One site
+# of padding and a lower target density leave free tracks between the pins
+# of neighbouring cells.
+ifeq ($(HM_TOP),hm_nco)
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY    = 0.55
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+endif
+
+# Global routing layers and their derating
+export FASTROUTE_TCL = $(HM_SYN_DIR)/fastroute.tcl
+
 # Timing repair
 export HOLD_SLACK_MARGIN  = 0.2
 export SETUP_SLACK_MARGIN = 0.05

@@ -15,6 +15,13 @@ LINE = re.compile(
 
 NEEDED = ["slack max slow", "slack min fast", "nets routed", "nets unrouted", "cells", "area_um2"]
 
+VIOLATION = re.compile(r"^\s*violation type:")
+ELAPSED = re.compile(r"^Elapsed time: (?P<time>[\d:.]+)\[h:\]min:sec\.", re.MULTILINE)
+
+# Stages whose logs every finished layout has
+STAGES = ["1_2_yosys", "2_1_floorplan", "3_3_place_gp", "3_5_place_dp", "4_1_cts", "5_1_grt",
+          "5_2_route", "5_3_fillcell", "6_report"]
+
 
 def fail(message):
     print(f"pnr: FAIL {message}")
@@ -55,6 +62,29 @@ def read_drc(path):
     return int(metrics[key])
 
 
+def read_drc_report(path):
+    """Return the number of violations listed in the router's DRC report."""
+    if not path.is_file():
+        fail(f"no router DRC report {path}")
+    return sum(1 for text in path.read_text().splitlines() if VIOLATION.match(text))
+
+
+def read_wall_time(folder):
+    """Return the elapsed seconds summed over the stage logs of the flow."""
+    logs = [log for log in sorted(folder.glob("[1-6]_*.log")) if not log.name.endswith(".tmp.log")]
+    for stage in STAGES:
+        if not any(log.name.startswith(stage) for log in logs):
+            fail(f"no log of stage {stage} in {folder}")
+    seconds = 0.0
+    for log in logs:
+        match = ELAPSED.search(log.read_text(errors="replace"))
+        if not match:
+            fail(f"no elapsed time in {log}")
+        fields = [float(field) for field in match["time"].split(":")]
+        seconds += sum(value * 60**power for power, value in enumerate(reversed(fields)))
+    return seconds
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--work", required=True, type=Path, help="flow work folder of the unit")
@@ -65,13 +95,16 @@ def main():
     print(f"pnr: reading the layout reports of {args.top} in {args.work}")
     figures = read_signoff(args.work / "reports" / base / "hm_signoff.rpt")
     drc = read_drc(args.work / "logs" / base / "5_2_route.json")
+    listed = read_drc_report(args.work / "reports" / base / "5_route_drc.rpt")
+    seconds = read_wall_time(args.work / "logs" / base)
 
     print(f"pnr: {args.top} cells {figures['cells']}, area {figures['area_um2'] / 1e6:.3f} mm2 "
           f"(cells and macros)")
     print(f"pnr: worst setup slack at the slow corner {figures['slack max slow']:+.3f} ns")
     print(f"pnr: worst hold slack at the fast corner {figures['slack min fast']:+.3f} ns")
     print(f"pnr: nets routed {figures['nets routed']}, unrouted {figures['nets unrouted']}, "
-          f"router DRC violations {drc}")
+          f"router DRC violations {drc} ({listed} in the DRC report)")
+    print(f"pnr: flow time {seconds / 60:.0f} minutes over all stages")
 
     faults = []
     if figures["slack max slow"] < 0:
@@ -80,7 +113,7 @@ def main():
         faults.append("negative hold slack")
     if figures["nets unrouted"]:
         faults.append("unrouted nets")
-    if drc:
+    if drc or listed:
         faults.append("router DRC violations")
     if faults:
         fail(", ".join(faults))
