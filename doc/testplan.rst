@@ -339,7 +339,10 @@ Each figure comes from one run on a fixed seed. "main" is the design before
 the residual-offset loop (commit 82c0545), and "loop" is the design with the
 pilot tracker's loop, slope and window shift and the derotator's landing
 rule (commits a099681 to d3c24e3, and again after merging main at 21c17f8 for
-the N = 512 target 3, R8, R9, R10 and scaled S3 rows).
+the N = 512 target 3, R8, R9, R10 and scaled S3 rows). Rows marked
+e57bf47 were run again at that commit with ``HM_FULL=1``. The seeds are
+100 + 8 log2 N, plus 1 for CP = N/4, for the size sweep, 61 for R1,
+300 + log2 N for target 3 and 111 for S3.
 
 =============================================  ===========================  ==================  ========================================================  ======
 figure                                         test                         make target         result                                                    design
@@ -347,14 +350,14 @@ figure                                         test                         make
 records at every size, large build             test_fullcount_fft_size      ``make test-full``  10 of 10 (N = 128 to 2048, CP = N/16 and N/4) bit-exact     main
 records at every size, small build             test_fullcount_fft_size      ``make test-full``  6 of 6 (N = 128 to 512, CP = N/16 and N/4) bit-exact        main
 records at N = 128, CP = 32, closed loop       test_fft_size                ``make test``       8 of 8 bit-exact, 2 updates, phase continuous              loop
-R1, worst data-symbol latency                  test_fullcount_latency_2048  ``make test-full``  17,255 clocks (first symbol) against 18,008; 10,029 at       main
-                                                                                                the end of the 30-symbol burst
+R1, worst data-symbol latency                  test_fullcount_latency_2048  ``make test-full``  17,100 clocks (first symbol) against 18,008; 10,042 at       e57bf47
+                                                                                                the end of the 30-symbol burst, 30 records bit-exact
 target 3, N = 512                              test_target3_evm[9]          ``make test``       RTL -26.24 dB, float64 -26.21 dB, difference -0.03 dB      loop
 target 3, N = 512, loop open                   test_target3_evm[9]          ``make test``       RTL -23.71 dB, float64 -26.21 dB, difference +2.50 dB      main
-target 3, N = 128                              test_target3_evm[7]          ``make test-full``  RTL -23.39 dB, float64 -23.34 dB, difference -0.05 dB      loop
+target 3, N = 128                              test_target3_evm[7]          ``make test-full``  RTL -23.39 dB, float64 -23.34 dB, difference -0.05 dB      e57bf47
                                                                                                 (one of two bursts, the other missed lock)
-target 3, N = 512, two bursts                  test_target3_evm[9]          ``make test-full``  RTL -27.60 dB, float64 -27.58 dB, difference -0.02 dB      loop
-target 3, N = 2048, two bursts                 test_target3_evm[11]         ``make test-full``  RTL -27.41 dB, float64 -27.51 dB, difference +0.10 dB;     loop
+target 3, N = 512, two bursts                  test_target3_evm[9]          ``make test-full``  RTL -27.60 dB, float64 -27.58 dB, difference -0.02 dB      e57bf47
+target 3, N = 2048, two bursts                 test_target3_evm[11]         ``make test-full``  RTL -27.41 dB, float64 -27.51 dB, difference +0.10 dB;     e57bf47
                                                                                                 120 records bit-exact, 30 updates
 records at N = 1024 and 2048 (large) and       test_fullcount_fft_size      ``make test-full``  4 of 4 bit-exact (N = 1024, CP = 64; N = 2048, CP = 512;   loop
 128 and 512 (small), closed loop                                                                small N = 128, CP = 8; small N = 512, CP = 128)
@@ -370,6 +373,12 @@ S3, N = 2048, 1,023 symbols, 20 ppm            test_fullcount_window_drift  ``ma
                                                                                                 0.98 sample of the symbols, 1,023 records bit-exact,
                                                                                                 no bit error (77 minutes)
 =============================================  ===========================  ==================  ========================================================  ======
+
+The S3 run at N = 2048 was started again at e57bf47 and stopped unfinished
+after 1,000,000 of its about 9,000,000 clocks, with 108 of 1,023 records
+received and no check failed by then. On the shared machine it advanced
+500,000 clocks in about 10 minutes, so the S3 row is still from the loop
+design.
 
 The float64 model of the slope filter on the same samples also loses
 0.63 dB at the band edge in the R10 case, so the design follows its
@@ -861,8 +870,10 @@ test_rst_n_during_replay                  no record or abort record of the cut r
 test_target3_block[7]                     N = 128, two antennas, one burst: RTL -19.14 dB, float64
                                           -19.14 dB, difference -0.01 dB (bound 0.5 dB); two bursts in
                                           ``make test-full``: -22.67 dB against -22.66 dB, -0.01 dB
+                                          (the same at e57bf47, 120 records bit-exact)
 test_target3_block[8]                     ``make test-full``, N = 256, one antenna, two bursts: RTL
-                                          -13.63 dB, float64 -13.56 dB, difference -0.07 dB
+                                          -13.63 dB, float64 -13.56 dB, difference -0.07 dB (the same
+                                          at e57bf47, 120 records bit-exact)
 test_preempted_block_burst                85 records bit-exact, 90 replay frames, B cut at clock 35,102
                                           while A's frames were taken from 28,715 to 41,414, A untouched,
                                           B closed by its abort record after symbol 3, CNT_ABORTS 1,
@@ -1000,6 +1011,14 @@ its target with no missing lock, but pytest reported it as failed, because
 the model of that time resumed the DC update one clock too early and one
 compared frequency word differed.
 
+At commit e57bf47 the 200-burst target 1 run (seed 21) and the 600-burst
+target 2 run (seed 22) were started again and stopped unfinished, because
+on the shared machine they advanced about 2.2 and 3.4 bursts a minute.
+Target 1 had sent 53 bursts and target 2 had sent 79, and each of them
+locked with a timing error of 0. The first ten front-end results of each
+run were equal to the model. A stopped run gives no figure, so the
+full-count rows above are from the earlier commits.
+
 The corner offsets locked with the start, grid offset and frequency word of
 each equal to the model's, and every estimate was within 0.002 subcarrier
 of the sent offset.
@@ -1034,17 +1053,17 @@ request is logged against A_max but not checked. The N = 128 node runs 8
 symbols in ``make test``. The full-count nodes run 24 symbols at N = 128,
 256, 512, 1024 and 2048 in ``make test-full``.
 
-The table gives the full-count run on the RTL of this release. The N = 128
-node of ``make test`` gives the same first symbols.
+The table gives the full-count run at commit e57bf47, with seeds 47 to 51
+for N = 128 to 2048. In every node the worst symbol is data symbol 0.
 
 =====  ======  ===========  =================  ============================  ==========
 N      CP      A_max        CES1 request       worst symbol (bound)          result
 =====  ======  ===========  =================  ============================  ==========
-128    8       684          760                1,733 (1,688), symbols 0, 1   fails
-256    16      1,116        1,153              2,783 (2,776), symbol 0       fails
-512    32      1,988        1,926              4,879 (4,952)                 passes
-1024   64      3,716        3,459              9,037 (9,304)                 passes
-2048   128     7,172        6,540              17,373 (18,008)               passes
+128    8       684          643                1,616 (1,688)                 passes
+256    16      1,116        1,036              2,666 (2,776)                 passes
+512    32      1,988        1,809              4,762 (4,952)                 passes
+1024   64      3,716        3,342              8,920 (9,304)                 passes
+2048   128     7,172        6,423              17,256 (18,008)               passes
 =====  ======  ===========  =================  ============================  ==========
 
 Default suite results
