@@ -347,8 +347,10 @@ e57bf47 were run again at that commit with ``HM_FULL=1``. The seeds are
 =============================================  ===========================  ==================  ========================================================  ======
 figure                                         test                         make target         result                                                    design
 =============================================  ===========================  ==================  ========================================================  ======
-records at every size, large build             test_fullcount_fft_size      ``make test-full``  10 of 10 (N = 128 to 2048, CP = N/16 and N/4) bit-exact     main
-records at every size, small build             test_fullcount_fft_size      ``make test-full``  6 of 6 (N = 128 to 512, CP = N/16 and N/4) bit-exact        main
+records at every size, large build             test_fullcount_fft_size      ``make test-full``  10 of 10 (N = 128 to 2048, CP = N/16 and N/4) bit-exact,    e57bf47
+                                                                                                12 records each, 2 updates, phase continuous
+records at every size, small build             test_fullcount_fft_size      ``make test-full``  6 of 6 (N = 128 to 512, CP = N/16 and N/4) bit-exact,       e57bf47
+                                                                                                12 records each, 2 updates, phase continuous
 records at N = 128, CP = 32, closed loop       test_fft_size                ``make test``       8 of 8 bit-exact, 2 updates, phase continuous              loop
 R1, worst data-symbol latency                  test_fullcount_latency_2048  ``make test-full``  17,100 clocks (first symbol) against 18,008; 10,042 at       e57bf47
                                                                                                 the end of the 30-symbol burst, 30 records bit-exact
