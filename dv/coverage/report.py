@@ -12,6 +12,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 RTL = ROOT / "rtl"
 EXCLUSIONS = Path(__file__).resolve().parent / "exclusions.txt"
+COVER_FILE = Path(__file__).resolve().parent / "hm_top_cover.sv"
 BUILD = Path(os.environ.get("HM_BUILD_ROOT", ROOT / "build"))
 TARGET = 90.0
 HEADER = "# SystemC::Coverage-3"
@@ -137,6 +138,17 @@ def check_lines(path):
                 raise CoverageError(f"{path}:{number}: cannot parse {line[:80]!r}")
 
 
+def missing_data(data_dir):
+    """Problems with the set of data files: an unfinished collection or a run that wrote no data."""
+    problems = []
+    if not (data_dir / ".complete").exists():
+        problems.append(f"{data_dir} has no .complete marker, so make test did not finish the collection")
+    for run in sorted(data_dir.glob("*.run")):
+        if not run.with_suffix(".dat").exists():
+            problems.append(f"simulation {run.stem} wrote no coverage data")
+    return problems
+
+
 def merge(data_dir, merged):
     """Check every data file of data_dir and merge them into one with verilator_coverage."""
     files = sorted(data_dir.glob("*.dat"))
@@ -212,6 +224,20 @@ def cover_points(points):
     return covers
 
 
+def declared_covers(path):
+    """Cover property labels and covergroup names declared in one cover file."""
+    labels = set()
+    groups = set()
+    for line in path.read_text().splitlines():
+        label = re.match(r"^\s*(c_\w+)\s*:\s*$", line)
+        group = re.match(r"^\s*covergroup\s+(\w+)", line)
+        if label:
+            labels.add(label[1])
+        if group:
+            groups.add(group[1])
+    return labels, groups
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -231,12 +257,14 @@ def main():
         ranges, regions, waived = read_exclusions(EXCLUSIONS)
         units, excluded = code_coverage(points, ranges, regions)
         covers = cover_points(points)
+        labels, groups = declared_covers(COVER_FILE)
+        missing = missing_data(args.data)
     except (CoverageError, OSError, subprocess.CalledProcessError) as error:
         print(f"coverage: {error}", file=sys.stderr)
         return 1
 
     report = []
-    failures = []
+    failures = list(missing)
 
     # Line and branch table
     report.append(f"{'unit':<10} {'lines':>13} {'%':>7} {'branches':>13} {'%':>7}")
@@ -246,7 +274,11 @@ def main():
         totals = [a + b for a, b in zip(totals, units[unit])]
         line_pct = percent(lines_hit, lines)
         branch_pct = percent(branches_hit, branch_count)
-        mark = "" if min(line_pct, branch_pct) >= TARGET else "  below 90%"
+        mark = ""
+        if min(line_pct, branch_pct) < TARGET:
+            mark = "  below 90%"
+            failures.append(f"unit {unit} is below {TARGET:.0f}% "
+                            f"(lines {line_pct:.1f}%, branches {branch_pct:.1f}%)")
         report.append(f"{unit:<10} {f'{lines_hit}/{lines}':>13} {line_pct:>6.1f}% "
                       f"{f'{branches_hit}/{branch_count}':>13} {branch_pct:>6.1f}%{mark}")
     line_total = percent(totals[0], totals[1])
@@ -276,12 +308,28 @@ def main():
             result = "missed"
             missed.append(name)
         report.append(f"{name:<58} {count:>10}  {result}")
+    for label in sorted(labels - set(covers)):
+        failures.append(f"cover property {label} is not in the data")
+    for group in sorted(groups):
+        if not any(name.startswith(f"{group}.") for name in covers):
+            failures.append(f"covergroup {group} is not in the data")
     for name in sorted(set(waived) - set(covers)):
         failures.append(f"exclusion names cover point {name}, which the data does not have")
     hit = sum(1 for count in covers.values() if count)
     report.append(f"{hit} of {len(covers)} cover points hit, {len(missed)} missed without a reason")
     if missed:
         failures.append(f"{len(missed)} cover points missed: {', '.join(missed)}")
+
+    # Exclusions with their reasons
+    report.append("")
+    report.append("exclusions")
+    for name, reason in regions:
+        report.append(f"  region {name}: {reason}")
+    for file in sorted(ranges):
+        for span, reason in ranges[file]:
+            report.append(f"  lines {file}:{min(span)}-{max(span)}: {reason}")
+    for name in sorted(waived):
+        report.append(f"  cover {name}: {waived[name]}")
 
     text = "\n".join(report) + "\n"
     (args.out / "report.txt").write_text(text)

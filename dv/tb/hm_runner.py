@@ -32,7 +32,10 @@ COMMON_ARGS = [
     "--timescale",
     "1ns/1ps",
 ]
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+# Compile the coverage build file by file. Verilator otherwise joins all of
+# the fast-path C++ of hm_tb_top into one file per build job, which GCC takes
+# far longer to compile at -Os than the same code in separate files.
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--output-groups", "0"]
 
 # Cache the C++ objects across builds, because every build area compiles
 # the same Verilator runtime and cocotb harness. The cache stays in the
@@ -160,10 +163,13 @@ def run_cocotb(
         COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
         data = COVERAGE_DATA / f"{name}.dat"
         count = 1
-        while data.exists():
+        while data.exists() or data.with_suffix(".run").exists():
             count += 1
             data = COVERAGE_DATA / f"{name}_{count}.dat"
         run_plusargs.append(f"+verilator+coverage+file+{data}")
+
+        # Mark the run, so that the report can tell a simulation that wrote no data
+        data.with_suffix(".run").touch()
 
     # Hold the run folder, because two tests may name the same one
     with open(run_dir / ".lock", "w") as lock:
