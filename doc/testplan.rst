@@ -1186,11 +1186,18 @@ coverage step only merges and reports.
 The report gives the lines and branches of the shipped RTL per unit
 (``rtl/<unit>/``), from the unit and the top-level tests together. A line
 counts as hit when every coverage point that lists it was hit. The branches
-are the arms of every ``if``, ``case`` and conditional operator. The target fails when the lines or
-the branches of the whole design fall below 90%, when a cover point is missed
-and not excluded, or when a data file is missing or has a line that it cannot
-parse. Every exclusion is listed in ``dv/coverage/exclusions.txt`` with its
-reason.
+are the arms of every ``if``, ``case`` and conditional operator. The report
+fails when any of these holds:
+
+* the lines or the branches of the whole design or of one unit are below 90%;
+* a cover point is missed and has no exclusion, or a cover property or
+  covergroup of ``hm_top_cover.sv`` is not in the data at all;
+* the collection did not finish (no ``.complete`` marker), or a simulation
+  left its ``.run`` marker and wrote no data file;
+* a data file or an exclusion has a line that it cannot parse.
+
+Every exclusion is listed in ``dv/coverage/exclusions.txt`` with its reason,
+and the report repeats the list.
 
 Coverage costs little simulation time but much compilation. The control unit
 test (23 cocotb tests, 2.09 ms simulated) took 57.3 s of CPU with coverage

@@ -81,7 +81,10 @@ def read_exclusions(path):
             file, _, span = target.rpartition(":")
             if not (ROOT / file).is_file():
                 raise CoverageError(f"{path.name}:{number}: {file} is not in the tree")
-            ranges[file].append((line_set(span), reason))
+            lines = line_set(span)
+            if not lines or max(lines) > len((ROOT / file).read_text().splitlines()):
+                raise CoverageError(f"{path.name}:{number}: {target} is not a span of lines of {file}")
+            ranges[file].append((lines, reason))
         elif kind == "region":
             regions.append((target, reason))
         elif kind == "cover":

@@ -32,10 +32,17 @@ COMMON_ARGS = [
     "--timescale",
     "1ns/1ps",
 ]
-# Compile the coverage build file by file. Verilator otherwise joins all of
-# the fast-path C++ of hm_tb_top into one file per build job, which GCC takes
-# far longer to compile at -Os than the same code in separate files.
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--output-groups", "0"]
+# Split the coverage build into small functions and files. Verilator
+# otherwise writes functions of over 10,000 lines for hm_tb_top (more with
+# the coverage counters), and GCC at -Os spends minutes on each of them.
+COVERAGE_ARGS = [
+    "--coverage-line",
+    "--coverage-user",
+    "--output-split-cfuncs",
+    "1000",
+    "--output-groups",
+    "0",
+]
 
 # Cache the C++ objects across builds, because every build area compiles
 # the same Verilator runtime and cocotb harness. The cache stays in the
