@@ -321,7 +321,7 @@ def main():
     hit = sum(1 for count in covers.values() if count)
     report.append(f"{hit} of {len(covers)} cover points hit, {len(missed)} missed without a reason")
     if missed:
-        failures.append(f"{len(missed)} cover points missed: {', '.join(missed)}")
+        failures.append(f"{len(missed)} cover points missed without a reason (marked missed in the table)")
 
     # Exclusions with their reasons
     report.append("")
