@@ -1199,13 +1199,28 @@ fails when any of these holds:
 Every exclusion is listed in ``dv/coverage/exclusions.txt`` with its reason,
 and the report repeats the list.
 
-Coverage costs little simulation time but much compilation. The control unit
-test (23 cocotb tests, 2.09 ms simulated) took 57.3 s of CPU with coverage
-and 56.5 s without, from cached builds. Its coverage build took 166 s against
-83 s. The coverage build of ``hm_tb_top`` is far larger (44 MB of C++ against
-29 MB), and Verilator groups it into one file per build job. On the shared
-machine at a load average of 15 to 30 it had not finished after 100 minutes,
-so no top-level coverage and no cover point has been measured yet.
+Coverage costs little simulation time. test_smoke_burst on the large build
+took 31.4 s of CPU with coverage and 33.0 s without, and the control unit test
+57.3 s against 56.5 s. The cost is in compiling ``hm_tb_top``. Verilator
+writes functions of over 10,000 lines for it, and GCC at ``-Os`` spends
+minutes on each of them. Joined into one file per build job, which Verilator
+does when it is given ``--build-jobs``, the coverage build had not finished
+after 100 minutes on the shared machine. Coverage builds are therefore made
+with ``--output-split-cfuncs 1000`` and ``--output-groups 0``. The table gives
+the CPU time of one build of ``hm_tb_top`` for the large configuration (Verilator,
+GCC and the link, one thread each), measured at a load average of 25 to 35.
+
+==========================================================  ==========================================
+build                                                       CPU time
+==========================================================  ==========================================
+without coverage, one file per module                       437 s
+with coverage, one file per module                          over 1,020 s (stopped with 73 of 84 files
+                                                            still to compile)
+with coverage, ``--output-split-cfuncs 1000`` (as built)    404 s
+==========================================================  ==========================================
+
+The builds of ``make test`` join the files into one per build job, and their
+CPU time was not measured. Splitting the functions would shorten them too.
 
 The partial run below used the unit tests of ``ctrl``, ``replay``,
 ``common``, ``nco``, ``demap``, ``fine``, ``ingress``, ``track``, ``chest``
