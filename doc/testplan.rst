@@ -1213,10 +1213,10 @@ GCC and the link, one thread each), measured at a load average of 25 to 35.
 ==========================================================  ==========================================
 build                                                       CPU time
 ==========================================================  ==========================================
-without coverage, one file per module                       437 s
+without coverage, one file per module                       438 s
 with coverage, one file per module                          over 1,020 s (stopped with 73 of 84 files
                                                             still to compile)
-with coverage, ``--output-split-cfuncs 1000`` (as built)    404 s
+with coverage, ``--output-split-cfuncs 1000`` (as built)    405 s
 ==========================================================  ==========================================
 
 The builds of ``make test`` join the files into one per build job, and their
