@@ -169,6 +169,7 @@ def code_coverage(points, ranges, regions):
     """Per-unit line and branch counts as {unit: [lines hit, lines, branches hit, branches]}."""
     merged = {}
     excluded = defaultdict(int)
+    hit_exclusions = set()
     region_cache = {}
     for fields, count in points:
         if fields["t"] not in ("line", "branch"):
@@ -184,6 +185,8 @@ def code_coverage(points, ranges, regions):
         skipped = set(region_cache[file])
         for span, _ in ranges.get(file, []):
             skipped |= span
+            if count and lines and lines <= span:
+                hit_exclusions.add(f"{file}:{min(span)}-{max(span)}")
         lines -= skipped
         if not lines:
             excluded[file] += 1
@@ -208,7 +211,7 @@ def code_coverage(points, ranges, regions):
         unit = Path(file).parts[1]
         units[unit][0] += sum(lines.values())
         units[unit][1] += len(lines)
-    return units, excluded
+    return units, excluded, hit_exclusions
 
 
 def cover_points(points):
@@ -258,7 +261,7 @@ def main():
         points = read_data(merged)
         print(f"coverage: {len(points)} points read from {merged}", flush=True)
         ranges, regions, waived = read_exclusions(EXCLUSIONS)
-        units, excluded = code_coverage(points, ranges, regions)
+        units, excluded, hit_exclusions = code_coverage(points, ranges, regions)
         covers = cover_points(points)
         labels, groups = declared_covers(COVER_FILE)
         missing = missing_data(args.data)
@@ -296,6 +299,8 @@ def main():
         failures.append(f"branch coverage {branch_total:.1f}% is below {TARGET:.0f}%")
     if excluded:
         report.append(f"points wholly inside exclusions: {sum(excluded.values())}")
+    for span in sorted(hit_exclusions):
+        failures.append(f"excluded lines {span} were run, so their reason does not hold")
 
     # Cover points
     report.append("")
