@@ -1194,6 +1194,8 @@ fails when any of these holds:
   covergroup of ``hm_top_cover.sv`` is not in the data at all;
 * the collection did not finish (no ``.complete`` marker), or a simulation
   left its ``.run`` marker and wrote no data file;
+* a line of a ``lines`` exclusion was run, which shows that its reason is
+  wrong;
 * a data file or an exclusion has a line that it cannot parse.
 
 Every exclusion is listed in ``dv/coverage/exclusions.txt`` with its reason,
