@@ -1134,6 +1134,10 @@ binds into ``hm_top``. They sample the ports of ``hm_top`` and the ports of
 the units inside it, and three internal signals of the control unit (the
 commit pulse, the interrupt events and the replay-store need at admission).
 Each covergroup bin and each cover property is one point of the report.
+Verilator writes the count of every bin (cross bins included) and every cover
+property into the coverage data file, and honours the ``iff`` of a
+covergroup's sampling event. The report reads those counts, because
+``get_coverage()`` returns 0 in Verilator.
 
 ==============================================  ================================================================
 cover point                                     event
