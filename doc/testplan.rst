@@ -1228,28 +1228,40 @@ with coverage, ``--output-split-cfuncs 1000`` (as built)    405 s
 The builds of ``make test`` join the files into one per build job, and their
 CPU time was not measured. Splitting the functions would shorten them too.
 
-The partial run below used the unit tests of ``ctrl``, ``replay``,
-``common``, ``nco``, ``demap``, ``fine``, ``ingress``, ``track``, ``chest``
-and ``eq`` only. The acquisition, detector, FFT and top-level tests are not
-in it, so ``acq``, ``detect``, ``fft`` and ``top`` have no figures, and the
-figures of the other units can change when those tests are added.
+No full collection has finished yet. The figures below come from one run of
+``make coverage JOBS=3`` that was stopped after 70 minutes on the shared
+machine (load average 25 to 35), with 120 of its simulations done. The unit
+tests of ``chest``, ``demap``, ``ingress``, ``replay``, ``eq``, ``ctrl``,
+``nco``, ``track`` and ``fine`` were run a second time beside it with
+``HM_COVERAGE=1`` into the same data folder. The top-level tests that had not
+run include most of ``test_top.py``, ``test_stall.py``, ``test_status.py``
+and the tracking tests, so the figures, above all the cover points, can only
+rise when the collection finishes.
 
-=======  ==================  ==================
-unit     lines               branches
-=======  ==================  ==================
-chest    504/548 (92.0%)     183/207 (88.4%)
-common   159/163 (97.5%)     78/80 (97.5%)
-ctrl     623/665 (93.7%)     206/227 (90.7%)
-demap    93/97 (95.9%)       25/27 (92.6%)
-eq       581/611 (95.1%)     245/261 (93.9%)
-fine     93/97 (95.9%)       35/37 (94.6%)
-ingress  167/176 (94.9%)     79/84 (94.0%)
-nco      117/117 (100.0%)    44/44 (100.0%)
-pkg      0/2 (0.0%)          none
-replay   414/419 (98.8%)     142/147 (96.6%)
-track    592/617 (95.9%)     256/264 (97.0%)
-design   3343/3512 (95.2%)   1293/1378 (93.8%)
-=======  ==================  ==================
+=======  =====================  =====================
+unit     lines                  branches
+=======  =====================  =====================
+acq      692/715 (96.8%)        307/318 (96.5%)
+chest    599/629 (95.2%)        214/235 (91.1%)
+common   932/939 (99.3%)        335/338 (99.1%)
+ctrl     670/692 (96.8%)        226/245 (92.2%)
+demap    93/97 (95.9%)          25/27 (92.6%)
+detect   244/256 (95.3%)        96/102 (94.1%)
+eq       604/627 (96.3%)        259/271 (95.6%)
+fft      516/529 (97.5%)        218/225 (96.9%)
+fine     143/145 (98.6%)        59/62 (95.2%)
+ingress  194/201 (96.5%)        93/97 (95.9%)
+nco      117/117 (100.0%)       44/44 (100.0%)
+replay   414/418 (99.0%)        142/146 (97.3%)
+top      2/2 (100.0%)           4/4 (100.0%)
+track    570/607 (93.9%)        243/264 (92.0%)
+design   5,790/5,974 (96.9%)    2,265/2,378 (95.2%)
+=======  =====================  =====================
+
+32 of the 125 cover points were hit in this run. The cross of FFT size,
+modulation and mode has 50 bins, and the tests of ``make test`` admit only a
+handful of these combinations, so most of its bins stay missed even in a full
+run. No cover point other than reason 5 of ``cg_reason`` has an exclusion.
 
 Not covered yet
 ---------------
