@@ -1230,7 +1230,7 @@ CPU time was not measured. Splitting the functions would shorten them too.
 
 No full collection has finished yet. The figures below come from one run of
 ``make coverage JOBS=3`` that was stopped after 70 minutes on the shared
-machine (load average 25 to 35), with 120 of its simulations done. The unit
+machine (load average 25 to 35), with 121 of its simulations done. The unit
 tests of ``chest``, ``demap``, ``ingress``, ``replay``, ``eq``, ``ctrl``,
 ``nco``, ``track`` and ``fine`` were run a second time beside it with
 ``HM_COVERAGE=1`` into the same data folder. The top-level tests that had not
@@ -1258,7 +1258,7 @@ track    570/607 (93.9%)        243/264 (92.0%)
 design   5,790/5,974 (96.9%)    2,265/2,378 (95.2%)
 =======  =====================  =====================
 
-32 of the 125 cover points were hit in this run. The cross of FFT size,
+37 of the 125 cover points were hit in this run. The cross of FFT size,
 modulation and mode has 50 bins, and the tests of ``make test`` admit only a
 handful of these combinations, so most of its bins stay missed even in a full
 run. No cover point other than reason 5 of ``cg_reason`` has an exclusion.
