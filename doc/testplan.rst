@@ -1268,6 +1268,10 @@ binds into ``hm_top``. They sample the ports of ``hm_top`` and the ports of
 the units inside it, and three internal signals of the control unit (the
 commit pulse, the interrupt events and the replay-store need at admission).
 Each covergroup bin and each cover property is one point of the report.
+Verilator writes the count of every bin (cross bins included) and every cover
+property into the coverage data file, and honours the ``iff`` of a
+covergroup's sampling event. The report reads those counts, because
+``get_coverage()`` returns 0 in Verilator.
 
 ==============================================  ================================================================
 cover point                                     event
@@ -1320,42 +1324,78 @@ coverage step only merges and reports.
 The report gives the lines and branches of the shipped RTL per unit
 (``rtl/<unit>/``), from the unit and the top-level tests together. A line
 counts as hit when every coverage point that lists it was hit. The branches
-are the arms of every ``if``, ``case`` and conditional operator. The target fails when the lines or
-the branches of the whole design fall below 90%, when a cover point is missed
-and not excluded, or when a data file is missing or has a line that it cannot
-parse. Every exclusion is listed in ``dv/coverage/exclusions.txt`` with its
-reason.
+are the arms of every ``if``, ``case`` and conditional operator. The report
+fails when any of these holds:
 
-Coverage costs little simulation time but much compilation. The control unit
-test (23 cocotb tests, 2.09 ms simulated) took 57.3 s of CPU with coverage
-and 56.5 s without, from cached builds. Its coverage build took 166 s against
-83 s. The coverage build of ``hm_tb_top`` is far larger (44 MB of C++ against
-29 MB), and Verilator groups it into one file per build job. On the shared
-machine at a load average of 15 to 30 it had not finished after 100 minutes,
-so no top-level coverage and no cover point has been measured yet.
+* the lines or the branches of the whole design or of one unit are below 90%;
+* a cover point is missed and has no exclusion, or a cover property or
+  covergroup of ``hm_top_cover.sv`` is not in the data at all;
+* the collection did not finish (no ``.complete`` marker), or a simulation
+  left its ``.run`` marker and wrote no data file;
+* a line of a ``lines`` exclusion was run, which shows that its reason is
+  wrong;
+* a data file or an exclusion has a line that it cannot parse.
 
-The partial run below used the unit tests of ``ctrl``, ``replay``,
-``common``, ``nco``, ``demap``, ``fine``, ``ingress``, ``track``, ``chest``
-and ``eq`` only. The acquisition, detector, FFT and top-level tests are not
-in it, so ``acq``, ``detect``, ``fft`` and ``top`` have no figures, and the
-figures of the other units can change when those tests are added.
+Every exclusion is listed in ``dv/coverage/exclusions.txt`` with its reason,
+and the report repeats the list.
 
-=======  ==================  ==================
-unit     lines               branches
-=======  ==================  ==================
-chest    504/548 (92.0%)     183/207 (88.4%)
-common   159/163 (97.5%)     78/80 (97.5%)
-ctrl     623/665 (93.7%)     206/227 (90.7%)
-demap    93/97 (95.9%)       25/27 (92.6%)
-eq       581/611 (95.1%)     245/261 (93.9%)
-fine     93/97 (95.9%)       35/37 (94.6%)
-ingress  167/176 (94.9%)     79/84 (94.0%)
-nco      117/117 (100.0%)    44/44 (100.0%)
-pkg      0/2 (0.0%)          none
-replay   414/419 (98.8%)     142/147 (96.6%)
-track    592/617 (95.9%)     256/264 (97.0%)
-design   3343/3512 (95.2%)   1293/1378 (93.8%)
-=======  ==================  ==================
+Coverage costs little simulation time. test_smoke_burst on the large build
+took 31.4 s of CPU with coverage and 33.0 s without, and the control unit test
+57.3 s against 56.5 s. The cost is in compiling ``hm_tb_top``. Verilator
+writes functions of over 10,000 lines for it, and GCC at ``-Os`` spends
+minutes on each of them. Joined into one file per build job, which Verilator
+does when it is given ``--build-jobs``, the coverage build had not finished
+after 100 minutes on the shared machine. Coverage builds are therefore made
+with ``--output-split-cfuncs 1000`` and ``--output-groups 0``. The table gives
+the CPU time of one build of ``hm_tb_top`` for the large configuration (Verilator,
+GCC and the link, one thread each), measured at a load average of 25 to 35.
+
+==========================================================  ==========================================
+build                                                       CPU time
+==========================================================  ==========================================
+without coverage, one file per module                       438 s
+with coverage, one file per module                          over 1,020 s (stopped with 73 of 84 files
+                                                            still to compile)
+with coverage, ``--output-split-cfuncs 1000`` (as built)    405 s
+==========================================================  ==========================================
+
+The builds of ``make test`` join the files into one per build job, and their
+CPU time was not measured. Splitting the functions would shorten them too.
+
+No full collection has finished yet. The figures below come from one run of
+``make coverage JOBS=3`` that was stopped after 70 minutes on the shared
+machine (load average 25 to 35), with 121 of its simulations done. The unit
+tests of ``chest``, ``demap``, ``ingress``, ``replay``, ``eq``, ``ctrl``,
+``nco``, ``track`` and ``fine`` were run a second time beside it with
+``HM_COVERAGE=1`` into the same data folder. The top-level tests that had not
+run include most of ``test_top.py``, ``test_stall.py``, ``test_status.py``
+and the tracking tests, so the figures, above all the cover points, can only
+rise when the collection finishes.
+
+=======  =====================  =====================
+unit     lines                  branches
+=======  =====================  =====================
+acq      692/715 (96.8%)        307/318 (96.5%)
+chest    599/629 (95.2%)        214/235 (91.1%)
+common   932/939 (99.3%)        335/338 (99.1%)
+ctrl     670/692 (96.8%)        226/245 (92.2%)
+demap    93/97 (95.9%)          25/27 (92.6%)
+detect   244/256 (95.3%)        96/102 (94.1%)
+eq       604/627 (96.3%)        259/271 (95.6%)
+fft      516/529 (97.5%)        218/225 (96.9%)
+fine     143/145 (98.6%)        59/62 (95.2%)
+ingress  194/201 (96.5%)        93/97 (95.9%)
+nco      117/117 (100.0%)       44/44 (100.0%)
+replay   414/418 (99.0%)        142/146 (97.3%)
+top      2/2 (100.0%)           4/4 (100.0%)
+track    570/607 (93.9%)        243/264 (92.0%)
+design   5,790/5,974 (96.9%)    2,265/2,378 (95.2%)
+=======  =====================  =====================
+
+37 of the 125 cover points were hit in this run. The cross of FFT size,
+modulation and mode has 50 bins, and the tests of ``make test`` admit only a
+handful of these combinations, so most of its bins stay missed even in a full
+run. No cover point other than reason 5 of ``cg_reason`` has an exclusion.
 
 Not covered yet
 ---------------

@@ -32,7 +32,17 @@ COMMON_ARGS = [
     "--timescale",
     "1ns/1ps",
 ]
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+# Split the coverage build into small functions and files. Verilator
+# otherwise writes functions of over 10,000 lines for hm_tb_top (more with
+# the coverage counters), and GCC at -Os spends minutes on each of them.
+COVERAGE_ARGS = [
+    "--coverage-line",
+    "--coverage-user",
+    "--output-split-cfuncs",
+    "1000",
+    "--output-groups",
+    "0",
+]
 
 # Cache the C++ objects across builds, because every build area compiles
 # the same Verilator runtime and cocotb harness. The cache stays in the
@@ -160,10 +170,13 @@ def run_cocotb(
         COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
         data = COVERAGE_DATA / f"{name}.dat"
         count = 1
-        while data.exists():
+        while data.exists() or data.with_suffix(".run").exists():
             count += 1
             data = COVERAGE_DATA / f"{name}_{count}.dat"
         run_plusargs.append(f"+verilator+coverage+file+{data}")
+
+        # Mark the run, so that the report can tell a simulation that wrote no data
+        data.with_suffix(".run").touch()
 
     # Hold the run folder, because two tests may name the same one
     with open(run_dir / ".lock", "w") as lock:
