@@ -2,7 +2,10 @@
 
 BUILDS     ?= large small
 PYTHON     ?= python3
-JOBS       ?= $(shell nproc)
+# Workers follow the CPU quota, the affinity mask and the free memory
+ifndef JOBS
+JOBS       := $(shell $(PYTHON) dv/tb/hm_jobs.py)
+endif
 PYTEST     ?= $(PYTHON) -m pytest
 export TMPDIR := /tmp
 
@@ -76,7 +79,7 @@ formal:
 
 # Deliberate test bugs from the mutant table
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --ci
+	$(PYTHON) dv/mutants/run_mutants.py --ci --jobs $(JOBS)
 
 # Synthesis and layout in the OpenROAD flow, outside CI
 synth:
