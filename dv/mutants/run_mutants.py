@@ -14,7 +14,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver", "cocotb"]
 
 # Fault operators, tried in this order on a drawn line
 OPERATORS = [
@@ -136,7 +136,7 @@ def draw(count, units, tests, seed, since=None):
         rows.append({
             "id": f"M{next_id:02d}", "unit": unit, "kind": ("control " if control else "data ") + kind,
             "file": str(path.relative_to(ROOT)), "line": str(number), "old": text.strip(),
-            "new": new.strip(), "test": tests.get(unit, ""), "waiver": "",
+            "new": new.strip(), "test": tests.get(unit, ""), "waiver": "", "cocotb": "",
         })
         next_id += 1
     write_table(rows)
@@ -186,15 +186,24 @@ def run_row(row, work):
         return "build error (no kill)"
     env = dict(os.environ, HM_RTL_ROOT=str(copy / "rtl"), HM_BUILD_ROOT=str(copy / "build"),
                HM_VERILATOR_JOBS="2")
+
+    # Run only the cocotb tests that kill the row, because cocotb runs every test of a module after a failure
+    if row.get("cocotb"):
+        env["COCOTB_TEST_FILTER"] = row["cocotb"]
     try:
         result = subprocess.run(
             [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", *row["test"].split()],
             cwd=ROOT, env=env, capture_output=True, text=True, timeout=1200)
     except subprocess.TimeoutExpired:
         return "time-out (no kill)"
-    (copy / "pytest.log").write_text(result.stdout + result.stderr)
+    log = result.stdout + result.stderr
+    (copy / "pytest.log").write_text(log)
     if result.returncode == 0:
         return "survived"
+
+    # Count a filter that selects nothing as a fault of the table, not as a kill
+    if "no cocotb test ran" in log:
+        return "no cocotb test matched (no kill)"
     return "killed"
 
 
