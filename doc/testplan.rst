@@ -1047,6 +1047,34 @@ N      CP      A_max        CES1 request       worst symbol (bound)          res
 2048   128     7,172        6,540              17,373 (18,008)               passes
 =====  ======  ===========  =================  ============================  ==========
 
+Runs moved to make test-full
+----------------------------
+
+Some runs of ``make test`` repeat a case that a shorter run in the same
+suite already checks. They carry the ``full`` mark and run only in ``make
+test-full``, with the tests below keeping their case in ``make test``. The
+list is kept in ``dv/tests/conftest.py``.
+
+=================================================  ===================================================
+run in make test-full                              case kept in make test by
+=================================================  ===================================================
+test_random_initial_state[12] and [13]             test_random_initial_state[11] and every other
+                                                   top-level simulation, each of which starts from a
+                                                   random initial state on its own seed
+test_r2_short_gap[n128_after_s16-2224]             test_r2_short_gap[n128_after_s16-1032], a gap below
+                                                   G_min at which reception is still promised
+test_r2_short_gap[n512_after_s16-0]                test_r2_short_gap[n128_after_s16-0], no gap after
+                                                   the same full-load 2048-point burst
+test_store_exact_fill, test_store_one_over         test_small_store_exact_fill and
+                                                   test_small_store_one_over on the small build,
+                                                   test_r4_full_store_then_geometry, which fills the
+                                                   large store, and the unit test test_replay[large]
+small-build runs of the unit tests test_chest,     the large-build run of the same test, together with
+test_ctrl, test_eq, test_replay, test_transform,   test_small_build_smoke, test_small_store_exact_fill
+test_scheduler, test_sched_replay and              and test_small_store_one_over, which run the small
+test_sched_shift                                   build at the top level
+=================================================  ===================================================
+
 Default suite results
 ---------------------
 

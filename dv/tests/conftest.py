@@ -6,7 +6,33 @@ import pytest
 SAME_WORKER = ("unit/detect/test_detect.py",)
 
 # Long runs kept for make test-full, each with the tests in make test that keep its case
-FULL_ONLY = {}
+FULL_ONLY = {
+    "top/test_top.py::test_random_initial_state[12]": "every top-level simulation starts from a random initial state "
+    "on its own seed, and test_random_initial_state[11] repeats the smoke burst on a third seed",
+    "top/test_top.py::test_random_initial_state[13]": "same as seed 12",
+    "top/test_reconfig.py::test_r2_short_gap[n128_after_s16-2224]": "test_r2_short_gap[n128_after_s16-1032], "
+    "another gap below G_min at which reception is promised",
+    "top/test_reconfig.py::test_r2_short_gap[n512_after_s16-0]": "test_r2_short_gap[n128_after_s16-0], "
+    "the same gap of none after the same old burst",
+    "top/test_block_replay.py::test_store_exact_fill": "test_small_store_exact_fill on the small build, "
+    "test_r4_full_store_then_geometry filling the large store, and the unit test_replay[large]",
+    "top/test_block_replay.py::test_store_one_over": "test_small_store_one_over on the small build, "
+    "and the unit test_replay[large]",
+}
+
+# Unit tests whose small-build runs go to make test-full. The large-build run
+# of each keeps the case, and test_small_build_smoke, test_small_store_one_over
+# and test_small_store_exact_fill run the small build at the top level.
+SMALL_BUILD_FULL_ONLY = (
+    "unit/chest/test_chest.py::test_chest",
+    "unit/ctrl/test_ctrl.py::test_ctrl",
+    "unit/eq/test_eq.py::test_eq",
+    "unit/fft/test_fft.py::test_scheduler",
+    "unit/fft/test_fft.py::test_transform",
+    "unit/fft/test_fft_sched.py::test_sched_replay",
+    "unit/fft/test_fft_sched.py::test_sched_shift",
+    "unit/replay/test_replay.py::test_replay",
+)
 
 # Top-level simulations, as opposed to the model self-tests beside them
 TOP_SIMULATIONS = (
@@ -46,6 +72,13 @@ def relative_id(item):
     return item.nodeid.split("dv/tests/", 1)[-1]
 
 
+def full_only(name):
+    if name in FULL_ONLY:
+        return True
+    function, _, case = name.partition("[")
+    return function in SMALL_BUILD_FULL_ONLY and (case == "small]" or case.endswith("-small]"))
+
+
 def order_key(item):
     """Leads, unit tests, top-level simulations, then model self-tests; longest first in each."""
     name = relative_id(item)
@@ -68,7 +101,7 @@ def pytest_collection_modifyitems(config, items):
         path = name.split("::", 1)[0]
         if path in SAME_WORKER:
             item.add_marker(pytest.mark.xdist_group(path))
-        if name in FULL_ONLY:
+        if full_only(name):
             item.add_marker(pytest.mark.full)
 
     # Keep collection order within equal keys
