@@ -3,6 +3,7 @@
 import fcntl
 import os
 import re
+import resource
 import shutil
 import time
 from pathlib import Path
@@ -16,6 +17,7 @@ RTL = Path(os.environ.get("HM_RTL_ROOT", ROOT / "rtl"))
 BUILD = Path(os.environ.get("HM_BUILD_ROOT", ROOT / "build"))
 COVERAGE = os.environ.get("HM_COVERAGE") == "1"
 COVERAGE_DATA = BUILD / "coverage" / "data"
+CPU_LOG = BUILD / "cpu_seconds.csv"
 
 # Bind files added to every top-level build
 TOP_LEVEL = "hm_tb_top"
@@ -88,6 +90,22 @@ def bind_sources(toplevel):
     return files
 
 
+def child_cpu_seconds():
+    """User and system time of the finished child processes of this process."""
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
+def log_cpu(name, area, step, wall, cpu):
+    """Append one build or run to build/cpu_seconds.csv, shared by every pytest worker."""
+    CPU_LOG.parent.mkdir(parents=True, exist_ok=True)
+    with open(CPU_LOG, "a") as handle:
+        fcntl.flock(handle, fcntl.LOCK_EX)
+        if handle.tell() == 0:
+            handle.write("test,area,step,wall_seconds,cpu_seconds\n")
+        handle.write(f"{name},{area},{step},{wall:.1f},{cpu:.1f}\n")
+
+
 def current_test_name():
     """The running pytest test as a file name, or None outside pytest."""
     current = os.environ.get("PYTEST_CURRENT_TEST")
@@ -130,6 +148,7 @@ def run_cocotb(
     with open(build_dir.parent / f".{build_dir.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         started = time.monotonic()
+        cpu_started = child_cpu_seconds()
         runner.build(
             sources=[Path(s) for s in sources] + bind_sources(toplevel),
             includes=[RTL / "pkg"],
@@ -150,7 +169,9 @@ def run_cocotb(
             build_dir=build_dir,
             always=False,
         )
-        print(f"{name}: build {area} ready after {time.monotonic() - started:.0f} s", flush=True)
+        wall = time.monotonic() - started
+        print(f"{name}: build {area} ready after {wall:.0f} s", flush=True)
+        log_cpu(name, area, "build", wall, child_cpu_seconds() - cpu_started)
 
     # Give each pytest test its own run folder unless the caller names one
     run_dir = Path(test_dir) if test_dir else build_dir / "runs" / name
@@ -169,6 +190,7 @@ def run_cocotb(
     with open(run_dir / ".lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         started = time.monotonic()
+        cpu_started = child_cpu_seconds()
         results = runner.test(
             test_module=test_module,
             hdl_toplevel=toplevel,
@@ -179,7 +201,9 @@ def run_cocotb(
             plusargs=run_plusargs,
             extra_env=extra_env or {},
         )
+        wall = time.monotonic() - started
+        log_cpu(name, area, "run", wall, child_cpu_seconds() - cpu_started)
         total, failed = get_results(Path(results))
-        print(f"{name}: {total} cocotb tests in {time.monotonic() - started:.0f} s", flush=True)
+        print(f"{name}: {total} cocotb tests in {wall:.0f} s", flush=True)
     assert total > 0, f"no cocotb test ran in {test_module}"
     assert failed == 0, f"{failed} of {total} cocotb tests failed in {test_module}"
