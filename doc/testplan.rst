@@ -1075,6 +1075,17 @@ test_scheduler, test_sched_replay and              and test_small_store_one_over
 test_sched_shift                                   build at the top level
 =================================================  ===================================================
 
+Workers and CPU time
+--------------------
+
+``make test`` and ``make mutants`` start ``JOBS`` workers. By default
+``JOBS`` is the smallest of the CPUs allowed by a cgroup quota, the CPUs in
+the process's affinity mask, ``nproc``, and the available memory divided by
+2 GiB, because a top-level Verilator build can take a few GB. You can set it
+yourself, for example ``make test JOBS=2``. Every build and every simulation
+appends its wall and CPU seconds to ``build/cpu_seconds.csv``, which you can
+sum to find the CPU cost of a test.
+
 Default suite results
 ---------------------
 
