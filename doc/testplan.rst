@@ -1199,6 +1199,18 @@ small-build runs of the unit tests test_chest,     the large-build run of the sa
 test_ctrl, test_eq, test_replay, test_transform,   test_small_build_smoke, test_small_store_exact_fill
 test_scheduler, test_sched_replay and              and test_small_store_one_over, which run the small
 test_sched_shift                                   build at the top level
+test_r2_minimum_gap[n512_after_s16] and            test_r2_minimum_gap[n128_after_s16], the same
+[n128_cp32_after_s16]                              switch from a full-load 2048-point burst at the
+                                                   minimum gap, to N = 128 with the shortest prefix,
+                                                   which leaves the least latency margin
+test_r2_short_gap[n128_after_s16-1000]             test_r2_short_gap[n128_after_s16-1032] and
+                                                   [n128_after_s16-0], gaps on both sides of it
+test_commit_one_cycle_before_burst                 test_corner_cases, whose two commits land one cycle
+                                                   before a predicted candidate, the commit-atomicity
+                                                   proof of ``make formal`` and its bound assertion
+                                                   in every top-level build
+test_fullcount_window_drift_128 (S3 at N = 128,    test_window_drift_scaled, the same drift of 320 ppm
+1,023 symbols)                                     over 255 symbols (about 11 window shifts)
 =================================================  ===================================================
 
 Workers and CPU time

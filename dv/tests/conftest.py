@@ -18,6 +18,15 @@ FULL_ONLY = {
     "test_r4_full_store_then_geometry filling the large store, and the unit test_replay[large]",
     "top/test_block_replay.py::test_store_one_over": "test_small_store_one_over on the small build, "
     "and the unit test_replay[large]",
+    "top/test_reconfig.py::test_r2_minimum_gap[n512_after_s16]": "test_r2_minimum_gap[n128_after_s16], the same "
+    "switch from N = 2048 at the minimum gap to the size with the least latency margin",
+    "top/test_reconfig.py::test_r2_minimum_gap[n128_cp32_after_s16]": "test_r2_minimum_gap[n128_after_s16], the "
+    "same switch with the shortest prefix, which leaves less margin than CP = 32",
+    "top/test_reconfig.py::test_r2_short_gap[n128_after_s16-1000]": "test_r2_short_gap[n128_after_s16-1032] and "
+    "[n128_after_s16-0], gaps on both sides of it",
+    "top/test_top.py::test_commit_one_cycle_before_burst": "test_corner_cases, whose two commits land one cycle "
+    "before a predicted candidate, the commit-atomicity proof of make formal and its bound assertion in every "
+    "top-level build",
 }
 
 # Unit tests whose small-build runs go to make test-full. The large-build run
@@ -58,8 +67,6 @@ LEADS = (
 LONG_FIRST = (
     "top/test_tracking.py::test_target3_evm",
     "top/test_top.py::test_random_bursts_all_modulations",
-    "top/test_tracking_drift.py::test_window_drift_scaled",
-    "top/test_top.py::test_commit_one_cycle_before_burst",
     "top/test_top.py::test_target1_acquisition",
     "top/test_top.py::test_target2_fine_offset",
     "unit/acq/test_acq.py",
