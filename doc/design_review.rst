@@ -466,3 +466,23 @@ Faults found in the built design
        ``unit/chest`` ``drop_between_symbols``, ``unit/fft``
        ``sched_just_in_time``, ``replay_live_drop`` and
        ``replay_chest_early``, ``unit/replay`` ``frames_and_drops``
+   * - D5
+     - A burst at N = 128, CP = 8 with four antennas at full load preempts
+       another. When the new burst locks, the input ring is reading a data
+       frame of the old burst beyond the cut, and the new CES1 waits for
+       the rest of that frame and for the credit it holds. In
+       preempt_clip_not_inherited the cut arrives 142 clocks into such a
+       frame, the CES1 request is taken 371 clocks after the cut, and the
+       new burst's data symbols leave up to 1,954 clocks after their last
+       sample against the latency bound of 1,688.
+     - serious
+     - The input ring keeps the last cut and stops a live data frame
+       beyond it that still has three vectors to read, unless its burst is
+       stored for replay. The transform drops a frame whose beats stop
+       short with a marker that follows its last beat through the stages,
+       so none of its bins leave, and the marker returns the frame's live
+       credit and counts it out of the frames in flight.
+     - ``top/test_stall.py::test_late_antenna`` preempt_clip_not_inherited:
+       CES1 taken 45 clocks after the cut, worst latency 1,628 clocks
+       against 1,688, every record equal to the model;
+       ``unit/fft`` ``transform_dropped_frames``

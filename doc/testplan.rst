@@ -580,7 +580,9 @@ preempt_clip_not_inherited             CLIP_LIMIT 2; six clipped samples on ante
                                        symbol 1 of a burst that a second burst cuts in data symbol 3;
                                        the first burst's records and abort record equal to the model,
                                        every record of the second burst without the antenna-drop flag
-                                       and equal to the model, CNT_ANT_DROPS 1
+                                       and equal to the model, CNT_ANT_DROPS 1, and the second burst
+                                       within the latency bound although the input ring was reading a
+                                       frame of the first burst beyond the cut (row D5)
 =====================================  ===============================================================
 
 Antenna drops
@@ -1178,13 +1180,6 @@ do not fail CI. Each one has a case with its owner.
   after commits inside a burst (steps 6 and 7 of seed 1) read LB_START 3
   vectors before the burst start against the limit of 2 of the test. No
   other check of the run failed. The cause was not found.
-* test_late_antenna[preempt_clip_not_inherited] (N = 128, CP = 8, four
-  antennas, full load): every record equals the model, but the data
-  symbols of the burst that preempts the clipped one leave up to 1,954
-  clocks after their last sample against the bound of 1,688. The same
-  stream without any clipping was run once outside the suite and gave the
-  same 1,954 clocks, so the excess does not come from the drop. The cause
-  was not found.
 * test_pilot_span_ramp (R10): the tracked slope costs 0.65 dB of band-edge
   EVM against the review's 0.2 dB, and the float64 model of the same slope
   filter loses as much, so the case asks for a change of the algorithm.

@@ -33,6 +33,8 @@ port                         width           dir  meaning
 ``req_valid_i``              1               in   frame request valid
 ``req_ready_o``              1               out  the next frame can start
 ``req_i``                    req_t           in   frame request
+``cut_valid_i``              1               in   burst cut from hm_ctrl (one-clock pulse)
+``cut_i``                    cut_t           in   cut (``hm_cut_t``)
 ``beat_valid_o``             1               out  frame beat valid
 ``beat_o``                   beat_t          out  frame beat
 ``desc_valid_o``             1               out  descriptor valid, beside the first beat
@@ -456,6 +458,27 @@ tell from its burst id, context, kind and symbol index which burst to cut and
 how many of its data symbols are whole. ``overflow_desc_o`` holds its value
 until the next overflow, also when the next request was accepted in the
 clock that read the missing vector.
+
+Frames beyond a cut
+~~~~~~~~~~~~~~~~~~~
+
+The reader keeps the last cut with ``replay`` = 0 until it takes a request
+of another burst. A frame that is being read is stopped when all of these
+hold in a clock:
+
+#. The kept cut names its burst (``desc.burst_id``).
+#. It is a live data frame with ``emit`` = 1 and ``fallback`` = 0.
+#. The cut has ``none_valid`` set, or the frame's symbol index is larger
+   than ``last_valid``.
+#. At least three of its vectors have not yet been read.
+
+The beat of that clock is the frame's last, and no beat has ``last`` set.
+``req_ready_o`` rises in the next clock, so the next frame's first beat
+leaves at least two clocks after the stopped frame's last. The transform
+drops the frame (FFT section, Dropped frames). A stored live pass
+(``emit`` = 0) and a fallback burst are always read in full, because
+hm_replay expects whole frames. The cut is registered first, so a frame
+running at the cut issues its last read in the clock after the pulse.
 
 Reset
 -----

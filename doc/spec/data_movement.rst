@@ -19,7 +19,7 @@ acquisition result   hm_acq      hm_fine, hm_ctrl         ``hm_acq_result_t`` wi
 training pairs       hm_acq      hm_fine                  ``hm_pair_t`` per antenna, one lag per clock, valid-only
 fine estimate        hm_fine     hm_ctrl                  ``hm_fine_t`` with a one-cycle valid
 admitted burst       hm_ctrl     hm_fft, hm_replay        ``hm_burst_t`` with a one-cycle valid
-burst cut            hm_ctrl     hm_fft, hm_chest, hm_eq  ``hm_cut_t`` with a one-cycle valid, also to hm_replay
+burst cut            hm_ctrl     hm_fft, hm_chest, hm_eq  ``hm_cut_t`` with a one-cycle valid, also to hm_replay and the input ring
 frame request        hm_fft      hm_acq, hm_replay        ``hm_frame_req_t``, valid and ready, to the input ring when ``replay`` is 0 and to hm_replay when it is 1
 frame beats          hm_acq      hm_nco, hm_replay        ``hm_frame_beat_t`` valid-only, descriptor beside the first beat
 replay beats         hm_replay   hm_nco                   ``hm_frame_beat_t`` valid-only, descriptor beside the first beat, joined with the frame beats
@@ -133,8 +133,9 @@ Burst end
 A burst ends normally after its last data symbol, whose record carries the
 last flag. hm_ctrl ends a burst early with a cut (``hm_cut_t``) that names
 the last valid symbol, or says that none is valid. The scheduler then issues
-no later frame of that burst, and hm_chest and hm_eq discard any later frame
-of it already in flight. hm_eq closes the burst with a header-only abort
+no later frame of that burst, the input ring stops a later data frame that
+it is reading (unless the burst is stored for replay), and hm_chest and
+hm_eq discard any later frame of it already in flight. hm_eq closes the burst with a header-only abort
 record after the record of the last valid symbol.
 
 Latency
@@ -167,6 +168,14 @@ symbol when
 which leaves 10 clocks of margin. The first data frame is then at most
 B_1 = 4N + 8 CP - K + 374 clocks late, and every later symbol reduces the
 backlog by (N + CP) R - N n_act clocks (CP R at full load).
+
+A burst that preempts another starts like any other burst. When the new
+burst locks, the input ring is usually reading a data frame of the old burst
+beyond the cut, and it stops that frame in the clock after the cut (FFT
+section, Dropped frames). The new CES1 then waits only until the drop
+marker has returned the old frame's credit (42 clocks after the cut at
+N = 128 with four antennas), instead of up to N n_act clocks for the rest
+of the old frame.
 
 The FFT emits one bin per clock, so a burst that follows a burst with a
 larger frame must wait until the old burst's last frame has left the

@@ -112,7 +112,12 @@ keeps its samples), so the geometry of a burst never changes and no frame
 after a drop waits for the transform to drain. n_act below is the number of
 ones in ``ant_mask``. hm_acq must turn every request it takes into exactly
 one frame of N n_act beats into the transform, in request order, because
-the scheduler counts frames in flight to decide geometry changes.
+the scheduler counts frames in flight to decide geometry changes. The one
+exception is a live data frame beyond a cut, which the input ring may stop
+early (Acquisition section, Frames beyond a cut). The transform drops such a
+frame and reports it on an internal pulse, which counts as the frame
+leaving the transform and also returns the frame's live credit, because the
+frame never reaches hm_eq.
 
 Start conditions
 ~~~~~~~~~~~~~~~~
@@ -184,8 +189,10 @@ Cuts
 A cut with ``replay`` = 0 that names an alive burst limits its frames to m
 <= ``last_valid`` + 2, or removes every frame not yet requested when
 ``none_valid`` is set. A burst whose frames are all requested or removed
-leaves the scheduler. A request raised before the cut is still completed,
-and so is a frame that the input ring is already reading. A cut for a
+leaves the scheduler. A request raised before the cut is still completed.
+A data frame beyond the cut that the input ring is reading is stopped there
+unless its burst is stored for replay, so the next burst's CES1 does not
+wait for it. A cut for a
 burst that is not alive is ignored, and so is every cut with ``replay`` =
 1.
 
@@ -606,7 +613,8 @@ Timing
 The beats of a frame must arrive on consecutive clocks. Frames of the same
 geometry can follow each other with any gap, including none. A frame of
 another geometry must not enter until ``idle_o`` is high, which the
-scheduler ensures.
+scheduler ensures. A frame whose beats stop before its last is dropped, as
+described below.
 
 The pipeline advances on every clock whether or not a beat arrives, so
 each frame drains without waiting for the next one. The first bin of a
@@ -624,6 +632,21 @@ first beat of a frame until its last bin has left.
 
 Within one output position the antennas follow in ascending order, as at
 the input.
+
+Dropped frames
+~~~~~~~~~~~~~~
+
+A clock without a beat while a frame still owes beats drops that frame. The
+next frame must not start in that clock. A drop marker then follows the
+frame's last beat through the stages. A stage whose output run for the
+frame has not started yet cancels it, and a stage whose run has started
+ends it and passes the marker on with the run. Each stage delays its run by
+its delay-line length, so a frame that stopped after k beats reaches the
+output only when k > (N - 1) n_act. The input ring stops a frame only with
+at least three vectors unread, so no bin or descriptor of a dropped frame
+ever leaves. The marker leaves the last stage n + 6 floor((n - 1)/2) + 1
+clocks after the clock without a beat (42 at N = 2048), and in that clock the frame counts as done for ``idle_o`` and for the
+scheduler's frames in flight and live credits.
 
 Memories
 ~~~~~~~~
@@ -681,6 +704,8 @@ transform_sizes_and_antennas    every N and every antenna count, uniform and ton
 transform_gaussian_and_small    Gaussian frames for the SQNR bound, tiny frames for e_a = 0
 transform_geometry_changes      random sizes and antenna sets, back to back within a geometry
 transform_reset_mid_frame       reset inside a frame, nothing leaves afterwards, exact frames next
+transform_dropped_frames        frames stopped after 1 beat, around half a frame and with three
+                                vectors left, no bin of them leaves, neighbours exact, then idle
 sched_just_in_time              request fields, start rule, ring reads never ahead of the ring,
                                 backlog, antenna dropped in mid burst (lane kept, combining set
                                 without it)

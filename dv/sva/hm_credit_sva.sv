@@ -13,6 +13,7 @@ module hm_credit_sva
     input logic                   rst_ni,
     input logic                   take,
     input logic                   take_replay,
+    input logic                   drop,
     input logic [CreditWidth-1:0] sched_credits,
     input logic [CreditWidth-1:0] sched_live,
     input logic [CreditWidth-1:0] sched_replay,
@@ -29,7 +30,8 @@ module hm_credit_sva
     input logic                   alloc_found
 );
 
-  // Frames between the scheduler and hm_eq by context
+  // Frames between the scheduler and hm_eq by context. A live frame dropped
+  // in the transform leaves the count there.
   logic [TallyWidth-1:0] transit_live_q;
   logic [TallyWidth-1:0] transit_replay_q;
 
@@ -39,7 +41,8 @@ module hm_credit_sva
       transit_replay_q <= '0;
     end else begin
       transit_live_q <= transit_live_q + TallyWidth'(take && !take_replay)
-          - TallyWidth'(arrive_data && !arrive_replay) - TallyWidth'(ces_credit && !ces_credit_replay);
+          - TallyWidth'(arrive_data && !arrive_replay) - TallyWidth'(ces_credit && !ces_credit_replay)
+          - TallyWidth'(drop);
       transit_replay_q <= transit_replay_q + TallyWidth'(take && take_replay)
           - TallyWidth'(arrive_data && arrive_replay) - TallyWidth'(ces_credit && ces_credit_replay);
     end
@@ -112,6 +115,7 @@ bind hm_top hm_credit_sva u_credit_sva (
     .rst_ni           (rst_core_n),
     .take             (u_fft.u_sched.take),
     .take_replay      (u_fft.u_sched.req_q.replay),
+    .drop             (u_fft.u_sched.frame_drop_i),
     .sched_credits    (u_fft.u_sched.credits_q),
     .sched_live       (u_fft.u_sched.live_held_q),
     .sched_replay     (u_fft.u_sched.replay_held_q),

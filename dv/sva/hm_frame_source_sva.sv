@@ -11,6 +11,7 @@ module hm_frame_source_sva
     input logic           rst_ni,
     input logic           req_valid_i,
     input logic           req_ready_o,
+    input logic           drop_i,
     // Only the size, mask and descriptor of a request and the flags of a beat are read
     /* verilator lint_off UNUSEDSIGNAL */
     input hm_frame_req_t  req_i,
@@ -47,7 +48,7 @@ module hm_frame_source_sva
       owed_q <= '0;
       owed_first_q <= 1'b0;
     end else begin
-      owed_q <= grant ? beats : (owed_valid ? owed_q - 1'b1 : '0);
+      owed_q <= grant ? beats : (owed_valid && !drop_i ? owed_q - 1'b1 : '0);
       owed_first_q <= grant;
     end
   end
@@ -97,6 +98,7 @@ bind hm_acq_ring hm_frame_source_sva #(
     .rst_ni      (rst_ni),
     .req_valid_i (req_valid_i),
     .req_ready_o (req_ready_o),
+    .drop_i      (drop),
     .req_i       (req_i),
     .beat_valid_o(beat_valid_o),
     .beat_o      (beat_o),
@@ -111,6 +113,7 @@ bind hm_replay_reader hm_frame_source_sva #(
     .rst_ni      (rst_ni),
     .req_valid_i (req_valid_i),
     .req_ready_o (req_ready_o),
+    .drop_i      (1'b0),
     .req_i       (offer_o),
     .beat_valid_o(beat_valid_o),
     .beat_o      (beat_o),

@@ -11,6 +11,7 @@ module hm_acq
     parameter  type         req_t       = hm_frame_req_t,
     parameter  type         beat_t      = hm_frame_beat_t,
     parameter  type         desc_t      = hm_desc_t,
+    parameter  type         cut_t       = hm_cut_t,
     localparam int unsigned NumAntennas = Build.num_antennas
 ) (
     input  logic                                 clk_i,
@@ -31,6 +32,8 @@ module hm_acq
     input  logic                                 req_valid_i,
     output logic                                 req_ready_o,
     input  req_t                                 req_i,
+    input  logic                                 cut_valid_i,
+    input  cut_t                                 cut_i,
     output logic                                 beat_valid_o,
     output beat_t                                beat_o,
     output logic                                 desc_valid_o,
@@ -312,7 +315,8 @@ module hm_acq
       .sample_t(sample_t),
       .req_t   (req_t),
       .beat_t  (beat_t),
-      .desc_t  (desc_t)
+      .desc_t  (desc_t),
+      .cut_t   (cut_t)
   ) u_ring (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -321,6 +325,8 @@ module hm_acq
       .req_valid_i    (req_valid_i),
       .req_ready_o    (req_ready_o),
       .req_i          (req_i),
+      .cut_valid_i    (cut_valid_i),
+      .cut_i          (cut_i),
       .beat_valid_o   (beat_valid_o),
       .beat_o         (beat_o),
       .desc_valid_o   (desc_valid_o),

@@ -8,6 +8,7 @@ module hm_acq_ring
     parameter  type         req_t       = hm_frame_req_t,
     parameter  type         beat_t      = hm_frame_beat_t,
     parameter  type         desc_t      = hm_desc_t,
+    parameter  type         cut_t       = hm_cut_t,
     localparam int unsigned NumAntennas = Build.num_antennas
 ) (
     input  logic                      clk_i,
@@ -20,6 +21,8 @@ module hm_acq_ring
     input  logic                      req_valid_i,
     output logic                      req_ready_o,
     input  req_t                      req_i,
+    input  logic                      cut_valid_i,
+    input  cut_t                      cut_i,
     output logic                      beat_valid_o,
     output beat_t                     beat_o,
     output logic                      desc_valid_o,
@@ -62,6 +65,13 @@ module hm_acq_ring
   logic present;
   logic [HmMaxAntennas-1:0][HmAntIdxWidth-1:0] order;
   logic [HmAntIdxWidth-1:0] count_minus_one;
+
+  // Last live cut, kept until a frame of another burst is accepted
+  logic cut_held_q;
+  logic [HmBurstIdWidth-1:0] cut_burst_q;
+  logic [HmSymIdxWidth-1:0] cut_last_valid_q;
+  logic cut_none_valid_q;
+  logic drop;
 
   // Select stage
   logic select_valid_q;
@@ -127,9 +137,35 @@ module hm_acq_ring
   assign accept      = req_valid_i && req_ready_o;
   assign read_vector = active_q && slot_q == '0;
 
+  // Keep the last live cut
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_held_q       <= 1'b0;
+      cut_burst_q      <= '0;
+      cut_last_valid_q <= '0;
+      cut_none_valid_q <= 1'b0;
+    end else if (cut_valid_i && !cut_i.replay) begin
+      cut_held_q       <= 1'b1;
+      cut_burst_q      <= cut_i.burst_id;
+      cut_last_valid_q <= cut_i.last_valid;
+      cut_none_valid_q <= cut_i.none_valid;
+    end else if (accept && req_i.desc.burst_id != cut_burst_q) begin
+      cut_held_q <= 1'b0;
+    end
+  end
+
+  // Stop reading a data frame beyond the cut. Only frames that emit records are
+  // stopped, because a stored live pass must reach hm_replay whole. The last two
+  // vectors are always read, so that the transform drops the frame before any
+  // of its bins reach the output.
+  assign drop = active_q && cut_held_q && !desc_q.replay && desc_q.emit && !desc_q.fallback &&
+      (desc_q.kind == HmFrameData) && (desc_q.burst_id == cut_burst_q) &&
+      (cut_none_valid_q || desc_q.symbol > cut_last_valid_q) &&
+      (vectors_left_q > VectorCountWidth'(2));
+
   // Check the vector against the writes
-  assign age         = now_time_q - time_q;
-  assign present     = !age[HmTimeWidth-1] && (HmTimeWidth'(fill_q) > age);
+  assign age = now_time_q - time_q;
+  assign present = !age[HmTimeWidth-1] && (HmTimeWidth'(fill_q) > age);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,6 +189,9 @@ module hm_acq_ring
         first_q        <= 1'b1;
         overflowed_q   <= 1'b0;
         desc_q         <= req_i.desc;
+      end else if (drop) begin
+        active_q <= 1'b0;
+        first_q  <= 1'b0;
       end else if (active_q) begin
         first_q <= 1'b0;
         if (read_vector && !present) begin
@@ -277,10 +316,14 @@ module hm_acq_ring
   assert property (@(posedge clk_i) !alive_q |-> !req_ready_o);
   a_fill_range :
   assert property (@(posedge clk_i) disable iff (checks_off) fill_q <= FillFull);
-  // Beats come in unbroken frames
+  // Beats come in unbroken frames, except a frame dropped by a cut
   a_beats_unbroken :
-  assert property (@(posedge clk_i) disable iff (checks_off) beat_valid_o && !beat_o.last |=>
-      beat_valid_o && !beat_o.first);
+  assert property (@(posedge clk_i) disable iff (checks_off) beat_valid_o && !beat_o.last && !$past(
+      drop, 2
+  ) |=> beat_valid_o && !beat_o.first);
+  // A dropped frame leaves a gap before the next one
+  a_drop_gap :
+  assert property (@(posedge clk_i) disable iff (checks_off) drop |-> !accept ##1 !accept);
   // The overflow names the frame whose beat leaves with it
   a_overflow_desc :
   assert property (@(posedge clk_i) disable iff (checks_off) overflow_o |->

@@ -48,6 +48,7 @@ module hm_fft
 );
 
   logic frame_done;
+  logic frame_drop;
   logic ces1_done;
 
   // Note every CES1 frame that leaves for hm_chest
@@ -83,6 +84,7 @@ module hm_fft
       .replay_offer_valid_i(replay_offer_valid_i),
       .replay_offer_i      (replay_offer_i),
       .frame_done_i        (frame_done),
+      .frame_drop_i        (frame_drop),
       .ces1_done_i         (ces1_done),
       .rot_valid_i         (rot_valid_i),
       .rot_last_i          (rot_i.last),
@@ -111,7 +113,8 @@ module hm_fft
       .desc_valid_o(desc_valid_o),
       .desc_o      (desc_o),
       .idle_o      (idle_o),
-      .frame_done_o(frame_done)
+      .frame_done_o(frame_done),
+      .frame_drop_o(frame_drop)
   );
 
 endmodule

@@ -20,7 +20,8 @@ module hm_fft_core
     output logic          desc_valid_o,
     output desc_t         desc_o,
     output logic          idle_o,
-    output logic          frame_done_o
+    output logic          frame_done_o,
+    output logic          frame_drop_o
 );
 
   localparam int unsigned MaxLog2 = Build.fft_max_log2;
@@ -55,6 +56,9 @@ module hm_fft_core
   logic signed [HmRotWidth-1:0] in_re_q;
   logic signed [HmRotWidth-1:0] in_im_q;
   desc_t desc_q;
+  logic in_drop_q;
+  logic [BeatsWidth-1:0] in_left_q;
+  logic in_drop;
 
   // Block exponent
   logic [MagnitudeWidth-1:0] magnitude;
@@ -71,6 +75,8 @@ module hm_fft_core
   // Stage chain
   logic stage_valid[MaxLog2+1];
   logic stage_first[MaxLog2+1];
+  logic stage_drop[MaxLog2+1];
+  logic stage_drop_here[MaxLog2+1];
   logic signed [WideWidth-1:0] stage_re[MaxLog2+1];
   logic signed [WideWidth-1:0] stage_im[MaxLog2+1];
 
@@ -154,16 +160,34 @@ module hm_fft_core
     end
   end
 
+  // Count the beats a frame still owes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_left_q <= '0;
+    end else if (rot_valid_i && rot_i.first) begin
+      in_left_q <= (BeatsWidth'(new_lanes) << new_log2) - 1'b1;
+    end else if (rot_valid_i) begin
+      in_left_q <= in_left_q - 1'b1;
+    end else begin
+      in_left_q <= '0;
+    end
+  end
+
+  // A frame whose beats stop short was cut at the input ring
+  assign in_drop = !rot_valid_i && (in_left_q != '0);
+
   // Register the input beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_valid_q <= 1'b0;
       in_first_q <= 1'b0;
       in_last_q  <= 1'b0;
+      in_drop_q  <= 1'b0;
     end else begin
       in_valid_q <= rot_valid_i;
       in_first_q <= rot_valid_i && rot_i.first;
       in_last_q  <= rot_valid_i && rot_i.last;
+      in_drop_q  <= in_drop;
     end
   end
 
@@ -238,6 +262,8 @@ module hm_fft_core
   // Feed the frame into its first stage
   assign stage_valid[0] = 1'b0;
   assign stage_first[0] = 1'b0;
+  assign stage_drop[0] = 1'b0;
+  assign stage_drop_here[0] = 1'b0;
   assign stage_re[0] = '0;
   assign stage_im[0] = '0;
 
@@ -246,6 +272,8 @@ module hm_fft_core
     logic entry;
     logic valid;
     logic first;
+    logic drop;
+    logic drop_here;
     logic signed [InWidth-1:0] re;
     logic signed [InWidth-1:0] im;
     logic signed [InWidth:0] out_re;
@@ -254,6 +282,8 @@ module hm_fft_core
     assign entry = (32'(log2_q) + s) == MaxLog2;
     assign valid = entry ? in_valid_q : stage_valid[s];
     assign first = entry ? in_first_q : stage_first[s];
+    assign drop = entry ? in_drop_q : stage_drop[s];
+    assign drop_here = entry ? in_drop_q : stage_drop_here[s];
     assign re = entry ? InWidth'(in_re_q) : InWidth'(stage_re[s]);
     assign im = entry ? InWidth'(in_im_q) : InWidth'(stage_im[s]);
 
@@ -263,19 +293,23 @@ module hm_fft_core
         .Index   (s),
         .InWidth (InWidth)
     ) u_stage (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .log2_i     (log2_q),
-        .lanes_i    (lanes_q),
-        .beats_i    (beats_q),
-        .in_valid_i (valid),
-        .in_first_i (first),
-        .in_re_i    (re),
-        .in_im_i    (im),
-        .out_valid_o(stage_valid[s+1]),
-        .out_first_o(stage_first[s+1]),
-        .out_re_o   (out_re),
-        .out_im_o   (out_im)
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .log2_i         (log2_q),
+        .lanes_i        (lanes_q),
+        .beats_i        (beats_q),
+        .in_valid_i     (valid),
+        .in_first_i     (first),
+        .in_drop_i      (drop),
+        .in_drop_here_i (drop_here),
+        .in_re_i        (re),
+        .in_im_i        (im),
+        .out_valid_o    (stage_valid[s+1]),
+        .out_first_o    (stage_first[s+1]),
+        .out_drop_o     (stage_drop[s+1]),
+        .out_drop_here_o(stage_drop_here[s+1]),
+        .out_re_o       (out_re),
+        .out_im_o       (out_im)
     );
 
     assign stage_re[s+1] = WideWidth'(out_re);
@@ -370,13 +404,15 @@ module hm_fft_core
   assign desc_valid_o = desc_valid_q;
   assign desc_o       = desc_hold_q;
   assign frame_done_o = bin_valid_q && bin_q.last;
+  assign frame_drop_o = stage_drop[MaxLog2];
 
   // Count frames inside the pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frames_q <= '0;
     end else begin
-      frames_q <= frames_q + FramesWidth'(rot_valid_i && rot_i.first) - FramesWidth'(frame_done_o);
+      frames_q <= frames_q + FramesWidth'(rot_valid_i && rot_i.first) - FramesWidth'(frame_done_o) -
+          FramesWidth'(frame_drop_o);
     end
   end
 
@@ -415,6 +451,8 @@ module hm_fft_core
     end else if (rot_valid_i) begin
       in_open_q      <= !rot_i.last;
       in_remaining_q <= in_remaining_q - 1'b1;
+    end else if (in_drop) begin
+      in_open_q <= 1'b0;
     end
   end
 
@@ -423,10 +461,33 @@ module hm_fft_core
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       desc_valid_i == (rot_valid_i && rot_i.first));
 
+  // The drop checks start after a reset has been seen, because the drop
+  // markers power up random
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
   // Beats of a frame on consecutive clocks
   a_input_contiguous :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
-      in_open_q |-> rot_valid_i && !rot_i.first);
+      in_open_q && rot_valid_i |-> !rot_i.first);
+  a_input_open :
+  assert property (@(posedge clk_i) disable iff (checks_off || !reset_seen_q)
+      in_open_q == (in_left_q != '0));
+
+  // A dropped frame leaves the stage chain before any of its bins
+  a_drop_hidden :
+  assert property (@(posedge clk_i) disable iff (checks_off || !reset_seen_q)
+      !stage_drop_here[MaxLog2]);
+  a_drop_counted :
+  assert property (@(posedge clk_i) disable iff (checks_off || !reset_seen_q)
+      frame_drop_o |-> frames_q != '0);
   a_input_quiet :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       !in_open_q && rot_valid_i |-> rot_i.first);
@@ -458,9 +519,10 @@ module hm_fft_core
   a_desc_ready :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) out_valid |-> head_valid);
 
-  // Frame count in range
+  // Frame count in range, with one more for a dropped frame whose marker is
+  // still in the stages
   a_frames_range :
-  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) frames_q <= FramesWidth'(DescDepth + 1));
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) frames_q <= FramesWidth'(DescDepth + 2));
 
   // No saturation at the output
   a_no_saturation :

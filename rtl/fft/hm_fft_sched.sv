@@ -32,6 +32,7 @@ module hm_fft_sched
     input  logic                                                  replay_offer_valid_i,
     input  req_t                                                  replay_offer_i,
     input  logic                                                  frame_done_i,
+    input  logic                                                  frame_drop_i,
     input  logic                                                  ces1_done_i,
     input  logic                                                  rot_valid_i,
     input  logic                                                  rot_last_i,
@@ -582,7 +583,8 @@ module hm_fft_sched
   assign req_valid_o = req_valid_q;
   assign req_o = req_q;
 
-  // Credits free and held by each context
+  // Credits free and held by each context. A live frame that the input ring
+  // stopped at a cut never reaches hm_eq, so its credit comes back here.
   assign live_credit_ok = (credits_q != '0) && (live_held_q < CreditWidth'(HmSymbolCredits));
   assign replay_credit_ok = (credits_q != '0) && (replay_held_q < CreditWidth'(HmReplayCredits));
 
@@ -593,12 +595,14 @@ module hm_fft_sched
       replay_held_q <= '0;
       flight_q      <= '0;
     end else begin
-      credits_q <= credits_q - CreditWidth'(take) + CreditWidth'(credit_i);
+      credits_q <= credits_q - CreditWidth'(take) + CreditWidth'(credit_i) +
+          CreditWidth'(frame_drop_i);
       live_held_q <= live_held_q + CreditWidth'(take && !req_q.replay) -
-          CreditWidth'(credit_i && !credit_replay_i);
+          CreditWidth'(credit_i && !credit_replay_i) - CreditWidth'(frame_drop_i);
       replay_held_q <= replay_held_q + CreditWidth'(take && req_q.replay) -
           CreditWidth'(credit_i && credit_replay_i);
-      flight_q <= flight_q + FlightWidth'(take) - FlightWidth'(frame_done_i);
+      flight_q <= flight_q + FlightWidth'(take) - FlightWidth'(frame_done_i) -
+          FlightWidth'(frame_drop_i);
     end
   end
 
@@ -656,6 +660,21 @@ module hm_fft_sched
   // Frames in flight never negative
   a_flight_range :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) frame_done_i |-> flight_q != '0 || take);
+  // A dropped frame was live and in flight. Checked only after a reset has been
+  // seen, because the transform's drop marker powers up random.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  a_drop_range :
+  assert property (@(posedge clk_i) disable iff (checks_off || !reset_seen_q)
+      frame_drop_i |-> live_held_q != '0 && flight_q != '0 && !(frame_done_i && flight_q == FlightWidth'(1)));
 
   // At most two bursts alive
   a_admit_room :

@@ -17,10 +17,14 @@ module hm_fft_stage #(
     input  logic        [BeatsWidth-1:0] beats_i,
     input  logic                         in_valid_i,
     input  logic                         in_first_i,
+    input  logic                         in_drop_i,
+    input  logic                         in_drop_here_i,
     input  logic signed [   InWidth-1:0] in_re_i,
     input  logic signed [   InWidth-1:0] in_im_i,
     output logic                         out_valid_o,
     output logic                         out_first_o,
+    output logic                         out_drop_o,
+    output logic                         out_drop_here_o,
     output logic signed [  OutWidth-1:0] out_re_o,
     output logic signed [  OutWidth-1:0] out_im_o
 );
@@ -63,6 +67,10 @@ module hm_fft_stage #(
   logic [LaneWidth-1:0] mid_lane_q;
   logic [MaxLog2-1:0] mid_vector_q;
   logic [BeatsWidth-1:0] remaining_q;
+  logic drop_pending;
+  logic drop_running;
+  logic drop_q;
+  logic drop_here_q;
 
   assign length = LengthWidth'(lanes_i) << SpanLog2;
   assign lone   = SecondOfPair && (32'(log2_i) == LoneLog2);
@@ -132,8 +140,25 @@ module hm_fft_stage #(
     butterfly_q <= butterfly;
   end
 
+  // Pass the drop marker on beside the output run
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q      <= 1'b0;
+      drop_here_q <= 1'b0;
+    end else begin
+      drop_q      <= in_drop_i;
+      drop_here_q <= drop_running;
+    end
+  end
+
+  // Drop a frame that stopped short, before or after its output run has started.
+  // The drop marker follows the last beat of the frame, so the run it ends is
+  // always that frame's own.
+  assign drop_pending = in_drop_i && in_drop_here_i && pending_q;
+  assign drop_running = in_drop_i && in_drop_here_i && !pending_q;
+
   // Time the frame at the butterfly output
-  assign mid_start = pending_q && (countdown_q == '0);
+  assign mid_start = pending_q && (countdown_q == '0) && !drop_pending;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,6 +167,8 @@ module hm_fft_stage #(
     end else if (in_valid_i && in_first_i) begin
       pending_q   <= 1'b1;
       countdown_q <= length - 1'b1;
+    end else if (drop_pending) begin
+      pending_q <= 1'b0;
     end else if (pending_q) begin
       pending_q   <= (countdown_q != '0);
       countdown_q <= countdown_q - 1'b1;
@@ -161,6 +188,10 @@ module hm_fft_stage #(
       mid_lane_q   <= '0;
       mid_vector_q <= '0;
       remaining_q  <= beats_i - 1'b1;
+    end else if (drop_running) begin
+      mid_valid_q <= 1'b0;
+      mid_first_q <= 1'b0;
+      remaining_q <= '0;
     end else begin
       mid_first_q <= 1'b0;
       if (mid_valid_q) begin
@@ -189,7 +220,7 @@ module hm_fft_stage #(
     logic signed [TwiddleWidth-1:0] twiddle_re;
     logic signed [TwiddleWidth-1:0] twiddle_im;
     word_t delayed;
-    logic [1:0] side;
+    logic [3:0] side;
     logic [MaxLog2:0] mid_vector_wide;
 
     // Exponent of the lone radix-2 stage
@@ -236,23 +267,27 @@ module hm_fft_stage #(
     );
 
     hm_valid_delay #(
-        .Width(2),
+        .Width(4),
         .Depth(TwiddleLatency)
     ) u_side_delay (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
-        .d_i   ({mid_valid_q, mid_first_q}),
+        .d_i   ({mid_valid_q, mid_first_q, drop_q, drop_here_q}),
         .q_o   (side)
     );
 
-    assign out_valid_o = side[1];
-    assign out_first_o = side[0];
+    assign out_valid_o     = side[3];
+    assign out_first_o     = side[2];
+    assign out_drop_o      = side[1];
+    assign out_drop_here_o = side[0];
 
   end else begin : g_plain
-    assign out_re_o    = butterfly_q.re;
-    assign out_im_o    = butterfly_q.im;
-    assign out_valid_o = mid_valid_q;
-    assign out_first_o = mid_first_q;
+    assign out_re_o        = butterfly_q.re;
+    assign out_im_o        = butterfly_q.im;
+    assign out_valid_o     = mid_valid_q;
+    assign out_first_o     = mid_first_q;
+    assign out_drop_o      = drop_q;
+    assign out_drop_here_o = drop_here_q;
   end
 
 `ifndef SYNTHESIS
@@ -281,7 +316,27 @@ module hm_fft_stage #(
   // Frames enter on consecutive clocks
   a_frame_contiguous :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
-      mid_valid_q && remaining_q != '0 |=> mid_valid_q);
+      mid_valid_q && remaining_q != '0 && !drop_running |=> mid_valid_q);
+
+  // The drop checks start after a reset has been seen, because the drop
+  // markers power up random
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  // A drop ends a running output run, and never meets a frame start
+  a_drop_run :
+  assert property (@(posedge clk_i) disable iff (checks_off || !reset_seen_q)
+      drop_running |-> mid_valid_q);
+  a_drop_apart :
+  assert property (@(posedge clk_i) disable iff (checks_off || !reset_seen_q)
+      in_drop_i && in_drop_here_i |-> !in_valid_i);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -364,10 +364,12 @@ module hm_replay_writer
   a_desc_with_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
       live_desc_valid_i == (live_beat_valid_i && live_beat_i.first));
-  // Live beats come in unbroken frames
+  // Stored live beats come in unbroken frames. The input ring can stop a frame
+  // beyond a cut, but only one of a burst that is not stored.
   a_beats_unbroken :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
-      live_beat_valid_i && !live_beat_i.last |=> live_beat_valid_i && !live_beat_i.first);
+      live_beat_valid_i && !live_beat_i.last && (live_beat_i.first ? live_hit : s1_hit_q) |=>
+      live_beat_valid_i && !live_beat_i.first);
   // A stored frame stays inside its entry
   a_frame_in_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)

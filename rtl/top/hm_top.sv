@@ -331,6 +331,8 @@ module hm_top
       .req_valid_i         (ring_req_valid),
       .req_ready_o         (ring_req_ready),
       .req_i               (req),
+      .cut_valid_i         (cut_valid),
+      .cut_i               (cut),
       .beat_valid_o        (ring_beat_valid),
       .beat_o              (ring_beat),
       .desc_valid_o        (ring_desc_valid),

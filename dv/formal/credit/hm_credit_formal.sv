@@ -87,6 +87,7 @@ module hm_credit_formal
       .replay_offer_valid_i(replay_offer_valid_i),
       .replay_offer_i      (replay_offer_i),
       .frame_done_i        (frame_done_i),
+      .frame_drop_i        (1'b0),
       .ces1_done_i         (ces1_done_i),
       .rot_valid_i         (rot_valid_i),
       .rot_last_i          (rot_last_i),

@@ -32,6 +32,8 @@ module hm_ring_formal
       .req_valid_i    (req_valid_i),
       .req_ready_o    (req_ready),
       .req_i          (req_i),
+      .cut_valid_i    (1'b0),
+      .cut_i          ('0),
       .beat_valid_o   (beat_valid),
       .beat_o         (beat),
       .desc_valid_o   (desc_valid),

@@ -5,17 +5,13 @@ import pytest
 from hm_runner import BUILD, run_cocotb
 from test_top import top_sources
 
-PREEMPTION_BACKLOG = ("at N = 128, CP = 8 and full load the data symbols of the burst that preempts another leave up "
-                      "to 1,954 clocks after their last sample against the bound of 1,688; the same stream without "
-                      "any clipping gives the same figure, and every record equals the model")
-
 
 @pytest.mark.parametrize("testcase", [
     "stall_two_late",
     "stall_rejoin",
     "stall_with_clip",
     "stall_block_replay",
-    pytest.param("preempt_clip_not_inherited", marks=pytest.mark.xfail(strict=False, reason=PREEMPTION_BACKLOG)),
+    "preempt_clip_not_inherited",
 ])
 def test_late_antenna(testcase):
     run_cocotb(

@@ -58,6 +58,8 @@ module hm_acq_tb
       .req_valid_i         (req_valid_i),
       .req_ready_o         (req_ready_o),
       .req_i               (req_i),
+      .cut_valid_i         (1'b0),
+      .cut_i               ('0),
       .beat_valid_o        (beat_valid_o),
       .beat_o              (beat_o),
       .desc_valid_o        (desc_valid_o),

@@ -140,8 +140,9 @@ def make_samples(kind, size, rng):
 class Frame:
     """One transform frame with its stimulus and expected output."""
 
-    def __init__(self, tag, log2, mask, kind, rng, gap=0, slot=0):
+    def __init__(self, tag, log2, mask, kind, rng, gap=0, slot=0, stop=None):
         self.tag = tag
+        self.stop = stop
         self.log2 = log2
         self.size = 1 << log2
         self.mask = mask
@@ -195,7 +196,7 @@ class TransformBench:
             for _ in range(frame.gap):
                 await FallingEdge(dut.clk_i)
             lanes = len(frame.antennas)
-            for position in range(frame.beats):
+            for position in range(frame.beats if frame.stop is None else frame.stop):
                 vector, lane = divmod(position, lanes)
                 value = frame.samples[lane][vector]
                 first = position == 0
@@ -219,6 +220,9 @@ class TransformBench:
             dut.rot_first_i.value = 0
             dut.rot_last_i.value = 0
             dut.desc_valid_i.value = 0
+            # A stopped frame needs one clock without a beat to be dropped
+            if frame.stop is not None:
+                await FallingEdge(dut.clk_i)
             previous = frame
 
     async def _monitor(self):
@@ -433,6 +437,37 @@ async def transform_reset_mid_frame(dut):
     await wait_drained(dut, len(fresh), bench, 4000)
     bench.check(fresh)
     log("frames after the reset matched the model")
+
+
+@watched(400_000)
+async def transform_dropped_frames(dut):
+    """Frames stopped short are dropped, and the frames around them match the model."""
+    clocked = await start(dut)
+    rng = np.random.default_rng(15)
+    bench = TransformBench(dut, clocked)
+    masks = [0b1, 0b11, 0b1111] if not SMALL else [0b1, 0b11]
+    frames = []
+    tag = 0
+    for log2 in (7, 8, MAX_LOG2) if FULL else (7, 8):
+        for mask in masks:
+            lanes = bin(mask).count("1")
+            beats = lanes << log2
+            half = beats // 2
+            # Stops around the first stage's delay line and at the ring's latest stop
+            for stop in (1, half - 1, half, half + 1, beats - 3 * lanes, int(rng.integers(2, beats - 3 * lanes))):
+                slot = slot_of(log2)
+                frames.append(Frame(tag, log2, mask, "uniform", rng, slot=slot))
+                frames.append(Frame(tag + 1, log2, mask, "uniform", rng, slot=slot, stop=stop))
+                gap = int(rng.choice([0, 0, 3]))
+                frames.append(Frame(tag + 2, log2, mask, "gauss", rng, gap=gap, slot=slot))
+                tag += 3
+    kept = [frame for frame in frames if frame.stop is None]
+    log(f"driving {len(frames)} frames, {len(frames) - len(kept)} of them stopped short")
+    await bench.drive(frames)
+    await wait_drained(dut, len(kept), bench, 60000)
+    assert int(dut.idle_o.value) == 1, "transform not idle after the dropped frames"
+    bench.check(kept)
+    log("every whole frame matched the model and no bin of a dropped frame left")
 
 
 # ---------------------------------------------------------------------------

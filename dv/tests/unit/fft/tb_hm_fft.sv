@@ -92,6 +92,7 @@ module tb_hm_fft
   hm_desc_t desc_out;
   hm_bin_t bin;
   logic frame_done;
+  logic frame_drop;
 
   // Pack the configuration
   always_comb begin
@@ -160,6 +161,7 @@ module tb_hm_fft
       .replay_offer_valid_i(1'b0),
       .replay_offer_i      ('0),
       .frame_done_i        (frame_done && link_done_i),
+      .frame_drop_i        (frame_drop && link_done_i),
       .ces1_done_i         (out_desc_valid_o && desc_out.kind == HmFrameCes1 && link_done_i),
       .rot_valid_i         (rot_valid_i),
       .rot_last_i          (rot_last_i),
@@ -185,7 +187,8 @@ module tb_hm_fft
       .desc_valid_o(out_desc_valid_o),
       .desc_o      (desc_out),
       .idle_o      (idle_o),
-      .frame_done_o(frame_done)
+      .frame_done_o(frame_done),
+      .frame_drop_o(frame_drop)
   );
 
   // Unpack the outputs

@@ -23,6 +23,7 @@ TRANSFORM_TESTS = [
     "transform_gaussian_and_small",
     "transform_geometry_changes",
     "transform_reset_mid_frame",
+    "transform_dropped_frames",
 ]
 SCHEDULER_TESTS = [
     "sched_just_in_time",
