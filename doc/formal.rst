@@ -151,7 +151,9 @@ credit, and when a credit pulse reaches the scheduler, so the cut removes
 where a frame is but not how many there are. The transit count is kept per
 context, and a frame leaves it in the context it was requested in. The
 harness assumes that the replay store offers only replay frames, as the
-scheduler's own assertion requires. The simulation twin counts the
+scheduler's own assertion requires. It ties the transform's drop pulse off,
+so a live frame dropped at a cut, whose credit the scheduler returns itself,
+is checked only by the simulation twin. The simulation twin counts the
 real frames between the scheduler and ``hm_eq``.
 
 Exclusive ownership
@@ -200,7 +202,10 @@ bound:
 
 The ring RAM is cut, because sample values do not steer the issue logic. The
 harness assumes that a waiting request is held and that its mask and size are
-legal. The same answer holds whether the samples are present or have been
+legal. It ties the cut input off, so the proof does not cover a frame that the
+reader stops at a cut (Acquisition section, Frames beyond a cut). Its
+simulation twin ends the beats owed by such a frame at the stop, and
+``unit/fft`` ``transform_dropped_frames`` checks the transform's side. The same answer holds whether the samples are present or have been
 overwritten, in which case zeros are sent and the overflow is flagged.
 
 The ``reader`` harness proves the same five properties, with the same bound,

@@ -160,6 +160,10 @@ module hm_ring_formal
   assign remaining = ((u_dut.slot_last_q == '0) ? vectors_done : vectors_done << 1)
       + BeatWidth'(u_dut.slot_last_q) - BeatWidth'(u_dut.slot_q) + 1'b1;
 
+  // No cut reaches the reader here, so it never stops a frame
+  a_no_cut_held :
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.cut_held_q);
+
   a_issue_active :
   assert property (@(posedge clk_i) !rst_ni || u_dut.active_q == issue_valid);
 
