@@ -175,7 +175,10 @@ beyond the cut, and it stops that frame in the clock after the cut (FFT
 section, Dropped frames). The new CES1 then waits only until the drop
 marker has returned the old frame's credit (42 clocks after the cut at
 N = 128 with four antennas), instead of up to N n_act clocks for the rest
-of the old frame.
+of the old frame. A frame of a stored live pass or of a fallback burst is
+still read in full, so a burst that preempts one of those can wait up to
+N n_act clocks longer for its CES1. A fallback burst runs in successive
+mode, so a burst that preempts it can miss the latency target.
 
 The FFT emits one bin per clock, so a burst that follows a burst with a
 larger frame must wait until the old burst's last frame has left the
