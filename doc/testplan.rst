@@ -602,7 +602,9 @@ preempt_clip_not_inherited             CLIP_LIMIT 2; six clipped samples on ante
                                        symbol 1 of a burst that a second burst cuts in data symbol 3;
                                        the first burst's records and abort record equal to the model,
                                        every record of the second burst without the antenna-drop flag
-                                       and equal to the model, CNT_ANT_DROPS 1
+                                       and equal to the model, CNT_ANT_DROPS 1, and the second burst
+                                       within the latency bound although the input ring was reading a
+                                       frame of the first burst beyond the cut (row D5)
 =====================================  ===============================================================
 
 Antenna drops
@@ -1292,13 +1294,6 @@ do not fail CI.
   left whole or been closed by the cut the test planned when the test
   stops waiting, about 0.48 ms after that record. CNT_DROPPED_SYMBOLS then
   reads 9 against the 6 expected. The cause was not found.
-* test_late_antenna[preempt_clip_not_inherited] (N = 128, CP = 8, four
-  antennas, full load): every record equals the model, but the data
-  symbols of the burst that preempts the clipped one leave up to 1,954
-  clocks after their last sample against the bound of 1,688. The same
-  stream without any clipping was run once outside the suite and gave the
-  same 1,954 clocks, so the excess does not come from the drop. The cause
-  was not found.
 * test_pilot_span_ramp (R10): the tracked slope costs 0.65 dB of band-edge
   EVM against the review's 0.2 dB, and the float64 model of the same slope
   filter loses as much, so the case asks for a change of the algorithm.

@@ -32,6 +32,8 @@ module hm_ring_formal
       .req_valid_i    (req_valid_i),
       .req_ready_o    (req_ready),
       .req_i          (req_i),
+      .cut_valid_i    (1'b0),
+      .cut_i          ('0),
       .beat_valid_o   (beat_valid),
       .beat_o         (beat),
       .desc_valid_o   (desc_valid),
@@ -157,6 +159,10 @@ module hm_ring_formal
   assign vectors_done = BeatWidth'(u_dut.vectors_left_q) - 1'b1;
   assign remaining = ((u_dut.slot_last_q == '0) ? vectors_done : vectors_done << 1)
       + BeatWidth'(u_dut.slot_last_q) - BeatWidth'(u_dut.slot_q) + 1'b1;
+
+  // No cut reaches the reader here, so it never stops a frame
+  a_no_cut_held :
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.cut_held_q);
 
   a_issue_active :
   assert property (@(posedge clk_i) !rst_ni || u_dut.active_q == issue_valid);
