@@ -74,7 +74,7 @@ SYNTH_NETLIST := $(SYNTH_WORK)/results/ihp-sg13g2/hm_top/base/1_2_yosys.v
 PNR_WORK      := $(BUILD_DIR)/pnr_$(PNR_TOP)_$(PNR_BUILD)
 PNR_LIST      := $(PNR_WORK)/files.f
 
-.PHONY: synth synth-flow synth-sta synth-breakdown synth-units ramlist ramcheck gls pnr pnr-report clean
+.PHONY: synth synth-flow synth-sta synth-breakdown synth-units ramlist ramcheck gls gls-smoke pnr pnr-report clean
 
 # Full design through synthesis, then timing at both corners
 synth: synth-flow synth-breakdown synth-sta ramlist
@@ -84,8 +84,12 @@ synth-flow:
 	@echo "syn: synthesizing hm_top, $(SYNTH_BUILD) build, in $(SYNTH_WORK)"
 	$(call run_flow,$(SYNTH_WORK),hm_top,$(SYNTH_LIST),$(SYNTH_FILELIST),$(SYNTH_FLOW_ARGS) synth)
 
+# Corners timed by make synth-sta, each in its own run. Two make calls with
+# one corner each can time them side by side where memory allows.
+STA_CORNERS ?= slow fast
+
 synth-sta:
-	@for corner in slow fast; do \
+	@for corner in $(STA_CORNERS); do \
 	  echo "syn: timing $(SYNTH_NETLIST) at the $$corner corner"; \
 	  HM_TOP=hm_top HM_NETLIST=$(SYNTH_NETLIST) HM_PATH_COUNT=$(PATH_COUNT) HM_CORNERS=$$corner \
 	    openroad -no_init -exit $(SYN_DIR)/sta.tcl > $(SYNTH_WORK)/sta_$$corner.log 2>&1; \
@@ -115,15 +119,22 @@ UNITS ?= hm_eq hm_track hm_fft hm_chest hm_acq hm_detect hm_fine hm_nco hm_ingre
          hm_demap hm_replay
 UNITS_WORK := $(BUILD_DIR)/synth_units
 
+# Flow settings of the unit runs, and whether each unit is timed. The default
+# maps with the speed script and times every unit. For the gate-level reset
+# check alone, the settings of make synth and no timing are much faster.
+UNITS_FLOW_ARGS ?=
+UNITS_TIMING    ?= 1
+
 synth-units:
 	$(call make_filelist,$(SYNTH_FILELIST),$(UNITS_WORK)/files.f,$(RAM_FILES),$(SWAP_RAMS))
 	@failed=""; \
 	for unit in $(UNITS); do \
 	  echo "syn: synthesizing $$unit in $(UNITS_WORK)/$$unit"; \
-	  $(call run_flow,$(UNITS_WORK)/$$unit,$$unit,$(UNITS_WORK)/files.f,$(SYNTH_FILELIST),synth) \
+	  $(call run_flow,$(UNITS_WORK)/$$unit,$$unit,$(UNITS_WORK)/files.f,$(SYNTH_FILELIST),$(UNITS_FLOW_ARGS) synth) \
 	    > $(UNITS_WORK)/$$unit.log 2>&1 || { failed="$$failed $$unit"; continue; }; \
 	  grep -B3 "Chip area for" $(UNITS_WORK)/$$unit/reports/ihp-sg13g2/$$unit/base/synth_stat.txt \
 	    | grep -E "cells|Chip area"; \
+	  [ "$(UNITS_TIMING)" = 1 ] || continue; \
 	  HM_TOP=$$unit HM_PATH_COUNT=$(PATH_COUNT) \
 	    HM_NETLIST=$(UNITS_WORK)/$$unit/results/ihp-sg13g2/$$unit/base/1_2_yosys.v \
 	    openroad -no_init -exit $(SYN_DIR)/sta.tcl > $(UNITS_WORK)/$$unit.sta.log 2>&1 \
@@ -158,17 +169,23 @@ ramcheck:
 
 # Netlist of one unit or of the whole design, started from X in Icarus
 GLS_TOP   ?= hm_ctrl
-GLS_WORK  := $(BUILD_DIR)/gls_$(GLS_TOP)
 CELL_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 ifeq ($(GLS_TOP),hm_top)
+GLS_WORK    := $(BUILD_DIR)/gls_hm_top_$(SYNTH_BUILD)
 GLS_NETLIST ?= $(SYNTH_NETLIST)
 else
+GLS_WORK    := $(BUILD_DIR)/gls_$(GLS_TOP)
 GLS_NETLIST ?= $(UNITS_WORK)/$(GLS_TOP)/results/ihp-sg13g2/$(GLS_TOP)/base/1_2_yosys.v
 endif
 
 # Leave out outputs that carry a payload beside a valid. Their flops have no
 # reset by design, and the valids that qualify them are checked.
-GLS_DATA_PORTS ?= burst_o cut_o cut_slot_o m_llr_tdata
+GLS_DATA_PORTS_hm_ctrl    := burst_o cut_o cut_slot_o
+GLS_DATA_PORTS_hm_demap   := m_tdata_o m_tuser_o m_tlast_o
+GLS_DATA_PORTS_hm_ingress := smp_o
+GLS_DATA_PORTS_hm_nco     := rot_o desc_o
+GLS_DATA_PORTS_hm_top     := m_llr_tdata m_llr_tuser m_llr_tlast
+GLS_DATA_PORTS ?= $(GLS_DATA_PORTS_$(GLS_TOP))
 
 # Port patterns of the clock and the active-low resets
 GLS_CLOCK_PATTERN := ^clk(_i)?$$
@@ -188,10 +205,10 @@ gls:
 	@grep '^ *input ' $(GLS_WORK)/ports.txt | sed '$(PORT_NAME)' | grep -E '$(GLS_RESET_PATTERN)' \
 	  | sed "s/.*/    & = 1'b1;/" > $(GLS_WORK)/hm_gls_release.vh
 	@grep '^ *output ' $(GLS_WORK)/ports.txt | sed '$(PORT_NAME)' \
-	  | grep -v -x -F $(foreach port,$(GLS_DATA_PORTS),-e $(port)) \
+	  | grep -v -x -F -e "" $(foreach port,$(GLS_DATA_PORTS),-e $(port)) \
 	  | sed 's/.*/    check_port("&", ^&);/' > $(GLS_WORK)/hm_gls_check.vh
 	@test -s $(GLS_WORK)/hm_gls_release.vh || { echo "syn: no reset port in $(GLS_NETLIST)"; exit 1; }
-	@echo "syn: compiling with Icarus, unchecked payload outputs: $(GLS_DATA_PORTS)"
+	@echo "syn: compiling with Icarus, unchecked payload outputs: $(or $(GLS_DATA_PORTS),none)"
 	@clock=$$(grep '^ *input ' $(GLS_WORK)/ports.txt | sed '$(PORT_NAME)' | grep -E '$(GLS_CLOCK_PATTERN)'); \
 	  iverilog -g2012 -gno-specify -DFUNCTIONAL -I $(GLS_WORK) -DHM_GLS_TOP=$(GLS_TOP) \
 	    -DHM_GLS_CLOCK=$$clock -s hm_gls_reset_tb -o $(GLS_WORK)/tb.vvp \
@@ -200,6 +217,37 @@ gls:
 	    || { grep -v "sorry: ifnone" $(GLS_WORK)/iverilog.log | tail -20; exit 1; }
 	@vvp -n $(GLS_WORK)/tb.vvp > $(GLS_WORK)/gls.log 2>&1; cat $(GLS_WORK)/gls.log
 	@grep -q "^gls: PASS" $(GLS_WORK)/gls.log
+
+# Smoke burst of the top-level tests on a netlist in Verilator, with the cell
+# functions from Liberty and the IHP models of the macros. GLS_SMOKE_TOP is
+# hm_top for the netlist of make synth, or a unit whose netlist from make
+# synth-units then replaces its RTL in the large build.
+GLS_SMOKE_TOP  ?= hm_top
+GLS_SMOKE_JOBS ?= 2
+GLS_CELLS      := $(BUILD_DIR)/gls_cells/sg13g2_cells.v
+ifeq ($(GLS_SMOKE_TOP),hm_top)
+GLS_SMOKE_BUILD   := $(SYNTH_BUILD)
+GLS_SMOKE_NETLIST ?= $(SYNTH_NETLIST)
+else
+GLS_SMOKE_BUILD   := large
+GLS_SMOKE_NETLIST ?= $(UNITS_WORK)/$(GLS_SMOKE_TOP)/results/ihp-sg13g2/$(GLS_SMOKE_TOP)/base/1_2_yosys.v
+endif
+GLS_SMOKE_WORK := $(BUILD_DIR)/gls_smoke_$(GLS_SMOKE_TOP)_$(GLS_SMOKE_BUILD)
+
+$(GLS_CELLS): $(SYN_DIR)/gls/hm_gls_cells.tcl
+	@mkdir -p $(dir $@)
+	@echo "syn: cell models from Liberty in $@"
+	HM_CELLS=$@ yosys -q -l $(dir $@)/yosys.log -c $(SYN_DIR)/gls/hm_gls_cells.tcl
+
+gls-smoke: SHELL := /bin/bash
+gls-smoke: $(GLS_CELLS)
+	@test -f $(GLS_SMOKE_NETLIST) || { echo "syn: no netlist $(GLS_SMOKE_NETLIST)"; exit 1; }
+	@mkdir -p $(GLS_SMOKE_WORK)
+	HM_VERILATOR_JOBS=$(GLS_SMOKE_JOBS) $(PYTHON) $(SYN_DIR)/gls/hm_gls_smoke.py \
+	  --netlist $(GLS_SMOKE_NETLIST) --top $(GLS_SMOKE_TOP) --cells $(GLS_CELLS) \
+	  --build $(GLS_SMOKE_BUILD) --sram-models $(SRAM_MODELS) \
+	  --area syn/gls_smoke_$(GLS_SMOKE_TOP)_$(GLS_SMOKE_BUILD)/sim 2>&1 | tee $(GLS_SMOKE_WORK)/smoke.log; \
+	  exit $${PIPESTATUS[0]}
 
 # One unit through the whole flow to GDS
 pnr:

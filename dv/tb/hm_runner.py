@@ -110,12 +110,14 @@ def run_cocotb(
     plusargs=(),
     extra_env=None,
     test_dir=None,
+    binds=True,
 ):
     """Build `toplevel` into build/<area>/ and run the cocotb module on it.
 
     Every test that names the same area reuses its build. Fails the calling
     pytest test when any cocotb test fails or the simulator dies before
-    writing its results.
+    writing its results. A gate-level build passes binds=False, because the
+    assertion binds name RTL modules and signals.
     """
     if COVERAGE:
         area = f"cov/{area}"
@@ -131,7 +133,7 @@ def run_cocotb(
         fcntl.flock(lock, fcntl.LOCK_EX)
         started = time.monotonic()
         runner.build(
-            sources=[Path(s) for s in sources] + bind_sources(toplevel),
+            sources=[Path(s) for s in sources] + (bind_sources(toplevel) if binds else []),
             includes=[RTL / "pkg"],
             hdl_toplevel=toplevel,
             parameters=parameters or {},
