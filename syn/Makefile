@@ -182,8 +182,11 @@ endif
 # reset by design, and the valids that qualify them are checked.
 GLS_DATA_PORTS_hm_ctrl    := burst_o cut_o cut_slot_o
 GLS_DATA_PORTS_hm_demap   := m_tdata_o m_tuser_o m_tlast_o
+GLS_DATA_PORTS_hm_detect  := cand_o
+GLS_DATA_PORTS_hm_fft     := bin_o desc_o
 GLS_DATA_PORTS_hm_ingress := smp_o
 GLS_DATA_PORTS_hm_nco     := rot_o desc_o
+GLS_DATA_PORTS_hm_track   := corr_o upd_o shift_o
 GLS_DATA_PORTS_hm_top     := m_llr_tdata m_llr_tuser m_llr_tlast
 GLS_DATA_PORTS ?= $(GLS_DATA_PORTS_$(GLS_TOP))
 
