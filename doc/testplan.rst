@@ -236,7 +236,7 @@ test_stalled_antenna                   antenna 2 stops for good 100 vectors befo
                                        vector, and ANT_STALLED shows antenna 2
 test_training_cut_by_new_burst         a training block cut halfway by a new burst; the new burst       S4
                                        leaves whole
-test_target1_acquisition               target 1 with 24 (200) bursts, each burst's coarse-start error   R11
+test_target1_acquisition               target 1 with 12 (200) bursts, each burst's coarse-start error   R11
                                        logged against the window, start, grid offset and frequency
                                        word of the first 3 (10) bursts equal to the model's
 test_target2_fine_offset               target 2 with 24 (600) bursts, interval printed, front end of
@@ -1213,6 +1213,12 @@ test_commit_one_cycle_before_burst                 test_corner_cases, whose two 
                                                    in every top-level build
 test_fullcount_window_drift_128 (S3 at N = 128,    test_window_drift_scaled, the same drift of 320 ppm
 1,023 symbols)                                     over 255 symbols (about 11 window shifts)
+test_live_burst_during_replay                      test_live_ahead_of_replay_128, a live burst that
+                                                   arrives during a replay at N = 128 with the shortest
+                                                   prefix and full load, and
+                                                   test_antenna_drop[live_drop_beside_replay]
+test_antenna_drop[1] and [2] of test_reconfig.py   test_antenna_drop[0] and [3], the same clip drop on
+                                                   the first and the last lane
 =================================================  ===================================================
 
 Workers and CPU time

@@ -181,7 +181,7 @@ def run_row(row, work):
     target.write_text("".join(lines))
     lint = subprocess.run(
         ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-F", str(copy / "rtl" / "hm_large.f"),
-         "--top-module", "hm_top"], capture_output=True, text=True)
+         "--top-module", f"hm_{row['unit']}"], capture_output=True, text=True)
     if lint.returncode != 0:
         return "build error (no kill)"
     env = dict(os.environ, HM_RTL_ROOT=str(copy / "rtl"), HM_BUILD_ROOT=str(copy / "build"),

@@ -24,6 +24,12 @@ FULL_ONLY = {
     "same switch with the shortest prefix, which leaves less margin than CP = 32",
     "top/test_reconfig.py::test_r2_short_gap[n128_after_s16-1000]": "test_r2_short_gap[n128_after_s16-1032] and "
     "[n128_after_s16-0], gaps on both sides of it",
+    "top/test_block_replay.py::test_live_burst_during_replay": "test_live_ahead_of_replay_128, a live burst "
+    "arriving during a replay at N = 128 with the shortest prefix and full load, and "
+    "test_antenna_drop[live_drop_beside_replay]",
+    "top/test_reconfig.py::test_antenna_drop[1]": "test_antenna_drop[0] and [3], the same clip drop on the first "
+    "and the last lane",
+    "top/test_reconfig.py::test_antenna_drop[2]": "same as test_antenna_drop[1]",
     "top/test_top.py::test_commit_one_cycle_before_burst": "test_corner_cases, whose two commits land one cycle "
     "before a predicted candidate, the commit-atomicity proof of make formal and its bound assertion in every "
     "top-level build",

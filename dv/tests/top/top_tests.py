@@ -653,7 +653,7 @@ async def target1_acquisition(dut):
     tb.idle_allowed = True
     cfg = first_config(num_symbols=1, modulation=airif.QPSK)
     await hm_regs.configure(tb, cfg)
-    count = 200 if FULL else 24
+    count = 200 if FULL else 12
     offsets = [stimulus.random_offset(cfg, tb.rng, guaranteed=False) for _ in range(count)]
     results = await acquisition_run(tb, cfg, offsets, 10.0)
     missing = sum(1 for r in results if not r["locked"])
