@@ -30,13 +30,13 @@ runs on one 96 MHz clock, and the reference technology is IHP SG13G2.
 | feature | state |
 |---|---|
 | Two builds from one source: large (4 antennas, N up to 2048) and small (2 antennas, N up to 512) | in RTL |
-| AXI4-Stream antenna inputs with skid buffers, DC removal, AGC code with a step limit, and a join that never waits for a late antenna (zeros substituted, the antenna dropped from its burst, the healthy sources never held off) | in RTL |
+| AXI4-Stream antenna inputs with skid buffers, DC removal, AGC code with a step limit, and a join that never waits for a late antenna (zeros substituted, the antenna dropped from combining for the rest of its burst while the frame lanes stay fixed, the healthy sources never held off) | in RTL |
 | Delay-correlator detection with plateau logic and false-alarm abort | in RTL |
 | Acquisition over half the bandwidth on a 0.5-subcarrier grid, joint timing | in RTL |
 | Maximum-likelihood fine offset with CORDIC and energy-weighted combining | in RTL |
 | Check of the fine estimate by the coherence of adjacent channel-estimate bins, which cuts a burst whose offset folded by a subcarrier | in RTL |
 | Phase-continuous 32-bit derotator, frequency updates landing on the data symbol they name | in RTL |
-| Frame scheduler with prefix removal at the read and a one-sample window shift for sampling-clock drift, radix-2^2 SDF FFT with block floating point | in RTL |
+| Frame scheduler with prefix removal at the read and a one-sample window shift for sampling-clock drift, radix-2^2 SDF FFT with block floating point, a frame beyond a preemption cut stopped at the input ring and dropped in the transform | in RTL |
 | Channel estimate with CES rotation removal, smoothing and per-antenna noise variance | in RTL |
 | Maximal-ratio combining, Newton reciprocal, common-phase and sampling-offset ramp correction | in RTL |
 | Residual-offset loop over M = 2 to 8 symbols, limited pilot-pair estimate as branch check, pilot phase slope with line-fit tracking | in RTL |
@@ -94,50 +94,55 @@ named beside it. The test plan (`doc/testplan.rst`) has the per-test detail.
 |---|---|---|---|
 | 1. acquisition, missing lock | at most 1% of 200 bursts (N = 512, 10 dB AWGN, offsets over the full range) | 0 of 200 | `make test-full` |
 | 1. acquisition, timing | within two samples in 99% | 200 of 200, every error 0 | `make test-full` |
-| 1. acquisition, fast run | same conditions, 24 bursts | 0 missing, 24 of 24 within two samples | `make test` |
+| 1. acquisition, fast run | same conditions, 12 bursts | passes (0 missing, every burst within two samples); 24 bursts on the previous release | `make test` |
 | 2. fine offset at 20 dB | MSE within 2 dB of the Cramer-Rao bound | +0.04 dB (95% interval 0.49 dB, 600 bursts) | `make test-full` |
 | 2. fine offset, fast run | same, 24 bursts | +0.54 dB (95% interval 2.46 dB) | `make test` |
 | 3. tracking EVM, N = 512 | within 0.5 dB of the float64 model (2% residual, -30 dB phase noise, four-tap channel, 64-QAM, 60 symbols, successive mode) | -0.03 dB (RTL -26.24 dB, float64 -26.21 dB) | `make test` |
-| 3. tracking EVM, N = 128 and 2048 | same | -0.05 dB and +0.10 dB | `make test-full` |
+| 3. tracking EVM, N = 128 and 2048 | same | -0.05 dB and +0.10 dB, rerun on this release before its drop and preemption changes (at N = 128 one of two bursts counts, because the model misses lock on the other) | `make test-full` |
 | 3. tracking EVM, block mode, N = 128, two antennas | same, block mode | -0.01 dB (RTL -19.14 dB, float64 -19.14 dB) | `make test` |
-| 3. tracking EVM, block mode, N = 128 two antennas and N = 256 one antenna, two bursts each | same | -0.01 dB and -0.07 dB | `make test-full` |
-| 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | before the join, credit and acquisition changes of this release: 919 records, none lost or duplicated, no mixed set, 876 of 894 data records equal to the model. The 18 differences came from where the test placed antenna-mask changes; with that fixed and the SNR code compared exactly, 100 bursts of seed 41 gave 315 of 315 data records equal and 40 bursts each of seeds 42 and 43 gave 119 of 119 and 115 of 115. Not rerun on this release's RTL | `make test-full` (`HM_FULL=1`, fewer bursts for the reruns) |
-| 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | before this release's changes: worst 1,683 clocks against 1,712 (N = 128, CP = 11); reruns above 1,097 against 1,744 | `make test-full` |
+| 3. tracking EVM, block mode, N = 128 two antennas and N = 256 one antenna, two bursts each | same | -0.01 dB and -0.07 dB, rerun as above | `make test-full` |
+| 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | 125 of 300 bursts run on this release, before its drop and preemption changes: seed 41, 50 bursts, 161 records, none lost or duplicated, no mixed set, 157 of 157 data records and every SNR code equal to the model; seed 42, 70 bursts, 206 of 207 data records equal (one SNR code one above the model, LLRs equal); seed 43 stopped at its fifth burst on an unexpected replay timeout (Known issues) | `make test-full` (`HM_FULL=1`) |
+| 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | worst 916 clocks against 1,736 (seed 41) and 1,329 against 1,840 (seed 42) in the runs above | `make test-full` |
 | 4. reconfiguration, fast run | same, 8 bursts | passes: 23 records, 22 data records equal to the model with the SNR code exact | `make test` |
 | acquisition limit, N = 512, CP = 64, full load | A_max = 3N + 20 CP - K + 242 = 2,674 clocks (Latency section) | 1,926 clocks before the shorter acquisition path, not remeasured; the acquisition unit tests show every size 121 clocks shorter | `make test` |
-| acquisition at the smallest prefix, N = 128, CP = 8, widest band, full load | A_max = 678 clocks (Latency section) | 639 clocks (was 760) measured on the acquisition change alone; with every change of this release every data symbol is within 2(N + CP)R + 600 | `make test` |
-| same at N = 256, 512, 1024 and 2048 | A_max of each size | 1,032 at N = 256 (was 1,153, a miss) on the acquisition change alone; N = 512 to 2048 passed before it. Not run on this release's RTL | `make test-full` |
+| acquisition at the smallest prefix, N = 128, CP = 8, widest band, full load | A_max = 678 clocks (Latency section) | CES1 request 639 clocks after the last training sample; every data symbol within 2(N + CP)R + 600 | `make test` |
+| smallest prefix at N = 128, 256, 512, 1024 and 2048, four antennas, full load | A_max of the test's band, every data symbol within 2(N + CP)R + 600 | CES1 at 643, 1,036, 1,809, 3,342 and 6,423 clocks against 684, 1,116, 1,988, 3,716 and 7,172; worst symbol 1,616, 2,666, 4,762, 8,920 and 17,256 against 1,688, 2,776, 4,952, 9,304 and 18,008 (rerun on this release before its drop and preemption changes) | `make test-full` |
 | worst data latency, same burst | 2T + 600 = 5,208 clocks | 4,449 clocks | `make test` |
 | latency of a symbol on time | 2T + 600 = 5,208 clocks (Latency section: 4N + K + P = 2,648) | 2,648 clocks on the last symbol | `make test` |
 
-The full-count runs of targets 1 and 2 were made before this release
-shared the acquisition engine's twiddle multipliers between lane pairs,
-which the acquisition unit tests show to be bit-exact, and were not
-repeated. The 16-geometry FFT-size sweep ran before
-the offset loop was in the design, and four of its geometries were run again
-after it.
+The full-count runs of targets 1 and 2 were made two releases ago, before
+the acquisition engine shared its twiddle multipliers and shortened its
+path, which the acquisition unit tests show to be bit-exact. Their reruns
+on this release were stopped unfinished because the machine was shared
+(target 1: 53 of 200 bursts, all locked, every timing error 0; target 2: 79
+of 600 bursts, all locked). The full-count figures marked "rerun" were
+measured on this release's RTL before the fixed frame lanes after a drop
+and the stopped ring read after a preemption, which change nothing in
+bursts without a drop or a cut.
 
 Design-review cases measured at the top level:
 
 | case | requirement | measured | make target |
 |---|---|---|---|
-| R1, full load, N = 2048, CP = 128, W = 16, S = 30 | every data symbol within 18,008 clocks | worst 17,255 clocks (first data symbol) | `make test-full` |
-| R2, 2048 to 128 (CP = 32) and to 512 at the Latency section's minimum gap | latency bound held | worst 1,731 against 1,880 and 4,879 against 4,952 | `make test` |
+| R1, full load, N = 2048, CP = 128, W = 16, S = 30 | every data symbol within 18,008 clocks | worst 17,100 clocks (first data symbol), 30 records bit-exact (rerun) | `make test-full` |
+| R2, 2048 to 128 (CP = 32) and to 512 at the Latency section's minimum gap | latency bound held | worst 1,731 against 1,880 and 4,879 against 4,952 (previous release) | `make test-full` |
 | R2, 2048 to 128 with CP = 8 at the minimum gap, after 16 and after one old symbol | latency bound held | both cases pass (they missed by up to 39 clocks before the shorter acquisition path) | `make test` |
-| R2, shorter gaps (2,224, 1,032, 1,000 and 0 clocks) | records correct, only later | every record correct and once; with no gap the burst is not received, as the Latency section states | `make test` |
+| R2, shorter gaps (2,224, 1,032, 1,000 and 0 clocks) | records correct, only later | every record correct and once; with no gap the burst is not received, as the Latency section states | `make test` (1,032 and 0), `make test-full` (2,224 and 1,000) |
 | R3, preemption after a symbol boundary at N = 2048 | new CES1 by its deadline, abort record names the last valid symbol | CES1 at 6,662 clocks against A_max = 7,172, abort names symbol 1, worst latency 17,495 against 18,008 | `make test` |
 | R8, combined SNR at 2% residual, N = 128, 30 dB | within 0.5 dB of ideal MRC | +0.32 dB | `make test` |
 | R9, M = 2, 60 symbols | one update every M symbols | 30 updates for 30 periods, each at d + 3, settled as the float64 model | `make test` |
 | R10, two pilot pairs at the minimum span, 25 dB | band-edge ramp loss within 0.2 dB | 0.65 dB (known issue) | `make test` |
-| S3, N = 128, 1,023 symbols at 320 ppm | window follows the drift | 44 shifts, window within one sample, records bit-exact | `make test` |
-| S3, N = 2048, CP = 128, 1,023 symbols at 20 ppm | window follows the drift | 44 shifts, window within 0.98 sample, records bit-exact | `make test-full` |
+| S3, N = 128, 1,023 symbols at 320 ppm | window follows the drift | 44 shifts, window within one sample, records bit-exact | `make test-full` (255 symbols in `make test`) |
+| S3, N = 2048, CP = 128, 1,023 symbols at 20 ppm | window follows the drift | 44 shifts, window within 0.98 sample, records bit-exact (previous release; the rerun was stopped at 108 of 1,023 records, no check failed) | `make test-full` |
 | R4, store exactly full, then a commit to another geometry | every symbol leaves, then the set activates | commit waited 17,886 clocks and applied in the clock the replay ended, 14 records bit-exact | `make test` |
 | R5, replay at one antenna and N = 128 under output backpressure | no record overtakes, none lost | 100 records bit-exact and in order, 102 replay frames, output held 8,982 clocks | `make test` |
 | R5, no, random and bursty backpressure | same | every record bit-exact, output held 0, 9,615 and 22,761 clocks | `make test-full` |
 | S5, block traffic at N = 128 with a commit to N = 256 | the new set activates within the Control section's bound | 23,648 clocks against 37,720, three bursts stored before the commit | `make test` |
-| live burst during a replay | live burst within its latency bound, replay completes | worst symbol 905 clocks against 3,160, replay complete | `make test` |
+| live burst during a replay | live burst within its latency bound, replay completes | worst symbol 905 clocks against 3,160, replay complete | `make test-full` (test_live_ahead_of_replay_128 in `make test`) |
 | replay timeout | abort at the programmed count with cause, counter and interrupt | abort in the expected clock, cause 5, CNT_REPLAY_TIMEOUTS 1, abort record after the last taken symbol | `make test` |
-| every FFT size, both builds, CP = N/16 and N/4 | records bit-exact with the model | 16 geometries bit-exact | `make test-full` |
+| every FFT size, both builds, CP = N/16 and N/4 | records bit-exact with the model | 16 of 16 geometries bit-exact (rerun) | `make test-full` |
+| antenna drop at N = 128, CP = 8, four antennas, full load (late antenna, two late, rejoin, clip during a stall, a burst preempting a clipped one) | every data symbol within 2(N + CP)R + 600 = 1,688, records equal to the model, healthy sources never held off | worst 1,610 clocks, and 1,628 in the preemption case (was 1,896 and 2,141) | `make test` |
+| clip drop at a symbol boundary, N = 2048, CP = 128, four antennas, full load | every data symbol within 18,008 | passes (was 20,898 before the fixed frame lanes) | `make test-full` |
 
 Synthesis in IHP SG13G2 at 96 MHz (10.416 ns), after rebuffering and before
 layout, so without wire delay. Hold slack is before hold repair, which the
@@ -165,26 +170,27 @@ capture-ring macro of hm_acq into the engine's window register.
 
 The small build (two antennas, N up to 512) was synthesized and timed the
 same way with `make synth SYNTH_BUILD=small SYNTH_FILELIST=rtl/hm_small.f`,
-from the RTL of the previous release (before the acquisition, join, credit
-and control changes of this one). It has 1,501,665 cells and 24.26 mm2 with
-macros, and its worst setup slack at the slow corner is +1.68 ns.
-The hold check at the fast corner had not finished when this release was
-made.
+from this release's RTL before its drop and preemption changes. It has
+1,602,096 cells and 25.32 mm2 with macros. Its worst setup slack at the
+slow corner is +1.64 ns (`paddr` to `prdata`; +1.94 ns register to
+register) and its worst hold slack at the fast corner, before the layout
+flow's hold repair, is -0.31 ns (total -507 ns), on paths from RAM-view
+write registers into two-port macros of the FFT's first stage.
 
-| instance, small build | cells | area (mm2, with macros) | worst setup slack, slow corner |
-|---|---|---|---|
-| u_acq | 569,121 | 9.09 | +2.37 ns |
-| u_eq | 207,160 | 3.34 | +3.25 ns |
-| u_track | 173,764 | 2.11 | +5.35 ns |
-| u_chest | 118,605 | 2.23 | +2.95 ns |
-| u_fft | 93,039 | 1.74 | +3.27 ns |
-| u_fine | 90,208 | 1.13 | +5.11 ns |
-| u_detect | 81,676 | 1.41 | +2.56 ns |
-| u_demap | 46,310 | 0.51 | +5.32 ns |
-| u_ctrl | 42,041 | 0.56 | +2.01 ns |
-| u_ingress | 30,594 | 0.44 | +5.33 ns |
-| u_nco | 27,534 | 0.31 | +5.14 ns |
-| u_replay | 21,135 | 1.40 | +1.94 ns |
+| instance, small build | cells | area (mm2, with macros) | worst setup slack, slow corner | worst hold slack, fast corner |
+|---|---|---|---|---|
+| u_acq | 615,380 | 9.49 | +2.37 ns | -0.30 ns |
+| u_eq | 208,370 | 3.49 | +2.55 ns | -0.19 ns |
+| u_chest | 174,801 | 2.82 | +2.95 ns | -0.29 ns |
+| u_track | 174,356 | 2.11 | +5.32 ns | +0.07 ns |
+| u_fine | 93,314 | 1.16 | +5.14 ns | +0.07 ns |
+| u_fft | 92,949 | 1.74 | +3.27 ns | -0.31 ns |
+| u_detect | 81,698 | 1.41 | +2.56 ns | -0.29 ns |
+| u_ctrl | 47,275 | 0.63 | +2.59 ns | +0.07 ns |
+| u_demap | 46,310 | 0.51 | +5.32 ns | +0.07 ns |
+| u_nco | 27,483 | 0.31 | +5.14 ns | +0.07 ns |
+| u_replay | 21,102 | 1.40 | +1.94 ns | -0.25 ns |
+| u_ingress | 18,580 | 0.23 | +3.88 ns | +0.07 ns |
 
 Each unit synthesized on its own with the flow's speed script (`make -C syn
 synth-units`), which buffers more than the area script, so its cell counts
@@ -211,22 +217,28 @@ did not change.
 The hm_acq cut shares each transform stage's twiddle multipliers between
 lane pairs, uses three-multiplier complex products and turns the trivial
 twiddles of the first stage into swaps, which takes the engine from about
-400 multipliers to about 190 with every output bit-exact. The gate-level
-reset check (`make -C syn gls`) passed on the hm_ctrl netlist: all 18
-checked outputs known in each of the 64 clocks after reset. It was not run
-on the whole netlist.
+400 multipliers to about 190 with every output bit-exact.
 
-Layout has been started on one unit. `make -C syn pnr PNR_TOP=hm_nco` took
-hm_nco of the large build (18,803 cells after placement) through placement,
-clock tree and global routing: after the clock tree the worst setup slack
-over both corners was +0.53 ns and the worst hold slack +0.20 ns, and after
-global routing +0.05 ns and +0.20 ns. Detailed routing had not converged when
-this release was made (11,595 violations in its second iteration, on a
-machine shared with the test runs), so no unit has passed the sign-off check
-of `make pnr` yet, and no netlist has run the gate-level tests. The flow
-reported a setup path of -0.22 ns after placement from the input `desc_i`
-through an adder into the phase-advance multiplier of hm_nco, which the
-later repair steps closed.
+Gate-level checks (`make -C syn gls` and `make -C syn gls-smoke`, see
+`syn/README.rst`). Each unit netlist of the large build below, synthesized
+with the settings of `make synth`, was started from X in Icarus and every
+control output was known after reset: hm_ctrl, hm_nco, hm_demap,
+hm_ingress, hm_replay, hm_fine, hm_detect, hm_fft and hm_track. The
+checks of hm_chest, hm_eq and hm_acq and of the whole small netlist had
+not finished when this release was made. The top-level smoke burst ran
+with the hm_ctrl netlist in place of its RTL inside the large build: 8
+records, every LLR equal to the model. The whole small netlist (1.6 million
+cells) needs about 32 GB in Verilator and about three days in Icarus for
+that burst, so it was not run.
+
+Layout (`make -C syn pnr PNR_TOP=hm_nco`) has been run on hm_nco of the
+large build only, with its own placement density and derated routing
+layers (`syn/config.mk`, `syn/fastroute.tcl`). After global routing the
+worst setup slack over both corners was +0.04 ns and the worst hold slack
++0.20 ns, with 20,493 nets routed and no overflow. Detailed routing went
+from 9,453 violations after its first pass to 3,747 after its second, on a
+machine shared with the test runs, and had not converged when this release
+was made. No unit has passed the sign-off check of `make pnr` yet.
 
 Unit-level figures, all from `make test`:
 
@@ -243,74 +255,85 @@ Unit-level figures, all from `make test`:
 Missed targets and failing tests (each failing test is marked as an
 expected failure, so it does not fail `make test`):
 
-- test_target4_reconfiguration, fast run: two bursts after commits inside
-  a burst (steps 6 and 7) read LB_START 3 vectors before the burst start,
-  against the test's limit of 2. The cause was not found. The full-count
-  parts carry the same mark.
-
-- Target 4 latency after an antenna drop (test_late_antenna, four cases at
-  N = 128, CP = 8, four antennas, full load). A dropped antenna is left out
-  of the frames requested after the drop, so the next frame has another
-  antenna count and waits for the previous frame to leave the transform.
-  The data symbols after the drop leave up to 1,896 clocks after their last
-  sample (2,141 in the preemption case) against the bound of 1,688. Every
-  record of these tests equals the model, and the healthy sources are never
-  held off. Keeping the frame geometry for the rest of the burst and taking
-  the antenna out of combining only would remove the wait; it is not built.
 - R10: with two pilot pairs at the minimum span and 25 dB, the tracked
   slope costs 0.65 dB of band-edge EVM against the 0.2 dB of the review.
   The float64 model of the same slope filter loses as much, so the slope
   filter itself must change. Two attempts did not reach 0.2 dB while still
   following 20 ppm of drift.
+- Target 4 at full count, seed 42 (`make test-full`): burst 48 (N = 1024,
+  CP = 184, mask 0x5, 256-QAM, block mode) leaves data symbol 1 with header
+  SNR code 163 against the model's 162, with its LLRs equal. A probe of the
+  same seed found 1-LSB differences at hm_ingress's conditioned output
+  against the model where the model's DC state is near -0.5 LSB, a likely
+  lead that was not confirmed.
+- Target 4 at full count, seed 43 (`make test-full`): in its fifth step
+  (N = 128, CP = 21, R = 5, mask 0xc, BPSK, block mode, S = 3) the test
+  sends burst 5 to be cut by burst 6. Burst 6 is closed by the replay
+  timeout with none valid, its abort record leaves, and neither burst has
+  left whole when the test stops waiting about 0.48 ms later. The cause was
+  not found, so lost records or a stopped replay cannot be ruled out.
+- Target 4 ran 125 of its 300 bursts on this release (see Measured
+  results).
+
+Data the design delivers wrong, by its specification:
+
+- An antenna that goes late inside a symbol whose frame was requested
+  before the drop stays in that frame's combining set, with zeros for the
+  rest of the symbol at the weight of a real antenna, and the record has no
+  antenna-drop flag. At 35 dB 48 of 384 bits of that record were wrong, as
+  the model also gives. Taking a frame's combining set at its last sample
+  (in the transform, the replay store's time table and the model) would
+  remove it; it is not built.
+- A burst overlapped by a new burst in its last symbols is delivered uncut
+  when its last record leaves before the new burst locks, so its last
+  records can hold samples of the new training block. The interface
+  document states this.
 
 Checks not run or not complete:
 
-- Coverage (`make coverage`) is built but not in CI, because no full
-  collection has run yet: the top-level coverage build did not finish on
-  the loaded machine. From the unit tests of ctrl, replay, common, nco,
-  demap, fine, ingress, track, chest and eq alone, lines are at 95.2% and
-  branches at 93.8%, with hm_chest's branches at 88.4%. No cover point has
-  been measured. `make test` time on an idle machine and the CI time on two
-  cores were not measured.
-- Targets 1 and 2 at full count, target 3 at N = 128 and 2048 and in block
-  mode at full count, target 4 over 300 bursts, R1 and S3 at N = 2048 and
-  the FFT-size sweep were not rerun on this release's RTL. The fast runs of
-  targets 1 to 4 in `make test` pass on it.
-- Layout (`make pnr`): see the layout section above. No other unit has been
-  laid out, the small build has not been timed, and the synthesized netlist
-  has not run a top-level test.
-- test_coherence_check accepts a header SNR code one off the model on the
-  burst with a 0.02-subcarrier carrier step (seen on symbols 0, 3 and 4 in
-  two runs). Its LLRs match. The cause was not found.
+- Coverage (`make coverage`) is not in CI, because no full collection has
+  finished. The coverage build now costs about what a plain build costs
+  and adds no measurable simulation time. A collection stopped after 121
+  of 281 simulations gave lines at 96.9% and branches at 95.2% for the
+  design, every unit above 90% (the lowest, track, at 93.9% and 92.0%),
+  and 37 of 125 cover points hit. The cross of FFT size, modulation and
+  mode has 50 bins, which the tests of `make test` cannot fill; a
+  dedicated random test of about 50 short bursts would be needed.
+- Targets 1 and 2 at full count and S3 at N = 2048 were not rerun to the
+  end on this release (see Measured results).
+- Layout: no unit has passed `make pnr` (see above). The gate-level reset
+  checks of hm_chest, hm_eq, hm_acq and the whole small netlist, and a
+  smoke burst on any netlist larger than hm_ctrl, have not run.
+- The proofs of the input ring and of the credits tie the preemption-cut
+  and frame-drop inputs off, so the stopped ring read and the dropped
+  frame are checked in simulation only (the bound assertions, the FFT unit
+  test transform_dropped_frames and the top-level preemption tests).
 
 Open faults and weaknesses:
 
-- hm_acq is still the largest unit, 19.91 mm2 of which 9.93 mm2 are its 64
-  SRAM macros, and the peak search now has four wide multipliers instead of
-  one. hm_acq was not synthesized again after that change.
-- The radix-4 restoring division step is written twice, in hm_acq_metric
-  and hm_fine_divider, instead of once in the common blocks.
-- The acquisition budget at N = 128 holds only while 4 det_plateau <=
-  2N/3 + 17. The reset value of det_plateau (32) gives about 744 clocks
-  against A_max = 690, so set it to N/8 or less where the latency target
-  applies. N = 128 keeps 39 clocks of margin on the widest band.
+- A frame of a stored live pass or of a fallback burst is still read in
+  full after a preemption cut, so a burst that preempts one of them can
+  wait up to N n_act clocks longer for its CES1. A fallback burst runs in
+  successive mode, so this can miss target 4; not tested. A frame is never
+  stopped in its last two vectors, which can add up to 2 n_act clocks.
 - With the LLR output held off, hm_eq frees symbol-buffer slots in frame
   order, so a live frame can wait behind a replay record, and a block-mode
   live pass can overflow the input ring under a long hold-off. With an
   output that takes one beat in two at N = 128, CP = 8, a live frame can wait
   about 30 clocks for a replay credit (not run).
-- A live antenna dropped while a burst with more antennas replays makes the
-  live CES1 wait until the replay frame has left the transform, and replay
-  frames of the other antenna count may not fit until the live burst ends,
-  so a long live burst could reach the replay timeout. Not tested at the top
-  level.
+- A live burst long enough to reach the replay timeout of a burst that
+  replays beside it was not tested at the top level.
+- hm_ctrl still drops only the late antennas from the kept frames of a
+  burst whose whole mask dropped. The fixed frame lanes no longer need
+  this, and the model follows it.
 - Realignment of a late antenna is exact only when its stream is within
   one clock of the others. At R = 4 an antenna three clocks behind is joined
-  again one sample off.
-- A frame requested before an antenna goes late inside that symbol keeps
-  the antenna, with zeros for the rest of the symbol, and its record has no
-  antenna-drop flag. The join's 4-clock skew allowance adds 4 clocks to
+  again one sample off. The join's 4-clock skew allowance adds 4 clocks to
   every latency from the ports.
+- A change of the antenna mask to antennas that share none with the old
+  mask drops the one or two instants that the old lanes still hold, so the
+  time index falls behind the count of samples by as much (Ingress
+  section).
 - After a candidate that is dropped, STATUS.ANT_DROPPED no longer shows the
   earlier burst's clip drops from before the candidate, although that
   burst's frames and its antenna-loss cut still use them.
@@ -326,6 +349,19 @@ Open faults and weaknesses:
 - hm_chest remembers the last four cuts with no valid symbol per context.
   More than three later cuts within one frame's flight through the FFT
   would raise CNT_CHEST_ERRORS and could leave a bank held.
+- `m_llr_tuser` and `m_llr_tlast` come from the storage of hm_demap's
+  output FIFO, which has no reset, so they are unknown until the first
+  beat. Like `m_llr_tdata` they are defined only while `m_llr_tvalid` is
+  high.
+- hm_acq is still the largest unit, 19.91 mm2 of which 9.93 mm2 are its 64
+  SRAM macros, and it was not synthesized on its own again after its peak
+  search gained four wide multipliers. The radix-4 restoring division step
+  is written twice, in hm_acq_metric and hm_fine_divider, instead of once
+  in the common blocks.
+- The acquisition budget at N = 128 holds only while 4 det_plateau <=
+  2N/3 + 17. The reset value of det_plateau (32) gives about 744 clocks
+  against A_max = 690, so set it to N/8 or less where the latency target
+  applies.
 - In the model, 7 of 48 bursts in the four-tap channel at N = 128,
   CP = N/16 and 40 dB missed lock. No target covers this case. In the same
   channel at 30 dB the reset lock threshold (0x4000) misses lock on about
@@ -334,6 +370,13 @@ Open faults and weaknesses:
   size). The unit test at 0x2000 finds 2 of 200 at N = 128 and at N = 256,
   exactly the 1% limit, and 6% to 10% of bursts report a start 5 to 7
   samples late.
+- The model's release of the DC freeze at a coherence cut uses two
+  latencies measured on the RTL (28 clocks from the fine estimate to the
+  CES1 request and 11 from hm_chest's failure to the sequencer), and is not
+  exact when other frames wait in the transform. The model's acquisition
+  time (used for bursts that are not admitted) no longer follows the
+  Latency section's formula (about 460 clocks against 382 at N = 128,
+  W = 16).
 - The target-4 test places each antenna-mask change at the first vector
   that hm_ingress emits with the new set, read from the design, instead of
   checking the activation clock against the Activation rules.
@@ -348,13 +391,6 @@ Open faults and weaknesses:
 - A burst whose training block arrives while the detector refills after an
   activation that changes N or the antenna mask is not received. The
   Latency section states this.
-- A frame past a preemption cut that the input ring has already started is
-  read in full, so the new burst's CES1 can wait up to N n_act clocks at
-  some cut phases.
-- A burst overlapped by a new burst in its last symbols is delivered uncut
-  when its last record leaves before the new burst locks, so its last
-  records can hold samples of the new training block. The interface
-  document states this.
 - At most eight bursts can be open (admitted and not yet closed). A lock
   beyond that is dropped as a missing lock, which happens only while the
   LLR output is held off for several bursts.
@@ -368,9 +404,8 @@ Open faults and weaknesses:
   small phase error. The Pilot tracker section asks for pilots placed
   symmetrically about DC.
 - Verilator 5.052 crashed twice with a segmentation fault while verilating
-  on two threads during the runs of this release, which fails the test
-  whose build it was. The runner now verilates on one thread
-  (`--verilate-jobs 1`); no crash has been seen with it, over fewer runs.
+  on two threads, which fails the test whose build it was. The runner
+  verilates on one thread (`--verilate-jobs 1`).
 - The four-tap channel of the testbench uses path gains of 0, -5, -9 and
   -12 dB, because the gains of the reference letter's Section IV are
   illegible in the available copy.
