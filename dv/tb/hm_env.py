@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, Lock, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
@@ -434,6 +434,31 @@ class Watchdog:
                           word, (word >> 16) & 7, (word >> 19) & 1, (word >> 20) & 15, (word >> 24) & 15)
 
 
+class SerialApb:
+    """APB master that lets one access through at a time.
+
+    The master hands read data back through one shared queue, and a waiting
+    read drops every entry that is not its own. Two coroutines reading at
+    once, such as the replay status poll and a test's own reads, could then
+    lose a response and spin without simulated time passing.
+    """
+
+    def __init__(self, master):
+        self.master = master
+        self.lock = Lock()
+
+    def __getattr__(self, name):
+        return getattr(self.master, name)
+
+    async def read(self, *args, **kwargs):
+        async with self.lock:
+            return await self.master.read(*args, **kwargs)
+
+    async def write(self, *args, **kwargs):
+        async with self.lock:
+            return await self.master.write(*args, **kwargs)
+
+
 class Testbench:
     """Clock, resets, antenna sources, LLR sink, APB master and checkers."""
 
@@ -457,7 +482,7 @@ class Testbench:
             for a in range(4)
         ]
         self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_llr"), dut.clk, byte_size=48)
-        self.apb = ApbMaster(ApbBus.from_entity(dut), dut.clk)
+        self.apb = SerialApb(ApbMaster(ApbBus.from_entity(dut), dut.clk))
         self.apb.log.setLevel(logging.WARNING)
 
         self.decoder = RecordDecoder(self.log)
