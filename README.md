@@ -92,8 +92,8 @@ named beside it. The test plan (`doc/testplan.rst`) has the per-test detail.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| 1. acquisition, missing lock | at most 1% of 200 bursts (N = 512, 10 dB AWGN, offsets over the full range) | 0 of 200 | `make test-full` |
-| 1. acquisition, timing | within two samples in 99% | 200 of 200, every error 0 | `make test-full` |
+| 1. acquisition, missing lock | at most 1% of 200 bursts (N = 512, 10 dB AWGN, offsets over the full range) | 0 of 200 (rerun on this release) | `make test-full` |
+| 1. acquisition, timing | within two samples in 99% | 200 of 200 (rerun on this release) | `make test-full` |
 | 1. acquisition, fast run | same conditions, 12 bursts | passes (0 missing, every burst within two samples); 24 bursts on the previous release | `make test` |
 | 2. fine offset at 20 dB | MSE within 2 dB of the Cramer-Rao bound | +0.04 dB (95% interval 0.49 dB, 600 bursts) | `make test-full` |
 | 2. fine offset, fast run | same, 24 bursts | +0.54 dB (95% interval 2.46 dB) | `make test` |
@@ -110,12 +110,12 @@ named beside it. The test plan (`doc/testplan.rst`) has the per-test detail.
 | worst data latency, same burst | 2T + 600 = 5,208 clocks | 4,449 clocks | `make test` |
 | latency of a symbol on time | 2T + 600 = 5,208 clocks (Latency section: 4N + K + P = 2,648) | 2,648 clocks on the last symbol | `make test` |
 
-The full-count runs of targets 1 and 2 were made two releases ago, before
+Target 1 at full count was rerun on this release (55 minutes on a shared
+machine). The full-count run of target 2 was made two releases ago, before
 the acquisition engine shared its twiddle multipliers and shortened its
-path, which the acquisition unit tests show to be bit-exact. Their reruns
-on this release were stopped unfinished because the machine was shared
-(target 1: 53 of 200 bursts, all locked, every timing error 0; target 2: 79
-of 600 bursts, all locked). The full-count figures marked "rerun" were
+path, which the acquisition unit tests show to be bit-exact. Its rerun on
+this release was stopped unfinished because the machine was shared (79 of
+600 bursts, all locked). The full-count figures marked "rerun" were
 measured on this release's RTL before the fixed frame lanes after a drop
 and the stopped ring read after a preemption, which change nothing in
 bursts without a drop or a cut.
@@ -299,8 +299,8 @@ Checks not run or not complete:
   and 37 of 125 cover points hit. The cross of FFT size, modulation and
   mode has 50 bins, which the tests of `make test` cannot fill; a
   dedicated random test of about 50 short bursts would be needed.
-- Targets 1 and 2 at full count and S3 at N = 2048 were not rerun to the
-  end on this release (see Measured results).
+- Target 2 at full count and S3 at N = 2048 were not rerun to the end on
+  this release (see Measured results).
 - Layout: no unit has passed `make pnr` (see above). The gate-level reset
   checks of hm_chest, hm_eq, hm_acq and the whole small netlist, and a
   smoke burst on any netlist larger than hm_ctrl, have not run.
