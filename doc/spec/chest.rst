@@ -330,7 +330,13 @@ marks it with the frame's ``burst_id`` and ``replay``. Later frames of the
 burst are matched by that pair. A bank is freed by a pulse on
 ``bank_release_i``, which hm_eq gives after the burst's last frame has
 been combined or discarded, or at once by a cut whose ``none_valid`` is set
-and whose ``burst_id`` and ``replay`` match.
+and whose ``burst_id`` matches. A cut with ``replay`` = 1 frees only a bank
+of the replay context. A cut with ``replay`` = 0 frees a bank of either
+context, because hm_replay drops the entry of a stored burst that such a
+cut names, and the burst's replayed CES frames can already be past the
+frame scheduler. A live cut can arrive that late because the new burst
+locks about two training blocks after its start, and a stored burst with
+few data symbols has ended its live pass by then.
 
 The slot that a CES frame names (``slot`` in its descriptor) must keep its
 values from the clock before the frame's first bin until the bank is
@@ -348,7 +354,8 @@ reported ready. hm_ctrl counts these pulses in CNT_CHEST_ERRORS.
 
 hm_chest remembers the last four cuts with ``none_valid`` of each context
 and forgets them all when a CES1 frame of that context starts that is not
-cut. A CES frame of a remembered burst is dropped without a pulse and
+cut. A cut with ``replay`` = 0 is remembered in both contexts, and one with
+``replay`` = 1 in the replay context only. A CES frame of a remembered burst is dropped without a pulse and
 takes no bank. Four are needed because the FFT finishes every frame that
 has entered it. A frame takes up to about 2 N n_act clocks from its request
 to its last bin here (about 16,400 at N = 2048 with four antennas), so the
@@ -357,7 +364,9 @@ later cut with ``none_valid`` in the live context names another admitted
 burst, and admissions are at least one acquisition apart (about 3N
 clocks). At most three more such cuts therefore fall within the flight of
 a frame, and the memory still holds the first one when its frames arrive.
-The unit test ``cut_memory`` drives these cases.
+The unit test ``cut_memory`` drives these cases, and
+``live_cut_covers_replay`` drives a live cut that meets replayed CES
+frames before and after they take a bank.
 
 ``error_o`` nevertheless stays a counted event rather than an assertion.
 The bound above rests on the spacing of admissions and on the scheduler

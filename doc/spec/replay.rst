@@ -141,7 +141,10 @@ clocks before its first offer is valid. The offer does not change while
 ``req_valid_i`` is high. When a cut in cycle x lowers L below the next
 frame, or drops the entry, the offer is withdrawn from cycle x + 2, or from
 the clock after a pending request has been taken, and the entry is released
-once its last frame has been read.
+once its last frame has been read. Such a cut can come after the replay has
+started, because the new burst locks about two training blocks after its
+start. Frames taken before it still run through the FFT, and hm_chest drops
+the replayed CES frames of a burst that a cut leaves with none valid.
 
 Reader
 ~~~~~~

@@ -145,6 +145,14 @@ module hm_chest
 
   assign frame_cut = |cut_match;
 
+  // Let a live cut with none valid also cover the replay context. The entry of a stored
+  // burst is then dropped, but its replayed CES frames can already be in the FFT, and a
+  // replayed CES1 that took a bank would hold it until reset.
+  logic [1:0] cut_covers;
+
+  assign cut_covers[0] = !cut_i.replay;
+  assign cut_covers[1] = 1'b1;
+
   // Forget the cuts of a context at a CES1 that is not cut, and shift a new cut in
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,7 +164,7 @@ module hm_chest
         if (frame_start && frame_first_kind && !frame_cut && (desc_q.replay == 1'(c))) begin
           seen = '0;
         end
-        if (cut_valid_i && cut_i.none_valid && (cut_i.replay == 1'(c))) begin
+        if (cut_valid_i && cut_i.none_valid && cut_covers[c]) begin
           cut_seen_q[c]  <= {seen[CutDepth-2:0], 1'b1};
           cut_burst_q[c] <= {cut_burst_q[c][CutDepth-2:0], cut_i.burst_id};
         end else begin
@@ -502,7 +510,7 @@ module hm_chest
     for (int unsigned b = 0; b < NumBanks; b++) begin
       bank_cut[b] = (state_q[b] != BankFree) &&
           ((cut_valid_i && cut_i.none_valid && cut_i.burst_id == burst_q[b] &&
-            cut_i.replay == replay_q[b]) || bank_release_i[b]);
+            cut_covers[replay_q[b]]) || bank_release_i[b]);
     end
   end
 

@@ -576,6 +576,49 @@ async def cut_memory(dut):
 
 
 @cocotb.test()
+async def live_cut_covers_replay(dut):
+    """A live cut with none valid drops the replayed CES frames of its stored burst and frees their bank."""
+    bench = Bench(dut)
+    bench.slots[0] = slot_config(7, 50, 3)
+    await bench.start()
+    bench.set_slots()
+    rng = np.random.default_rng(9)
+    use = (1 << ANTENNAS) - 1
+    exps = [1] * ANTENNAS
+    c1, c2, _ = make_ces(rng, 128, 50, 20.0, 0.1, [1.0] * ANTENNAS, exps=(1, 1))
+
+    # Replayed CES frames that arrive after the live cut take no bank
+    await bench.cut(60, replay=0)
+    await bench.frame(KIND_CES1, 60, c1, exps, use, replay=1)
+    await bench.frame(KIND_CES2, 60, c2, exps, use, replay=1)
+    await FallingEdge(dut.clk_i)
+    assert int(dut.bank_valid_o.value) == 0, "a replayed CES1 after a live cut with none valid took a bank"
+    assert bench.errors == 0
+    print("replayed CES1 and CES2 after the live cut dropped, both banks free", flush=True)
+
+    # A live cut frees the bank that a replayed CES1 took before it
+    await bench.frame(KIND_CES1, 61, c1, exps, use, replay=1)
+    assert int(dut.bank_valid_o.value) == 1
+    await bench.cut(61, replay=0)
+    assert int(dut.bank_valid_o.value) == 0, "the live cut did not free the replay bank of its burst"
+    await bench.frame(KIND_CES2, 61, c2, exps, use, replay=1)
+    await FallingEdge(dut.clk_i)
+    assert int(dut.bank_valid_o.value) == 0
+    assert bench.errors == 0, "the replayed CES2 of the cut burst raised the error"
+    print("replay bank freed by the live cut, its CES2 dropped without an error", flush=True)
+
+    # A replay cut still leaves the live context alone
+    await bench.frame(KIND_CES1, 62, c1, exps, use)
+    await bench.cut(62, replay=1)
+    assert int(dut.bank_valid_o.value) == 1, "a replay cut freed a live bank"
+    await bench.frame(KIND_CES2, 62, c2, exps, use)
+    await bench.wait_ready(0)
+    await bench.release(0)
+    assert bench.errors == 0
+    print("replay cut left the live bank of the same burst id alone", flush=True)
+
+
+@cocotb.test()
 async def drop_between_symbols(dut):
     """An antenna dropped after CES1 keeps its CES2 lane but leaves the rotation, estimate and noise."""
     bench = Bench(dut)
