@@ -466,3 +466,18 @@ Faults found in the built design
        ``unit/chest`` ``drop_between_symbols``, ``unit/fft``
        ``sched_just_in_time``, ``replay_live_drop`` and
        ``replay_chest_early``, ``unit/replay`` ``frames_and_drops``
+   * - D5
+     - A block-mode burst at N = 128, CP = 21 and S = 3 is preempted inside
+       data symbol 0 by another stored burst. The new burst locks after the
+       old one's live pass has ended and its replay has taken CES1 and CES2.
+       The cut with none valid dropped the replay entry, but hm_chest
+       matched it only against live banks, so the replayed CES1 took a bank
+       that nothing released. Every later replay then waited for that bank
+       until the replay timeout closed it with none valid.
+     - serious
+     - A live cut with none valid covers both contexts in hm_chest. It
+       frees a replay bank of its burst and is remembered for replayed CES
+       frames that arrive later.
+     - ``unit/chest`` ``live_cut_covers_replay``, and
+       ``top/test_reconfig.py::test_target4_reconfiguration[2]`` with
+       ``HM_FULL=1`` (seed 43)
