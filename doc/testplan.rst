@@ -150,6 +150,8 @@ unit/chest coherence_threshold              constructed estimates on both sides 
                                             45 degrees
 unit/chest test_coherence_margins           reference rule on 100 good and 100 folded bursts per case,
                                             four and two antennas
+unit/chest live_cut_covers_replay           a live cut with none valid drops the replayed CES frames of its
+                                            burst that follow it and frees a replay bank taken before it
 test_eq_division_error_bound                division within 2 LSB and correction within 4 LSB
 test_eq_weight_scale                        1/sigma^2 from the noise code within 0.1%
 test_track_phase_and_snr                    common phase within 1e-3 rad, SNR code within 0.225 dB
@@ -440,7 +442,10 @@ the new set. The activation clock depends on the detector's ``armed``
 state, which the test does not model, so the test reads that vector from
 the antennas of the vectors at hm_ingress's sample output. An antenna that
 enters the mask starts late and can be substituted in its first vectors,
-so its DC state follows from the first vector in which it is not. A set
+so its DC state follows from the first vector in which it is not. An
+antenna that leaves in a change to a mask with no antenna in common stops
+at the last vector that held it, because the one or two instants that the
+change drops are drained in the join and never reach the DC update. A set
 applied after a chunk's last vector takes effect with the next chunk. Other
 activations are placed from the STATUS poll that first shows the commit
 applied, which is enough because they do not touch the DC state. A

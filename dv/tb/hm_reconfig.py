@@ -489,6 +489,12 @@ class ConditioningProbe:
         offset = next(o for first, o in reversed(self.offsets) if first <= instant)
         return (instant - offset) % TIME_WRAP
 
+    def dropped_before(self, instant):
+        """Instants dropped just before the vector of `instant` by a mask change with no antenna in common."""
+        after = next((o for first, o in reversed(self.offsets) if first <= instant), 0)
+        before = next((o for first, o in reversed(self.offsets) if first <= instant - 1), 0)
+        return after - before
+
     def switch(self, first, length, mask):
         """Chunk position of the first vector in the chunk with antenna set `mask` after another set, or None."""
         previous = None

@@ -178,11 +178,17 @@ class Harness:
             ends = []
             for k in switch:
                 low, high = list(self.dc_low), list(self.dc_high)
+
+                # Stop a leaving antenna before the instants that the change drops, because
+                # the join drains their samples before they reach the DC update
+                last = k
+                if leaving and self.probe is not None and k < len(re[a]):
+                    last = k - self.probe.dropped_before((self.chunk_first + k) & TIME_MASK)
                 if leaving and trajectories is not None:
                     (lo_re, lo_im), (hi_re, hi_im) = trajectories[a]
-                    low[a], high[a] = (int(lo_re[k]), int(lo_im[k])), (int(hi_re[k]), int(hi_im[k]))
+                    low[a], high[a] = (int(lo_re[last]), int(lo_im[last])), (int(hi_re[last]), int(hi_im[last]))
                 elif leaving:
-                    self.follow_dc(re, im, [a], low, high, 0, k)
+                    self.follow_dc(re, im, [a], low, high, 0, last)
                 else:
                     begin = k if self.probe is None else self.probe.joined(self.chunk_first, len(re[a]), a, k)
                     self.follow_dc(re, im, [a], low, high, begin)
