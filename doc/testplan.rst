@@ -997,7 +997,10 @@ shorter runs. The last 60 bursts of seeds 42 and 43 were not run with the
 SNR code exact. The rows marked 52132fc are from that commit, with starts
 counted in time indices. The full 300 bursts did not fit the time
 available, so seeds 41 and 42 ran 50 and 70 bursts, two at a time, in 34
-and 37 minutes, and seed 43 stopped at its step 5 (Known failing tests).
+and 37 minutes, and seed 43 stopped at its step 5. That stop was a chest
+bank held by a replayed CES1 (design review, D5). With it fixed, seed 43
+ran its 100 bursts in 28 minutes, beside one other run, on the test before
+the DC correction for a leaving antenna (Known failing tests).
 
 =====================================  ==========================================================
 measurement                            result
@@ -1037,6 +1040,10 @@ target 4, seed 42, 70 bursts,          215 records, 206 of 207 data records equa
 target 4, seed 41, 8 bursts, mask      burst 6, data symbol 2: SNR code 157, model 156; the other 21
 changes from the STATUS poll, SNR      data records equal; first difference at hm_ingress's output in
 code exact                             burst 6's training block (antenna 3, Q correction 1, model 0)
+target 4, seed 43, 100 bursts,         295 records, 0 symbols lost or duplicated, no mixed set, worst
+chest bank fix                         latency 2,561 against 2,808; 285 data records compared with the
+                                       chunk model, all LLRs equal, six SNR codes one or two off
+                                       (Known failing tests)
 R2 at G_min, N = 128, CP = 32          gap 6,176 clocks (G_min 6,174), CES1 1,052 clocks after
                                        training (A_max 1,170), latencies 1,731 down to 842
                                        against 1,880
@@ -1216,15 +1223,18 @@ do not fail CI.
   (N = 1024, CP = 184, mask 0x5, 256-QAM, block mode, S = 2, the second
   burst on its set) leaves data symbol 1 with header SNR code 163 against
   the model's 162. Its LLRs are equal, and the other 206 data records of
-  the 70 bursts run are equal to the model. The cause was not found.
-* test_target4_reconfiguration, full-count part 2 (seed 43): in step 5,
-  with N = 128, CP = 21, R = 5, mask 0xc, BPSK, block mode and S = 3, the
-  test sends burst 5 cut by burst 6. Burst 6 is closed by the replay
-  timeout with none valid (LB_RESULT 0x00250000, CAUSE 5, and
-  CNT_REPLAY_TIMEOUTS 1), its abort record leaves, and neither burst has
-  left whole or been closed by the cut the test planned when the test
-  stops waiting, about 0.48 ms after that record. CNT_DROPPED_SYMBOLS then
-  reads 9 against the 6 expected. The cause was not found.
+  the 70 bursts run are equal to the model. In that run the model kept the
+  DC state of an antenna that leaves in a mask change with no antenna in
+  common one sample too far (antenna 1 in step 5), which moved
+  hm_ingress's output by 1 LSB in later bursts. With that corrected, the
+  DC state of every antenna equals the design's in the first 35 bursts,
+  but burst 48 has not been reached again.
+* test_target4_reconfiguration, full-count part 2 (seed 43): all 100
+  bursts run, with no symbol lost or duplicated, but six data records of
+  bursts 82, 83, 97 and 99 leave header SNR codes one or two from the
+  model, their LLRs equal. Each of these bursts combines antenna 2, which
+  had left in the change from mask 0x4 to 0xb at step 73. The run came
+  before the DC correction above and has not been repeated.
 * test_late_antenna[preempt_clip_not_inherited] (N = 128, CP = 8, four
   antennas, full load): every record equals the model, but the data
   symbols of the burst that preempts the clipped one leave up to 1,954

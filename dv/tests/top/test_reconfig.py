@@ -29,17 +29,20 @@ def run_reconfig(testcase, seed=1, extra_env=None):
 
 
 # Seed 42 gives one header SNR code one above the model in burst 48 (N = 1024, 256-QAM, block mode)
-SNR_OFF_SEED_42 = ("burst 48 of seed 42 (N = 1024, CP = 184, mask 0x5, 256-QAM, block mode, S = 2) leaves data "
-                   "symbol 1 with header SNR 163 against the model's 162, its LLRs equal; the cause is not found")
-# Seed 43 gets an abort record for the newer of two bursts in step 5
-ABORT_SEED_43 = ("in step 5 of seed 43 (N = 128, CP = 21, R = 5, mask 0xc, BPSK, block mode, S = 3) the newer of two "
-                 "bursts (burst 6, planned to preempt burst 5) is closed by the replay timeout with none valid "
-                 "(LB_RESULT CAUSE 5, CNT_REPLAY_TIMEOUTS 1), and neither burst finishes within the test's wait; "
-                 "the cause is not found")
+SNR_OFF_SEED_42 = ("burst 48 of seed 42 (N = 1024, CP = 184, mask 0x5, 256-QAM, block mode, S = 2) left data symbol 1 "
+                   "with header SNR 163 against the model's 162, its LLRs equal; the model then kept the DC state of "
+                   "an antenna that leaves in a mask change with no antenna in common one sample too far, which "
+                   "moved hm_ingress's output by 1 LSB in earlier bursts of the run, and burst 48 has not been "
+                   "reached since that was corrected")
+# Seed 43 gives SNR codes one or two off in bursts that combine antenna 2 after it left at step 73
+SNR_OFF_SEED_43 = ("bursts 82, 83, 97 and 99 of seed 43, each combining antenna 2 after it left in the change from "
+                   "mask 0x4 to 0xb at step 73, left six header SNR codes one or two from the model, their LLRs "
+                   "equal; that run kept the leaving antenna's DC state one sample too far, and the part has not "
+                   "been run in full since that was corrected")
 TARGET4_PARTS = [
     0,
     pytest.param(1, marks=pytest.mark.xfail(strict=False, reason=SNR_OFF_SEED_42)),
-    pytest.param(2, marks=pytest.mark.xfail(strict=False, reason=ABORT_SEED_43)),
+    pytest.param(2, marks=pytest.mark.xfail(strict=False, reason=SNR_OFF_SEED_43)),
 ]
 
 
