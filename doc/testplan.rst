@@ -1044,6 +1044,10 @@ target 4, seed 43, 100 bursts,         295 records, 0 symbols lost or duplicated
 chest bank fix                         latency 2,561 against 2,808; 285 data records compared with the
                                        chunk model, all LLRs equal, six SNR codes one or two off
                                        (Known failing tests)
+target 4, seed 42, 49 bursts, DC       150 records, all 144 data records equal to the chunk model with
+correction for a leaving antenna       the SNR code exact (burst 48 included), every conditioned sample
+                                       equal to the model (``HM_DC_PROBE=1``), 0 lost or duplicated,
+                                       worst latency 931 against 1,728
 R2 at G_min, N = 128, CP = 32          gap 6,176 clocks (G_min 6,174), CES1 1,052 clocks after
                                        training (A_max 1,170), latencies 1,731 down to 842
                                        against 1,880
@@ -1219,16 +1223,17 @@ Known failing tests
 These tests fail and are marked as expected failures that
 do not fail CI.
 
-* test_target4_reconfiguration, full-count part 1 (seed 42): burst 48
-  (N = 1024, CP = 184, mask 0x5, 256-QAM, block mode, S = 2, the second
-  burst on its set) leaves data symbol 1 with header SNR code 163 against
-  the model's 162. Its LLRs are equal, and the other 206 data records of
-  the 70 bursts run are equal to the model. In that run the model kept the
-  DC state of an antenna that leaves in a mask change with no antenna in
-  common one sample too far (antenna 1 in step 5), which moved
-  hm_ingress's output by 1 LSB in later bursts. With that corrected, the
-  DC state of every antenna equals the design's in the first 35 bursts,
-  but burst 48 has not been reached again.
+* test_target4_reconfiguration, full-count part 1 (seed 42): in the
+  70-burst run, burst 48 (N = 1024, CP = 184, mask 0x5, 256-QAM, block
+  mode, S = 2) left data symbol 1 with header SNR code 163 against the
+  model's 162, its LLRs equal. The model then kept the DC state of an
+  antenna that leaves in a mask change with no antenna in common one
+  sample too far (antenna 1 in step 5), which moved hm_ingress's output by
+  1 LSB in later bursts. With that corrected, the first 49 bursts pass
+  with all 144 data records equal to the model, the SNR code exact. A
+  probe run outside the suite also found the DC state of every antenna
+  equal to the design's at every conditioned sample. The part stays marked
+  until its 100 bursts have been run.
 * test_target4_reconfiguration, full-count part 2 (seed 43): all 100
   bursts run, with no symbol lost or duplicated, but six data records of
   bursts 82, 83, 97 and 99 leave header SNR codes one or two from the

@@ -28,12 +28,11 @@ def run_reconfig(testcase, seed=1, extra_env=None):
     )
 
 
-# Seed 42 gives one header SNR code one above the model in burst 48 (N = 1024, 256-QAM, block mode)
+# Seed 42 gave one header SNR code one above the model in burst 48 (N = 1024, 256-QAM, block mode)
 SNR_OFF_SEED_42 = ("burst 48 of seed 42 (N = 1024, CP = 184, mask 0x5, 256-QAM, block mode, S = 2) left data symbol 1 "
-                   "with header SNR 163 against the model's 162, its LLRs equal; the model then kept the DC state of "
-                   "an antenna that leaves in a mask change with no antenna in common one sample too far, which "
-                   "moved hm_ingress's output by 1 LSB in earlier bursts of the run, and burst 48 has not been "
-                   "reached since that was corrected")
+                   "with header SNR 163 against the model's 162, its LLRs equal, while the model kept the DC state of "
+                   "an antenna that leaves in a mask change with no antenna in common one sample too far; since that "
+                   "was corrected the first 49 bursts pass, and the part has not been run in full")
 # Seed 43 gives SNR codes one or two off in bursts that combine antenna 2 after it left at step 73
 SNR_OFF_SEED_43 = ("bursts 82, 83, 97 and 99 of seed 43, each combining antenna 2 after it left in the change from "
                    "mask 0x4 to 0xb at step 73, left six header SNR codes one or two from the model, their LLRs "
