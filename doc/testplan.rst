@@ -150,6 +150,8 @@ unit/chest coherence_threshold              constructed estimates on both sides 
                                             45 degrees
 unit/chest test_coherence_margins           reference rule on 100 good and 100 folded bursts per case,
                                             four and two antennas
+unit/chest live_cut_covers_replay           a live cut with none valid drops the replayed CES frames of its
+                                            burst that follow it and frees a replay bank taken before it
 test_eq_division_error_bound                division within 2 LSB and correction within 4 LSB
 test_eq_weight_scale                        1/sigma^2 from the noise code within 0.1%
 test_track_phase_and_snr                    common phase within 1e-3 rad, SNR code within 0.225 dB
@@ -451,7 +453,10 @@ the new set. The activation clock depends on the detector's ``armed``
 state, which the test does not model, so the test reads that vector from
 the antennas of the vectors at hm_ingress's sample output. An antenna that
 enters the mask starts late and can be substituted in its first vectors,
-so its DC state follows from the first vector in which it is not. A set
+so its DC state follows from the first vector in which it is not. An
+antenna that leaves in a change to a mask with no antenna in common stops
+at the last vector that held it, because the one or two instants that the
+change drops are drained in the join and never reach the DC update. A set
 applied after a chunk's last vector takes effect with the next chunk. Other
 activations are placed from the STATUS poll that first shows the commit
 applied, which is enough because they do not touch the DC state. A
@@ -1007,7 +1012,10 @@ shorter runs. The last 60 bursts of seeds 42 and 43 were not run with the
 SNR code exact. The rows marked 52132fc are from that commit, with starts
 counted in time indices. The full 300 bursts did not fit the time
 available, so seeds 41 and 42 ran 50 and 70 bursts, two at a time, in 34
-and 37 minutes, and seed 43 stopped at its step 5 (Known failing tests).
+and 37 minutes, and seed 43 stopped at its step 5. That stop was a chest
+bank held by a replayed CES1 (design review, D6). With it fixed, seed 43
+ran its 100 bursts in 28 minutes, beside one other run, on the test before
+the DC correction for a leaving antenna (Known failing tests).
 
 =====================================  ==========================================================
 measurement                            result
@@ -1047,6 +1055,14 @@ target 4, seed 42, 70 bursts,          215 records, 206 of 207 data records equa
 target 4, seed 41, 8 bursts, mask      burst 6, data symbol 2: SNR code 157, model 156; the other 21
 changes from the STATUS poll, SNR      data records equal; first difference at hm_ingress's output in
 code exact                             burst 6's training block (antenna 3, Q correction 1, model 0)
+target 4, seed 43, 100 bursts,         295 records, 0 symbols lost or duplicated, no mixed set, worst
+chest bank fix                         latency 2,561 against 2,808; 285 data records compared with the
+                                       chunk model, all LLRs equal, six SNR codes one or two off
+                                       (Known failing tests)
+target 4, seed 42, 49 bursts, DC       150 records, all 144 data records equal to the chunk model with
+correction for a leaving antenna       the SNR code exact (burst 48 included), every conditioned sample
+                                       equal to the model (``HM_DC_PROBE=1``), 0 lost or duplicated,
+                                       worst latency 931 against 1,728
 R2 at G_min, N = 128, CP = 32          gap 6,176 clocks (G_min 6,174), CES1 1,052 clocks after
                                        training (A_max 1,170), latencies 1,731 down to 842
                                        against 1,880
@@ -1287,19 +1303,23 @@ Known failing tests
 These tests fail and are marked as expected failures that
 do not fail CI.
 
-* test_target4_reconfiguration, full-count part 1 (seed 42): burst 48
-  (N = 1024, CP = 184, mask 0x5, 256-QAM, block mode, S = 2, the second
-  burst on its set) leaves data symbol 1 with header SNR code 163 against
-  the model's 162. Its LLRs are equal, and the other 206 data records of
-  the 70 bursts run are equal to the model. The cause was not found.
-* test_target4_reconfiguration, full-count part 2 (seed 43): in step 5,
-  with N = 128, CP = 21, R = 5, mask 0xc, BPSK, block mode and S = 3, the
-  test sends burst 5 cut by burst 6. Burst 6 is closed by the replay
-  timeout with none valid (LB_RESULT 0x00250000, CAUSE 5, and
-  CNT_REPLAY_TIMEOUTS 1), its abort record leaves, and neither burst has
-  left whole or been closed by the cut the test planned when the test
-  stops waiting, about 0.48 ms after that record. CNT_DROPPED_SYMBOLS then
-  reads 9 against the 6 expected. The cause was not found.
+* test_target4_reconfiguration, full-count part 1 (seed 42): in the
+  70-burst run, burst 48 (N = 1024, CP = 184, mask 0x5, 256-QAM, block
+  mode, S = 2) left data symbol 1 with header SNR code 163 against the
+  model's 162, its LLRs equal. The model then kept the DC state of an
+  antenna that leaves in a mask change with no antenna in common one
+  sample too far (antenna 1 in step 5), which moved hm_ingress's output by
+  1 LSB in later bursts. With that corrected, the first 49 bursts pass
+  with all 144 data records equal to the model, the SNR code exact. A
+  probe run outside the suite also found the DC state of every antenna
+  equal to the design's at every conditioned sample. The part stays marked
+  until its 100 bursts have been run.
+* test_target4_reconfiguration, full-count part 2 (seed 43): all 100
+  bursts run, with no symbol lost or duplicated, but six data records of
+  bursts 82, 83, 97 and 99 leave header SNR codes one or two from the
+  model, their LLRs equal. Each of these bursts combines antenna 2, which
+  had left in the change from mask 0x4 to 0xb at step 73. The run came
+  before the DC correction above and has not been repeated.
 * test_pilot_span_ramp (R10): the tracked slope costs 0.65 dB of band-edge
   EVM against the review's 0.2 dB, and the float64 model of the same slope
   filter loses as much, so the case asks for a change of the algorithm.
