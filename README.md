@@ -101,8 +101,8 @@ named beside it. The test plan (`doc/testplan.rst`) has the per-test detail.
 | 3. tracking EVM, N = 128 and 2048 | same | -0.05 dB and +0.10 dB, rerun on this release before its drop and preemption changes (at N = 128 one of two bursts counts, because the model misses lock on the other) | `make test-full` |
 | 3. tracking EVM, block mode, N = 128, two antennas | same, block mode | -0.01 dB (RTL -19.14 dB, float64 -19.14 dB) | `make test` |
 | 3. tracking EVM, block mode, N = 128 two antennas and N = 256 one antenna, two bursts each | same | -0.01 dB and -0.07 dB, rerun as above | `make test-full` |
-| 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | 125 of 300 bursts run on this release, before its drop and preemption changes: seed 41, 50 bursts, 161 records, none lost or duplicated, no mixed set, 157 of 157 data records and every SNR code equal to the model; seed 42, 70 bursts, 206 of 207 data records equal (one SNR code one above the model, LLRs equal); seed 43 stopped at its fifth burst on an unexpected replay timeout (Known issues) | `make test-full` (`HM_FULL=1`) |
-| 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | worst 916 clocks against 1,736 (seed 41) and 1,329 against 1,840 (seed 42) in the runs above | `make test-full` |
+| 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | seed 41, 50 bursts: 161 records, none lost or duplicated, no mixed set, 157 of 157 data records and every SNR code equal to the model. Seed 42, first 49 bursts: 144 of 144 data records and SNR codes equal. Seed 43, 100 bursts: 295 records, none lost or duplicated, every LLR equal, six SNR codes one or two off (Known issues). Not every seed ran its full count on the final RTL | `make test-full` (`HM_FULL=1`) |
+| 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | worst 916 against 1,736 (seed 41), 931 against 1,728 (seed 42) and 2,561 against 2,808 (seed 43) in the runs above | `make test-full` |
 | 4. reconfiguration, fast run | same, 8 bursts | passes: 23 records, 22 data records equal to the model with the SNR code exact | `make test` |
 | acquisition limit, N = 512, CP = 64, full load | A_max = 3N + 20 CP - K + 242 = 2,674 clocks (Latency section) | 1,926 clocks before the shorter acquisition path, not remeasured; the acquisition unit tests show every size 121 clocks shorter | `make test` |
 | acquisition at the smallest prefix, N = 128, CP = 8, widest band, full load | A_max = 678 clocks (Latency section) | CES1 request 639 clocks after the last training sample; every data symbol within 2(N + CP)R + 600 | `make test` |
@@ -260,20 +260,25 @@ expected failure, so it does not fail `make test`):
   The float64 model of the same slope filter loses as much, so the slope
   filter itself must change. Two attempts did not reach 0.2 dB while still
   following 20 ppm of drift.
-- Target 4 at full count, seed 42 (`make test-full`): burst 48 (N = 1024,
-  CP = 184, mask 0x5, 256-QAM, block mode) leaves data symbol 1 with header
-  SNR code 163 against the model's 162, with its LLRs equal. A probe of the
-  same seed found 1-LSB differences at hm_ingress's conditioned output
-  against the model where the model's DC state is near -0.5 LSB, a likely
-  lead that was not confirmed.
-- Target 4 at full count, seed 43 (`make test-full`): in its fifth step
-  (N = 128, CP = 21, R = 5, mask 0xc, BPSK, block mode, S = 3) the test
-  sends burst 5 to be cut by burst 6. Burst 6 is closed by the replay
-  timeout with none valid, its abort record leaves, and neither burst has
-  left whole when the test stops waiting about 0.48 ms later. The cause was
-  not found, so lost records or a stopped replay cannot be ruled out.
-- Target 4 ran 125 of its 300 bursts on this release (see Measured
-  results).
+- Target 4 at full count, seed 43 (`make test-full`, expected failure):
+  its 100 bursts ran with no symbol lost or duplicated and every LLR equal
+  to the model, but six data records of bursts 82, 83, 97 and 99 leave
+  header SNR codes one or two off the model. Each combines an antenna that
+  had left in a mask change with no antenna in common, the case of the
+  test's DC model corrected for seed 42 below. That run came before the
+  correction and was not repeated.
+- Target 4 at full count, seed 42 (expected failure until its 100 bursts
+  have run): burst 48 left one SNR code one off the model because the
+  test's DC model kept counting an antenna that leaves in a mask change
+  with no antenna in common. With that corrected its first 49 bursts pass,
+  with all 144 data records and SNR codes equal.
+- Seed 43 first stopped at its fifth burst: a preemption with none valid
+  that arrived while the stored burst's replayed CES1 was in the transform
+  left a channel-estimator bank held until reset, so every later replay
+  waited for it and was closed by the replay timeout. hm_chest now frees
+  the replay bank of a burst on a live cut with none valid (design review,
+  D6). A live cut that keeps some symbols and arrives after replayed data
+  frames beyond it were taken was not tested.
 
 Data the design delivers wrong, by its specification:
 
