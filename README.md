@@ -223,9 +223,10 @@ Gate-level checks (`make -C syn gls` and `make -C syn gls-smoke`, see
 `syn/README.rst`). Each unit netlist of the large build below, synthesized
 with the settings of `make synth`, was started from X in Icarus and every
 control output was known after reset: hm_ctrl, hm_nco, hm_demap,
-hm_ingress, hm_replay, hm_fine, hm_detect, hm_fft and hm_track. The
-checks of hm_chest, hm_eq and hm_acq and of the whole small netlist had
-not finished when this release was made. The top-level smoke burst ran
+hm_ingress, hm_replay, hm_fine, hm_detect, hm_fft, hm_track, hm_chest and
+hm_eq, each from the RTL before this release's drop, preemption and chest
+changes. hm_acq was not synthesized on its own for the check, and the
+check of the whole small netlist did not finish. The top-level smoke burst ran
 with the hm_ctrl netlist in place of its RTL inside the large build: 8
 records, every LLR equal to the model. The whole small netlist (1.6 million
 cells) needs about 32 GB in Verilator and about three days in Icarus for
@@ -307,8 +308,8 @@ Checks not run or not complete:
 - Target 2 at full count and S3 at N = 2048 were not rerun to the end on
   this release (see Measured results).
 - Layout: no unit has passed `make pnr` (see above). The gate-level reset
-  checks of hm_chest, hm_eq, hm_acq and the whole small netlist, and a
-  smoke burst on any netlist larger than hm_ctrl, have not run.
+  checks of hm_acq and of the whole small netlist, and a smoke burst on
+  any netlist larger than hm_ctrl, have not run.
 - The proofs of the input ring and of the credits tie the preemption-cut
   and frame-drop inputs off, so the stopped ring read and the dropped
   frame are checked in simulation only (the bound assertions, the FFT unit
