@@ -69,21 +69,28 @@ needs (apt packages too) and then runs `make lint`, `make elab`, `make
 test`, `make formal` and `make mutants`. `make coverage` is not in CI yet
 (see Known issues).
 
-A clean-clone run of `bash .ci/run` was started on 8 cores for this
-release while a layout and a synthesis run shared the machine. Lint and
-elab passed. Its `make test` found the failures now marked as expected
-(test_late_antenna, four cases, and the target-4 fast run) and one more,
-test_random_initial_state[11]: an assertion of hm_ctrl_stats, and then one
-of the bound formal twins, fired at time 0, where the random initial state
-met a clock edge before the reset was driven. Those checks now skip time 0
-as the older checks of the design do, and the three seeds of that test
-pass. The run had not finished when this release was made, so its
-`make test` and total times are not given. `make formal` passed every proof
-in a separate run (3 minutes 36 seconds on a loaded machine), and `make
-mutants` passed all 42 rows on this RTL in a separate run with 4 workers
-(38 killed, M10 and M31 proved equivalent by eqy, M01 and M09 waived with
-their reasons in `dv/mutants/mutants.csv`). The CI time on two cores was
-not measured.
+A clean-clone run of `bash .ci/run` on this release passed in 25 minutes
+43 seconds on 8 cores, beside a gate-level check: lint 22 s, elab 42 s,
+`make test` 17 minutes 32 seconds (211 passed, 33 skipped, 1 expected
+failure), `make formal` 2 minutes (every proof passed) and `make mutants`
+4 minutes 52 seconds (42 rows: 38 killed, M10 and M31 proved equivalent by
+eqy, M01 and M09 waived with their reasons in `dv/mutants/mutants.csv`).
+Its processes used 137 CPU minutes in all. The CI time on two cores was
+not measured to the end: a run pinned to two cores with `JOBS=2` was
+stopped after 43 minutes of `make test`, because it would have stopped at
+the fault below. From the CPU total, about 70 to 80 minutes are expected
+on two cores.
+
+The previous release's CI run did not finish within its 120 minutes.
+test_replay_timeout spun without simulated time passing: the replay status
+poll and the test's own register reads shared the APB master, whose
+waiting read drops the responses of other reads, so one read never
+returned and the cycle watchdog never fired. The testbench now lets one
+APB access through at a time. `make test` also lost about a third of its
+CPU time: repeated runs moved to `make test-full`, each with the run in
+`make test` that keeps its case (test plan, Runs moved to make test-full),
+and the worker count follows the CPU quota, the affinity mask and the free
+memory instead of `nproc`.
 
 ## Measured results
 
