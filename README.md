@@ -86,11 +86,10 @@ test_replay_timeout spun without simulated time passing: the replay status
 poll and the test's own register reads shared the APB master, whose
 waiting read drops the responses of other reads, so one read never
 returned and the cycle watchdog never fired. The testbench now lets one
-APB access through at a time. `make test` also lost about a third of its
-CPU time: repeated runs moved to `make test-full`, each with the run in
-`make test` that keeps its case (test plan, Runs moved to make test-full),
-and the worker count follows the CPU quota, the affinity mask and the free
-memory instead of `nproc`.
+APB access through at a time. Repeated runs also moved from `make test`
+to `make test-full`, each with the run in `make test` that keeps its case
+(test plan, Runs moved to make test-full), and the worker count follows
+the CPU quota, the affinity mask and the free memory instead of `nproc`.
 
 ## Measured results
 
