@@ -22,6 +22,9 @@ module hm_fft
     input  cut_t                                                  cut_i,
     input  logic          [  HmTimeWidth-1:0]                     now_time_i,
     input  logic          [HmMaxAntennas-1:0]                     ant_dropped_i,
+    input  logic          [HmMaxAntennas-1:0]                     drop_i,
+    input  logic          [HmMaxAntennas-1:0][   HmTimeWidth-1:0] drop_time_i,
+    input  logic          [HmMaxAntennas-1:0]                     drop_whole_i,
     input  logic                                                  credit_i,
     input  logic                                                  credit_replay_i,
     input  logic                                                  shift_valid_i,
@@ -44,12 +47,16 @@ module hm_fft
     output bin_t                                                  bin_o,
     output logic                                                  desc_valid_o,
     output desc_t                                                 desc_o,
+    output logic                                                  final_valid_o,
+    output desc_t                                                 final_o,
     output logic                                                  idle_o
 );
 
   logic frame_done;
   logic frame_drop;
   logic ces1_done;
+  logic push;
+  logic [HmMaxAntennas-1:0] use_set;
 
   // Note every CES1 frame that leaves for hm_chest
   assign ces1_done = desc_valid_o && desc_o.kind == HmFrameCes1;
@@ -95,26 +102,49 @@ module hm_fft
       .req_o               (req_o)
   );
 
+  hm_fft_drops #(
+      .Build  (Build),
+      .burst_t(burst_t),
+      .desc_t (desc_t)
+  ) u_drops (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_slots_i  (cfg_slots_i),
+      .burst_valid_i(burst_valid_i),
+      .burst_i      (burst_i),
+      .drop_i       (drop_i),
+      .drop_time_i  (drop_time_i),
+      .drop_whole_i (drop_whole_i),
+      .desc_valid_i (desc_valid_i),
+      .desc_i       (desc_i),
+      .push_i       (push),
+      .use_o        (use_set)
+  );
+
   hm_fft_core #(
       .Build (Build),
       .rot_t (rot_t),
       .desc_t(desc_t),
       .bin_t (bin_t)
   ) u_core (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cfg_slots_i (cfg_slots_i),
-      .rot_valid_i (rot_valid_i),
-      .rot_i       (rot_i),
-      .desc_valid_i(desc_valid_i),
-      .desc_i      (desc_i),
-      .bin_valid_o (bin_valid_o),
-      .bin_o       (bin_o),
-      .desc_valid_o(desc_valid_o),
-      .desc_o      (desc_o),
-      .idle_o      (idle_o),
-      .frame_done_o(frame_done),
-      .frame_drop_o(frame_drop)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_slots_i  (cfg_slots_i),
+      .rot_valid_i  (rot_valid_i),
+      .rot_i        (rot_i),
+      .desc_valid_i (desc_valid_i),
+      .desc_i       (desc_i),
+      .use_i        (use_set),
+      .bin_valid_o  (bin_valid_o),
+      .bin_o        (bin_o),
+      .desc_valid_o (desc_valid_o),
+      .desc_o       (desc_o),
+      .idle_o       (idle_o),
+      .frame_done_o (frame_done),
+      .frame_drop_o (frame_drop),
+      .push_o       (push),
+      .final_valid_o(final_valid_o),
+      .final_o      (final_o)
   );
 
 endmodule

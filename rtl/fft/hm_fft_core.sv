@@ -8,20 +8,24 @@ module hm_fft_core
     parameter type desc_t = hm_desc_t,
     parameter type bin_t = hm_bin_t
 ) (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  hm_cfg_slots_t cfg_slots_i,
-    input  logic          rot_valid_i,
-    input  rot_t          rot_i,
-    input  logic          desc_valid_i,
-    input  desc_t         desc_i,
-    output logic          bin_valid_o,
-    output bin_t          bin_o,
-    output logic          desc_valid_o,
-    output desc_t         desc_o,
-    output logic          idle_o,
-    output logic          frame_done_o,
-    output logic          frame_drop_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  hm_cfg_slots_t                     cfg_slots_i,
+    input  logic                              rot_valid_i,
+    input  rot_t                              rot_i,
+    input  logic                              desc_valid_i,
+    input  desc_t                             desc_i,
+    input  logic          [HmMaxAntennas-1:0] use_i,
+    output logic                              bin_valid_o,
+    output bin_t                              bin_o,
+    output logic                              desc_valid_o,
+    output desc_t                             desc_o,
+    output logic                              idle_o,
+    output logic                              frame_done_o,
+    output logic                              frame_drop_o,
+    output logic                              push_o,
+    output logic                              final_valid_o,
+    output desc_t                             final_o
 );
 
   localparam int unsigned MaxLog2 = Build.fft_max_log2;
@@ -242,6 +246,22 @@ module hm_fft_core
     end
     desc_push = desc_q;
     desc_push.exponent = exponents;
+    desc_push.ant_use = use_i;
+  end
+
+  // Report the frame's final descriptor
+  assign push_o = in_valid_q && in_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      final_valid_o <= 1'b0;
+      final_o       <= '0;
+    end else begin
+      final_valid_o <= push_o;
+      if (push_o) begin
+        final_o <= desc_push;
+      end
+    end
   end
 
   hm_fifo #(
@@ -250,7 +270,7 @@ module hm_fft_core
   ) u_desc_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (in_valid_q && in_last_q),
+      .in_valid_i (push_o),
       .in_ready_o (push_ready),
       .in_data_i  (desc_push),
       .out_valid_o(head_valid),

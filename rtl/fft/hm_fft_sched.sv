@@ -49,7 +49,10 @@ module hm_fft_sched
   localparam int unsigned NumEntries = 2;
   localparam int unsigned FrameWidth = HmSymIdxWidth + 1;
   localparam int unsigned LaneWidth = hm_clog2(HmMaxAntennas + 1);
-  localparam int unsigned CreditWidth = hm_clog2(HmSymbolSlots + 1);
+  // One credit per symbol-buffer slot of hm_eq. The pool is the sum of both
+  // limits, so neither context ever waits for a credit that the other holds.
+  localparam int unsigned CreditPool = HmSymbolCredits + HmReplayCredits;
+  localparam int unsigned CreditWidth = hm_clog2(CreditPool + 1);
   localparam int unsigned FlightWidth = 3;
   localparam int unsigned QuotientWidth = 20;
   localparam int unsigned LeadFraction = 8;
@@ -590,7 +593,7 @@ module hm_fft_sched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credits_q     <= CreditWidth'(HmSymbolSlots);
+      credits_q     <= CreditWidth'(CreditPool);
       live_held_q   <= '0;
       replay_held_q <= '0;
       flight_q      <= '0;
@@ -655,7 +658,7 @@ module hm_fft_sched
       credit_i |-> (credit_replay_i ? replay_held_q != '0 : live_held_q != '0));
   a_credit_sum :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
-      32'(credits_q) + 32'(live_held_q) + 32'(replay_held_q) == HmSymbolSlots);
+      32'(credits_q) + 32'(live_held_q) + 32'(replay_held_q) == CreditPool);
 
   // Frames in flight never negative
   a_flight_range :

@@ -11,28 +11,30 @@ module hm_ingress
     localparam int unsigned PowerWidth = 16,
     localparam int unsigned StepWidth  = 4
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  hm_cfg_slots_t                                   cfg_slots_i,
-    input  logic          [HmSlotWidth-1:0]                 active_slot_i,
-    input  logic          [     NumAnt-1:0]                 s_tvalid_i,
-    output logic          [     NumAnt-1:0]                 s_tready_o,
-    input  logic          [     NumAnt-1:0][ AxisWidth-1:0] s_tdata_i,
-    input  logic                                            burst_active_i,
-    input  logic                                            burst_start_i,
-    input  logic          [ StallWidth-1:0]                 stall_timeout_i,
-    input  logic          [  ClipWidth-1:0]                 clip_limit_i,
-    input  logic                                            agc_enable_i,
-    input  logic          [ PowerWidth-1:0]                 agc_target_i,
-    input  logic          [  StepWidth-1:0]                 agc_step_i,
-    output logic                                            smp_valid_o,
-    output sample_t                                         smp_o,
-    output logic          [ HmAgcWidth-1:0]                 agc_gain_o,
-    output logic          [     NumAnt-1:0]                 ant_late_o,
-    output logic          [     NumAnt-1:0]                 ant_stalled_o,
-    output logic          [     NumAnt-1:0]                 ant_dropped_o,
-    output logic          [     NumAnt-1:0]                 clip_event_o,
-    output logic          [     NumAnt-1:0][PowerWidth-1:0] power_o
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  hm_cfg_slots_t                                    cfg_slots_i,
+    input  logic          [HmSlotWidth-1:0]                  active_slot_i,
+    input  logic          [     NumAnt-1:0]                  s_tvalid_i,
+    output logic          [     NumAnt-1:0]                  s_tready_o,
+    input  logic          [     NumAnt-1:0][  AxisWidth-1:0] s_tdata_i,
+    input  logic                                             burst_active_i,
+    input  logic                                             burst_start_i,
+    input  logic          [ StallWidth-1:0]                  stall_timeout_i,
+    input  logic          [  ClipWidth-1:0]                  clip_limit_i,
+    input  logic                                             agc_enable_i,
+    input  logic          [ PowerWidth-1:0]                  agc_target_i,
+    input  logic          [  StepWidth-1:0]                  agc_step_i,
+    output logic                                             smp_valid_o,
+    output sample_t                                          smp_o,
+    output logic          [ HmAgcWidth-1:0]                  agc_gain_o,
+    output logic          [     NumAnt-1:0]                  ant_late_o,
+    output logic          [     NumAnt-1:0]                  ant_stalled_o,
+    output logic          [     NumAnt-1:0]                  ant_dropped_o,
+    output logic          [     NumAnt-1:0][HmTimeWidth-1:0] drop_time_o,
+    output logic          [     NumAnt-1:0]                  drop_whole_o,
+    output logic          [     NumAnt-1:0]                  clip_event_o,
+    output logic          [     NumAnt-1:0][ PowerWidth-1:0] power_o
 );
   localparam int unsigned LaneDepth = 16;
   localparam int unsigned LaneCountWidth = hm_clog2(LaneDepth + 1);
@@ -118,6 +120,12 @@ module hm_ingress
   logic [NumAnt-1:0] clip_over;
   logic [NumAnt-1:0] clip_drop_q;
   logic [NumAnt-1:0] late_drop_q;
+  logic [NumAnt-1:0] late_next;
+  logic [NumAnt-1:0] clip_first;
+  logic [NumAnt-1:0] whole_q;
+  logic [HmTimeWidth-1:0] next_time;
+  logic [NumAnt-1:0][HmTimeWidth-1:0] late_time_q;
+  logic [NumAnt-1:0][HmTimeWidth-1:0] clip_time_q;
 
   // Power meter to AGC
   logic window_end;
@@ -289,11 +297,29 @@ module hm_ingress
   end
 
   // Mark late antennas
+  assign late_next = (late_now & ~rejoin) | newly_late;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       late_q <= '0;
     end else begin
-      late_q <= (late_now & ~rejoin) | newly_late;
+      late_q <= late_next;
+    end
+  end
+
+  // Stamp each late run with its first substituted vector
+  // An antenna that turns late inside a vector is substituted from the next vector on.
+  assign next_time = between_vectors ? time_q : time_q + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_time_q <= '0;
+    end else begin
+      for (int unsigned a = 0; a < NumAnt; a++) begin
+        if (late_next[a] && !late_q[a]) begin
+          late_time_q[a] <= next_time;
+        end
+      end
     end
   end
 
@@ -332,6 +358,32 @@ module hm_ingress
     end else begin
       late_drop_q <= late_q & mask_q;
       clip_drop_q <= (burst_start_i ? '0 : clip_drop_q) | clip_over;
+    end
+  end
+
+  // Stamp the first clip drop of a period with the vector of its crossing sample
+  assign clip_first = burst_active_i ? (clip_over & ~(burst_start_i ? '0 : clip_drop_q)) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clip_time_q <= '0;
+    end else begin
+      for (int unsigned a = 0; a < NumAnt; a++) begin
+        if (clip_first[a]) begin
+          clip_time_q[a] <= join_time_q;
+        end
+      end
+    end
+  end
+
+  // Drop the antennas late at a burst start from that whole burst
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      whole_q <= '0;
+    end else if (!burst_active_i) begin
+      whole_q <= '0;
+    end else if (burst_start_i) begin
+      whole_q <= late_q & mask_q;
     end
   end
 
@@ -385,6 +437,12 @@ module hm_ingress
   assign ant_late_o    = late_q;
   assign ant_stalled_o = stalled_q;
   assign ant_dropped_o = late_drop_q | clip_drop_q;
+  assign drop_whole_o  = whole_q;
+
+  // A clip drop that comes first keeps its vector when the antenna later turns late
+  for (genvar a = 0; a < NumAnt; a++) begin : g_drop_time
+    assign drop_time_o[a] = clip_drop_q[a] ? clip_time_q[a] : late_time_q[a];
+  end
 
   // Only the mask of the active slot is used here, and the FIFO levels are not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -491,6 +549,8 @@ module hm_ingress
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) 1'b1 |=> (late_q & ~$past(
       mask_q
   )) == '0);
+  a_whole_dropped :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) (whole_q & ~ant_dropped_o) == '0);
   a_stalled_late :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) (stalled_q & ~late_q) == '0);
   /* verilator lint_on SYNCASYNCNET */

@@ -56,12 +56,12 @@ package hm_pkg;
   localparam int unsigned HmMultLatency = 2;
   localparam int unsigned HmChestReadLatency = 2;
 
-  // Symbol-buffer credits: slots in hm_eq, and the most that live and
-  // replay frames may hold. Live frames keep three, as the landing of
+  // Symbol-buffer credits: the most that live and replay frames may hold,
+  // and one hm_eq slot per credit. Live frames keep three, as the landing of
   // frequency updates and window shifts at data symbol d + 3 requires.
-  localparam int unsigned HmSymbolSlots = 4;
   localparam int unsigned HmSymbolCredits = 3;
   localparam int unsigned HmReplayCredits = 2;
+  localparam int unsigned HmSymbolSlots = HmSymbolCredits + HmReplayCredits;
 
   // FFT window advance into the prefix, in samples
   localparam int unsigned HmWindowAdvance = 4;

@@ -94,6 +94,11 @@ def idle_inputs(dut):
         "desc_burst_i",
         "desc_symbol_i",
         "desc_kind_i",
+        "desc_first_time_i",
+        "desc_replay_i",
+        "drop_i",
+        "drop_time_i",
+        "drop_whole_i",
     ):
         getattr(dut, name).value = 0
 
@@ -213,6 +218,9 @@ class TransformBench:
                     dut.desc_ant_use_i.value = frame.mask
                     dut.desc_burst_i.value = frame.tag & 0xFF
                     dut.desc_symbol_i.value = frame.tag & 0x3FF
+                    # These frames belong to no admitted burst, so they pass as replay frames,
+                    # whose combining set the transform keeps as it came
+                    dut.desc_replay_i.value = 1
                     frame.start_cycle = self.clocked.cycle
                     self.sent.append(frame)
                 await FallingEdge(dut.clk_i)
@@ -454,7 +462,7 @@ async def transform_dropped_frames(dut):
             beats = lanes << log2
             half = beats // 2
             # Stops around the first stage's delay line and at the ring's latest stop
-            for stop in (1, half - 1, half, half + 1, beats - 3 * lanes, int(rng.integers(2, beats - 3 * lanes))):
+            for stop in (1, half - 1, half, half + 1, beats - lanes, int(rng.integers(2, beats - 3 * lanes))):
                 slot = slot_of(log2)
                 frames.append(Frame(tag, log2, mask, "uniform", rng, slot=slot))
                 frames.append(Frame(tag + 1, log2, mask, "uniform", rng, slot=slot, stop=stop))
@@ -468,6 +476,229 @@ async def transform_dropped_frames(dut):
     assert int(dut.idle_o.value) == 1, "transform not idle after the dropped frames"
     bench.check(kept)
     log("every whole frame matched the model and no bin of a dropped frame left")
+
+
+class DropRecords:
+    """The combining-set rule of the FFT section, Combining set, kept apart from the RTL."""
+
+    def __init__(self):
+        self.records = {}
+        self.newest = None
+
+    def admit(self, burst_id, drops):
+        self.records[burst_id & 3] = (burst_id, {a: (whole, time) for a, (whole, time) in drops.items()})
+        self.newest = burst_id & 3
+
+    def raised(self, antenna, time):
+        if self.newest is None:
+            return
+        record = self.records[self.newest][1]
+        record.setdefault(antenna, (False, time))
+
+    def final_use(self, burst_id, first_time, size, ant_frame, ant_use, replay):
+        if replay:
+            return ant_use
+        last = (first_time + size - 1) & TIME_MASK
+        owner, record = self.records[burst_id & 3]
+        assert owner == burst_id, "record reused while a frame of its burst was in flight"
+        hits = 0
+        for antenna, (whole, time) in record.items():
+            if whole or ((last - time) & TIME_MASK) < (1 << 23):
+                hits |= 1 << antenna
+        amended = ant_frame & ~hits
+        return amended if amended else ant_use
+
+
+class CombiningBench:
+    """Frames of N = 128 with drops of hm_ingress raised around them."""
+
+    def __init__(self, dut, clocked, mask):
+        self.dut = dut
+        self.clocked = clocked
+        self.mask = mask
+        self.model = DropRecords()
+        self.drop = 0
+        self.drop_time = [0] * 4
+        self.drop_whole = 0
+        self.expected = []
+        self.outputs = []
+        self.finals = []
+        self.last_beats = []
+        cocotb.start_soon(self._monitor())
+
+    def _drive_drops(self):
+        dut = self.dut
+        dut.drop_i.value = self.drop
+        dut.drop_whole_i.value = self.drop_whole
+        dut.drop_time_i.value = sum((t & TIME_MASK) << (24 * a) for a, t in enumerate(self.drop_time))
+
+    def raise_now(self, antenna, time, whole=0):
+        """Raise one drop of hm_ingress in this clock, held as a level like its flags."""
+        self.drop |= 1 << antenna
+        self.drop_time[antenna] = time
+        self.drop_whole = (self.drop_whole & ~(1 << antenna)) | (whole << antenna)
+        self._drive_drops()
+        self.model.raised(antenna, time)
+
+    async def raise_drop(self, antenna, time, whole=0):
+        self.raise_now(antenna, time, whole)
+        await FallingEdge(self.dut.clk_i)
+
+    async def move_time(self, antenna, time):
+        """Change the drop vector of a held drop, which the record must ignore."""
+        self.drop_time[antenna] = time
+        self._drive_drops()
+        await FallingEdge(self.dut.clk_i)
+
+    async def clear_drops(self):
+        self.drop = 0
+        self.drop_whole = 0
+        self._drive_drops()
+        await FallingEdge(self.dut.clk_i)
+
+    async def admit(self, burst_id):
+        dut = self.dut
+        dut.burst_valid_i.value = 1
+        dut.burst_id_i.value = burst_id
+        held = {a: ((self.drop_whole >> a) & 1, self.drop_time[a]) for a in range(4)
+                if (self.drop >> a) & 1 and (self.mask >> a) & 1}
+        self.model.admit(burst_id, held)
+        await FallingEdge(dut.clk_i)
+        dut.burst_valid_i.value = 0
+
+    async def retire(self, burst_id):
+        """Cut a burst with none valid, so that the scheduler has room for the next one."""
+        dut = self.dut
+        dut.cut_valid_i.value = 1
+        dut.cut_burst_i.value = burst_id
+        dut.cut_none_i.value = 1
+        await FallingEdge(dut.clk_i)
+        dut.cut_valid_i.value = 0
+        await ClockCycles(dut.clk_i, 8)
+        await FallingEdge(dut.clk_i)
+
+    async def frame(self, burst_id, first_time, ant_use, replay=0, during=None):
+        """Drive one frame. `during` runs in the clock of the middle beat, well before the last."""
+        dut = self.dut
+        antennas = [a for a in range(4) if self.mask >> a & 1]
+        beats = 128 * len(antennas)
+        for position in range(beats):
+            if position == beats // 2 and during is not None:
+                during()
+            lane = position % len(antennas)
+            first = position == 0
+            dut.rot_valid_i.value = 1
+            dut.rot_first_i.value = int(first)
+            dut.rot_last_i.value = int(position == beats - 1)
+            dut.rot_antenna_i.value = antennas[lane]
+            dut.rot_re_i.value = (position * 7) & 0x3FFF
+            dut.rot_im_i.value = (position * 3) & 0x3FFF
+            dut.desc_valid_i.value = int(first)
+            if first:
+                dut.desc_slot_i.value = 0
+                dut.desc_ant_frame_i.value = self.mask
+                dut.desc_ant_use_i.value = ant_use
+                dut.desc_burst_i.value = burst_id
+                dut.desc_symbol_i.value = len(self.expected)
+                dut.desc_first_time_i.value = first_time & TIME_MASK
+                dut.desc_replay_i.value = replay
+            await FallingEdge(dut.clk_i)
+        dut.rot_valid_i.value = 0
+        dut.rot_first_i.value = 0
+        dut.rot_last_i.value = 0
+        dut.desc_valid_i.value = 0
+        self.last_beats.append(self.clocked.cycle - 1)
+        want = self.model.final_use(burst_id, first_time, 128, self.mask, ant_use, replay)
+        self.expected.append((burst_id, want))
+        return want
+
+    async def _monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if int(dut.out_desc_valid_o.value):
+                self.outputs.append((int(dut.out_burst_o.value), int(dut.out_ant_use_o.value)))
+            if int(dut.final_valid_o.value):
+                self.finals.append((self.clocked.cycle, int(dut.final_burst_o.value),
+                                    int(dut.final_ant_use_o.value)))
+
+    def check(self):
+        assert self.outputs == self.expected, f"desc_o sets {self.outputs}, expected {self.expected}"
+        assert [(b, u) for _, b, u in self.finals] == self.expected, (
+            f"final sets {self.finals}, expected {self.expected}")
+        for (cycle, _, _), last in zip(self.finals, self.last_beats):
+            assert cycle == last + 2, f"final descriptor in cycle {cycle}, last beat in {last}"
+
+
+@watched(60_000)
+async def transform_combining_set(dut):
+    """The combining set of a live frame is taken at its last sample from the drop records."""
+    clocked = await start(dut)
+    mask = 0b1111 if not SMALL else 0b11
+    set_slots(dut, [{"log2": 7, "period": 4, "mask": mask, "symbols": 4}] * 4)
+    ants = [a for a in range(4) if mask >> a & 1]
+    bench = CombiningBench(dut, clocked, mask)
+    period = 136
+    base = 1000
+
+    def first(m, start=base):
+        return start + m * period
+
+    def last(m, start=base):
+        return first(m, start) + 127
+
+    # Burst 8: a drop whose vector lies after frame 0 leaves frame 0 whole, even when the
+    # request already left the antenna out, and removes it from frame 1 on
+    await bench.admit(8)
+    await bench.raise_drop(ants[0], last(0) + 50)
+    use0 = await bench.frame(8, first(0), mask & ~(1 << ants[0]))
+    assert use0 == mask
+
+    # A drop raised inside frame 1 at its last vector leaves it, one a vector later does not
+    def inside_frame_1():
+        bench.raise_now(ants[1], last(1))
+        if len(ants) > 2:
+            bench.raise_now(ants[2], last(1) + 1)
+    await bench.frame(8, first(1), mask, during=inside_frame_1)
+    if len(ants) > 2:
+        await bench.frame(8, first(2), mask)
+
+    # Every antenna gone keeps the requested set, and a replay frame keeps its own
+    def last_antenna():
+        bench.raise_now(ants[-1], last(3) - 60)
+    await bench.frame(8, first(3), 1 << ants[-1], during=last_antenna)
+    await bench.frame(8, first(1), 1 << ants[0], replay=1)
+
+    # Burst 9: an antenna late at the burst start leaves every frame whatever its vector, and a
+    # held drop keeps its first vector when hm_ingress moves it
+    await bench.clear_drops()
+    await bench.raise_drop(ants[1], base + 100_000, whole=1)
+    start9 = base + 5000
+    await bench.admit(9)
+    await bench.raise_drop(ants[0], last(0, start9) + 10)
+    await bench.move_time(ants[0], last(0, start9) - 60)
+    await bench.frame(9, first(0, start9), mask)
+    await bench.frame(9, first(1, start9), mask)
+
+    # Burst 10 admitted: later drops go to it alone, not to burst 9's frames still in flight
+    await bench.clear_drops()
+    await bench.retire(8)
+    await bench.admit(10)
+    await bench.raise_drop(ants[-1], last(1, start9) - 20)
+    await bench.frame(9, first(1, start9), mask)
+    await bench.frame(10, first(1, start9), mask)
+
+    # Let the last frame leave the transform
+    for _ in range(2000):
+        await RisingEdge(dut.clk_i)
+        if len(bench.outputs) == len(bench.expected):
+            break
+    await ClockCycles(dut.clk_i, 4)
+    bench.check()
+    for (burst_id, want) in bench.expected:
+        log(f"burst {burst_id}: combining set {want:04b}")
+    log(f"{len(bench.expected)} frames with the set taken at their last sample")
 
 
 # ---------------------------------------------------------------------------

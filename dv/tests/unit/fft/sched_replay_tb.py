@@ -397,7 +397,7 @@ def backlog_flags(bench, live, cfg):
 
 @watched(200_000)
 async def replay_credit_split(dut):
-    """Live frames keep two credits while replay frames hold two, and replay frames keep one while live frames hold three."""
+    """Live frames keep three credits while replay frames hold two, and a returned replay credit never goes to live frames."""
     cfg = slot(7, 16, 10, mask=0b0011)
     bench = SourceBench(dut)
     await bench.start()
@@ -407,25 +407,26 @@ async def replay_credit_split(dut):
     await bench.wait_for(lambda: len(bench.replays()) == 2, 3000, "two replay frames")
     await bench.clocks(2000)
     assert len(bench.replays()) == 2, f"{len(bench.replays())} replay frames"
-    dut._log.info("replay frames hold two credits and stop with two free")
+    dut._log.info("replay frames hold two credits and stop with three free")
 
-    # A live burst takes the other two
+    # A live burst takes its own three
     bench.offer_from = 10 ** 9
     start = (bench.cycle // 4) - 3 * 144
     await bench.admit(3, 0, start)
-    await bench.wait_for(lambda: len(bench.lives()) == 2, 6000, "live CES1 and CES2")
+    await bench.wait_for(lambda: len(bench.lives()) == 3, 6000, "live CES1, CES2 and data frame 0")
     await bench.clocks(3000)
-    assert len(bench.lives()) == 2 and len(bench.replays()) == 2, (len(bench.lives()), len(bench.replays()))
-    dut._log.info("live CES1 and CES2 took the two credits that live frames always have")
+    assert len(bench.lives()) == 3 and len(bench.replays()) == 2, (len(bench.lives()), len(bench.replays()))
+    dut._log.info("live frames took the three credits that they always have")
 
-    # Each returned live credit releases one live frame, each replay credit nothing while live is late
+    # Return one credit of each context while the live burst is late
     bench.release_contexts = [0]
-    await bench.wait_for(lambda: len(bench.lives()) == 3, 3000, "live frame 3")
+    await bench.wait_for(lambda: len(bench.lives()) == 4, 3000, "live frame 4")
     bench.offer_from = 0
     bench.release_contexts = [1]
     await bench.clocks(3000)
     assert len(bench.lives()) == 4 and len(bench.replays()) == 2, (len(bench.lives()), len(bench.replays()))
-    dut._log.info("a returned replay credit went to the late live burst, not to the replay")
+    assert bench.held_by(0) == 3 and bench.held_by(1) == 1, (bench.held_by(0), bench.held_by(1))
+    dut._log.info("the returned replay credit stayed free, and the late live burst kept the FFT slots")
 
     # Let the live burst finish, then hold three live credits with a short burst
     bench.hold_credits = False
@@ -445,15 +446,10 @@ async def replay_credit_split(dut):
     assert len(bench.lives()) == 15
     bench.offers = [replay_offer(REPLAY_ID + 1, m, first=144 * m) for m in range(3, 9)]
     bench.offer_from = bench.cycle + 10
-    await bench.wait_for(lambda: bench.held_by(1) == 1, 3000, "a replay frame on the fourth credit")
-    await bench.clocks(2000)
-    assert bench.held_by(1) == 1, f"replay frames hold {bench.held_by(1)} credits"
-    bench.release_contexts = [0]
-    await bench.wait_for(lambda: bench.held_by(1) == 2, 3000, "a second replay frame")
-    bench.release_contexts = [0]
+    await bench.wait_for(lambda: bench.held_by(1) == 2, 3000, "two replay frames beside three live ones")
     await bench.clocks(3000)
-    assert bench.held_by(1) == 2, f"replay frames hold {bench.held_by(1)} credits with one free"
-    dut._log.info("with live frames on three credits the replay kept one, and never took a third")
+    assert bench.held_by(1) == 2, f"replay frames hold {bench.held_by(1)} credits"
+    dut._log.info("with live frames on three credits the replay took its own two and never a third")
 
 
 @watched(200_000)

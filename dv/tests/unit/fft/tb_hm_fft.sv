@@ -65,6 +65,12 @@ module tb_hm_fft
     input  logic [          HmBurstIdWidth-1:0]                      desc_burst_i,
     input  logic [           HmSymIdxWidth-1:0]                      desc_symbol_i,
     input  logic [                         1:0]                      desc_kind_i,
+    input  logic [             HmTimeWidth-1:0]                      desc_first_time_i,
+    input  logic                                                     desc_replay_i,
+    // Drops of hm_ingress
+    input  logic [           HmMaxAntennas-1:0]                      drop_i,
+    input  logic [           HmMaxAntennas-1:0][    HmTimeWidth-1:0] drop_time_i,
+    input  logic [           HmMaxAntennas-1:0]                      drop_whole_i,
     // Bins
     output logic                                                     bin_valid_o,
     output logic                                                     bin_first_o,
@@ -78,6 +84,9 @@ module tb_hm_fft
     output logic [          HmBurstIdWidth-1:0]                      out_burst_o,
     output logic [           HmSymIdxWidth-1:0]                      out_symbol_o,
     output logic [           HmMaxAntennas-1:0]                      out_ant_use_o,
+    output logic                                                     final_valid_o,
+    output logic [          HmBurstIdWidth-1:0]                      final_burst_o,
+    output logic [           HmMaxAntennas-1:0]                      final_ant_use_o,
     output logic                                                     idle_o
 );
 
@@ -91,8 +100,11 @@ module tb_hm_fft
   hm_desc_t desc_in;
   hm_desc_t desc_out;
   hm_bin_t bin;
+  hm_desc_t desc_final;
   logic frame_done;
   logic frame_drop;
+  logic push;
+  logic [HmMaxAntennas-1:0] use_set;
 
   // Pack the configuration
   always_comb begin
@@ -133,6 +145,8 @@ module tb_hm_fft
     desc_in.burst_id = desc_burst_i;
     desc_in.symbol = desc_symbol_i;
     desc_in.kind = hm_frame_kind_e'(desc_kind_i);
+    desc_in.first_time = desc_first_time_i;
+    desc_in.replay = desc_replay_i;
   end
 
   // The scheduler counts finished frames only when the test links it to
@@ -172,23 +186,44 @@ module tb_hm_fft
       .req_o               (req)
   );
 
+  hm_fft_drops #(
+      .Build(Build)
+  ) u_drops (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_slots_i  (cfg_slots),
+      .burst_valid_i(burst_valid_i),
+      .burst_i      (burst),
+      .drop_i       (drop_i),
+      .drop_time_i  (drop_time_i),
+      .drop_whole_i (drop_whole_i),
+      .desc_valid_i (desc_valid_i),
+      .desc_i       (desc_in),
+      .push_i       (push),
+      .use_o        (use_set)
+  );
+
   hm_fft_core #(
       .Build(Build)
   ) u_core (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cfg_slots_i (cfg_slots),
-      .rot_valid_i (rot_valid_i),
-      .rot_i       (rot),
-      .desc_valid_i(desc_valid_i),
-      .desc_i      (desc_in),
-      .bin_valid_o (bin_valid_o),
-      .bin_o       (bin),
-      .desc_valid_o(out_desc_valid_o),
-      .desc_o      (desc_out),
-      .idle_o      (idle_o),
-      .frame_done_o(frame_done),
-      .frame_drop_o(frame_drop)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_slots_i  (cfg_slots),
+      .rot_valid_i  (rot_valid_i),
+      .rot_i        (rot),
+      .desc_valid_i (desc_valid_i),
+      .desc_i       (desc_in),
+      .use_i        (use_set),
+      .bin_valid_o  (bin_valid_o),
+      .bin_o        (bin),
+      .desc_valid_o (out_desc_valid_o),
+      .desc_o       (desc_out),
+      .idle_o       (idle_o),
+      .frame_done_o (frame_done),
+      .frame_drop_o (frame_drop),
+      .push_o       (push),
+      .final_valid_o(final_valid_o),
+      .final_o      (desc_final)
   );
 
   // Unpack the outputs
@@ -217,5 +252,7 @@ module tb_hm_fft
   assign out_burst_o = desc_out.burst_id;
   assign out_symbol_o = desc_out.symbol;
   assign out_ant_use_o = desc_out.ant_use;
+  assign final_burst_o = desc_final.burst_id;
+  assign final_ant_use_o = desc_final.ant_use;
 
 endmodule

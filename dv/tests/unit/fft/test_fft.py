@@ -24,6 +24,7 @@ TRANSFORM_TESTS = [
     "transform_geometry_changes",
     "transform_reset_mid_frame",
     "transform_dropped_frames",
+    "transform_combining_set",
 ]
 SCHEDULER_TESTS = [
     "sched_just_in_time",

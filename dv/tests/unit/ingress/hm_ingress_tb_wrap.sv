@@ -31,10 +31,13 @@ module hm_ingress_tb_wrap
     output logic          [            3:0] ant_late_o,
     output logic          [            3:0] ant_stalled_o,
     output logic          [            3:0] ant_dropped_o,
+    output logic          [           95:0] drop_time_o,
+    output logic          [            3:0] drop_whole_o,
     output logic          [            3:0] clip_event_o,
     output logic          [           63:0] power_o
 );
   logic [3:0][15:0] power;
+  logic [3:0][HmTimeWidth-1:0] drop_time;
 
   hm_ingress u_dut (
       .clk_i          (clk_i),
@@ -57,9 +60,12 @@ module hm_ingress_tb_wrap
       .ant_late_o     (ant_late_o),
       .ant_stalled_o  (ant_stalled_o),
       .ant_dropped_o  (ant_dropped_o),
+      .drop_time_o    (drop_time),
+      .drop_whole_o   (drop_whole_o),
       .clip_event_o   (clip_event_o),
       .power_o        (power)
   );
 
   assign power_o = power;
+  assign drop_time_o = drop_time;
 endmodule

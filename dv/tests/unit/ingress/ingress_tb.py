@@ -96,6 +96,16 @@ class Bench:
         return groups
 
 
+def drop_time(dut, antenna):
+    return (dut.drop_time_o.value.to_unsigned() >> (24 * antenna)) & 0xFFFFFF
+
+
+def crossing_vector(samples, antenna, limit):
+    """Time index of the sample with which the clip count of `antenna` exceeds `limit`."""
+    clipped = [s for s in samples if s["antenna"] == antenna and s["clipped"]]
+    return clipped[limit]["time_index"]
+
+
 def random_samples(rng, count, dc=(0, 0), spread=400):
     return [(max(-2047, min(2046, int(rng.gauss(dc[0], spread)))),
              max(-2047, min(2046, int(rng.gauss(dc[1], spread))))) for _ in range(count)]
@@ -155,7 +165,10 @@ async def stall_drop(dut):
     substituted = [g[2]["substituted"] for g in groups]
     assert not any(substituted[:100]) and all(substituted[100:]), "substitution pattern"
     assert all(g[2]["re"] == 0 and g[2]["im"] == 0 for g in groups[100:])
-    dut._log.info("300 vectors with antenna 2 substituted by zeros")
+    first = groups[100][2]["time_index"]
+    assert drop_time(dut, 2) == first, f"drop vector {drop_time(dut, 2)}, first substituted {first}"
+    assert dut.drop_whole_o.value.to_unsigned() == 0, "a drop inside the burst marked whole"
+    dut._log.info("300 vectors with antenna 2 substituted by zeros, drop vector %d", first)
 
 
 
@@ -181,7 +194,10 @@ async def rejoin_after_burst(dut):
     substituted = [g[2]["substituted"] for g in groups]
     assert not any(substituted[:100]) and all(substituted[100:]), "substitution pattern"
     assert all(g[2]["re"] == 0 and g[2]["im"] == 0 for g in groups[100:])
-    dut._log.info("300 vectors with antenna 2 substituted by zeros")
+    first = groups[100][2]["time_index"]
+    assert drop_time(dut, 2) == first, f"drop vector {drop_time(dut, 2)}, first substituted {first}"
+    assert dut.drop_whole_o.value.to_unsigned() == 0, "a drop inside the burst marked whole"
+    dut._log.info("300 vectors with antenna 2 substituted by zeros, drop vector %d", first)
 
     # Samples flowing again inside the burst do not bring it back
     bench.send(2, random_samples(rng, 20))
@@ -449,7 +465,10 @@ async def clip_drop(dut):
     assert bench.clip_events == [0, 10, 0, 0], f"clip events {bench.clip_events}"
     assert sum(s["clipped"] for s in bench.samples) == 10
     assert dut.ant_dropped_o.value.to_unsigned() == 0b0010, "antenna 1 not dropped"
-    dut._log.info("antenna 1 dropped after 10 clips within one symbol period, antenna 0 kept")
+    crossing = crossing_vector(bench.samples, 1, 5)
+    assert drop_time(dut, 1) == crossing, f"drop vector {drop_time(dut, 1)}, crossing sample in {crossing}"
+    dut._log.info("antenna 1 dropped after 10 clips within one symbol period at vector %d, antenna 0 kept",
+                  crossing)
     dut.burst_active_i.value = 0
     await ClockCycles(dut.clk_i, 2)
     assert dut.ant_dropped_o.value.to_unsigned() == 0
@@ -852,6 +871,11 @@ async def clip_drop_during_stall(dut):
     dropped = dut.ant_dropped_o.value.to_unsigned()
     dut._log.info("antenna 2 late, antenna 0 clipped %d times: dropped %s", len(clips), f"{dropped:04b}")
     assert dropped == 0b0101, "antenna 0 and antenna 2 not both dropped"
+    crossing = crossing_vector(bench.samples, 0, limit)
+    late = next(s["time_index"] for s in bench.samples if s["antenna"] == 2 and s["substituted"])
+    assert drop_time(dut, 0) == crossing, f"clip drop vector {drop_time(dut, 0)}, crossing in {crossing}"
+    assert drop_time(dut, 2) == late, f"late drop vector {drop_time(dut, 2)}, first zero in {late}"
+    assert dut.drop_whole_o.value.to_unsigned() == 0, "a drop inside the burst marked whole"
 
     # A new burst starts while this one is active: antenna 2 stays dropped, antenna 0 does not
     await pulse_start(dut)
@@ -859,6 +883,8 @@ async def clip_drop_during_stall(dut):
     dropped = dut.ant_dropped_o.value.to_unsigned()
     dut._log.info("after burst_start_i: dropped %s", f"{dropped:04b}")
     assert dropped == 0b0100, "the new burst inherited the clip drop or lost the late antenna"
+    assert dut.drop_whole_o.value.to_unsigned() == 0b0100, "the late antenna not dropped for the whole burst"
+    assert drop_time(dut, 2) == late, "the late antenna lost its first substituted vector"
     await bench.wait_sent(antennas=(0, 1, 3))
     dut.burst_active_i.value = 0
     await ClockCycles(dut.clk_i, 4)
