@@ -24,8 +24,8 @@ module hm_replay
     input  beat_t                                    live_beat_i,
     input  logic                                     live_desc_valid_i,
     input  desc_t                                    live_desc_i,
-    input  logic                                     rot_desc_valid_i,
-    input  desc_t                                    rot_desc_i,
+    input  logic                                     final_valid_i,
+    input  desc_t                                    final_i,
     output logic          [   HmReplayFreeWidth-1:0] store_free_o,
     output logic                                     replay_pending_o,
     output logic                                     offer_valid_o,
@@ -123,8 +123,8 @@ module hm_replay
       .live_beat_i      (live_beat_i),
       .live_desc_valid_i(live_desc_valid_i),
       .live_desc_i      (live_desc_i),
-      .rot_desc_valid_i (rot_desc_valid_i),
-      .rot_desc_i       (rot_desc_i),
+      .final_valid_i    (final_valid_i),
+      .final_i          (final_i),
       .store_wen_o      (store_wen),
       .store_waddr_o    (store_waddr),
       .store_wdata_o    (store_wdata),
@@ -248,7 +248,7 @@ module hm_replay
   a_inputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
       !$isunknown({burst_valid_i, cut_valid_i, live_beat_valid_i, live_desc_valid_i,
-                   rot_desc_valid_i, req_valid_i}));
+                   final_valid_i, req_valid_i}));
   // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */
 `endif

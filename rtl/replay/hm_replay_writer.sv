@@ -21,8 +21,8 @@ module hm_replay_writer
     input  beat_t                                       live_beat_i,
     input  logic                                        live_desc_valid_i,
     input  desc_t                                       live_desc_i,
-    input  logic                                        rot_desc_valid_i,
-    input  desc_t                                       rot_desc_i,
+    input  logic                                        final_valid_i,
+    input  desc_t                                       final_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                        store_wen_o,
     output logic               [         AddrWidth-1:0] store_waddr_o,
@@ -50,8 +50,8 @@ module hm_replay_writer
   // Lookup of the live descriptors
   logic live_hit;
   logic [HmReplayEntryWidth-1:0] live_entry;
-  logic rot_hit;
-  logic [HmReplayEntryWidth-1:0] rot_entry;
+  logic final_hit;
+  logic [HmReplayEntryWidth-1:0] final_entry;
 
   // Lookup stage
   logic s1_valid_q;
@@ -62,8 +62,6 @@ module hm_replay_writer
   logic [HmReplayEntryWidth-1:0] s1_entry_q;
   logic [HmBurstIdWidth-1:0] s1_burst_q;
   logic [HmFrameIdxWidth-1:0] s1_frame_q;
-  logic [HmTimeWidth-1:0] s1_time_q;
-  logic [HmMaxAntennas-1:0] s1_use_q;
   // Each stage reads a few fields of the entry
   /* verilator lint_off UNUSEDSIGNAL */
   hm_replay_entry_t s1_record;
@@ -101,24 +99,25 @@ module hm_replay_writer
   logic store_wen_q;
   logic [AddrWidth-1:0] store_waddr_q;
   logic [WordWidth-1:0] store_wdata_q;
-  logic time_wen_q;
-  logic [TableWidth-1:0] time_waddr_q;
-  logic [TimeWordWidth-1:0] time_wdata_q;
   logic written_valid_q;
   logic [HmReplayEntryWidth-1:0] written_entry_q;
   logic [HmBurstIdWidth-1:0] written_burst_q;
   logic [HmFrameIdxWidth-1:0] written_frame_q;
 
-  // Frequency words from hm_nco
-  logic rot_hit_q;
-  logic [HmReplayEntryWidth-1:0] rot_entry_q;
-  logic [HmBurstIdWidth-1:0] rot_burst_q;
-  logic [HmFrameIdxWidth-1:0] rot_frame_q;
-  logic [HmFreqWidth-1:0] rot_freq_q;
+  // Final descriptors from hm_fft
+  logic final_hit_q;
+  logic [HmReplayEntryWidth-1:0] final_entry_q;
+  logic [HmBurstIdWidth-1:0] final_burst_q;
+  logic [HmFrameIdxWidth-1:0] final_frame_q;
+  logic [HmFreqWidth-1:0] final_freq_q;
+  logic [TimeWordWidth-1:0] final_time_q;
   // Each stage reads a few fields of the entry
   /* verilator lint_off UNUSEDSIGNAL */
-  hm_replay_entry_t rot_record;
+  hm_replay_entry_t final_record;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic time_wen_q;
+  logic [TableWidth-1:0] time_waddr_q;
+  logic [TimeWordWidth-1:0] time_wdata_q;
   logic freq_wen_q;
   logic [TableWidth-1:0] freq_waddr_q;
   logic [HmFreqWidth-1:0] freq_wdata_q;
@@ -129,18 +128,18 @@ module hm_replay_writer
 
   // Find the entry of a live frame still in its live pass
   always_comb begin
-    live_hit   = 1'b0;
+    live_hit = 1'b0;
     live_entry = '0;
-    rot_hit    = 1'b0;
-    rot_entry  = '0;
+    final_hit = 1'b0;
+    final_entry = '0;
     for (int unsigned e = 0; e < HmReplayEntries; e++) begin
       if (entries_i[e].state == EntryWriting && entries_i[e].burst_id == live_desc_i.burst_id) begin
         live_hit   = !live_desc_i.replay && live_desc_i.kind != HmFrameClose;
         live_entry = HmReplayEntryWidth'(e);
       end
-      if (entries_i[e].state == EntryWriting && entries_i[e].burst_id == rot_desc_i.burst_id) begin
-        rot_hit   = !rot_desc_i.replay && rot_desc_i.kind != HmFrameClose;
-        rot_entry = HmReplayEntryWidth'(e);
+      if (entries_i[e].state == EntryWriting && entries_i[e].burst_id == final_i.burst_id) begin
+        final_hit   = !final_i.replay && final_i.kind != HmFrameClose;
+        final_entry = HmReplayEntryWidth'(e);
       end
     end
   end
@@ -154,8 +153,6 @@ module hm_replay_writer
       s1_entry_q <= '0;
       s1_burst_q <= '0;
       s1_frame_q <= '0;
-      s1_time_q  <= '0;
-      s1_use_q   <= '0;
     end else begin
       s1_valid_q <= live_beat_valid_i;
       s1_first_q <= live_beat_valid_i && live_beat_i.first;
@@ -165,8 +162,6 @@ module hm_replay_writer
         s1_entry_q <= live_entry;
         s1_burst_q <= live_desc_i.burst_id;
         s1_frame_q <= hm_frame_index(live_desc_i.kind, live_desc_i.symbol);
-        s1_time_q  <= live_desc_i.first_time;
-        s1_use_q   <= live_desc_i.ant_use;
       end
     end
   end
@@ -193,18 +188,15 @@ module hm_replay_writer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_valid_q   <= 1'b0;
-      s2_first_q   <= 1'b0;
-      s2_last_q    <= 1'b0;
-      s2_count_q   <= '0;
-      s2_hit_q     <= 1'b0;
-      s2_entry_q   <= '0;
-      s2_burst_q   <= '0;
-      s2_frame_q   <= '0;
-      s2_units_q   <= '0;
-      time_wen_q   <= 1'b0;
-      time_waddr_q <= '0;
-      time_wdata_q <= '0;
+      s2_valid_q <= 1'b0;
+      s2_first_q <= 1'b0;
+      s2_last_q  <= 1'b0;
+      s2_count_q <= '0;
+      s2_hit_q   <= 1'b0;
+      s2_entry_q <= '0;
+      s2_burst_q <= '0;
+      s2_frame_q <= '0;
+      s2_units_q <= '0;
     end else begin
       s2_valid_q <= s1_valid_q;
       s2_first_q <= s1_first_q;
@@ -218,13 +210,6 @@ module hm_replay_writer
         s2_units_q <= UnitsWidth'(s1_units);
       end else if (s1_valid_q) begin
         s2_count_q <= s2_count_q + 1'b1;
-      end
-
-      // Keep the frame's time and antenna set
-      time_wen_q <= s1_first_q && s1_hit_q;
-      if (s1_first_q) begin
-        time_waddr_q <= TableWidth'(s1_record.table_base) + TableWidth'(s1_frame_q);
-        time_wdata_q <= {s1_time_q, s1_use_q};
       end
     end
   end
@@ -287,16 +272,22 @@ module hm_replay_writer
     store_wdata_q <= s3_data_q;
   end
 
-  // Record the frequency word of each live frame
-  assign rot_record = entries_i[rot_entry_q];
+  // Record the time, combining set and frequency word of each live frame
+  // The set is final only once the frame's last beat has entered the transform, so both tables
+  // are written from hm_fft's report of it.
+  assign final_record = entries_i[final_entry_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rot_hit_q        <= 1'b0;
-      rot_entry_q      <= '0;
-      rot_burst_q      <= '0;
-      rot_frame_q      <= '0;
-      rot_freq_q       <= '0;
+      final_hit_q      <= 1'b0;
+      final_entry_q    <= '0;
+      final_burst_q    <= '0;
+      final_frame_q    <= '0;
+      final_freq_q     <= '0;
+      final_time_q     <= '0;
+      time_wen_q       <= 1'b0;
+      time_waddr_q     <= '0;
+      time_wdata_q     <= '0;
       freq_wen_q       <= 1'b0;
       freq_waddr_q     <= '0;
       freq_wdata_q     <= '0;
@@ -305,21 +296,25 @@ module hm_replay_writer
       recorded_burst_q <= '0;
       recorded_frame_q <= '0;
     end else begin
-      rot_hit_q <= rot_desc_valid_i && rot_hit;
-      if (rot_desc_valid_i) begin
-        rot_entry_q <= rot_entry;
-        rot_burst_q <= rot_desc_i.burst_id;
-        rot_frame_q <= hm_frame_index(rot_desc_i.kind, rot_desc_i.symbol);
-        rot_freq_q  <= rot_desc_i.freq;
+      final_hit_q <= final_valid_i && final_hit;
+      if (final_valid_i) begin
+        final_entry_q <= final_entry;
+        final_burst_q <= final_i.burst_id;
+        final_frame_q <= hm_frame_index(final_i.kind, final_i.symbol);
+        final_freq_q  <= final_i.freq;
+        final_time_q  <= {final_i.first_time, final_i.ant_use};
       end
-      freq_wen_q       <= rot_hit_q;
-      recorded_valid_q <= rot_hit_q;
-      if (rot_hit_q) begin
-        freq_waddr_q     <= TableWidth'(rot_record.table_base) + TableWidth'(rot_frame_q);
-        freq_wdata_q     <= rot_freq_q;
-        recorded_entry_q <= rot_entry_q;
-        recorded_burst_q <= rot_burst_q;
-        recorded_frame_q <= rot_frame_q;
+      time_wen_q       <= final_hit_q;
+      freq_wen_q       <= final_hit_q;
+      recorded_valid_q <= final_hit_q;
+      if (final_hit_q) begin
+        time_waddr_q     <= TableWidth'(final_record.table_base) + TableWidth'(final_frame_q);
+        time_wdata_q     <= final_time_q;
+        freq_waddr_q     <= TableWidth'(final_record.table_base) + TableWidth'(final_frame_q);
+        freq_wdata_q     <= final_freq_q;
+        recorded_entry_q <= final_entry_q;
+        recorded_burst_q <= final_burst_q;
+        recorded_frame_q <= final_frame_q;
       end
     end
   end
@@ -365,11 +360,11 @@ module hm_replay_writer
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
       live_desc_valid_i == (live_beat_valid_i && live_beat_i.first));
   // Stored live beats come in unbroken frames. The input ring can stop a frame
-  // beyond a cut, but only one of a burst that is not stored.
+  // beyond a cut, and then a clock without a beat follows its last one.
   a_beats_unbroken :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
       live_beat_valid_i && !live_beat_i.last && (live_beat_i.first ? live_hit : s1_hit_q) |=>
-      live_beat_valid_i && !live_beat_i.first);
+      !(live_beat_valid_i && live_beat_i.first));
   // A stored frame stays inside its entry
   a_frame_in_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)

@@ -112,8 +112,6 @@ class ReplayRef:
         address = entry.frame_address(m)
         for k, beat in enumerate(beats):
             self.store[(address + k) % self.depth] = (beat["antenna"], beat["re"], beat["im"])
-        entry.times[m] = desc["first_time"]
-        entry.uses[m] = desc["ant_use"]
         return entry
 
     def live_last(self, desc, entry):
@@ -122,13 +120,16 @@ class ReplayRef:
             entry.written.add(frame_index(desc))
             self.update_ready(entry)
 
-    def rot_desc(self, desc):
+    def final_desc(self, desc):
+        """hm_fft's final descriptor: time, combining set and frequency word of a live frame."""
         if desc["replay"] or desc["kind"] not in (KIND_CES1, KIND_CES2, KIND_DATA):
             return
         entry = self.find(desc["burst_id"])
         if entry is None:
             return
         m = frame_index(desc)
+        entry.times[m] = desc["first_time"]
+        entry.uses[m] = desc["ant_use"]
         entry.freqs[m] = desc["freq"]
         entry.recorded.add(m)
         self.update_ready(entry)

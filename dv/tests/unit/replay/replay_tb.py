@@ -17,7 +17,9 @@ NCO_LATENCY = 11
 TAKE_TO_BEAT = 3
 TAKE_TO_OFFER = 3
 BEAT_TO_OFFER = 9
-ROT_TO_OFFER = 7
+FINAL_TO_OFFER = 7
+# hm_fft reports a frame's final descriptor two clocks after its last beat leaves hm_nco
+BEAT_TO_FINAL = NCO_LATENCY + 2
 
 BUILD = "small" if os.environ.get("HM_REPLAY_BUILD") == "small" else "large"
 DEPTH = BUILDS[BUILD]["depth"]
@@ -41,12 +43,13 @@ def antennas_of(mask):
 class Burst:
     """One admitted burst and the live frames that the input ring will send."""
 
-    def __init__(self, rng, burst_id, slot, cfg, start=1000, drops=None):
+    def __init__(self, rng, burst_id, slot, cfg, start=1000, drops=None, late_drops=None):
         self.burst_id = burst_id
         self.slot = slot
         self.cfg = cfg
         self.start = start
         self.drops = drops or {}
+        self.late_drops = late_drops or {}
         self.frames = []
         n = 1 << cfg["fft_log2"]
         cp = cfg["cp_len"]
@@ -59,13 +62,15 @@ class Burst:
             desc = dict(replay=0, burst_id=burst_id, slot=slot, kind=kind, symbol=max(m - 2, 0),
                         last_symbol=int(m == cfg["num_symbols"] + 1), emit=0, aborted=0, fallback=0,
                         ant_frame=frame_mask, ant_use=use, exponent=0, first_time=first_time, freq=0)
+            # A drop inside the frame reaches only its final descriptor
+            use &= ~self.late_drops.get(m, 0)
             beats = []
             for _ in range(n):
                 for antenna in antennas_of(frame_mask):
                     beats.append(dict(first=int(not beats), last=0, antenna=antenna,
                                       re=rng.randint(-2048, 2047), im=rng.randint(-2048, 2047)))
             beats[-1]["last"] = 1
-            self.frames.append((desc, beats, rng.randint(-(1 << 31), (1 << 31) - 1)))
+            self.frames.append((desc, beats, rng.randint(-(1 << 31), (1 << 31) - 1), use))
 
 
 class Bench:
@@ -82,7 +87,7 @@ class Bench:
         self.live = deque()
         self.live_frame = None
         self.live_wait = 0
-        self.rot = defaultdict(list)
+        self.final = defaultdict(list)
         self.request = None
         self.take_delay = (0, 0)
         self.take_wait = None
@@ -104,7 +109,7 @@ class Bench:
         self.store_free = DEPTH
         self.pending = 0
         self.last_live_cycle = 0
-        self.last_rot_cycle = 0
+        self.last_final_cycle = 0
         self.live_hold = 0
         self.overlap = 0
 
@@ -123,9 +128,9 @@ class Bench:
     def idle_inputs(self):
         dut = self.dut
         for name in ("burst_valid_i", "cut_valid_i", "live_beat_valid_i", "live_desc_valid_i",
-                     "rot_desc_valid_i", "req_valid_i"):
+                     "final_valid_i", "req_valid_i"):
             getattr(dut, name).value = 0
-        for name in ("burst_i", "cut_i", "live_beat_i", "live_desc_i", "rot_desc_i", "req_i"):
+        for name in ("burst_i", "cut_i", "live_beat_i", "live_desc_i", "final_i", "req_i"):
             getattr(dut, name).value = 0
         dut.replay_timeout_i.value = self.timeout
 
@@ -176,7 +181,7 @@ class Bench:
         for action in self.events.pop(self.cycle, []):
             action()
         self.drive_live()
-        self.drive_rot()
+        self.drive_final()
         self.drive_request()
         while self.model.head_finished():
             self.model.release()
@@ -247,11 +252,10 @@ class Bench:
             self.live_wait -= 1
             if self.live_wait:
                 return
-            _, (desc, beats, freq) = self.live.popleft()
+            _, (desc, beats, freq, final_use) = self.live.popleft()
             entry = self.model.live_frame(desc, beats)
-            self.live_frame = [desc, beats, 0, entry]
-            self.rot[self.cycle + NCO_LATENCY].append(dict(desc, freq=freq))
-        desc, beats, index, entry = self.live_frame
+            self.live_frame = [desc, beats, 0, entry, dict(desc, freq=freq, ant_use=final_use)]
+        desc, beats, index, entry, final = self.live_frame
         dut.live_beat_valid_i.value = 1
         dut.live_beat_i.value = BEAT.pack(**beats[index])
         if index == 0:
@@ -259,18 +263,19 @@ class Bench:
             dut.live_desc_i.value = DESC.pack(**desc)
         index += 1
         if index == len(beats):
+            self.final[self.cycle + BEAT_TO_FINAL].append(final)
             self.model.live_last(desc, entry)
             self.last_live_cycle = self.cycle
             self.live_frame = None
         else:
             self.live_frame[2] = index
 
-    def drive_rot(self):
-        for desc in self.rot.pop(self.cycle, []):
-            self.dut.rot_desc_valid_i.value = 1
-            self.dut.rot_desc_i.value = DESC.pack(**desc)
-            self.model.rot_desc(desc)
-            self.last_rot_cycle = self.cycle
+    def drive_final(self):
+        for desc in self.final.pop(self.cycle, []):
+            self.dut.final_valid_i.value = 1
+            self.dut.final_i.value = DESC.pack(**desc)
+            self.model.final_desc(desc)
+            self.last_final_cycle = self.cycle
 
     def drive_request(self):
         dut = self.dut
@@ -306,7 +311,7 @@ class Bench:
 
     async def drain(self, limit=200000):
         """Run until every live frame is in and every replay has left."""
-        await self.run_until(lambda: not self.live and self.live_frame is None and not self.rot
+        await self.run_until(lambda: not self.live and self.live_frame is None and not self.final
                              and not self.model.entries and not self.expected and self.current is None
                              and self.request is None and self.store_free == DEPTH and not self.pending,
                              limit, "the store to drain")
@@ -324,7 +329,7 @@ class Bench:
         self.model.reset()
         self.live.clear()
         self.live_frame = None
-        self.rot.clear()
+        self.final.clear()
         self.events.clear()
         self.request = None
         self.take_wait = None
@@ -418,9 +423,12 @@ async def test_frames_and_drops(dut):
             symbols = min(6, DEPTH // 2 // (1 << log2) - 2)
         cfg = default_cfg(fft_log2=log2, cp_len=(1 << log2) // 8, ant_mask=mask, num_symbols=symbols)
         drops = {}
+        late_drops = {}
         if n_act > 1:
-            drops = {3: 1 << antennas_of(mask)[-1]}
-        bursts.append(bench.new_burst(cfg, slot=index % 4, drops=drops))
+            late_drops = {3: 1 << antennas_of(mask)[-1]}
+        if n_act > 2:
+            drops = {5: 1 << antennas_of(mask)[0]}
+        bursts.append(bench.new_burst(cfg, slot=index % 4, drops=drops, late_drops=late_drops))
     for burst in bursts:
         await bench.run_until(lambda: not bench.model.entries and bench.store_free == DEPTH, 400000,
                               "the previous burst to leave")
@@ -450,7 +458,7 @@ async def test_back_to_back(dut):
     bench.taking = False
     bench.queue_frames(burst, gap=(0, 0))
     await bench.run_until(lambda: bench.offer_rises, 20000, "the first offer")
-    ready_cycle = max(bench.last_live_cycle + BEAT_TO_OFFER, bench.last_rot_cycle + ROT_TO_OFFER)
+    ready_cycle = max(bench.last_live_cycle + BEAT_TO_OFFER, bench.last_final_cycle + FINAL_TO_OFFER)
     assert bench.offer_rises[0] == ready_cycle, \
         f"first offer in cycle {bench.offer_rises[0]}, expected {ready_cycle}"
     bench.taking = True
