@@ -3,7 +3,7 @@
 module hm_eq_slots_sva
   import hm_pkg::*;
 #(
-    localparam int unsigned NumSlots  = HmSymbolSlots,
+    localparam int unsigned NumSlots  = HmSymbolCredits + HmReplayCredits,
     localparam int unsigned SlotWidth = hm_clog2(NumSlots),
     localparam int unsigned Contexts  = 2 ** (HmBurstIdWidth + 1)
 ) (
@@ -21,7 +21,11 @@ module hm_eq_slots_sva
     input logic                          cut_take_i,
     input logic     [     SlotWidth-1:0] order_head_o,
     input logic                          start_slot_i,
-    input logic                          drop_release_i,
+    input logic                          live_drop,
+    input logic     [     SlotWidth-1:0] live_head,
+    input logic                          replay_drop,
+    input logic     [     SlotWidth-1:0] replay_head,
+    input logic                          live_ready,
     input logic                          release_i,
     input logic     [     SlotWidth-1:0] release_slot_i,
     input logic     [HmBurstIdWidth-1:0] start_burst,
@@ -57,7 +61,7 @@ module hm_eq_slots_sva
         if (start_slot_i && order_head_o == SlotWidth'(s)) begin
           started_q[s] <= 1'b1;
         end
-        if ((drop_release_i && order_head_o == SlotWidth'(s))
+        if ((live_drop && live_head == SlotWidth'(s)) || (replay_drop && replay_head == SlotWidth'(s))
             || (release_i && release_slot_i == SlotWidth'(s))) begin
           held_q[s] <= 1'b0;
         end
@@ -111,9 +115,13 @@ module hm_eq_slots_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
       start_slot_i |-> !started_q[order_head_o]);
 
-  a_no_loss :
+  a_no_loss_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
-      drop_release_i |-> dropped_q[order_head_o] && !started_q[order_head_o]);
+      live_drop |-> dropped_q[live_head] && !started_q[live_head] && !replay_q[live_head]);
+
+  a_no_loss_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
+      replay_drop |-> dropped_q[replay_head] && !started_q[replay_head] && replay_q[replay_head]);
 
   a_release_started :
   assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
@@ -123,6 +131,10 @@ module hm_eq_slots_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
       start_slot_i && any_started_q[start_context] |->
       start_symbol > last_started_q[start_context]);
+
+  a_live_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
+      start_slot_i && start_replay |-> !live_ready);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -139,7 +151,11 @@ bind hm_eq_slots hm_eq_slots_sva u_slots_sva (
     .cut_take_i     (cut_take_i),
     .order_head_o   (order_head_o),
     .start_slot_i   (start_slot_i),
-    .drop_release_i (drop_release_i),
+    .live_drop      (live_drop),
+    .live_head      (live_head),
+    .replay_drop    (replay_drop),
+    .replay_head    (replay_head),
+    .live_ready     (live_ready),
     .release_i      (release_i),
     .release_slot_i (release_slot_i),
     .start_burst    (meta_q[order_head_o].burst_id),

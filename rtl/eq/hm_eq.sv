@@ -52,7 +52,7 @@ module hm_eq
     output logic [HmSnrWidth-1:0] burst_done_snr_o
 );
 
-  localparam int unsigned NumSlots = HmSymbolSlots;
+  localparam int unsigned NumSlots = HmSymbolCredits + HmReplayCredits;
   localparam int unsigned SlotWidth = hm_clog2(NumSlots);
   localparam int unsigned NMaxLog2 = Build.fft_max_log2;
   localparam int unsigned RamDepth = NumSlots * (2 ** NMaxLog2);
@@ -144,17 +144,14 @@ module hm_eq
 
   // Cut table and issue
   logic cut_take;
-  logic order_valid;
   logic [SlotWidth-1:0] order_head;
   logic order_ready;
-  logic order_drop;
   logic [HmSlotWidth-1:0] order_cfg_slot;
   logic [SlotWidth-1:0] issue_slot;
   logic [HmSlotWidth-1:0] issue_cfg_slot;
   logic [HmBurstIdWidth-1:0] issue_burst;
   logic [HmSymIdxWidth-1:0] issue_symbol;
   logic issue_replay;
-  logic drop_release;
   logic start_slot;
   logic start_abort;
   logic issue_end;
@@ -353,17 +350,14 @@ module hm_eq
       .corr_i             (corr_i),
       .cut_take_i         (cut_take),
       .cut_i              (cut_i),
-      .order_valid_o      (order_valid),
-      .order_head_o       (order_head),
       .order_ready_o      (order_ready),
-      .order_drop_o       (order_drop),
+      .order_head_o       (order_head),
       .order_cfg_slot_o   (order_cfg_slot),
       .issue_slot_i       (issue_slot),
       .issue_cfg_slot_o   (issue_cfg_slot),
       .issue_burst_o      (issue_burst),
       .issue_symbol_o     (issue_symbol),
       .issue_replay_o     (issue_replay),
-      .drop_release_i     (drop_release),
       .start_slot_i       (start_slot),
       .tok_slot_i         (tok_slot),
       .tok_cpe_re_o       (tok_cpe_re),
@@ -387,10 +381,8 @@ module hm_eq
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .cfg_slots_i       (cfg_slots_i),
-      .order_valid_i     (order_valid),
       .order_head_i      (order_head),
       .head_ready_i      (order_ready),
-      .head_drop_i       (order_drop),
       .head_cfg_slot_i   (order_cfg_slot),
       .issue_slot_o      (issue_slot),
       .issue_cfg_slot_i  (issue_cfg_slot),
@@ -403,7 +395,6 @@ module hm_eq
       .abort_cfg_slot_i  (abort_cfg_slot),
       .space_i           (space),
       .abort_busy_i      (abort_busy),
-      .drop_release_o    (drop_release),
       .start_slot_o      (start_slot),
       .start_abort_o     (start_abort),
       .issue_end_o       (issue_end),

@@ -48,7 +48,7 @@ module hm_eq_cuts
   // the pending entries. The spare entries keep finished cuts for the frames
   // of their bursts that are still in flight, at most one per credit.
   localparam int unsigned MaxPending = HmMaxOpenBursts;
-  localparam int unsigned NumCuts = MaxPending + HmSymbolSlots + 1;
+  localparam int unsigned NumCuts = MaxPending + HmSymbolCredits + HmReplayCredits + 1;
   localparam int unsigned CutWidth = hm_clog2(NumCuts);
 
   typedef struct packed {

@@ -9,7 +9,7 @@ module hm_eq_intake
     parameter  type         cut_t       = hm_cut_t,
     localparam int unsigned NumAnt      = Build.num_antennas,
     localparam int unsigned NumBanks    = 2,
-    localparam int unsigned NumSlots    = HmSymbolSlots,
+    localparam int unsigned NumSlots    = HmSymbolCredits + HmReplayCredits,
     localparam int unsigned SlotWidth   = hm_clog2(NumSlots),
     localparam int unsigned MantWidth   = 17,
     localparam int unsigned ShiftWidth  = 6,

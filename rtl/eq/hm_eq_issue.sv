@@ -4,7 +4,7 @@ module hm_eq_issue
   import hm_pkg::*;
 #(
     parameter  hm_build_t   Build     = HmBuildLarge,
-    localparam int unsigned NumSlots  = HmSymbolSlots,
+    localparam int unsigned NumSlots  = HmSymbolCredits + HmReplayCredits,
     localparam int unsigned SlotWidth = hm_clog2(NumSlots),
     localparam int unsigned KWidth    = HmBinWidth + 1,
     localparam int unsigned AddrWidth = hm_clog2(NumSlots * (2 ** Build.fft_max_log2))
@@ -13,10 +13,8 @@ module hm_eq_issue
     input  logic                                rst_ni,
     input  hm_cfg_slots_t                       cfg_slots_i,
     // Head of the readout order
-    input  logic                                order_valid_i,
     input  logic           [     SlotWidth-1:0] order_head_i,
     input  logic                                head_ready_i,
-    input  logic                                head_drop_i,
     input  logic           [   HmSlotWidth-1:0] head_cfg_slot_i,
     output logic           [     SlotWidth-1:0] issue_slot_o,
     input  logic           [   HmSlotWidth-1:0] issue_cfg_slot_i,
@@ -32,7 +30,6 @@ module hm_eq_issue
     input  logic                                space_i,
     input  logic                                abort_busy_i,
     // Issue events
-    output logic                                drop_release_o,
     output logic                                start_slot_o,
     output logic                                start_abort_o,
     output logic                                issue_end_o,
@@ -100,9 +97,8 @@ module hm_eq_issue
     end
   end
 
-  // Choose between an abort record, a dropped slot and the next record
+  // Choose between an abort record and the next record
   always_comb begin
-    drop_release_o = 1'b0;
     start_slot_o = 1'b0;
     start_abort_o = 1'b0;
     issue_data = 1'b0;
@@ -111,9 +107,7 @@ module hm_eq_issue
       IssueIdle: begin
         if (abort_found_i && !abort_busy_i && !(tok_valid_q && tok_abort_q) && space_i) begin
           start_abort_o = 1'b1;
-        end else if (order_valid_i && head_drop_i) begin
-          drop_release_o = 1'b1;
-        end else if (order_valid_i && head_ready_i && space_i) begin
+        end else if (head_ready_i && space_i) begin
           start_slot_o = 1'b1;
         end
       end
@@ -226,7 +220,7 @@ module hm_eq_issue
   // One issue event at a time, and a record walks only inside its band
   a_one_start :
   assert property (@(posedge clk_i) disable iff (checks_off) $onehot0(
-      {start_slot_o, start_abort_o, drop_release_o}
+      {start_slot_o, start_abort_o}
   ));
   a_walk_in_band :
   assert property (@(posedge clk_i) disable iff (checks_off)

@@ -5,7 +5,7 @@ module hm_eq_pilots
 #(
     parameter  type         desc_t    = hm_desc_t,
     parameter  type         pilot_t   = hm_pilot_t,
-    localparam int unsigned NumSlots  = HmSymbolSlots,
+    localparam int unsigned NumSlots  = HmSymbolCredits + HmReplayCredits,
     localparam int unsigned SlotWidth = hm_clog2(NumSlots)
 ) (
     input  logic                           clk_i,

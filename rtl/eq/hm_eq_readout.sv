@@ -4,7 +4,7 @@ module hm_eq_readout
   import hm_pkg::*;
 #(
     parameter  type         rec_t      = hm_eq_rec_t,
-    localparam int unsigned NumSlots   = HmSymbolSlots,
+    localparam int unsigned NumSlots   = HmSymbolCredits + HmReplayCredits,
     localparam int unsigned SlotWidth  = hm_clog2(NumSlots),
     localparam int unsigned KWidth     = HmBinWidth + 1,
     localparam int unsigned EntryWidth = 2 * HmEqWidth + HmReliabilityWidth,

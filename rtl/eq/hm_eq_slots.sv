@@ -6,7 +6,7 @@ module hm_eq_slots
     parameter  type         desc_t    = hm_desc_t,
     parameter  type         corr_t    = hm_track_corr_t,
     parameter  type         cut_t     = hm_cut_t,
-    localparam int unsigned NumSlots  = HmSymbolSlots,
+    localparam int unsigned NumSlots  = HmSymbolCredits + HmReplayCredits,
     localparam int unsigned SlotWidth = hm_clog2(NumSlots)
 ) (
     input  logic                                clk_i,
@@ -37,17 +37,14 @@ module hm_eq_slots
     input  cut_t                                cut_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Readout order and issue
-    output logic                                order_valid_o,
-    output logic           [     SlotWidth-1:0] order_head_o,
     output logic                                order_ready_o,
-    output logic                                order_drop_o,
+    output logic           [     SlotWidth-1:0] order_head_o,
     output logic           [   HmSlotWidth-1:0] order_cfg_slot_o,
     input  logic           [     SlotWidth-1:0] issue_slot_i,
     output logic           [   HmSlotWidth-1:0] issue_cfg_slot_o,
     output logic           [HmBurstIdWidth-1:0] issue_burst_o,
     output logic           [ HmSymIdxWidth-1:0] issue_symbol_o,
     output logic                                issue_replay_o,
-    input  logic                                drop_release_i,
     input  logic                                start_slot_i,
     input  logic           [     SlotWidth-1:0] tok_slot_i,
     output logic signed    [     HmEqWidth-1:0] tok_cpe_re_o,
@@ -69,6 +66,8 @@ module hm_eq_slots
   localparam int unsigned CreditWidth = hm_clog2(NumSlots + 2);
   localparam int unsigned QueueDepth = NumSlots + 1;
   localparam int unsigned QueueCountWidth = hm_clog2(QueueDepth + 1);
+  localparam int unsigned OrderDepth = NumSlots;
+  localparam int unsigned OrderCountWidth = hm_clog2(OrderDepth + 1);
   localparam int unsigned ScaleWidth = HmEqWidth + 16;
   localparam int unsigned CordicGainInverse = 19898;
   localparam int unsigned MultLatency = 2;
@@ -119,13 +118,29 @@ module hm_eq_slots
   corr_t corr_late;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic order_pop;
+  logic live_push;
+  logic live_room;
+  logic live_valid;
+  logic [SlotWidth-1:0] live_head;
+  logic live_ready;
+  logic live_pop;
+  logic live_drop;
+  logic [OrderCountWidth-1:0] live_count;
+  logic replay_push;
+  logic replay_room;
+  logic replay_valid;
+  logic [SlotWidth-1:0] replay_head;
+  logic replay_ready;
+  logic replay_pop;
+  logic replay_drop;
+  logic [OrderCountWidth-1:0] replay_count;
   logic order_room;
+  logic live_start;
+  logic replay_start;
   logic corr_queue_valid;
   logic [SlotWidth-1:0] corr_queue_head;
   logic corr_queue_ready;
   logic pilot_push;
-  logic [QueueCountWidth-1:0] order_count;
   logic [QueueCountWidth-1:0] corr_queue_count;
 
   logic corr_late_valid;
@@ -150,21 +165,42 @@ module hm_eq_slots
 
   assign alloc = frame_valid_i && frame_desc_i.kind == HmFrameData;
 
-  // Order of readout and of the corrections owed
+  // Readout order of each context. A live record never queues behind a
+  // replay record, so the live credits do not wait on the replay.
+  assign live_push = alloc && !frame_desc_i.replay;
+  assign replay_push = alloc && frame_desc_i.replay;
+
   hm_fifo #(
       .T    (logic [SlotWidth-1:0]),
-      .Depth(QueueDepth)
-  ) u_order (
+      .Depth(OrderDepth)
+  ) u_live_order (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (alloc),
-      .in_ready_o (order_room),
+      .in_valid_i (live_push),
+      .in_ready_o (live_room),
       .in_data_i  (alloc_slot_o),
-      .out_valid_o(order_valid_o),
-      .out_ready_i(order_pop),
-      .out_data_o (order_head_o),
-      .count_o    (order_count)
+      .out_valid_o(live_valid),
+      .out_ready_i(live_pop),
+      .out_data_o (live_head),
+      .count_o    (live_count)
   );
+
+  hm_fifo #(
+      .T    (logic [SlotWidth-1:0]),
+      .Depth(OrderDepth)
+  ) u_replay_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (replay_push),
+      .in_ready_o (replay_room),
+      .in_data_i  (alloc_slot_o),
+      .out_valid_o(replay_valid),
+      .out_ready_i(replay_pop),
+      .out_data_o (replay_head),
+      .count_o    (replay_count)
+  );
+
+  assign order_room = frame_desc_i.replay ? replay_room : live_room;
 
   assign pilot_push = fill_done_i && !discard_q[fill_slot_i] && state_q[fill_slot_i] == SlotFill;
 
@@ -226,11 +262,22 @@ module hm_eq_slots
       .q_o  ({corr_late_slot, corr_late})
   );
 
-  // Head of the readout order for the issue
-  assign order_pop = drop_release_i || start_slot_i;
-  assign order_ready_o = state_q[order_head_o] == SlotReady;
-  assign order_drop_o = state_q[order_head_o] == SlotDrop;
+  // Free a dropped head at once, in either context
+  assign live_drop = live_valid && state_q[live_head] == SlotDrop;
+  assign replay_drop = replay_valid && state_q[replay_head] == SlotDrop;
+
+  // Offer the live head first and the replay head only when no live record is ready
+  assign live_ready = live_valid && state_q[live_head] == SlotReady;
+  assign replay_ready = replay_valid && state_q[replay_head] == SlotReady;
+  assign order_ready_o = live_ready || replay_ready;
+  assign order_head_o = live_ready ? live_head : replay_head;
   assign order_cfg_slot_o = meta_q[order_head_o].cfg_slot;
+
+  assign live_start = start_slot_i && live_ready;
+  assign replay_start = start_slot_i && !live_ready;
+  assign live_pop = live_drop || live_start;
+  assign replay_pop = replay_drop || replay_start;
+
   assign issue_cfg_slot_o = meta_q[issue_slot_i].cfg_slot;
   assign issue_burst_o = meta_q[issue_slot_i].burst_id;
   assign issue_symbol_o = meta_q[issue_slot_i].symbol;
@@ -287,7 +334,8 @@ module hm_eq_slots
             end
           end
           SlotDrop: begin
-            if (drop_release_i && order_head_o == SlotWidth'(s)) begin
+            if ((live_drop && live_head == SlotWidth'(s)) ||
+                (replay_drop && replay_head == SlotWidth'(s))) begin
               state_q[s] <= SlotFree;
             end
           end
@@ -342,12 +390,11 @@ module hm_eq_slots
         live_returns = live_returns + 1'b1;
       end
     end
-    if (drop_release_i) begin
-      if (meta_q[order_head_o].replay) begin
-        replay_returns = replay_returns + 1'b1;
-      end else begin
-        live_returns = live_returns + 1'b1;
-      end
+    if (live_drop) begin
+      live_returns = live_returns + 1'b1;
+    end
+    if (replay_drop) begin
+      replay_returns = replay_returns + 1'b1;
     end
     if (release_i) begin
       if (meta_q[release_slot_i].replay) begin
@@ -436,7 +483,24 @@ module hm_eq_slots
       32'(live_credits_q) + 32'(replay_credits_q) <= NumSlots);
   a_queue_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
-      32'(order_count) <= NumSlots && 32'(corr_queue_count) <= NumSlots);
+      32'(live_count) + 32'(replay_count) <= NumSlots && 32'(corr_queue_count) <= NumSlots);
+
+  // Each readout order holds only slots of its own context
+  a_live_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
+      live_valid |-> !meta_q[live_head].replay);
+  a_replay_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
+      replay_valid |-> meta_q[replay_head].replay);
+
+  // A record starts only when ready, and a ready live record is never passed over
+  a_start_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
+      start_slot_i |-> state_q[order_head_o] == SlotReady);
+  a_live_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
+      start_slot_i && meta_q[order_head_o].replay |-> !live_ready);
+
   a_slots_and_credits :
   assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
       32'(held_credits) <= NumSlots + 1);

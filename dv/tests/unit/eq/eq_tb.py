@@ -69,6 +69,8 @@ class Bench:
         self.late_reads = 0
         self.taken = [0, 0]
         self.returned = [0, 0]
+        self.ready_alternate = False
+        self.credit_log = []
 
     async def start(self):
         dut = self.dut
@@ -135,6 +137,7 @@ class Bench:
                 assert self.credits <= self.max_credits, "more credits returned than taken"
                 context = int(self.dut.credit_replay_o.value)
                 self.returned[context] += 1
+                self.credit_log.append((self.cycle_now(), context))
                 assert self.returned[context] <= self.taken[context], f"credit of context {context} never taken"
 
     async def track(self):
@@ -172,7 +175,10 @@ class Bench:
         record = None
         while True:
             await FallingEdge(dut.clk_i)
-            ready = int(self.rng.random() < self.ready_rate)
+            if self.ready_alternate:
+                ready = self.cycle_now() % 2
+            else:
+                ready = int(self.rng.random() < self.ready_rate)
             dut.rec_ready_i.value = ready
             if not (dut.rec_valid_o.value and ready):
                 continue
@@ -934,7 +940,7 @@ async def pilot_values(dut):
 
 @cocotb.test()
 async def credit_contexts(dut):
-    """Four frames in the unit at once, each credit returned once in the context of its frame."""
+    """Four frames in the unit at once, each credit returned once in the context of its frame, live ones first."""
     rng = random.Random(64)
     bench = Bench(dut, rng)
     bench.credits = 4
@@ -976,9 +982,9 @@ async def credit_contexts(dut):
                                random_frame(rng, bench.n), used)
     for _ in range(1500):
         await FallingEdge(dut.clk_i)
-    assert bench.credits == 0 and bench.returned == [0, 1], (bench.credits, bench.returned)
-    assert len(bench.pilot_frames) == 4
-    dut._log.info("four data frames in the unit, the live slots wait behind the held replay record")
+    assert bench.credits == 2 and bench.returned == [2, 1], (bench.credits, bench.returned)
+    assert len(bench.pilot_frames) == 4 and not bench.records
+    dut._log.info("four data frames in the unit, the live slots freed while the replay records are held")
 
     # Release the output
     bench.ready_rate = 1.0
@@ -993,3 +999,139 @@ async def credit_contexts(dut):
         want, _ = expected_symbol(bench, frames[s], full, (1, 1, 1, 1), (16384, 0), 0)
         assert [tuple(b) for b in bench.records[s]["beats"]] == want, f"replay record {s} differs"
     dut._log.info("replay records bit-exact, two live and three replay credits returned in their contexts")
+
+
+def held(bench, context):
+    return bench.taken[context] - bench.returned[context]
+
+
+@cocotb.test()
+async def live_beside_replay(dut):
+    """Output taking one beat in two: live frames never wait on replay records, every record exact and in order."""
+    rng = random.Random(91)
+    bench = Bench(dut, rng)
+    bench.max_credits = 1 << 30
+    bench.corr_delay = 40
+    await bench.start()
+    chan = make_channel(rng, bench.n, [8000] * ANTENNAS)
+    noise = [(12 << 11) | 1000] * ANTENNAS
+    bench.set_bank(1, chan, noise)
+    exps = ref.pack([(1, 4)] * ANTENNAS)
+    words = ref.pack([(v, 16) for v in reversed(noise)])
+    dut.bank_valid_i.value = 0b11
+    dut.bank_ready_i.value = 0b11
+    dut.bank_replay_i.value = 0b01
+    dut.bank_burst_i.value = (2 << 8) | 1
+    dut.bank_exp_i.value = (exps << (4 * ANTENNAS)) | exps
+    dut.noise_var_i.value = (words << (16 * ANTENNAS)) | words
+    bench.exp_chan = [1] * ANTENNAS
+    await Timer(1000, unit="ns")
+
+    # N = 128, CP = 8, two antennas at R = 4, as the block-mode slot rule allows
+    lanes = [0, 1]
+    mask = 0b0011
+    period = (bench.n + 8) * 4
+    span = bench.n * len(lanes)
+    replay_symbols, live_symbols = 6, 10
+    replay_frames = [random_frame(rng, bench.n) for _ in range(replay_symbols)]
+    live_frames = [random_frame(rng, bench.n) for _ in range(live_symbols)]
+    for s in range(max(replay_symbols, live_symbols)):
+        bench.corr_plan[s] = ((16384, 0), 0, 30 + s)
+
+    def descriptor(replay, s):
+        count = replay_symbols if replay else live_symbols
+        return desc_word(1 if replay else 2, s, replay=replay, last=int(s == count - 1), ant_use=mask,
+                         exponents=(1, 1, 1, 1))
+
+    async def send(replay, s):
+        values = replay_frames[s] if replay else live_frames[s]
+        await bench.send_frame(descriptor(replay, s), values, lanes, wait_credit=False)
+
+    # Fill every slot behind a held output: two replay records, then three live ones
+    dut._log.info("output held: replay symbols 0 and 1, then live symbols 0 to 2")
+    bench.ready_rate = 0.0
+    for replay, s in [(1, 0), (1, 1), (0, 0), (0, 1), (0, 2)]:
+        await send(replay, s)
+    for _ in range(800):
+        await FallingEdge(dut.clk_i)
+    assert len(bench.pilot_frames) == 5 and not bench.records and not bench.credit_log, \
+        (len(bench.pilot_frames), len(bench.records), bench.credit_log)
+    assert held(bench, 0) == 3 and held(bench, 1) == 2
+
+    # Release the output at one beat in two
+    dut._log.info("output takes one beat in two")
+    bench.ready_alternate = True
+    for _ in range(3000):
+        await FallingEdge(dut.clk_i)
+        if len(bench.records) == 5:
+            break
+    order = [(r["burst"], r["symbol"]) for r in bench.records]
+    assert order == [(1, 0), (2, 0), (2, 1), (2, 2), (1, 1)], order
+    contexts = [c for _, c in bench.credit_log]
+    assert contexts[:4] == [1, 0, 0, 0], bench.credit_log
+    dut._log.info("records left as %s, the live credits came back before the waiting replay record", order)
+
+    # Scheduler model: live frames due every symbol period, replay frames in the free slots. The
+    # transform takes one frame at a time and delivers its first bin one frame span after the request.
+    requested = list(bench.taken)
+    queue = deque()
+    requests = []
+    waits = []
+
+    def holding(context):
+        return requested[context] - bench.returned[context]
+
+    async def drive():
+        while True:
+            while not queue:
+                await FallingEdge(dut.clk_i)
+            at, replay, s = queue.popleft()
+            while bench.cycle_now() < at:
+                await FallingEdge(dut.clk_i)
+            await send(replay, s)
+
+    driver = cocotb.start_soon(drive())
+    origin = bench.cycle_now() + 10
+    free_at = origin
+    next_live, next_replay = 3, 2
+    while next_live < live_symbols or next_replay < replay_symbols:
+        now = bench.cycle_now()
+        due = origin + (next_live - 3) * period if next_live < live_symbols else None
+        pick = None
+        if now >= free_at and due is not None and now >= due:
+            if holding(0) < 3:
+                waits.append(now - max(due, free_at))
+                pick = (0, next_live)
+                next_live += 1
+        elif (now >= free_at and next_replay < replay_symbols and holding(1) < 2
+              and (due is None or now + span <= due)):
+            pick = (1, next_replay)
+            next_replay += 1
+        if pick is not None:
+            requested[pick[0]] += 1
+            requests.append((now, *pick))
+            queue.append((now + span, *pick))
+            free_at = now + span
+        await FallingEdge(dut.clk_i)
+    dut._log.info("requests after the release (clock, replay, symbol): %s", requests)
+    dut._log.info("live credit waits %s", waits)
+    assert max(waits) == 0, f"a live frame waited for a credit: {waits}"
+
+    for _ in range(6000):
+        await FallingEdge(dut.clk_i)
+        if len(bench.records) == replay_symbols + live_symbols and held(bench, 0) == 0 and held(bench, 1) == 0:
+            break
+    assert len(bench.records) == replay_symbols + live_symbols, f"{len(bench.records)} records"
+    assert held(bench, 0) == 0 and held(bench, 1) == 0, (bench.taken, bench.returned)
+    assert not bench.truncated
+    for burst, frames in ((1, replay_frames), (2, live_frames)):
+        records = [r for r in bench.records if r["burst"] == burst]
+        assert [r["symbol"] for r in records] == list(range(len(frames))), f"burst {burst} out of order"
+        for s, rec in enumerate(records):
+            want, _ = expected_symbol(bench, frames[s], mask, (1, 1, 1, 1), (16384, 0), 0)
+            assert [tuple(b) for b in rec["beats"]] == want, f"burst {burst} symbol {s} differs"
+            assert rec["first"] == int(s == 0) and rec["last"] == int(s == len(frames) - 1)
+    assert sorted((d["burst"], d["replay"]) for d in bench.done) == [(1, 1), (2, 0)], bench.done
+    driver.cancel()
+    order = [(r["burst"], r["symbol"]) for r in bench.records]
+    dut._log.info("%d records bit-exact, each burst in symbol order, output order %s", len(order), order)

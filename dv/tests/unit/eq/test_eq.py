@@ -6,7 +6,7 @@ from hm_runner import RTL, read_filelist, run_cocotb
 
 HERE = __import__("pathlib").Path(__file__).resolve().parent
 SOURCES = [RTL / "pkg" / "hm_pkg.sv", *read_filelist("common.f"), *read_filelist("eq/eq.f"),
-           HERE / "hm_eq_build_wrap.sv"]
+           HERE / "hm_eq_build_wrap.sv", RTL.parent / "dv" / "sva" / "hm_eq_slots_sva.sv"]
 ANTENNAS = {"large": 4, "small": 2}
 
 
