@@ -7,10 +7,54 @@ module hm_chest_sva
 ) (
     input logic                                    clk_i,
     input logic                                    rst_ni,
+    input logic                                    bin_valid_i,
+    input hm_bin_t                                 bin_i,
+    input hm_desc_t                                desc_i,
     input logic [NumBanks-1:0]                     bank_valid_o,
     input logic [NumBanks-1:0][HmBurstIdWidth-1:0] bank_burst_o,
-    input logic [NumBanks-1:0]                     bank_replay_o
+    input logic [NumBanks-1:0]                     bank_replay_o,
+    input logic                                    error_o
 );
+
+  // Register each frame start as the unit does
+  logic entry_q;
+  logic entry_first_q;
+  logic entry_data_q;
+  logic entry_replay_q;
+  logic [HmBurstIdWidth-1:0] entry_burst_q;
+  logic [NumBanks-1:0] data_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q        <= 1'b0;
+      entry_first_q  <= 1'b0;
+      entry_data_q   <= 1'b0;
+      entry_replay_q <= 1'b0;
+      entry_burst_q  <= '0;
+    end else begin
+      entry_q        <= bin_valid_i && bin_i.first;
+      entry_first_q  <= desc_i.kind == HmFrameCes1;
+      entry_data_q   <= desc_i.kind == HmFrameData;
+      entry_replay_q <= desc_i.replay;
+      entry_burst_q  <= desc_i.burst_id;
+    end
+  end
+
+  // Note a data frame of each bank's burst
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_seen_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (!bank_valid_o[b]) begin
+          data_seen_q[b] <= 1'b0;
+        end else if (entry_q && entry_data_q && entry_burst_q == bank_burst_o[b] &&
+                     entry_replay_q == bank_replay_o[b]) begin
+          data_seen_q[b] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // Waived because disable iff samples the asynchronous reset at the clock. The
   // checks skip time 0, where a random initial state can meet a clock edge
@@ -24,12 +68,24 @@ module hm_chest_sva
     ) && $stable(
         bank_replay_o[b]
     )));
+
+    // A bank that no data frame has reached is freed by the CES1 of another burst in its context
+    a_stale_freed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
+        entry_q && entry_first_q && bank_valid_o[b] && !data_seen_q[b] &&
+        bank_replay_o[b] == entry_replay_q && bank_burst_o[b] != entry_burst_q
+        |=> !bank_valid_o[b]);
   end
 
   a_one_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
       bank_valid_o[0] && bank_valid_o[1] |-> bank_burst_o[0] != bank_burst_o[1]
       || bank_replay_o[0] != bank_replay_o[1]);
+
+  // The frame scheduler starts a CES1 only into a free bank and keeps each context in burst
+  // order, so no frame finds its bank missing
+  a_no_bank_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) !error_o);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -37,7 +93,11 @@ endmodule
 bind hm_chest hm_chest_sva u_chest_sva (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
+    .bin_valid_i  (bin_valid_i),
+    .bin_i        (bin_i),
+    .desc_i       (desc_i),
     .bank_valid_o (bank_valid_o),
     .bank_burst_o (bank_burst_o),
-    .bank_replay_o(bank_replay_o)
+    .bank_replay_o(bank_replay_o),
+    .error_o      (error_o)
 );

@@ -93,6 +93,7 @@ module hm_chest
   logic signed [RotWidth-1:0] rot_s_q[NumBanks];
   logic [ScaleWidth-1:0] scale_q[NumBanks];
   logic [NumAntennas-1:0][HmNoiseWidth-1:0] noise_q[NumBanks];
+  logic [NumBanks-1:0] data_seen_q;
 
   // Input stage
   logic beat_valid_q;
@@ -120,8 +121,8 @@ module hm_chest
 
   // Last cuts that leave no valid symbol, per context
   // Four are kept because the frames of a cut burst that are already in the FFT still arrive
-  // while further bursts are cut. A late CES1 of a cut burst that is not recognized would hold a
-  // bank that nothing releases.
+  // while further bursts are cut. A late CES1 of a cut burst that is not recognized holds a bank
+  // until the next CES1 of its context.
   localparam int unsigned CutDepth = 4;
 
   logic [1:0][CutDepth-1:0] cut_seen_q;
@@ -131,10 +132,12 @@ module hm_chest
   logic frame_cut;
   logic frame_first_kind;
   logic frame_second_kind;
+  logic frame_data_kind;
 
   assign frame_start = beat_valid_q && beat_q.first;
   assign frame_first_kind = desc_q.kind == HmFrameCes1;
   assign frame_second_kind = desc_q.kind == HmFrameCes2;
+  assign frame_data_kind = desc_q.kind == HmFrameData;
 
   always_comb begin
     for (int unsigned e = 0; e < CutDepth; e++) begin
@@ -198,6 +201,26 @@ module hm_chest
     end
   end
 
+  // Last CES1 of each context
+  // Frames of one context arrive in burst order, so a CES2 without a waiting bank whose burst
+  // sent the last CES1 of its context was cut or found no bank at CES1, and is dropped silently.
+  logic [1:0] last_first_valid_q;
+  logic [1:0][HmBurstIdWidth-1:0] last_first_burst_q;
+  logic second_orphan;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_first_valid_q <= '0;
+      last_first_burst_q <= '0;
+    end else if (frame_start && frame_first_kind) begin
+      last_first_valid_q[desc_q.replay] <= 1'b1;
+      last_first_burst_q[desc_q.replay] <= desc_q.burst_id;
+    end
+  end
+
+  assign second_orphan = !(last_first_valid_q[desc_q.replay] &&
+                           last_first_burst_q[desc_q.replay] == desc_q.burst_id);
+
   logic take_first;
   logic take_second;
   logic frame_error;
@@ -205,7 +228,7 @@ module hm_chest
   assign take_first = frame_start && frame_first_kind && !frame_cut && free_found;
   assign take_second = frame_start && frame_second_kind && !frame_cut && wait_found;
   assign frame_error = frame_start && !frame_cut &&
-      ((frame_first_kind && !free_found) || (frame_second_kind && !wait_found));
+      ((frame_first_kind && !free_found) || (frame_second_kind && !wait_found && second_orphan));
 
   // Capture context of the frame in flight
   logic capture_q;
@@ -503,14 +526,37 @@ module hm_chest
       .noise_o       (pass_noise)
   );
 
+  // Note the data frames that reach each bank's burst
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_seen_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (take_first && free_bank == BankWidth'(b)) begin
+          data_seen_q[b] <= 1'b0;
+        end else if (frame_start && frame_data_kind && state_q[b] != BankFree &&
+                     desc_q.burst_id == burst_q[b] && desc_q.replay == replay_q[b]) begin
+          data_seen_q[b] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Bank state
+  // Free a bank that no data frame has reached at the CES1 of another burst in its context.
+  // Frames of one context arrive in burst order, so that burst gets no more frames. It was cut
+  // before its CES1 arrived and the cut memory had dropped the cut, and nothing else would
+  // release the bank.
+  logic [NumBanks-1:0] bank_stale;
   logic [NumBanks-1:0] bank_cut;
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
+      bank_stale[b] = (state_q[b] != BankFree) && frame_start && frame_first_kind &&
+          (desc_q.replay == replay_q[b]) && (desc_q.burst_id != burst_q[b]) && !data_seen_q[b];
       bank_cut[b] = (state_q[b] != BankFree) &&
           ((cut_valid_i && cut_i.none_valid && cut_i.burst_id == burst_q[b] &&
-            cut_covers[replay_q[b]]) || bank_release_i[b]);
+            cut_covers[replay_q[b]]) || bank_release_i[b] || bank_stale[b]);
     end
   end
 

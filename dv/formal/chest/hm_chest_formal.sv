@@ -125,6 +125,45 @@ module hm_chest_formal
         || (bank_burst[b] == burst_q[b] && bank_replay[b] == replay_q[b]));
   end
 
+  // Register each frame start as the unit does
+  logic entry_q;
+  logic entry_first_q;
+  logic entry_data_q;
+  logic entry_replay_q;
+  logic [HmBurstIdWidth-1:0] entry_burst_q;
+  logic [NumBanks-1:0] data_seen_q;
+  logic [NumBanks-1:0] stale_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      entry_q <= 1'b0;
+    end else begin
+      entry_q <= bin_valid_i && bin_i.first;
+    end
+    entry_first_q  <= desc_i.kind == HmFrameCes1;
+    entry_data_q   <= desc_i.kind == HmFrameData;
+    entry_replay_q <= desc_i.replay;
+    entry_burst_q  <= desc_i.burst_id;
+  end
+
+  // Note a data frame of each bank's burst, and a CES1 of another burst in its context
+  for (genvar b = 0; b < NumBanks; b++) begin : g_stale
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || !bank_valid[b]) begin
+        data_seen_q[b] <= 1'b0;
+      end else if (entry_q && entry_data_q && entry_burst_q == bank_burst[b]
+          && entry_replay_q == bank_replay[b]) begin
+        data_seen_q[b] <= 1'b1;
+      end
+      stale_q[b] <= rst_ni && entry_q && entry_first_q && bank_valid[b] && !data_seen_q[b]
+          && bank_replay[b] == entry_replay_q && bank_burst[b] != entry_burst_q;
+    end
+
+    // Free a bank that no data frame reached at the CES1 of another burst in its context
+    a_stale_freed :
+    assert property (@(posedge clk_i) !rst_ni || !stale_q[b] || !bank_valid[b]);
+  end
+
   // Give a burst at most one bank
   a_one_bank :
   assert property (@(posedge clk_i) !rst_ni || !(bank_valid[0] && bank_valid[1]

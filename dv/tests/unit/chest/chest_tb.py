@@ -319,15 +319,17 @@ async def banks_and_cuts(dut):
     assert (int(dut.bank_replay_o.value) & 3) == 2
     assert bench.errors == 0
 
-    # A third CES1 finds no bank
+    # A data frame of burst 1 leaves the bank alone and raises nothing
+    await bench.frame(KIND_DATA, 1, a1, exps, use)
+    assert bench.errors == 0
+    assert int(dut.bank_valid_o.value) == 3
+
+    # A third CES1 finds no bank, and the bank of burst 1 stays because data reached it
     print("CES1 with no free bank raises the error", flush=True)
     await bench.frame(KIND_CES1, 3, a1, exps, use)
     await FallingEdge(dut.clk_i)
     assert bench.errors == 1, f"expected one error pulse, saw {bench.errors}"
-
-    # A data frame is ignored
-    await bench.frame(KIND_DATA, 1, a1, exps, use)
-    assert bench.errors == 1
+    assert int(dut.bank_valid_o.value) == 3, "the CES1 with no bank freed a bank in use"
 
     # Release one bank, cut the other
     print("release bank 0, cut burst 2 with no valid symbol", flush=True)
@@ -360,6 +362,7 @@ async def banks_and_cuts(dut):
 
     # Release while the other bank's pass runs
     print("release during a pass of the other bank", flush=True)
+    await bench.frame(KIND_DATA, 5, b1, exps, use)
     await bench.frame(KIND_CES1, 6, a1, exps, use)
     await bench.frame(KIND_CES2, 6, a2, exps, use)
     for _ in range(90):
@@ -565,14 +568,103 @@ async def cut_memory(dut):
     await bench.cut(30)
     print("memory cleared by burst 40, burst id 30 taken again", flush=True)
 
-    # A fifth cut forgets the first, and its CES2 is then an error
+    # A fifth cut forgets the first, but its CES2 follows the last CES1 and is dropped silently
     await bench.frame(KIND_CES1, 50, c1, exps, use)
     for burst in (50, 51, 52, 53, 54):
         await bench.cut(burst)
     await bench.frame(KIND_CES2, 50, c2, exps, use)
     await FallingEdge(dut.clk_i)
-    assert bench.errors == 1, f"expected one error after five cuts, saw {bench.errors}"
-    print("CES2 of a burst cut five cuts earlier raised the error", flush=True)
+    assert bench.errors == 0, f"CES2 of a burst cut five cuts earlier raised {bench.errors} errors"
+    assert int(dut.bank_valid_o.value) == 0
+    print("CES2 of a burst cut five cuts earlier dropped without an error", flush=True)
+
+    # A CES2 whose burst sent no CES1 is still an error
+    await bench.frame(KIND_CES2, 55, c2, exps, use)
+    await FallingEdge(dut.clk_i)
+    assert bench.errors == 1, f"expected one error for a CES2 without its CES1, saw {bench.errors}"
+    print("CES2 of a burst without a CES1 raised the error", flush=True)
+
+
+@cocotb.test()
+async def cuts_beyond_memory(dut):
+    """Late CES frames of bursts cut more than four cuts earlier hold a bank only until the next CES1 of their context."""
+    bench = Bench(dut)
+    bench.slots[0] = slot_config(7, 50, 3)
+    await bench.start()
+    bench.set_slots()
+    rng = np.random.default_rng(12)
+    use = (1 << ANTENNAS) - 1
+    exps = [1] * ANTENNAS
+    c1, c2, _ = make_ces(rng, 128, 50, 20.0, 0.1, [1.0] * ANTENNAS, exps=(1, 1))
+    expect = chest_ref.estimate(c1, c2, exps, exps, use, use, 128, 50, 3)
+
+    # Six cuts in a row, then the late CES frames of the first cut burst
+    for burst in range(20, 26):
+        await bench.cut(burst)
+    await bench.frame(KIND_CES1, 20, c1, exps, use)
+    await bench.frame(KIND_CES2, 20, c2, exps, use)
+    await bench.wait_ready(0)
+    assert int(dut.bank_valid_o.value) == 1, "the late CES1 of burst 20 took no bank"
+    assert bench.errors == 0
+    print("late CES frames of burst 20, cut six cuts earlier, took bank 0", flush=True)
+
+    # Repeat with burst 30, whose CES1 frees bank 0 and takes bank 1
+    for burst in range(30, 36):
+        await bench.cut(burst)
+    await bench.frame(KIND_CES1, 30, c1, exps, use)
+    assert int(dut.bank_valid_o.value) == 2, "the CES1 of burst 30 did not free the bank of burst 20"
+    await bench.frame(KIND_CES2, 30, c2, exps, use)
+    assert bench.errors == 0
+    print("CES1 of burst 30 freed the bank of burst 20", flush=True)
+
+    # A replay CES1 leaves the stale live bank alone
+    await bench.frame(KIND_CES1, 30, c1, exps, use, replay=1)
+    assert int(dut.bank_valid_o.value) == 3, "a replay CES1 freed a live bank"
+    assert (int(dut.bank_replay_o.value) & 3) == 1
+    await bench.cut(30, replay=1)
+    assert int(dut.bank_valid_o.value) == 2
+    print("replay CES1 of burst 30 left the live bank of burst 30 alone", flush=True)
+
+    # A normal burst finds a bank and estimates exactly
+    await bench.frame(KIND_CES1, 40, c1, exps, use)
+    assert int(dut.bank_valid_o.value) == 1, "the CES1 of burst 40 did not free the bank of burst 30"
+    await bench.frame(KIND_CES2, 40, c2, exps, use)
+    await bench.wait_ready(0)
+    check_bank(bench, 0, expect, await read_all(bench, 0, 128), "burst 40")
+    assert bench.errors == 0
+    print("burst 40 took bank 0 and its estimate matches", flush=True)
+
+    # A bank that data has reached stays through the next CES1
+    await bench.frame(KIND_DATA, 40, c1, exps, use)
+    await bench.frame(KIND_CES1, 41, c1, exps, use)
+    assert int(dut.bank_valid_o.value) == 3, "the CES1 of burst 41 freed the bank of burst 40"
+    await bench.frame(KIND_CES2, 41, c2, exps, use)
+    await bench.wait_ready(1)
+    check_bank(bench, 1, expect, await read_all(bench, 1, 128), "burst 41")
+    await bench.release(0)
+    await bench.release(1)
+    print("bank of burst 40 kept after its data frame, burst 41 matches", flush=True)
+
+    # The same in the replay context
+    for burst in range(50, 56):
+        await bench.cut(burst)
+    await bench.frame(KIND_CES1, 50, c1, exps, use, replay=1)
+    await bench.frame(KIND_CES2, 50, c2, exps, use, replay=1)
+    await bench.wait_ready(0)
+    await bench.frame(KIND_CES1, 60, c1, exps, use)
+    assert int(dut.bank_valid_o.value) == 3, "a live CES1 freed a replay bank"
+    await bench.frame(KIND_CES2, 60, c2, exps, use)
+    await bench.wait_ready(1)
+    check_bank(bench, 1, expect, await read_all(bench, 1, 128), "burst 60")
+    await bench.release(1)
+    await bench.frame(KIND_CES1, 61, c1, exps, use, replay=1)
+    assert int(dut.bank_valid_o.value) == 2, "the replay CES1 of burst 61 did not free the bank of burst 50"
+    await bench.frame(KIND_CES2, 61, c2, exps, use, replay=1)
+    await bench.wait_ready(1)
+    check_bank(bench, 1, expect, await read_all(bench, 1, 128), "replay of burst 61")
+    await bench.release(1)
+    assert bench.errors == 0
+    print("replay CES1 of burst 61 freed the stale replay bank of burst 50 and matches", flush=True)
 
 
 @cocotb.test()
