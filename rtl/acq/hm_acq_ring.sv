@@ -154,14 +154,12 @@ module hm_acq_ring
     end
   end
 
-  // Stop reading a data frame beyond the cut. Only frames that emit records are
-  // stopped, because a stored live pass must reach hm_replay whole. The last two
-  // vectors are always read, so that the transform drops the frame before any
-  // of its bins reach the output.
-  assign drop = active_q && cut_held_q && !desc_q.replay && desc_q.emit && !desc_q.fallback &&
-      (desc_q.kind == HmFrameData) && (desc_q.burst_id == cut_burst_q) &&
-      (cut_none_valid_q || desc_q.symbol > cut_last_valid_q) &&
-      (vectors_left_q > VectorCountWidth'(2));
+  // Stop reading a data frame beyond the cut, stored, fallback or not. The last
+  // vector is always read, because the transform can drop a frame only while
+  // its last stage has not started, which needs at least one whole vector unread.
+  assign drop = active_q && cut_held_q && !desc_q.replay && (desc_q.kind == HmFrameData) &&
+      (desc_q.burst_id == cut_burst_q) && (cut_none_valid_q || desc_q.symbol > cut_last_valid_q) &&
+      (vectors_left_q > VectorCountWidth'(1));
 
   // Check the vector against the writes
   assign age = now_time_q - time_q;
@@ -321,9 +319,12 @@ module hm_acq_ring
   assert property (@(posedge clk_i) disable iff (checks_off) beat_valid_o && !beat_o.last && !$past(
       drop, 2
   ) |=> beat_valid_o && !beat_o.first);
-  // A dropped frame leaves a gap before the next one
+  // A dropped frame leaves a clock without a beat before the next frame
   a_drop_gap :
-  assert property (@(posedge clk_i) disable iff (checks_off) drop |-> !accept ##1 !accept);
+  assert property (@(posedge clk_i) disable iff (checks_off) beat_valid_o && !beat_o.last |=>
+      !(beat_valid_o && beat_o.first));
+  a_drop_owed :
+  assert property (@(posedge clk_i) disable iff (checks_off) drop |-> !accept && !issue_last);
   // The overflow names the frame whose beat leaves with it
   a_overflow_desc :
   assert property (@(posedge clk_i) disable iff (checks_off) overflow_o |->

@@ -5,7 +5,7 @@ import math
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 import acq_ref
 
@@ -76,6 +76,7 @@ REQ_FIELDS = [
     ("ant_mask", 4),
     ("desc", sum(w for _, w in DESC_FIELDS)),
 ]
+CUT_FIELDS = [("replay", 1), ("burst_id", 8), ("last_valid", 10), ("none_valid", 1)]
 BEAT_FIELDS = [("first", 1), ("last", 1), ("antenna", 2), ("re", 12), ("im", 12)]
 FINE_FIELDS = [("in_range", 1), ("freq", 32), ("residual", 32)]
 SIGNED = {"re", "im", "coarse_offset", "right_re", "right_im", "left_re", "left_im", "freq", "residual"}
@@ -196,6 +197,8 @@ class Bench:
         dut.sample_i.value = 0
         dut.cand_i.value = 0
         dut.req_i.value = 0
+        dut.cut_valid_i.value = 0
+        dut.cut_i.value = 0
         dut.acq_slot_i.value = 0
         dut.acq_lock_threshold_i.value = THRESHOLD
         dut.cfg_slots_i.value = pack_slots(slots)
@@ -711,6 +714,115 @@ async def test_frames(dut):
     check_overflow(bench.overflows[1], frames[1][0][0], after)
     dut._log.info("back-to-back overflows keep their own descriptors (burst ids %d and %d)",
                   bench.overflows[0][1]["burst_id"], bench.overflows[1][1]["burst_id"])
+
+
+async def cut_after_beats(bench, beats, cut):
+    """Pulse a cut in the clock after the frame's beat count has reached `beats`."""
+    dut = bench.dut
+    seen = 0
+    while seen < beats:
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        if dut.beat_valid_o.value:
+            beat = unpack(BEAT_FIELDS, int(dut.beat_o.value))
+            seen = 1 if beat["first"] else seen + 1
+    await FallingEdge(dut.clk_i)
+    dut.cut_valid_i.value = 1
+    dut.cut_i.value = pack(CUT_FIELDS, cut)
+    await FallingEdge(dut.clk_i)
+    dut.cut_valid_i.value = 0
+
+
+@cocotb.test()
+async def test_frames_beyond_cut(dut):
+    """Live data frames beyond a cut stop at the ring whether stored, fallback or emitting, except in their last vector."""
+    n = 7
+    size = 1 << n
+    bench = Bench(dut)
+    await bench.start([slot(n, mask=bench.mask)] * 4)
+    first = 200
+    burst = Burst(first, 9000, 21, noise_rms=600.0)
+    drive = cocotb.start_soon(bench.drive(burst))
+    while bench.sent_time is None or bench.sent_time < first + 400:
+        await RisingEdge(dut.clk_i)
+    lanes = bin(bench.mask).count("1")
+    whole = size * lanes
+    # The cut is sampled one clock after the watched beat and stops the read of the clock after that,
+    # whose beat leaves two clocks later. A stop therefore keeps `watched + 3` beats.
+    lag = 3
+
+    async def run(label, desc, cut, watched, stopped, follow=None):
+        bench.beats.clear()
+        bench.descs.clear()
+        start = int(dut.now_time_o.value) - 300
+        desc = dict(desc)
+        desc = frame_desc(start, desc.pop("burst_id"), **desc)
+        cutter = cocotb.start_soon(cut_after_beats(bench, watched, cut))
+        await request(bench, start, n, bench.mask, desc["burst_id"], desc=desc)
+        if follow is not None:
+            follow = dict(follow)
+            burst_id = follow.pop("burst_id")
+            await request(bench, start + size + 8, n, bench.mask, burst_id,
+                          desc=frame_desc(start + size + 8, burst_id, **follow))
+        await ClockCycles(dut.clk_i, 2 * whole + 40)
+        cutter.cancel()
+        frames = frames_of(bench)
+        kept = len(frames[0])
+        if stopped:
+            assert kept == watched + lag, f"{label}: {kept} beats, expected {watched + lag}"
+            assert not any(beat["last"] for _, beat in frames[0]), f"{label}: a stopped frame has no last beat"
+        else:
+            assert kept == whole and frames[0][-1][1]["last"], f"{label}: {kept} beats, expected the whole frame"
+        if follow is not None:
+            assert len(frames) == 2 and len(frames[1]) == whole, f"{label}: the next frame must run whole"
+            gap = frames[1][0][0] - frames[0][-1][0]
+            assert gap >= (2 if stopped else 1), f"{label}: next frame {gap} clocks after the last beat"
+        dut._log.info("%s: %d of %d beats read", label, kept, whole)
+        return frames
+
+    # The ring keeps a cut until it takes a frame of another burst, so every case uses its own burst
+    data = dict(kind=2, symbol=6, ant_frame=bench.mask, ant_use=bench.mask)
+    ids = iter(range(20, 60))
+
+    def case(**fields):
+        return dict(data, burst_id=next(ids), **fields)
+
+    def cut_of(desc, **fields):
+        return dict(dict(burst_id=desc["burst_id"], last_valid=5), **fields)
+
+    # Stored live pass, fallback burst and an emitting burst all stop mid-frame
+    frame = case(emit=0)
+    await run("stored frame", frame, cut_of(frame), 100, True, follow=case(emit=0))
+    frame = case(emit=1, fallback=1)
+    await run("fallback frame", frame, cut_of(frame), 200, True)
+    frame = case(emit=1)
+    await run("emitting frame", frame, cut_of(frame), 37, True)
+
+    # The latest stop keeps every vector but the last, and a cut one beat later is too late
+    frame = case(emit=0)
+    await run("last beat of the second-last vector", frame, cut_of(frame), whole - lanes - lag, True, follow=case())
+    frame = case(emit=0)
+    await run("first beat of the last vector", frame, cut_of(frame), whole - lanes - lag + 1, False, follow=case())
+    frame = case(emit=1, fallback=1)
+    await run("last vector", frame, cut_of(frame), whole - lag - 1, False)
+
+    # Frames the cut keeps, channel-estimation frames, replay frames and other bursts run whole
+    frame = case(symbol=5, emit=0)
+    await run("symbol at the cut", frame, cut_of(frame), 50, False)
+    frame = dict(case(emit=0), kind=1, symbol=0)
+    await run("CES2 beyond a cut with none valid", frame, cut_of(frame, none_valid=1), 50, False)
+    frame = case(replay=1)
+    await run("replay frame", frame, cut_of(frame), 50, False)
+    frame = case(emit=0)
+    await run("other burst", frame, cut_of(frame, burst_id=frame["burst_id"] + 1), 50, False)
+
+    # A none-valid cut stops every data frame of its burst
+    frame = case(symbol=0, emit=1, fallback=1)
+    await run("symbol 0 after none valid", frame, cut_of(frame, none_valid=1), 10, True)
+    assert not bench.overflows, "no frame may overflow here"
+    drive.kill()
+    dut.sample_valid_i.value = 0
+    await ClockCycles(dut.clk_i, 8)
 
 
 def check_overflow(overflow, beat_cycle, desc):

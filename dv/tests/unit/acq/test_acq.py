@@ -24,7 +24,7 @@ GROUPS = {
         "test_equal_hypotheses",
         "test_empty_norms",
     ],
-    "ring": ["test_centres", "test_cut_off", "test_frames", "test_reset_in_traffic"],
+    "ring": ["test_centres", "test_cut_off", "test_frames", "test_frames_beyond_cut", "test_reset_in_traffic"],
 }
 if FULL:
     GROUPS["full"] = ["test_n2048"]
@@ -53,6 +53,6 @@ def run_group(build, group, cases, parameters=None):
     )
 
 
-@pytest.mark.parametrize("group", GROUPS)
+@pytest.mark.parametrize("group", [pytest.param(g, marks=pytest.mark.full) if g == "full" else g for g in GROUPS])
 def test_acquire(group):
     run_group("large", group, GROUPS[group])

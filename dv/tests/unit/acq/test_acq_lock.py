@@ -47,7 +47,7 @@ def peak_metrics(n, count, seed):
     return metrics, lateness
 
 
-@pytest.mark.parametrize("n", [7, 8] + ([9] if FULL else []))
+@pytest.mark.parametrize("n", [7, 8] + ([pytest.param(9, marks=pytest.mark.full)] if FULL else []))
 def test_lock_four_tap(n):
     count = 1000 if FULL else 200
     metrics, lateness = peak_metrics(n, count, 1000 + n)
