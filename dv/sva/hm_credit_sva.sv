@@ -3,10 +3,10 @@
 module hm_credit_sva
   import hm_pkg::*;
 #(
-    localparam int unsigned NumSlots    = HmSymbolSlots,
+    localparam int unsigned NumSlots    = HmSymbolCredits + HmReplayCredits,
     localparam int unsigned SlotWidth   = hm_clog2(NumSlots),
     localparam int unsigned TallyWidth  = 5,
-    localparam int unsigned CreditWidth = hm_clog2(HmSymbolSlots + 1),
+    localparam int unsigned CreditWidth = hm_clog2(NumSlots + 1),
     localparam int unsigned OwedWidth   = hm_clog2(NumSlots + 2)
 ) (
     input logic                   clk_i,
@@ -27,7 +27,9 @@ module hm_credit_sva
     input logic [   NumSlots-1:0] slot_free,
     input logic [  OwedWidth-1:0] owed_live,
     input logic [  OwedWidth-1:0] owed_replay,
-    input logic                   alloc_found
+    input logic                   alloc_found,
+    input logic                   live_credit_ok,
+    input logic                   replay_credit_ok
 );
 
   // Frames between the scheduler and hm_eq by context. A live frame dropped
@@ -82,7 +84,7 @@ module hm_credit_sva
   /* verilator lint_off SYNCASYNCNET */
   a_credit_total :
   assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
-      TallyWidth'(sched_credits) + live_tally + replay_tally == TallyWidth'(HmSymbolSlots));
+      TallyWidth'(sched_credits) + live_tally + replay_tally == TallyWidth'(NumSlots));
 
   a_live_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) TallyWidth'(sched_live) == live_tally);
@@ -106,6 +108,15 @@ module hm_credit_sva
 
   a_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) arrive_data |-> alloc_found);
+
+  // A frame of either context below its limit always finds a free credit
+  a_live_never_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
+      sched_live < CreditWidth'(HmSymbolCredits) |-> live_credit_ok);
+
+  a_replay_never_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
+      sched_replay < CreditWidth'(HmReplayCredits) |-> replay_credit_ok);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -129,5 +140,7 @@ bind hm_top hm_credit_sva u_credit_sva (
     .slot_free        (u_eq.u_slots.free),
     .owed_live        (u_eq.u_slots.live_credits_q),
     .owed_replay      (u_eq.u_slots.replay_credits_q),
-    .alloc_found      (u_eq.u_slots.alloc_found)
+    .alloc_found      (u_eq.u_slots.alloc_found),
+    .live_credit_ok   (u_fft.u_sched.live_credit_ok),
+    .replay_credit_ok (u_fft.u_sched.replay_credit_ok)
 );

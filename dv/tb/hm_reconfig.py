@@ -1,5 +1,6 @@
 """Configuration sets and the per-set scoreboard."""
 
+import math
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -13,6 +14,17 @@ UNKNOWN_CUT = -1
 
 # Build limits as (antennas, largest fft_log2, replay store depth)
 BUILD_LIMITS = {0: (4, 11, 16384), 1: (2, 9, 4096)}
+
+
+def plateau_too_long(cfg, snr=10.0):
+    """PLATEAU rule of the Validation section, from its plateau-start formula at 10 dB."""
+    n_fft = 1 << cfg["fft_log2"]
+    threshold = (4096 * (cfg["det_threshold"] >> 12) + 4095) / 65536
+    if threshold > (1 + 1 / snr) ** -2:
+        return True
+    root = math.sqrt(threshold)
+    room = math.floor(1024 * (1 - root * (1 + 2 / snr) / (2 - root)))
+    return 4096 * cfg["det_plateau"] > room * n_fft + 17408
 
 
 def validate(cfg, build):
@@ -45,6 +57,8 @@ def validate(cfg, build):
     block = bool(cfg["block_mode"])
     failed.append(block and (2 + cfg["num_symbols"]) * n_fft * n_act > store)
     failed.append(block and 2 * n_fft * n_act > (n_fft + cp) * period)
+    failed.append(False)
+    failed.append(plateau_too_long(cfg))
     for code, fails in enumerate(failed, 1):
         if fails:
             return code

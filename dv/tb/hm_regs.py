@@ -93,6 +93,7 @@ REASONS = {
     "REPLAY_FIT": 16,
     "REPLAY_SLOT": 17,
     "BUSY": 18,
+    "PLATEAU": 19,
 }
 
 CTRL_ENABLE = 1 << 0
@@ -119,7 +120,7 @@ def default_config(build):
         track_period=4,
         num_symbols=16,
         acq_window=16,
-        det_plateau=32,
+        det_plateau=16,
         det_threshold=0x4000,
     )
 

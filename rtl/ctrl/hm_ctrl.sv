@@ -230,7 +230,8 @@ module hm_ctrl
       .fine_t(fine_t),
       .desc_t(desc_t),
       .burst_t(burst_t),
-      .cut_t(cut_t)
+      .cut_t(cut_t),
+      .req_t(req_t)
   ) u_seq (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -250,6 +251,9 @@ module hm_ctrl
       .fine_i                (fine_i),
       .overflow_i            (overflow_i),
       .overflow_desc_i       (overflow_desc_i),
+      .frame_req_valid_i     (frame_req_valid_i),
+      .frame_req_ready_i     (frame_req_ready_i),
+      .frame_req_i           (frame_req_i),
       .ant_dropped_i         (ant_dropped),
       .stream_dropped_i      (stream_drop),
       .burst_done_i          (burst_done_i),

@@ -208,7 +208,19 @@ module hm_ctrl_drops
     end
   end
 
-  assign stream_drop_o = burst_active_i ? (stream_q | entry_gain) : '0;
+  // Show a newly admitted burst its own starting set in its admission clock
+  // The sequencer checks the new record in this clock, one clock before stream_q is loaded, and
+  // the old set still holds the earlier burst's clip drops.
+  always_comb begin
+    if (!burst_active_i) begin
+      stream_drop_o = '0;
+    end else if (admit) begin
+      stream_drop_o = ant_dropped_i | ant_late_i;
+    end else begin
+      stream_drop_o = stream_q | entry_gain;
+    end
+  end
+
   assign burst_start_o = take_q;
 
 `ifndef SYNTHESIS

@@ -62,11 +62,50 @@ package hm_ctrl_pkg;
     HmReasonAcqWindow    = 5'd15,
     HmReasonReplayFit    = 5'd16,
     HmReasonReplaySlot   = 5'd17,
-    HmReasonBusy         = 5'd18
+    HmReasonBusy         = 5'd18,
+    HmReasonPlateau      = 5'd19
   } hm_reason_e;
 
   // Number of validator rules, codes 1 to HmNumRules
-  localparam int unsigned HmNumRules = 17;
+  // Code 18 comes from the commit logic and is never raised by the validator.
+  localparam int unsigned HmNumRules = 19;
+
+  // Plateau room at the candidate vector, one entry per det_threshold bin
+  localparam int unsigned HmPlateauBinWidth = 4;
+  localparam int unsigned HmPlateauFractionWidth = 10;
+  localparam int unsigned HmPlateauMargin = 17;
+
+  typedef struct packed {
+    logic reached;
+    logic [HmPlateauFractionWidth-1:0] fraction;
+  } hm_plateau_room_t;
+
+  // Plateau room of each threshold bin as {reached, fraction}, bin 0 last
+  // Entry b is floor(1024 (1 - k/N)), k being the plateau start of a 10 dB burst at the bin's
+  // highest threshold. Such a burst never reaches the top three bins, which leave no room.
+  localparam hm_plateau_room_t [2**HmPlateauBinWidth-1:0] HmPlateauRoom = {
+      {1'b0, 10'd0},
+      {1'b0, 10'd0},
+      {1'b0, 10'd0},
+      {1'b1, 10'd15},
+      {1'b1, 10'd85},
+      {1'b1, 10'd153},
+      {1'b1, 10'd220},
+      {1'b1, 10'd286},
+      {1'b1, 10'd351},
+      {1'b1, 10'd416},
+      {1'b1, 10'd481},
+      {1'b1, 10'd547},
+      {1'b1, 10'd614},
+      {1'b1, 10'd684},
+      {1'b1, 10'd760},
+      {1'b1, 10'd848}
+  };
+
+  // Look up the plateau room of a threshold bin
+  function automatic hm_plateau_room_t hm_plateau_room(input logic [HmPlateauBinWidth-1:0] bin);
+    return HmPlateauRoom[bin];
+  endfunction
 
   // Sequencer front states
   typedef enum logic [2:0] {
@@ -216,7 +255,7 @@ package hm_ctrl_pkg;
     words[3] = 32'h0004_0034;
     words[4] = 32'h0403_0001;
     words[5] = 32'h0000_0010;
-    words[6] = 32'h0000_2010;
+    words[6] = 32'h0000_1010;
     words[7] = 32'h0000_4000;
     words[HmNumCfgWords+0] = 32'h0000_07D5;
     words[HmNumCfgWords+1] = 32'h0000_07F1;

@@ -12,7 +12,8 @@ module hm_ctrl_seq
     parameter type fine_t = hm_fine_t,
     parameter type desc_t = hm_desc_t,
     parameter type burst_t = hm_burst_t,
-    parameter type cut_t = hm_cut_t
+    parameter type cut_t = hm_cut_t,
+    parameter type req_t = hm_frame_req_t
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
@@ -34,6 +35,9 @@ module hm_ctrl_seq
     input  fine_t                                   fine_i,
     input  logic                                    overflow_i,
     input  desc_t                                   overflow_desc_i,
+    input  logic                                    frame_req_valid_i,
+    input  logic                                    frame_req_ready_i,
+    input  req_t                                    frame_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [      HmMaxAntennas-1:0] ant_dropped_i,
     input  logic          [      HmMaxAntennas-1:0] stream_dropped_i,
@@ -78,8 +82,20 @@ module hm_ctrl_seq
   localparam int unsigned RiseWidth = $clog2(HmMaxAntennas) + 1;
   localparam logic [HmMaxAntennas-1:0] BuildMask = HmMaxAntennas'((1 << Build.num_antennas) - 1);
 
+  localparam int unsigned OpenIndexWidth = $clog2(HmMaxOpenBursts);
+  localparam int unsigned ShiftWidth = HmCpWidth + 1;
+  localparam logic signed [ShiftWidth-1:0] ShiftLimit = 2;
+
   typedef logic [HmTimeWidth-1:0] time_t;
   typedef logic [HmSymCountWidth-1:0] count_t;
+
+  // Symbols that an open burst can still deliver
+  typedef struct packed {
+    logic valid;
+    logic [HmBurstIdWidth-1:0] burst_id;
+    logic [HmSlotWidth-1:0] slot;
+    count_t kept;
+  } open_entry_t;
 
   // Front part
   hm_seq_state_e state_q;
@@ -93,6 +109,9 @@ module hm_ctrl_seq
   // Stream record
   logic stream_valid_q;
   logic stream_cut_q;
+  logic stream_replayed_q;
+  count_t stream_kept_q;
+  logic [HmCpWidth-1:0] stream_prefix_q;
   logic [HmBurstIdWidth-1:0] stream_id_q;
   count_t stream_symbols_q;
   time_t stream_length_q;
@@ -106,6 +125,13 @@ module hm_ctrl_seq
   time_t walk_end_q;
   time_t walk_prev_q;
 
+  // Window shifts of the stream burst
+  logic shift_seen;
+  logic signed [ShiftWidth-1:0] shift_step;
+  logic shift_valid_q;
+  time_t shift_q;
+  time_t landed_shift;
+
   // Input activity
   time_t arrived_q;
   time_t quiet_clocks_q;
@@ -117,6 +143,7 @@ module hm_ctrl_seq
   /* verilator lint_on UNUSEDSIGNAL */
   time_t front_length_q;
   time_t front_offset_q;
+  logic [HmCpWidth-1:0] front_prefix_q;
   count_t front_symbols_q;
   logic [HmMaxAntennas-1:0] front_mask_q;
   logic front_block_q;
@@ -150,6 +177,7 @@ module hm_ctrl_seq
   logic fine_lock;
   logic admit;
   logic rotation_hit;
+  logic closing;
   logic preempt;
   logic overflow_hit;
   logic antennas_lost;
@@ -168,6 +196,21 @@ module hm_ctrl_seq
   logic replay_none;
   count_t replay_dropped;
   logic replay_cut;
+
+  // Open bursts and overflows that no stream cut took
+  open_entry_t [HmMaxOpenBursts-1:0] open_q;
+  logic open_free_found;
+  logic [OpenIndexWidth-1:0] open_free_index;
+  logic overflow_taken;
+  logic late_in;
+  logic late_valid_q;
+  logic [HmBurstIdWidth-1:0] late_burst_q;
+  count_t late_delivered_q;
+  logic late_found;
+  count_t late_kept;
+  logic [HmSlotWidth-1:0] late_slot;
+  logic late_cut;
+  logic late_stale;
   hm_cut_cause_e cause;
   count_t delivered;
   logic [SizeWidth-1:0] size;
@@ -193,7 +236,11 @@ module hm_ctrl_seq
   // Collect cut causes, highest precedence first
   assign rotation_hit = rotation_fail_valid_i && open_record
       && (rotation_fail_burst_i == stream_id_q);
-  assign preempt = admit && open_record && (walk_count_q < stream_symbols_q);
+  // A preemption also cuts a record cut before, down to the symbols it can still deliver. The
+  // record's own close in this clock wins, because hm_eq and the last-burst entry have let it go.
+  assign closing = burst_done_i && (done_burst_id_i == stream_id_q);
+  assign preempt = admit && stream_valid_q && !closing && !stream_replayed_q
+      && (walk_count_q < stream_kept_q);
   assign overflow_hit = overflow_i && open_record && !overflow_desc_i.replay
       && (overflow_desc_i.burst_id == stream_id_q);
   assign antennas_lost = live && ((stream_dropped_i & stream_mask_q) == stream_mask_q);
@@ -317,6 +364,7 @@ module hm_ctrl_seq
 
   always_ff @(posedge clk_i) begin
     front_length_q <= HmTimeWidth'(symbol_length);
+    front_prefix_q <= front_cfg.cp_len;
     front_offset_q <= HmTimeWidth'(size << 1) + HmTimeWidth'(symbol_length << 1)
         + HmTimeWidth'(symbol_length) - HmTimeWidth'(1);
     front_symbols_q <= front_cfg.num_symbols;
@@ -344,11 +392,36 @@ module hm_ctrl_seq
   assign fits_store = front_need_q <= NeedWidth'(store_free_i);
   assign stored = front_block_q && fits_store && !geometry_wait_i;
 
+  // Take the landed shifts from the live requests of the stream burst
+  assign shift_seen = frame_req_valid_i && frame_req_ready_i && !frame_req_i.replay &&
+      stream_valid_q && (frame_req_i.desc.burst_id == stream_id_q) &&
+      (frame_req_i.desc.kind != HmFrameCes1);
+  assign shift_step = $signed(
+      {1'b0, frame_req_i.prefix_skipped}
+  ) - $signed(
+      {1'b0, stream_prefix_q}
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_valid_q <= 1'b0;
+      shift_q <= '0;
+    end else begin
+      shift_valid_q <= shift_seen && (shift_step != '0) && !admit;
+      shift_q <= time_t'(shift_step);
+    end
+  end
+
+  assign landed_shift = shift_valid_q ? shift_q : '0;
+
   // Stream record and symbol tracking
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stream_valid_q <= 1'b0;
       stream_cut_q <= 1'b0;
+      stream_replayed_q <= 1'b0;
+      stream_kept_q <= '0;
+      stream_prefix_q <= '0;
       stream_id_q <= '0;
       stream_symbols_q <= '0;
       stream_length_q <= '0;
@@ -361,6 +434,9 @@ module hm_ctrl_seq
       if (admit) begin
         stream_valid_q <= 1'b1;
         stream_cut_q <= 1'b0;
+        stream_replayed_q <= 1'b0;
+        stream_kept_q <= front_symbols_q;
+        stream_prefix_q <= front_prefix_q;
         stream_id_q <= next_id_q;
         stream_symbols_q <= front_symbols_q;
         stream_length_q <= front_length_q;
@@ -370,18 +446,33 @@ module hm_ctrl_seq
         stream_end_q <= front_start_q + front_offset_q;
         next_id_q <= next_id_q + HmBurstIdWidth'(1);
       end else begin
-        // A replay abort ends the burst as well, so no preemption cut may follow it
-        if (cut || (replay_cut && (replay_burst == stream_id_q))) begin
-          stream_cut_q <= 1'b1;
+        if (cut) begin
+          stream_cut_q  <= 1'b1;
+          stream_kept_q <= delivered;
         end
+        if (late_cut && (late_burst_q == stream_id_q)) begin
+          stream_cut_q  <= 1'b1;
+          stream_kept_q <= late_delivered_q;
+        end
+
+        // A replay abort keeps only symbols already replayed, so no preemption cut may follow it
+        if (replay_cut && (replay_burst == stream_id_q)) begin
+          stream_cut_q <= 1'b1;
+          stream_replayed_q <= 1'b1;
+        end
+
         if (burst_done_i && stream_valid_q && (done_burst_id_i == stream_id_q)) begin
           stream_valid_q <= 1'b0;
         end
+
+        // Step the symbol count and follow the landed shifts
         if (stream_valid_q && (stream_count_q < stream_symbols_q) && !time_before(
                 arrived_q, stream_end_q
             )) begin
           stream_count_q <= stream_count_q + count_t'(1);
-          stream_end_q   <= stream_end_q + stream_length_q;
+          stream_end_q   <= stream_end_q + stream_length_q + landed_shift;
+        end else begin
+          stream_end_q <= stream_end_q + landed_shift;
         end
       end
     end
@@ -406,16 +497,19 @@ module hm_ctrl_seq
       walk_prev_q  <= '0;
     end else if ((state_q == HmSeqAcquire) && !candidate && !false_alarm_i && acq_valid_i) begin
       walk_count_q <= stream_count_q;
-      walk_end_q   <= stream_end_q;
-      walk_prev_q  <= stream_end_q - stream_length_q;
+      walk_end_q   <= stream_end_q + landed_shift;
+      walk_prev_q  <= stream_end_q - stream_length_q + landed_shift;
     end else if (walk_up) begin
       walk_count_q <= walk_count_q + count_t'(1);
-      walk_end_q   <= walk_end_q + stream_length_q;
-      walk_prev_q  <= walk_end_q;
+      walk_end_q   <= walk_end_q + stream_length_q + landed_shift;
+      walk_prev_q  <= walk_end_q + landed_shift;
     end else if (walk_down) begin
       walk_count_q <= walk_count_q - count_t'(1);
-      walk_end_q   <= walk_prev_q;
-      walk_prev_q  <= walk_prev_q - stream_length_q;
+      walk_end_q   <= walk_prev_q + landed_shift;
+      walk_prev_q  <= walk_prev_q - stream_length_q + landed_shift;
+    end else begin
+      walk_end_q  <= walk_end_q + landed_shift;
+      walk_prev_q <= walk_prev_q + landed_shift;
     end
   end
 
@@ -448,7 +542,7 @@ module hm_ctrl_seq
 
   // Hold a replay abort for one clock when a live cut takes the cut bus
   assign replay_waiting = replay_hold_q || replay_abort_valid_i;
-  assign replay_cut = replay_waiting && !cut;
+  assign replay_cut = replay_waiting && !cut && !late_cut;
   assign replay_burst = replay_hold_q ? replay_burst_q : replay_abort_burst_i;
   assign replay_slot = replay_hold_q ? replay_slot_q : replay_abort_slot_i;
   assign replay_last = replay_hold_q ? replay_last_q : replay_abort_last_i;
@@ -463,7 +557,7 @@ module hm_ctrl_seq
       replay_last_q <= '0;
       replay_none_q <= 1'b0;
       replay_dropped_q <= '0;
-    end else if (replay_abort_valid_i && (cut || replay_hold_q)) begin
+    end else if (replay_abort_valid_i && (cut || late_cut || replay_hold_q)) begin
       replay_hold_q <= 1'b1;
       replay_burst_q <= replay_abort_burst_i;
       replay_slot_q <= replay_abort_slot_i;
@@ -475,6 +569,87 @@ module hm_ctrl_seq
     end
   end
 
+  // Keep the symbol count of every open burst. Every cut lowers it, and the
+  // entry leaves when hm_eq reports the burst's end.
+  always_comb begin
+    open_free_found = 1'b0;
+    open_free_index = '0;
+    for (int e = HmMaxOpenBursts - 1; e >= 0; e--) begin
+      if (!open_q[e].valid) begin
+        open_free_found = 1'b1;
+        open_free_index = OpenIndexWidth'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else begin
+      for (int e = 0; e < HmMaxOpenBursts; e++) begin
+        if (admit && open_free_found && (open_free_index == OpenIndexWidth'(e))) begin
+          open_q[e].valid <= 1'b1;
+          open_q[e].burst_id <= next_id_q;
+          open_q[e].slot <= front_slot_q;
+          open_q[e].kept <= front_symbols_q;
+        end else if (open_q[e].valid) begin
+          if (cut && (open_q[e].burst_id == stream_id_q) && (delivered < open_q[e].kept)) begin
+            open_q[e].kept <= delivered;
+          end
+          if (late_cut && (open_q[e].burst_id == late_burst_q)) begin
+            open_q[e].kept <= late_delivered_q;
+          end
+          if (replay_cut && (open_q[e].burst_id == replay_burst)) begin
+            if (replay_none) begin
+              open_q[e].kept <= '0;
+            end else if (count_t'(replay_last) + count_t'(1) < open_q[e].kept) begin
+              open_q[e].kept <= count_t'(replay_last) + count_t'(1);
+            end
+          end
+          if (burst_done_i && (open_q[e].burst_id == done_burst_id_i)) begin
+            open_q[e].valid <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Hold an overflow that no stream cut took this clock. It names an older
+  // burst, a burst already cut, or the stream burst while a higher cause cut it.
+  assign overflow_taken = overflow_hit && !rotation_hit && !preempt;
+  assign late_in = overflow_i && !overflow_desc_i.replay && !overflow_taken;
+
+  always_comb begin
+    late_found = 1'b0;
+    late_kept  = '0;
+    late_slot  = '0;
+    for (int e = 0; e < HmMaxOpenBursts; e++) begin
+      if (open_q[e].valid && (open_q[e].burst_id == late_burst_q)) begin
+        late_found = 1'b1;
+        late_kept  = open_q[e].kept;
+        late_slot  = open_q[e].slot;
+      end
+    end
+  end
+
+  // Cut when the overflowed frame is one the burst still delivers, else forget it
+  assign late_stale = !late_found || (late_delivered_q >= late_kept);
+  assign late_cut   = late_valid_q && !late_stale && !cut;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_valid_q     <= 1'b0;
+      late_burst_q     <= '0;
+      late_delivered_q <= '0;
+    end else if (late_in) begin
+      late_valid_q     <= 1'b1;
+      late_burst_q     <= overflow_desc_i.burst_id;
+      late_delivered_q <= (overflow_desc_i.kind == HmFrameData) ? overflow_desc_i.symbol : '0;
+    end else if (late_cut || late_stale) begin
+      late_valid_q <= 1'b0;
+    end
+  end
+
   // Register the admission and the cut
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -482,7 +657,7 @@ module hm_ctrl_seq
       cut_valid_q   <= 1'b0;
     end else begin
       burst_valid_q <= admit;
-      cut_valid_q   <= cut || replay_cut;
+      cut_valid_q   <= cut || late_cut || replay_cut;
     end
   end
 
@@ -506,7 +681,16 @@ module hm_ctrl_seq
       cut_q.none_valid <= delivered == '0;
       cut_cause_q <= cause;
       cut_delivered_q <= delivered;
-      cut_dropped_q <= stream_symbols_q - delivered;
+      cut_dropped_q <= stream_kept_q - delivered;
+    end else if (late_cut) begin
+      cut_q.replay <= 1'b0;
+      cut_q.burst_id <= late_burst_q;
+      cut_slot_q <= late_slot;
+      cut_q.last_valid <= (late_delivered_q == '0) ? '0 : late_delivered_q - count_t'(1);
+      cut_q.none_valid <= late_delivered_q == '0;
+      cut_cause_q <= HmCutOverflow;
+      cut_delivered_q <= late_delivered_q;
+      cut_dropped_q <= late_kept - late_delivered_q;
     end else if (replay_cut) begin
       cut_q.replay <= 1'b1;
       cut_q.burst_id <= replay_burst;
@@ -544,52 +728,72 @@ module hm_ctrl_seq
 
 
 `ifndef SYNTHESIS
+  // Hold the checks off at time 0, where the random initial state can show
+  // the synchronized reset released before the testbench has asserted it
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
+
   // Waived because disable iff samples the asynchronous reset at the clock
   /* verilator lint_off SYNCASYNCNET */
   // Legal front state
   a_state_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q inside {HmSeqIdle, HmSeqAcquire,
+  assert property (@(posedge clk_i) disable iff (checks_off) state_q inside {HmSeqIdle, HmSeqAcquire,
                                                                           HmSeqFine, HmSeqAdmit});
 
   // Tracker and search stay within the burst
   a_count_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       stream_valid_q |-> stream_count_q <= stream_symbols_q);
 
   a_walk_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       (state_q inside {HmSeqFine, HmSeqAdmit}) && stream_valid_q
       |-> walk_count_q <= stream_symbols_q);
 
-  // A burst is cut at most once and keeps fewer symbols than it has
+  // Only a preemption cuts a record twice, and every cut keeps fewer symbols than before
   a_cut_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cut |-> !stream_cut_q);
+  assert property (@(posedge clk_i) disable iff (checks_off) cut && !preempt |-> !stream_cut_q);
 
   a_cut_short :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cut |-> delivered < stream_symbols_q
+  assert property (@(posedge clk_i) disable iff (checks_off) cut |-> delivered < stream_kept_q
       || cause == HmCutOverflow);
+
+  a_kept_bound :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      stream_valid_q |-> stream_kept_q <= stream_symbols_q);
+
+  // A request moves its window by at most two samples against the previous one
+  a_shift_step :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      shift_seen |-> (shift_step >= -ShiftLimit) && (shift_step <= ShiftLimit));
 
   // Burst ids step by one
   a_id_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) admit |=> next_id_q == $past(
+  assert property (@(posedge clk_i) disable iff (checks_off) admit |=> next_id_q == $past(
       next_id_q
   ) + HmBurstIdWidth'(1));
 
   // A held replay abort leaves before the next one arrives
   a_replay_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       replay_hold_q && replay_abort_valid_i |-> !cut);
 
   // Open bursts stay within the limit and every close names an open one
   a_open_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       open_count_q <= OpenWidth'(HmMaxOpenBursts));
   a_close_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_done_i |-> open_count_q != '0);
+  assert property (@(posedge clk_i) disable iff (checks_off) burst_done_i |-> open_count_q != '0);
+
+  // Every open burst has an entry, and an overflow never waits behind another
+  a_open_entry :
+  assert property (@(posedge clk_i) disable iff (checks_off) admit |-> open_free_found);
+  a_late_single :
+  assert property (@(posedge clk_i) disable iff (checks_off) late_in |-> !late_valid_q || late_stale || late_cut);
 
   // Admission only from a lock
   a_admit_from_lock :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       admit |-> state_q inside {HmSeqFine, HmSeqAdmit});
 
   /* verilator lint_on SYNCASYNCNET */

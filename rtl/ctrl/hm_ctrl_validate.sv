@@ -22,6 +22,7 @@ module hm_ctrl_validate
   localparam int unsigned SlotProdWidth = SizeWidth + HmPeriodWidth + 2;
   localparam int unsigned WideWidth = 40;
   localparam int unsigned Stages = 5;
+  localparam int unsigned PlateauWidth = HmPlateauFractionWidth + SizeWidth + 1;
   localparam logic [HmMaxAntennas-1:0] BuildMask = HmMaxAntennas'((1 << Build.num_antennas) - 1);
   localparam logic signed [PilotWidth-1:0] PilotHigh = {1'b0, {(PilotWidth - 1) {1'b1}}};
   localparam logic signed [PilotWidth-1:0] PilotLow = {1'b1, {(PilotWidth - 1) {1'b0}}};
@@ -32,7 +33,7 @@ module hm_ctrl_validate
   // Pipeline valid
   logic [Stages-1:0] valid_q;
 
-  // Stage 1, the set under test. The tag and detection fields are never checked.
+  // Stage 1, the set under test. The tag is never checked.
   /* verilator lint_off UNUSEDSIGNAL */
   cfg_t cfg_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -75,6 +76,9 @@ module hm_ctrl_validate
   logic [HmPilotCountWidth-1:0] pairs;
   rules_t bad1;
   logic [HmMaxPilotPairs-1:0] in_band;
+  hm_plateau_room_t plateau_entry;
+  logic [PlateauWidth-1:0] plateau_need;
+  logic [PlateauWidth-1:0] plateau_room;
 
   // Stage 2 and 3 combinational values
   logic overlap;
@@ -103,6 +107,15 @@ module hm_ctrl_validate
   assign half_max = ((size << 3) - size) >> 4;
   assign pairs = cfg_q.pilot_pairs;
 
+  // Bound the plateau by the room left at the set's threshold
+  // Both sides are scaled by 1024, so the table fraction times N is a shift by fft_log2.
+  assign plateau_entry = hm_plateau_room(
+      cfg_q.det_threshold[HmThresholdWidth-1-:HmPlateauBinWidth]
+  );
+  assign plateau_need = PlateauWidth'(cfg_q.det_plateau) << (HmPlateauFractionWidth + 2);
+  assign plateau_room = (PlateauWidth'(plateau_entry.fraction) << cfg_q.fft_log2) +
+      (PlateauWidth'(HmPlateauMargin) << HmPlateauFractionWidth);
+
   // Check the scalar rules
   always_comb begin
     bad1 = '0;
@@ -123,6 +136,7 @@ module hm_ctrl_validate
     bad1[HmReasonSmoothSpan] = !cfg_q.smooth_span[0];
     bad1[HmReasonAcqWindow] = (cfg_q.acq_window < HmWindowWidth'(8))
         || (cfg_q.acq_window > HmWindowWidth'(16)) || (cfg_q.acq_window[1:0] != 2'b00);
+    bad1[HmReasonPlateau] = !plateau_entry.reached || (plateau_need > plateau_room);
   end
 
   // Check each pilot against the occupied band

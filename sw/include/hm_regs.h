@@ -145,6 +145,7 @@
 #define HM_REASON_REPLAY_FIT    16u
 #define HM_REASON_REPLAY_SLOT   17u
 #define HM_REASON_BUSY          18u
+#define HM_REASON_PLATEAU       19u
 
 /* IRQ_STATUS and IRQ_ENABLE bits */
 #define HM_IRQ_COMMIT_APPLIED  (1u << 0)
@@ -237,7 +238,7 @@
 #define HM_CFG_ACQ_WINDOW_MASK   0x1Fu
 #define HM_CFG_DET_PLATEAU_SHIFT 8u
 #define HM_CFG_DET_PLATEAU_MASK  0xFFu
-#define HM_CFG_ACQ_RESET         0x00002010u
+#define HM_CFG_ACQ_RESET         0x00001010u
 
 /* CFG_DET */
 #define HM_CFG_DET_THRESHOLD_SHIFT 0u

@@ -1,5 +1,6 @@
 """Reference rules of the control unit, written from its specification."""
 
+import math
 import re
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -38,6 +39,7 @@ ACQ_WINDOW = 15
 REPLAY_FIT = 16
 REPLAY_SLOT = 17
 BUSY = 18
+PLATEAU = 19
 
 
 @dataclass
@@ -57,7 +59,7 @@ class Config:
     smooth_span: int = 3
     acq_window: int = 16
     det_threshold: int = 0x4000
-    det_plateau: int = 32
+    det_plateau: int = 16
 
     def copy(self):
         other = Config(**{k: v for k, v in self.__dict__.items() if k != "pilot_bin"})
@@ -137,7 +139,38 @@ def validate(cfg, build):
         failed.append(REPLAY_FIT)
     if cfg.block_mode and 2 * size * active > (size + cfg.cp_len) * cfg.sample_period:
         failed.append(REPLAY_SLOT)
+    if cfg.det_plateau > plateau_limit(size, cfg.det_threshold):
+        failed.append(PLATEAU)
     return min(failed) if failed else 0
+
+
+# Plateau rule: SNR of the budget's burst, threshold bins and the vectors after the apex
+PLATEAU_SNR_DB = 10.0
+PLATEAU_BINS = 16
+PLATEAU_MARGIN = 17
+
+
+def plateau_start(threshold):
+    """Coherent pairs k/N at which the mean metric of a burst at PLATEAU_SNR_DB reaches `threshold`."""
+    snr = 10 ** (PLATEAU_SNR_DB / 10)
+    root = math.sqrt(threshold / 65536)
+    return root * (1 + 2 / snr) / (2 - root)
+
+
+def plateau_fraction(threshold):
+    """Plateau room N - k at the worst threshold of the bin, in units of N/1024; None if never reached."""
+    width = 65536 // PLATEAU_BINS
+    worst = (threshold // width + 1) * width - 1
+    room = 1 - plateau_start(worst)
+    return math.floor(1024 * room) if room > 0 else None
+
+
+def plateau_limit(size, threshold=0x4000):
+    """Largest det_plateau that the acquisition budget allows at N = size, -1 when none does."""
+    fraction = plateau_fraction(threshold)
+    if fraction is None:
+        return -1
+    return (fraction * size + 1024 * PLATEAU_MARGIN) // 4096
 
 
 def legal_config(rng, build, tag=0):
@@ -171,7 +204,10 @@ def legal_config(rng, build, tag=0):
         cfg.smooth_span = rng.choice([1, 3, 5, 7])
         cfg.acq_window = rng.choice([8, 12, 16])
         cfg.det_threshold = rng.randint(0, 0xFFFF)
-        cfg.det_plateau = rng.randint(0, 0xFF)
+        limit = plateau_limit(size, cfg.det_threshold)
+        if limit < 0:
+            continue
+        cfg.det_plateau = min(rng.randint(0, 0xFF), limit)
         cfg.block_mode = 0
         if validate(cfg, build) == 0:
             return cfg
@@ -193,6 +229,8 @@ def mutate(rng, cfg):
         "block_mode": 1,
         "smooth_span": 7,
         "acq_window": 31,
+        "det_plateau": 255,
+        "det_threshold": 0xFFFF,
     }
     for _ in range(rng.randint(1, 3)):
         name = rng.choice(list(ranges) + ["pilot"])

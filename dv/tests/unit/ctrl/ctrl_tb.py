@@ -62,9 +62,10 @@ INPUTS = (
     "psel penable pwrite paddr pwdata pstrb pprot sample_valid sample_last sample_time "
     "cand_valid cand_start false_alarm armed acq_valid acq_locked acq_start acq_coarse "
     "fine_valid fine_in_range fine_freq burst_done done_id done_slot done_snr overflow "
-    "overflow_id overflow_kind overflow_symbol ant_dropped ant_stalled clip_event ant_power replay_pending "
+    "overflow_id overflow_kind overflow_symbol ant_dropped ant_late ant_stalled clip_event ant_power replay_pending "
     "store_free replay_abort_valid replay_abort_burst replay_abort_last replay_abort_none replay_abort_dropped "
-    "frame_req_valid frame_req_ready frame_req_replay frame_req_id replay_abort_slot "
+    "frame_req_valid frame_req_ready frame_req_replay frame_req_id frame_req_kind frame_req_prefix "
+    "replay_abort_slot "
     "rotation_fail_valid rotation_fail_burst chest_error"
 ).split()
 
@@ -202,9 +203,10 @@ class Env:
                 limit = 0 if cut["none_valid"] else min(limit, cut["last_valid"] + 3)
         return limit
 
-    async def take_frame(self, burst_id):
+    async def take_frame(self, burst_id, kind=0, prefix=0):
         """Take one live frame request of a burst by hand."""
-        await self.pulse(frame_req_valid=1, frame_req_ready=1, frame_req_id=burst_id)
+        await self.pulse(frame_req_valid=1, frame_req_ready=1, frame_req_id=burst_id, frame_req_kind=kind,
+                         frame_req_prefix=prefix)
 
     def slot_tag(self, slot):
         return (int(self.dut.slot_tag.value) >> (8 * slot)) & 0xFF
@@ -538,6 +540,29 @@ def rule_cases(build):
     case(model.ACQ_WINDOW, acq_window=20)
     case(model.ACQ_WINDOW, acq_window=10)
     case(0, acq_window=8)
+    # Plateau at the acquisition budget and one past it, across thresholds and sizes
+    case(0, det_plateau=21)
+    case(model.PLATEAU, det_plateau=22)
+    case(model.ACQ_WINDOW, det_plateau=22, acq_window=4)
+    for threshold in (0x0000, 0x4FFF, 0x5000, 0x8000, 0xCFFF):
+        for log2 in sorted({7, 9, top}):
+            limit = model.plateau_limit(1 << log2, threshold)
+            shape = dict(fft_log2=log2, cp_len=(1 << log2) // 16, det_threshold=threshold)
+            case(0, det_plateau=min(limit, 255), **shape)
+            if limit < 255:
+                case(model.PLATEAU, det_plateau=limit + 1, **shape)
+
+    # Every other entry of the plateau table at its limit and one past it, at N = 128
+    for threshold in (0x1800, 0x2800, 0x3800, 0x6800, 0x7800, 0x9800, 0xA800, 0xB800, 0xE800):
+        limit = model.plateau_limit(128, threshold)
+        shape = dict(fft_log2=7, cp_len=8, det_threshold=threshold)
+        if limit >= 0:
+            case(0, det_plateau=limit, **shape)
+        case(model.PLATEAU, det_plateau=limit + 1, **shape)
+
+    # Thresholds that a 10 dB burst never reaches leave no legal plateau
+    case(model.PLATEAU, det_threshold=0xD000, det_plateau=0)
+    case(model.PLATEAU, det_threshold=0xFFFF, fft_log2=top, cp_len=(1 << top) // 16, det_plateau=1)
     # Block mode fits, exactly full and one vector over
     active = build.num_antennas
     full = build.replay_depth // (128 * active) - 2
@@ -711,7 +736,7 @@ async def test_activation_rules(dut):
 
     # A detection change restarts the detector
     cfg.tag = 5
-    cfg.det_plateau = 40
+    cfg.det_plateau = 20
     await env.program(cfg)
     await env.commit()
     await env.wait_commit()
@@ -961,6 +986,137 @@ async def test_aborts(dut):
     log(dut, "burst timeout cut the burst after its arrived symbols")
 
 
+@watched(80_000)
+async def test_overflow_of_other_bursts(dut):
+    """An overflow of a burst that is no longer the stream record, or was cut already, still cuts it."""
+    env = await setup(dut, enable=True, samples=True)
+    await env.wr(IRQ_ENABLE, 0x3FF)
+    size, cp, symbols = 128, 16, 16
+
+    async def counters():
+        return dict(aborts=await env.counter(CNT_ABORTS), dropped=await env.counter(CNT_DROPPED),
+                    overflows=await env.counter(CNT_OVERFLOWS))
+
+    async def expect_cut(burst, kept, before, dropped, what):
+        cut = env.cut_log[-1]
+        want = dict(id=burst["id"], last_valid=max(kept - 1, 0), none_valid=int(kept == 0), replay=0, slot=burst["slot"])
+        seen = {key: cut[key] for key in want}
+        assert seen == want, f"{what}: cut {seen}, expected {want}"
+        after = await counters()
+        assert after == dict(aborts=before["aborts"] + 1, dropped=before["dropped"] + dropped,
+                             overflows=before["overflows"] + 1), f"{what}: counters {after} from {before}"
+        status = await env.rd(IRQ_STATUS)
+        assert status & IRQ_OVERFLOW and status & IRQ_ABORT, f"{what}: IRQ_STATUS 0x{status:x}"
+        await env.wr(IRQ_STATUS, 0x3FF)
+        log(dut, f"{what}: burst {burst['id']} cut after {kept} symbols, {dropped} dropped")
+
+    # An older burst that arrived whole, overflowing after a newer burst took the stream record
+    older = await env.lock_burst(env.now - 300)
+    while env.now < model.symbol_end(older["time"], size, cp, symbols - 1) + 400:
+        await env.clocks(16)
+    newer = await env.lock_burst(env.now - 300)
+    assert not env.cut_log, "a burst that ended before the next start is not cut"
+    before = await counters()
+    await env.pulse(overflow=1, overflow_id=older["id"], overflow_kind=2, overflow_symbol=3)
+    await env.clocks(3)
+    await expect_cut(older, 3, before, symbols - 3, "older burst")
+
+    # A later frame of the same burst is beyond its cut and changes nothing
+    cuts = len(env.cut_log)
+    await env.pulse(overflow=1, overflow_id=older["id"], overflow_kind=2, overflow_symbol=5)
+    await env.clocks(3)
+    assert len(env.cut_log) == cuts, "an overflow beyond the cut must not cut again"
+    await env.done(older)
+    assert (await env.rd(LB + 16)) & 0x703FF == 2 << 16 | 3
+    log(dut, "LB_RESULT of the older burst names the overflow and 3 symbols")
+
+    # A preempted burst whose kept frames overflow is cut a second time
+    while env.now < model.symbol_end(newer["time"], size, cp, 4) + 10:
+        await env.clocks(1)
+    new_start = env.now
+    while env.now < new_start + 2 * size:
+        await env.clocks(1)
+    kept = model.symbols_before(newer["time"], size, cp, symbols, new_start)
+    third = await env.lock_burst(new_start)
+    await env.clocks(2)
+    assert env.cut_log[-1]["id"] == newer["id"] and env.cut_log[-1]["last_valid"] == kept - 1
+    await env.wr(IRQ_STATUS, 0x3FF)
+    before = await counters()
+    await env.pulse(overflow=1, overflow_id=newer["id"], overflow_kind=2, overflow_symbol=kept)
+    await env.clocks(3)
+    assert (await counters())["aborts"] == before["aborts"], "an overflow past the preemption cut changes nothing"
+    before = await counters()
+    await env.pulse(overflow=1, overflow_id=newer["id"], overflow_kind=2, overflow_symbol=1)
+    await env.clocks(3)
+    await expect_cut(newer, 1, before, kept - 1, "preempted burst")
+    await env.done(newer)
+    assert (await env.rd(LB + 16)) & 0x703FF == 2 << 16 | 1
+
+    # A stream burst cut by the timeout overflows on a kept frame
+    await env.wr(BURST_TIMEOUT, 100)
+    while env.now < model.symbol_end(third["time"], size, cp, 6) + 10:
+        await env.clocks(1)
+    env.samples_on = False
+    await env.clocks(110)
+    assert env.cut_log[-1]["id"] == third["id"] and env.cut_log[-1]["last_valid"] == 6, env.cut_log[-1]
+    await env.wr(IRQ_STATUS, 0x3FF)
+    before = await counters()
+    await env.pulse(overflow=1, overflow_id=third["id"], overflow_kind=1, overflow_symbol=0)
+    await env.clocks(3)
+    await expect_cut(third, 0, before, 7, "stream burst after a timeout cut")
+    await env.done(third)
+    await env.wr(BURST_TIMEOUT, 0)
+    env.samples_on = True
+
+    # A preemption and an overflow of a kept frame in one clock give two cuts
+    old = await env.lock_burst(env.now - 300)
+    while env.now < model.symbol_end(old["time"], size, cp, 8) + 10:
+        await env.clocks(1)
+    new_start = env.now
+    while env.now < new_start + 2 * size:
+        await env.clocks(1)
+    kept = model.symbols_before(old["time"], size, cp, symbols, new_start)
+    count = len(env.bursts)
+    await env.candidate(new_start)
+    await env.clocks(20)
+    await env.acq(new_start)
+    await env.clocks(20)
+    before = await counters()
+    cuts = len(env.cut_log)
+    await env.pulse(fine_valid=1, fine_in_range=1, fine_freq=0x55, overflow=1, overflow_id=old["id"],
+                    overflow_kind=2, overflow_symbol=2)
+    await env.clocks(4)
+    assert len(env.bursts) == count + 1
+    first, second = env.cut_log[cuts:cuts + 2]
+    assert (first["id"], first["last_valid"]) == (old["id"], kept - 1), env.cut_log[cuts:]
+    assert (second["id"], second["last_valid"], second["none_valid"]) == (old["id"], 1, 0), env.cut_log[cuts:]
+    after = await counters()
+    assert after == dict(aborts=before["aborts"] + 2, dropped=before["dropped"] + symbols - 2,
+                         overflows=before["overflows"] + 1), f"counters {after} from {before}"
+    log(dut, f"preemption kept {kept} symbols and the overflow in the same clock cut it to 2")
+    await env.done(old)
+    assert (await env.rd(LB + 16)) & 0x703FF == 2 << 16 | 2
+    await env.done(env.bursts[-1])
+
+    # An older burst's overflow cut takes the bus ahead of a replay abort that arrives with it
+    older = await env.lock_burst(env.now - 300)
+    while env.now < model.symbol_end(older["time"], size, cp, symbols - 1) + 400:
+        await env.clocks(16)
+    newer = await env.lock_burst(env.now - 300)
+    cuts = len(env.cut_log)
+    await env.pulse(overflow=1, overflow_id=older["id"], overflow_kind=2, overflow_symbol=4)
+    await env.pulse(replay_abort_valid=1, replay_abort_burst=newer["id"], replay_abort_slot=newer["slot"],
+                    replay_abort_last=2, replay_abort_dropped=13)
+    await env.clocks(4)
+    got = env.cut_log[cuts:]
+    assert [(c["id"], c["replay"], c["last_valid"]) for c in got] == [(older["id"], 0, 3), (newer["id"], 1, 2)], got
+    assert got[1]["cycle"] == got[0]["cycle"] + 1, got
+    log(dut, "the overflow cut of the older burst went first and the replay cut one clock later")
+    await env.done(older)
+    await env.done(newer)
+    env.samples_on = False
+
+
 @watched(20_000)
 async def test_collisions(dut):
     """W1C against a new event, a read against an increment, clear against an event."""
@@ -1167,6 +1323,7 @@ async def test_random_traffic(dut):
             size = 1 << cfg.fft_log2
             cfg.cp_len = rng.randint(size // 16, size // 4)
             cfg.occ_half = max(cfg.occ_half, 2 * cfg.pilot_pairs)
+            cfg.det_plateau = min(cfg.det_plateau, model.plateau_limit(size, cfg.det_threshold))
             cfg.num_symbols = rng.randint(1, 10)
             if model.validate(cfg, env.build):
                 cfg = model.default_config(env.build)
@@ -1721,6 +1878,234 @@ async def test_last_burst_after_preemption(dut):
     await env.done(first)
     assert (await last_burst(env))["freq"] == 0x3333
     log(dut, "bursts closing out of order keep their own last-burst values")
+    env.samples_on = False
+
+
+@watched(80_000)
+async def test_preemption_after_cut(dut):
+    """A preemption cuts a burst that an antenna loss, an overflow or the timeout cut before, if it keeps fewer."""
+    env = await setup(dut, enable=True, samples=True)
+    size, cp, symbols = 128, 16, 16
+    full_mask = (1 << env.build.num_antennas) - 1
+
+    async def counters():
+        return dict(aborts=await env.counter(CNT_ABORTS), dropped=await env.counter(CNT_DROPPED))
+
+    async def wait_until(time):
+        while env.now < time:
+            await env.clocks(1)
+
+    async def preempt(old, first_kept, new_start, what):
+        """Lock a burst at new_start and check the second cut of old against the first one."""
+        before = await counters()
+        cuts = len(env.cut_log)
+        await wait_until(new_start + 2 * size)
+        new = await env.lock_burst(new_start)
+        await env.clocks(2)
+        kept = model.symbols_before(old["time"], size, cp, symbols, new_start)
+        after = await counters()
+        if kept < first_kept:
+            got = env.cut_log[cuts:]
+            assert [(c["id"], c["last_valid"], c["none_valid"], c["replay"]) for c in got] == [
+                (old["id"], max(kept - 1, 0), int(kept == 0), 0)], f"{what}: cuts {got}"
+            assert after == dict(aborts=before["aborts"] + 1, dropped=before["dropped"] + first_kept - kept), (
+                f"{what}: counters {after} from {before}")
+            cause, count = 1, kept
+        else:
+            assert len(env.cut_log) == cuts, f"{what}: a preemption that keeps more must not cut, {env.cut_log[cuts:]}"
+            assert after == before, f"{what}: counters {after} from {before}"
+            cause, count = None, first_kept
+        log(dut, f"{what}: first cut kept {first_kept}, preemption keeps {kept}")
+        await env.done(old)
+        seen = await last_burst(env)
+        if cause is not None:
+            assert (seen["id"], seen["cause"], seen["symbols"]) == (old["id"], cause, count), f"{what}: {seen}"
+        else:
+            assert (seen["id"], seen["symbols"]) == (old["id"], count), f"{what}: {seen}"
+        await env.done(new)
+        await wait_until(model.symbol_end(new["time"], size, cp, symbols - 1) + 20)
+
+    # Antenna loss keeps the symbols that arrived before the drop
+    old = await env.lock_burst(env.now - 300)
+    drop_time = model.symbol_end(old["time"], size, cp, 9) + 50
+    await wait_until(drop_time)
+    dut.ant_dropped.value = full_mask
+    await env.clocks(4)
+    first_kept = model.symbols_before(old["time"], size, cp, symbols, drop_time + 1)
+    assert env.cut_log[-1]["id"] == old["id"] and env.cut_log[-1]["last_valid"] == first_kept - 1, env.cut_log[-1]
+    dut.ant_dropped.value = 0
+    await env.clocks(2)
+    await preempt(old, first_kept, model.symbol_end(old["time"], size, cp, 5) + 10, "antenna loss")
+
+    # Overflow of data symbol 9 keeps symbols 0 to 8
+    old = await env.lock_burst(env.now - 300)
+    await wait_until(model.symbol_end(old["time"], size, cp, 9) + 10)
+    await env.pulse(overflow=1, overflow_id=old["id"], overflow_kind=2, overflow_symbol=9)
+    await env.clocks(2)
+    assert env.cut_log[-1]["id"] == old["id"] and env.cut_log[-1]["last_valid"] == 8, env.cut_log[-1]
+    await preempt(old, 9, model.symbol_end(old["time"], size, cp, 5) + 10, "overflow")
+
+    # Burst timeout after the input stops in data symbol 10
+    await env.wr(BURST_TIMEOUT, 100)
+    old = await env.lock_burst(env.now - 300)
+    await wait_until(model.symbol_end(old["time"], size, cp, 9) + 30)
+    env.samples_on = False
+    stop = env.now
+    await env.clocks(110)
+    first_kept = model.symbols_before(old["time"], size, cp, symbols, stop + 1)
+    assert env.cut_log[-1]["id"] == old["id"] and env.cut_log[-1]["last_valid"] == first_kept - 1, env.cut_log[-1]
+    env.samples_on = True
+    await env.wr(BURST_TIMEOUT, 0)
+    await preempt(old, first_kept, model.symbol_end(old["time"], size, cp, 4) + 60, "timeout")
+
+    # An overflow cut that kept 3 symbols stays when the preemption would keep 9
+    old = await env.lock_burst(env.now - 300)
+    await env.pulse(overflow=1, overflow_id=old["id"], overflow_kind=2, overflow_symbol=3)
+    await env.clocks(2)
+    assert env.cut_log[-1]["id"] == old["id"] and env.cut_log[-1]["last_valid"] == 2, env.cut_log[-1]
+    await preempt(old, 3, model.symbol_end(old["time"], size, cp, 8) + 10, "preemption keeping more")
+
+    # A lock in the clock in which the cut burst closes leaves it alone
+    old = await env.lock_burst(env.now - 300)
+    await wait_until(model.symbol_end(old["time"], size, cp, 9) + 10)
+    await env.pulse(overflow=1, overflow_id=old["id"], overflow_kind=2, overflow_symbol=9)
+    await env.clocks(2)
+    new_start = model.symbol_end(old["time"], size, cp, 5) + 10
+    await env.candidate(new_start)
+    await env.clocks(20)
+    await env.acq(new_start)
+    await env.clocks(20)
+    before = await counters()
+    cuts = len(env.cut_log)
+    env.live.pop(old["id"], None)
+    env.frame_queue = [entry for entry in env.frame_queue if entry["id"] != old["id"]]
+    await env.pulse(fine_valid=1, fine_in_range=1, fine_freq=0x77, burst_done=1, done_id=old["id"],
+                    done_slot=old["slot"])
+    await env.clocks(4)
+    assert len(env.cut_log) == cuts, f"a burst closing in the clock of the lock was cut: {env.cut_log[cuts:]}"
+    assert await counters() == before
+    seen = await last_burst(env)
+    assert (seen["id"], seen["cause"], seen["symbols"]) == (old["id"], 2, 9), seen
+    log(dut, "a burst that closed in the clock of the lock kept its overflow cut")
+    await env.done(env.bursts[-1])
+    env.samples_on = False
+
+
+@watched(40_000)
+async def test_new_burst_leaves_earlier_clip_drop(dut):
+    """A burst admitted while an earlier one is active is not cut for the earlier burst's clip drop."""
+    env = await setup(dut, enable=True, samples=True)
+    cfg = model.default_config(env.build)
+    cfg.tag = 0x51
+    cfg.ant_mask = 0x3
+    await env.program(cfg)
+    await env.commit()
+    while env.active_tag() != 0x51:
+        await env.clocks(16)
+    size, cp, symbols = 128, 16, 16
+
+    async def wait_until(time):
+        while env.now < time:
+            await env.clocks(1)
+
+    # Clip antenna 0 in data symbol 3 of the earlier burst
+    old = await env.lock_burst(env.now - 300)
+    await wait_until(model.symbol_end(old["time"], size, cp, 3) + 20)
+    dut.ant_dropped.value = 0x1
+    await env.clocks(4)
+    assert not env.cut_log, env.cut_log
+
+    # Start the next burst in data symbol 10, whose start clears the clip drop as hm_ingress does
+    new_start = model.symbol_end(old["time"], size, cp, 9) + 60
+    await wait_until(new_start + 2 * size)
+    await env.candidate(new_start)
+    await env.clocks(2)
+    dut.ant_dropped.value = 0
+
+    # Make antenna 1 late before the lock, which loses both antennas of the earlier burst
+    await env.clocks(10)
+    late_time = env.now
+    dut.ant_dropped.value = 0x2
+    dut.ant_late.value = 0x2
+    await env.clocks(10)
+    first_kept = model.symbols_before(old["time"], size, cp, symbols, late_time + 1)
+    assert [(c["id"], c["last_valid"]) for c in env.cut_log] == [(old["id"], first_kept - 1)], env.cut_log
+    assert dut.burst_active.value
+    log(dut, f"late antenna 1 cut the earlier burst to {first_kept} symbols before the lock")
+
+    # Lock the next burst, which cuts the earlier one again and keeps antenna 0
+    await env.acq(new_start)
+    await env.clocks(20)
+    await env.fine(0x77)
+    await env.clocks(4)
+    new = env.bursts[-1]
+    assert new["id"] != old["id"], "burst not admitted"
+    kept = model.symbols_before(old["time"], size, cp, symbols, new_start)
+    assert kept == 10 < first_kept, (kept, first_kept)
+    assert [(c["id"], c["last_valid"], c["none_valid"]) for c in env.cut_log[1:]] == [(old["id"], kept - 1, 0)], (
+        f"cuts after the lock: {env.cut_log[1:]}")
+    assert await env.counter(CNT_ABORTS) == 2
+    assert await env.counter(CNT_DROPPED) == symbols - kept
+    log(dut, "the lock cut the earlier burst again and left the new one whole")
+
+    # Let the new burst arrive whole with only antenna 1 dropped
+    await env.done(old)
+    await wait_until(model.symbol_end(new_start, size, cp, symbols - 1) + 20)
+    assert len(env.cut_log) == 2, f"new burst cut: {env.cut_log[2:]}"
+    await env.done(new)
+    dut.ant_dropped.value = 0
+    dut.ant_late.value = 0
+    env.samples_on = False
+
+
+@watched(60_000)
+async def test_cut_follows_window_shifts(dut):
+    """Symbol tracking and the preemption cut add the shifts that the burst's live frame requests carry."""
+    env = await setup(dut, enable=True, samples=True)
+    size, cp, symbols = 128, 16, 16
+    env.auto_frames = False
+
+    async def wait_until(time):
+        while env.now < time:
+            await env.clocks(1)
+
+    async def shifted_burst(steps):
+        """Lock a burst and take its CES frames and one data frame per step with that window shift."""
+        burst = await env.lock_burst(env.now - 300)
+        await env.take_frame(burst["id"], kind=0, prefix=cp - 4)
+        await env.take_frame(burst["id"], kind=1, prefix=cp)
+        for step in steps:
+            await env.take_frame(burst["id"], kind=2, prefix=cp + step)
+        return burst
+
+    # Windows moved later by 6 samples lose the symbol that ends 3 samples before the new start
+    for steps, offset in (([1, 1, 2, 0, 2], 3), ([-1, -1, -2, 0, -2], -3)):
+        sigma = sum(steps)
+        old = await shifted_burst(steps)
+        new_start = model.symbol_end(old["time"], size, cp, 7) + offset
+        await wait_until(new_start + 2 * size)
+        cuts = len(env.cut_log)
+        new = await env.lock_burst(new_start)
+        await env.clocks(2)
+        kept = model.symbols_before(old["time"] + sigma, size, cp, symbols, new_start)
+        unshifted = model.symbols_before(old["time"], size, cp, symbols, new_start)
+        assert kept != unshifted
+        got = [(c["id"], c["last_valid"]) for c in env.cut_log[cuts:]]
+        assert got == [(old["id"], kept - 1)], f"shift sum {sigma}: cuts {got}, expected {kept} kept"
+        log(dut, f"shift sum {sigma}: preemption kept {kept} symbols where the unshifted end gives {unshifted}")
+        await env.done(old)
+        await env.done(new)
+        await wait_until(model.symbol_end(new["time"], size, cp, symbols - 1) + 20)
+
+    # Burst activity ends after the shifted end of the last data symbol
+    burst = await shifted_burst([2, 2, 2])
+    last_end = model.symbol_end(burst["time"], size, cp, symbols - 1)
+    await wait_until(last_end + 3)
+    assert dut.burst_active.value, "burst activity fell at the unshifted end"
+    await wait_until(last_end + 6 + 4)
+    assert not dut.burst_active.value, "burst activity still high after the shifted end"
+    log(dut, "burst activity fell after the last symbol moved 6 samples later")
+    await env.done(burst)
     env.samples_on = False
 
 

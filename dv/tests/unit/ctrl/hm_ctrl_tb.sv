@@ -44,11 +44,14 @@ module hm_ctrl_tb
     input  logic [                1:0]                 overflow_kind,
     input  logic [  HmSymIdxWidth-1:0]                 overflow_symbol,
     input  logic [    NumAntennas-1:0]                 ant_dropped,
+    input  logic [    NumAntennas-1:0]                 ant_late,
     output logic [    NumAntennas-1:0]                 frame_drop,
     input  logic                                       frame_req_valid,
     input  logic                                       frame_req_ready,
     input  logic                                       frame_req_replay,
     input  logic [ HmBurstIdWidth-1:0]                 frame_req_id,
+    input  logic [                1:0]                 frame_req_kind,
+    input  logic [      HmCpWidth-1:0]                 frame_req_prefix,
     input  logic [    NumAntennas-1:0]                 ant_stalled,
     input  logic [    NumAntennas-1:0]                 clip_event,
     input  logic [ 16*NumAntennas-1:0]                 ant_power,
@@ -122,6 +125,8 @@ module hm_ctrl_tb
     frame_req.replay = frame_req_replay;
     frame_req.desc.replay = frame_req_replay;
     frame_req.desc.burst_id = frame_req_id;
+    frame_req.desc.kind = hm_frame_kind_e'(frame_req_kind);
+    frame_req.prefix_skipped = frame_req_prefix;
   end
 
   hm_ctrl #(
@@ -175,7 +180,7 @@ module hm_ctrl_tb
       .overflow_i            (overflow),
       .overflow_desc_i       (overflow_desc),
       .ant_dropped_i         (ant_dropped),
-      .ant_late_i            ('0),
+      .ant_late_i            (ant_late),
       .frame_drop_o          (frame_drop),
       .frame_req_valid_i     (frame_req_valid),
       .frame_req_ready_i     (frame_req_ready),
