@@ -76,6 +76,9 @@ module hm_top
   logic           [        Antennas-1:0]                                       ant_stalled;
   logic           [        Antennas-1:0]                                       ant_late;
   logic           [        Antennas-1:0]                                       ant_dropped;
+  logic           [        Antennas-1:0][     HmTimeWidth-1:0]                 drop_time;
+  logic           [        Antennas-1:0]                                       drop_whole;
+  logic           [   HmMaxAntennas-1:0][     HmTimeWidth-1:0]                 fft_drop_time;
   logic           [        Antennas-1:0]                                       frame_drop;
   logic           [        Antennas-1:0]                                       clip_event;
   logic           [        Antennas-1:0][              15:0]                   ant_power;
@@ -118,6 +121,8 @@ module hm_top
   hm_bin_t                                                                     bin;
   logic                                                                        bin_desc_valid;
   hm_desc_t                                                                    bin_desc;
+  logic                                                                        final_desc_valid;
+  hm_desc_t                                                                    final_desc;
   logic                                                                        credit;
   logic                                                                        credit_replay;
   logic                                                                        window_shift_valid;
@@ -288,6 +293,8 @@ module hm_top
       .ant_late_o     (ant_late),
       .ant_stalled_o  (ant_stalled),
       .ant_dropped_o  (ant_dropped),
+      .drop_time_o    (drop_time),
+      .drop_whole_o   (drop_whole),
       .clip_event_o   (clip_event),
       .power_o        (ant_power)
   );
@@ -382,8 +389,8 @@ module hm_top
       .live_beat_i      (ring_beat),
       .live_desc_valid_i(ring_desc_valid),
       .live_desc_i      (ring_desc),
-      .rot_desc_valid_i (rot_desc_valid),
-      .rot_desc_i       (rot_desc),
+      .final_valid_i    (final_desc_valid),
+      .final_i          (final_desc),
       .store_free_o     (store_free),
       .replay_pending_o (replay_pending),
       .offer_valid_o    (replay_offer_valid),
@@ -428,6 +435,14 @@ module hm_top
       .desc_o      (rot_desc)
   );
 
+  // Widen the drop vectors to the scheduler's antenna count
+  always_comb begin
+    fft_drop_time = '0;
+    for (int unsigned a = 0; a < Antennas; a++) begin
+      fft_drop_time[a] = drop_time[a];
+    end
+  end
+
   // Frame scheduler and transform
   hm_fft #(
       .Build(Build)
@@ -441,6 +456,9 @@ module hm_top
       .cut_i               (cut),
       .now_time_i          (now_time),
       .ant_dropped_i       (HmMaxAntennas'(frame_drop)),
+      .drop_i              (HmMaxAntennas'(ant_dropped)),
+      .drop_time_i         (fft_drop_time),
+      .drop_whole_i        (HmMaxAntennas'(drop_whole)),
       .credit_i            (credit),
       .credit_replay_i     (credit_replay),
       .shift_valid_i       (window_shift_valid),
@@ -463,6 +481,8 @@ module hm_top
       .bin_o               (bin),
       .desc_valid_o        (bin_desc_valid),
       .desc_o              (bin_desc),
+      .final_valid_o       (final_desc_valid),
+      .final_o             (final_desc),
       .idle_o              (fft_idle)
   );
 
