@@ -40,7 +40,7 @@ def make_config(**fields):
         "smooth_span": 3,
         "acq_window": 16,
         "det_threshold": 0x4000,
-        "det_plateau": 32,
+        "det_plateau": 16,
     }
     cfg.update(fields)
     cfg["pilot_pairs"] = len(cfg["pilot_bin"])

@@ -209,11 +209,13 @@ def burst_drops(re, im, substituted, period, clip_limit, starts, activities, dec
     of the release of a candidate that is not admitted. Clocks are those of
     the model, sample q of vector v at v R + q.
 
-    The burst admitted last takes the late antennas until the next burst is
-    admitted or the activity ends. It takes the clip drops of hm_ingress only
-    while no candidate is pending, that is from its admission until the next
-    start and again after each later candidate that is not admitted. Clip
-    flags and counts restart at every start.
+    A burst keeps every drop raised from its own start until the next burst
+    is admitted or the activity ends, the clip drops of each later candidate
+    that is not admitted included, because a restart of the clip counts does
+    not undo a drop it holds. A late drop is the first substituted vector,
+    and a clip drop the vector of the sample that crosses the limit. An
+    antenna already late at the start keeps the first vector of its
+    substituted run, which lies before every frame of the burst.
     """
     num = len(re)
     last = num - 1
@@ -234,22 +236,14 @@ def burst_drops(re, im, substituted, period, clip_limit, starts, activities, dec
         for q in range(num):
             drops.append(clip_drop(clipped_flags[q], first_vector(begin, q, period), period_first,
                                    first_vector(stop, q, period), symbol_vectors, clip_limit))
-        segments.append((begin, stop, drops))
-
-    def clip_from(q, segment, low):
-        """First vector from `low` in the segment at which antenna q is dropped for clipping, or None."""
-        _, stop, drops = segments[segment]
-        if drops[q] is None:
-            return None
-        found = max(drops[q], low)
-        return found if found < first_vector(stop, q, period) else None
+        segments.append(drops)
 
     out = {}
     for index, (begin, _, admitted) in enumerate(starts):
         if not admitted:
             continue
         end = activity_end(begin)
-        windows = [(index, decisions[index])]
+        windows = [index]
         late_until = None
         for later in range(index + 1, len(starts)):
             if starts[later][0] >= end:
@@ -257,19 +251,21 @@ def burst_drops(re, im, substituted, period, clip_limit, starts, activities, dec
             if starts[later][2]:
                 late_until = decisions[later]
                 break
-            windows.append((later, decisions.get(later, count)))
+            windows.append(later)
         result = []
         for q in range(num):
-            found = None
-            for segment, low in windows:
-                found = clip_from(q, segment, low)
-                if found is not None:
-                    break
+            found = [segments[w][q] for w in windows if segments[w][q] is not None]
+            found = min(found) if found else None
+            low = min(first_vector(begin, q, period), count)
             stop = first_vector(end, q, period) if late_until is None else late_until
-            low = min(max(decisions[index], 0), count)
             late = np.flatnonzero(substituted[q][low:max(stop, low)])
             if len(late):
                 taken = low + int(late[0])
+
+                # Date a drop of the whole burst from the first vector of its substituted run
+                if taken == low:
+                    joined = np.flatnonzero(~substituted[q][:low])
+                    taken = int(joined[-1]) + 1 if len(joined) else 0
                 found = taken if found is None else min(found, taken)
             result.append(found)
         out[index] = result

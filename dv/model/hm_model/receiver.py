@@ -33,6 +33,13 @@ CUT_BEAT_CLOCKS = 3
 CUT_CHECK_CLOCKS = 101
 CUT_REPORT_CLOCKS = 11 + 1
 
+# Cut causes of LB_RESULT
+CAUSE_PREEMPTION = 1
+CAUSE_OVERFLOW = 2
+CAUSE_ANTENNAS = 3
+CAUSE_TIMEOUT = 4
+CAUSE_COHERENCE = 6
+
 
 @dataclass
 class Options:
@@ -51,6 +58,10 @@ class Options:
     coherence_check: bool = False
     substituted: dict = None
     request_vectors: dict = None
+
+    # Cuts that the model cannot time (antenna loss, timeout, overflow), by burst id, as
+    # (kept symbols, cause, last vector loaded with burst_active high)
+    cuts: dict = None
 
 
 @dataclass
@@ -81,22 +92,31 @@ class BurstTrace:
     done_vector: int = 0
     drops: list = None
     victim: "BurstTrace" = None
+    victim_before: tuple = None
     chest: chest.Estimate = None
     symbols: list = field(default_factory=list)
     orders: list = field(default_factory=list)
     stored: bool = False
     live: list = field(default_factory=list)
     coherence_failed: bool = False
+    cause: int = None
+    sigma: int = 0
 
     @property
     def admitted(self):
         return self.burst_id is not None
 
     def end_vector(self):
-        """Last useful vector of the last data symbol this burst keeps."""
+        """Last useful vector of the last data symbol this burst keeps, moved by its landed shifts."""
         n_fft, cp = airif.fft_size(self.cfg), self.cfg["cp_len"]
         count = self.cfg["num_symbols"] if self.kept is None else self.kept
-        return self.start + 2 * n_fft + (count + 2) * (n_fft + cp) - 1
+        return self.start + 2 * n_fft + (count + 2) * (n_fft + cp) - 1 + self.sigma
+
+    def cut(self, kept, cause):
+        """Apply a cut that keeps `kept` data symbols, if it keeps fewer than an earlier cut."""
+        if kept < self.cfg["num_symbols"] and (self.kept is None or kept < self.kept):
+            self.kept = kept
+            self.cause = cause
 
 
 @dataclass
@@ -179,6 +199,20 @@ def frame_first(start, cfg, m):
     return start + 2 * n_fft + m * (n_fft + cp) + cp - 4
 
 
+def landed_shift(trace, vector):
+    """Shift sum that has landed on the frames of `trace` by `vector`, from its live frames of the last pass.
+
+    A shift lands when its frame is the next to be requested, so the sum
+    is that of the last frame whose time rule has let it start by then.
+    """
+    sigma = 0
+    for frame in trace.live:
+        if request_vector(frame.first_time, trace.cfg) > vector:
+            break
+        sigma = frame.shift
+    return sigma
+
+
 def request_vector(first, cfg):
     """Earliest vector at which the scheduler's time rule lets a frame start."""
     n_fft = airif.fft_size(cfg)
@@ -193,13 +227,17 @@ class Receiver:
     def __init__(self, options=None):
         self.options = options or Options()
 
-    def front_end(self, re, im, configs, cut_ends=None):
+    def front_end(self, re, im, configs, cut_ends=None, landed=None):
         """Candidates and acquisitions, iterating until the DC freeze intervals settle.
 
         `cut_ends` maps the candidate vector of a burst that the coherence
-        check cuts to the clock at which burst_active falls for it.
+        check cuts to the clock at which burst_active falls for it, and
+        `landed` maps it to the live frames and final shift sum of the
+        burst from the last pass.
         """
         cut_ends = cut_ends or {}
+        landed = landed or {}
+        preset = self.options.cuts or {}
         opts = self.options
         cfg0 = configs[0][1]
         antennas = airif.antennas(cfg0)
@@ -240,7 +278,7 @@ class Receiver:
                 superseded = traces.pop()
                 superseded.burst_id = None
                 if superseded.victim is not None:
-                    superseded.victim.kept = None
+                    superseded.victim.kept, superseded.victim.cause = superseded.victim_before
                 begin, _ = intervals.pop()
                 changed_at = last_sample_clock(candidate.time, period, len(antennas)) + opts.freeze_lag
                 intervals.append((begin, changed_at))
@@ -250,8 +288,15 @@ class Receiver:
             self.started = [t for t in self.started if t.candidate.time < candidate.time] + [trace]
             begin = last_sample_clock(candidate.time, period, len(antennas)) + opts.freeze_lag
             if trace.admitted:
+                trace.live, trace.sigma = landed.get(candidate.time, ([], 0))
                 self._preempt(traces)
-                end = last_sample_clock(trace.end_vector(), period, len(antennas)) + opts.release_lag
+
+                # Take a cut that the test placed, which the model cannot time
+                last_active = trace.end_vector()
+                if trace.burst_id in preset:
+                    kept, cause, last_active = preset[trace.burst_id]
+                    trace.cut(kept, cause)
+                end = last_sample_clock(last_active, period, len(antennas)) + opts.release_lag
                 end = min(end, cut_ends.get(candidate.time, end))
             else:
                 end = last_sample_clock(trace.done_vector, period, len(antennas)) + opts.idle_lag
@@ -309,22 +354,23 @@ class Receiver:
         return trace
 
     def _preempt(self, traces):
-        """Number the new burst and cut the one it preempts."""
+        """Number the new burst and cut the one it preempts, also after an earlier cut that kept more."""
         new = traces[-1]
         admitted = [t for t in traces[:-1] if t.admitted]
         new.burst_id = (admitted[-1].burst_id + 1) & ID_MASK if admitted else 0
         if not admitted:
             return
         old = admitted[-1]
-        if old.kept is not None:
-            return
         count = old.cfg["num_symbols"]
+        sigma = landed_shift(old, new.done_vector)
         keep = 0
-        while keep < count and symbol_end(old.start, old.cfg, keep) - new.start < 0:
+        while keep < count and symbol_end(old.start, old.cfg, keep) + sigma - new.start < 0:
             keep += 1
-        if keep < count:
-            old.kept = keep
+        before = (old.kept, old.cause)
+        old.cut(keep, CAUSE_PREEMPTION)
+        if (old.kept, old.cause) != before:
             new.victim = old
+            new.victim_before = before
 
     def run_stream(self, re, im, configs):
         """Records of every admitted burst for ADC codes `re`, `im` (one array per build antenna).
@@ -335,10 +381,12 @@ class Receiver:
         if isinstance(configs, dict):
             configs = [(0, configs)]
 
-        # Run again with the DC released at every coherence cut, which the back end finds
+        # Run again with the DC released at every coherence cut and the activity moved by the
+        # landed shifts, which the back end finds
         cut_ends = {}
+        landed = {}
         while True:
-            traces, alarms, conditioned, antennas, intervals = self.front_end(re, im, configs, cut_ends)
+            traces, alarms, conditioned, antennas, intervals = self.front_end(re, im, configs, cut_ends, landed)
             y_re, y_im = conditioned
             records = []
             store = replay.Store(self.options.num_antennas, self.options.replay_decisions)
@@ -356,9 +404,18 @@ class Receiver:
                 records.extend(burst_records)
             period = configs[0][1]["sample_period"]
             found = {t.candidate.time: coherence_cut_end(t, period, len(antennas)) for t in traces if t.coherence_failed}
-            if found == cut_ends:
+            shifts = {t.candidate.time: (t.live, t.live[-1].shift if t.live else 0) for t in traces if t.admitted}
+            if found == cut_ends and self._same_shifts(shifts, landed):
                 return Run(records, traces, alarms, conditioned)
             cut_ends = found
+            landed = shifts
+
+    @staticmethod
+    def _same_shifts(found, landed):
+        def moved(table):
+            return {time: [frame.shift for frame in live] for time, (live, _) in table.items() if any(f.shift for f in live)}
+
+        return moved(found) == moved(landed)
 
     def drops(self, re, im, antennas):
         """Drop vector of every active antenna for every admitted burst, keyed by the trace's id.
@@ -389,6 +446,28 @@ class Receiver:
         )
         return {id(trace): found[index] for index, trace in enumerate(self.started) if trace.admitted}
 
+    def combining_set(self, trace, first, antennas):
+        """Antennas that the frame reading vectors `first` to `first` + N - 1 combines, taken at its last vector.
+
+        When every antenna would leave, the frame keeps the set it was
+        requested with. The model takes that set from the same drop
+        vectors, against the request vector that the test measured or the
+        time rule gives. It does not follow hm_ctrl's fallback to the late
+        antennas alone, which only a frame with no antenna left at its
+        request needs, and declines such a frame.
+        """
+        last = first + airif.fft_size(trace.cfg) - 1
+        use = [a for i, a in enumerate(antennas) if trace.drops[i] is None or trace.drops[i] > last]
+        if use:
+            return use
+        request = request_vector(first, trace.cfg)
+        if self.options.request_vectors is not None:
+            request = self.options.request_vectors.get(first, request)
+        use = [a for i, a in enumerate(antennas) if trace.drops[i] is None or trace.drops[i] >= request]
+        if not use:
+            raise NotImplementedError(f"every antenna has left before the request of the frame at vector {first}")
+        return use
+
     def frame(self, trace, m, y_re, y_im, antennas, context, shift=0, word=None):
         """Derotated FFT bins (build antennas x N, natural order), exponents and ant_use of frame m.
 
@@ -397,10 +476,7 @@ class Receiver:
         cfg = trace.cfg
         n_fft = airif.fft_size(cfg)
         first = frame_first(trace.start, cfg, m) + shift
-        request = request_vector(first, cfg)
-        if self.options.request_vectors is not None:
-            request = self.options.request_vectors.get(first, request)
-        use = [a for i, a in enumerate(antennas) if trace.drops[i] is None or trace.drops[i] >= request]
+        use = self.combining_set(trace, first, antennas)
         positions = [antennas.index(a) for a in use]
         mask = sum(1 << a for a in use)
         count = len(y_re[0])
@@ -460,6 +536,7 @@ class Receiver:
         # Cut a live burst whose estimate has lost its adjacent-bin coherence, before any record
         if replay_of is None and self.options.coherence_check and trace.kept is None and chest.coherence_fails(*bank.coherence):
             trace.kept = 0
+            trace.cause = CAUSE_COHERENCE
             trace.coherence_failed = True
             count = 0
         weights = [eq.weight(int(code)) for code in bank.noise_code]
