@@ -30,9 +30,19 @@ FULL_ONLY = {
     "top/test_reconfig.py::test_antenna_drop[1]": "test_antenna_drop[0] and [3], the same clip drop on the first "
     "and the last lane",
     "top/test_reconfig.py::test_antenna_drop[2]": "same as test_antenna_drop[1]",
-    "top/test_top.py::test_commit_one_cycle_before_burst": "test_corner_cases, whose two commits land one cycle "
-    "before a predicted candidate, the commit-atomicity proof of make formal and its bound assertion in every "
-    "top-level build",
+    "top/test_top.py::test_commit_one_cycle_before_burst": "test_commit_next_to_candidate, whose commits land "
+    "one clock before and in the clock of the candidate, the commit-atomicity proof of make formal and its bound "
+    "assertion in every top-level build",
+    "top/test_drop_symbol.py::test_drop_symbol[late_last_vector_block]": "test_drop_symbol[late_mid_symbol_block], "
+    "the same stored burst with the drop inside the frame, and test_drop_symbol[late_last_vectors] at the frame's end",
+    "top/test_drop_symbol.py::test_drop_symbol[late_mid_symbol_2048]": "test_drop_symbol[late_mid_symbol], the "
+    "same drop inside an on-time frame at N = 128",
+    "top/test_drop_symbol.py::test_drop_symbol[late_last_vectors_2048]": "test_drop_symbol[late_last_vectors], "
+    "the same drop at N = 128",
+    "top/test_drop_symbol.py::test_drop_symbol[late_mid_symbol_2048_block]": "test_drop_symbol[late_mid_symbol_block], "
+    "the same drop in a stored burst at N = 128",
+    "top/test_drop_symbol.py::test_drop_symbol[late_last_vectors_2048_block]": "same as "
+    "test_drop_symbol[late_mid_symbol_2048_block]",
 }
 
 # Unit tests whose small-build runs go to make test-full. The large-build run
@@ -52,9 +62,15 @@ SMALL_BUILD_FULL_ONLY = (
 # Top-level simulations, as opposed to the model self-tests beside them
 TOP_SIMULATIONS = (
     "top/test_block_replay.py",
+    "top/test_cover_cross.py",
+    "top/test_cut_storm.py",
     "top/test_drop.py",
+    "top/test_drop_symbol.py",
+    "top/test_holdoff.py",
     "top/test_latency.py",
+    "top/test_plateau.py",
     "top/test_reconfig.py",
+    "top/test_recut.py",
     "top/test_stall.py",
     "top/test_status.py",
     "top/test_top.py",
@@ -75,6 +91,8 @@ LONG_FIRST = (
     "top/test_top.py::test_random_bursts_all_modulations",
     "top/test_top.py::test_target1_acquisition",
     "top/test_top.py::test_target2_fine_offset",
+    "top/test_cover_cross.py::test_cover_cross[n2048",
+    "top/test_cover_cross.py::test_cover_cross[n1024",
     "unit/acq/test_acq.py",
     "unit/fft/test_fft.py::test_scheduler[sched_just_in_time",
     "unit/detect/test_detect.py",

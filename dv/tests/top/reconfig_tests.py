@@ -1003,6 +1003,19 @@ def clip_samples(stream, antenna, first, count):
     stream.im[antenna][first : first + count] = 2047
 
 
+def short_plateau_stream(rng, num_antennas, n_fft, extra=76, lead=600, tail=600, level=300.0):
+    """Noise with an inverse-repeat pattern n_fft + extra vectors long at the same power."""
+    total = lead + n_fft + extra + tail
+    half = n_fft // 2
+    noise = (rng.normal(size=(num_antennas, total)) + 1j * rng.normal(size=(num_antennas, total))) * level
+    segment = (rng.normal(size=(num_antennas, half)) + 1j * rng.normal(size=(num_antennas, half))) * level
+    for i in range(n_fft + extra):
+        noise[:, lead + i] = segment[:, i % half] * (-1) ** (i // half)
+    re = [np.clip(np.round(noise[a].real), -2048, 2047).astype(np.int64) for a in range(num_antennas)]
+    im = [np.clip(np.round(noise[a].imag), -2048, 2047).astype(np.int64) for a in range(num_antennas)]
+    return re, im
+
+
 async def status_bits(tb):
     status = await hm_regs.read(tb, "STATUS")
     return hm_regs.field(status, 20, 4), hm_regs.field(status, 24, 4)
@@ -1341,11 +1354,14 @@ async def interrupt_causes(dut):
     h.expected["CNT_MISSING_LOCKS"] += 1
     await observe(["MISSING_LOCK"], "missing lock")
 
-    # A plateau length far beyond a 128-point training block makes a false alarm
-    long_plateau = dict(cfg, tag=0x62, det_plateau=255)
+    # An inverse-repeat pattern N + 76 vectors long in noise of its own power ends its plateau short of 84 vectors
+    long_plateau = dict(cfg, tag=0x62, det_plateau=21)
     assert await hm_regs.configure(tb, long_plateau) == 0
     await hm_regs.write(tb, "IRQ_STATUS", IRQ_ALL)
-    await burst(long_plateau, plan=False)
+    re, im = short_plateau_stream(tb.rng, tb.num_antennas, n_fft)
+    h.send(re, im, period)
+    await h.drain()
+    await ClockCycles(dut.clk, 300)
     h.expected["CNT_FALSE_ALARMS"] += 1
     await observe(["FALSE_ALARM"], "false alarm")
     assert await hm_regs.configure(tb, cfg) == 0

@@ -461,3 +461,99 @@ def test_receiver_end_to_end():
         assert starts == [p.start for p in stream.bursts]
         if options is not None:
             assert errors == 0
+
+
+def drop_stream(cfg, rng, late=None, clip=None):
+    """One burst on four antennas with an antenna late from a vector, or a run of full-scale samples."""
+    stream = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=3.2, snr_db=35.0)], 4, rng)
+    if clip is not None:
+        antenna, first, count = clip
+        stream.re[antenna][first : first + count] = ingress.SAMPLE_MAX
+        stream.im[antenna][first : first + count] = ingress.SAMPLE_MAX
+    substituted = None
+    if late is not None:
+        antenna, first = late
+        stream.re[antenna][first:] = 0
+        stream.im[antenna][first:] = 0
+        substituted = {antenna: [(first, None)]}
+    return stream, substituted
+
+
+def window_end(start, cfg, symbol):
+    """Last vector of the FFT window of data symbol `symbol`, four samples before the symbol's end."""
+    return receiver.symbol_end(start, cfg, symbol) - 4
+
+
+@pytest.mark.parametrize("where", [-40, -1, 0, 1])
+def test_combining_set_at_last_sample(where):
+    """An antenna late at or before the last vector of a data frame leaves that frame, and one late after it stays."""
+    rng = np.random.default_rng(21)
+    cfg = airif.make_config(fft_log2=7, cp_len=16, occ_half=52, pilot_bin=[-50, -20, 10, 40], num_symbols=4,
+                            modulation=airif.QAM16, det_plateau=8)
+    clean, _ = drop_stream(cfg, np.random.default_rng(21))
+    start = clean.bursts[0].start
+    vector = window_end(start, cfg, 1) + where
+    stream, substituted = drop_stream(cfg, rng, late=(2, vector))
+    run = receiver.run_stream(stream.re, stream.im, cfg, receiver.Options(substituted=substituted))
+    trace = run.bursts[0]
+    assert trace.start == start
+    flags = [r.header["ant_drop"] for r in run.records]
+    sets = [s.ant_use for s in trace.symbols]
+    print(f"antenna 2 late at vector {vector} ({where:+d} from the window end of data symbol 1): drop vectors "
+          f"{trace.drops}, flags {flags}, sets {[hex(m) for m in sets]}")
+    assert trace.drops == [None, None, vector, None]
+    first = 1 if where <= 0 else 2
+    assert flags == [int(d >= first) for d in range(4)]
+    assert sets == [0xF if d < first else 0xB for d in range(4)]
+
+    # Check that the frame that loses the antenna decodes from the three others
+    sent = stream.bursts[0].burst.bits[first].reshape(-1, 4)
+    assert np.count_nonzero((run.records[first].llr < 0) != sent) == 0
+
+
+def test_clip_drop_vector():
+    """A clip drop counts from the sample that takes the antenna past the limit, at any place in the frame."""
+    cfg = airif.make_config(fft_log2=7, cp_len=16, occ_half=52, pilot_bin=[-50, -20, 10, 40], num_symbols=4,
+                            modulation=airif.QAM16, det_plateau=8)
+    clean, _ = drop_stream(cfg, np.random.default_rng(22))
+    start = clean.bursts[0].start
+    crossing = window_end(start, cfg, 2) - 30
+    limit = receiver.DEFAULT_CLIP_LIMIT
+    stream, _ = drop_stream(cfg, np.random.default_rng(22), clip=(1, crossing - limit, 20))
+    run = receiver.run_stream(stream.re, stream.im, cfg)
+    trace = run.bursts[0]
+    print(f"clipped run from vector {crossing - limit}: drop vectors {trace.drops}, "
+          f"sets {[hex(s.ant_use) for s in trace.symbols]}")
+    assert trace.drops == [None, crossing, None, None]
+    assert [s.ant_use for s in trace.symbols] == [0xF, 0xF, 0xD, 0xD]
+
+
+def test_late_before_start_leaves_every_frame():
+    """An antenna late before the burst's candidate leaves both CES frames and every data frame."""
+    cfg = airif.make_config(fft_log2=7, cp_len=16, occ_half=52, pilot_bin=[-50, -20, 10, 40], num_symbols=3,
+                            modulation=airif.QAM16, det_plateau=8)
+    clean, _ = drop_stream(cfg, np.random.default_rng(23))
+    start = clean.bursts[0].start
+    stream, substituted = drop_stream(cfg, np.random.default_rng(23), late=(3, start + 100))
+    run = receiver.run_stream(stream.re, stream.im, cfg, receiver.Options(substituted=substituted))
+    trace = run.bursts[0]
+    print(f"antenna 3 late from vector {start + 100}: drop vectors {trace.drops}, flags "
+          f"{[r.header['ant_drop'] for r in run.records]}")
+    assert trace.drops == [None, None, None, start + 100]
+    assert all(s.ant_use == 0x7 for s in trace.symbols)
+    assert all(r.header["ant_drop"] for r in run.records)
+
+
+def test_request_set_when_all_leave():
+    """A frame in which every antenna would leave keeps the set it was requested with."""
+    cfg = airif.make_config(fft_log2=7, cp_len=16, ant_mask=0x1, occ_half=52, pilot_bin=[-50, -20, 10, 40],
+                            num_symbols=2, det_plateau=8)
+    trace = receiver.BurstTrace(candidate=None, cfg=cfg, start=1000, drops=[1500])
+    first = receiver.frame_first(1000, cfg, 1)
+    request = receiver.request_vector(first, cfg)
+    print(f"frame reads vectors {first} to {first + 127}, requested at {request}, antenna 0 drops at 1500")
+    assert first < 1500 < request
+    early = receiver.Receiver(receiver.Options(request_vectors={first: first + 60}))
+    assert early.combining_set(trace, first, [0]) == [0]
+    with pytest.raises(NotImplementedError):
+        receiver.Receiver().combining_set(trace, first, [0])

@@ -28,21 +28,8 @@ def run_reconfig(testcase, seed=1, extra_env=None):
     )
 
 
-# Seed 42 gave one header SNR code one above the model in burst 48 (N = 1024, 256-QAM, block mode)
-SNR_OFF_SEED_42 = ("burst 48 of seed 42 (N = 1024, CP = 184, mask 0x5, 256-QAM, block mode, S = 2) left data symbol 1 "
-                   "with header SNR 163 against the model's 162, its LLRs equal, while the model kept the DC state of "
-                   "an antenna that leaves in a mask change with no antenna in common one sample too far; since that "
-                   "was corrected the first 49 bursts pass, and the part has not been run in full")
-# Seed 43 gives SNR codes one or two off in bursts that combine antenna 2 after it left at step 73
-SNR_OFF_SEED_43 = ("bursts 82, 83, 97 and 99 of seed 43, each combining antenna 2 after it left in the change from "
-                   "mask 0x4 to 0xb at step 73, left six header SNR codes one or two from the model, their LLRs "
-                   "equal; that run kept the leaving antenna's DC state one sample too far, and the part has not "
-                   "been run in full since that was corrected")
-TARGET4_PARTS = [
-    0,
-    pytest.param(1, marks=pytest.mark.xfail(strict=False, reason=SNR_OFF_SEED_42)),
-    pytest.param(2, marks=pytest.mark.xfail(strict=False, reason=SNR_OFF_SEED_43)),
-]
+# Three parts of 100 bursts, on seeds 41, 42 and 43
+TARGET4_PARTS = [0, 1, 2]
 
 
 @pytest.mark.parametrize("part", TARGET4_PARTS if os.environ.get("HM_FULL") == "1" else [0])

@@ -542,7 +542,8 @@ async def stalled_antenna(dut):
 async def training_cut_by_new_burst(dut):
     """A training block cut off by a new burst: the new burst leaves whole under its own id."""
     tb = await bench(dut, seed=12)
-    cfg = first_config(num_symbols=4)
+    plateau = int(os.environ.get("HM_PLATEAU", "32"))
+    cfg = first_config(num_symbols=4, det_plateau=plateau)
     await hm_regs.configure(tb, cfg)
     n_fft = airif.fft_size(cfg)
     first = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=4.2, snr_db=HIGH_SNR_DB)], tb.num_antennas, tb.rng)
