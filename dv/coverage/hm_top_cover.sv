@@ -18,6 +18,8 @@ module hm_top_cover
     input logic m_llr_tready,
     input logic m_llr_tlast,
     input logic psel,
+    input logic penable,
+    input logic pready,
 
     // Unit ports inside hm_top
     input hm_cfg_slots_t                      cfg_slots,
@@ -83,7 +85,9 @@ module hm_top_cover
       bins m7 = {7};
       bins m8 = {8};
     }
-    cp_fallback: coverpoint burst.fallback {bins stored = {0}; bins fell_back = {1};}
+    cp_fallback: coverpoint {burst_cfg.block_mode, burst.fallback} {
+      bins stored = {2'b10}; bins fell_back = {2'b11};
+    }
     x_size_modulation_mode: cross cp_fft_log2, cp_modulation, cp_mode;
   endgroup
 
@@ -190,9 +194,12 @@ module hm_top_cover
   c_store_exactly_full :
   cover property (@(posedge clk) disable iff (!rst_n)
     admit && front_block && front_need == NeedWidth'(store_free));
+
+  // Every need and the free store are multiples of HmReplayMinFrame samples, so one sample over
+  // cannot occur at hm_top. Cover the smallest overshoot that can, one frame.
   c_store_one_over :
   cover property (@(posedge clk) disable iff (!rst_n)
-    admit && front_block && front_need == NeedWidth'(store_free) + 1'b1);
+    admit && front_block && front_need == NeedWidth'(store_free) + NeedWidth'(HmReplayMinFrame));
 
   // Clipping and stalls on one antenna
   c_clip_one_antenna :
@@ -227,6 +234,9 @@ module hm_top_cover
   logic in_record_q;
   logic rst_n_q;
   logic presetn_q;
+  logic pready_q;
+  logic rst_n_seen;
+  logic presetn_seen;
 
   assign traffic = burst_active || m_llr_tvalid;
 
@@ -245,6 +255,9 @@ module hm_top_cover
     in_record_q = 1'b0;
     rst_n_q = 1'b0;
     presetn_q = 1'b0;
+    pready_q = 1'b0;
+    rst_n_seen = 1'b0;
+    presetn_seen = 1'b0;
   end
 
   always @(posedge clk) begin
@@ -252,6 +265,21 @@ module hm_top_cover
     in_record_q <= in_record;
     rst_n_q <= rst_n;
     presetn_q <= presetn;
+    pready_q <= pready;
+  end
+
+  // Note which reset held the APB slave, until its first ready cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rst_n_seen <= 1'b1;
+    end else if (pready) begin
+      rst_n_seen <= 1'b0;
+    end
+    if (!presetn) begin
+      presetn_seen <= 1'b1;
+    end else if (pready) begin
+      presetn_seen <= 1'b0;
+    end
   end
 
   c_rst_n_mid_traffic :
@@ -260,9 +288,12 @@ module hm_top_cover
   cover property (@(posedge clk) presetn_q && !presetn && traffic_q);
   c_record_cut_by_rst_n :
   cover property (@(posedge clk) rst_n_q && !rst_n && in_record_q);
+  // A reset ends in the first cycle with pready high, once its release is synchronized
   c_apb_after_rst_n :
-  cover property (@(posedge clk) !rst_n_q && rst_n && psel);
+  cover property (@(posedge clk)
+    !pready_q && pready && psel && !penable && rst_n_seen && !presetn_seen);
   c_apb_after_presetn :
-  cover property (@(posedge clk) !presetn_q && presetn && psel);
+  cover property (@(posedge clk)
+    !pready_q && pready && psel && !penable && presetn_seen && !rst_n_seen);
 
 endmodule

@@ -10,6 +10,8 @@ bind hm_top hm_top_cover #(
     .m_llr_tready   (m_llr_tready),
     .m_llr_tlast    (m_llr_tlast),
     .psel           (psel),
+    .penable        (penable),
+    .pready         (pready),
     .cfg_slots      (cfg_slots),
     .acq_slot       (acq_slot),
     .burst_active   (burst_active),

@@ -64,11 +64,31 @@ def line_set(text):
     return lines
 
 
+def split_anchor(text):
+    """Split `{anchor text} reason` into the anchor and the reason."""
+    if not text.startswith("{") or "}" not in text:
+        return None, text
+    anchor, _, reason = text[1:].partition("}")
+    return anchor.strip(), reason.strip()
+
+
+def anchor_problem(name, number, file, lines, anchor):
+    """None when the anchor text is on the first line of the span, else a message naming the lines that hold it now."""
+    source = (ROOT / file).read_text().splitlines()
+    if anchor in source[min(lines) - 1]:
+        return None
+    found = [str(index) for index, text in enumerate(source, 1) if anchor in text]
+    where = f"it is on line {', '.join(found)}" if found else "it is not in the file"
+    return (f"{name}:{number}: {file}:{min(lines)}-{max(lines)} does not hold {{{anchor}}} ({where}), "
+            "so the source has moved and the span is counted as code until it is updated")
+
+
 def read_exclusions(path):
-    """Excluded line ranges, source regions and cover points, each with its reason."""
+    """Excluded line ranges, source regions, cover points and the spans whose text has moved."""
     ranges = defaultdict(list)
     regions = []
     covers = {}
+    moved = []
     for number, raw in enumerate(path.read_text().splitlines(), 1):
         line = raw.strip()
         if not line or line.startswith("#"):
@@ -77,21 +97,30 @@ def read_exclusions(path):
         if len(parts) < 3:
             raise CoverageError(f"{path.name}:{number}: an exclusion needs a kind, a target and a reason")
         kind, target, reason = parts
-        if kind == "lines":
+        if kind in ("lines", "reset-lines"):
             file, _, span = target.rpartition(":")
             if not (ROOT / file).is_file():
                 raise CoverageError(f"{path.name}:{number}: {file} is not in the tree")
             lines = line_set(span)
             if not lines or max(lines) > len((ROOT / file).read_text().splitlines()):
                 raise CoverageError(f"{path.name}:{number}: {target} is not a span of lines of {file}")
-            ranges[file].append((lines, reason))
+
+            # Tie the span to its text, because line numbers move whenever the file changes
+            anchor, reason = split_anchor(reason)
+            if not anchor or not reason:
+                raise CoverageError(f"{path.name}:{number}: a lines exclusion needs {{anchor text}} and a reason")
+            problem = anchor_problem(path.name, number, file, lines, anchor)
+            if problem:
+                moved.append(problem)
+                continue
+            ranges[file].append((lines, reason, kind == "lines"))
         elif kind == "region":
             regions.append((target, reason))
         elif kind == "cover":
             covers[target] = reason
         else:
             raise CoverageError(f"{path.name}:{number}: unknown exclusion kind {kind!r}")
-    return ranges, regions, covers
+    return ranges, regions, covers, moved
 
 
 def region_lines(file, start, end):
@@ -183,10 +212,10 @@ def code_coverage(points, ranges, regions):
                 region_cache[file] |= region_lines(file, *REGIONS[name])
         lines = line_set(fields.get("S", fields.get("l", "")))
         skipped = set(region_cache[file])
-        for span, _ in ranges.get(file, []):
+        for span, _, strict in ranges.get(file, []):
             skipped |= span
             if count and lines and lines <= span:
-                hit_exclusions.add(f"{file}:{min(span)}-{max(span)}")
+                hit_exclusions.add((f"{file}:{min(span)}-{max(span)}", strict))
         lines -= skipped
         if not lines:
             excluded[file] += 1
@@ -260,7 +289,7 @@ def main():
         merge(args.data, merged)
         points = read_data(merged)
         print(f"coverage: {len(points)} points read from {merged}", flush=True)
-        ranges, regions, waived = read_exclusions(EXCLUSIONS)
+        ranges, regions, waived, moved = read_exclusions(EXCLUSIONS)
         units, excluded, hit_exclusions = code_coverage(points, ranges, regions)
         covers = cover_points(points)
         labels, groups = declared_covers(COVER_FILE)
@@ -270,7 +299,7 @@ def main():
         return 1
 
     report = []
-    failures = list(missing)
+    failures = list(missing) + moved
 
     # Line and branch table
     report.append(f"{'unit':<10} {'lines':>13} {'%':>7} {'branches':>13} {'%':>7}")
@@ -299,8 +328,11 @@ def main():
         failures.append(f"branch coverage {branch_total:.1f}% is below {TARGET:.0f}%")
     if excluded:
         report.append(f"points wholly inside exclusions: {sum(excluded.values())}")
-    for span in sorted(hit_exclusions):
-        failures.append(f"excluded lines {span} were run, so their reason does not hold")
+    for span, strict in sorted(hit_exclusions):
+        if strict:
+            failures.append(f"excluded lines {span} were run, so their reason does not hold")
+        else:
+            report.append(f"reset-lines {span} were run, which only the random state before reset can do")
 
     # Cover points
     report.append("")
@@ -334,8 +366,9 @@ def main():
     for name, reason in regions:
         report.append(f"  region {name}: {reason}")
     for file in sorted(ranges):
-        for span, reason in ranges[file]:
-            report.append(f"  lines {file}:{min(span)}-{max(span)}: {reason}")
+        for span, reason, strict in ranges[file]:
+            kind = "lines" if strict else "reset-lines"
+            report.append(f"  {kind} {file}:{min(span)}-{max(span)}: {reason}")
     for name in sorted(waived):
         report.append(f"  cover {name}: {waived[name]}")
 

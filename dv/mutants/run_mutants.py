@@ -235,7 +235,8 @@ def main():
         outcomes = pool.map(lambda row: (row, run_row(row, work)), rows)
         for row, outcome in outcomes:
             proved = outcome.startswith("equivalent")
-            waived = bool(row["waiver"]) and not proved
+            # A failed proof of an equivalence row is a failure, never a waiver
+            waived = bool(row["waiver"]) and not row["waiver"].startswith("equivalent, proved") and not proved
             note = f" (waived: {row['waiver']})" if waived and outcome != "killed" else ""
             print(f"mutants: {row['id']} {row['file']}:{row['line']} {outcome}{note}", flush=True)
             if outcome != "killed" and not proved and not waived:

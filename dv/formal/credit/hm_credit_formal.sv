@@ -5,7 +5,7 @@ module hm_credit_formal
 #(
     localparam hm_build_t Build = HmBuildSmall,
     localparam int unsigned NumBanks = 2,
-    localparam int unsigned NumSlots = HmSymbolSlots,
+    localparam int unsigned NumSlots = HmSymbolCredits + HmReplayCredits,
     localparam int unsigned SlotWidth = hm_clog2(NumSlots),
     localparam int unsigned TallyWidth = 5
 ) (
@@ -45,7 +45,6 @@ module hm_credit_formal
     input logic                                                     corr_valid_i,
     input hm_track_corr_t                                           corr_i,
     input logic                                                     cut_take_i,
-    input logic                                                     drop_release_i,
     input logic                                                     start_slot_i,
     input logic             [    SlotWidth-1:0]                     issue_slot_i,
     input logic             [    SlotWidth-1:0]                     tok_slot_i,
@@ -58,10 +57,8 @@ module hm_credit_formal
   logic credit_replay;
   logic req_valid;
   hm_frame_req_t req;
-  logic order_valid;
   logic [SlotWidth-1:0] order_head;
   logic order_ready;
-  logic order_drop;
 
   hm_fft_sched #(
       .Build(Build)
@@ -119,17 +116,14 @@ module hm_credit_formal
       .corr_i             (corr_i),
       .cut_take_i         (cut_take_i),
       .cut_i              (cut_i),
-      .order_valid_o      (order_valid),
-      .order_head_o       (order_head),
       .order_ready_o      (order_ready),
-      .order_drop_o       (order_drop),
+      .order_head_o       (order_head),
       .order_cfg_slot_o   (),
       .issue_slot_i       (issue_slot_i),
       .issue_cfg_slot_o   (),
       .issue_burst_o      (),
       .issue_symbol_o     (),
       .issue_replay_o     (),
-      .drop_release_i     (drop_release_i),
       .start_slot_i       (start_slot_i),
       .tok_slot_i         (tok_slot_i),
       .tok_cpe_re_o       (),
@@ -244,8 +238,7 @@ module hm_credit_formal
     if (rst_ni) begin
       assume (32'(fill_slot_i) < NumSlots && 32'(release_slot_i) < NumSlots);
       assume (!fill_done_i || filling[fill_slot_i]);
-      assume (!start_slot_i || (order_valid && order_ready && !drop_release_i));
-      assume (!drop_release_i || (order_valid && order_drop));
+      assume (!start_slot_i || order_ready);
       assume (!release_i || reading_q[release_slot_i]);
       assume (!(release_i && start_slot_i));
     end
@@ -280,7 +273,7 @@ module hm_credit_formal
 
   a_credit_total :
   assert property (@(posedge clk_i) !rst_ni
-      || sched_free + live_tally + replay_tally == TallyWidth'(HmSymbolSlots));
+      || sched_free + live_tally + replay_tally == TallyWidth'(NumSlots));
 
   a_live_held :
   assert property (@(posedge clk_i) !rst_ni || sched_live == live_tally);
@@ -289,7 +282,7 @@ module hm_credit_formal
   assert property (@(posedge clk_i) !rst_ni || sched_replay == replay_tally);
 
   a_credit_range :
-  assert property (@(posedge clk_i) !rst_ni || (sched_free <= TallyWidth'(HmSymbolSlots)
+  assert property (@(posedge clk_i) !rst_ni || (sched_free <= TallyWidth'(NumSlots)
       && sched_live <= TallyWidth'(HmSymbolCredits) && sched_replay <= TallyWidth'(HmReplayCredits)));
 
   a_tally_range :
@@ -336,8 +329,8 @@ module hm_credit_formal
     assert property (@(posedge clk_i) !rst_ni || reading_q[s] == (u_slots.state_q[s] == SlotRead));
   end
 
-  // Readout order lists every held slot not yet read, once
-  localparam int unsigned OrderDepth = NumSlots + 1;
+  // Readout orders list every held slot not yet read, once, each in its own context
+  localparam int unsigned OrderDepth = NumSlots;
   localparam int unsigned OrderPtrWidth = hm_clog2(OrderDepth);
 
   // Step a readout-order pointer, which wraps at the depth and not at a power of two
@@ -358,38 +351,75 @@ module hm_credit_formal
   end
 
   a_order_count :
-  assert property (@(posedge clk_i) !rst_ni
-      || TallyWidth'(u_slots.u_order.count_q) + reading_count == held_count);
+  assert property (@(posedge clk_i) !rst_ni || TallyWidth'(u_slots.u_live_order.count_q)
+      + TallyWidth'(u_slots.u_replay_order.count_q) + reading_count == held_count);
 
   a_order_pointers :
   assert property (@(posedge clk_i) !rst_ni
-      || (32'(u_slots.u_order.read_ptr_q) < OrderDepth && 32'(u_slots.u_order.count_q) <= OrderDepth));
+      || (32'(u_slots.u_live_order.read_ptr_q) < OrderDepth
+      && 32'(u_slots.u_live_order.count_q) <= OrderDepth
+      && 32'(u_slots.u_replay_order.read_ptr_q) < OrderDepth
+      && 32'(u_slots.u_replay_order.count_q) <= OrderDepth));
 
   a_order_write :
-  assert property (@(posedge clk_i) !rst_ni || u_slots.u_order.write_ptr_q == order_index(
-      u_slots.u_order.read_ptr_q, u_slots.u_order.count_q
-  ));
+  assert property (@(posedge clk_i) !rst_ni || (u_slots.u_live_order.write_ptr_q == order_index(
+      u_slots.u_live_order.read_ptr_q, u_slots.u_live_order.count_q
+  ) && u_slots.u_replay_order.write_ptr_q == order_index(
+      u_slots.u_replay_order.read_ptr_q, u_slots.u_replay_order.count_q
+  )));
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_state
     a_state_legal :
     assert property (@(posedge clk_i) !rst_ni || u_slots.state_q[s] <= SlotDrop);
   end
 
-  for (genvar i = 0; i < OrderDepth; i++) begin : g_order
-    logic [SlotWidth-1:0] entry;
+  logic [1:0][OrderDepth-1:0][SlotWidth-1:0] order_entry;
+  logic [1:0][OrderDepth-1:0] order_used;
+  logic [NumSlots-1:0] meta_replay;
 
-    assign entry = u_slots.u_order.entry_q[order_index(u_slots.u_order.read_ptr_q, i)];
-
-    a_order_entry :
-    assert property (@(posedge clk_i) !rst_ni || 32'(u_slots.u_order.count_q) <= i
-        || (held[entry] && !reading_q[entry]));
-
-    for (genvar j = 0; j < i; j++) begin : g_pair
-      a_order_once :
-      assert property (@(posedge clk_i) !rst_ni || 32'(u_slots.u_order.count_q) <= i
-          || entry != g_order[j].entry);
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      meta_replay[s] = u_slots.meta_q[s].replay;
+    end
+    for (int i = 0; i < OrderDepth; i++) begin
+      order_entry[0][i] =
+          u_slots.u_live_order.entry_q[order_index(u_slots.u_live_order.read_ptr_q, i)];
+      order_entry[1][i] =
+          u_slots.u_replay_order.entry_q[order_index(u_slots.u_replay_order.read_ptr_q, i)];
+      order_used[0][i] = 32'(u_slots.u_live_order.count_q) > i;
+      order_used[1][i] = 32'(u_slots.u_replay_order.count_q) > i;
     end
   end
+
+  for (genvar c = 0; c < 2; c++) begin : g_context
+    for (genvar i = 0; i < OrderDepth; i++) begin : g_order
+      logic [SlotWidth-1:0] entry;
+
+      assign entry = order_entry[c][i];
+
+      a_order_entry :
+      assert property (@(posedge clk_i) !rst_ni || !order_used[c][i]
+          || (32'(entry) < NumSlots && held[entry] && !reading_q[entry]
+          && meta_replay[entry] == 1'(c)));
+
+      for (genvar d = 0; d <= c; d++) begin : g_other
+        for (genvar j = 0; j < ((d == c) ? i : OrderDepth); j++) begin : g_once
+          a_order_once :
+          assert property (@(posedge clk_i) !rst_ni || !order_used[c][i] || !order_used[d][j]
+              || entry != order_entry[d][j]);
+        end
+      end
+    end
+  end
+
+  // A frame of either context below its limit always finds a free credit
+  a_live_never_waits :
+  assert property (@(posedge clk_i) !rst_ni || sched_live >= TallyWidth'(HmSymbolCredits)
+      || u_sched.live_credit_ok);
+
+  a_replay_never_waits :
+  assert property (@(posedge clk_i) !rst_ni || sched_replay >= TallyWidth'(HmReplayCredits)
+      || u_sched.replay_credit_ok);
 
   // Find a free slot for every data frame
   a_slot_free :

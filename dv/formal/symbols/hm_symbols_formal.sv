@@ -3,7 +3,7 @@
 module hm_symbols_formal
   import hm_pkg::*;
 #(
-    localparam int unsigned NumSlots   = HmSymbolSlots,
+    localparam int unsigned NumSlots   = HmSymbolCredits + HmReplayCredits,
     localparam int unsigned SlotWidth  = hm_clog2(NumSlots),
     localparam int unsigned TallyWidth = 4
 ) (
@@ -22,7 +22,6 @@ module hm_symbols_formal
     input hm_track_corr_t                      corr_i,
     input logic                                cut_take_i,
     input hm_cut_t                             cut_i,
-    input logic                                drop_release_i,
     input logic                                start_slot_i,
     input logic           [     SlotWidth-1:0] tok_slot_i,
     input logic                                release_i,
@@ -33,15 +32,13 @@ module hm_symbols_formal
 );
 
   logic [SlotWidth-1:0] alloc_slot;
-  logic order_valid;
   logic [SlotWidth-1:0] order_head;
   logic order_ready;
-  logic order_drop;
   logic [HmBurstIdWidth-1:0] issue_burst;
   logic [HmSymIdxWidth-1:0] issue_symbol;
   logic issue_replay;
 
-  // The issue stage always reads the head of the readout order
+  // The issue stage always reads the slot it was offered
   hm_eq_slots u_dut (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -63,17 +60,14 @@ module hm_symbols_formal
       .corr_i             (corr_i),
       .cut_take_i         (cut_take_i),
       .cut_i              (cut_i),
-      .order_valid_o      (order_valid),
-      .order_head_o       (order_head),
       .order_ready_o      (order_ready),
-      .order_drop_o       (order_drop),
+      .order_head_o       (order_head),
       .order_cfg_slot_o   (),
       .issue_slot_i       (order_head),
       .issue_cfg_slot_o   (),
       .issue_burst_o      (issue_burst),
       .issue_symbol_o     (issue_symbol),
       .issue_replay_o     (issue_replay),
-      .drop_release_i     (drop_release_i),
       .start_slot_i       (start_slot_i),
       .tok_slot_i         (tok_slot_i),
       .tok_cpe_re_o       (),
@@ -176,8 +170,7 @@ module hm_symbols_formal
     if (rst_ni) begin
       assume (32'(fill_slot_i) < NumSlots && 32'(release_slot_i) < NumSlots);
       assume (!fill_done_i || filling[fill_slot_i]);
-      assume (!start_slot_i || (order_valid && order_ready && !drop_release_i));
-      assume (!drop_release_i || (order_valid && order_drop));
+      assume (!start_slot_i || order_ready);
       assume (!release_i || reading_q[release_slot_i]);
       assume (!(release_i && start_slot_i));
       assume (!alloc || held != '1);
@@ -245,7 +238,8 @@ module hm_symbols_formal
       && (cut_i.none_valid || watch_symbol_i > cut_i.last_valid);
   assign watch_start = watch_held_q && start_slot_i && order_head == watch_slot_q;
   assign watch_free = watch_held_q
-      && ((drop_release_i && order_head == watch_slot_q)
+      && ((u_dut.live_drop && u_dut.live_head == watch_slot_q)
+      || (u_dut.replay_drop && u_dut.replay_head == watch_slot_q)
       || (release_i && release_slot_i == watch_slot_q));
   assign record = start_slot_i;
   assign record_watched = record && issue_burst == watch_burst_i && issue_replay == watch_replay_i
@@ -306,6 +300,10 @@ module hm_symbols_formal
   assert property (@(posedge clk_i) !rst_ni || !watch_free || watch_record_q || watch_start
       || watch_dropped_q);
 
+  // Start a replay record only when no live record is ready
+  a_live_first :
+  assert property (@(posedge clk_i) !rst_ni || !start_slot_i || !issue_replay || !u_dut.live_ready);
+
   // Keep records of one burst in symbol order
   a_order_before :
   assert property (@(posedge clk_i) !rst_ni || !(record_before && watch_record_q));
@@ -314,8 +312,8 @@ module hm_symbols_formal
   assert property (@(posedge clk_i) !rst_ni || !(record_watched && record_after_q));
 
 
-  // Slot table and readout order behind the checks above
-  localparam int unsigned OrderDepth = NumSlots + 1;
+  // Slot table and readout orders behind the checks above
+  localparam int unsigned OrderDepth = NumSlots;
   localparam int unsigned OrderPtrWidth = hm_clog2(OrderDepth);
 
   // Step a readout-order pointer, which wraps at the depth and not at a power of two
@@ -356,21 +354,26 @@ module hm_symbols_formal
   endfunction
 
   a_alive :
-  assert property (@(posedge clk_i) !running_q || !rst_ni
-      || (u_dut.u_order.alive_q && u_dut.u_corr_queue.alive_q));
+  assert property (@(posedge clk_i) !running_q || !rst_ni || (u_dut.u_live_order.alive_q
+      && u_dut.u_replay_order.alive_q && u_dut.u_corr_queue.alive_q));
 
   a_order_count :
-  assert property (@(posedge clk_i) !rst_ni
-      || TallyWidth'(u_dut.u_order.count_q) + reading_count == held_count);
+  assert property (@(posedge clk_i) !rst_ni || TallyWidth'(u_dut.u_live_order.count_q)
+      + TallyWidth'(u_dut.u_replay_order.count_q) + reading_count == held_count);
 
   a_order_pointers :
   assert property (@(posedge clk_i) !rst_ni
-      || (32'(u_dut.u_order.read_ptr_q) < OrderDepth && 32'(u_dut.u_order.count_q) <= OrderDepth));
+      || (32'(u_dut.u_live_order.read_ptr_q) < OrderDepth
+      && 32'(u_dut.u_live_order.count_q) <= OrderDepth
+      && 32'(u_dut.u_replay_order.read_ptr_q) < OrderDepth
+      && 32'(u_dut.u_replay_order.count_q) <= OrderDepth));
 
   a_order_write :
-  assert property (@(posedge clk_i) !rst_ni || u_dut.u_order.write_ptr_q == order_index(
-      u_dut.u_order.read_ptr_q, u_dut.u_order.count_q
-  ));
+  assert property (@(posedge clk_i) !rst_ni || (u_dut.u_live_order.write_ptr_q == order_index(
+      u_dut.u_live_order.read_ptr_q, u_dut.u_live_order.count_q
+  ) && u_dut.u_replay_order.write_ptr_q == order_index(
+      u_dut.u_replay_order.read_ptr_q, u_dut.u_replay_order.count_q
+  )));
 
   a_watch_slot :
   assert property (@(posedge clk_i) !rst_ni || !watch_held_q
@@ -422,28 +425,50 @@ module hm_symbols_formal
     ) || watch_record_q || !watch_held_q || !reading_q[s]);
   end
 
-  for (genvar i = 0; i < OrderDepth; i++) begin : g_order
-    logic [SlotWidth-1:0] entry;
+  // Entries of both orders, each context in its own
+  logic [1:0][OrderDepth-1:0][SlotWidth-1:0] order_entry;
+  logic [1:0][OrderDepth-1:0] order_used;
 
-    assign entry = u_dut.u_order.entry_q[order_index(u_dut.u_order.read_ptr_q, i)];
+  always_comb begin
+    for (int i = 0; i < OrderDepth; i++) begin
+      order_entry[0][i] = u_dut.u_live_order.entry_q[order_index(u_dut.u_live_order.read_ptr_q, i)];
+      order_entry[1][i] =
+          u_dut.u_replay_order.entry_q[order_index(u_dut.u_replay_order.read_ptr_q, i)];
+      order_used[0][i] = 32'(u_dut.u_live_order.count_q) > i;
+      order_used[1][i] = 32'(u_dut.u_replay_order.count_q) > i;
+    end
+  end
 
-    a_order_entry :
-    assert property (@(posedge clk_i) !rst_ni || 32'(u_dut.u_order.count_q) <= i
-        || (32'(entry) < NumSlots && held[entry] && !reading_q[entry]));
+  for (genvar c = 0; c < 2; c++) begin : g_context
+    for (genvar i = 0; i < OrderDepth; i++) begin : g_order
+      logic [SlotWidth-1:0] entry;
 
-    for (genvar j = 0; j < i; j++) begin : g_pair
-      a_order_once :
-      assert property (@(posedge clk_i) !rst_ni || 32'(u_dut.u_order.count_q) <= i
-          || entry != g_order[j].entry);
+      assign entry = order_entry[c][i];
 
-      // Keep the watched frame behind earlier symbols and ahead of later ones
-      a_order_rank :
-      assert property (@(posedge clk_i) !rst_ni || 32'(u_dut.u_order.count_q) <= i
-          || !((g_order[j].entry == watch_slot_q && watch_held_q && is_before(
-          entry
-      )) || (entry == watch_slot_q && watch_held_q && is_after(
-          g_order[j].entry
-      ))));
+      a_order_entry :
+      assert property (@(posedge clk_i) !rst_ni || !order_used[c][i]
+          || (32'(entry) < NumSlots && held[entry] && !reading_q[entry]
+          && meta_replay[entry] == 1'(c)));
+
+      for (genvar j = 0; j < i; j++) begin : g_pair
+        // Keep the watched frame behind earlier symbols and ahead of later ones
+        a_order_rank :
+        assert property (@(posedge clk_i) !rst_ni || !order_used[c][i]
+            || !((order_entry[c][j] == watch_slot_q && watch_held_q && is_before(
+            entry
+        )) || (entry == watch_slot_q && watch_held_q && is_after(
+            order_entry[c][j]
+        ))));
+      end
+
+      // List every slot once over both orders
+      for (genvar d = 0; d <= c; d++) begin : g_other
+        for (genvar j = 0; j < ((d == c) ? i : OrderDepth); j++) begin : g_once
+          a_order_once :
+          assert property (@(posedge clk_i) !rst_ni || !order_used[c][i] || !order_used[d][j]
+              || entry != order_entry[d][j]);
+        end
+      end
     end
   end
 
