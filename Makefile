@@ -64,10 +64,12 @@ test-full:
 	HM_FULL=1 $(PYTEST) $(XDIST) -q -s dv/tests -m full
 	HM_FULL=1 $(PYTEST) $(XDIST) -q -s dv/tests/top -m "not full" -k "target or fullcount"
 
-# Line, branch and cover-point coverage, collecting it first when the data is missing or older than a source
+# Line, branch and cover-point coverage, collecting it first when the data is missing or older than a
+# source. The report script and the exclusions do not change the data, so editing them only reports again.
 coverage:
 	@if [ ! -f $(COVERAGE_DATA)/.complete ] || \
-	    [ -n "$$(find rtl dv -newer $(COVERAGE_DATA)/.complete -type f ! -path '*/__pycache__/*' -print -quit)" ]; then \
+	    [ -n "$$(find rtl dv -newer $(COVERAGE_DATA)/.complete -type f ! -path '*/__pycache__/*' \
+	         ! -path dv/coverage/report.py ! -path dv/coverage/exclusions.txt -print -quit)" ]; then \
 	  echo "coverage: collecting with make test"; \
 	  $(MAKE) test HM_COVERAGE=1 || exit 1; \
 	fi
