@@ -34,9 +34,9 @@ at depth k, so its depth is not a bound on the trace.
 proof      unit                                   size                                  engine                 result
 =========  =====================================  ====================================  =====================  ==============
 ctrl       ``hm_ctrl``                            small build, 4 configuration slots    k-induction, depth 3   pass, 46 s
-symbols    ``hm_eq_slots``                        4 symbol-buffer slots                 k-induction, depth 3   pass, 6 s
-credit     ``hm_fft_sched`` and ``hm_eq_slots``   small build, 4 slots                  k-induction, depth 4   pass, 8 s
-chest      ``hm_chest``                           small build, 2 banks                  ABC PDR                pass, 43 s
+symbols    ``hm_eq_slots``                        5 symbol-buffer slots                 k-induction, depth 3   pass, 75 s
+credit     ``hm_fft_sched`` and ``hm_eq_slots``   small build, 5 slots                  k-induction, depth 4   pass, 46 s
+chest      ``hm_chest``                           small build, 2 banks                  ABC PDR                pass, 124 s
 replay     ``hm_replay_alloc``                    4 entries, 1,024-sample store         k-induction, depth 2   pass, 103 s
 ring       ``hm_acq_ring``                        small build, N from 128 to 512        k-induction, depth 3   pass, 2 s
 reader     ``hm_replay_reader``                   small build, N from 128 to 512        k-induction, depth 3   pass, 2 s
@@ -46,7 +46,17 @@ The k-induction proofs run on ``smtbmc`` with Bitwuzla. The times are the
 SymbiYosys run times, elaboration included, on a machine shared with several
 simulation jobs (load about 14 on 8 cores). There ``make formal`` took
 3 minutes 36 seconds for all seven proofs and 2 minutes 44 seconds of
-processor time.
+processor time. The ``symbols`` and ``credit`` rows were run again alone
+with the fifth slot and the readout order of each context, beside two
+simulations, and took 26 s and 16 s of processor time. ``make formal`` as
+a whole was not run again.
+
+The ``symbols`` and ``credit`` proofs close at depths 3 and 4 because their
+helper invariants (each readout order against the slot table, and each
+context's credits against the frames in transit, in slots and owed back)
+are stated on the present state, so an induction step needs no longer
+history. The credit proof also passed once at depth 3, and it keeps depth 4
+as a margin.
 
 Commit atomicity
 ----------------
@@ -96,6 +106,8 @@ and readout order of ``hm_eq_slots``:
   cut's last valid symbol, or a cut with none valid).
 - ``a_order_before`` and ``a_order_after``: records of one burst and context
   start in symbol order.
+- ``a_live_first``: a replay record starts only when no live slot is ready,
+  so a live record never waits for a replay record that has not started.
 
 This is a proof of the frame-descriptor path with the datapath cut. The
 intake, combiner, weights, symbol-buffer RAM, the readout's per-bin tokens and
@@ -105,17 +117,20 @@ bins by slot number and a record is started and released by slot, so the cut
 leaves the count and order of records unchanged. That ``hm_demap`` passes each
 record on as one output record is checked by the top-level scoreboard, not
 here. The cut units enter as assumptions that match their own assertions:
-a fill ends only for a slot being filled, a record starts only at the head of
-the order when it is ready, a drop releases only the head when it is dropped,
-a release names a slot being read, and corrections come only when owed. Two
+a fill ends only for a slot being filled, a record starts only when the unit
+offers a ready slot, a release names a slot being read, and corrections
+come only when owed. Dropped slots are freed inside ``hm_eq_slots``, so no
+assumption covers them. Two
 more assumptions stand for the scheduler: every frame is sent once, and the
 frames of one burst and context are sent in symbol order. A data frame
 arrives only when a slot is free, which the ``credit`` proof shows.
 
-The harness uses the unit's own four slots (``HmSymbolSlots``), and the free
-inputs let frames of two bursts and a replay share them in any interleaving.
-The readout order then holds five entries, so the harness steps its pointers
-modulo five.
+The harness uses the unit's own five slots (``HmSymbolCredits`` +
+``HmReplayCredits``), and the free inputs let frames of two bursts and a
+replay share them in any interleaving. Each context has its own readout
+order of five entries, so the harness steps both orders' pointers modulo
+five. The helper invariants tie every held slot that is not being read to
+exactly one entry of the order of its own context.
 
 Note that ``hm_eq_slots`` matches a cut on burst id and symbol only, so a cut
 names the burst's frames in both contexts. The abort record itself is written
@@ -129,7 +144,7 @@ table of ``hm_eq`` and proves:
 
 - ``a_credit_total``: the scheduler's free credits and, for each context,
   the frames in transit, the slots held in ``hm_eq`` and the credits it still
-  owes add up to ``HmSymbolSlots`` (4) in every clock.
+  owes add up to 5, one per slot, in every clock.
 - ``a_live_held`` and ``a_replay_held``: the scheduler's count of credits
   held by live frames (replay frames) equals the live (replay) frames in
   transit, in slots and owed back.
@@ -141,6 +156,9 @@ table of ``hm_eq`` and proves:
 - ``a_credit_return``: a returned credit (``credit_o``, with its context on
   ``credit_replay_o``) is held by that context, so no count goes negative.
 - ``a_slot_free``: every data frame that reaches ``hm_eq`` finds a free slot.
+- ``a_live_never_waits`` and ``a_replay_never_waits``: while a context holds
+  fewer credits than its limit, the scheduler has a free credit for it, so
+  a live frame never waits for a credit that a replay frame holds.
 
 The path between the two units (input ring or replay store, ``hm_nco``, the
 FFT, ``hm_chest`` and the intake of ``hm_eq``) is cut to a count of frames in
@@ -164,11 +182,17 @@ The ``chest`` harness proves for ``hm_chest``:
 - ``a_owner_stable``: a bank keeps its burst id and context from CES1 until
   it is freed.
 - ``a_one_bank``: one burst never holds both banks in one context.
+- ``a_stale_freed``: a bank that no data frame of its burst has reached
+  since its CES1 is free in the clock after a CES1 frame of another burst
+  in its context starts, for each bank.
 
 The channel RAMs are cut, because no bank state depends on their data. The
 fold check (``hm_chest_check``) is kept, and its outputs are left open. The
 harness assumes that the CES1 frame of the watched burst and context arrives
-once.
+once. The proof is unbounded (ABC PDR), so it has no depth. It took
+124 seconds (43 seconds of processor time) with ``a_stale_freed`` added,
+and with the stale-bank release removed from ``hm_chest`` it fails
+``a_stale_freed`` at step 8.
 
 The ``replay`` harness proves for the store allocator of ``hm_replay``:
 
@@ -222,9 +246,9 @@ Simulation twins
 bind file                          bound to                               properties
 =================================  =====================================  =========================================================
 ``dv/sva/hm_ctrl_sva.sv``          ``hm_ctrl``                            commit atomicity
-``dv/sva/hm_eq_slots_sva.sv``      ``hm_eq_slots``                        symbol conservation, for every slot and burst
+``dv/sva/hm_eq_slots_sva.sv``      ``hm_eq_slots``                        symbol conservation and live first, every slot and burst
 ``dv/sva/hm_credit_sva.sv``        ``hm_top``                             credit conservation per context, real frames in transit
-``dv/sva/hm_chest_sva.sv``         ``hm_chest``                           bank ownership, for every burst
+``dv/sva/hm_chest_sva.sv``         ``hm_chest``                           bank ownership and stale banks for every burst, no ``error_o``
 ``dv/sva/hm_replay_sva.sv``        ``hm_replay_alloc``                    store and table regions
 ``dv/sva/hm_frame_source_sva.sv``  ``hm_acq_ring``, ``hm_replay_reader``  request answer and beat count
 =================================  =====================================  =========================================================

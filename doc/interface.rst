@@ -83,7 +83,14 @@ the rest of the burst, and its samples are discarded until it is realigned
 while no burst is active. The other antennas keep their timing, lose no
 sample and are never held off. A late antenna is realigned exactly when
 its samples of one instant are accepted within one clock of those of the
-other antennas, so keep the streams that close. ``s_ant_tready`` of an antenna falls only when its own
+other antennas, so keep the streams that close. An antenna leaves the
+combining set of a symbol when its first zero, or the clipped sample that
+takes it past CLIP_LIMIT, comes at or before the last sample of that
+symbol's FFT window, which ends 4 samples before the end of the symbol (or
+where a window shift moved it, FFT and frame scheduler section). The record
+of that symbol and of every later one of the burst carries the
+antenna-drop flag. An antenna that is late when a burst's candidate is
+taken leaves every symbol of that burst. ``s_ant_tready`` of an antenna falls only when its own
 source delivers faster than one sample every 4 clocks for a while, never
 because another antenna stops, is late or is realigned. The ingress
 specification gives the exact rules.
@@ -122,7 +129,7 @@ bits       field         meaning
 [35]       last          last record of the burst
 [36]       abort         the burst ended early
 [37]       fallback      a block-mode burst ran in successive mode
-[38]       antenna drop  an antenna left combining during this burst
+[38]       antenna drop  an antenna of the burst is not combined in this symbol
 [39]       none valid    no data symbol of the burst was valid (abort records only)
 [47:40]    zero
 =========  ============  ============================================================
@@ -131,6 +138,12 @@ Data beat: lane j in ``m_llr_tdata[6j+5:6j]`` is the signed 6-bit LLR of bit
 j of the subcarrier's constellation point, bit 0 first. A positive LLR
 means that the bit is more likely 0. Lanes past the modulation's bit count
 are zero.
+
+Records of one burst leave in symbol order. The replay of a stored burst
+and a live burst can both have records waiting, and their records then
+interleave at record boundaries. A live record that is ready leaves ahead
+of every replay record that has not started, even one whose frame came
+first, so the decoder must sort records by the burst id of their header.
 
 A burst that ends early is closed by a header-only record (``m_llr_tlast``
 on the header beat) with abort set. Its symbol field is the last valid data
@@ -307,7 +320,7 @@ CFG_MOD      [18:16]  3            smooth_span
 CFG_MOD      [27:24]  4            track_period M
 CFG_SYMBOLS  [9:0]    16           num_symbols S
 CFG_ACQ      [4:0]    16           acq_window W
-CFG_ACQ      [15:8]   32           det_plateau
+CFG_ACQ      [15:8]   16           det_plateau, limited by N and det_threshold (reason 19)
 CFG_DET      [15:0]   0x4000       det_threshold
 CFG_PILOTi   [10:0]   see below    pilot_bin i, lower subcarrier of pair i, two's complement
 ===========  =======  ===========  ================================================================
@@ -372,6 +385,30 @@ reads samples that have not arrived, and the burst is cut as an overflow
 (CAUSE 2, CNT_OVERFLOWS, OVERFLOW) as soon as the frame gets there, which is
 usually well before the timeout. The cut keeps the symbols before that
 frame in both cases.
+
+The input ring also overflows when the LLR output is held off long enough
+that a frame is read after its samples have been overwritten. An overflow
+never leaves a record built from lost samples. The burst that owns the
+frame is cut with CAUSE 2 and keeps the data symbols before that frame,
+whether or not it is still the newest burst and even if it was cut before
+(a preempted burst whose kept frames are still waiting, for example). The
+cut counts in CNT_ABORTS and sets BURST_ABORT, CNT_DROPPED_SYMBOLS adds the
+symbols that it removes, and the burst closes with one abort record after
+its last kept record. Every record that leaves before that abort record is
+exact. An overflow of a frame beyond an earlier cut of its burst cuts
+nothing. CNT_OVERFLOWS and OVERFLOW count every overflow. An overflow
+that meets a preemption in the same clock cuts the burst a second time if
+it lands on a symbol that the preemption kept, so LB_RESULT then shows
+CAUSE 2.
+
+A preemption keeps only the data symbols whose windows end before the new
+burst's start, with the window shifts that have landed by then. It applies
+this rule also to a burst that an antenna loss, an overflow or the burst
+timeout has cut before. When it keeps fewer symbols than the earlier cut,
+it cuts the burst again, CNT_ABORTS counts the second cut,
+CNT_DROPPED_SYMBOLS adds the symbols that it removes, and LB_RESULT shows
+CAUSE 1 with the smaller count. The burst still closes with one abort
+record. A burst that a replay timeout has cut is not cut again.
 
 CNT_DROPPED_SYMBOLS adds, for every cut, the data symbols that the burst
 will not deliver. CNT_COHERENCE_FAILS counts every burst whose coherence

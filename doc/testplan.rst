@@ -86,19 +86,22 @@ depend on time:
 * A newer candidate replaces one still in acquisition or fine estimation,
   with the result times of the acquisition and fine specifications at the
   configured sample period.
-* The antennas of a frame are those not dropped by the vector at which the
-  scheduler's time rule lets the frame start. A test that reads the request
-  clock of each frame can give the model that vector instead.
+* The antennas of a frame are those whose drop vector lies after the last
+  vector that the frame reads (FFT and frame scheduler section, Combining
+  set). Only a frame in which every antenna would leave falls back to its
+  request vector, which the scheduler's time rule gives or a test that
+  reads the request clock of each frame can give instead.
 * An antenna that is late (Ingress section, Join) is given to the model as
   the vectors from the first one that it misses to the one at which it is
   realigned. Its samples there are zeros that neither update the DC state
   nor count as clipped.
 * Every candidate that the sequencer takes starts a burst for the drop
   rules at the first sample that it freezes, and clip counts restart there.
-  The burst admitted last takes the late antennas until the next burst is
-  admitted or the activity ends. It takes the clip drops from its admission
-  until the next candidate is taken, and again after a later candidate
-  that is not admitted (Control unit, Antenna drops in frames).
+  A burst keeps every drop from its own start until the next burst is
+  admitted or the activity ends, with the clip drops of each later
+  candidate that is not admitted. A late drop is dated at the first
+  substituted vector, a clip drop at the sample that crosses CLIP_LIMIT
+  (Ingress section, Drop vectors).
 
 The model does not find the realignment vector itself, and it does not
 follow activations that land inside a stream or a change of antenna mask or
@@ -142,25 +145,10 @@ test_acq_transform_against_numpy            engine transform against ``numpy.fft
 test_acq_and_fine_on_clean_burst            exact start, nearest grid point, fine offset within
                                             0.01 at 0, 12.25, -63.75 and both range edges
 test_chest_noise_variance_and_estimate      noise variance within 0.5 dB, CES rotation removed
-unit/chest coherence_good_bursts            good four-tap bursts at CP = N/16, 2% residual and 10 dB never
-                                            fail the coherence check
-unit/chest coherence_folded_bursts          one-subcarrier folds at CP = N/16, N/8 and N/4 fail A + 2 clocks
-                                            before the bank is ready, a folded replay is not checked
-unit/chest coherence_threshold              constructed estimates on both sides of E/4, with C real and at
-                                            45 degrees
-unit/chest test_coherence_margins           reference rule on 100 good and 100 folded bursts per case,
-                                            four and two antennas
-unit/chest live_cut_covers_replay           a live cut with none valid drops the replayed CES frames of its
-                                            burst that follow it and frees a replay bank taken before it
 test_eq_division_error_bound                division within 2 LSB and correction within 4 LSB
 test_eq_weight_scale                        1/sigma^2 from the noise code within 0.1%
 test_track_phase_and_snr                    common phase within 1e-3 rad, SNR code within 0.225 dB
 test_track_zero_pilot_sum                   an all-zero pilot sum gives angle 0 and exactly (16384, 0)
-unit/track period_two                       M = 2 over 60 symbols: 30 updates, each at symbol d + 3
-unit/track pair_limit, shift_orders         branch choice up to 0.9 subcarrier, limited pairs, drift
-                                            within a sample at 20 ppm over 1023 symbols
-unit/track test_error_bounds                pair estimate, slope and period rates within the stated
-                                            bounds against float64
 test_detect_restart_soon_after_refill       a restart less than N vectors after a refill waits for the
                                             refilled line, and the sums restart at the restart vector
 test_ingress_freeze_latency                 the first frozen sample is 29 clocks after the last sample of
@@ -177,6 +165,15 @@ test_replay_final_word_at_live_positions    every replayed frame at its live fir
 test_replay_against_fallback                fallback flag in successive mode, replay decodes with no error
 test_cut_stored_burst_replay                a stored burst cut after 5 symbols replays up to symbol 4 with
                                             the word of live frame 6, then its abort record
+test_combining_set_at_last_sample           an antenna late 40 vectors, 1 vector and 0 vectors before the
+                                            last vector of a data frame leaves that frame, which then decodes
+                                            with no bit error, and one late a vector after it stays
+test_clip_drop_vector                       a clip drop is dated at the sample that crosses CLIP_LIMIT and
+                                            leaves the frame that reads it
+test_late_before_start_leaves_every_frame   an antenna late before the candidate keeps its first substituted
+                                            vector and leaves every frame and record
+test_request_set_when_all_leave             a frame in which every antenna would leave keeps its request
+                                            set, and the model declines a frame with none left at request
 ==========================================  ==================================================================
 
 On the first configuration (N = 512, four antennas) the float receiver
@@ -191,6 +188,184 @@ target 1, timing beyond 2        40 / 200   0 / 0
 target 1, coarse outside window  40 / 200   0 / 0
 target 2, MSE above the CRB      120 / 600  -0.41 dB (+-1.10 dB) / 0.08 dB (+-0.49 dB)
 ===============================  =========  ==========================================================
+
+Unit tests
+----------
+
+The unit tests are in ``dv/tests/unit/<unit>``. Each pytest node builds
+the unit, or a wrapper around it, in Verilator and runs the cocotb tests
+named below against the unit's reference model. Nodes with no cocotb test
+run the reference model in plain pytest. Every node below runs in ``make
+test``, except the small-build runs listed under Runs moved to make
+test-full.
+
+==============================================  ======================================================================
+pytest node                                     cocotb tests, or what it checks
+==============================================  ======================================================================
+acq/test_acq.py::test_acquire[acquisition]      test_n512_midway, test_n512_quarter_odd, test_n128_edge,
+                                                test_n128_negative_edge, test_n1024, test_n2048_short,
+                                                test_equal_hypotheses, test_empty_norms
+acq/test_acq.py::test_acquire[ring]             test_centres, test_cut_off, test_frames, test_frames_beyond_cut,
+                                                test_reset_in_traffic
+acq/test_acq.py::test_acquire[full]             test_n2048, collected only with ``HM_FULL=1``
+acq/test_acq_small.py::test_acquire_small       the first four acquisition cases and the ring group on the small
+                                                build
+acq/test_acq_lock.py::test_lock_four_tap        lock rate of the acquisition model in the four-tap channel at
+                                                30 dB, N = 128 and 256 (512 only with ``HM_FULL=1``)
+chest/test_chest.py::test_chest                 smoothing_spans, noise_accuracy, banks_and_cuts, reset_in_traffic,
+                                                coherence_good_bursts, coherence_folded_bursts,
+                                                coherence_threshold, cut_memory, live_cut_covers_replay,
+                                                drop_between_symbols, cuts_beyond_memory (large and small
+                                                build)
+chest/test_chest.py::test_coherence_margins     the reference rule on 100 good and 100 folded bursts per case, four
+                                                and two antennas
+common/test_arith.py                            test_mult and test_cmult: real_products, complex_products
+common/test_cordic.py::test_cordic              stream_against_model, reset_flushes_pipeline in both modes
+common/test_delay.py                            test_delay and test_valid_delay: data_delay,
+                                                valid_delay_with_reset
+common/test_divider.py::test_divider            quotients, reset_mid_division
+common/test_ram.py                              test_ram_sp and test_ram_1r1w: single_port, two_port
+common/test_recip.py                            test_recip and test_normalize: recip_every_divisor,
+                                                normalize_values, recip_reset_in_flight,
+                                                normalize_reset_in_flight
+common/test_reset_sync.py::test_reset_sync      assert_and_release, pulse_between_edges, with release only and
+                                                with synchronized assertion
+common/test_stream.py                           test_fifo and test_skid: ready_low_in_reset, full_throughput,
+                                                random_traffic_with_resets
+ctrl/test_ctrl.py::test_ctrl                    test_reset_values, test_access_types, test_validator_rules,
+                                                test_commit_snapshot_and_busy, test_activation_rules,
+                                                test_four_slots, test_sequencer_paths, test_preemption,
+                                                test_aborts, test_collisions, test_apb_reset_alone,
+                                                test_block_reset_alone, test_access_after_reset,
+                                                test_commit_across_block_reset, test_random_traffic,
+                                                test_power_and_clip_registers, test_open_burst_limit,
+                                                test_drop_before_admission, test_replay_fit_and_abort,
+                                                test_drop_holds_to_burst_end, test_replay_abort_then_overlap,
+                                                test_drop_request_waits_over_cut, test_cut_names_slot,
+                                                test_last_burst_after_preemption, test_rotation_check,
+                                                test_replay_status_and_chest_errors,
+                                                test_overflow_of_other_bursts, test_preemption_after_cut,
+                                                test_cut_follows_window_shifts,
+                                                test_new_burst_leaves_earlier_clip_drop (large and small build)
+ctrl/test_plateau_model.py                      the PLATEAU limit against the detector model at 10 dB, at two
+                                                thresholds for N = 128 and 512, and the former limit at 0x8000
+                                                rejected and late
+demap/test_demap.py::test_demap                 every_modulation, float_sign_and_saturation,
+                                                framing_and_backpressure, full_rate, reset_mid_record
+detect/test_detect.py::test_detect_large        coarse_start_error, restart_blinds_window over 1,000 bursts at
+                                                N = 512, four antennas, 10 dB
+detect/test_detect.py::test_detect_windows      the same run against every W from 8 to 16
+detect/test_detect.py::test_detect_reset        reset_mid_plateau
+eq/test_eq.py::test_eq                          combine_and_correct, hold_off, cut_and_abort, cut_after_frame_3,
+                                                cut_during_readout, cut_truncates_record, cut_none_valid,
+                                                aborts_held_output, aborts_back_to_back, open_burst_limit_aborts,
+                                                live_cut_then_replay_cut, replay_cut_then_live_cut,
+                                                abort_slot_from_cut, bankless_frame_releases_nothing,
+                                                single_antenna_release, ces_credit, full_load_credits,
+                                                pilot_values, credit_contexts, live_beside_replay (large and
+                                                small build)
+fft/test_fft.py::test_transform                 one node per case: transform_sizes_and_antennas,
+                                                transform_gaussian_and_small, transform_geometry_changes,
+                                                transform_reset_mid_frame, transform_dropped_frames,
+                                                transform_combining_set
+fft/test_fft.py::test_scheduler                 one node per case: sched_just_in_time, sched_credits,
+                                                sched_chest_wait, sched_chest_early, sched_cut, sched_two_bursts,
+                                                sched_lead_per_burst, sched_geometry_wait, sched_reset_mid_burst
+fft/test_fft_sched.py::test_sched_shift         one node per case: shift_later_and_earlier,
+                                                shift_under_backpressure, shift_dropped_with_burst,
+                                                shift_reset_mid_burst, shift_near_decision
+fft/test_fft_sched.py::test_sched_replay        one node per case: replay_free_slots, replay_credit,
+                                                replay_bank_wait, replay_geometry, replay_withdrawn_after_cut,
+                                                replay_credit_split, replay_last_credit_ces1,
+                                                replay_live_full_load, replay_chest_early,
+                                                replay_two_per_period, replay_live_drop, replay_live_2048
+fine/test_fine.py::test_fine                    one node per case: test_mse_20db, test_edges_and_masks,
+                                                test_abort, test_full_scale_2048, test_random_pairs
+ingress/test_ingress.py::test_ingress           join_dc_power, stall_drop, rejoin_after_burst,
+                                                dead_antenna_later_bursts, dead_antenna_reset_timeout_idle,
+                                                dead_antenna_reset_timeout_skewed, rejoin_skewed_stream,
+                                                clip_drop, agc_loop, agc_step_register, reset_mid_traffic,
+                                                dc_freeze_timing, stall_cover, late_antenna_keeps_timing,
+                                                second_stall_before_rejoin, clip_drop_during_stall,
+                                                stall_timeout_maximum, skew_at_the_bound,
+                                                realign_leaves_healthy_untouched, skewed_return_stays_late,
+                                                fixed_skew_at_slow_rate
+ingress/test_ingress.py::test_ctrl_drops        drop_sets_follow_bursts, covered_set_keeps_clipped_antenna
+ingress/test_ingress.py::test_dc_residue        the DC remover costs under 0.2 dB of EVM and no bit error at
+                                                N = 512, 30 dB and 64-QAM, at two offsets
+test_dc_residue_detects_fast_loop               in ``ingress/test_ingress.py``, the same run with a 1,024-sample
+                                                loop shows a loss above 1 dB, so the check above can fail
+nco/test_nco.py::test_nco                       random_frames, landing_symbol, tone_continuity, reset_mid_frame
+replay/test_replay.py::test_replay              test_exact_fill, test_frames_and_drops, test_back_to_back,
+                                                test_release_timing, test_cuts, test_late_cut, test_timeout,
+                                                test_reset_mid_replay, test_entries_full, test_drop_held,
+                                                test_drop_while_fetching, test_random_traffic,
+                                                test_random_traffic_second_seed (large and small build)
+track/test_track.py::test_track                 cpe_and_snr, special_values, receiver_levels, period_two,
+                                                pair_limit, slope_and_smoothing, shift_orders, both_contexts,
+                                                reset_in_traffic, random_traffic
+track/test_track.py::test_error_bounds          pair estimate, slope and period rates of the reference within
+                                                the stated bounds against float64
+==============================================  ======================================================================
+
+Some unit tests check a stated figure of a review case:
+
+=====================================  ===============================================================
+cocotb test                            what it checks
+=====================================  ===============================================================
+chest coherence_good_bursts            good four-tap bursts at CP = N/16, 2% residual and 10 dB never
+                                       fail the coherence check
+chest coherence_folded_bursts          one-subcarrier folds at CP = N/16, N/8 and N/4 fail A + 2 clocks
+                                       before the bank is ready, a folded replay is not checked
+chest coherence_threshold              constructed estimates on both sides of E/4, with C real and at
+                                       45 degrees
+chest live_cut_covers_replay           a live cut with none valid drops the replayed CES frames of its
+                                       burst that follow it and frees a replay bank taken before it
+chest cuts_beyond_memory               late CES frames after six cuts take a bank, the next CES1 of the
+                                       context frees it unless a data frame reached it, and the next
+                                       burst estimates exactly, in both contexts
+ctrl test_validator_rules              PLATEAU (19) at the largest legal det_plateau and one more, at
+                                       five thresholds for N = 128, 512 and the build's largest N,
+                                       every plateau from 0xD000 on, lowest code wins
+ctrl test_overflow_of_other_bursts     an overflow of an older burst, of a preempted burst's kept frame
+                                       and of a burst cut by the timeout cuts it with cause 2, one
+                                       beyond the cut is ignored, one in the clock of a preemption
+                                       cuts again, and the cut goes ahead of a replay abort, with the
+                                       counters and LB_RESULT
+ctrl test_preemption_after_cut         a preemption after an antenna-loss, an overflow and a timeout
+                                       cut cuts again with cause 1 when it keeps fewer symbols, and
+                                       CNT_DROPPED_SYMBOLS adds the difference, while one that keeps
+                                       more, or that locks in the clock in which the cut burst closes,
+                                       does not cut
+ctrl test_cut_follows_window_shifts    shift sums of +6 and -6 taken from the live frame requests move
+                                       the preemption cut by one symbol, and burst activity falls after
+                                       the shifted end of the last symbol
+ctrl new burst after a clip drop       test_new_burst_leaves_earlier_clip_drop, two antennas, antenna 0
+                                       clipped in data symbol 3 of b, b + 1 in data symbol 10 and
+                                       antenna 1 late before the lock. The lock cuts b again to symbols
+                                       0 to 9, and b + 1 is not cut (CNT_ABORTS 2)
+acq test_frames_beyond_cut             stored, fallback and emitting data frames beyond a cut stop in
+                                       the clock after it, the latest stop keeps (N - 1) n_act beats, a
+                                       cut in the last vector reads the frame whole, and kept, CES,
+                                       replay and other-burst frames run whole
+eq live_beside_replay                  N = 128, CP = 8, two antennas, output taking one beat in two:
+                                       with two replay and three live records behind a held output,
+                                       the live records and their credits leave ahead of the waiting
+                                       replay record. Then no live frame waits for a credit beside a
+                                       replay, every record is bit-exact and each burst in symbol order
+fft transform_combining_set            each live frame's set taken at its last sample from the drop
+                                       records (FFT section, Combining set), both builds
+replay test_frames_and_drops           the time table keeps the set of the final descriptor, also for
+                                       a drop inside a frame
+ingress stall_drop, clip_drop          drop vectors of a late and of a clipping antenna, whole-burst
+                                       drop of an antenna late at a burst start
+track period_two                       M = 2 over 60 symbols: 30 updates, each at symbol d + 3
+track pair_limit, shift_orders         branch choice up to 0.9 subcarrier, limited pairs, drift
+                                       within a sample at 20 ppm over 1,023 symbols
+=====================================  ===============================================================
+
+test_acquire[full] and test_lock_four_tap[9] are collected only with
+``HM_FULL=1`` and carry the ``full`` mark, so ``make test-full`` runs them.
 
 Top-level tests
 ---------------
@@ -249,7 +424,13 @@ test_corner_offsets                    offsets midway between grid points and at
 test_small_build_smoke                 the smoke burst on the small build (two antennas)
 =====================================  ===============================================================  ======
 
-Counts in parentheses are those of ``HM_FULL=1``. The window advance of four
+Counts in parentheses are those of ``HM_FULL=1``. ``make test-full`` runs
+the full counts of test_target1_acquisition and test_target2_fine_offset
+only. The other counts in parentheses run only when you set ``HM_FULL=1``
+on a pytest command yourself. ``make test-full`` also runs
+test_commit_one_cycle_before_burst and seeds 12 and 13 of
+test_random_initial_state, which ``make test`` leaves out (Runs moved to
+make test-full). The window advance of four
 samples (S3) is exercised by every top-level test, because every record
 passes through it. The window shift for larger drift is tested at the
 scheduler's ports (``dv/tests/unit/fft/test_fft_sched.py``) and under
@@ -287,6 +468,23 @@ target 3 EVM of the bit-exact model against float64, a phase step and a
 wrong word that the derotator monitor must flag, and late or missing
 updates that the update check must flag.
 
+===========================================  ================================================================
+test in test_tracking_model.py               check
+===========================================  ================================================================
+test_landing_rule                            an update lands on the data frame it names, phase continuous
+test_pair_estimate_within_bound              pair estimate within 2^-12 of the float ratio limited to [-1, 1]
+test_measured_slope_on_a_line                a pure phase ramp gives its slope within one LSB plus the CORDIC
+                                             error
+test_closed_loop_converges_like_float        M = 2, 2% residual, no noise: one update per period, the word
+                                             settles as in float64
+test_target3_model_against_float             target 3's conditions at N = 128: the bit-exact loop within
+                                             0.3 dB of the float64 EVM, two seeds
+test_derotator_monitor_catches_a_phase_step  the monitor passes a continuous phase and flags a restart at 0 or
+                                             a wrong word
+test_update_period_check                     the check passes one update per period at d + 3 and flags a late
+                                             or a missing one
+===========================================  ================================================================
+
 Every test runs two monitors of ``dv/tb/hm_monitors.py`` on the unit
 boundaries inside ``hm_top``. The derotator monitor keeps its own copy of
 both hm_nco contexts, fed by the frame descriptors into hm_nco and by the
@@ -308,31 +506,34 @@ had before the loop was built (no update, slope 0). The bit-exact model
 filter, window shifts, and the offset loop with its branch choice and loop
 gain of 1/2. Updates land three data symbols after their period in both.
 
-=============================  ======================================================================  ======
-test                           what it checks                                                          review
-=============================  ======================================================================  ======
-test_fft_size                  two bursts at N = 128, CP = 32, every record bit-exact with the
-                               model, phase continuity at every frame
-test_fullcount_fft_size        the same for N = 128 to 2048 on the large build and 128 to 512 on the
-                               small build, each with CP = N/16 and N/4, six symbols per burst
-test_fullcount_latency_2048    full load at N = 2048, CP = 128, W = 16, four antennas, S = 30: every   R1
-                               data symbol's last LLR within 2(N + CP)R + 600 clocks of its last
-                               sample, records bit-exact (``_short``: S = 6)
-test_target3_evm               target 3 at N = 512 (128, 512 and 2048): EVM of hm_eq's records
-                               within 0.5 dB of the float64 model
-test_combined_snr              N = 128, 30 dB, 2% drift, antenna gains 0, -3, -6 and +2 dB: mean       R8
-                               header SNR of the second half of the burst within 0.5 dB of the
-                               float model's ideal MRC SNR at the pilots
-test_update_period             N = 128, M = 2, 60 symbols, 2% drift, no noise: 30 updates, each        R9
-                               equal to the model's, and the commanded word settles within one
-                               period of the float model
-test_pilot_span_ramp           N = 256, two pairs at the minimum legal span, 25 dB AWGN, no sampling   R10
-                               offset: band-edge EVM with the ramp within 0.2 dB of the ramp undone
-test_window_drift_scaled       N = 128, CP = 8, one antenna, 1,023 symbols at 320 ppm (45 samples,     S3
-                               as many shifts as 20 ppm at N = 2048): window within 2 samples of the
-                               symbols, records bit-exact, no bit error
-test_fullcount_window_drift    N = 2048, CP = 128, one antenna, 1,023 symbols at 20 ppm                S3
-=============================  ======================================================================  ======
+=================================  ======================================================================  ======
+test                               what it checks                                                          review
+=================================  ======================================================================  ======
+test_fft_size                      two bursts at N = 128, CP = 32, every record bit-exact with the
+                                   model, phase continuity at every frame
+test_fullcount_fft_size            the same for N = 128 to 2048 on the large build and 128 to 512 on the
+                                   small build, each with CP = N/16 and N/4, six symbols per burst
+test_fullcount_latency_2048        full load at N = 2048, CP = 128, W = 16, four antennas, S = 30: every   R1
+                                   data symbol's last LLR within 2(N + CP)R + 600 clocks of its last
+                                   sample, records bit-exact
+test_fullcount_latency_2048_short  the same with S = 6                                                     R1
+test_target3_evm                   target 3 at N = 512 (128, 512 and 2048): EVM of hm_eq's records
+                                   within 0.5 dB of the float64 model
+test_combined_snr                  N = 128, 30 dB, 2% drift, antenna gains 0, -3, -6 and +2 dB: mean       R8
+                                   header SNR of the second half of the burst within 0.5 dB of the
+                                   float model's ideal MRC SNR at the pilots
+test_update_period                 N = 128, M = 2, 60 symbols, 2% drift, no noise: 30 updates, each        R9
+                                   equal to the model's, and the commanded word settles within one
+                                   period of the float model
+test_pilot_span_ramp               N = 256, two pairs at the minimum legal span, 25 dB AWGN, no sampling   R10
+                                   offset: band-edge EVM with the ramp within 0.2 dB of the ramp undone
+test_window_drift_scaled           N = 128, CP = 8, one antenna, 255 symbols at 320 ppm (about 11 window   S3
+                                   shifts): window within 2 samples of the symbols, records bit-exact,
+                                   no bit error
+test_fullcount_window_drift_128    the same over 1,023 symbols (45 samples, as many shifts as 20 ppm at    S3
+                                   N = 2048)
+test_fullcount_window_drift_2048   N = 2048, CP = 128, one antenna, 1,023 symbols at 20 ppm                S3
+=================================  ======================================================================  ======
 
 Results
 ~~~~~~~
@@ -346,37 +547,41 @@ e57bf47 were run again at that commit with ``HM_FULL=1``. The seeds are
 100 + 8 log2 N, plus 1 for CP = N/4, for the size sweep, 61 for R1,
 300 + log2 N for target 3 and 111 for S3.
 
-=============================================  ===========================  ==================  ========================================================  ======
-figure                                         test                         make target         result                                                    design
-=============================================  ===========================  ==================  ========================================================  ======
-records at every size, large build             test_fullcount_fft_size      ``make test-full``  10 of 10 (N = 128 to 2048, CP = N/16 and N/4) bit-exact,    e57bf47
-                                                                                                12 records each, 2 updates, phase continuous
-records at every size, small build             test_fullcount_fft_size      ``make test-full``  6 of 6 (N = 128 to 512, CP = N/16 and N/4) bit-exact,       e57bf47
-                                                                                                12 records each, 2 updates, phase continuous
-records at N = 128, CP = 32, closed loop       test_fft_size                ``make test``       8 of 8 bit-exact, 2 updates, phase continuous              loop
-R1, worst data-symbol latency                  test_fullcount_latency_2048  ``make test-full``  17,100 clocks (first symbol) against 18,008; 10,042 at       e57bf47
-                                                                                                the end of the 30-symbol burst, 30 records bit-exact
-target 3, N = 512                              test_target3_evm[9]          ``make test``       RTL -26.24 dB, float64 -26.21 dB, difference -0.03 dB      loop
-target 3, N = 512, loop open                   test_target3_evm[9]          ``make test``       RTL -23.71 dB, float64 -26.21 dB, difference +2.50 dB      main
-target 3, N = 128                              test_target3_evm[7]          ``make test-full``  RTL -23.39 dB, float64 -23.34 dB, difference -0.05 dB      e57bf47
-                                                                                                (one of two bursts, the other missed lock)
-target 3, N = 512, two bursts                  test_target3_evm[9]          ``make test-full``  RTL -27.60 dB, float64 -27.58 dB, difference -0.02 dB      e57bf47
-target 3, N = 2048, two bursts                 test_target3_evm[11]         ``make test-full``  RTL -27.41 dB, float64 -27.51 dB, difference +0.10 dB;     e57bf47
-                                                                                                120 records bit-exact, 30 updates
-records at N = 1024 and 2048 (large) and       test_fullcount_fft_size      ``make test-full``  4 of 4 bit-exact (N = 1024, CP = 64; N = 2048, CP = 512;   loop
-128 and 512 (small), closed loop                                                                small N = 128, CP = 8; small N = 512, CP = 128)
-R8, header SNR against ideal MRC               test_combined_snr            ``make test``       36.44 dB against 36.12 dB, +0.32 dB                        loop
-R9, updates and convergence                    test_update_period           ``make test``       30 updates for 30 periods, each equal to the model's;      loop
-                                                                                                within 10% of the drift after 3 periods (float64 3);
-                                                                                                final error 2e-5 subcarrier (float64 2e-5)
-R10, band-edge EVM with the ramp               test_pilot_span_ramp         ``make test``       -29.81 dB with, -30.47 dB without, +0.65 dB (bound 0.2)    loop
-S3, scaled, N = 128, 1,023 symbols, 320 ppm    test_window_drift_scaled     ``make test``       44.7 samples of drift, 44 shift orders, window within      loop
-                                                                                                1.00 sample of the symbols, 1,023 records bit-exact,
-                                                                                                no bit error
-S3, N = 2048, 1,023 symbols, 20 ppm            test_fullcount_window_drift  ``make test-full``  44.7 samples of drift, 44 shift orders, window within      loop
-                                                                                                0.98 sample of the symbols, 1,023 records bit-exact,
-                                                                                                no bit error (77 minutes)
-=============================================  ===========================  ==================  ========================================================  ======
+=============================================  ================================  ==================  ========================================================  ======
+figure                                         test                              make target         result                                                    design
+=============================================  ================================  ==================  ========================================================  ======
+records at every size, large build             test_fullcount_fft_size           ``make test-full``  10 of 10 (N = 128 to 2048, CP = N/16 and N/4) bit-exact,    e57bf47
+                                                                                                     12 records each, 2 updates, phase continuous
+records at every size, small build             test_fullcount_fft_size           ``make test-full``  6 of 6 (N = 128 to 512, CP = N/16 and N/4) bit-exact,       e57bf47
+                                                                                                     12 records each, 2 updates, phase continuous
+records at N = 128, CP = 32, closed loop       test_fft_size                     ``make test``       8 of 8 bit-exact, 2 updates, phase continuous              loop
+R1, worst data-symbol latency                  test_fullcount_latency_2048       ``make test-full``  17,100 clocks (first symbol) against 18,008; 10,042 at       e57bf47
+                                                                                                     the end of the 30-symbol burst, 30 records bit-exact
+target 3, N = 512                              test_target3_evm[9]               ``make test``       RTL -26.24 dB, float64 -26.21 dB, difference -0.03 dB      loop
+target 3, N = 512, loop open                   test_target3_evm[9]               ``make test``       RTL -23.71 dB, float64 -26.21 dB, difference +2.50 dB      main
+target 3, N = 128                              test_target3_evm[7]               ``make test-full``  RTL -23.39 dB, float64 -23.34 dB, difference -0.05 dB      e57bf47
+                                                                                                     (one of two bursts, the other missed lock)
+target 3, N = 512, two bursts                  test_target3_evm[9]               ``make test-full``  RTL -27.60 dB, float64 -27.58 dB, difference -0.02 dB      e57bf47
+target 3, N = 2048, two bursts                 test_target3_evm[11]              ``make test-full``  RTL -27.41 dB, float64 -27.51 dB, difference +0.10 dB;     e57bf47
+                                                                                                     120 records bit-exact, 30 updates
+records at four sizes, closed loop             test_fullcount_fft_size           ``make test-full``  4 of 4 bit-exact (N = 1024, CP = 64; N = 2048, CP = 512;   loop
+                                                                                                     small N = 128, CP = 8; small N = 512, CP = 128)
+R8, header SNR against ideal MRC               test_combined_snr                 ``make test``       36.44 dB against 36.12 dB, +0.32 dB                        loop
+R9, updates and convergence                    test_update_period                ``make test``       30 updates for 30 periods, each equal to the model's;      loop
+                                                                                                     within 10% of the drift after 3 periods (float64 3);
+                                                                                                     final error 2e-5 subcarrier (float64 2e-5)
+R10, band-edge EVM with the ramp               test_pilot_span_ramp              ``make test``       -29.81 dB with, -30.47 dB without, +0.65 dB (bound 0.2)    loop
+S3, scaled, N = 128, 1,023 symbols, 320 ppm    test_fullcount_window_drift_128   ``make test-full``  44.7 samples of drift, 44 shift orders, window within      loop
+                                                                                                     1.00 sample of the symbols, 1,023 records bit-exact,
+                                                                                                     no bit error
+S3, N = 2048, 1,023 symbols, 20 ppm            test_fullcount_window_drift_2048  ``make test-full``  44.7 samples of drift, 44 shift orders, window within      loop
+                                                                                                     0.98 sample of the symbols, 1,023 records bit-exact,
+                                                                                                     no bit error (77 minutes)
+=============================================  ================================  ==================  ========================================================  ======
+
+The scaled S3 row was measured when test_window_drift_scaled ran 1,023
+symbols. That case is now test_fullcount_window_drift_128, and
+test_window_drift_scaled runs 255 symbols in ``make test``.
 
 The S3 run at N = 2048 was started again at e57bf47 and stopped unfinished
 after 1,000,000 of its about 9,000,000 clocks, with 108 of 1,023 records
@@ -571,9 +776,9 @@ At full load the frames queue behind acquisition, so a frame can be
 requested long after its first useful sample. The tests therefore read the
 clock at which each frame request is taken at hm_top's frame-request
 handshake and give it to the model. Only live requests are read, because a
-replay frame combines the set of its live frame. A drop counts for a frame when it took
-effect before that clock, because a request can wait with its valid high
-behind the frame before it and still lose the antenna. The test places the drop 8 clocks after the
+replay frame combines the set of its live frame. The model needs that clock
+only for a frame in which every antenna would leave, because every other
+frame takes its set at its last sample. The test places the drop 8 clocks after the
 missing vector arrived at the ports (K + 2 clocks to the vector start and
 two more to the drop, Ingress section) and warns when a drop lands within
 4 clocks of a request. The latency of each data symbol is measured from
@@ -627,9 +832,8 @@ Every record is compared with the model. Every data symbol of a
 successive-mode burst must leave within 2(N + CP)R + 600 clocks of the
 arrival of its last useful sample on a healthy antenna, and ``s_ant_tready``
 of a healthy antenna must never fall. A data symbol whose first vector comes
-after the drop must carry the antenna-drop flag, while an earlier one may
-carry it when its frame is requested after the drop behind the acquisition
-backlog. Each test also reads ANT_DROPPED late in the burst, every counter,
+after the drop must carry the antenna-drop flag, and the model decides the
+symbols around the drop. Each test also reads ANT_DROPPED late in the burst, every counter,
 LB_RESULT and IRQ_STATUS.
 
 =====================================  ===============================================================
@@ -647,8 +851,7 @@ late_antenna_block                     antenna 1 late from the first vector of d
                                        block-mode burst, N = 128, CP = 8, two antennas; the burst is
                                        stored and replayed whole (10 replay frames, no fallback)
 late_inside_symbol_block               as late_antenna_block, with antenna 1 late in the middle of data
-                                       symbol 3, whose frame keeps the antenna with zeros when it was
-                                       requested before the drop
+                                       symbol 3, whose frame leaves the antenna out and is flagged
 live_drop_beside_replay                block burst A (N = 128, CP = 8, four antennas, R = 8, 28
                                        symbols), then successive burst B of 12 symbols whose antenna 3
                                        is late from the first vector of CES1 while A replays. B must
@@ -677,6 +880,153 @@ live_drop_beside_replay_2048           ``make test-full`` only. Block burst A (N
                                        whole-stream model
 =====================================  ===============================================================
 
+Drops inside a frame and preemption of block-mode bursts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests are in ``dv/tests/top/drop_symbol_tests.py``, run by the pytest
+node test_drop_symbol in ``dv/tests/top/test_drop_symbol.py`` on the large
+build, with the harness and port watch of the antenna-drop tests. A drop
+is placed against the last vector that a frame reads, 4 vectors before the
+end of its symbol (FFT and frame scheduler section, Combining set). The
+record of the first frame that reads the drop vector and every later record
+must carry the antenna-drop flag, every record must equal the model, and at
+35 dB every record, the affected one included, must decode with no bit
+error. A successive-mode drop inside a frame lands in an on-time data
+symbol past the acquisition backlog (symbol 28 of 30 at N = 128, 16 of 18 at
+N = 2048). The test checks that the frame was requested before the drop
+took effect, or after it for a drop just past the frame, so that the set
+taken at the request and the set taken at the last sample differ.
+
+Block mode needs a free FFT slot in every symbol period (validator rule
+REPLAY_SLOT), so four antennas cannot run block mode at full load. The
+block-mode tests at N = 128 use four antennas at R = 8, and the one at
+N = 2048 uses two antennas at R = 4 with two data symbols, the only
+block-mode set at that size that the store holds.
+
+The preemption tests join a block-mode burst and a new burst of the same set
+at a chosen vector, measured so that the new burst's cut reaches hm_acq at
+a chosen beat of the read of the old burst's data frame. The test reads
+hm_acq's frame beats, descriptors and cuts inside hm_top and fails when the
+cut lands elsewhere. The vector read in the clock after the cut is found
+from the beats out by then and the two reads in flight behind them (the
+first beat leaves 3 clocks after its request is taken, Acquisition
+section). The new burst always finds the store too full and falls back, so
+it must meet the latency bound of 2(N + CP)R + 600 clocks. The test also
+checks the stop rule of the input ring: a data frame beyond the cut must end
+with the read issued in the clock after the cut, its last beat 3 clocks
+after the cut, unless that read is in its last vector, when the frame is
+read to its end.
+
+=====================================  ===============================================================
+test                                   what it checks
+=====================================  ===============================================================
+late_mid_symbol                        antenna 2 late 32 vectors before the last vector of the frame
+                                       of data symbol 28, N = 128, CP = 8, four antennas at R = 4
+                                       (full load), 30 symbols of 16-QAM; records flagged from 28
+late_last_vectors                      as late_mid_symbol, late at the frame's second-last vector
+late_after_window                      antenna 2 late at the first vector after the frame of data
+                                       symbol 3 of 8, whose request comes after the drop behind the
+                                       acquisition backlog; the frame keeps the antenna, and records
+                                       are flagged from 4
+late_mid_symbol_block                  antenna 1 late 32 vectors before the last vector of the frame
+                                       of data symbol 3 of a stored burst, four antennas at R = 8, six
+                                       symbols; the replay takes all 8 frames and combines the live
+                                       sets
+late_last_vector_block                 ``make test-full`` only; as late_mid_symbol_block, late at the
+                                       frame's last vector
+clip_mid_symbol                        20 full-scale samples on antenna 0 at CLIP_LIMIT 8, the ninth
+                                       32 vectors before the last vector of the frame of data symbol
+                                       28, otherwise as late_mid_symbol
+late_mid_symbol_2048                   ``make test-full`` only; as late_mid_symbol at N = 2048,
+                                       CP = 128, data symbol 16 of 18
+late_last_vectors_2048                 ``make test-full`` only; as late_last_vectors at N = 2048,
+                                       CP = 128, data symbol 16 of 18
+late_mid_symbol_2048_block             ``make test-full`` only; antenna 1 late 512 vectors before the
+                                       last vector of the frame of data symbol 0 of a stored burst of
+                                       two symbols, N = 2048, CP = 128, two antennas at R = 4
+late_last_vectors_2048_block           ``make test-full`` only; as late_mid_symbol_2048_block, late at
+                                       the frame's second-last vector
+preempt_fallback_at_frame_start        a stored 30-symbol burst fills the store, the next burst of the
+                                       same set falls back, and a third burst cuts it while the ring
+                                       reads one of the first three vectors of the frame of data
+                                       symbol 3; N = 128, CP = 8, four antennas at R = 8; every record
+                                       equal to the model
+preempt_stored_at_frame_start          a stored 16-symbol burst cut while the ring reads one of the
+                                       first three vectors of the frame of its data symbol 4; the cut
+                                       burst replays up to its last valid symbol and closes with its
+                                       abort record
+preempt_stored_in_last_vector          as preempt_stored_at_frame_start, the ring reading the frame's
+                                       last vector after the cut, so the frame is read to its end;
+                                       every source holds for 4 clocks 272 vectors into the new burst
+preempt_stored_in_second_last_vector   as preempt_stored_in_last_vector with a hold of 7 clocks, the
+                                       ring reading the frame's second-last vector, so the frame stops
+=====================================  ===============================================================
+
+Without the combining set taken at the last sample, the drop cases leave the
+affected record unflagged (at N = 128, record 28 of late_mid_symbol had
+header SNR 81 against the model's 113). Without the ring's stop of stored and
+fallback frames, the frame beyond the cut gave all 512 beats and the new
+CES1 read started 379 clocks after the cut in preempt_stored_at_frame_start
+(507 in the fallback case), against 30 clocks with the stop. The latency
+bound held in every preemption case at R = 8 (worst 1,007 clocks against
+2,776). With both changes merged, the nine ``make test`` cases, test_drop.py and
+test_stall.py passed, and the five ``make test-full`` cases passed with the
+combining-set change alone.
+
+Preemption after an earlier cut, and activity after window shifts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests are in ``dv/tests/top/recut_tests.py``, run by the pytest node
+test_recut in ``dv/tests/top/test_recut.py`` on the large build, with the
+harness and port watch of the antenna-drop tests. The preemption cases use
+N = 128, CP = 8, two antennas (mask 0x3) at R = 4 and 20 data symbols.
+Burst b + 1 starts in the middle of data symbol 10 of burst b, so the lock
+of b + 1 must keep symbols 0 to 9 of b. The output is held from 100 to 520
+vectors after b + 1's start, so that b's record is still open when b + 1
+locks (about 432 vectors after its start). b's abort record must name
+symbol 9, LB_RESULT must show 10 symbols and cause 1 when b closes, and
+CNT_ABORTS must count both cuts. The model takes the earlier cut from the
+test (``Options.cuts``), because it does not time antenna losses or
+timeouts, and applies the preemption rule on top of it.
+
+==================================  ==================================================================
+test                                what it checks
+==================================  ==================================================================
+preempt_after_antenna_loss          CLIP_LIMIT 0, one clipped sample on antenna 0 in the prefix of
+                                    data symbol 3, and antenna 1 late from 300 vectors after b + 1's
+                                    start, after its candidate and before its lock; the antenna-loss
+                                    cut keeps 12 symbols, and every record of both bursts is equal
+                                    to the model, CNT_ANT_DROPS 2
+preempt_after_timeout               BURST_TIMEOUT 2,000; every source holds for 3,000 clocks before
+                                    the first vector of b's data symbol 12, so the timeout cut keeps
+                                    12 symbols before b + 1's candidate
+late_in_shifted_window              N = 128, CP = 8, two antennas at R = 4, 255 QPSK symbols from a
+                                    transmitter clock 250 ppm slow, so the last frame is moved later
+                                    by several window shifts; antenna 1 late 2 vectors after the
+                                    nominal end of the last data symbol, inside the moved window.
+                                    Only the last record is flagged, the design's shift sum of the
+                                    last frame equals the model's, CNT_ANT_DROPS 1 and LB_RESULT
+                                    ANT_DROP 1
+test_model_preemption_after\_       plain pytest; the model cuts b again when the earlier cut keeps
+earlier_cut                         12 symbols and the preemption 10, and keeps an earlier cut of 8
+test_model_cut_search_with_shifts   plain pytest; with three later shifts landed by the lock, the
+                                    model's cut search drops the symbol whose moved window reaches
+                                    the new burst's start
+test_model_activity_end_moves       plain pytest; the model's burst activity ends at e(S - 1) + σ
+==================================  ==================================================================
+
+On the RTL that cuts a burst again at the lock and follows the landed
+shifts, preempt_after_timeout and late_in_shifted_window pass (36 s and
+136 s of simulation and model on a shared machine). The last frame of
+late_in_shifted_window is moved 8 samples later in the design and in the
+model, so the late vector lies 2 vectors before the end of its window. In
+preempt_after_antenna_loss b + 1 was first cut at its admission with none
+valid and cause 3, because the antenna-loss check of the new stream record
+read the earlier burst's drop set for one clock (design review, D16). With
+that fixed it passes as well (7 tests of test_recut.py in 161 s). On the RTL
+before the cut-again change all three fail: b's abort record names data symbol 11, and the
+record of the last symbol of the drift case has no antenna-drop flag.
+
 Register coverage
 ~~~~~~~~~~~~~~~~~
 
@@ -684,49 +1034,49 @@ Each row of the register map in the interface document is checked by the
 tests below. "Scoreboard" means that the value is compared with the count or
 field that the scoreboard derives from the stimulus and the records.
 
-=====================  ===================================================================================
-register               checked by
-=====================  ===================================================================================
-ID, BUILD              test_register_access (constant values, PSLVERR on write)
-CTRL                   ENABLE and COMMIT in every top-level test; CLEAR in test_interrupt_and_w1c and
-                       test_interrupt_causes
-STATUS                 COMMIT_BUSY, COMMIT_WAITING, RESULT and REASON in test_register_rules,
-                       test_commit_validation and after every step of test_target4_reconfiguration (BUSY
-                       from a second commit); ACTIVE_SLOT against LB_ID wherever LB_ID is checked;
-                       SEQ_STATE, STREAMING, ANT_DROPPED and SLOT_HELD zero between bursts in target 4,
-                       ANT_STALLED too except for an antenna that entered the mask after the chunk's last
-                       vector; STREAMING's fall timed in test_timeouts; ANT_DROPPED and ANT_STALLED in
-                       test_antenna_drop and test_timeouts
-REPLAY_STATUS          reset value in test_register_access; STORE_FREE and REPLAY_PENDING in the replay
-                       tests
-IRQ_STATUS and ENABLE  every cause raised, masked and cleared in test_interrupt_causes; the exact set after
-                       every target-4 step; W1C with a byte strobe low in test_interrupt_and_w1c
-AGC                    TARGET, STEP and ENABLE in test_agc_loop, the code holding while ENABLE is clear
-DROP                   STALL_TIMEOUT 40, 100, 200 and 256 in test_timeouts and test_antenna_drop,
-                       1,000 and 0xFFFF in test_late_antenna; CLIP_LIMIT 8, and 2 in
-                       test_late_antenna
-BURST_TIMEOUT          3,000 and 0 (off) in test_timeouts
-REPLAY_TIMEOUT         test_replay_timeout (replay tests)
-ACQ_LOCK               0xFFFF (every candidate misses lock) and 0x4000 in test_interrupt_causes
-CFG_TAG to CFG_PILOTi  shadow read-back in test_register_access; every field committed and checked in
-                       the records of test_target4_reconfiguration
-CNT_BURSTS to          scoreboard after every step of target 4 and after every case of the other
-CNT_REJECTS            reconfiguration tests; each one after its own event in test_interrupt_causes
-CNT_CLIPSi             against the ingress model after every level of test_agc_loop; scoreboard (clipped
-                       samples sent on active antennas) in every reconfiguration test
-CNT_REPLAY_TIMEOUTS    test_replay_timeout; zero in every reconfiguration test
-CNT_COHERENCE_FAILS    reset value in test_register_access; the failed checks in test_coherence_check
-CNT_CHEST_ERRORS       reset value in test_register_access; zero after test_coherence_check
-LB_ID, LB_START,       scoreboard after every target-4 step and in test_corner_cases, R2 and R3 (id,
-LB_COARSE, LB_FREQ     slot, tag, start within two time indices, coarse offset within 1.5 grid points, frequency
-                       within 0.1 subcarrier); equal to the model in test_target1_acquisition, read
-                       once LB_ID shows VALID with the id of the burst admitted last
-LB_RESULT              symbols, CAUSE 0, 2, 3 and 4, FALLBACK, ANT_DROP, DONE and SNR after every target-4
-                       step and in test_timeouts, test_antenna_drop and test_interrupt_causes; CAUSE 5 in
-                       test_replay_timeout; CAUSE 1 in test_lb_result_after_preemption; CAUSE 6 in
-                       test_coherence_check
-ANT_POWERi             against the ingress model after every level of test_agc_loop
-=====================  ===================================================================================
+=========================  ===================================================================================
+register                   checked by
+=========================  ===================================================================================
+ID, BUILD                  test_register_access (constant values, PSLVERR on write)
+CTRL                       ENABLE and COMMIT in every top-level test; CLEAR in test_interrupt_and_w1c and
+                           test_interrupt_causes
+STATUS                     COMMIT_BUSY, COMMIT_WAITING, RESULT and REASON in test_register_rules,
+                           test_commit_validation and after every step of test_target4_reconfiguration (BUSY
+                           from a second commit); ACTIVE_SLOT against LB_ID wherever LB_ID is checked;
+                           SEQ_STATE, STREAMING, ANT_DROPPED and SLOT_HELD zero between bursts in target 4,
+                           ANT_STALLED too except for an antenna that entered the mask after the chunk's last
+                           vector; STREAMING's fall timed in test_timeouts; ANT_DROPPED and ANT_STALLED in
+                           test_antenna_drop and test_timeouts
+REPLAY_STATUS              reset value in test_register_access; STORE_FREE and REPLAY_PENDING in the replay
+                           tests
+IRQ_STATUS and ENABLE      every cause raised, masked and cleared in test_interrupt_causes; the exact set after
+                           every target-4 step; W1C with a byte strobe low in test_interrupt_and_w1c
+AGC                        TARGET, STEP and ENABLE in test_agc_loop, the code holding while ENABLE is clear
+DROP                       STALL_TIMEOUT 40, 100, 200 and 256 in test_timeouts and test_antenna_drop,
+                           1,000 and 0xFFFF in test_late_antenna; CLIP_LIMIT 8, and 2 in
+                           test_late_antenna
+BURST_TIMEOUT              3,000 and 0 (off) in test_timeouts
+REPLAY_TIMEOUT             test_replay_timeout (replay tests)
+ACQ_LOCK                   0xFFFF (every candidate misses lock) and 0x4000 in test_interrupt_causes
+CFG_TAG to CFG_PILOTi      shadow read-back in test_register_access; every field committed and checked in
+                           the records of test_target4_reconfiguration
+CNT_BURSTS to CNT_REJECTS  scoreboard after every step of target 4 and after every case of the other
+                           reconfiguration tests; each one after its own event in test_interrupt_causes
+CNT_CLIPSi                 against the ingress model after every level of test_agc_loop; scoreboard (clipped
+                           samples sent on active antennas) in every reconfiguration test
+CNT_REPLAY_TIMEOUTS        test_replay_timeout; zero in every reconfiguration test
+CNT_COHERENCE_FAILS        reset value in test_register_access; the failed checks in test_coherence_check
+CNT_CHEST_ERRORS           reset value in test_register_access; zero after test_coherence_check
+LB_ID to LB_FREQ           scoreboard after every target-4 step and in test_corner_cases, R2 and R3 (id,
+                           slot, tag, start within two time indices, coarse offset within 1.5 grid points, frequency
+                           within 0.1 subcarrier); equal to the model in test_target1_acquisition, read
+                           once LB_ID shows VALID with the id of the burst admitted last
+LB_RESULT                  symbols, CAUSE 0, 2, 3 and 4, FALLBACK, ANT_DROP, DONE and SNR after every target-4
+                           step and in test_timeouts, test_antenna_drop and test_interrupt_causes; CAUSE 5 in
+                           test_replay_timeout; CAUSE 1 in test_lb_result_after_preemption; CAUSE 6 in
+                           test_coherence_check
+ANT_POWERi                 against the ingress model after every level of test_agc_loop
+=========================  ===================================================================================
 
 Last-burst registers and coherence check
 ----------------------------------------
@@ -859,15 +1209,16 @@ test_r4_full_store_then_geometry        N = 512, two antennas, S = 14 fills the 
                                         with no bit error (their latency is logged)
 test_r5_replay_backpressure             N = 128, one antenna, S = 100 under output hold-off (5,000 clocks   R5
                                         on, 3,000 off): 102 replay frames, every LLR bit-exact, records
-                                        in order, none lost or cut, no timeout (random, bursty and no
-                                        backpressure in the full run)
+                                        in order, none lost or cut, no timeout
+test_fullcount_r5_replay_backpressure   the same with random, bursty and no backpressure, one node each     R5
 test_s5_commit_under_block_traffic      N = 128, CP = 32, two antennas, R = 4, S = 20, bursts 1,000 clocks  S5
-                                        apart (6 bursts, 16 in the full run), a commit to N = 256 in the
+                                        apart (6 bursts), a commit to N = 256 in the
                                         third burst: at least one burst stored before the commit, none
                                         stored among those that start after it, every symbol once with
                                         no bit error, and the set applies within the bound of the
                                         Control unit section (the 128-point bursts that arrive after it
-                                        are not detected by the new set and are not checked)
+                                        are not detected by the new set and are not checked).
+                                        test_fullcount_s5_commit_under_block_traffic sends 16 bursts
 test_live_burst_during_replay           N = 256, CP = 64, two antennas: block burst A, then a successive    R4
                                         burst B of the same geometry that arrives while A's frames are
                                         still being taken; every data symbol of B within
@@ -877,9 +1228,10 @@ test_live_ahead_of_replay_128           N = 128, CP = 8, four antennas at R = 8:
                                         same geometry 60 vectors after A, with the output always ready.
                                         Every symbol of B within 2(N + CP)R + 600 clocks, all 32 replay
                                         frames taken and some of them after B's first sample, no replay
-                                        timeout, every record bit-exact
-test_fullcount_live_ahead_of_replay     the same at N = 2048, CP = 128, two antennas at R = 4, A with
-_2048                                   S = 2 (the store exactly full), B with S = 4
+                                        timeout, every record bit-exact.
+                                        test_fullcount_live_ahead_of_replay_2048 runs the same at
+                                        N = 2048, CP = 128, two antennas at R = 4, A with S = 2 (the
+                                        store exactly full) and B with S = 4
 test_preempted_block_burst              N = 128, CP = 16, one antenna, S = 40, random output
                                         backpressure: block burst A, then burst B with 4 data symbols
                                         that burst C cuts while A replays. A is untouched, B replays up
@@ -937,6 +1289,8 @@ Replay results
 
 All figures are from the large build at commit bd26cd3, each from one run
 on its fixed seed, in ``make test`` unless the row says ``make test-full``.
+test_store_exact_fill, test_store_one_over and test_live_burst_during_replay
+ran in ``make test`` then and now run only in ``make test-full``.
 
 ========================================  ===============================================================
 test                                      result
@@ -1001,7 +1355,9 @@ All figures are from the large build, on commit 76ae3a0 of the tests with
 the design of main at 3994b3f. The target-4 row marked full is the sum of the
 three ``HM_FULL=1`` runs (seeds 41, 42 and 43) of ``make test-full``, which
 took 38 to 42 minutes each on a loaded machine. Every other row is from
-``make test``. After main moved to c21326b, the fast target-4 run, R3, the
+``make test``. R2 at G_min to N = 512 and to N = 128 with CP = 32, R2
+below G_min at 2,224 and 1,000 clocks and to N = 512, and
+test_antenna_drop[1] and [2] now run only in ``make test-full``. After main moved to c21326b, the fast target-4 run, R3, the
 corner cases, test_interrupt_causes, test_antenna_drop[3], test_timeouts,
 test_agc_loop, R2 at G_min to N = 128 with CP = 32, R2 at a gap of 2,224
 clocks, test_partial_mask_bit_exact[2] and test_full_load_latency passed
@@ -1034,33 +1390,39 @@ target 4, 40 bursts (seed 42)          125 records, 119 data records with every 
                                        chunk model, 17 SNR codes within 2 of it, 4 block-mode
                                        bursts stored and replayed, 0 lost or duplicated, worst
                                        latency 426 against 1,736
-target 4, seed 41, 100 bursts, mask    321 records, all 315 data records equal to the chunk model in
-changes placed at their vector         every LLR and header field with the SNR code exact, every
-                                       conditioned sample at hm_ingress's output equal to the model
-                                       (``HM_DC_PROBE=1``), no burst modelled from two DC states, 0
-                                       lost or duplicated, worst latency 1,079 against 1,728
-target 4, seed 42, 40 bursts, the      125 records, all 119 data records equal to the chunk model
-same                                   with the SNR code exact, 0 lost or duplicated, worst latency
-                                       426 against 1,736
-target 4, seed 43, 40 bursts, the      120 records, all 115 data records equal to the chunk model
-same                                   with the SNR code exact, 10 block-mode bursts replayed, 0 lost
-                                       or duplicated, worst latency 1,097 against 1,744
-target 4, seed 41, 50 bursts,          161 records, all 157 data records equal to the chunk model
-52132fc                                with the SNR code exact, 9 block-mode bursts replayed, 4 cuts,
-                                       0 lost or duplicated, no mixed set, worst latency 916 against
-                                       1,736
-target 4, seed 42, 70 bursts,          215 records, 206 of 207 data records equal to the chunk model,
-52132fc                                one SNR code one above it (burst 48, LLRs equal), 0 lost or
-                                       duplicated, no mixed set, worst latency 1,329 against 1,840
-target 4, seed 41, 8 bursts, mask      burst 6, data symbol 2: SNR code 157, model 156; the other 21
-changes from the STATUS poll, SNR      data records equal; first difference at hm_ingress's output in
-code exact                             burst 6's training block (antenna 3, Q correction 1, model 0)
-target 4, seed 43, 100 bursts,         295 records, 0 symbols lost or duplicated, no mixed set, worst
-chest bank fix                         latency 2,561 against 2,808; 285 data records compared with the
-                                       chunk model, all LLRs equal, six SNR codes one or two off
-                                       (Known failing tests)
-target 4, seed 42, 49 bursts, DC       150 records, all 144 data records equal to the chunk model with
-correction for a leaving antenna       the SNR code exact (burst 48 included), every conditioned sample
+target 4, seed 41, 100 bursts          mask changes placed at their vector: 321 records, all 315
+                                       data records equal to the chunk model in every LLR and header
+                                       field with the SNR code exact, every conditioned sample at
+                                       hm_ingress's output equal to the model (``HM_DC_PROBE=1``), no
+                                       burst modelled from two DC states, 0 lost or duplicated, worst
+                                       latency 1,079 against 1,728
+target 4, seed 42, 40 bursts           the same placement: 125 records, all 119 data records equal
+                                       to the chunk model with the SNR code exact, 0 lost or
+                                       duplicated, worst latency 426 against 1,736
+target 4, seed 43, 40 bursts           the same placement: 120 records, all 115 data records equal
+                                       to the chunk model with the SNR code exact, 10 block-mode
+                                       bursts replayed, 0 lost or duplicated, worst latency 1,097
+                                       against 1,744
+target 4, seed 41, 50 bursts           at 52132fc: 161 records, all 157 data records equal to the
+                                       chunk model with the SNR code exact, 9 block-mode bursts
+                                       replayed, 4 cuts, 0 lost or duplicated, no mixed set, worst
+                                       latency 916 against 1,736
+target 4, seed 42, 70 bursts           at 52132fc: 215 records, 206 of 207 data records equal to
+                                       the chunk model, one SNR code one above it (burst 48, LLRs
+                                       equal), 0 lost or duplicated, no mixed set, worst latency
+                                       1,329 against 1,840
+target 4, seed 41, 8 bursts            mask changes from the STATUS poll, SNR code exact: burst 6,
+                                       data symbol 2 gave SNR code 157, model 156, and the other 21
+                                       data records were equal; first difference at hm_ingress's
+                                       output in burst 6's training block (antenna 3, Q correction
+                                       1, model 0)
+target 4, seed 43, 100 bursts          with the chest bank fix: 295 records, 0 symbols lost or
+                                       duplicated, no mixed set, worst latency 2,561 against 2,808;
+                                       285 data records compared with the chunk model, all LLRs
+                                       equal, six SNR codes one or two off (Known failing tests)
+target 4, seed 42, 49 bursts           with the DC correction for a leaving antenna: 150 records,
+                                       all 144 data records equal to the chunk model with the SNR
+                                       code exact (burst 48 included), every conditioned sample
                                        equal to the model (``HM_DC_PROBE=1``), 0 lost or duplicated,
                                        worst latency 931 against 1,728
 R2 at G_min, N = 128, CP = 32          gap 6,176 clocks (G_min 6,174), CES1 1,052 clocks after
@@ -1069,8 +1431,8 @@ R2 at G_min, N = 128, CP = 32          gap 6,176 clocks (G_min 6,174), CES1 1,05
 R2 at G_min, N = 512, CP = 32          gap 2,284 (G_min 2,284), CES1 1,926 (A_max 1,988),
                                        latencies 4,879 down to 3,990 against 4,952
 R2 at G_min, N = 128, CP = 8           gap 6,656 (after 16 old symbols) and 14,336 (after one),
-                                       first two symbols over 1,688, the first at 1,727
-                                       (known issue)
+                                       every symbol within 1,688 since the acquisition path
+                                       was shortened; before it the first was at 1,727
 R2 below G_min, N = 128                gaps of 2,224, 1,032 and 1,000 clocks: received, every
                                        record correct and once, worst latency 6,019, 7,211 and
                                        7,243; no gap: not received, nothing wrong left
@@ -1144,6 +1506,12 @@ locked with a timing error of 0. The first ten front-end results of each
 run were equal to the model. A stopped run gives no figure, so the
 full-count rows above are from the earlier commits.
 
+Target 1 was then run to the end on the RTL of this release (55 minutes on
+a shared machine): 0 of 200 bursts missed lock and 200 of 200 were within
+two samples. Its fast run now sends 12 bursts and passes with no missing
+lock and every burst within two samples. The 600-burst target 2 run has not
+been repeated to the end since commit 0e06486.
+
 The corner offsets locked with the start, grid offset and frequency word of
 each equal to the model's, and every estimate was within 0.002 subcarrier
 of the sent offset.
@@ -1197,7 +1565,9 @@ Runs moved to make test-full
 Some runs of ``make test`` repeat a case that a shorter run in the same
 suite already checks. They carry the ``full`` mark and run only in ``make
 test-full``, with the tests below keeping their case in ``make test``. The
-list is kept in ``dv/tests/conftest.py``.
+list is kept in ``dv/tests/conftest.py``. test_fullcount_window_drift_128
+is the exception, because it skips itself in ``make test`` like every other
+``test_fullcount_*`` node.
 
 =================================================  ===================================================
 run in make test-full                              case kept in make test by
@@ -1213,28 +1583,38 @@ test_store_exact_fill, test_store_one_over         test_small_store_exact_fill a
                                                    test_small_store_one_over on the small build,
                                                    test_r4_full_store_then_geometry, which fills the
                                                    large store, and the unit test test_replay[large]
-small-build runs of the unit tests test_chest,     the large-build run of the same test, together with
-test_ctrl, test_eq, test_replay, test_transform,   test_small_build_smoke, test_small_store_exact_fill
-test_scheduler, test_sched_replay and              and test_small_store_one_over, which run the small
-test_sched_shift                                   build at the top level
-test_r2_minimum_gap[n512_after_s16] and            test_r2_minimum_gap[n128_after_s16], the same
-[n128_cp32_after_s16]                              switch from a full-load 2048-point burst at the
+small-build runs of eight unit tests               the large-build run of the same test (test_chest,
+                                                   test_ctrl, test_eq, test_replay, test_transform,
+                                                   test_scheduler, test_sched_replay and
+                                                   test_sched_shift), together with
+                                                   test_small_build_smoke, test_small_store_exact_fill
+                                                   and test_small_store_one_over, which run the small
+                                                   build at the top level
+test_r2_minimum_gap[n512_after_s16]                test_r2_minimum_gap[n128_after_s16], the same
+                                                   switch from a full-load 2048-point burst at the
                                                    minimum gap, to N = 128 with the shortest prefix,
                                                    which leaves the least latency margin
+test_r2_minimum_gap[n128_cp32_after_s16]           test_r2_minimum_gap[n128_after_s16], as above
 test_r2_short_gap[n128_after_s16-1000]             test_r2_short_gap[n128_after_s16-1032] and
                                                    [n128_after_s16-0], gaps on both sides of it
-test_commit_one_cycle_before_burst                 test_corner_cases, whose two commits land one cycle
-                                                   before a predicted candidate, the commit-atomicity
-                                                   proof of ``make formal`` and its bound assertion
-                                                   in every top-level build
-test_fullcount_window_drift_128 (S3 at N = 128,    test_window_drift_scaled, the same drift of 320 ppm
-1,023 symbols)                                     over 255 symbols (about 11 window shifts)
+test_commit_one_cycle_before_burst                 test_commit_next_to_candidate, whose commits land
+                                                   one clock before and in the clock of the candidate,
+                                                   the commit-atomicity proof of ``make formal`` and
+                                                   its bound assertion in every top-level build
+test_fullcount_window_drift_128                    test_window_drift_scaled, the same drift of 320 ppm
+                                                   at N = 128 over 255 symbols instead of 1,023
+                                                   (about 11 window shifts)
 test_live_burst_during_replay                      test_live_ahead_of_replay_128, a live burst that
                                                    arrives during a replay at N = 128 with the shortest
                                                    prefix and full load, and
                                                    test_antenna_drop[live_drop_beside_replay]
 test_antenna_drop[1] and [2] of test_reconfig.py   test_antenna_drop[0] and [3], the same clip drop on
                                                    the first and the last lane
+test_drop_symbol[late_last_vector_block] and the   test_drop_symbol[late_mid_symbol],
+four runs at N = 2048                              [late_last_vectors] and [late_mid_symbol_block], the
+                                                   same drops at N = 128
+test_cut_storm[11]                                 test_cut_storm[9], the same storm of cuts with none
+                                                   valid at N = 512 (its mark is in test_cut_storm.py)
 =================================================  ===================================================
 
 Workers and CPU time
@@ -1323,6 +1703,12 @@ do not fail CI.
 * test_pilot_span_ramp (R10): the tracked slope costs 0.65 dB of band-edge
   EVM against the review's 0.2 dB, and the float64 model of the same slope
   filter loses as much, so the case asks for a change of the algorithm.
+* test_access_after_each_reset[71]: the coverage build stops at time 0,
+  before the clock starts, on ``a_open_bound`` of ``hm_ctrl_seq`` (open-burst
+  count above its limit while the synchronized reset is high), from the
+  random initial state of Verilator seed 71. Seed 72 passes. The plain
+  build lays out its random state differently and was not run on seed 71,
+  so the mark is not strict.
 
 Apart from these, no top-level test is expected to fail. Seed 12 of test_random_initial_state
 failed until the assertions that check ports in reset waited for the third
@@ -1353,6 +1739,7 @@ cover point                                     event
 ``cg_burst`` prefix                             the shortest (N/16), the longest (N/4) and a prefix between
 ``cg_burst`` track period                       every M from 2 to 8
 ``cg_burst`` fallback                           a block-mode burst that is stored and one that falls back
+                                                (successive-mode bursts are not sampled)
 ``cg_cut``                                      every abort cause (preemption, overflow, antennas, timeout,
                                                 replay)
 ``cg_reason``                                   every validator reason code from 0 to 17
@@ -1365,7 +1752,7 @@ cover point                                     event
 ``c_training_cut``                              a candidate while the sequencer acquires or estimates the
                                                 previous one
 ``c_store_exactly_full``, ``c_store_one_over``  a block-mode burst admitted with a need equal to the free store,
-                                                and one sample more
+                                                and one of 128 samples more
 ``c_clip_one_antenna``                          a clip event on exactly one antenna during a burst
 ``c_drop_clip``, ``c_drop_stall``               an antenna dropped with no antenna stalled, and one dropped for a
                                                 stall
@@ -1373,25 +1760,36 @@ cover point                                     event
                                                 clocks in a row
 ``c_rst_n_mid_traffic``, ``c_presetn_...``      each reset asserted during a burst or with output pending
 ``c_record_cut_by_rst_n``                       ``rst_n`` asserted between the header and ``tlast`` of a record
-``c_apb_after_rst_n``, ``c_apb_after_presetn``  an APB access in the first clock after each reset
+``c_apb_after_rst_n``, ``c_apb_after_presetn``  an APB setup phase in the first cycle with ``pready`` high after
+                                                ``rst_n`` alone and after ``presetn`` alone
 ==============================================  ================================================================
 
 Reason 5 (FFT_SLOTS) cannot fail, because PERIOD rejects R < 4 and no build
-has more than four antennas. Reason 17 cannot fail on the small build, where
+has more than four antennas. A need one sample above the free store cannot
+occur at ``hm_top``, because every need and the free store are multiples of
+128 samples, so ``c_store_one_over`` takes the smallest overshoot that can.
+The control unit test checks the one-sample rule with ``store_free_i``
+driven directly. A reset ends when ``pready`` rises, once the release of
+the pin has been synchronized (interface document, Resets). Reason 17 cannot fail on the small build, where
 two antennas always fit. A header-only abort record is not yet a cover
 point. The tests that reach it log it.
 
 Coverage
 --------
 
-You collect coverage with ``make coverage``. It runs ``make test`` with
-``HM_COVERAGE=1`` when the data is missing or older than a source, merges the
-data files with ``verilator_coverage`` and runs ``dv/coverage/report.py``.
-With ``HM_COVERAGE=1`` every build is made with ``--coverage-line`` and
-``--coverage-user`` into ``build/cov/``, the top-level builds also take the
-files of ``dv/coverage/top.f``, and every simulation writes its data file to
-``build/coverage/data/``. CI collects coverage in its test step, so its
-coverage step only merges and reports.
+You collect coverage with ``make test HM_COVERAGE=1`` and read it with
+``make coverage``. With ``HM_COVERAGE=1`` every build is made with
+``--coverage-line`` and ``--coverage-user`` into ``build/cov/``, the
+top-level builds also take the files of ``dv/coverage/top.f``, and every
+simulation writes its data file to ``build/coverage/data/``. ``make
+coverage`` merges the data files with ``verilator_coverage``, runs
+``dv/coverage/report.py`` and writes the report to
+``build/coverage/report.txt``. It collects first when the data is missing,
+unfinished or older than a file of ``rtl/`` or ``dv/``. The report script and
+the exclusion list are not counted, so after editing them you only wait for
+the report. CI runs ``make test HM_COVERAGE=1`` in place of the plain ``make
+test`` and then ``make coverage``, so the coverage comes from the same
+simulations as the test results.
 
 The report gives the lines and branches of the shipped RTL per unit
 (``rtl/<unit>/``), from the unit and the top-level tests together. A line
@@ -1406,21 +1804,158 @@ fails when any of these holds:
   left its ``.run`` marker and wrote no data file;
 * a line of a ``lines`` exclusion was run, which shows that its reason is
   wrong;
+* the first line of a ``lines`` exclusion no longer holds the text given
+  for it;
 * a data file or an exclusion has a line that it cannot parse.
 
 Every exclusion is listed in ``dv/coverage/exclusions.txt`` with its reason,
-and the report repeats the list.
+and the report repeats the list. The assertion logic between ``ifndef
+SYNTHESIS`` and ``endif`` is excluded in every file. The line exclusions are
+default arms of state machines whose every encoding has an arm, or whose
+register is reset to a member and assigned only members, and four functions
+that are called only for localparams, so they have no code in the
+simulation. A ``lines`` exclusion gives its span and, in braces, text of the
+span's first line. Line numbers move whenever a file changes, so the report
+checks that text. When it is no longer on that line, the report counts the
+span as code, names the lines that hold the text now and fails, and you must
+update the span.
 
-Coverage costs little simulation time. test_smoke_burst on the large build
-took 31.4 s of CPU with coverage and 33.0 s without, and the control unit test
-57.3 s against 56.5 s. The cost is in compiling ``hm_tb_top``. Verilator
-writes functions of over 10,000 lines for it, and GCC at ``-Os`` spends
-minutes on each of them. Joined into one file per build job, which Verilator
-does when it is given ``--build-jobs``, the coverage build had not finished
-after 100 minutes on the shared machine. Coverage builds are therefore made
-with ``--output-split-cfuncs 1000`` and ``--output-groups 0``. The table gives
-the CPU time of one build of ``hm_tb_top`` for the large configuration (Verilator,
-GCC and the link, one thread each), measured at a load average of 25 to 35.
+Cover-point tests
+~~~~~~~~~~~~~~~~~
+
+The tests below in ``dv/tests/top/test_cover_cross.py`` exist to fill cover
+points that the other tests leave missed. Each checks its own results as
+well.
+
+=====================================  ===============================================================
+test                                   what it checks
+=====================================  ===============================================================
+test_cover_cross[n128_both],           one burst for every modulation and mode at one FFT size, ten
+[n256_both], [n512_both],              bursts in one simulation, in an order drawn from the seed;
+[n1024_both]                           random M (2 to 8) and one or two data symbols (one at
+                                       N = 1024), every record bit-exact with the model
+test_cover_cross[n2048_successive],    the same at N = 2048 with one data symbol, the five successive
+[n2048_block]                          bursts and the five block-mode bursts in two simulations
+test_access_after_each_reset[72]       an APB read and write driven by hand, with the setup phase in
+                                       the first cycle with ``pready`` high after ``rst_n`` alone and
+                                       after ``presetn`` alone; ID, the written register and
+                                       CTRL.ENABLE read back
+test_access_after_each_reset[71]       the same on seed 71, an expected failure (Known failing tests)
+test_pilot_count_reason                sets with no pilot pair and with 17 are rejected with reason 7
+                                       (PILOT_COUNT), CNT_REJECTS counts both, and a legal set is
+                                       accepted after them
+test_commit_next_to_candidate          the same 128-point burst sent again with a commit of another
+                                       set aimed at one clock before its candidate and then at the
+                                       candidate's clock, the aim corrected from the commit and
+                                       candidate pulses seen in the run before; the burst leaves on
+                                       its old set every time
+=====================================  ===============================================================
+
+The cross tests keep the prefix and the antenna mask of one size fixed, so
+that no commit restarts the detector, and give the three prefix bins to
+different sizes (N/16 at 128 and 2048, N/4 at 256 and 1024, between at 512).
+Each set is committed while the inputs are idle, so it applies at the vector
+the model is given, and the next burst follows 200 vectors of noise. The
+bursts use one or two antennas, because REPLAY_SLOT rejects block mode with
+more antennas at R = 4. Two stored bursts always fit the store together,
+because the model holds a store entry longer than the design does and both
+must decide every fit alike. The model runs once over the whole stream after
+the last record, which keeps its time linear in the number of bursts.
+Seed 71 of test_access_after_each_reset stops at time 0, before the clock
+starts, on ``a_open_bound`` of ``hm_ctrl_seq``. The random initial state of
+that seed has the synchronized reset high and the open-burst count above
+its limit, and the simulator evaluates the assertion at time 0.
+test_commit_next_to_candidate takes its first aim from the model's
+candidate vector and the 34 clocks that the commit tests assume from that
+vector to the candidate. Its first commit landed 5 clocks before the
+candidate instead of 1, so that figure is 4 clocks short for the default
+set, and the commits of test_corner_cases and
+test_commit_one_cycle_before_burst, which rely on it, did not reach the
+clock before the candidate either. The next two attempts landed at -1 and 0.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below come from one ``make test HM_COVERAGE=1 JOBS=3`` on a
+shared 8-core machine (load average 16 to 24). Its pytest run took 7,027 s
+(117 minutes), with 210 tests passed, 33 skipped, 1 expected failure and 1
+failure: the simulation of test_target2_fine_offset received SIGTERM
+(return code -15) from outside the run at its eleventh burst and wrote no
+data. It was run again by hand with ``HM_COVERAGE=1`` and passed. Beside the
+collection, and into the same data folder, ran the cover-point tests above,
+11 top-level tests run by hand to fill cover points sooner
+(test_rst_n_mid_traffic, test_presetn_mid_traffic, test_commit_validation,
+test_clipping_one_antenna, test_stalled_antenna,
+test_training_cut_by_new_burst, test_corner_offsets, test_interrupt_causes,
+test_corner_cases, test_timeouts and, from ``make test-full``,
+test_commit_one_cycle_before_burst) and that second run of
+test_target2_fine_offset. The report read 162 data files. It fails only
+because the interrupted collection has no ``.complete`` marker and the
+killed simulation left no data file.
+
+=======  =====================  =====================
+unit     lines                  branches
+=======  =====================  =====================
+acq      708/731 (96.9%)        312/323 (96.6%)
+chest    601/629 (95.5%)        215/235 (91.5%)
+common   932/939 (99.3%)        335/338 (99.1%)
+ctrl     670/692 (96.8%)        226/245 (92.2%)
+demap    93/97 (95.9%)          25/27 (92.6%)
+detect   248/256 (96.9%)        98/102 (96.1%)
+eq       604/627 (96.3%)        259/271 (95.6%)
+fft      551/561 (98.2%)        231/237 (97.5%)
+fine     143/145 (98.6%)        59/62 (95.2%)
+ingress  195/201 (97.0%)        94/97 (96.9%)
+nco      117/117 (100.0%)       44/44 (100.0%)
+replay   418/422 (99.1%)        142/146 (97.3%)
+top      2/2 (100.0%)           4/4 (100.0%)
+track    596/607 (98.2%)        258/264 (97.7%)
+design   5,878/6,026 (97.5%)    2,302/2,395 (96.1%)
+=======  =====================  =====================
+
+123 of the 125 cover points were hit, every bin of the size, modulation and
+mode cross among them, and the two missed ones have exclusions with their
+reasons: reason 5 of ``cg_reason`` and ``c_training_cut``. The collection
+ran on the cover file before its last three corrections
+(``c_store_one_over``, the two ``c_apb_after_*`` properties and the fallback
+bins). Those points were read from runs of test_small_store_one_over and
+test_access_after_each_reset[72] with the corrected file, as were those of
+test_commit_next_to_candidate, and the fallback bins of the collection still
+count successive-mode bursts as stored. Two ``reset-lines`` spans were run
+from the random state before reset (``hm_acq_engine`` in
+test_random_initial_state[11], ``hm_replay_reader`` in three cross tests),
+which the report notes.
+
+Coverage cost
+~~~~~~~~~~~~~
+
+Every simulation and build of a coverage run appends to
+``build/cpu_seconds.csv`` like a plain run. Against a plain ``make test JOBS=2``
+that ran at the same time on the same machine, the 140 simulations of both
+runs took 5,086 s of CPU with coverage and 4,087 s without (+24%), and the
+141 builds 1,839 s and 1,427 s (+29%). Both runs shared the
+machine with other work, so these ratios are rough. The cross tests add
+about 750 s of CPU (39 s at N = 128 to 190 s for each half at N = 2048), and
+the report about 6 s for 152 data files. The plain run's test step took 50
+minutes at ``JOBS=2`` and the coverage collection 117 minutes at ``JOBS=3``,
+at different times of a varying load, so their wall times do not compare. With ``make test`` at 17.5 minutes
+on 8 cores, a CI run is expected to take about 5 to 7 minutes longer with
+coverage, about 31 to 33 minutes in all, which was not measured. ``make
+mutants`` then finds no plain top-level objects of ``make test`` in ccache,
+which can lengthen it by an amount that was not measured either.
+
+Single runs measured earlier showed little simulation cost (test_smoke_burst
+on the large build took 31.4 s of CPU with coverage and 33.0 s without, the
+control unit test 57.3 s against 56.5 s), while the larger comparison under
+Coverage cost gives more. Most of the build cost is in compiling
+``hm_tb_top``. Verilator writes functions of over 10,000 lines for it, and
+GCC at ``-Os`` spends minutes on each of them. Joined into one file per
+build job, which Verilator does when it is given ``--build-jobs``, the
+coverage build had not finished after 100 minutes on the shared machine.
+Coverage builds are therefore made with ``--output-split-cfuncs 1000`` and
+``--output-groups 0``. The table gives the CPU time of one build of
+``hm_tb_top`` for the large configuration (Verilator, GCC and the link, one
+thread each), measured at a load average of 25 to 35.
 
 ==========================================================  ==========================================
 build                                                       CPU time
@@ -1431,43 +1966,8 @@ with coverage, one file per module                          over 1,020 s (stoppe
 with coverage, ``--output-split-cfuncs 1000`` (as built)    405 s
 ==========================================================  ==========================================
 
-The builds of ``make test`` join the files into one per build job, and their
-CPU time was not measured. Splitting the functions would shorten them too.
-
-No full collection has finished yet. The figures below come from one run of
-``make coverage JOBS=3`` that was stopped after 70 minutes on the shared
-machine (load average 25 to 35), with 121 of its simulations done. The unit
-tests of ``chest``, ``demap``, ``ingress``, ``replay``, ``eq``, ``ctrl``,
-``nco``, ``track`` and ``fine`` were run a second time beside it with
-``HM_COVERAGE=1`` into the same data folder. The top-level tests that had not
-run include most of ``test_top.py``, ``test_stall.py``, ``test_status.py``
-and the tracking tests, so the figures, above all the cover points, can only
-rise when the collection finishes.
-
-=======  =====================  =====================
-unit     lines                  branches
-=======  =====================  =====================
-acq      692/715 (96.8%)        307/318 (96.5%)
-chest    599/629 (95.2%)        214/235 (91.1%)
-common   932/939 (99.3%)        335/338 (99.1%)
-ctrl     670/692 (96.8%)        226/245 (92.2%)
-demap    93/97 (95.9%)          25/27 (92.6%)
-detect   244/256 (95.3%)        96/102 (94.1%)
-eq       604/627 (96.3%)        259/271 (95.6%)
-fft      516/529 (97.5%)        218/225 (96.9%)
-fine     143/145 (98.6%)        59/62 (95.2%)
-ingress  194/201 (96.5%)        93/97 (95.9%)
-nco      117/117 (100.0%)       44/44 (100.0%)
-replay   414/418 (99.0%)        142/146 (97.3%)
-top      2/2 (100.0%)           4/4 (100.0%)
-track    570/607 (93.9%)        243/264 (92.0%)
-design   5,790/5,974 (96.9%)    2,265/2,378 (95.2%)
-=======  =====================  =====================
-
-37 of the 125 cover points were hit in this run. The cross of FFT size,
-modulation and mode has 50 bins, and the tests of ``make test`` admit only a
-handful of these combinations, so most of its bins stay missed even in a full
-run. No cover point other than reason 5 of ``cg_reason`` has an exclusion.
+The plain builds of ``make test`` join the files into one per build job.
+Splitting their functions too was not tried.
 
 Not covered yet
 ---------------
@@ -1514,3 +2014,126 @@ prefix from N = 256 up, but exceeds the shortest prefix at N = 128 (8
 samples), so multipath tests at N = 128 use a prefix of at least 16. Each tap is drawn as a
 Rayleigh gain with that mean power, and the taps are normalized to unit
 total power.
+
+Held-off output, cut storms and the plateau rule
+------------------------------------------------
+
+These cocotb tests are in ``dv/tests/top/holdoff_tests.py``,
+``dv/tests/top/cut_storm_tests.py`` and ``dv/tests/top/plateau_tests.py``,
+and the pytest nodes of the same names are in ``test_holdoff.py``,
+``test_cut_storm.py`` and ``test_plateau.py`` beside them.
+
+=======================================  ======================================================================
+test                                     what it checks
+=======================================  ======================================================================
+test_live_during_replay_half_rate        the output takes one beat in two; block burst A at N = 128, CP = 8
+                                         fills the store and replays while successive burst B (S = 12) of the
+                                         same geometry arrives; every record bit-exact with the model, every
+                                         replay frame of A taken, some after B's training block, and every
+                                         symbol of B within 2(N + CP)R + 600 clocks less the beats the output
+                                         refused; ``[four]`` has four antennas at R = 8 (S = 30), ``[two]`` two
+                                         antennas at R = 4 (S = 62)
+test_ring_overrun_block                  N = 128, CP = 16, one antenna, R = 4, block bursts of S = 30 and the
+                                         output held until 2,000 clocks after the last burst's last sample,
+                                         longer than the input ring covers; ``[replay]`` holds it from B's
+                                         fourth data symbol while A replays and C follows B, ``[live]`` from
+                                         the moment the last three records of successive burst A (S = 8)
+                                         hold every live credit, with B and C behind A; every record equal
+                                         to the model cut where the abort records say, and an abort only
+                                         with CNT_OVERFLOWS, OVERFLOW and LB_RESULT.CAUSE 2
+test_cut_storm                           CP = N/16, four antennas at R = 4: eight bursts each cut
+                                         with none valid by the next one 2N + 104 vectors later, with two
+                                         training blocks cut off after 1.5 N among them, then a normal burst;
+                                         every abort record and record equal to the model, at least six cuts
+                                         meet CES frames of their burst between request and last bin,
+                                         CNT_CHEST_ERRORS 0 and no bank valid after the last record;
+                                         ``[9]`` (N = 512) keeps the case in ``make test``, ``[11]``
+                                         (N = 2048) runs in ``make test-full``
+test_reset_detector_latency              detector fields as ``rst_n`` leaves them (det_plateau 16,
+                                         det_threshold 0x4000) at N = 128, CP = 8, four antennas at R = 4:
+                                         every data symbol within 2(N + CP)R + 600 clocks, records bit-exact
+test_plateau_commit_rule                 at N = 128, one above the largest det_plateau of the PLATEAU rule is
+                                         rejected with reason 19 (22 at the reset threshold 0x4000, 26 at
+                                         0x2000), with STATUS.RESULT 2, COMMIT_REJECTED and CNT_REJECTS, and
+                                         the next burst runs on the set that stayed; the largest values (21
+                                         and 25) are applied and their bursts meet the latency bound
+=======================================  ======================================================================
+
+A record cannot leave faster than the output takes its beats. With the
+output taking one beat in two, the latency of a live symbol is therefore
+taken from its last sample to the last beat of its record, less the clocks
+in between in which the output refused a beat, because each refusal holds
+the whole output for one clock. The log also gives the clock at which each
+header was first offered, and the delay of every live data frame's request
+after the vector at which the time rule lets it start, beside the same
+delay in A's live pass, which met no replay.
+
+The overrun test does not presume either outcome. A burst that closes with
+an abort record is compared with the model cut after the last valid symbol
+that the record names, and a run with no abort record must give every
+record of the uncut model and no overflow count.
+
+Six cuts with none valid within one frame's flight cannot be made at the
+ports. Every such cut names an admitted burst, every admission follows its
+own training block of 2N vectors, and at R of at least n_act that block
+lasts at least the 2 N n_act clocks that a frame takes from its request to
+its last bin. The storm therefore sends its cuts back to back, one every
+2N + 104 vectors, each landing while the cut burst's CES frames are in the
+transform. Six cuts within one flight are driven only at the ports of
+hm_chest, by its unit test cuts_beyond_memory.
+
+Held-off output results
+~~~~~~~~~~~~~~~~~~~~~~~
+
+All figures are from the large build, each from one run on its fixed seed,
+in ``make test`` unless the row says ``make test-full``. The RTL is named by
+commit: 8dcd7da is the RTL these tests were last run on, cec4f9b the one
+before the channel-bank, plateau, symbol-buffer and input-ring changes, and
+311d136 the input-ring change alone.
+
+==========================================  ================================================================
+test                                        result
+==========================================  ================================================================
+test_live_during_replay_half_rate[four]     8dcd7da: 42 records bit-exact, 32 replay frames, 28 of them
+                                            after B's last training sample; every symbol of B 879 clocks to
+                                            its last beat, of which the output refused 188, so 691 against
+                                            2,776; B's frames requested at most 15 clocks after the time
+                                            rule, as in A's live pass (the same on cec4f9b)
+test_live_during_replay_half_rate[two]      8dcd7da: 74 records bit-exact, 64 replay frames, 60 after B's
+                                            training block; worst symbol 716 clocks less refused beats
+                                            against 1,688; from data symbol 1 on, B's frames requested 13
+                                            clocks after the time rule, as in A's live pass (706 clocks on
+                                            cec4f9b)
+test_ring_overrun_block[replay]             8dcd7da: no overrun, because B's live pass no longer waits
+                                            behind A's replay records, 90 records equal to the uncut model,
+                                            CNT_OVERFLOWS 0; 311d136: B cut after symbol 4 and C with none
+                                            valid, 37 records equal to the model cut there, CNT_OVERFLOWS 2,
+                                            CNT_DROPPED_SYMBOLS 55, LB_RESULT.CAUSE 2; cec4f9b: output held
+                                            37,232 clocks against the 16,384 that the ring covers, B left
+                                            all 30 records with no abort record, symbols 5 to 29 with SNR 0
+                                            and zero LLRs
+test_ring_overrun_block[live]               8dcd7da and 311d136: held 43,420 clocks, B and C cut with none
+                                            valid, A's 8 records exact, CNT_OVERFLOWS 2,
+                                            CNT_DROPPED_SYMBOLS 60, LB_RESULT.CAUSE 2; cec4f9b: B left 30
+                                            zeroed records and no abort record
+test_cut_storm[9]                           8dcd7da and cec4f9b: 8 cuts with none valid at hm_chest, 6 of
+                                            them while the cut burst's CES frames were in flight, at most 1
+                                            within one flight, 12 records bit-exact, CNT_CHEST_ERRORS 0, no
+                                            bank valid at the end, CNT_BURSTS 9, CNT_ABORTS 8, 20 false
+                                            alarms
+test_cut_storm[11]                          ``make test-full``, 8dcd7da, 5ae0898 and cec4f9b: the same
+                                            figures with 15 false alarms, 3 to 5.4 minutes on one worker
+test_reset_detector_latency                 8dcd7da: det_plateau 16 after reset, CES1 643 clocks after the
+                                            last training sample against A_max = 684, worst symbol 1,616
+                                            against 1,688; cec4f9b: det_plateau 32, CES1 at 763, symbol 0 at
+                                            1,736
+test_plateau_commit_rule                    8dcd7da: det_plateau 22 at 0x4000 and 26 at 0x2000 rejected with
+                                            reason 19, STATUS 0x138 with the slot unchanged, COMMIT_REJECTED,
+                                            CNT_REJECTS 1 and 2, the burst after the first rejection on the
+                                            old tag; 21 at 0x4000 and 25 at 0x2000 applied, worst symbol
+                                            1,616 against 1,688 in each burst
+==========================================  ================================================================
+
+No live frame waited for a replay credit in either half-rate case on
+cec4f9b, so these runs did not reach the wait of about 30 clocks that the
+FFT section allows at two antennas.

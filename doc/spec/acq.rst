@@ -467,18 +467,32 @@ of another burst. A frame that is being read is stopped when all of these
 hold in a clock:
 
 #. The kept cut names its burst (``desc.burst_id``).
-#. It is a live data frame with ``emit`` = 1 and ``fallback`` = 0.
+#. It is a live data frame (``replay`` = 0, kind data), whatever its
+   ``emit`` and ``fallback`` flags.
 #. The cut has ``none_valid`` set, or the frame's symbol index is larger
    than ``last_valid``.
-#. At least three of its vectors have not yet been read.
+#. At most N - 2 of its vectors have been read in full, so the vector
+   being read is not its last.
 
 The beat of that clock is the frame's last, and no beat has ``last`` set.
+A frame stopped this way leaves at most (N - 1) n_act beats, which the
+transform drops before any of its bins leave (FFT section, Dropped frames).
 ``req_ready_o`` rises in the next clock, so the next frame's first beat
-leaves at least two clocks after the stopped frame's last. The transform
-drops the frame (FFT section, Dropped frames). A stored live pass
-(``emit`` = 0) and a fallback burst are always read in full, because
-hm_replay expects whole frames. The cut is registered first, so a frame
-running at the cut issues its last read in the clock after the pulse.
+leaves at least two clocks after the stopped frame's last. The cut is
+registered first, so a frame running at the cut issues its last read in
+the clock after the pulse.
+
+A frame in its last vector at that clock is read to its end, at most
+n_act - 1 more beats, because the transform has already started its output
+run. It then passes the transform whole and hm_chest and hm_eq discard it.
+Channel-estimation frames are never stopped, because hm_chest expects every
+channel-estimation frame of a burst cut with none valid and drops it
+itself.
+
+A stopped frame of a stored live pass leaves part of its samples in its own
+place in the replay store and is never reported as written. hm_replay
+replays the burst only up to the cut's last valid symbol, so that place is
+never read.
 
 Reset
 -----

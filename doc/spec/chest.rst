@@ -52,7 +52,7 @@ port                      width                  dir  meaning
 ``ch_rd_data_o``          A x (16 + 16)          out  channel estimate of every antenna, ``re`` above ``im``
 ``check_fail_o``          1                      out  pulse, the coherence check of a live burst failed
 ``check_burst_o``         8                      out  burst id of that burst, valid with ``check_fail_o``
-``error_o``               1                      out  pulse, a CES frame found no bank
+``error_o``               1                      out  pulse, a CES frame found no bank against the scheduler rules
 ========================  =====================  ===  ========================================================
 
 Number formats
@@ -330,9 +330,10 @@ marks it with the frame's ``burst_id`` and ``replay``. Later frames of the
 burst are matched by that pair. A bank is freed by a pulse on
 ``bank_release_i``, which hm_eq gives after the burst's last frame has
 been combined or discarded, or at once by a cut whose ``none_valid`` is set
-and whose ``burst_id`` matches. A cut with ``replay`` = 1 frees only a bank
-of the replay context. A cut with ``replay`` = 0 frees a bank of either
-context, because hm_replay drops the entry of a stored burst that such a
+and whose ``burst_id`` matches. A bank that no data frame has reached is
+also freed by a later CES1 frame, as described below. A cut with
+``replay`` = 1 frees only a bank of the replay context. A cut with
+``replay`` = 0 frees a bank of either context, because hm_replay drops the entry of a stored burst that such a
 cut names, and the burst's replayed CES frames can already be past the
 frame scheduler. A live cut can arrive that late because the new burst
 locks about two training blocks after its start, and a stored burst with
@@ -347,38 +348,61 @@ still uses.
 ``bank_free_o`` is high while at least one bank is free. The frame
 scheduler in hm_fft must start a CES1 frame only while ``bank_free_o`` is
 high and no CES1 frame that it started earlier is still on its way to
-hm_chest. A CES1 frame that nevertheless finds no free bank, and a CES2
-frame whose burst has no bank waiting for it, raise ``error_o`` for one
-clock at their first beat. Their bins are dropped, and the burst is never
-reported ready. hm_ctrl counts these pulses in CNT_CHEST_ERRORS.
+hm_chest. It must also deliver the frames of each context in burst order,
+so that no frame of a burst follows a frame of a later burst in the same
+context. A CES1 frame that nevertheless finds no free bank, and a CES2
+frame that finds no bank waiting for it and whose burst did not send the
+last CES1 frame of its context, raise ``error_o`` for one clock at their
+first beat. Their bins are dropped, and the burst is never reported ready.
+hm_ctrl counts these pulses in CNT_CHEST_ERRORS.
 
-hm_chest remembers the last four cuts with ``none_valid`` of each context
-and forgets them all when a CES1 frame of that context starts that is not
-cut. A cut with ``replay`` = 0 is remembered in both contexts, and one with
-``replay`` = 1 in the replay context only. A CES frame of a remembered burst is dropped without a pulse and
-takes no bank. Four are needed because the FFT finishes every frame that
-has entered it. A frame takes up to about 2 N n_act clocks from its request
-to its last bin here (about 16,400 at N = 2048 with four antennas), so the
-CES frames of a burst that is cut early still arrive after the cut. Every
-later cut with ``none_valid`` in the live context names another admitted
-burst, and admissions are at least one acquisition apart (about 3N
-clocks). At most three more such cuts therefore fall within the flight of
-a frame, and the memory still holds the first one when its frames arrive.
-The unit test ``cut_memory`` drives these cases, and
-``live_cut_covers_replay`` drives a live cut that meets replayed CES
-frames before and after they take a bank.
+``error_o`` stays a counted cause rather than an assertion in the unit,
+because it can only rise when the frame scheduler breaks one of the two
+rules above, and hm_chest cannot check them. The top-level testbench
+asserts that it never rises (``a_no_bank_error``).
 
-``error_o`` nevertheless stays a counted event rather than an assertion.
-The bound above rests on the spacing of admissions and on the scheduler
-rule for CES1 frames, and neither can be checked inside hm_chest. If more
-cuts came, the CES2 of the oldest cut burst would raise ``error_o`` and be
-dropped, and a late CES1 of it would take a free bank that nothing
-releases until ``rst_ni``.
+The FFT finishes every frame that has entered it, so the CES frames of a
+burst can arrive after the cut that ends it. hm_chest therefore remembers
+the last four cuts with ``none_valid`` of each context and forgets them all
+when a CES1 frame of that context starts that is not cut. A cut with
+``replay`` = 0 is remembered in both contexts, and one with ``replay`` = 1
+in the replay context only. A CES frame of a remembered burst is dropped
+without a pulse and takes no bank. A CES2 frame that finds no waiting bank
+and whose burst sent the last CES1 frame of its context is dropped without
+a pulse as well, because that CES1 was cut or its bank was freed.
+
+A late CES1 frame whose cut has already left the memory takes a bank like
+any other. That bank is freed by the next CES1 frame of its context that
+belongs to another burst, cut or not, if no data frame of its own burst
+has reached hm_chest since the bank was taken. By the order rule its burst
+gets no more frames after that CES1, and hm_eq reads a bank only for data
+frames, so the bank holds nothing that is still needed. A bank that a data
+frame has reached is left to ``bank_release_i`` and to cuts. The next CES1
+frame of a context is always reached, except when both banks are held this
+way, one in each context, because no CES1 frame then starts. That needs a
+replayed CES1 frame whose cut left the memory before the frame arrived.
+A frame takes up to about 2 N n_act clocks from its request to its last bin
+here (about 16,400 at N = 2048 with four antennas). While a replay is
+pending no set with another FFT size becomes active (Control unit
+specification, Activation), so the live bursts admitted during that flight
+have the stored burst's N and are admitted at least one acquisition apart
+(about 3N clocks). At most two more live cuts and one replay cut, which
+names the burst being replayed, therefore fall within the flight, and the
+memory still holds the first cut when its frames arrive. In the live
+context no such bound is needed. A switch from N = 2048 to N = 128, for
+example, can bring many more cuts within one 2048-point flight.
+
+The unit test ``cut_memory`` drives the memory, ``live_cut_covers_replay``
+drives a live cut that meets replayed CES frames before and after they take
+a bank, and ``cuts_beyond_memory`` drives six cuts ahead of late CES frames
+in each context, followed by bursts that must find a bank and estimate
+exactly.
 
 A cut that leaves valid data symbols does not touch the bank. A cut that
 frees a bank in the middle of a frame, a pass or a noise scaling stops
 the work on that bank at once, and any later beat of the frame is
-dropped. Frames of other kinds (data, close) are ignored.
+dropped. A data frame only marks the bank of its burst as reached, and
+close frames are ignored.
 
 Timing
 ------

@@ -71,12 +71,69 @@ code  name              the set is rejected when
 16    REPLAY_FIT        block mode and (2 + S) N n_act > the replay store depth
 17    REPLAY_SLOT       block mode and 2 N n_act > (N + cp_len) sample_period
 18    BUSY              a commit is already being validated or waiting
+19    PLATEAU           4 det_plateau > F_b N / 1024 + 17, or bin b has no entry
 ====  ================  ==========================================================
 
 The minimum half-width 2P keeps at least half of the occupied subcarriers
 for data. The two replay rules make sure that a block-mode set can be
 stored and replayed at all. Whether one burst is stored is decided at its
 admission, as described under Burst sequencer.
+
+The PLATEAU rule keeps the acquisition budget of the Data movement
+specification (Latency section). The budget needs a detector plateau of at
+least 4 ``det_plateau`` vectors by the candidate vector, which comes 16
+vectors after the apex. How long the plateau is by then depends on
+``det_threshold`` and on the SNR, and the rule assumes a burst at 10 dB SNR
+on every antenna, the SNR of the acquisition target. With k of the N pairs
+in the window coherent, the mean metric of the Detector section is
+
+.. math::
+
+   M = \frac{4 k^2}{\left((N + k) + 2N / \mathrm{SNR}\right)^2}
+
+so at a threshold t = ``det_threshold`` / 65536 the plateau starts at
+
+.. math::
+
+   \frac{k}{N} = \frac{\sqrt{t}\,(1 + 2/\mathrm{SNR})}{2 - \sqrt{t}}
+
+and has N - k + 17 vectors at the candidate vector. This is the mean
+metric. In noise the metric dips near the start of the plateau, and the
+run then starts a few vectors later than the formula says. The Latency
+section of the Data movement specification gives what this costs.
+
+The validator reads a 16-entry table with the top four bits of
+``det_threshold`` as the bin b. Entry F_b is floor(1024 (1 - k/N)) at the
+highest threshold of the bin, t = (4096 b + 4095) / 65536. Because N is a
+power of two, the rule is tested as 4096 ``det_plateau`` >
+(F_b << fft_log2) + 17408 and needs no divider. The apex metric of a 10 dB
+burst is (1 + 1/SNR)\ :sup:`-2`, about 0.826 (54,162), which is below the
+highest threshold of bins 13 to 15. These bins have no entry, and every
+``det_plateau`` is rejected there, 0 included. The last five columns of
+the table give the largest legal ``det_plateau`` at each N, where 255 is
+the largest value of the field.
+
+=====  ================  =====  =====  =====  =====  ======  ======
+bin    det_threshold     F_b    128    256    512    1024    2048
+=====  ================  =====  =====  =====  =====  ======  ======
+0      0x0000 to 0x0FFF  848    30     57     110    216     255
+1      0x1000 to 0x1FFF  760    28     51     99     194     255
+2      0x2000 to 0x2FFF  684    25     47     89     175     255
+3      0x3000 to 0x3FFF  614    23     42     81     157     255
+4      0x4000 to 0x4FFF  547    21     38     72     141     255
+5      0x5000 to 0x5FFF  481    19     34     64     124     244
+6      0x6000 to 0x6FFF  416    17     30     56     108     212
+7      0x7000 to 0x7FFF  351    15     26     48     92      179
+8      0x8000 to 0x8FFF  286    13     22     40     75      147
+9      0x9000 to 0x9FFF  220    11     18     31     59      114
+10     0xA000 to 0xAFFF  153    9      13     23     42      80
+11     0xB000 to 0xBFFF  85     6      9      14     25      46
+12     0xC000 to 0xCFFF  15     4      5      6      8       11
+13-15  0xD000 to 0xFFFF  none   none   none   none   none    none
+=====  ================  =====  =====  =====  =====  ======  ======
+
+The reset set (``det_threshold`` 0x4000, ``det_plateau`` 16) is legal at
+every N. Code 18 is given by the commit logic, not by the validator.
 
 Activation
 ----------
@@ -161,7 +218,8 @@ another geometry waits for activation. n_act counts the ones of the slot's
 ant_mask. Any other block-mode burst gets emit = 1 and fallback = 1, and a
 burst in successive mode gets emit = 1 and fallback = 0. The admitted burst
 becomes the stream record. The record is dropped when hm_eq reports the end
-of its burst, so a burst whose last record has left is never cut.
+of its burst, so a burst whose last record has left is never cut. A
+preemption in the clock of that report does not cut it either.
 
 ``burst_valid_o`` and ``cut_valid_o`` are registered. Each pulses for one
 clock, on the clock after the input that causes it. ``cut_slot_o`` carries the
@@ -177,8 +235,9 @@ BURST_ABORT and records cause 5 in LB_RESULT when the burst is the last
 admitted one. It is allowed for a burst that was already cut in its live
 pass. When it names the burst of the stream record, that record counts as
 cut, so a burst that overlaps the stored burst's last symbols and locks
-later does not cut it again and its symbols are not counted twice. When a live cut and a replay abort meet in one clock, the live cut
-goes out first and the replay cut follows one clock later.
+later does not cut it again and its symbols are not counted twice. When a
+live cut and a replay abort meet in one clock, the live cut goes out first
+and the replay cut follows one clock later.
 
 Symbol tracking
 ---------------
@@ -189,29 +248,51 @@ The last useful sample of data symbol d of a burst that starts at time s is
 
    e(d) = s + 2N + (d + 3)(N + CP) - 1
 
-in sample vectors. The stream record keeps a count c of data symbols that
-have arrived and the end time e(c). Whenever a sample with ``vector_last``
-set has a time index t with t - e(c) >= 0 in 24-bit two's complement and
-c < S, c increases by one and e(c) by N + CP, one step per clock.
+in sample vectors. The window shifts of the frame scheduler move the
+frames of a burst against these times, so the stream record also keeps σ,
+the sum of the shifts that have landed on the frames of its burst that
+have been requested (FFT and frame scheduler section, Window shift). σ is
+0 at admission. hm_fft reports the shifts in the live frame requests. A
+request of frame m >= 1 carries ``prefix_skipped`` = CP + σ_m - σ_(m-1),
+so every live request of the record's burst that is taken
+(``frame_req_valid_i`` and ``frame_req_ready_i`` high) adds
+``prefix_skipped`` - CP to σ, except the request of CES1. The new σ is
+used from the second clock after the request is taken.
+
+The stream record keeps a count c of data symbols that have arrived and
+the shifted end time e(c) + σ. Whenever a sample with ``vector_last`` set
+has a time index t with t - (e(c) + σ) >= 0 in 24-bit two's complement and
+c < S, c increases by one and e(c) by N + CP, one step per clock. σ keeps
+following the requests after c has reached S, for the cut search.
+
+The last frame of the burst reads up to e(S - 1) - 4 + σ_(S+1). The count
+reaches S after that frame's last vector as long as at most four of the
+shifts in σ_(S+1) are requested after the count has reached S.
 
 Burst end and cuts
 ------------------
 
 A burst ends normally when hm_eq reports its last record. hm_ctrl ends it
 early with a cut (``cut_valid_o``) that names the last valid data symbol,
-or sets ``none_valid`` when there is none. A burst is cut at most once by
-the causes below.
-These events cut the stream record, in this order of precedence within one
-cycle:
+or sets ``none_valid`` when there is none. The stream record also keeps k,
+the number of data symbols that it can still deliver. k is S at admission,
+and every cut of the record's burst lowers it to the symbols that the cut
+keeps. Causes 1, 3, 4 and 5 below cut only a record that has not been cut.
+A preemption cuts the record whenever it keeps fewer than k symbols, also
+after an earlier cut, and an overflow can cut a burst again later
+(Overflow of an earlier burst). These events cut the stream record, in
+this order of precedence within one cycle:
 
 #. Coherence check. hm_chest reports a failed check
    (``rotation_fail_valid_i``) that names the record's burst
    (``rotation_fail_burst_i``) while the record has not been cut. The cut
    keeps no symbol. A report that names another burst, or a record that
    was already cut, cuts nothing.
-#. Preemption. A new candidate locks while the record has not been cut. The
-   cut keeps every data symbol d with e(d) - s_new < 0, where s_new is the
-   new burst's start. If that is all S symbols, there is no cut.
+#. Preemption. A new candidate locks (it is admitted). The cut keeps every
+   data symbol d with e(d) + σ - s_new < 0, where s_new is the new burst's
+   start. If that is k symbols or more, there is no cut. A record that was
+   cut before is therefore cut again when the preemption keeps fewer
+   symbols than the earlier cut.
 #. Overflow. ``overflow_i`` names a frame of the record's burst. The cut
    keeps the data symbols before that frame, and none if the frame is a
    channel-estimation frame.
@@ -221,16 +302,29 @@ cycle:
    burst streams. The cut keeps the c symbols that have arrived. A value of
    zero disables the timeout.
 
-The cut search for a preemption starts from (c, e(c)) when the new
+The cut search for a preemption starts from (c, e(c) + σ) when the new
 candidate locks in acquisition. In each clock it moves one symbol up while
-c < S and e(c) - s_new < 0, or one symbol down while c > 0 and
-e(c - 1) - s_new >= 0. It is done when neither applies, and the cut then
-keeps c symbols. A missing lock of the new candidate leaves the old burst
-untouched. The new burst uses the slot that was active at its own
-candidate, which may differ from the old burst's slot.
+c < S and e(c) + σ - s_new < 0, or one symbol down while c > 0 and
+e(c - 1) + σ - s_new >= 0. A change of σ during the search moves its end
+times as well. The search is done when neither step applies,
+and the cut then keeps c symbols. A missing lock of the new candidate
+leaves the old burst untouched. The new burst uses the slot that was
+active at its own candidate, which may differ from the old burst's slot.
 
-The dropped-symbol counter adds S - (last_valid + 1) for each cut, or S
-when none is valid.
+A second cut by a preemption is handled like the first. ``cut_slot_o``
+carries the record's slot, CNT_ABORTS counts it, BURST_ABORT is set, and
+the burst's last-burst entry takes cause 1 and the new symbol count. hm_eq
+keeps the cut that delivers fewer symbols, so the burst still gets one
+abort record, after its last kept record.
+
+The dropped-symbol counter adds k - (last_valid + 1) for each cut, or k
+when none is valid, where k is the number of symbols that the burst could
+still deliver before the cut. For a first cut k is S.
+
+A replay abort that names the record's burst ends the record for cuts as
+well, and no preemption cut follows it. The replay has then already run,
+so its records up to the abort have left or are leaving, and a later cut
+could not stop them.
 
 A failed coherence check always reaches hm_ctrl before the burst's first
 data record can leave, because hm_chest reports it A + 2 clocks before
@@ -246,6 +340,41 @@ frame by many symbols can let a preemption that keeps some symbols come
 first, and those symbols then leave with the folded frequency. Every
 failure is counted in CNT_COHERENCE_FAILS, so software can see the second
 case.
+
+Overflow of an earlier burst
+----------------------------
+
+An input-ring overflow can name a frame of a burst that is no longer the
+open stream record. The burst may have been replaced by a newer one after
+its last sample arrived (a block-mode live pass held back by the LLR
+output, for example), or it may have been cut already and still have kept
+frames to read. The sequencer therefore keeps, for every open burst, its
+slot and the number of data symbols it can still deliver (k). An admission
+sets k = S, every cut of the burst lowers k to the symbols that the cut
+keeps, and ``burst_done_i`` frees the entry. The table has
+``HmMaxOpenBursts`` entries, so every admitted burst has one.
+
+Every overflow that does not become the cause of a stream-record cut in its
+own clock is held for one clock. This includes an overflow of the stream
+record in the clock of a coherence-check or preemption cut. In the next
+clock the held overflow names a data symbol d (d = 0 for a
+channel-estimation frame). If its burst is open and d < k, the sequencer
+cuts the burst with cause 2 (overflow) and keeps d symbols, so k becomes d.
+Otherwise the overflow is ignored, because the frame is beyond an earlier
+cut and is discarded anyway. Such a cut takes the cut bus two clocks after
+``overflow_i``. A stream-record cut in that clock goes first and the held
+overflow is checked again in the clock after. A replay abort that meets it
+waits one clock, as it does behind a stream-record cut.
+
+This cut is handled like any other. ``cut_slot_o`` carries the burst's own
+slot, CNT_ABORTS counts it, CNT_DROPPED_SYMBOLS adds k - d (the symbols the
+earlier cut had kept and this one drops), BURST_ABORT is set and the
+burst's last-burst entry takes cause 2 and d symbols. CNT_OVERFLOWS and the
+OVERFLOW interrupt count every overflow pulse, whether it cuts or not.
+Records of symbols before d are not affected, because the ring reads frames
+in symbol order and the overflowed frame is the first with a missing
+vector. hm_eq's cut table keeps the cut that delivers fewer symbols, so the
+burst still gets one abort record, after its last kept record.
 
 Counters and last burst
 -----------------------
@@ -289,12 +418,11 @@ loads a sample into ``smp_o`` as edge 0.
 
 * Rise: the sequencer leaves idle at the edge after ``cand_valid`` and
   ``burst_active_o`` is high from then on.
-* Fall: when the last sample of the vector that holds the last useful sample
-  of the burst's final data symbol is loaded at edge 0, hm_ctrl registers
-  its time index at edge 1, the symbol count reaches S at edge 2, and
-  ``burst_active_o`` is low right after edge 2. The first sample that
-  hm_ingress loads with ``burst_active_i`` low is therefore the one loaded
-  at edge 3.
+* Fall: when the last sample of vector e(S - 1) + σ (Symbol tracking) is
+  loaded at edge 0, hm_ctrl registers its time index at edge 1, the symbol
+  count reaches S at edge 2, and ``burst_active_o`` is low right after
+  edge 2. The first sample that hm_ingress loads with ``burst_active_i``
+  low is therefore the one loaded at edge 3.
 
 Antenna drops in frames
 -----------------------
@@ -304,7 +432,11 @@ in the frame it requests next (``frame_drop_o``, connected to
 ``ant_dropped_i`` of hm_fft). The scheduler clears them from the frame's
 ``ant_use`` when it forms the request and keeps their lanes in
 ``ant_frame``, and hm_eq marks the record with antenna drop when
-``ant_use`` differs from the slot's mask.
+``ant_use`` differs from the slot's mask. The transform then replaces this
+set by the one taken at the frame's last sample from the drop vectors of
+hm_ingress (FFT and frame scheduler section, Combining set), so the rules
+below decide the combining set only of a frame in which every antenna would
+leave by that rule. The FFT section states when such a frame can be kept.
 
 A drop belongs to the burst in which it happens. hm_ingress starts the drops
 of a new burst at every ``burst_start_o``. It clears its clip drops then and
@@ -365,7 +497,11 @@ The burst admitted last, which the sequencer streams, has one more copy of
 its set that does not leave with the table and is cleared in the clock
 after ``burst_active_o`` falls. The antenna-loss cut of the sequencer reads
 this set, joined with the flags it would take in this clock, and 0 while
-``burst_active_o`` is low. The cut thus fires when the streamed burst's own
-set covers its mask, also after a candidate that was dropped again.
+``burst_active_o`` is low. In the clock of ``burst_valid_o`` the copy
+still holds the earlier burst's set, so the cut reads the set that the new
+burst starts with instead (the drop and late flags of hm_ingress in that
+clock). A clip drop of the earlier burst never cuts the new one at its
+admission.
+The cut thus fires when the streamed burst's own set covers its mask, also after a candidate that was dropped again.
 STATUS.ANT_DROPPED, CNT_ANT_DROPS, IRQ ANT_DROP and LB_RESULT.ANT_DROP
 follow the drop flags of hm_ingress.

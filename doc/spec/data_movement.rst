@@ -54,8 +54,10 @@ read, so a frame costs N times n_act clocks.
 The descriptor carries two antenna masks. ``ant_frame`` names the lanes of
 the frame and stays the same for every frame of a burst. ``ant_use`` names
 the antennas that hm_chest and hm_eq combine, which are those of
-``ant_frame`` less the antennas dropped before the frame was requested. A
-drop therefore never changes the geometry of the frames that follow it.
+``ant_frame`` less the antennas whose drop lies at or before the last
+vector that the frame reads (FFT and frame scheduler section, Combining
+set). A drop therefore never changes the geometry of the frames that follow
+it.
 
 The scheduler places every window ``HmWindowAdvance`` (4) samples early,
 inside the prefix. The linear phase that this adds across the bins is common
@@ -91,7 +93,7 @@ antennas of one time index consecutive. The descriptor travels beside the
 first beat of its frame through every unit. Frames of one burst pass every
 unit in symbol order.
 
-Every frame needs one of ``HmSymbolSlots`` (4) credits, taken when the
+Every frame needs one of 5 credits, taken when the
 frame starts and returned by hm_eq when the frame's symbol-buffer slot is
 free again, or when a channel-estimation frame has passed. Live frames hold
 at most three of them and replay frames at most two (FFT section,
@@ -134,7 +136,7 @@ A burst ends normally after its last data symbol, whose record carries the
 last flag. hm_ctrl ends a burst early with a cut (``hm_cut_t``) that names
 the last valid symbol, or says that none is valid. The scheduler then issues
 no later frame of that burst, the input ring stops a later data frame that
-it is reading (unless the burst is stored for replay), and hm_chest and
+it is reading (unless the frame is in its last vector), and hm_chest and
 hm_eq discard any later frame of it already in flight. hm_eq closes the burst with a header-only abort
 record after the record of the last valid symbol.
 
@@ -172,13 +174,23 @@ backlog by (N + CP) R - N n_act clocks (CP R at full load).
 A burst that preempts another starts like any other burst. When the new
 burst locks, the input ring is usually reading a data frame of the old burst
 beyond the cut, and it stops that frame in the clock after the cut (FFT
-section, Dropped frames). The new CES1 then waits only until the drop
-marker has returned the old frame's credit (42 clocks after the cut at
-N = 128 with four antennas), instead of up to N n_act clocks for the rest
-of the old frame. A frame of a stored live pass or of a fallback burst is
-still read in full, so a burst that preempts one of those can wait up to
-N n_act clocks longer for its CES1. A fallback burst runs in successive
-mode, so a burst that preempts it can miss the latency target.
+section, Dropped frames). This holds for a stored live pass and a fallback
+burst as well as for a burst in successive mode. The new CES1 then waits
+only until the drop marker has returned the old frame's credit (42 clocks
+after the cut at N = 128 with four antennas), instead of up to N n_act
+clocks for the rest of the old frame.
+
+The ring cannot stop a frame that is in its last vector at the cut, because
+the transform's last stage has started its output by then. That frame is
+read to its end, at most n_act - 1 clocks, and keeps its credit until hm_eq
+discards it, about D clocks after the cut. The new CES1 waits for that
+credit only when every other symbol-buffer slot is held at the cut. A cut
+lands in a last vector in n_act of every (N + CP) R clocks at full load
+(4 of 544 at N = 128, CP = 8). The top-level test
+``test_drop_symbol[preempt_stored_in_last_vector]`` places a cut there in a
+stored live pass (four antennas at R = 8, because block mode with four
+antennas at R = 4 breaks the REPLAY_SLOT rule) and meets the latency bound.
+The wait is not bounded here for every geometry.
 
 The FFT emits one bin per clock, so a burst that follows a burst with a
 larger frame must wait until the old burst's last frame has left the
@@ -257,12 +269,53 @@ N = 128 has the least margin, 39 clocks. A smaller window shortens T_acq
 by N/2 for every four hypotheses left out.
 
 The first step assumes that the plateau is long enough when the detector
-reaches its candidate vector, 16 vectors after the apex. With the reset
-threshold the plateau of a clean burst starts about 4N/3 vectors after the
-burst start, so it has 2N/3 + 17 vectors by then, and 4 ``det_plateau``
-must not exceed that. A longer plateau holds the candidate back until it is
-complete, and A grows by R clocks for every vector of delay. At N = 128 the
-reset value of ``det_plateau`` (32, a plateau of 128 vectors) delays the
-candidate by about 26 vectors, which puts A near 744 clocks, beyond A_max.
-You should therefore keep ``det_plateau`` at N/8 or below where the latency
-target applies.
+reaches its candidate vector, 16 vectors after the apex. A longer plateau
+holds the candidate back until it is complete, and A grows by R clocks for
+every vector of delay. The plateau starts later at a higher
+``det_threshold`` and at a lower SNR. The budget assumes a burst at 10 dB
+SNR on every antenna. At the reset threshold such a burst starts its
+plateau when about 0.4N of the N pairs are coherent, so it has about
+0.6N + 17 vectors by the candidate vector. The validator rejects a set whose
+4 ``det_plateau`` exceeds the plateau of a 10 dB burst at the highest
+threshold of the set's threshold bin (reason 19, PLATEAU, in the Control
+unit specification, which gives the rule and the largest legal value per
+bin and N). At 0x8000 and N = 128, for example, the largest legal value is
+13.
+
+A burst above 10 dB starts its plateau earlier and meets the first step.
+A burst below 10 dB can start it later, and at the largest legal
+``det_plateau`` its first data symbols can then miss the latency target.
+By the metric formula of that rule, a 7 dB burst at N = 128,
+``det_threshold`` 0x8FFF and ``det_plateau`` 13 raises its candidate about
+14 vectors (58 clocks at R = 4) late, against the margin of 39 clocks.
+
+The rule follows the mean metric, and dips in noise start the run a little
+later. The detector model measures this at 10 dB with the largest legal
+``det_plateau`` at the highest threshold of two bins (``make test``,
+``unit/ctrl`` ``test_plateau_model.py``, 30 bursts per row, four antennas,
+CP = N/16, the widest band and offsets across [-N/4, N/4)). The delay is
+counted from 17 vectors after the apex, in clocks at R = 4.
+
+=====  ===============  ===========  ============  ===========  ========
+N      det_threshold    det_plateau  false alarms  worst delay  margin
+=====  ===============  ===========  ============  ===========  ========
+128    0x4FFF           21           0             8            39
+128    0x8FFF           13           1             16           39
+512    0x4FFF           72           0             8            169
+512    0x8FFF           40           0             44           169
+=====  ===============  ===========  ============  ===========  ========
+
+The rule bounds the latency only. At a high threshold the metric of a
+10 dB burst falls below it soon after the apex, so a plateau length near
+the limit can turn a burst into a false alarm. With the former limit of 25
+at N = 128 and 0x8000, every one of 30 bursts was a false alarm in the
+same test.
+
+The reset value of ``det_plateau`` is 16, a plateau of 64 vectors. It is
+legal at every N with the reset threshold and is N/8 at N = 128. A plateau
+that ends shorter than 4 ``det_plateau`` vectors is dropped as a false
+alarm, so a long setting loses bursts whose metric dips below the threshold
+in noise, and a short one lets brief transients through as candidates. 16
+leaves 21 of the 85 vectors that the rule allows a 128-point burst at the
+reset threshold, and it is the setting of the detector results (Detector
+section, 1,000 of 1,000 bursts at N = 512 and 10 dB with no false alarm).

@@ -93,15 +93,21 @@ Each bin is divided by its own D through a pipelined Newton reciprocal:
 Symbol buffer
 -------------
 
-The buffer has 4 slots (``HmSymbolSlots``) of N_max entries, one 48-bit
+The buffer has 5 slots of N_max entries, one for each credit of the
+scheduler (``HmSymbolCredits`` + ``HmReplayCredits``), and one 48-bit
 entry ``{x_re, x_im, r}`` per bin at address slot N_max + bin. Each data
-frame takes the lowest free slot when its descriptor arrives. The slots are
-read out in frame order. A slot is freed, and a credit is returned, when:
+frame takes the lowest free slot when its descriptor arrives and joins the
+readout order of its context (live or replay). A slot is freed, and a
+credit is returned, when:
 
 * the last beat of its record has been handed to hm_demap,
-* its frame has emit = 0 and its correction has arrived,
-* its frame was discarded, its last bin has passed and any correction owed
-  for it has arrived.
+* its frame has emit = 0, its correction has arrived and every earlier slot
+  of its context has been read out or freed,
+* its frame was discarded, its last bin has passed, any correction owed
+  for it has arrived and every earlier slot of its context has been read
+  out or freed.
+
+A slot of one context never waits for a slot of the other to be freed.
 
 A channel-estimation frame returns its credit when its last bin has passed
 the input register, without taking a slot. A frame of kind close is treated
@@ -112,16 +118,25 @@ is high beside it when the frame that held the credit had ``replay`` set
 in its descriptor. Credits that come back in the same clock leave one per
 clock, live credits first, so no credit is lost or changes context.
 
-At most four frames are ever in the unit, because every frame holds a
-credit. A data frame that arrives with no free slot is an error, which an
-assertion reports.
+At most five frames are ever in the unit, three live and two replay,
+because every frame holds a credit. A data frame that arrives with no free
+slot is an error, which an assertion reports.
 
-The buffer is one ``hm_ram_1r1w`` of 4 N_max words of 48 bits (8,192 x 48
-in the large build, 2,048 x 48 in the small one, about 393 and 98 kbit).
+The buffer is one ``hm_ram_1r1w`` of 5 N_max words of 48 bits (10,240 x 48
+in the large build, 2,560 x 48 in the small one, about 492 and 123 kbit).
 The combiner writes it and the readout reads it in the same clock when
 they meet. The read word is registered before it is used (Latency), and a
 slot is never written while it is being read, because a slot is allocated
 only with a credit and freed only after its readout.
+
+The RAM wrapper tiles the buffer with two-port macros of 1,024 x 16, 30 in
+the large build and 9 in the small one (4.65 mm2 and 1.40 mm2 of macro
+area). The fifth slot costs 6 and 3 of these macros (0.93 mm2 and
+0.47 mm2), about 2% of the area of either build. hm_eq of the large build,
+synthesized alone with ``make -C syn synth-units UNITS=hm_eq``, has 30
+such macros and 7.24 mm2 in all, against 6.27 mm2 with four slots. The
+small-build figures come from the wrapper's macro table and were not
+synthesized.
 
 Pilots
 ------
@@ -144,8 +159,14 @@ order in which the pilots left.
 Readout and correction
 ----------------------
 
-A slot is read out when its correction has arrived and every earlier slot
-has been read out. The readout sends a header beat, then visits k from -H
+A slot is ready when its correction has arrived, and each context reads its
+ready slots in frame order. Whenever the readout is free to start a record,
+it takes an abort record that is due first (Cuts and abort records), then
+the oldest ready live slot, and only when no live slot is ready the oldest
+ready replay slot. A record is never interrupted, so a live slot that
+becomes ready waits at most for the rest of the one replay record being read
+at that time, and never for a replay record that has not started. The
+readout sends a header beat, then visits k from -H
 to H in ascending order at one bin per clock, skipping DC and the 2P pilot
 subcarriers, and closes with an end mark, so a symbol costs 2H + 3 clocks
 when the output is not held.
@@ -187,8 +208,10 @@ ant_drop    ``ant_use`` differs from the slot's antenna mask
 ==========  ============================================================
 
 Every beat also carries the slot's modulation. Records of one burst leave
-in symbol order. Records of different bursts (a replay and a live burst)
-interleave only at record boundaries.
+in symbol order, and records of bursts in the same context leave in frame
+order. A replay and a live burst interleave only at record boundaries, in
+the order that the readout rule above gives, so a live record can leave
+ahead of a replay record whose frame came first.
 
 ``burst_done_o`` pulses once per burst, in the cycle in which the final
 record of the burst (a whole record with the last flag, or an abort record)
@@ -265,9 +288,9 @@ arrives, or until its entry is needed for a newer cut. An entry is pending
 from the cut until its abort record enters the readout. Every pending entry
 belongs to a different burst that has not yet raised ``burst_done_o``, that
 is an open burst of hm_ctrl, and hm_ctrl keeps at most ``HmMaxOpenBursts``
-(8) bursts open, so at most 8 entries are pending. The table has 13
-entries. The 5 spare entries keep finished cuts for frames of the burst
-that are still in flight, of which there are at most ``HmSymbolSlots``.
+(8) bursts open, so at most 8 entries are pending. The table has 14
+entries. The 6 spare entries keep finished cuts for frames of the burst
+that are still in flight, of which there are at most 5, one per credit.
 A new cut replaces the first entry that is not pending, searching from the
 one after the entry last replaced, so the oldest finished cuts go first.
 The unit test cuts 8 bursts behind a held output twice over and checks that
@@ -330,9 +353,14 @@ period two credits would allow   9,073           1,290
 
 At full load a frame starts every symbol period and never waits for a
 credit. Two credits would not keep up with the symbol rate in the large
-build. The scheduler lets live frames hold three of the four credits and
-replay frames two (FFT section, Credits), so the live figures above do not
-change when a replay runs.
+build. Live frames have three credits and slots of their own and replay
+frames two (FFT section, Credits), and a live record is never queued
+behind a replay record, so the live figures above do not change when a
+replay runs. With the output taking one beat in two, a live record that
+waits for one replay record has a round trip of 2F + 4K + P + 6 clocks
+(Data movement section, Latency, for P), which is 1,118 clocks at N = 128,
+CP = 8 and two antennas, against the 3T = 1,632 clocks that three credits
+allow.
 
 Error bound
 -----------

@@ -22,7 +22,10 @@ port                       type or width          dir  meaning
 ``cut_valid_i``            1                      in   burst cut (one-cycle pulse)
 ``cut_i``                  ``cut_t``              in   cut (``hm_cut_t``)
 ``now_time_i``             24                     in   time index of the last complete vector in the input ring
-``ant_dropped_i``          4                      in   antennas to leave out of combining from the next frame (hm_ctrl ``frame_drop_o``)
+``ant_dropped_i``          4                      in   antennas to leave out of the next request's set (hm_ctrl ``frame_drop_o``)
+``drop_i``                 4                      in   hm_ingress ``ant_dropped_o``
+``drop_time_i``            4 x 24                 in   hm_ingress ``drop_time_o``
+``drop_whole_i``           4                      in   hm_ingress ``drop_whole_o``
 ``credit_i``               1                      in   one symbol-buffer credit returned by hm_eq
 ``credit_replay_i``        1                      in   the returned credit was held by a replay frame
 ``shift_valid_i``          1                      in   window shift order valid (one-cycle pulse)
@@ -44,7 +47,9 @@ port                       type or width          dir  meaning
 ``bin_valid_o``            1                      out  bin valid
 ``bin_o``                  ``bin_t``              out  bin (``hm_bin_t``)
 ``desc_valid_o``           1                      out  descriptor valid, beside the first bin
-``desc_o``                 ``desc_t``             out  descriptor with ``exponent`` filled
+``desc_o``                 ``desc_t``             out  descriptor with ``exponent`` and the final ``ant_use``
+``final_valid_o``          1                      out  a frame's last beat has entered (one-cycle pulse)
+``final_o``                ``desc_t``             out  that frame's descriptor as ``desc_o`` will carry it
 ``idle_o``                 1                      out  no frame inside the transform
 =========================  =====================  ===  ===========================================================
 
@@ -99,16 +104,18 @@ field                      value
 ``desc.aborted``           0
 ``desc.fallback``          burst fallback flag
 ``desc.ant_frame``         same as ``ant_mask``
-``desc.ant_use``           ``ant_mask`` with the bits of ``ant_dropped_i`` cleared
+``desc.ant_use``           ``ant_mask`` with the bits of ``ant_dropped_i`` cleared (replaced in the transform)
 ``desc.exponent``          0 (filled by the transform)
 ``desc.first_time``        f_m
 ``desc.freq``              burst frequency word (hm_nco replaces it)
 =========================  ===============================================================
 
 ``ant_dropped_i`` is sampled when the request is formed and changes only
-``desc.ant_use``. A dropped antenna keeps its lane in every frame of the
-burst (hm_ingress substitutes zeros for a late antenna, and a clipped one
-keeps its samples), so the geometry of a burst never changes and no frame
+``desc.ant_use``, which the transform later replaces by the set taken at
+the frame's last sample (Combining set below). A dropped antenna keeps its
+lane in every frame of the burst (hm_ingress substitutes zeros for a late
+antenna, and a clipped one keeps its samples), so the geometry of a burst
+never changes and no frame
 after a drop waits for the transform to drain. n_act below is the number of
 ones in ``ant_mask``. hm_acq must turn every request it takes into exactly
 one frame of N n_act beats into the transform, in request order, because
@@ -118,6 +125,66 @@ early (Acquisition section, Frames beyond a cut). The transform drops such a
 frame and reports it on an internal pulse, which counts as the frame
 leaving the transform and also returns the frame's live credit, because the
 frame never reaches hm_eq.
+
+Combining set
+~~~~~~~~~~~~~
+
+The combining set of a live frame is taken at its last sample. Let
+
+.. math::
+
+   e_m = f_m + N - 1 \pmod{2^{24}}
+
+be the last vector that frame m reads (``desc.first_time`` + N - 1, window
+shifts included). Antenna a of ``ant_frame`` leaves the frame's
+``ant_use`` when its burst holds a drop of a that covers the whole burst,
+or one whose drop vector v (Ingress section, Drop vectors) has
+(e_m - v) mod 2^24, read as a signed 24-bit number, at least 0. In terms of
+the sample stream, antenna a leaves frame m of burst b when one of these
+holds:
+
+* a is late in the clock of b's ``burst_start`` pulse,
+* a becomes late after that clock, and its first substituted vector is at
+  or before e_m,
+* a clip drop of a raised in a clip period that began at or after b's
+  ``burst_start`` pulse has its clipped sample in a vector at or before
+  e_m.
+
+The late antennas are thus those substituted in vector e_m, and a clip
+drop counts from the vector of the sample that crossed the limit. A later
+candidate that clears the clip drops in hm_ingress does not undo one that
+b already holds. A drop raised after a newer burst has been admitted is
+not kept for b. Its drop vector lies after the newer burst's start, so it
+could only reach frames beyond b's preemption cut.
+
+The burst keeps these drops in one of four records, chosen by the two low
+bits of the burst id. A record is filled from ``drop_i``, ``drop_whole_i``
+and ``drop_time_i`` in the clock in which the burst is admitted, and then
+takes every antenna that ``drop_i`` adds while the burst is the one
+admitted last. An antenna already in the record keeps its first drop
+vector. The set is decided in the clock after the frame's last beat has
+entered the transform. The input ring has delivered vector e_m before that
+beat, and hm_ingress raises a drop no later than the clock in which the
+last sample of its drop vector is on ``smp_o``, so every drop at
+or before e_m is in the record by then.
+
+When every antenna of ``ant_frame`` would leave, the frame keeps the set
+it was requested with (Control unit section, Antenna drops in frames).
+This needs the last antenna of the burst to drop at or before e_m. The
+antenna-loss cut keeps only the data symbols whose last useful sample had
+arrived before that drop, and e_m lies four vectors before that sample,
+because the symbol ends of the sequencer follow the landed window shifts
+(Control unit section, Symbol tracking). Such a frame is then beyond the
+cut and leaves no record, so the rule is a guard that no test reaches.
+
+Replay frames keep the ``ant_use`` of their offer, which is the set of
+their live frame (Replay section).
+
+``final_valid_o`` pulses two clocks after a frame's last beat
+(``rot_valid_i`` with ``last``), and ``final_o`` then holds the frame's
+descriptor with its exponents and final ``ant_use``, as ``desc_o`` will
+carry it beside the first bin. Frames that the transform drops are not
+reported.
 
 Start conditions
 ~~~~~~~~~~~~~~~~
@@ -191,8 +258,8 @@ A cut with ``replay`` = 0 that names an alive burst limits its frames to m
 ``none_valid`` is set. A burst whose frames are all requested or removed
 leaves the scheduler. A request raised before the cut is still completed.
 A data frame beyond the cut that the input ring is reading is stopped there
-unless its burst is stored for replay, so the next burst's CES1 does not
-wait for it. A cut for a
+unless it is in its last vector, so the next burst's CES1 does not wait for
+it. A cut for a
 burst that is not alive is ignored, and so is every cut with ``replay`` =
 1.
 
@@ -256,31 +323,32 @@ cut. Window shift orders and cuts with ``replay`` = 1 are ignored.
 Credits
 ~~~~~~~
 
-hm_eq's symbol buffer has ``HmSymbolSlots`` (4) slots, and the scheduler
-holds one credit for each. A frame takes a credit in the clock in which its
-request is taken and holds it until hm_eq returns it with a ``credit_i``
-pulse. ``credit_replay_i`` beside the pulse is the context of the frame
-that held it. The scheduler counts the free credits, the credits held by
-live frames (h_l) and those held by replay frames (h_r). After ``rst_ni``
-all 4 are free, and the three counts always add up to 4.
+hm_eq's symbol buffer has 5 slots, and the scheduler holds one credit for
+each. A frame takes a credit in the clock in which its request is taken and
+holds it until hm_eq returns it with a ``credit_i`` pulse.
+``credit_replay_i`` beside the pulse is the context of the frame that held
+it. The scheduler counts the free credits, the credits held by live frames
+(h_l) and those held by replay frames (h_r). After ``rst_ni`` all 5 are
+free, and the three counts always add up to 5.
 
 ======  ==========================================================  ===================
 frame   takes a credit when                                         can always hold
 ======  ==========================================================  ===================
-live    a credit is free and h_l < ``HmSymbolCredits`` (3)          4 - 2 = 2 credits
-replay  a credit is free and h_r < ``HmReplayCredits`` (2)          4 - 3 = 1 credit
+live    a credit is free and h_l < ``HmSymbolCredits`` (3)          3 credits
+replay  a credit is free and h_r < ``HmReplayCredits`` (2)          2 credits
 ======  ==========================================================  ===================
 
-Whatever the replay holds, live frames can hold two credits, and replay
-frames can always hold one, so neither context starves the other. The live
-limit of three keeps the landing rule of window shifts and frequency
-updates (Window shift below), and three live credits keep up with full load
-at N = 2048 (Equalizer section, Credits).
+The pool is the sum of the two limits, so a frame below its limit always
+finds a free credit, and neither context ever waits for a credit that the
+other holds. The live limit of three keeps the landing rule of window
+shifts and frequency updates (Window shift below), and three live credits
+keep up with full load at N = 2048 (Equalizer section, Credits). hm_eq
+reads the records of each context in frame order and prefers a ready live
+record to a replay record, so a live credit never waits for a replay record
+that has not started (Equalizer section, Readout and correction).
 
-The two limits are chosen so that, with the output ready, a live frame
-never waits for a credit that a replay frame holds. While a replay is
-pending, the live traffic has the replay's N, CP, R and antenna mask
-(Control section, Activation), and the REPLAY_SLOT rule gives
+While a replay is pending, the live traffic has the replay's N, CP, R and
+antenna mask (Control section, Activation), and the REPLAY_SLOT rule gives
 F = N n_act <= T/2 for the symbol period T = (N + CP) R. A frame's credit
 then comes back at most
 
@@ -290,43 +358,28 @@ then comes back at most
 
 clocks after its request is taken, where K is the number of data
 subcarriers, P is the pipeline of the Data movement section (Latency, about
-216 clocks) and the second K + 3 is the readout of a record of the other
-context that is read ahead of it. Because K < 7N/8 and T >= 4.25 N,
-2T - RT >= 2.5 N - P - 3, which is positive at every legal N. At N = 128,
-CP = 8, two antennas and R = 4, RT is at most 947 clocks against
-2T = 1,088. Two replay records can be read ahead of a live record only
-when two replay frames fit in one live symbol period (F <= (T - 8)/3).
-RT is then 2F + 3K + P + 6, which is at most 814 clocks at N = 128, CP = 8
-and one antenna. This gives the following.
-
-* A live frame that starts on time starts one symbol period after the
-  previous one, so at most two live frames hold credits at once, and the
-  two credits that live frames always have are enough.
-* The first data frames of a burst are late (the backlog of acquisition)
-  and can use a third credit. No replay frame starts while a live frame is
-  late, because the slot rule needs positive slack. Data frame 2, the first
-  that needs a third live credit, is requested at least 4F + N + 112 clocks
-  after CES1, and every replay credit taken before CES1's request is back
-  by then, since 4F + N + 112 > RT for every N of at least 128.
-* Replay frames get a slot in every symbol period and hold up to two
-  credits, each for less than 2T, so a replay progresses by one frame per
-  live symbol period, as the Control section assumes for its activation
-  bound.
+216 clocks) and the second K + 3 is the rest of one record of the other
+context that is being read when the frame's record becomes ready. A live
+frame that starts on time starts one symbol period after the previous one,
+and RT < 2T at every legal N (at N = 128, CP = 8, two antennas and R = 4,
+RT is at most 947 clocks against 2T = 1,088), so on-time live frames hold
+at most two credits and the third covers the late first data frames of a
+burst. Replay frames get a slot in every symbol period and hold up to two
+credits, each for less than 2T, so a replay progresses by one frame per
+live symbol period, as the Control section assumes for its activation
+bound.
 
 With the output held off, records and their credits wait in hm_eq. Live
-frames then take up to three credits and wait, and the input ring fills
-until it overflows (Errors and limits). Replay frames take at most two.
-Because hm_eq frees its slots in frame order, a live frame can then wait
-behind a replay record, including the slot of a live frame with emit = 0
-that follows a replay slot. Once the output takes records again, the
-credits come back in frame order.
+frames then take their three credits and wait, and the input ring fills
+until it overflows (Errors and limits). Replay frames take their two. Once
+the output takes records again, the live credits come back as the live
+records leave, ahead of the replay records that have not started.
 
 An output that is ready only part of the time lengthens RT by the extra
 readout time. With the output taking one beat in two at N = 128, CP = 8
-and two antennas, a live record read behind one replay record has
-RT = 2F + 4K + P + 6 = 1,118 clocks against 2T = 1,088, so an on-time live
-frame can wait about 30 clocks for a credit that a replay frame holds. The
-latency slack of a block-mode geometry absorbs this.
+and two antennas, RT = 2F + 4K + P + 6 = 1,118 clocks, which is above 2T
+but below the 3T = 1,632 clocks that three live credits allow, so an
+on-time live frame does not wait.
 
 The cases below were worked through these rules. The replay's set is the
 live set except for the mode bit, as activation requires.
@@ -334,9 +387,9 @@ live set except for the mode bit, as activation requires.
 ===========================================  ================================================================
 case                                         outcome
 ===========================================  ================================================================
-Replay frames hold 2 credits and the last    CES1 and CES2 take the two credits that live frames always have.
-live burst has left when a live CES1 is      The replay takes no further credit while the burst is late, and
-admitted (N = 128, CP = 8, n_act = 2,        both replay credits are back before data frame 2 needs a third.
+Replay frames hold 2 credits and the last    CES1, CES2 and data frame 2 take the three live credits, which
+live burst has left when a live CES1 is      the replay cannot hold.
+admitted (N = 128, CP = 8, n_act = 2,
 R = 4)
 Replay frames hold 2 credits and the         The older burst's last frame started no later than its last
 previous live burst's last two frames hold   sample, and the new CES1 is requested at least 2N R clocks later,
@@ -351,8 +404,8 @@ N = 2048, CP = 128                           REPLAY_SLOT allows at most two ante
                                              at most 2 data symbols at n_act = 2 in the large store. F =
                                              4,096, T = 8,704 and RT <= 11,987 < 2T.
 Output held off, credits exhausted by live   Live frames hold 3 credits and wait, replay frames hold at most
-traffic alone                                the fourth. No credit is lost, and frames resume in request order
-                                             when the output takes records again.
+traffic alone                                2. No credit is lost, and frames resume in request order when
+                                             the output takes records again.
 Preemption during a replay                   The cut burst's frames past its last valid symbol are discarded
                                              in hm_eq and return live credits. Replay credits are untouched,
                                              and the new burst starts as in the first row.
@@ -461,8 +514,9 @@ Pipeline
 
 The transform takes the frame's size from the slot that ``desc_i.slot``
 names and its lanes from ``desc_i.ant_frame``, so n_act here is the number
-of ones in ``desc_i.ant_frame``. ``desc_i.ant_use`` passes through
-unchanged.
+of ones in ``desc_i.ant_frame``. ``ant_use`` of a live frame is replaced as
+described under Combining set, and every other descriptor field passes
+through unchanged.
 
 The pipeline has n_max = log2 of the build's largest size physical stages,
 stage j with a delay of 2^(n_max - 1 - j) vectors, that is 2^(n_max - 1 - j)
@@ -642,9 +696,9 @@ frame's last beat through the stages. A stage whose output run for the
 frame has not started yet cancels it, and a stage whose run has started
 ends it and passes the marker on with the run. Each stage delays its run by
 its delay-line length, so a frame that stopped after k beats reaches the
-output only when k > (N - 1) n_act. The input ring stops a frame only with
-at least three vectors unread, so no bin or descriptor of a dropped frame
-ever leaves. The marker leaves the last stage n + 6 floor((n - 1)/2) + 1
+output only when k > (N - 1) n_act. The input ring stops a frame only while
+at most N - 2 of its vectors have been read in full, so k <= (N - 1) n_act
+and no bin or descriptor of a dropped frame ever leaves. The marker leaves the last stage n + 6 floor((n - 1)/2) + 1
 clocks after the clock without a beat (42 at N = 2048), and in that clock the frame counts as done for ``idle_o`` and for the
 scheduler's frames in flight and live credits.
 
@@ -679,8 +733,9 @@ about 33 kbit.
 Reset
 -----
 
-``rst_ni`` clears the scheduler (bursts, credit counts, frames in flight) and
-the transform's control (frame timing, exponents, descriptors). A frame
+``rst_ni`` clears the scheduler (bursts, credit counts, frames in flight), the
+drop records and the transform's control (frame timing, exponents,
+descriptors). A frame
 cut by the reset never leaves, and no bin or descriptor leaves until a
 frame has entered after the release. The delay lines are not cleared,
 because their contents only reach the output after being overwritten by a
@@ -704,8 +759,15 @@ transform_sizes_and_antennas    every N and every antenna count, uniform and ton
 transform_gaussian_and_small    Gaussian frames for the SQNR bound, tiny frames for e_a = 0
 transform_geometry_changes      random sizes and antenna sets, back to back within a geometry
 transform_reset_mid_frame       reset inside a frame, nothing leaves afterwards, exact frames next
-transform_dropped_frames        frames stopped after 1 beat, around half a frame and with three
-                                vectors left, no bin of them leaves, neighbours exact, then idle
+transform_dropped_frames        frames stopped after 1 beat, around half a frame and with one
+                                vector left, no bin of them leaves, neighbours exact, then idle
+transform_combining_set         ``ant_use`` on ``desc_o`` and ``final_o`` against the Combining
+                                set rule: a drop after the frame's last vector keeps the antenna
+                                although the request left it out, drops inside the frame at and
+                                one after its last vector, every antenna gone, a replay frame, an
+                                antenna late at the burst start, a held drop whose vector moves,
+                                drops after a newer admission, ``final_valid_o`` two clocks
+                                after the last beat
 sched_just_in_time              request fields, start rule, ring reads never ahead of the ring,
                                 backlog, antenna dropped in mid burst (lane kept, combining set
                                 without it)
@@ -746,9 +808,9 @@ replay_free_slots            24 replay frames between the frames of a 40-symbol 
 replay_credit                two replay frames without returned credits, then one per
                              returned replay credit, and live credits that do not release
                              a third replay frame
-replay_credit_split          live frames keep two credits while replay frames hold two,
-                             replay frames keep one while live frames hold three, and the
-                             counts after a credit of each context in one clock
+replay_credit_split          live frames keep three credits while replay frames hold two,
+                             replay frames keep two while live frames hold three, and a
+                             returned replay credit stays free beside a late live burst
 replay_last_credit_ces1      replay frames holding two credits for two bursts back to back,
                              every live frame on its time rule, and a late CES1 after two
                              replay frames, their credits back before data frame 2

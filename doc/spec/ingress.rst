@@ -35,6 +35,8 @@ port                   width      dir     meaning
 ``ant_late_o``         A          out     level, the antenna is late (substituted)
 ``ant_stalled_o``      A          out     level, the antenna is late and has stalled
 ``ant_dropped_o``      A          out     level, the antenna has left the current burst
+``drop_time_o``        A x 24     out     drop vector of each dropped antenna (Drop vectors)
+``drop_whole_o``       A          out     level, the drop covers the whole burst (Drop vectors)
 ``clip_event_o``       A          out     one-clock pulse per clipped sample
 ``power_o``            A x 16     out     mean power of the last window
 =====================  =========  ======  =====================================================
@@ -299,14 +301,13 @@ then joined at a later vector.
 Drops
 -----
 
-A drop removes an antenna from combining. hm_ctrl leaves a dropped antenna
-out of the combining set of every frame of the burst that is requested
-after the drop, as the Control unit section states under Antenna drops in
-frames. The frame keeps the antenna's lane, which carries zeros for a late
-antenna and the received samples for a clipped one. It reads
-``ant_late_o`` as well and adds the late antennas to the burst received
-last, also while a newer candidate is pending. A drop belongs to the burst
-in which it happens. A new burst begins at every ``burst_start_i``.
+A drop removes an antenna from combining. Every frame of the burst whose
+last vector is at or after the drop vector (Drop vectors) leaves the
+antenna out of its combining set, as the FFT and frame scheduler section
+states under Combining set. The frame keeps the antenna's lane, which
+carries zeros for a late antenna and the received samples for a clipped
+one. A drop belongs to the burst in which it happens. A new burst begins
+at every ``burst_start_i``.
 
 ``ant_dropped_o`` is low in every clock that follows a clock with
 ``burst_active_i`` low. While ``burst_active_i`` is high, an antenna is
@@ -338,6 +339,33 @@ clock k is dropped from clock k + 1 on, the clock in which that sample is
 on ``smp_o``. Clipped samples of a late antenna are discarded in its lane
 and are neither counted nor reported on ``clip_event_o``.
 
+Drop vectors
+------------
+
+Every drop names the vector from which the antenna's samples are no longer
+fit to combine, its drop vector. The frame scheduler compares it with the
+last vector of each frame to decide which frames combine the antenna (FFT
+and frame scheduler section, Combining set). The drop vector is the vector
+of the event itself, with no lag:
+
+* Late. The drop vector is the first vector in which the antenna is
+  substituted. For an antenna that is found late at a vector start, this is
+  the vector that starts there. For an antenna that enters the active mask
+  late, it is the first vector that starts after it entered.
+* Clipping. The drop vector is the ``time_index`` of the sample with which
+  the clip count exceeds ``clip_limit_i``.
+
+``drop_time_o`` gives the drop vector of every antenna while its
+``ant_dropped_o`` is high. When a clip drop is followed by a late drop of
+the same antenna, the clip's vector stays, because the earlier event
+counts. An antenna whose ``ant_late_o`` is high in the clock in which
+``burst_start_i`` is high is dropped from the whole burst that starts
+there, since its samples are zeros from before that burst's first frame.
+``drop_whole_o`` is high for it from the next clock until
+``burst_active_i`` falls, and ``drop_time_o`` keeps its first substituted
+vector. An antenna that becomes late in the clock of ``burst_start_i`` or
+later has ``drop_whole_o`` low.
+
 Cases
 -----
 
@@ -348,14 +376,13 @@ the burst timing.
 case                                        behaviour
 ==========================================  ===================================================
 late at a symbol boundary                   The frame of the symbol before the boundary holds
-                                            only real samples. Frames are requested on or after
-                                            their first useful sample, so the frame of the next
-                                            symbol is requested after the drop and leaves the
-                                            antenna out.
-late inside a symbol                        The frame of that symbol may have been requested
-                                            before the drop. It then keeps the antenna with
-                                            zeros from the late vector on, and its record has
-                                            no antenna-drop flag. Every later frame leaves the
+                                            only real samples and combines the antenna, also
+                                            when it is requested after the drop. The frame of
+                                            the next symbol leaves the antenna out.
+late inside a symbol                        The frame whose last vector is at or after the drop
+                                            vector leaves the antenna out, whenever it was
+                                            requested, and its record carries the antenna-drop
+                                            flag. Every later frame of the burst leaves the
                                             antenna out.
 late while a new burst preempts             The antenna stays late, so the new burst starts
                                             with it dropped. The earlier burst drops it as well
@@ -379,7 +406,8 @@ late antenna never returns                  It stays late and stalled, and every
 Reset
 -----
 
-``rst_ni`` clears the lanes, the join, the late, stalled and drop flags,
+``rst_ni`` clears the lanes, the join, the late, stalled and drop flags and
+the drop vectors,
 the DC states, the power sums and the AGC code. The time index restarts at
 0, and every active antenna starts joined. The first vector after reset
 pairs the first samples of the antennas.

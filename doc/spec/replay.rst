@@ -17,8 +17,8 @@ small build (``Build.replay_depth``). It is one ``hm_ram_1r1w`` of
 from the live pass and a read for a replay can happen in the same clock. Up
 to ``HmReplayEntries`` (4) bursts are held at once. Two small tables of
 ``replay_depth / HmReplayMinFrame`` entries (128 in the large build, 32 in
-the small) keep per stored frame its ``first_time`` and antenna set, and its
-frequency word. No frame is smaller than ``HmReplayMinFrame`` (128) samples,
+the small) keep per stored frame its ``first_time`` and combining set, and
+its frequency word. No frame is smaller than ``HmReplayMinFrame`` (128) samples,
 so these tables can never fill before the store does.
 
 Store and fit
@@ -68,25 +68,31 @@ hm_replay watches the frame beats that the input ring sends to hm_nco. A
 frame is written when its descriptor has ``replay`` = 0, its ``burst_id``
 belongs to an entry whose live pass is still running, and its kind is CES1,
 CES2 or data. Every beat of such a frame is written, from the first to the
-last, N times the number of ones in ``desc.ant_frame``. At the first beat the
-frame's ``first_time`` and ``ant_use`` go into the time table.
+last, N times the number of ones in ``desc.ant_frame``.
+
+hm_replay also watches the final descriptors that hm_fft reports when a
+frame's last beat has entered the transform (``final_valid_o`` and
+``final_o`` of hm_fft, FFT and frame scheduler section, Combining set). For
+a live frame of an entry still in its live pass it writes ``first_time``
+and the final ``ant_use`` into the time table, and ``desc.freq``, the word
+that the live context used for that frame, into the frequency table.
 
 The store therefore keeps every antenna of the burst's mask, and the time
-table keeps the combining set of each frame. A replay transforms the same
-lanes as the live pass and combines, frame by frame, the antennas that the
-live frame combined. A burst with a drop therefore gives the records of a
-live pass that had used the final frequency word.
-
-hm_replay also watches the descriptors that leave hm_nco. For a live frame of
-an entry still in its live pass it writes ``desc.freq``, the word that the
-live context used for that frame, into the frequency table.
+table keeps the combining set of each frame as it was taken at the frame's
+last sample. A replay transforms the same lanes as the live pass and
+combines, frame by frame, the antennas that the live frame combined. A
+burst with a drop therefore gives the records of a live pass that had used
+the final frequency word.
 
 The live pass of an entry ends when frame L has been written and its
-frequency word recorded, where L is the last frame to replay. L is S + 1 for
+final descriptor recorded, where L is the last frame to replay. L is S + 1 for
 a burst that is not cut. A cut with ``replay`` = 0 that names the burst
 lowers L to ``last_valid`` + 2, and a cut with ``none_valid`` set drops the
 entry, which then only waits for its release in admission order. Frames
-above L that still arrive are written but never replayed.
+above L that still arrive are written but never replayed. The input ring
+can stop such a frame at the cut (Acquisition section, Frames beyond a
+cut). Its beats up to the stop are written, and it is never reported as
+written.
 
 Replay pass
 -----------
@@ -133,8 +139,8 @@ live frame, the phase then steps by F (N + CP) from one symbol to the next,
 window shifts included, as the derotator specification defines.
 
 The first offer of an entry is valid in cycle t + 9 when the last beat of
-live frame L arrived in cycle t, or in cycle r + 7 when the descriptor of
-that frame left hm_nco in cycle r, whichever is later, provided that no
+live frame L arrived in cycle t, or in cycle r + 7 when hm_fft reported the
+final descriptor of that frame in cycle r, whichever is later, provided that no
 older entry is still held. Every later offer is valid in cycle c + 3 when
 the previous one was taken in cycle c. The replay of an entry starts two
 clocks before its first offer is valid. The offer does not change while
@@ -250,8 +256,8 @@ port                   type or width             dir  meaning
 ``live_beat_i``        ``beat_t``                in   input ring frame beat (``hm_frame_beat_t``)
 ``live_desc_valid_i``  1                         in   input ring descriptor valid, beside the first beat
 ``live_desc_i``        ``desc_t``                in   input ring descriptor (``hm_desc_t``)
-``rot_desc_valid_i``   1                         in   hm_nco output descriptor valid
-``rot_desc_i``         ``desc_t``                in   hm_nco output descriptor, ``freq`` filled
+``final_valid_i``      1                         in   hm_fft final descriptor valid (one-cycle pulse)
+``final_i``            ``desc_t``                in   hm_fft final descriptor, ``freq`` and ``ant_use`` final
 ``store_free_o``       15                        out  free store samples for a new burst
 ``replay_pending_o``   1                         out  a stored burst has not finished its replay
 ``offer_valid_o``      1                         out  next replay frame ready to be requested
@@ -285,6 +291,8 @@ Frame scheduler (hm_fft)
    match its descriptor. The geometry rule applies to replay frames as to
    live ones. Window shift orders with ``replay`` = 1 are ignored, because
    replayed frames keep the read positions of the live pass.
+   It reports the final descriptor of every frame, with the combining set
+   taken at the frame's last sample.
 hm_nco
    The replay context is loaded at the replayed CES1 with ``desc.freq`` and
    phase 0, and it takes updates with ``replay`` = 1. Its rules need no
@@ -310,7 +318,7 @@ hm_top
    ring and of hm_replay are joined into hm_nco, and they never overlap,
    which an assertion in hm_top checks for beats and descriptors.
    hm_replay's live inputs are the ring's outputs before the join, and its
-   ``rot_desc`` inputs are hm_nco's descriptor outputs. hm_ctrl takes the
+   ``final`` inputs are hm_fft's ``final_valid_o`` and ``final_o``. hm_ctrl takes the
    abort on its scalar ports (burst id, slot, last valid, none valid,
    dropped).
 
@@ -360,9 +368,10 @@ exact_fill             a burst of exactly the store depth is stored and replayed
 frames_and_drops       every N of the build and several antenna sets, an antenna
                        dropped in mid burst with its lane still stored and the
                        offers carrying the full lanes and each live frame's
-                       combining set, random scheduler delays
+                       combining set, one drop inside a frame that only its
+                       final descriptor shows, random scheduler delays
 back_to_back           frames at one beat per clock with no gap, first offer at
-                       t + 9, later offers at c + 3, first beat at c + 3
+                       t + 9 or r + 7, later offers at c + 3, first beat at c + 3
 release_timing         ``store_free_o`` rises three clocks after the last read
 cuts                   a cut at a symbol, a cut with none valid, a cut after the
                        last stored frame
