@@ -65,23 +65,36 @@ register header `sw/include/hm_regs.h`.
 | `make synth`, `make pnr` | synthesis and layout in the OpenROAD flow, outside CI (`syn/README.rst`) |
 
 The test command that CI runs is `bash .ci/run`, which installs what it
-needs (apt packages too) and then runs `make lint`, `make elab`, `make
-test`, `make formal` and `make mutants`. `make coverage` is not in CI yet
-(see Known issues).
+needs (apt packages too) and then runs `make lint`, `make elab`, `make test`
+with `HM_COVERAGE=1`, `make coverage` (report only, from the data of that
+`make test`), `make formal` and `make mutants`.
 
-A clean-clone run of `bash .ci/run` on this release passed in 25 minutes
-43 seconds on 8 cores, beside a gate-level check: lint 22 s, elab 42 s,
-`make test` 17 minutes 32 seconds (211 passed, 33 skipped, 1 expected
-failure), `make formal` 2 minutes (every proof passed) and `make mutants`
-4 minutes 52 seconds (42 rows: 38 killed, M10 and M31 proved equivalent by
-eqy, M01 and M09 waived with their reasons in `dv/mutants/mutants.csv`).
-Its processes used 137 CPU minutes in all. The CI time on two cores was
-not measured to the end: a run pinned to two cores with `JOBS=2` was
-stopped after 43 minutes of `make test`, because it would have stopped at
-the fault below. From the CPU total, about 70 to 80 minutes are expected
-on two cores.
+A clean-clone run of `bash .ci/run` on this release, on an 8-core machine
+shared with a layout run, gave lint 22 s, elab 44 s, `make test` with
+coverage 20 minutes (257 passed, 33 skipped, 2 expected failures), `make
+coverage` 6 s (lines 97.8% and branches 96.6% for the design, the lowest
+unit at 92.6% of branches, 123 of 125 cover points hit and the other two
+listed with their reasons), `make formal` 1 minute 41 seconds (every proof
+passed) and `make mutants` 3 minutes 34 seconds. The whole run took 26
+minutes 35 seconds. In that run the eqy proof of M31 failed, because its row
+named a line that had moved, and the mutant runner counted the row as
+waived. The row now names its line, a failed proof now fails the run, and
+`make mutants` on the final commit passed: 42 rows, 38 killed, M10 and M31
+proved equivalent by eqy, M01 and M09 waived with their reasons in
+`dv/mutants/mutants.csv`.
 
-The previous release's CI run did not finish within its 120 minutes.
+On the previous release, before coverage joined CI and before the tests
+added in this one, a clean-clone run passed in 25 minutes 43 seconds on 8
+cores (`make test` 17 minutes 32 seconds, 137 CPU minutes in all), and the
+same release pinned to two cores (`JOBS=2 taskset -c 0,1 bash .ci/run`, no
+other load on those cores) passed in 68 minutes 44 seconds: lint 19 s, elab
+42 s, `make test` 49 minutes 59 seconds, `make formal` 2 minutes 12 seconds
+and `make mutants` 15 minutes 7 seconds. `make test` has grown since (288
+tests against 245) and now collects coverage, which costs about a quarter
+more CPU, so the two-core time of this release is expected near 100
+minutes; it was not measured.
+
+The release before that did not finish its CI run within 120 minutes.
 test_replay_timeout spun without simulated time passing: the replay status
 poll and the test's own register reads shared the APB master, whose
 waiting read drops the responses of other reads, so one read never
@@ -98,33 +111,36 @@ named beside it. The test plan (`doc/testplan.rst`) has the per-test detail.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| 1. acquisition, missing lock | at most 1% of 200 bursts (N = 512, 10 dB AWGN, offsets over the full range) | 0 of 200 (rerun on this release) | `make test-full` |
-| 1. acquisition, timing | within two samples in 99% | 200 of 200 (rerun on this release) | `make test-full` |
+| 1. acquisition, missing lock | at most 1% of 200 bursts (N = 512, 10 dB AWGN, offsets over the full range) | 0 of 200 (rerun on the previous release) | `make test-full` |
+| 1. acquisition, timing | within two samples in 99% | 200 of 200 (rerun on the previous release) | `make test-full` |
 | 1. acquisition, fast run | same conditions, 12 bursts | passes (0 missing, every burst within two samples); 24 bursts on the previous release | `make test` |
 | 2. fine offset at 20 dB | MSE within 2 dB of the Cramer-Rao bound | +0.04 dB (95% interval 0.49 dB, 600 bursts) | `make test-full` |
 | 2. fine offset, fast run | same, 24 bursts | +0.54 dB (95% interval 2.46 dB) | `make test` |
 | 3. tracking EVM, N = 512 | within 0.5 dB of the float64 model (2% residual, -30 dB phase noise, four-tap channel, 64-QAM, 60 symbols, successive mode) | -0.03 dB (RTL -26.24 dB, float64 -26.21 dB) | `make test` |
-| 3. tracking EVM, N = 128 and 2048 | same | -0.05 dB and +0.10 dB, rerun on this release before its drop and preemption changes (at N = 128 one of two bursts counts, because the model misses lock on the other) | `make test-full` |
+| 3. tracking EVM, N = 128 and 2048 | same | -0.05 dB and +0.10 dB, rerun on the previous release (at N = 128 one of two bursts counts, because the model misses lock on the other) | `make test-full` |
 | 3. tracking EVM, block mode, N = 128, two antennas | same, block mode | -0.01 dB (RTL -19.14 dB, float64 -19.14 dB) | `make test` |
 | 3. tracking EVM, block mode, N = 128 two antennas and N = 256 one antenna, two bursts each | same | -0.01 dB and -0.07 dB, rerun as above | `make test-full` |
-| 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | seed 41, 50 bursts: 161 records, none lost or duplicated, no mixed set, 157 of 157 data records and every SNR code equal to the model. Seed 42, first 49 bursts: 144 of 144 data records and SNR codes equal. Seed 43, 100 bursts: 295 records, none lost or duplicated, every LLR equal, six SNR codes one or two off (Known issues). Not every seed ran its full count on the final RTL | `make test-full` (`HM_FULL=1`) |
-| 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | worst 916 against 1,736 (seed 41), 931 against 1,728 (seed 42) and 2,561 against 2,808 (seed 43) in the runs above | `make test-full` |
+| 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | three parts of 100 bursts on seeds 41, 42 and 43: 321, 301 and 295 records, none lost or duplicated, no mixed set, 315, 292 and 285 data records equal to the model with every SNR code exact (rerun at e78ae5d, before the recut and new-burst drop-set changes; the same three parts also passed at 46427b8) | `make test-full` (`HM_FULL=1`) |
+| 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | worst 962 against 1,728 (seed 41), 1,518 against 1,712 (seed 42) and 2,561 against 2,808 (seed 43) in the runs above | `make test-full` |
 | 4. reconfiguration, fast run | same, 8 bursts | passes: 23 records, 22 data records equal to the model with the SNR code exact | `make test` |
 | acquisition limit, N = 512, CP = 64, full load | A_max = 3N + 20 CP - K + 242 = 2,674 clocks (Latency section) | 1,926 clocks before the shorter acquisition path, not remeasured; the acquisition unit tests show every size 121 clocks shorter | `make test` |
 | acquisition at the smallest prefix, N = 128, CP = 8, widest band, full load | A_max = 678 clocks (Latency section) | CES1 request 639 clocks after the last training sample; every data symbol within 2(N + CP)R + 600 | `make test` |
-| smallest prefix at N = 128, 256, 512, 1024 and 2048, four antennas, full load | A_max of the test's band, every data symbol within 2(N + CP)R + 600 | CES1 at 643, 1,036, 1,809, 3,342 and 6,423 clocks against 684, 1,116, 1,988, 3,716 and 7,172; worst symbol 1,616, 2,666, 4,762, 8,920 and 17,256 against 1,688, 2,776, 4,952, 9,304 and 18,008 (rerun on this release before its drop and preemption changes) | `make test-full` |
+| smallest prefix at N = 128, 256, 512, 1024 and 2048, four antennas, full load | A_max of the test's band, every data symbol within 2(N + CP)R + 600 | CES1 at 643, 1,036, 1,809, 3,342 and 6,423 clocks against 684, 1,116, 1,988, 3,716 and 7,172; worst symbol 1,616, 2,666, 4,762, 8,920 and 17,256 against 1,688, 2,776, 4,952, 9,304 and 18,008 (rerun on the previous release) | `make test-full` |
 | worst data latency, same burst | 2T + 600 = 5,208 clocks | 4,449 clocks | `make test` |
 | latency of a symbol on time | 2T + 600 = 5,208 clocks (Latency section: 4N + K + P = 2,648) | 2,648 clocks on the last symbol | `make test` |
 
-Target 1 at full count was rerun on this release (55 minutes on a shared
-machine). The full-count run of target 2 was made two releases ago, before
-the acquisition engine shared its twiddle multipliers and shortened its
-path, which the acquisition unit tests show to be bit-exact. Its rerun on
-this release was stopped unfinished because the machine was shared (79 of
-600 bursts, all locked). The full-count figures marked "rerun" were
-measured on this release's RTL before the fixed frame lanes after a drop
-and the stopped ring read after a preemption, which change nothing in
-bursts without a drop or a cut.
+Target 1 at full count was rerun on the previous release (55 minutes on a
+shared machine). The full-count run of target 2 was made two releases ago,
+before the acquisition engine shared its twiddle multipliers and shortened
+its path, which the acquisition unit tests show to be bit-exact. Its reruns
+on the previous release and on this one were stopped unfinished because the
+machine was shared (79 and 5 of 600 bursts, all locked). The full-count
+figures marked "rerun" were measured on the previous release's RTL and not
+repeated on this one. Its changes (the combining set at a frame's last
+sample, the ring stop of stored and fallback frames, the fifth
+symbol-buffer slot, the recut at a lock, the PLATEAU rule and the reset
+det_plateau of 16) are expected to leave bursts without a drop, a cut or a
+replay beside a live burst unchanged where a test sets its own plateau.
 
 Design-review cases measured at the top level:
 
@@ -149,6 +165,16 @@ Design-review cases measured at the top level:
 | every FFT size, both builds, CP = N/16 and N/4 | records bit-exact with the model | 16 of 16 geometries bit-exact (rerun) | `make test-full` |
 | antenna drop at N = 128, CP = 8, four antennas, full load (late antenna, two late, rejoin, clip during a stall, a burst preempting a clipped one) | every data symbol within 2(N + CP)R + 600 = 1,688, records equal to the model, healthy sources never held off | worst 1,610 clocks, and 1,628 in the preemption case (was 1,896 and 2,141) | `make test` |
 | clip drop at a symbol boundary, N = 2048, CP = 128, four antennas, full load | every data symbol within 18,008 | passes (was 20,898 before the fixed frame lanes) | `make test-full` |
+| antenna late or clipping inside a data symbol whose frame was already requested (in its middle, in its last two vectors and just after it), N = 128, CP = 8, four antennas, full load, successive and block mode | the record of that symbol flagged and combined over the healthy antennas, every record equal to the model, no bit error at 35 dB | every case passes; before the combining set at the frame's last sample the record was unflagged (header SNR 81 against the model's 113) | `make test` (test_drop_symbol) |
+| same at N = 2048, CP = 128 | same | every case passes | `make test-full` |
+| preemption of a fallback burst and of a stored live pass, the cut at a frame's start and in its last two vectors (four antennas at R = 8, since block mode at R = 4 breaks REPLAY_SLOT) | frame beyond the cut stopped, every data symbol of the new burst within 2(N + CP)R + 600 | new CES1 read 30 clocks after the cut (was 379, and 507 behind a fallback burst) | `make test` (test_drop_symbol) |
+| output taking one beat in two, live burst during a replay, N = 128, CP = 8 | every live symbol within its bound (the output's refused beats subtracted), replay complete, records bit-exact | four antennas at R = 8: 42 records, worst 691 against 2,776; two antennas at R = 4: 74 records, worst 716 against 1,688 | `make test` (test_holdoff) |
+| LLR output held off longer than the input ring covers, block mode | no silent overwrite: an overrun closes its burst with CAUSE 2 | live case: two bursts cut with CAUSE 2, CNT_OVERFLOWS 2, every earlier record exact; replay case: no overrun, every record equal to the uncut model | `make test` (test_holdoff) |
+| cuts with no valid symbol back to back while CES frames are in flight, then a normal burst | no bank held, next burst exact | N = 512: 8 cuts, 6 with the cut burst's CES frames in flight, CNT_CHEST_ERRORS 0, next burst exact; N = 2048 the same | `make test`, `make test-full` (test_cut_storm) |
+| every detector register at its reset value, N = 128, CP = 8, four antennas, full load | every data symbol within 1,688 | worst 1,616 | `make test` (test_plateau) |
+| PLATEAU commit rule at N = 128 | a set past the limit rejected with reason 19, the limit accepted and on time | 22 at 0x4000 and 26 at 0x2000 rejected, 21 and 25 applied, bursts at both limits within the bound | `make test` (test_plateau) |
+| preemption after a burst-timeout cut | the lock cuts the burst again to the symbols before the new start | abort names symbol 9, LB_RESULT 10 symbols and cause 1, every record equal to the model | `make test` (test_recut) |
+| antenna late inside the window of the last data symbol after later window shifts, N = 128, 255 symbols | last record flagged and equal to the model | passes, the last frame moved 8 samples | `make test` (test_recut) |
 
 Synthesis in IHP SG13G2 at 96 MHz (10.416 ns), after rebuffering and before
 layout, so without wire delay. Hold slack is before hold repair, which the
@@ -176,7 +202,7 @@ capture-ring macro of hm_acq into the engine's window register.
 
 The small build (two antennas, N up to 512) was synthesized and timed the
 same way with `make synth SYNTH_BUILD=small SYNTH_FILELIST=rtl/hm_small.f`,
-from this release's RTL before its drop and preemption changes. It has
+from the previous release's RTL before its drop and preemption changes. It has
 1,602,096 cells and 25.32 mm2 with macros. Its worst setup slack at the
 slow corner is +1.64 ns (`paddr` to `prdata`; +1.94 ns register to
 register) and its worst hold slack at the fast corner, before the layout
@@ -201,15 +227,15 @@ write registers into two-port macros of the FFT's first stage.
 Each unit synthesized on its own with the flow's speed script (`make -C syn
 synth-units`), which buffers more than the area script, so its cell counts
 are not comparable with the table above. The rows of hm_eq, hm_fft, hm_fine
-and hm_ingress are from this release's RTL. hm_acq, hm_chest and hm_ctrl
-changed in this release and were not synthesized again, and the other units
+and hm_ingress are from the previous release's RTL. hm_acq, hm_chest and hm_ctrl
+changed in that release and were not synthesized again, and the other units
 did not change.
 
 | unit (`make -C syn synth-units`) | cells | area (mm2, with macros) | worst setup slack, slow corner | worst hold slack, fast corner |
 |---|---|---|---|---|
 | hm_acq | 958,311 (was 1,625,619) | 19.91 (was 26.07) | +1.54 ns | -0.73 ns |
 | hm_chest | 249,963 | 8.96 | +0.99 ns | -0.57 ns |
-| hm_eq | 218,536 | 6.27 | +1.52 ns | -0.29 ns |
+| hm_eq | 220,553 (was 218,536) | 7.24 (was 6.27) | +1.52 ns | -0.40 ns |
 | hm_track | 172,305 | 1.96 | +0.43 ns | +0.06 ns |
 | hm_fft | 147,507 | 3.78 | +0.29 ns (input `cfg_slots_i`; register to register +1.69 ns) | -0.77 ns |
 | hm_fine | 103,348 | 1.33 | +2.63 ns | +0.06 ns |
@@ -230,7 +256,7 @@ Gate-level checks (`make -C syn gls` and `make -C syn gls-smoke`, see
 with the settings of `make synth`, was started from X in Icarus and every
 control output was known after reset: hm_ctrl, hm_nco, hm_demap,
 hm_ingress, hm_replay, hm_fine, hm_detect, hm_fft, hm_track, hm_chest and
-hm_eq, each from the RTL before this release's drop, preemption and chest
+hm_eq, each from the RTL before the previous release's drop, preemption and chest
 changes. hm_acq was not synthesized on its own for the check, and the
 check of the whole small netlist did not finish. The top-level smoke burst ran
 with the hm_ctrl netlist in place of its RTL inside the large build: 8
@@ -244,8 +270,18 @@ layers (`syn/config.mk`, `syn/fastroute.tcl`). After global routing the
 worst setup slack over both corners was +0.04 ns and the worst hold slack
 +0.20 ns, with 20,493 nets routed and no overflow. Detailed routing went
 from 9,453 violations after its first pass to 3,747 after its second, on a
-machine shared with the test runs, and had not converged when this release
+machine shared with the test runs, and had not converged when the previous release
 was made. No unit has passed the sign-off check of `make pnr` yet.
+
+hm_ingress of the large build went through the same flow for the first
+time (`make -C syn pnr PNR_TOP=hm_ingress`, started from this release's
+first commit): 23,557 cells and 0.41 mm2 of standard cells, 24,531 nets
+routed globally with no overflow, worst hold slack +0.20 ns and worst setup
+slack -0.26 ns after global routing. The failing path runs from the read
+pointer of a lane's input FIFO through the join's late decision into the
+joined-vector register, and it needs another register stage in the join.
+Detailed routing had 9,523 violations after its first pass and was still
+running when this release was made.
 
 Unit-level figures, all from `make test`:
 
@@ -267,35 +303,15 @@ expected failure, so it does not fail `make test`):
   The float64 model of the same slope filter loses as much, so the slope
   filter itself must change. Two attempts did not reach 0.2 dB while still
   following 20 ppm of drift.
-- Target 4 at full count, seed 43 (`make test-full`, expected failure):
-  its 100 bursts ran with no symbol lost or duplicated and every LLR equal
-  to the model, but six data records of bursts 82, 83, 97 and 99 leave
-  header SNR codes one or two off the model. Each combines an antenna that
-  had left in a mask change with no antenna in common, the case of the
-  test's DC model corrected for seed 42 below. That run came before the
-  correction and was not repeated.
-- Target 4 at full count, seed 42 (expected failure until its 100 bursts
-  have run): burst 48 left one SNR code one off the model because the
-  test's DC model kept counting an antenna that leaves in a mask change
-  with no antenna in common. With that corrected its first 49 bursts pass,
-  with all 144 data records and SNR codes equal.
-- Seed 43 first stopped at its fifth burst: a preemption with none valid
-  that arrived while the stored burst's replayed CES1 was in the transform
-  left a channel-estimator bank held until reset, so every later replay
-  waited for it and was closed by the replay timeout. hm_chest now frees
-  the replay bank of a burst on a live cut with none valid (design review,
-  D6). A live cut that keeps some symbols and arrives after replayed data
-  frames beyond it were taken was not tested.
+- test_training_cut_by_new_burst[16]: with det_plateau at its new reset
+  value of 16, a training block cut halfway by a new burst raises a
+  candidate of its own, and three records of the following burst then match
+  no transmitted burst while the model expects that burst whole. Not
+  analysed. The case of the test with the former plateau of 32, where the
+  cut block raises nothing, passes.
 
 Data the design delivers wrong, by its specification:
 
-- An antenna that goes late inside a symbol whose frame was requested
-  before the drop stays in that frame's combining set, with zeros for the
-  rest of the symbol at the weight of a real antenna, and the record has no
-  antenna-drop flag. At 35 dB 48 of 384 bits of that record were wrong, as
-  the model also gives. Taking a frame's combining set at its last sample
-  (in the transform, the replay store's time table and the model) would
-  remove it; it is not built.
 - A burst overlapped by a new burst in its last symbols is delivered uncut
   when its last record leaves before the new burst locks, so its last
   records can hold samples of the new training block. The interface
@@ -303,36 +319,64 @@ Data the design delivers wrong, by its specification:
 
 Checks not run or not complete:
 
-- Coverage (`make coverage`) is not in CI, because no full collection has
-  finished. The coverage build now costs about what a plain build costs
-  and adds no measurable simulation time. A collection stopped after 121
-  of 281 simulations gave lines at 96.9% and branches at 95.2% for the
-  design, every unit above 90% (the lowest, track, at 93.9% and 92.0%),
-  and 37 of 125 cover points hit. The cross of FFT size, modulation and
-  mode has 50 bins, which the tests of `make test` cannot fill; a
-  dedicated random test of about 50 short bursts would be needed.
-- Target 2 at full count and S3 at N = 2048 were not rerun to the end on
-  this release (see Measured results).
-- Layout: no unit has passed `make pnr` (see above). The gate-level reset
+- CI time: `make test` took 20 minutes with coverage on a shared 8-core
+  machine (28 minutes in an earlier run under more load) against the aim of
+  about ten minutes, and the two-core
+  time of this release, expected near 100 minutes against the limit of 120,
+  was not measured. Two attempts at cutting `make test` (moving repeated
+  runs to `make test-full`, sharing builds) brought it to 17.5 minutes
+  before this release's tests and coverage were added.
+- Target 2 at full count (600 bursts) was not rerun to the end on the
+  changed acquisition engine. Two attempts on a shared machine stopped at 79
+  and at 5 bursts, all locked. The figure in Measured results is from two
+  releases ago; the fast run of `make test` passes on this release.
+- S3 at N = 2048 over 1,023 symbols was not rerun to the end (stopped at
+  108 records on the previous release and not finished here); the 255-symbol
+  run at N = 128 in `make test` and the 1,023-symbol run at N = 128 in
+  `make test-full` keep the case.
+- Layout: no unit has passed `make pnr` (see above). hm_ingress misses
+  96 MHz by 0.26 ns after global routing on a path through its join, which
+  needs a pipeline register, and hm_nco did not converge in detailed
+  routing after two attempts. The gate-level reset
   checks of hm_acq and of the whole small netlist, and a smoke burst on
-  any netlist larger than hm_ctrl, have not run.
+  any netlist larger than hm_ctrl, have not run. Neither whole build was
+  synthesized again with this release's changes (the fifth symbol-buffer
+  slot of hm_eq, the drop records of hm_fft, the per-burst tables of the
+  sequencer).
 - The proofs of the input ring and of the credits tie the preemption-cut
   and frame-drop inputs off, so the stopped ring read and the dropped
   frame are checked in simulation only (the bound assertions, the FFT unit
   test transform_dropped_frames and the top-level preemption tests).
+- The half-rate output tests (test_holdoff) never provoked the live credit
+  wait behind a replay record, even on the RTL before the fifth slot, so
+  the top-level check of that fault rests on a case that did not occur
+  there. The unit test live_beside_replay of hm_eq does provoke it.
+- Six cuts with no valid symbol inside one frame's flight cannot be driven
+  at the ports, because each cut needs its own admitted burst behind a
+  training block longer than a frame's flight. The storm test reaches one
+  cut per flight, and the unit test cuts_beyond_memory of hm_chest covers
+  six.
 
 Open faults and weaknesses:
 
-- A frame of a stored live pass or of a fallback burst is still read in
-  full after a preemption cut, so a burst that preempts one of them can
-  wait up to N n_act clocks longer for its CES1. A fallback burst runs in
-  successive mode, so this can miss target 4; not tested. A frame is never
-  stopped in its last two vectors, which can add up to 2 n_act clocks.
-- With the LLR output held off, hm_eq frees symbol-buffer slots in frame
-  order, so a live frame can wait behind a replay record, and a block-mode
-  live pass can overflow the input ring under a long hold-off. With an
-  output that takes one beat in two at N = 128, CP = 8, a live frame can wait
-  about 30 clocks for a replay credit (not run).
+- A data frame that is in its last vector when a preemption cut arrives
+  cannot be stopped at the input ring, because the transform has started
+  its output. It is read to its end and keeps its credit until hm_eq
+  discards it, about D clocks later, so the preempting burst's CES1 can
+  wait that long when every symbol-buffer slot is held at the cut. A cut
+  lands there in n_act of every (N + CP) R clocks, and no test places a
+  cut there.
+- A shift whose frame is requested after the symbol count of its burst
+  has reached S does not move the fall of burst activity. The Control unit
+  section says the fall is safe while at most four such shifts arrive; that
+  bound is not proved.
+- A replay abort still blocks any later preemption cut of the same stream
+  record, because its records have already left.
+- hm_eq's symbol buffer has a fifth slot, so that live frames never wait
+  for a slot that a replay record holds. It costs 6 more two-port macros in
+  the large build (hm_eq alone 7.24 mm2 against 6.27 mm2, `make -C syn
+  synth-units`) and 3 in the small one (from the RAM wrapper's macro table,
+  not synthesized). Neither whole build was synthesized with it.
 - A live burst long enough to reach the replay timeout of a burst that
   replays beside it was not tested at the top level.
 - hm_ctrl still drops only the late antennas from the kept frames of a
@@ -358,9 +402,12 @@ Open faults and weaknesses:
   be cut with cause 6 (inferred, not run). A check failure that arrives
   after a preemption that kept some symbols is only counted, and those
   symbols leave with the wrong frequency.
-- hm_chest remembers the last four cuts with no valid symbol per context.
-  More than three later cuts within one frame's flight through the FFT
-  would raise CNT_CHEST_ERRORS and could leave a bank held.
+- hm_chest frees a bank held by a cut burst at the next CES1 of its
+  context, but still keeps four cuts with no valid symbol for the replay
+  context. That this is enough (no geometry change while a replay is
+  pending, so at most two live cuts and one replay cut fit in one frame's
+  flight) is argued in the Channel estimator section, and no assertion
+  checks it.
 - `m_llr_tuser` and `m_llr_tlast` come from the storage of hm_demap's
   output FIFO, which has no reset, so they are unknown until the first
   beat. Like `m_llr_tdata` they are defined only while `m_llr_tvalid` is
@@ -370,10 +417,14 @@ Open faults and weaknesses:
   search gained four wide multipliers. The radix-4 restoring division step
   is written twice, in hm_acq_metric and hm_fine_divider, instead of once
   in the common blocks.
-- The acquisition budget at N = 128 holds only while 4 det_plateau <=
-  2N/3 + 17. The reset value of det_plateau (32) gives about 744 clocks
-  against A_max = 690, so set it to N/8 or less where the latency target
-  applies.
+- The PLATEAU commit rule assumes 10 dB SNR on every antenna. Below that
+  the acquisition budget is not guaranteed: by the formula of the Control
+  unit section a 7 dB burst at N = 128, det_threshold 0x8FFF and
+  det_plateau 13 comes about 58 clocks late against a margin of 39. Near
+  the limit at high thresholds the plateau can end before it is long
+  enough, and the burst counts as a false alarm (1 of 30 bursts at
+  N = 128 and 0x8FFF in the detector model). No top-level latency run at a
+  raised threshold was made.
 - In the model, 7 of 48 bursts in the four-tap channel at N = 128,
   CP = N/16 and 40 dB missed lock. No target covers this case. In the same
   channel at 30 dB the reset lock threshold (0x4000) misses lock on about
