@@ -94,16 +94,7 @@ def test_stalled_antenna():
     run_top("stalled_antenna")
 
 
-# The reset plateau of 64 vectors raises a candidate on the cut training block,
-# and the records of the burst that follows then differ from the model
-TRAINING_CUT_RESET_PLATEAU = ("with det_plateau 16, its reset value, the cut training block raises a candidate, and "
-                              "three records of the following burst match no transmitted burst while the model "
-                              "expects that burst whole; not analysed")
-
-
-@pytest.mark.parametrize(
-    "plateau", [32, pytest.param(16, marks=pytest.mark.xfail(strict=False, reason=TRAINING_CUT_RESET_PLATEAU))]
-)
+@pytest.mark.parametrize("plateau", [32, 16])
 def test_training_cut_by_new_burst(plateau):
     run_top("training_cut_by_new_burst", extra_env={"HM_PLATEAU": str(plateau)}, suffix=f"_plateau{plateau}")
 

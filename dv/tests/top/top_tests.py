@@ -538,9 +538,30 @@ async def stalled_antenna(dut):
     assert tb.scoreboard.bit_errors == 0, f"{tb.scoreboard.bit_errors} bit errors"
 
 
+async def read_last_burst(tb):
+    """LB_START, LB_COARSE, LB_FREQ and the symbol count and cause of LB_RESULT, signed where signed."""
+    start = await hm_regs.read(tb, "LB_START")
+    coarse = await hm_regs.read(tb, "LB_COARSE")
+    freq = await hm_regs.read(tb, "LB_FREQ")
+    result = await hm_regs.read(tb, "LB_RESULT")
+    return (start, coarse - (1 << 32) if coarse >> 31 else coarse, freq - (1 << 32) if freq >> 31 else freq,
+            hm_regs.field(result, 0, 10), hm_regs.field(result, 16, 3))
+
+
+def model_last_burst(trace):
+    """What the last-burst registers show for a closed burst of the model."""
+    kept = trace.cfg["num_symbols"] if trace.kept is None else trace.kept
+    return (trace.start, trace.acq.coarse_offset, trace.freq, kept, trace.cause or 0)
+
+
 @cocotb.test()
 async def training_cut_by_new_burst(dut):
-    """A training block cut off by a new burst: the new burst leaves whole under its own id."""
+    """A training block cut off by a new burst: the new burst leaves whole under its own id.
+
+    The cut block's own candidate may lock. Cut halfway through its second
+    copy, it locks on the junction of the two copies, N/2 early, and the new
+    burst then cuts it with none valid.
+    """
     tb = await bench(dut, seed=12)
     plateau = int(os.environ.get("HM_PLATEAU", "32"))
     cfg = first_config(num_symbols=4, det_plateau=plateau)
@@ -551,12 +572,54 @@ async def training_cut_by_new_burst(dut):
     cut = first.bursts[0].start + n_fft + n_fft // 2
     re = [np.concatenate([a[:cut], b]) for a, b in zip(first.re, second.re)]
     im = [np.concatenate([a[:cut], b]) for a, b in zip(first.im, second.im)]
-    tb.scoreboard.expect(ExpectedBurst(cfg, first.bursts[0].burst, locks=False))
-    tb.scoreboard.expect(ExpectedBurst(cfg, second.bursts[0].burst))
     tb.send(re, im)
+
+    # Take from the model what becomes of the cut block's candidate
+    run = tb.stream.run or tb.stream.evaluate()
+    assert run is not None, "the model cannot place this stream"
+    admitted = [t for t in run.bursts if t.admitted]
+    rejected = [t for t in run.bursts if not t.admitted]
+    new_start = tb.stream.vectors - len(re[0]) + cut + second.bursts[0].start
+    assert admitted and admitted[-1].start == new_start and admitted[-1].kept is None, "the model loses the new burst"
+    cut_block = admitted[:-1]
+    for trace in run.bursts:
+        tb.log.info("model: candidate at vector %d, coarse start %d, %s, start %s, data symbols kept %s",
+                    trace.candidate.time, trace.candidate.coarse_start,
+                    "locked" if trace.acq.locked else "no lock", trace.start, trace.kept)
+    tb.log.info("model: new burst starts at vector %d, the cut block %s", new_start,
+                "is admitted and cut" if cut_block else "is not admitted")
+    tb.scoreboard.expect(ExpectedBurst(cfg, first.bursts[0].burst, locks=bool(cut_block)))
+    tb.scoreboard.expect(ExpectedBurst(cfg, second.bursts[0].burst))
+
+    # Read the cut block's last-burst registers after its abort record, before the new burst closes
+    if cut_block:
+        await tb.wait_records(1, 4 * symbol_cycles(cfg, 10) + 20_000)
+        seen, want = await read_last_burst(tb), model_last_burst(cut_block[0])
+        tb.log.info("cut block: start, coarse, frequency word, symbols, cause %s, model %s", seen, want)
+        assert seen == want, f"last-burst registers of the cut block {seen}, model {want}"
     await tb.drain_inputs()
-    await tb.wait_records(cfg["num_symbols"], 4 * symbol_cycles(cfg, 10) + 20_000)
+    await tb.wait_records(len(run.records), 4 * symbol_cycles(cfg, 10) + 20_000)
     tb.assert_clean()
+
+    # Check that the cut block leaves no data record
+    cut_ids = {t.burst_id for t in cut_block}
+    leaked = [r.header for r in tb.decoder.records if r.header["burst_id"] in cut_ids and not r.header["none_valid"]]
+    assert not leaked, f"the cut block left records other than its abort record: {leaked}"
+
+    # Compare the last-burst registers and the counters with the model
+    seen, want = await read_last_burst(tb), model_last_burst(admitted[-1])
+    tb.log.info("new burst: start, coarse, frequency word, symbols, cause %s, model %s", seen, want)
+    assert seen == want, f"last-burst registers of the new burst {seen}, model {want}"
+    expected = {
+        "CNT_BURSTS": len(admitted),
+        "CNT_MISSING_LOCKS": len(rejected),
+        "CNT_FALSE_ALARMS": len(run.false_alarms),
+        "CNT_ABORTS": len(cut_block),
+        "CNT_DROPPED_SYMBOLS": sum(t.cfg["num_symbols"] - t.kept for t in cut_block),
+    }
+    counters = {name: await hm_regs.read(tb, name) for name in expected}
+    tb.log.info("counters %s, model %s", counters, expected)
+    assert counters == expected, f"counters {counters}, model {expected}"
 
 
 # Acquisition targets
