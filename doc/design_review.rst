@@ -736,6 +736,29 @@ Faults found in the built design
        loaded one clock later.
      - ``unit/ctrl`` ``test_new_burst_leaves_earlier_clip_drop``,
        ``top/test_recut.py::test_recut[preempt_after_antenna_loss]``
+   * - D17
+     - A training block cut halfway through its second copy by a new
+       burst, with N = 512, four antennas at 30 dB and det_plateau 16. The
+       cut block raised its own candidate, locked on the junction of its
+       two copies with a start N/2 early, and was admitted as burst 0. The
+       new burst locked, cut it with none valid and became burst 1. The
+       top-level test expected no record of the cut block and only S
+       records in all, so it matched the abort record to the new burst and
+       stopped before that burst's last record. Every record was equal to
+       the model. The Acquisition section said that a newer candidate
+       always replaces the cut block's.
+     - minor
+     - No change to the design. The Acquisition section states the three
+       outcomes of a cut training block (no candidate, a missing lock, or
+       admission and a cut with none valid) and why none of its data
+       records can leave once the new burst locks. The Detector section
+       states how such a block forms its plateau, and the interface
+       document gives the outcomes at the ports. The test takes the
+       outcome from the model, waits for every record it predicts and
+       compares the last-burst registers of both bursts and the burst
+       counters with it.
+     - ``top/test_top.py::test_training_cut_by_new_burst[16]`` (admitted
+       and cut) and ``[32]`` (missing lock)
 
 Results of the covering tests
 -----------------------------
@@ -1128,4 +1151,11 @@ and, in parentheses, the cocotb tests of that node that cover the row.
        ``top/test_recut.py::test_recut[preempt_after_antenna_loss]``
      - passes, the top-level case in 20 s of simulation, and the unit case
        fails on the RTL before the fix with b + 1 cut with none valid
+     - ``make test``
+   * - D17
+     - ``top/test_top.py::test_training_cut_by_new_burst[32]`` and ``[16]``
+     - passes, 4 and 5 records equal to the model, and the last-burst
+       registers and counters equal to the model's. Before the change of
+       the test, ``[16]`` failed with the abort record matched to the new
+       burst and the last record not awaited
      - ``make test``

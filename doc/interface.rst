@@ -160,6 +160,17 @@ are then built partly from the new burst's training samples and carry no
 abort flag. To avoid this, a transmitter must not start a burst before the
 previous burst has ended.
 
+A burst that starts inside the training block of the burst before it
+gives that block one of three outcomes. The block raises no candidate, or
+its candidate misses lock (CNT_MISSING_LOCKS and MISSING_LOCK), or it is
+admitted and then cut by the new burst with none valid (one abort record,
+CAUSE 1, one count in CNT_ABORTS and S in CNT_DROPPED_SYMBOLS). Which one
+happens depends on where the cut falls and on ``det_plateau``, as the
+acquisition specification states (Training block cut by a new burst). An
+admitted cut block takes a burst id, and its LB_START can lie N/2 vectors
+before its true start. It leaves no data record, and the new burst is
+received whole under the next burst id, provided that the new burst locks.
+
 A record can end without ``tlast`` after ``rst_n``, and also when a burst is
 cut while its record is leaving. A decoder that sees a header beat before
 ``tlast`` must discard the cut record.

@@ -421,9 +421,50 @@ is being acquired or while its pairs stream replaces it. The earlier
 acquisition ends without a result, its pair stream stops at once, and
 ``fine_abort_o`` pulses so that hm_fine drops the partial estimate and any
 estimate it is still computing. Every result therefore belongs to the last
-candidate accepted before it. This is the outcome for a training block cut
-off by a new burst. The new candidate is acquired normally, because the
-capture ring never stopped writing.
+candidate accepted before it. The new candidate is acquired normally,
+because the capture ring never stopped writing.
+
+Training block cut by a new burst
+---------------------------------
+
+A burst whose training block is cut by a new burst starting at vector x
+inside its second copy (s + N < x < s + 2N) can raise a candidate of its
+own (Detector section, Cut training block). That candidate has its coarse
+start near x - 2N or a few vectors later, not near s, and its window finds a
+symmetry centre in two cases only:
+
+* x is within about W/2 vectors of s + 3N/2. The window then holds the
+  junction of the two copies, whose N/2 pairs have all arrived, and the
+  burst locks with start s - N/2.
+* x is within about W/2 vectors of s + 2N. The window then holds the
+  block's own centre with nearly all of its pairs, and the burst locks
+  with start s.
+
+Anywhere else the result has locked = 0 and counts as a missing lock. Where
+it falls depends on the data and the noise as well as on ``det_plateau``.
+With N = 512, four antennas at 30 dB and x = s + 3N/2, for example, the
+block locks on the junction at ``det_plateau`` 16 and misses lock at 32,
+because the longer plateau lets the peak move 31 vectors later.
+
+The cut block's candidate comes within about N vectors of x, and its
+acquisition and fine estimate normally end before the new burst's
+candidate, which comes about 2N + 16 vectors after x. If they do not, the
+new candidate replaces it as described above. A cut block that locks is
+admitted like any other burst, and its channel-estimation frames read the
+new burst's training block. When the new burst locks, it preempts the cut
+block (Control unit section, Burst end and cuts). The cut keeps no data
+symbol, because the first one ends about 3(N + CP) vectors after x. The
+new burst locks at most 3N + 5n + 196 clocks after its last training
+sample (Data movement section, Latency), which is before the cut block's
+first data record could leave, so that record is discarded. The cut block
+therefore closes with one abort record with none valid, CAUSE 1 in
+LB_RESULT, one count in CNT_ABORTS and S in CNT_DROPPED_SYMBOLS, and the
+new burst is received whole under the next burst id.
+
+Note that a cut block which has locked keeps streaming when the new burst
+misses lock. Its records are then built from the new burst's samples at
+the wrong timing, as for any false lock, and only the decoder's own check
+can reject them.
 
 Input ring
 ----------

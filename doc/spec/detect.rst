@@ -139,6 +139,23 @@ taking the peak. The energy falls on the
 early side only, so M peaks at the same point but is flatter before it,
 which is why the peak search uses S and not M.
 
+Cut training block
+------------------
+
+When a new burst starts at vector x inside the second copy of an earlier
+burst's training block (s + N < x < s + 2N), the windows hold at most
+x - s - N coherent pairs, and the coherent part of P stops growing at
+t = x. Such a block raises a candidate when its metric stays at or above
+the threshold for L vectors with the peak settled 16 vectors, which depends
+on the cut, the signal and ``det_plateau``. Its apex lies near x, so the
+coarse start is near x - 2N and not near s. The Acquisition section gives
+what becomes of the candidate.
+
+The last coherent pair of the cut block has left the window at
+t = x + N - 1, and the first one of the new burst enters at t = x + N. The
+metric is therefore near zero between the two plateaus, below the arm
+level, and the new burst raises its own candidate.
+
 Restart and configuration
 -------------------------
 
