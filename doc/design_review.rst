@@ -758,7 +758,9 @@ Faults found in the built design
        compares the last-burst registers of both bursts and the burst
        counters with it.
      - ``top/test_top.py::test_training_cut_by_new_burst[16]`` (admitted
-       and cut) and ``[32]`` (missing lock)
+       and cut), ``[16-n128]`` (the same at N = 128 and CP = 8, where the
+       new burst locks after the cut block's first data frame has been
+       read) and ``[32]`` (missing lock)
 
 Results of the covering tests
 -----------------------------
@@ -1153,8 +1155,9 @@ and, in parentheses, the cocotb tests of that node that cover the row.
        fails on the RTL before the fix with b + 1 cut with none valid
      - ``make test``
    * - D17
-     - ``top/test_top.py::test_training_cut_by_new_burst[32]`` and ``[16]``
-     - passes, 4 and 5 records equal to the model, and the last-burst
+     - ``top/test_top.py::test_training_cut_by_new_burst[32]``, ``[16]``
+       and ``[16-n128]``
+     - passes, 4, 5 and 5 records equal to the model, and the last-burst
        registers and counters equal to the model's. Before the change of
        the test, ``[16]`` failed with the abort record matched to the new
        burst and the last record not awaited

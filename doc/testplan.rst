@@ -412,10 +412,11 @@ test_stalled_antenna                   antenna 2 stops for good 100 vectors befo
                                        every record equal to the model with antenna 2 late from that
                                        vector, and ANT_STALLED shows antenna 2
 test_training_cut_by_new_burst         a training block cut halfway by a new burst at det_plateau 32    S4
-                                       and 16. The cut block misses lock (32) or is admitted and cut
-                                       with none valid (16) as the model decides. Every record, the
-                                       last-burst registers of both bursts and the burst counters
-                                       equal the model's, and the new burst leaves whole
+                                       and 16, and at 16 with N = 128, CP = 8. The cut block misses
+                                       lock (32) or is admitted and cut with none valid (16) as the
+                                       model decides. Every record, the last-burst registers of both
+                                       bursts and the burst counters equal the model's, and the new
+                                       burst leaves whole
 test_target1_acquisition               target 1 with 12 (200) bursts, each burst's coarse-start error   R11
                                        logged against the window, start, grid offset and frequency
                                        word of the first 3 (10) bursts equal to the model's

@@ -560,15 +560,20 @@ async def training_cut_by_new_burst(dut):
 
     The cut block's own candidate may lock. Cut halfway through its second
     copy, it locks on the junction of the two copies, N/2 early, and the new
-    burst then cuts it with none valid.
+    burst then cuts it with none valid. At N = 128 and CP = 8 the new burst
+    locks about 30 vectors after the last sample of the cut block's first
+    data frame, so that frame is discarded on its way to the output.
     """
     tb = await bench(dut, seed=12)
     plateau = int(os.environ.get("HM_PLATEAU", "32"))
-    cfg = first_config(num_symbols=4, det_plateau=plateau)
-    await hm_regs.configure(tb, cfg)
+    small = dict(fft_log2=7, cp_len=8, occ_half=52, pilot_bin=[-50, -20, 10, 40]) if os.environ.get("HM_N128") else {}
+    cfg = first_config(num_symbols=4, det_plateau=plateau, **small)
+    status = await hm_regs.configure(tb, cfg)
+    assert status == 0, f"commit rejected with reason {status}"
     n_fft = airif.fft_size(cfg)
-    first = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=4.2, snr_db=HIGH_SNR_DB)], tb.num_antennas, tb.rng)
-    second = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=-9.6, snr_db=HIGH_SNR_DB)], tb.num_antennas, tb.rng, gap=0)
+    offsets = [4.2 * n_fft / 512, -9.6 * n_fft / 512]
+    first = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=offsets[0], snr_db=HIGH_SNR_DB)], tb.num_antennas, tb.rng)
+    second = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=offsets[1], snr_db=HIGH_SNR_DB)], tb.num_antennas, tb.rng, gap=0)
     cut = first.bursts[0].start + n_fft + n_fft // 2
     re = [np.concatenate([a[:cut], b]) for a, b in zip(first.re, second.re)]
     im = [np.concatenate([a[:cut], b]) for a, b in zip(first.im, second.im)]
