@@ -45,7 +45,7 @@ module hm_ingress
 
   // A head is due for its vector once it has waited the join skew after reaching the lane
   localparam int unsigned JoinSkew = 4;
-  localparam int unsigned LaneLatency = 2;
+  localparam int unsigned LaneLatency = 3;
   localparam logic [StampWidth-1:0] DueAge = StampWidth'(JoinSkew + LaneLatency);
 
   // A late head this old can no longer pair with a vector that starts on time
@@ -71,11 +71,14 @@ module hm_ingress
   logic [NumAnt-1:0] skid_valid;
   lane_word_t [NumAnt-1:0] skid_data;
   logic [NumAnt-1:0] fifo_ready;
-  logic [NumAnt-1:0] lane_valid;
-  lane_word_t [NumAnt-1:0] lane_data;
+  logic [NumAnt-1:0] fifo_valid;
+  lane_word_t [NumAnt-1:0] fifo_data;
+  logic [NumAnt-1:0] fifo_pop;
+  logic [NumAnt-1:0] head_valid_q;
+  axis_word_t [NumAnt-1:0] head_data_q;
   logic [NumAnt-1:0] lane_pop;
   logic [NumAnt-1:0][LaneCountWidth-1:0] lane_count;
-  stamp_t [NumAnt-1:0] head_age;
+  stamp_t [NumAnt-1:0] head_age_q;
 
   // Join
   logic [NumAnt-1:0] late_q;
@@ -157,7 +160,7 @@ module hm_ingress
     end
   end
 
-  // Skid buffer and FIFO per antenna, each sample stamped with its acceptance clock
+  // Skid buffer, FIFO and head register per antenna, each sample stamped with its acceptance clock
   for (genvar a = 0; a < NumAnt; a++) begin : g_lane
     lane_word_t in_word;
 
@@ -188,13 +191,32 @@ module hm_ingress
         .in_valid_i (skid_valid[a]),
         .in_ready_o (fifo_ready[a]),
         .in_data_i  (skid_data[a]),
-        .out_valid_o(lane_valid[a]),
-        .out_ready_i(lane_pop[a]),
-        .out_data_o (lane_data[a]),
+        .out_valid_o(fifo_valid[a]),
+        .out_ready_i(fifo_pop[a]),
+        .out_data_o (fifo_data[a]),
         .count_o    (lane_count[a])
     );
 
-    assign head_age[a] = tick_q - lane_data[a].stamp;
+    // Register the head of the lane
+    // The join reads a registered head and keeps its age in a counter, so the FIFO read pointer
+    // stays off the path through the late decision, which missed 96 MHz after routing.
+    assign fifo_pop[a] = fifo_valid[a] && (!head_valid_q[a] || lane_pop[a]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_valid_q[a] <= 1'b0;
+        head_age_q[a]   <= '0;
+      end else begin
+        head_valid_q[a] <= fifo_pop[a] || (head_valid_q[a] && !lane_pop[a]);
+        head_age_q[a]   <= (fifo_pop[a] ? tick_q - fifo_data[a].stamp : head_age_q[a]) + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (fifo_pop[a]) begin
+        head_data_q[a] <= fifo_data[a].data;
+      end
+    end
   end
 
   // Close the inputs in reset
@@ -207,13 +229,13 @@ module hm_ingress
   assign entering_late = ((mask_q & mask_before_q & ~late_q) != '0) ? (mask_q & ~mask_before_q) : '0;
   assign late_now = (late_q & mask_q) | entering_late;
   assign joined = mask_q & ~late_now;
-  assign present = joined & lane_valid;
+  assign present = joined & head_valid_q;
   assign between_vectors = (remain_q == '0);
 
   always_comb begin
     for (int unsigned a = 0; a < NumAnt; a++) begin
-      due[a]   = present[a] && (head_age[a] >= DueAge);
-      stale[a] = head_age[a] >= StaleAge;
+      due[a]   = present[a] && (head_age_q[a] >= DueAge);
+      stale[a] = head_age_q[a] >= StaleAge;
     end
   end
 
@@ -221,8 +243,8 @@ module hm_ingress
   always_comb begin
     first_age = '0;
     for (int unsigned a = 0; a < NumAnt; a++) begin
-      if (present[a] && head_age[a] > first_age) begin
-        first_age = head_age[a];
+      if (present[a] && head_age_q[a] > first_age) begin
+        first_age = head_age_q[a];
       end
     end
   end
@@ -230,15 +252,15 @@ module hm_ingress
   // Pair a late head accepted within one clock of that earliest head
   always_comb begin
     for (int unsigned a = 0; a < NumAnt; a++) begin
-      in_window[a] = (AgeWidth'(head_age[a]) + 1'b1 >= AgeWidth'(first_age)) &&
-          (AgeWidth'(head_age[a]) <= AgeWidth'(first_age) + 1'b1);
+      in_window[a] = (AgeWidth'(head_age_q[a]) + 1'b1 >= AgeWidth'(first_age)) &&
+          (AgeWidth'(head_age_q[a]) <= AgeWidth'(first_age) + 1'b1);
     end
   end
 
   // Start a vector on its earliest due head, never later
   assign start = between_vectors && (due != '0);
-  assign rejoin = (start && !burst_active_i) ? (late_now & lane_valid & in_window) : '0;
-  assign newly_late = start ? (joined & ~lane_valid) : '0;
+  assign rejoin = (start && !burst_active_i) ? (late_now & head_valid_q & in_window) : '0;
+  assign newly_late = start ? (joined & ~head_valid_q) : '0;
   assign start_subst = mask_q & ~(present | rejoin);
 
   // Emit one sample per clock in ascending antenna order
@@ -275,7 +297,7 @@ module hm_ingress
   // Pop for the join, drain idle lanes, late lanes in a burst and stale late heads
   assign protect_mask = between_vectors ? rejoin : (remain_q & ~subst_q);
   assign drain_mask = (~mask_q | (late_now & (burst_active_i ? '1 : stale))) & ~protect_mask;
-  assign lane_pop = lane_valid & (drain_mask | ((emit && !emit_subst) ? emit_onehot : '0));
+  assign lane_pop = head_valid_q & (drain_mask | ((emit && !emit_subst) ? emit_onehot : '0));
 
   // Register the joined sample
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -292,7 +314,7 @@ module hm_ingress
       join_subst_q   <= emit_subst;
       join_antenna_q <= HmAntIdxWidth'(emit_antenna);
       join_time_q    <= time_q;
-      join_data_q    <= emit_subst ? '0 : lane_data[emit_antenna].data;
+      join_data_q    <= emit_subst ? '0 : head_data_q[emit_antenna];
     end
   end
 
@@ -325,13 +347,13 @@ module hm_ingress
 
   // Count clocks that a late antenna stays without a sample
   for (genvar a = 0; a < NumAnt; a++) begin : g_stall
-    assign stall_set[a] = late_now[a] && !lane_valid[a] &&
+    assign stall_set[a] = late_now[a] && !head_valid_q[a] &&
         (stall_timeout_i != '0) && (stall_count_q[a] >= stall_timeout_i);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         stall_count_q[a] <= '0;
-      end else if (!late_now[a] || lane_valid[a]) begin
+      end else if (!late_now[a] || head_valid_q[a]) begin
         stall_count_q[a] <= '0;
       end else if (stall_count_q[a] != StallMax) begin
         stall_count_q[a] <= stall_count_q[a] + 1'b1;
@@ -487,7 +509,32 @@ module hm_ingress
     // Stamps of joined heads never wrap, because a joined lane is popped once per vector
     a_joined_age :
     assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
-        joined[a] && lane_valid[a] |-> head_age[a] < StampWidth'(200));
+        joined[a] && head_valid_q[a] |-> head_age_q[a] < StampWidth'(200));
+  end
+
+  // Lane heads refill without a gap, hold until popped and keep the age of their stamp
+  stamp_t [NumAnt-1:0] head_stamp_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned a = 0; a < NumAnt; a++) begin
+      if (fifo_pop[a]) begin
+        head_stamp_q[a] <= fifo_data[a].stamp;
+      end
+    end
+  end
+
+  for (genvar a = 0; a < NumAnt; a++) begin : g_head_check
+    a_head_refill :
+    assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+        fifo_valid[a] |=> head_valid_q[a]);
+    a_head_held :
+    assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+        head_valid_q[a] && !lane_pop[a] |=> head_valid_q[a] && $stable(
+        head_data_q[a]
+    ));
+    a_head_age :
+    assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+        head_valid_q[a] |-> head_age_q[a] == tick_q - head_stamp_q[a]);
   end
 
   // Joined lanes pop exactly once per vector they take part in
@@ -523,10 +570,10 @@ module hm_ingress
 
   // The join pops only lanes that hold a sample
   a_pop_valid :
-  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) (lane_pop & ~lane_valid) == '0);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) (lane_pop & ~head_valid_q) == '0);
   a_emit_has_data :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
-      emit && !emit_subst |-> |(emit_onehot & lane_valid));
+      emit && !emit_subst |-> |(emit_onehot & head_valid_q));
   a_onehot :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) emit |-> $onehot(
       emit_onehot

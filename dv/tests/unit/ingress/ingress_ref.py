@@ -69,8 +69,8 @@ def agc_step(gain, peak, target):
 
 # Join, late antennas, stalls and drops
 JOIN_SKEW = 4
-LANE_VISIBLE = 2
-STALE_AGE = JOIN_SKEW + 4
+LANE_VISIBLE = 3
+STALE_AGE = JOIN_SKEW + LANE_VISIBLE + 2
 REJOIN_WINDOW = 1
 STALL_MAX = 65535
 
@@ -120,7 +120,7 @@ class JoinRef:
         burst_before = False
 
         for n in range(clocks):
-            # Samples reach the head of their lane two clocks after acceptance
+            # Samples reach the head of their lane three clocks after acceptance
             for a in range(count):
                 while pending[a] and pending[a][0][1] <= n:
                     lanes[a].append(pending[a].pop(0))

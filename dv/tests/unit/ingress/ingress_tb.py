@@ -10,7 +10,7 @@ from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from hm_struct import SAMPLE, pack_slots
-from ingress_ref import DC_STATE_WIDTH, JOIN_SKEW, DcModel, JoinRef, dc_correction, window_power
+from ingress_ref import DC_STATE_WIDTH, JOIN_SKEW, LANE_VISIBLE, DcModel, JoinRef, dc_correction, window_power
 
 CLOCK_NS = 10
 ANTENNAS = 4
@@ -798,7 +798,7 @@ async def late_antenna_keeps_timing(dut):
     # The healthy antennas set the timing before and after the stop
     starts = vector_starts(got)
     for t in range(count):
-        want = min(recorder.accepts[a][t] for a in (0, 1, 3)) + JOIN_SKEW + 4
+        want = min(recorder.accepts[a][t] for a in (0, 1, 3)) + JOIN_SKEW + LANE_VISIBLE + 2
         assert starts[t] == want, f"vector {t} leaves in clock {starts[t]}, healthy timing gives {want}"
     gaps = {starts[t + 1] - starts[t] for t in range(count - 1)}
     assert gaps == {4}, f"vector spacing {sorted(gaps)}"
