@@ -1459,7 +1459,7 @@ async def interrupt_causes(dut):
 
 
 # Clocks from the port transfer that completes a vector to the candidate at hm_ctrl
-CANDIDATE_LATENCY = 34
+CANDIDATE_LATENCY = 35
 
 
 def model_candidate(cfg, stream, num_antennas):

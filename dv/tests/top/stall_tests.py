@@ -17,9 +17,9 @@ STALL_TIMEOUT_MAX = 0xFFFF
 CLIP_LIMIT_LOW = 2
 TIME_MASK = (1 << 24) - 1
 
-# A sample leaves the join K + 2 clocks after it is accepted, and a late antenna
+# A vector starts K + 3 clocks after its sample is accepted, and a late antenna
 # is dropped two clocks after the vector start (Ingress section, Join and Drops)
-DROP_DELAY = 8
+DROP_DELAY = 9
 DROP_MARGIN = 4
 
 # A late antenna comes back this many vectors after the burst's last useful

@@ -240,7 +240,7 @@ async def pilot_count_reason(dut):
 
 
 # Clocks from a complete sample vector to the candidate pulse at hm_ctrl, a first guess only
-CANDIDATE_LATENCY = 34
+CANDIDATE_LATENCY = 35
 
 
 @cocotb.test()

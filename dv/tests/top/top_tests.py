@@ -415,9 +415,9 @@ async def commit_validation(dut):
 
 
 # Clocks from the transfer that completes a vector at the antenna ports to the
-# candidate pulse at hm_ctrl: skid buffer and FIFO (2), join of four samples (3),
-# conditioning (2) and the detector latency of 27 clocks.
-CANDIDATE_LATENCY = 34
+# candidate pulse at hm_ctrl: skid buffer, FIFO and head register (3), join of four
+# samples (3), conditioning (2) and the detector latency of 27 clocks.
+CANDIDATE_LATENCY = 35
 
 
 @cocotb.test()
