@@ -439,9 +439,9 @@ Tracking, FFT sizes and full load.
 The commit sweep places each commit from the known burst timing. The
 testbench notes the clock at which every sample vector is complete at the
 antenna ports and takes the candidate vector from the model. The candidate
-reaches hm_ctrl 34 clocks after that vector is complete: two for the skid
-buffer and FIFO, three for the join of four samples, two for conditioning
-and the detector's 27. The first pass checks this prediction against a
+reaches hm_ctrl 35 clocks after that vector is complete: three for the
+skid buffer, FIFO and head register, three for the join of four samples,
+two for conditioning and the detector's 27. The first pass checks this prediction against a
 back-to-back STATUS poll, and the edge that ends each commit's access phase
 is measured on the APB signals.
 
@@ -778,8 +778,8 @@ clock at which each frame request is taken at hm_top's frame-request
 handshake and give it to the model. Only live requests are read, because a
 replay frame combines the set of its live frame. The model needs that clock
 only for a frame in which every antenna would leave, because every other
-frame takes its set at its last sample. The test places the drop 8 clocks after the
-missing vector arrived at the ports (K + 2 clocks to the vector start and
+frame takes its set at its last sample. The test places the drop 9 clocks after the
+missing vector arrived at the ports (K + 3 clocks to the vector start and
 two more to the drop, Ingress section) and warns when a drop lands within
 4 clocks of a request. The latency of each data symbol is measured from
 the arrival of its last useful sample on a healthy antenna.
@@ -1866,7 +1866,7 @@ starts, on ``a_open_bound`` of ``hm_ctrl_seq``. The random initial state of
 that seed has the synchronized reset high and the open-burst count above
 its limit, and the simulator evaluates the assertion at time 0.
 test_commit_next_to_candidate takes its first aim from the model's
-candidate vector and the 34 clocks that the commit tests assume from that
+candidate vector and the 35 clocks that the commit tests assume from that
 vector to the candidate. Its first commit landed 5 clocks before the
 candidate instead of 1, so that figure is 4 clocks short for the default
 set, and the commits of test_corner_cases and

@@ -53,11 +53,18 @@ clock c.
 Input lanes
 -----------
 
-Every antenna has a skid buffer (``hm_skid``) followed by a 16-entry FIFO
-(``hm_fifo``), so a lane holds 18 samples. Each sample carries the number
-of the clock in which it was accepted, modulo 256, into its lane. A sample
-accepted in clock c is at the head of an empty FIFO in clock c + 2, and the
-join can take it from then on.
+Every antenna has a skid buffer (``hm_skid``), a 16-entry FIFO
+(``hm_fifo``) and a head register, so a lane holds 19 samples. Each sample
+carries the number of the clock in which it was accepted, modulo 256, into
+its lane. A sample accepted in clock c is in the head register of an empty
+lane in clock c + 3, and the join can take it from then on.
+
+The head register is refilled from the FIFO at the edge that ends the
+clock in which the join pops it, so a lane with samples waiting in its FIFO
+never shows an empty head. The join decides from the head register and a counter of the head's
+age, never from the FIFO's read word, because the path from the FIFO's
+read pointer through the late decision into the joined sample did not meet
+96 MHz after routing. The register costs one clock of latency.
 
 Nothing after the lanes has backpressure, and no lane is ever held for the
 sake of another antenna. The lane of an antenna outside the active mask and
@@ -91,7 +98,7 @@ wraps at 2^24.
 
 The join is between vectors in every clock in which it emits nothing. In
 a clock j between vectors, a vector starts when the lane of some joined
-antenna holds a sample that was accepted in clock j - K - 2 or earlier,
+antenna holds a sample that was accepted in clock j - K - 3 or earlier,
 with the join skew K = 4 clocks. The first sample of
 the vector is emitted in clock j, so vectors of n_act antennas can follow
 each other every n_act clocks without a gap. The join uses the active mask
@@ -110,7 +117,7 @@ joined, in which case every antenna of the new mask starts joined.
 Such a change to a mask with no joined antenna in common drops a few
 instants. The old lanes are drained from the change on, like every lane
 outside the mask, together with the samples that they still hold (those
-accepted in the last K + 2 clocks, one or two at R = 4). The samples of
+accepted in the last K + 3 clocks, one or two at R = 4). The samples of
 the new antennas for those instants were drained before the change, so
 the instants form no vector. ``time_index`` counts vectors, so from then on
 it is behind the count of instants at the ports by the number dropped.
@@ -121,7 +128,7 @@ The samples of one instant may be accepted up to K clocks apart without an
 antenna becoming late. Realignment is exact only for samples of one instant
 that are accepted within one clock of each other. The first sample of a
 vector whose earliest sample was accepted in clock c leaves on ``smp_o`` in
-clock c + K + 4 when the join is free, so the skew allowance adds K clocks
+clock c + K + 5 when the join is free, so the skew allowance adds K clocks
 to the latency of the front end. The timing of the vectors does not change when an antenna
 becomes late, because the vector starts on its earliest sample. The only
 exception is an antenna that was ahead of all others and then stops. The
@@ -275,9 +282,9 @@ change their timing.
 
 While ``burst_active_i`` is low, the lane of a late antenna keeps its
 samples for a short time instead of being drained. In every clock n its
-head is popped and thrown away when it was accepted in clock n - K - 4 or
+head is popped and thrown away when it was accepted in clock n - K - 5 or
 earlier, because a vector that starts on time can no longer pair it. With a
-source at R >= 4 the lane then holds at most two samples.
+source at R >= 4 the lane then holds at most three samples.
 
 When a vector starts in clock j while ``burst_active_i`` is low, let c be
 the earliest acceptance clock of the joined antennas' head samples. A late
