@@ -61,15 +61,17 @@ lane in clock c + 3, and the join can take it from then on.
 
 The head register is refilled from the FIFO at the edge that ends the
 clock in which the join pops it, so a lane with samples waiting in its FIFO
-never shows an empty head. The join decides from the head register and a counter of the head's
-age, never from the FIFO's read word, because the path from the FIFO's
-read pointer through the late decision into the joined sample did not meet
-96 MHz after routing. The register costs one clock of latency.
+never shows an empty head. The join decides from the head register and a
+counter of the head's age, never from the FIFO's read word, because the
+path from the FIFO's read pointer through the late decision into the
+joined sample did not meet 96 MHz after routing. The register costs one
+clock of latency. In the rules below, a lane holds a sample in a clock when
+its head register holds one.
 
 Nothing after the lanes has backpressure, and no lane is ever held for the
 sake of another antenna. The lane of an antenna outside the active mask and
 the lane of a late antenna while ``burst_active_i`` is high are drained,
-that is their FIFO is popped in every clock in which it holds a sample and
+that is their head is popped in every clock in which it holds a sample and
 the sample is thrown away. While ``burst_active_i`` is low a late lane is
 popped when its head has become too old to be realigned, as described
 under Realignment. The lane of a joined antenna is popped once per vector.
