@@ -144,23 +144,24 @@ Latency
 -------
 
 At full load (n_act = 4, R = 4) a symbol period is T = 4(N + CP) clocks. A
-data frame that starts on time is requested 4N + 1 clocks before the
-symbol's last sample arrives, and the symbol's last LLR leaves 4N + K + P
-clocks after that sample. K = 2H - 2 n_p is the number of data subcarriers,
-with H the occupied half-width and n_p the number of pilot pairs. The path is
-made of the FFT output span 4N, the readout of K subcarriers and a pipeline
-P through hm_acq, hm_nco, the transform, hm_eq, hm_track (66 clocks) and
-hm_demap. P is 190 clocks at N = 128 and 216 clocks at N = 512 (larger N
-was not measured), and the budget below takes 216. Against the bound
-2T + 600 of the reconfiguration target, a data frame may therefore start up
-to 4N + 8 CP - K + 384 clocks late.
+data frame that starts on time is requested 4N - 4 clocks before the
+symbol's last sample arrives at the ports, and the symbol's last LLR leaves
+4N + K + P + J clocks after that sample. K = 2H - 2 n_p is the number of
+data subcarriers, with H the occupied half-width and n_p the number of pilot
+pairs. The path is made of the FFT output span 4N, the readout of K
+subcarriers, the J = 5 clocks of the join's skew allowance and head register
+(Ingress section) and a pipeline P through hm_acq, hm_nco, the transform,
+hm_eq, hm_track (66 clocks) and hm_demap. P is 190 clocks at N = 128 and
+216 clocks at N = 512 (larger N was not measured), and the budget below
+takes 216. Against the bound 2T + 600 of the reconfiguration target, a data
+frame may therefore start up to 4N + 8 CP - K + 379 clocks late.
 
 The first data frames of a burst carry the backlog of acquisition. CES1 and
 CES2 run back to back, and the first data frame is requested N + 115 clocks
 after CES2's last beat enters the transform, because it waits for the
 channel estimate (FFT section, Start conditions). With the CES1 request A
 clocks after the last training sample, the first data frame is therefore
-A + N - 12 CP + 132 clocks late. The latency target holds for the first
+A + N - 12 CP + 127 clocks late. The latency target holds for the first
 symbol when
 
 .. math::
@@ -168,7 +169,7 @@ symbol when
    A \le A_{max} = 3N + 20\,CP - K + 242
 
 which leaves 10 clocks of margin. The first data frame is then at most
-B_1 = 4N + 8 CP - K + 374 clocks late, and every later symbol reduces the
+B_1 = 4N + 8 CP - K + 369 clocks late, and every later symbol reduces the
 backlog by (N + CP) R - N n_act clocks (CP R at full load).
 
 A burst that preempts another starts like any other burst. When the new
@@ -198,7 +199,8 @@ transform. That frame's last beat enters the transform B_old clocks after
 the old burst's last sample, and the frame leaves D_old clocks after that
 beat, with D_old from the FFT section (8,232 clocks at N = 2048 and
 n_act = 4). B_old is the backlog that the old burst still carries on its
-last frame,
+last frame, plus the J clocks by which the last beat of a frame that starts
+on time follows the symbol's last sample at the ports,
 
 .. math::
 
@@ -232,7 +234,8 @@ vector from which a candidate can be raised. Frames of one geometry run back
 to back, so bursts with the same N and antenna count need no gap.
 
 P at N = 512 is measured by the full-load latency test (``make test``),
-which reports 2,648 clocks for a symbol on time at CP = 64 and K = 384.
+which reports 2,653 clocks (4N + K + P + J) for a symbol on time at CP = 64
+and K = 384.
 
 The acquisition time A is the sum of the steps below. The detector raises
 its candidate after the plateau and the engine starts in the next clock.

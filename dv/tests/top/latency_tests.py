@@ -12,10 +12,12 @@ from hm_model import airif, channel, stimulus
 
 BUILD = int(os.environ.get("HM_BUILD", "0"))
 
-# Constant terms of the acquisition limit A_max and the latency bound, and the pipeline P, in clocks
+# Constant terms of the acquisition limit A_max and the latency bound, the pipeline P and the
+# join's clocks J, in clocks
 ACQ_MARGIN = 242
 LATENCY_MARGIN = 600
 PIPELINE = 216
+JOIN_CLOCKS = 5
 
 
 class Probe:
@@ -152,8 +154,8 @@ async def measure_latency(dut, cfg, seed, check_acquisition, lead=600):
         if latency > bound:
             failures.append(f"symbol {d}: latency {latency} clocks, bound {bound}")
     steady = probe.record_end[(0, symbols - 1)] - probe.vector_clock[start + 2 * n_fft + (symbols + 2) * (n_fft + cp) - 1]
-    tb.log.info("data latency: worst %d, last symbol %d, bound %d (4N + K + P = %d)", worst, steady, bound,
-                4 * n_fft + subcarriers + PIPELINE)
+    tb.log.info("data latency: worst %d, last symbol %d, bound %d (4N + K + P + J = %d)", worst, steady, bound,
+                4 * n_fft + subcarriers + PIPELINE + JOIN_CLOCKS)
     assert not failures, f"{len(failures)} latency failures, first: {failures[0]}"
 
 
