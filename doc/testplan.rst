@@ -1979,8 +1979,10 @@ The following are not run, and the reason is given for each.
   that without a detector restart run only inside one chunk (preemption)
   and in the other top-level tests.
 * Target 4 takes the vector at which a mask change takes effect from
-  hm_ingress's output and does not check the activation clock against the
-  Activation rules of the Control unit section.
+  hm_ingress's output. test_mask_activation checks six mask changes
+  against the Activation rules of the Control unit section, but none to a
+  mask with no joined antenna in common, because the Ingress section does
+  not place the instants that such a change drops to the clock.
 * The late-antenna tests make an antenna late only between two frames, so
   no frame that keeps a late antenna holding zeros is compared, and the
   test, not the model, gives the vector at which a late antenna is
@@ -2137,3 +2139,99 @@ test_plateau_commit_rule                    8dcd7da: det_plateau 22 at 0x4000 an
 No live frame waited for a replay credit in either half-rate case on
 cec4f9b, so these runs did not reach the wait of about 30 clocks that the
 FFT section allows at two antennas.
+
+Release checks
+--------------
+
+These cocotb tests are in ``dv/tests/top/release_tests.py``, and the pytest
+nodes of the same names are in ``test_release.py`` beside it. Every
+expected value comes from the specification, the model and the stimulus.
+The design is read only for events that no port shows: the first vector of
+a new antenna set at hm_ingress's output, the frame requests, and the
+replay takes and aborts at hm_replay's ports.
+
+==========================================  ===================================================================
+test                                        what it checks
+==========================================  ===================================================================
+test_mask_activation                        six antenna-mask changes at R = 4 and CP = N/16, each keeping a
+                                            joined antenna (0x7 to 0xe at N = 128, then 0x6 and 0xf at
+                                            N = 512, 0x9, 0x3 and 0x1 at N = 128): three committed inside a
+                                            burst, two in noise and one while a training block arms the
+                                            detector with CTRL.ENABLE clear; the first vector that hm_ingress
+                                            emits with the new antennas is the one that the Activation rules
+                                            give, and every record of the five bursts equals the model
+                                            switched on that vector
+test_raised_threshold_latency               N = 128, CP = 8, four antennas at R = 4, 10 dB on every antenna,
+                                            det_threshold 0x8FFF with det_plateau 13, the largest that the
+                                            PLATEAU rule accepts (F_b = 286 from the rule's formula), and 14
+                                            rejected with reason 19; three bursts (30 in
+                                            test_fullcount_raised_threshold_latency), every record equal to
+                                            the model and every data symbol within 2(N + CP)R + 600 = 1,688
+                                            clocks
+test_replay_timeout_beside_live             N = 128, CP = 8, two antennas at R = 4, REPLAY_TIMEOUT 1,000:
+                                            block burst A (S = 16) replays while successive burst B (S = 8) of
+                                            the same geometry starts; the abort comes in the clock after the
+                                            1,000th idle clock of the replay reader, after B's CES1 request;
+                                            A closes with one abort record after its last data frame taken,
+                                            LB_RESULT shows cause 5 until B closes, CNT_REPLAY_TIMEOUTS,
+                                            CNT_ABORTS, CNT_DROPPED_SYMBOLS, BURST_ABORT and ``irq``; B leaves
+                                            whole, equal to the model and within its latency bound.
+                                            test_fullcount_replay_beside_live_no_timeout runs it with the
+                                            timeout off and B at S = 24, and the replay must finish
+test_rst_n_during_replay_then_traffic       ``rst_n`` for 8 clocks inside a replayed record (N = 128,
+                                            CP = 16, two antennas, S = 12), then a write of CTRL.ENABLE with
+                                            its setup phase in the first cycle with ``pready`` high, and a
+                                            burst of the reset set whose first sample is offered until the
+                                            ports take it; no port takes or offers a transfer in the reset,
+                                            every antenna's first sample is taken in the first clock with
+                                            ``s_ant_tready`` high, the burst leaves whole as burst 0 and
+                                            equal to the model, LB_START equals the model's start, and the
+                                            store is empty with no record of the replayed burst after it
+test_rst_n_during_preemption_then_traffic   the same after ``rst_n`` three clocks after burst Y is admitted
+                                            and cuts burst X to five symbols (N = 128, CP = 8, four antennas
+                                            at R = 4), before X's abort record has left
+==========================================  ===================================================================
+
+test_rst_n_during_replay and test_rst_n_mid_traffic reset the block during
+a replay and inside a record, but start their next access and burst a few
+clocks after the release. test_access_after_each_reset makes the access in
+the first cycle, with no traffic. No earlier test resets the block during
+a preemption.
+
+Activation clock
+~~~~~~~~~~~~~~~~
+
+The mask test numbers clocks by the edges at which the testbench sees the
+ports take transfers. A vector whose samples are taken in clock c starts in
+the join in clock c + 6 (K + 2, Ingress section), and its last sample is
+loaded into ``smp_o`` at the end of clock c + 6 + n_act. A commit whose
+access phase ends at edge E has its validation result at edge E + 5, so
+the set can first be applied in clock E + 6. A burst stops streaming in
+clock c + n_act + 9, where c is the clock of its last useful vector
+(Control unit section, Burst activity). The detector's armed level is
+worked out with the detector model on the samples conditioned from the DC
+state that the test follows. It is high after a vector with a valid S and
+M16 at or above ``det_threshold`` / 2, and the level of a vector is seen 27
+clocks after its last sample reached the detector (Detector section,
+Latency). The set is applied in the first clock in which every condition
+holds, the active slot changes at the end of that clock, and the join uses
+it from the second clock after. The first vector with the new antennas is
+therefore the first whose join start is at or after the applied clock plus
+two. For the commits that the armed level does not hold back, the test
+checks with the same model that M16 stays below the arm level.
+
+Each rule meets a vector start at its edge at least once. With three old
+antennas the stream end gives a threshold on which a vector starts, and
+with four one clock after a vector start. The two commits in noise are
+placed so that a vector starts one clock before the threshold and on it,
+and with two old antennas the fall of the armed level gives a threshold on
+which a vector starts. An activation one clock earlier or later than the
+rules give therefore moves the change by a vector in at least one step.
+
+The replay timeout of 1,000 clocks comes from the idle runs of the replay
+reader that the test logs with the timeout off. The reader idles 532
+clocks while the replayed CES2 is estimated, 288 clocks in every symbol
+period of the live burst, and 1,469 clocks while the live burst's first
+frames catch up after its acquisition. The timeout is therefore reached
+only beside the live burst, and the test fails if the abort comes before
+B's CES1 request.

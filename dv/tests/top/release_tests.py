@@ -13,7 +13,7 @@ import reconfig_tests as reconfig
 import replay_tests as block
 import tracking_tests as tracking
 from hm_env import ExpectedBurst, Scoreboard, Testbench
-from hm_model import airif, channel, detect, replay, stimulus
+from hm_model import airif, channel, detect, ingress, replay, stimulus
 from hm_reconfig import describe, symbol_end
 from hm_replay_env import PartialScoreboard
 
@@ -31,6 +31,9 @@ STREAM_END_CLOCKS = 3
 
 # The active slot changes at the end of the clock in which the set is applied, and the join sees it one clock later
 JOIN_SEES = 2
+
+# Clocks from the last sample of a vector at the detector to the armed level that it decides
+DETECTOR_LATENCY = 27
 
 # Vectors before the last useful vector over which the detector must stay below its arm level
 ARM_CHECK_VECTORS = 64
@@ -92,15 +95,15 @@ def check_disarmed(h, levels, cfg, begin, end, label):
         h.board.error(f"{label}: M16 reaches {peak} against the arm level {arm}, so the rule needs the armed level")
 
 
-async def commit_now(h):
-    """Write CTRL.COMMIT and return the clock of the edge that ends its access phase.
+async def commit_now(h, enable=True):
+    """Write CTRL.COMMIT, with ENABLE as given, and return the clock of the edge that ends its access phase.
 
     The clocks from the call to that edge are kept in h.commit_lead, so that
     a later commit can be placed on a chosen clock.
     """
     count = len(h.tb.commit_cycles)
     called = h.tb.cycle
-    await hm_regs.write(h.tb, "CTRL", hm_regs.CTRL_ENABLE | hm_regs.CTRL_COMMIT)
+    await hm_regs.write(h.tb, "CTRL", (hm_regs.CTRL_ENABLE if enable else 0) | hm_regs.CTRL_COMMIT)
     while len(h.tb.commit_cycles) <= count:
         await RisingEdge(h.dut.clk)
     edge = h.tb.commit_cycles[count]
@@ -123,6 +126,29 @@ async def commit_before_vector(h, offset):
     return await commit_now(h)
 
 
+def armed_levels(h, stream, cfg):
+    """Level of armed_o after every vector of the chunk, from the detector model on the conditioned samples.
+
+    The level is high after a vector with a valid S whose M16 is at or above
+    the arm level. A step that ends in state above has M16 at or above the
+    threshold, so it needs no rule of its own. Every sample updates the DC
+    state, because no burst is active. Returns one array per end of each
+    antenna's DC range.
+    """
+    antennas = airif.antennas(cfg)
+    levels = []
+    for states in (h.dc_low, h.dc_high):
+        y_re, y_im = [], []
+        for a in antennas:
+            frozen = np.zeros(len(stream.re[a]), dtype=bool)
+            y_re.append(ingress.dc_remove(stream.re[a], frozen, states[a][0])[0])
+            y_im.append(ingress.dc_remove(stream.im[a], frozen, states[a][1])[0])
+        corr = detect.correlate(y_re, y_im, airif.fft_size(cfg))
+        _, ready = detect.peak_sums(corr)
+        levels.append(ready & (corr.m16 >= cfg["det_threshold"] >> 1))
+    return levels
+
+
 def observed_switch(h, first, length, mask):
     """First vector of the chunk that hm_ingress emits with antenna set `mask`, as a global vector."""
     position = h.probe.switch(first, length, mask)
@@ -135,14 +161,16 @@ async def mask_activation(dut):
     tb, h = await reconfig.bench(dut, seed=91, watchdog_cycles=400_000)
     rng = tb.rng
 
-    # Start with three antennas, whose stream end falls exactly on a vector start
+    # Start with three antennas, whose stream end falls exactly on a vector start, and end
+    # with two, whose disarmed detector does the same
     first = mask_set(7, 8, 0x7, 0x61)
     steps = [
         ("inside", mask_set(7, 8, 0xE, 0x62)),
         ("gap", mask_set(9, 32, 0x6, 0x63)),
         ("inside", mask_set(9, 32, 0xF, 0x64)),
         ("inside", mask_set(7, 8, 0x9, 0x65)),
-        ("gap", mask_set(7, 8, 0x1, 0x66)),
+        ("gap", mask_set(7, 8, 0x3, 0x66)),
+        ("armed", mask_set(7, 8, 0x1, 0x67)),
     ]
     # Place one gap commit with a vector start in the last clock before the join sees the set, and one in that clock
     gap_offsets = [VALIDATION_EDGES + 1 + JOIN_SEES - 1, VALIDATION_EDGES + 1 + JOIN_SEES]
@@ -185,6 +213,47 @@ async def mask_activation(dut):
             seen = observed_switch(h, first_vector, length, nxt["ant_mask"])
             position = expected - first_vector
             h.noise_dc(re, im, airif.antennas(old), airif.antennas(nxt), range(position, position + 1))
+            h.active = nxt
+            h.slot = await h.active_slot()
+            cfg = nxt
+
+        # Commit while a training block arms the detector, with ENABLE clear so that no burst starts
+        elif mode == "armed":
+            n_fft = airif.fft_size(old)
+            n_act = len(airif.antennas(old))
+            await hm_regs.write(tb, "CTRL", 0)
+            stream = h.burst_chunk([old], lead=2 * n_fft + 200, tail=150)
+            first_vector = h.send_stream(stream)
+            start = first_vector + stream.bursts[0].start
+            await h.wait_vector(start + 2 * n_fft)
+            await ClockCycles(dut.clk, int(rng.integers(1, n_fft // 4 * period)))
+            commit = await commit_now(h, enable=False)
+            reason = await hm_regs.commit_result(tb)
+            await h.drain()
+            await ClockCycles(dut.clk, 20)
+
+            # Find the vector whose armed level the set waits for, from each end of the DC range
+            def level_clock(vector):
+                return arrivals[first_vector + vector] + JOIN_START + n_act + 1 + DETECTOR_LATENCY
+
+            ready = commit + VALIDATION_EDGES + 1
+            falls = set()
+            for armed in armed_levels(h, stream, old):
+                current = max(v for v in range(len(armed)) if level_clock(v) <= ready)
+                if not armed[current]:
+                    h.board.error(f"{label}: the detector is not armed when the set could apply, so the case is not the one planned")
+                falls.add(next(v for v in range(current, len(armed)) if not armed[v]))
+            if len(falls) > 1:
+                h.board.error(f"{label}: the ends of the DC range disarm the detector after vectors {sorted(falls)}")
+            fall = min(falls)
+            applied = max(ready, level_clock(fall))
+            expected = join_vector(arrivals, first_vector, applied + JOIN_SEES)
+            seen = observed_switch(h, first_vector, stream.length, nxt["ant_mask"])
+            h.log.info("%s: commit at clock %d, training block from vector %d, detector disarmed after vector %d, seen in clock %d",
+                       label, commit, start, first_vector + fall, level_clock(fall))
+            position = expected - first_vector
+            h.noise_dc(stream.re, stream.im, airif.antennas(old), airif.antennas(nxt), range(position, position + 1))
+            await hm_regs.write(tb, "CTRL", hm_regs.CTRL_ENABLE)
             h.active = nxt
             h.slot = await h.active_slot()
             cfg = nxt
@@ -562,9 +631,11 @@ async def release_into_traffic(tb, epsilon, old_tags):
     tb.reset_model(cfg)
     for a, source in enumerate(tb.sources[: tb.num_antennas]):
         source.set_pause_generator(first_transfer_pacing(getattr(dut, f"s_ant{a}_tready"), cfg["sample_period"]))
+    probe = latency.Probe(dut, tb.num_antennas)
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
     watch = cocotb.start_soon(first_transfers(tb))
+    cocotb.start_soon(probe.run())
     tb.send(stream.re, stream.im)
     tb.scoreboard.expect(ExpectedBurst(cfg, stream.bursts[0].burst))
 
@@ -602,6 +673,13 @@ async def release_into_traffic(tb, epsilon, old_tags):
     assert start == admitted[0].start, f"LB_START {start}, the model's start {admitted[0].start}, so a sample was lost or added"
     await block.check_counters(tb, CNT_BURSTS=1, CNT_MISSING_LOCKS=0, CNT_ABORTS=0, CNT_DROPPED_SYMBOLS=0, CNT_OVERFLOWS=0,
                                CNT_REPLAY_TIMEOUTS=0)
+
+    # Check every data symbol against 2(N + CP)R + 600, counting vectors from the release
+    start = stream.bursts[0].start
+    bound = 2 * period + latency.LATENCY_MARGIN
+    latencies = [probe.record_end[(0, d)] - probe.vector_clock[symbol_end(start, cfg, d)] for d in range(symbols)]
+    tb.log.info("latencies after release %s, bound %d", latencies, bound)
+    assert max(latencies) <= bound, f"symbol {int(np.argmax(latencies))} took {max(latencies)} clocks, bound {bound}"
 
 
 @cocotb.test()
