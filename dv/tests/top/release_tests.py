@@ -158,7 +158,7 @@ def observed_switch(h, first, length, mask):
 @cocotb.test()
 async def mask_activation(dut):
     """Antenna-mask changes take effect at the vector that the Activation rules give from the commit and the stimulus."""
-    tb, h = await reconfig.bench(dut, seed=91, watchdog_cycles=400_000)
+    tb, h = await reconfig.bench(dut, seed=int(os.environ.get("HM_SEED", "91")), watchdog_cycles=400_000)
     rng = tb.rng
 
     # Start with three antennas, whose stream end falls exactly on a vector start, and end
@@ -749,12 +749,14 @@ async def rst_n_during_preemption_then_traffic(dut):
         f"the model admits {len(admitted)} bursts and keeps {admitted[0].kept if admitted else None} symbols of the first"
 
     # Reset a few clocks after Y is admitted, while X's cut and Y's first frames are under way
+    delay = int(os.environ.get("HM_RESET_DELAY", "3"))
     while len(probe.events["burst"]) < 2:
-        await ClockCycles(dut.clk, 4)
+        await RisingEdge(dut.clk)
         assert tb.watchdog.failed is None, tb.watchdog.failed
-    await ClockCycles(dut.clk, 3)
+    if delay:
+        await ClockCycles(dut.clk, delay)
     records = [r.header for r in tb.decoder.records]
-    tb.log.info("rst_n 3 clocks after Y's admission at clock %d, records so far %s", probe.events["burst"][1],
+    tb.log.info("rst_n %d clocks after Y's admission at clock %d, records so far %s", delay, probe.events["burst"][1],
                 [(h["burst_id"], h["symbol"], h["abort"]) for h in records])
     assert not any(h["abort"] for h in records), "X's abort record left before the reset, so the preemption had ended"
     earlier = tb.scoreboard.errors
