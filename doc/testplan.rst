@@ -2243,43 +2243,50 @@ All figures are from the large build on the RTL of commit 7e72b77, each
 from one run on its fixed seed in ``make test``. On a shared machine the
 five runs took 145 CPU seconds in all (``build/cpu_seconds.csv``).
 
-==========================================  ================================================================
-test                                        result
-==========================================  ================================================================
-test_mask_activation                        six of six changes on the vector that the rules give; the stream
-                                            end decided the three inside a burst (applied in clocks 6,234,
-                                            55,773 and 79,674), with the first new vector starting on the
-                                            threshold in the first and an old one starting one clock before
-                                            it in the third; in noise a vector starting one clock before the
-                                            threshold kept the old antennas and one on it took the new; with
-                                            ENABLE clear the detector disarmed 353 vectors after the
-                                            training start, the set applied in clock 96,865 and the first
-                                            new vector started on the threshold; M16 at most 1,179 against
-                                            the arm level of 8,192 elsewhere; 24 records equal to the model,
-                                            no bit error, worst latency 4,762 clocks against 4,952 (N = 512,
-                                            symbol 0)
-test_raised_threshold_latency               det_plateau 14 rejected with reason 19 and 13 applied; three of
-                                            three bursts admitted by the model and the design, 24 records
-                                            equal to the model, no bit error, CES1 requested 643 clocks after
-                                            the last training sample against A_max = 684, worst symbol 1,616
-                                            clocks against 1,688
-test_replay_timeout_beside_live             A's fifth replay frame taken in clock 16,233, B's CES1 requested
-                                            in clock 16,490, the abort in clock 17,490 as the rule gives; A
-                                            left symbols 0 to 2 and its abort record (symbol 2), LB_ID
-                                            0x806a0100 and LB_RESULT 0x7d250003 (3 symbols, cause 5) until B
-                                            closed, CNT_DROPPED_SYMBOLS 13, CNT_REPLAY_TIMEOUTS 1, BURST_ABORT
-                                            with ``irq``; B's 8 records equal to the model, worst 653 clocks
-                                            against 1,688
-test_rst_n_during_replay_then_traffic       reset after 4 replayed records inside the fifth; the CTRL write
-                                            and every antenna's first sample taken in the first cycle after
-                                            the reset (4 clocks after the pin rose), 16 records equal to the
-                                            model, LB_START 856 as the model gives, worst symbol 1,522 clocks
-                                            against 1,752, store empty and one cut record dropped
-test_rst_n_during_preemption_then_traffic   reset 3 clocks after Y's admission with X's five kept records out
-                                            and its abort record not yet; the same first-cycle access and
-                                            transfers, 16 records equal to the model, LB_START 856, worst
-                                            symbol 1,518 clocks against 1,752, no record of X or Y after it
-==========================================  ================================================================
+==============================================  ================================================================
+test                                            result
+==============================================  ================================================================
+test_mask_activation                            six of six changes on the vector that the rules give; the stream
+                                                end decided the three inside a burst (applied in clocks 6,234,
+                                                55,773 and 79,674), with the first new vector starting on the
+                                                threshold in the first and an old one starting one clock before
+                                                it in the third; in noise a vector starting one clock before the
+                                                threshold kept the old antennas and one on it took the new; with
+                                                ENABLE clear the detector disarmed 353 vectors after the
+                                                training start, the set applied in clock 96,865 and the first
+                                                new vector started on the threshold; M16 at most 1,179 against
+                                                the arm level of 8,192 elsewhere; 24 records equal to the model,
+                                                no bit error, worst latency 4,762 clocks against 4,952 (N = 512,
+                                                symbol 0)
+test_raised_threshold_latency                   det_plateau 14 rejected with reason 19 and 13 applied; three of
+                                                three bursts admitted by the model and the design, 24 records
+                                                equal to the model, no bit error, CES1 requested 643 clocks after
+                                                the last training sample against A_max = 684, worst symbol 1,616
+                                                clocks against 1,688
+test_fullcount_raised_threshold_latency         ``make test-full``: 30 of 30 bursts admitted, 240 records equal
+                                                to the model, no bit error, CES1 requested 643 to 663 clocks
+                                                after the last training sample, worst symbol 1,636 clocks against
+                                                1,688 (10 minutes on a shared machine)
+test_replay_timeout_beside_live                 A's fifth replay frame taken in clock 16,233, B's CES1 requested
+                                                in clock 16,490, the abort in clock 17,490 as the rule gives; A
+                                                left symbols 0 to 2 and its abort record (symbol 2), LB_ID
+                                                0x806a0100 and LB_RESULT 0x7d250003 (3 symbols, cause 5) until B
+                                                closed, CNT_DROPPED_SYMBOLS 13, CNT_REPLAY_TIMEOUTS 1, BURST_ABORT
+                                                with ``irq``; B's 8 records equal to the model, worst 653 clocks
+                                                against 1,688
+test_fullcount_replay_beside_live_no_timeout    ``make test-full``: with the timeout off all 18 of A's replay
+                                                frames taken beside B (S = 24), no abort, every record equal to
+                                                the model
+test_rst_n_during_replay_then_traffic           reset after 4 replayed records inside the fifth; the CTRL write
+                                                and every antenna's first sample taken in the first cycle after
+                                                the reset (4 clocks after the pin rose), 16 records equal to the
+                                                model, LB_START 856 as the model gives, worst symbol 1,522 clocks
+                                                against 1,752, store empty and one cut record dropped
+test_rst_n_during_preemption_then_traffic       reset 3 clocks after Y's admission with X's five kept records out
+                                                and its abort record not yet; the same first-cycle access and
+                                                transfers, 16 records equal to the model, LB_START 856, worst
+                                                symbol 1,518 clocks against 1,752, no record of X or Y after it
+==============================================  ================================================================
 
 The replay test also shows two limits of the Replay and FFT sections. A
 REPLAY_TIMEOUT below the reader's idle time while the replayed CES2 is
