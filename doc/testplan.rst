@@ -1983,8 +1983,10 @@ The following are not run, and the reason is given for each.
   that without a detector restart run only inside one chunk (preemption)
   and in the other top-level tests.
 * Target 4 takes the vector at which a mask change takes effect from
-  hm_ingress's output and does not check the activation clock against the
-  Activation rules of the Control unit section.
+  hm_ingress's output. test_mask_activation checks six mask changes
+  against the Activation rules of the Control unit section, but none to a
+  mask with no joined antenna in common, because the Ingress section does
+  not place the instants that such a change drops to the clock.
 * The late-antenna tests make an antenna late only between two frames, so
   no frame that keeps a late antenna holding zeros is compared, and the
   test, not the model, gives the vector at which a late antenna is
@@ -2141,3 +2143,162 @@ test_plateau_commit_rule                    8dcd7da: det_plateau 22 at 0x4000 an
 No live frame waited for a replay credit in either half-rate case on
 cec4f9b, so these runs did not reach the wait of about 30 clocks that the
 FFT section allows at two antennas.
+
+Release checks
+--------------
+
+These cocotb tests are in ``dv/tests/top/release_tests.py``, and the pytest
+nodes of the same names are in ``test_release.py`` beside it. Every
+expected value comes from the specification, the model and the stimulus.
+The design is read only for events that no port shows: the first vector of
+a new antenna set at hm_ingress's output, the frame requests, and the
+replay takes and aborts at hm_replay's ports.
+
+==========================================  ===================================================================
+test                                        what it checks
+==========================================  ===================================================================
+test_mask_activation                        six antenna-mask changes at R = 4 and CP = N/16, each keeping a
+                                            joined antenna (0x7 to 0xe at N = 128, then 0x6 and 0xf at
+                                            N = 512, 0x9, 0x3 and 0x1 at N = 128): three committed inside a
+                                            burst, two in noise and one while a training block arms the
+                                            detector with CTRL.ENABLE clear; the first vector that hm_ingress
+                                            emits with the new antennas is the one that the Activation rules
+                                            give, and every record of the five bursts equals the model
+                                            switched on that vector
+test_raised_threshold_latency               N = 128, CP = 8, four antennas at R = 4, 10 dB on every antenna,
+                                            det_threshold 0x8FFF with det_plateau 13, the largest that the
+                                            PLATEAU rule accepts (F_b = 286 from the rule's formula), and 14
+                                            rejected with reason 19; three bursts (30 in
+                                            test_fullcount_raised_threshold_latency), every record equal to
+                                            the model and every data symbol within 2(N + CP)R + 600 = 1,688
+                                            clocks
+test_replay_timeout_beside_live             N = 128, CP = 8, two antennas at R = 4, REPLAY_TIMEOUT 1,000:
+                                            block burst A (S = 16) replays while successive burst B (S = 8) of
+                                            the same geometry starts; the abort comes in the clock after the
+                                            1,000th idle clock of the replay reader, after B's CES1 request;
+                                            A closes with one abort record after its last data frame taken,
+                                            LB_RESULT shows cause 5 until B closes, CNT_REPLAY_TIMEOUTS,
+                                            CNT_ABORTS, CNT_DROPPED_SYMBOLS, BURST_ABORT and ``irq``; B leaves
+                                            whole, equal to the model and within its latency bound.
+                                            test_fullcount_replay_beside_live_no_timeout runs it with the
+                                            timeout off and B at S = 24, and the replay must finish
+test_rst_n_during_replay_then_traffic       ``rst_n`` for 8 clocks inside a replayed record (N = 128,
+                                            CP = 16, two antennas, S = 12), then a write of CTRL.ENABLE with
+                                            its setup phase in the first cycle with ``pready`` high, and a
+                                            burst of the reset set whose first sample is offered until the
+                                            ports take it; no port takes or offers a transfer in the reset,
+                                            every antenna's first sample is taken in the first clock with
+                                            ``s_ant_tready`` high, the burst leaves whole as burst 0 and
+                                            equal to the model, LB_START equals the model's start, and the
+                                            store is empty with no record of the replayed burst after it
+test_rst_n_during_preemption_then_traffic   the same after ``rst_n`` three clocks after burst Y is admitted
+                                            and cuts burst X to five symbols (N = 128, CP = 8, four antennas
+                                            at R = 4), before X's abort record has left
+==========================================  ===================================================================
+
+test_rst_n_during_replay and test_rst_n_mid_traffic reset the block during
+a replay and inside a record, but start their next access and burst a few
+clocks after the release. test_access_after_each_reset makes the access in
+the first cycle, with no traffic. No earlier test resets the block during
+a preemption.
+
+Activation clock
+~~~~~~~~~~~~~~~~
+
+The mask test numbers clocks by the edges at which the testbench sees the
+ports take transfers. A vector whose samples are taken in clock c starts in
+the join in clock c + 6 (K + 2, Ingress section), and its last sample is
+loaded into ``smp_o`` at the end of clock c + 6 + n_act. A commit whose
+access phase ends at edge E has its validation result at edge E + 5, so
+the set can first be applied in clock E + 6. A burst stops streaming in
+clock c + n_act + 9, where c is the clock of its last useful vector
+(Control unit section, Burst activity). The detector's armed level is
+worked out with the detector model on the samples conditioned from the DC
+state that the test follows. It is high after a vector with a valid S and
+M16 at or above ``det_threshold`` / 2, and the level of a vector is seen 27
+clocks after its last sample reached the detector (Detector section,
+Latency). The set is applied in the first clock in which every condition
+holds, the active slot changes at the end of that clock, and the join uses
+it from the second clock after. The first vector with the new antennas is
+therefore the first whose join start is at or after the applied clock plus
+two. For the commits that the armed level does not hold back, the test
+checks with the same model that M16 stays below the arm level.
+
+Each rule meets a vector start at its edge at least once. With three old
+antennas the stream end gives a threshold on which a vector starts, and
+with four one clock after a vector start. The two commits in noise are
+placed so that a vector starts one clock before the threshold and on it,
+and with two old antennas the fall of the armed level gives a threshold on
+which a vector starts. An activation one clock earlier or later than the
+rules give therefore moves the change by a vector in at least one step.
+
+The replay timeout of 1,000 clocks comes from the idle runs of the replay
+reader that the test logs with the timeout off. The reader idles 532
+clocks while the replayed CES2 is estimated, 288 clocks in every symbol
+period of the live burst, and 1,469 clocks while the live burst's first
+frames catch up after its acquisition. The timeout is therefore reached
+only beside the live burst, and the test fails if the abort comes before
+B's CES1 request.
+
+Release results
+~~~~~~~~~~~~~~~
+
+All figures are from the large build on the RTL of commit 7e72b77, each
+from one run on its fixed seed in ``make test``. On a shared machine the
+five runs took 145 CPU seconds in all (``build/cpu_seconds.csv``).
+
+==============================================  ================================================================
+test                                            result
+==============================================  ================================================================
+test_mask_activation                            six of six changes on the vector that the rules give; the stream
+                                                end decided the three inside a burst (applied in clocks 6,234,
+                                                55,773 and 79,674), with the first new vector starting on the
+                                                threshold in the first and an old one starting one clock before
+                                                it in the third; in noise a vector starting one clock before the
+                                                threshold kept the old antennas and one on it took the new; with
+                                                ENABLE clear the detector disarmed 353 vectors after the
+                                                training start, the set applied in clock 96,865 and the first
+                                                new vector started on the threshold; M16 at most 1,179 against
+                                                the arm level of 8,192 elsewhere; 24 records equal to the model,
+                                                no bit error, worst latency 4,762 clocks against 4,952 (N = 512,
+                                                symbol 0)
+test_raised_threshold_latency                   det_plateau 14 rejected with reason 19 and 13 applied; three of
+                                                three bursts admitted by the model and the design, 24 records
+                                                equal to the model, no bit error, CES1 requested 643 clocks after
+                                                the last training sample against A_max = 684, worst symbol 1,616
+                                                clocks against 1,688
+test_fullcount_raised_threshold_latency         ``make test-full``: 30 of 30 bursts admitted, 240 records equal
+                                                to the model, no bit error, CES1 requested 643 to 663 clocks
+                                                after the last training sample, worst symbol 1,636 clocks against
+                                                1,688 (10 minutes on a shared machine)
+test_replay_timeout_beside_live                 A's fifth replay frame taken in clock 16,233, B's CES1 requested
+                                                in clock 16,490, the abort in clock 17,490 as the rule gives; A
+                                                left symbols 0 to 2 and its abort record (symbol 2), LB_ID
+                                                0x806a0100 and LB_RESULT 0x7d250003 (3 symbols, cause 5) until B
+                                                closed, CNT_DROPPED_SYMBOLS 13, CNT_REPLAY_TIMEOUTS 1, BURST_ABORT
+                                                with ``irq``; B's 8 records equal to the model, worst 653 clocks
+                                                against 1,688
+test_fullcount_replay_beside_live_no_timeout    ``make test-full``: with the timeout off all 18 of A's replay
+                                                frames taken beside B (S = 24), no abort, every record equal to
+                                                the model
+test_rst_n_during_replay_then_traffic           reset after 4 replayed records inside the fifth; the CTRL write
+                                                and every antenna's first sample taken in the first cycle after
+                                                the reset (4 clocks after the pin rose), 16 records equal to the
+                                                model, LB_START 856 as the model gives, worst symbol 1,522 clocks
+                                                against 1,752, store empty and one cut record dropped
+test_rst_n_during_preemption_then_traffic       reset 3 clocks after Y's admission with X's five kept records out
+                                                and its abort record not yet; the same first-cycle access and
+                                                transfers, 16 records equal to the model, LB_START 856, worst
+                                                symbol 1,518 clocks against 1,752, no record of X or Y after it
+==============================================  ================================================================
+
+The replay test also shows two limits of the Replay and FFT sections. A
+REPLAY_TIMEOUT below the reader's idle time while the replayed CES2 is
+estimated (532 clocks here) aborts every replay before any live frame
+can hold it off. A run at N = 128, CP = 8, four antennas at R = 8 and REPLAY_TIMEOUT
+476 aborted the replay with none valid after its two CES frames, while
+the live burst's training block was still arriving. The interface document
+gives no lower limit for the register. A live burst's first frames also
+hold a replay off for about three symbol periods (1,725 clocks between two
+takes against T = 544), not one frame per symbol period as the FFT section
+says.
