@@ -193,6 +193,13 @@ consecutive clock that the counter runs, where T is ``replay_timeout_i``,
 or in the next such clock if T is lowered below the count. A value of 0
 disables the timeout.
 
+The counter also runs while hm_chest estimates the replayed CES2, because
+no data frame can be offered before that estimate is ready. The reader is
+then idle for about 532 clocks at N = 128 with two antennas, and longer at
+larger N, so a value below that idle time aborts every replay right after
+its channel-estimation frames. Set T to several symbol periods of the
+largest geometry in use (the reset value covers N = 2048).
+
 An abort withdraws the offer and releases the entry, so ``store_free_o``
 rises one clock after ``abort_valid_o``. ``abort_valid_o`` is high for one
 clock, the clock after the T-th, with ``abort_o``:
