@@ -369,6 +369,13 @@ credits, each for less than 2T, so a replay progresses by one frame per
 live symbol period, as the Control section assumes for its activation
 bound.
 
+This holds in the steady state of a live burst. At its start, the live
+burst's channel-estimation frames and its late first data frames take
+the free slots and credits, so the replay can wait about three symbol
+periods for its next frame (1,725 clocks between takes at N = 128, CP = 8,
+two antennas at R = 4, in ``test_replay_timeout_beside_live``). The
+activation bound of the Control section does not count this wait.
+
 With the output held off, records and their credits wait in hm_eq. Live
 frames then take their three credits and wait, and the input ring fills
 until it overflows (Errors and limits). Replay frames take their two. Once
