@@ -266,8 +266,33 @@ c < S, c increases by one and e(c) by N + CP, one step per clock. σ keeps
 following the requests after c has reached S, for the cut search.
 
 The last frame of the burst reads up to e(S - 1) - 4 + σ_(S+1). The count
-reaches S after that frame's last vector as long as at most four of the
-shifts in σ_(S+1) are requested after the count has reached S.
+reaches S after that frame's last vector as long as the shifts in
+σ_(S+1) that are requested after the count has reached S move the windows
+by at most four samples later in all.
+
+These late shifts are bounded by the tracking loop and the input ring. A
+shift is requested with its frame, and a frame is requested after the count
+has reached S only when the output holds back the burst's records. Such a
+frame must still be in the input ring when it is read, or the ring
+overflows and the sequencer cuts the burst before that frame. Every frame
+requested after the fall therefore starts within the ring's 2^(L+1)
+vectors before the fall (4,096 in the large build and 1,024 in the small).
+hm_track orders a shift whenever its filtered drift has moved three
+quarters of a sample against the ordered window (Pilot tracker section,
+Window shift), so after the first order every further one needs one more
+sample of drift. Five late shifts thus need a drift of 4 samples within
+2^(L+1) vectors, that is a clock offset of at least 977 ppm in the large
+build and 3,906 ppm in the small, far beyond the 20 ppm that every legal
+geometry supports. As in the FFT section, the estimation noise of the
+filtered drift comes on top of this bound.
+
+The assertion ``a_late_shift_bound`` of hm_ctrl_seq checks the bound in
+every simulation. It sums the moves of the shifts of a burst from the
+clock in which its count reaches S, later ones counted positive, and fails
+when the sum exceeds four. The shifts of the requests taken in that clock
+and in the clock before it are counted too, because the end time compared
+in that clock does not hold them yet. The ctrl proof leaves this assertion
+out, because the bound rests on the tracking loop outside hm_ctrl.
 
 Burst end and cuts
 ------------------

@@ -2105,6 +2105,12 @@ async def test_cut_follows_window_shifts(dut):
     await wait_until(last_end + 6 + 4)
     assert not dut.burst_active.value, "burst activity still high after the shifted end"
     log(dut, "burst activity fell after the last symbol moved 6 samples later")
+
+    # Request the rest of the frames after the fall with the most late shifts the bound allows
+    for step in [1, 0, 1, 0, 1, 0, 1] + [0] * (symbols - 10):
+        await env.take_frame(burst["id"], kind=2, prefix=cp + step)
+    assert not dut.burst_active.value, "late shifts raised burst activity again"
+    log(dut, "four shifts landed on frames requested after the fall")
     await env.done(burst)
     env.samples_on = False
 
