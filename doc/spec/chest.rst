@@ -392,11 +392,23 @@ memory still holds the first cut when its frames arrive. In the live
 context no such bound is needed. A switch from N = 2048 to N = 128, for
 example, can bring many more cuts within one 2048-point flight.
 
+The bound is checked by ``a_replay_cut_remembered`` in the bound assertions
+of hm_chest, which every top-level test runs. It marks each burst id with a
+cut that keeps no symbol until a CES1 frame of that id starts, and fails
+when a replayed CES1 frame of a marked burst is not recognized as cut. A
+live CES1 frame clears the mark as well, so that an id reused 256 bursts
+later starts clean. A burst cut before its own live CES1 frame arrives is
+therefore not checked. The ``chest`` proof does not carry the assertion,
+because the bound rests on the admission rules of hm_ctrl.
+
 The unit test ``cut_memory`` drives the memory, ``live_cut_covers_replay``
 drives a live cut that meets replayed CES frames before and after they take
 a bank, and ``cuts_beyond_memory`` drives six cuts ahead of late CES frames
 in each context, followed by bursts that must find a bank and estimate
-exactly.
+exactly. ``replay_cuts_in_flight`` drives the most cuts that the bound
+allows ahead of replayed CES frames, the live cut of the stored burst, two
+live cuts of later bursts and the replay abort of the stored burst, and
+checks that the frames take no bank.
 
 A cut that leaves valid data symbols does not touch the bank. A cut that
 frees a bank in the middle of a frame, a pass or a noise scaling stops

@@ -13,7 +13,10 @@ module hm_chest_sva
     input logic [NumBanks-1:0]                     bank_valid_o,
     input logic [NumBanks-1:0][HmBurstIdWidth-1:0] bank_burst_o,
     input logic [NumBanks-1:0]                     bank_replay_o,
-    input logic                                    error_o
+    input logic                                    error_o,
+    input logic                                    cut_valid_i,
+    input hm_cut_t                                 cut_i,
+    input logic                                    frame_cut_i
 );
 
   // Register each frame start as the unit does
@@ -56,6 +59,24 @@ module hm_chest_sva
     end
   end
 
+  // Mark every burst cut with no valid symbol until a CES1 of its id starts
+  // A live CES1 clears the mark too, so that an id reused 256 bursts later starts clean. A
+  // burst cut before its own live CES1 arrives is then not checked.
+  logic [(1 << HmBurstIdWidth)-1:0] cut_none_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_none_q <= '0;
+    end else begin
+      if (entry_q && entry_first_q) begin
+        cut_none_q[entry_burst_q] <= 1'b0;
+      end
+      if (cut_valid_i && cut_i.none_valid) begin
+        cut_none_q[cut_i.burst_id] <= 1'b1;
+      end
+    end
+  end
+
   // Waived because disable iff samples the asynchronous reset at the clock. The
   // checks skip time 0, where a random initial state can meet a clock edge
   // before the reset is driven.
@@ -86,6 +107,12 @@ module hm_chest_sva
   // order, so no frame finds its bank missing
   a_no_bank_error :
   assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) !error_o);
+
+  // The cut memory still holds the cut of a replayed CES1 when the frame arrives, because at
+  // most four cuts with no valid symbol fall within one frame's flight in the replay context
+  a_replay_cut_remembered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
+      entry_q && entry_first_q && entry_replay_q && cut_none_q[entry_burst_q] |-> frame_cut_i);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -99,5 +126,8 @@ bind hm_chest hm_chest_sva u_chest_sva (
     .bank_valid_o (bank_valid_o),
     .bank_burst_o (bank_burst_o),
     .bank_replay_o(bank_replay_o),
-    .error_o      (error_o)
+    .error_o      (error_o),
+    .cut_valid_i  (cut_valid_i),
+    .cut_i        (cut_i),
+    .frame_cut_i  (frame_cut)
 );

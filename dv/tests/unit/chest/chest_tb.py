@@ -711,6 +711,48 @@ async def live_cut_covers_replay(dut):
 
 
 @cocotb.test()
+async def replay_cuts_in_flight(dut):
+    """The most cuts that fit in one frame's flight in the replay context still drop the replayed CES frames."""
+    bench = Bench(dut)
+    bench.slots[0] = slot_config(7, 50, 3)
+    await bench.start()
+    bench.set_slots()
+    rng = np.random.default_rng(14)
+    use = (1 << ANTENNAS) - 1
+    exps = [1] * ANTENNAS
+    c1, c2, _ = make_ces(rng, 128, 50, 20.0, 0.1, [1.0] * ANTENNAS, exps=(1, 1))
+    expect = chest_ref.estimate(c1, c2, exps, exps, use, use, 128, 50, 3)
+
+    # Live cut of the stored burst, two later live bursts cut, then the replay abort of the first
+    await bench.frame(KIND_CES1, 70, c1, exps, use)
+    await bench.frame(KIND_CES2, 70, c2, exps, use)
+    await bench.wait_ready(0)
+    await bench.release(0)
+    for burst, replay in ((70, 0), (71, 0), (72, 0), (70, 1)):
+        await bench.cut(burst, replay=replay)
+    await bench.frame(KIND_CES1, 70, c1, exps, use, replay=1)
+    await bench.frame(KIND_CES2, 70, c2, exps, use, replay=1)
+    await FallingEdge(dut.clk_i)
+    assert int(dut.bank_valid_o.value) == 0, "the replayed CES1 of burst 70 took a bank after four cuts"
+    assert bench.errors == 0
+    print("replayed CES frames of burst 70 dropped after four cuts in their flight", flush=True)
+
+    # The next replay and live bursts find their banks and estimate exactly
+    await bench.frame(KIND_CES1, 73, c1, exps, use, replay=1)
+    await bench.frame(KIND_CES2, 73, c2, exps, use, replay=1)
+    await bench.wait_ready(0)
+    check_bank(bench, 0, expect, await read_all(bench, 0, 128), "replay of burst 73")
+    await bench.frame(KIND_CES1, 74, c1, exps, use)
+    await bench.frame(KIND_CES2, 74, c2, exps, use)
+    await bench.wait_ready(1)
+    check_bank(bench, 1, expect, await read_all(bench, 1, 128), "burst 74")
+    await bench.release(0)
+    await bench.release(1)
+    assert bench.errors == 0
+    print("replay of burst 73 and live burst 74 took banks and match", flush=True)
+
+
+@cocotb.test()
 async def drop_between_symbols(dut):
     """An antenna dropped after CES1 keeps its CES2 lane but leaves the rotation, estimate and noise."""
     bench = Bench(dut)
