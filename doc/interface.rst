@@ -258,7 +258,7 @@ STATUS             [8:4]    RO      0            REASON code of the last rejecti
 STATUS             [13:12]  RO      0            ACTIVE_SLOT
 STATUS             [18:16]  RO      0            SEQ_STATE (0 idle, 1 acquire, 2 fine, 3 admit)
 STATUS             [19]     RO      0            STREAMING, a burst's samples are arriving
-STATUS             [23:20]  RO      0            ANT_DROPPED, live drop flag per antenna
+STATUS             [23:20]  RO      0            ANT_DROPPED, antennas left out of the current burst
 STATUS             [27:24]  RO      0            ANT_STALLED, live stall flag per antenna
 STATUS             [31:28]  RO      0            SLOT_HELD, one bit per slot that a burst refers to
 REPLAY_STATUS      [14:0]   RO      see below    STORE_FREE, free replay store in samples
@@ -364,6 +364,13 @@ that is dropped before admission (false alarm or missing lock) has no
 burst id and never appears here. If a replay timeout cuts a burst that
 was already cut in its live pass, the later cut gives CAUSE and the symbol
 count.
+
+ANT_DROPPED shows an antenna while the burst that streams or the candidate
+being acquired has left it out of combining, and reads 0 between bursts. A
+candidate clears the clip drops in the front end, but the burst that still
+streams keeps them for its remaining frames, and ANT_DROPPED keeps showing
+them, also after the candidate is dropped as a false alarm or a missing
+lock.
 
 CNT_ANT_DROPS counts each antenna each time its drop flag rises. The drop
 flags clear between bursts, and the clip drops also clear when a new burst

@@ -528,5 +528,7 @@ burst starts with instead (the drop and late flags of hm_ingress in that
 clock). A clip drop of the earlier burst never cuts the new one at its
 admission.
 The cut thus fires when the streamed burst's own set covers its mask, also after a candidate that was dropped again.
-STATUS.ANT_DROPPED, CNT_ANT_DROPS, IRQ ANT_DROP and LB_RESULT.ANT_DROP
-follow the drop flags of hm_ingress.
+CNT_ANT_DROPS, IRQ ANT_DROP and LB_RESULT.ANT_DROP follow the drop flags
+of hm_ingress. STATUS.ANT_DROPPED shows these flags joined with the set
+that the antenna-loss cut reads, so it keeps the streamed burst's clip
+drops across a newer candidate, also when that candidate is dropped.

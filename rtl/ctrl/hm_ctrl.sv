@@ -328,7 +328,9 @@ module hm_ctrl
   assign frame_drop_o = frame_drop[NumAntennas-1:0];
 
   assign status.active_slot = active_slot_o;
-  assign status.ant_dropped = ant_dropped;
+  // Show the drops of the streamed burst as well, which keeps its clip drops across a newer
+  // candidate after hm_ingress has cleared them for that candidate
+  assign status.ant_dropped = ant_dropped | stream_drop;
   assign status.ant_stalled = ant_stalled;
 
   // Counter increments

@@ -2058,6 +2058,48 @@ async def test_new_burst_leaves_earlier_clip_drop(dut):
     env.samples_on = False
 
 
+@watched(40_000)
+async def test_status_drops_after_dropped_candidate(dut):
+    """STATUS.ANT_DROPPED keeps the streamed burst's clip drop across a candidate that is dropped."""
+    env = await setup(dut, enable=True, samples=True)
+    size, cp = 128, 16
+
+    async def wait_until(time):
+        while env.now < time:
+            await env.clocks(1)
+
+    async def status_drops():
+        return (await env.rd(STATUS)) >> 20 & 0xF
+
+    # Clip antenna 0 in data symbol 3 of the burst
+    burst = await env.lock_burst(env.now - 300)
+    await wait_until(model.symbol_end(burst["time"], size, cp, 3) + 20)
+    dut.ant_dropped.value = 0x1
+    await env.clocks(4)
+    assert await status_drops() == 0x1
+
+    # A candidate clears the clip drops of hm_ingress and the burst keeps its own
+    await env.candidate(model.symbol_end(burst["time"], size, cp, 5))
+    await env.clocks(2)
+    dut.ant_dropped.value = 0
+    await env.clocks(4)
+    assert await status_drops() == 0x1, "the streamed burst's clip drop vanished at the candidate"
+    log(dut, "a pending candidate left the streamed burst's drop in STATUS")
+
+    # The candidate is a false alarm and the streamed burst still leaves antenna 0 out
+    await env.pulse(false_alarm=1)
+    await env.clocks(4)
+    assert await status_drops() == 0x1, "the streamed burst's clip drop vanished after the false alarm"
+    log(dut, "after the false alarm STATUS still shows the streamed burst's drop")
+
+    # The drops clear after the burst's activity falls
+    await wait_until(model.symbol_end(burst["time"], size, cp, 15) + 10)
+    assert not dut.burst_active.value
+    assert await status_drops() == 0
+    await env.done(burst)
+    env.samples_on = False
+
+
 @watched(60_000)
 async def test_cut_follows_window_shifts(dut):
     """Symbol tracking and the preemption cut add the shifts that the burst's live frame requests carry."""
