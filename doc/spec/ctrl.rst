@@ -234,8 +234,7 @@ to CNT_DROPPED_SYMBOLS, counts one abort and one replay timeout, sets
 BURST_ABORT and records cause 5 in LB_RESULT when the burst is the last
 admitted one. It is allowed for a burst that was already cut in its live
 pass. When it names the burst of the stream record, that record counts as
-cut, so a burst that overlaps the stored burst's last symbols and locks
-later does not cut it again and its symbols are not counted twice. When a
+cut, and its k drops to the symbols that the abort keeps. When a
 live cut and a replay abort meet in one clock, the live cut goes out first
 and the replay cut follows one clock later.
 
@@ -346,10 +345,19 @@ The dropped-symbol counter adds k - (last_valid + 1) for each cut, or k
 when none is valid, where k is the number of symbols that the burst could
 still deliver before the cut. For a first cut k is S.
 
-A replay abort that names the record's burst ends the record for cuts as
-well, and no preemption cut follows it. The replay has then already run,
-so its records up to the abort have left or are leaving, and a later cut
-could not stop them.
+A replay abort that names the record's burst is such an earlier cut. A
+burst that overlaps the stored burst's last symbols can lock after the
+abort, and its preemption then cuts the stored burst again when it keeps
+fewer symbols than the abort. The second cut carries ``replay`` = 0 like
+every preemption, and the dropped-symbol counter adds only the symbols
+between the two cuts. The replayed records up to the abort's last symbol
+may still wait in hm_eq, and hm_eq discards those beyond the new last
+valid symbol and moves the abort record behind the new one. Records that
+have already left cannot be recalled, as for any preemption. Once the
+abort record has left, hm_eq reports the burst's end and the sequencer
+drops the record, so no later cut names the burst. The other units find
+nothing of the burst left to stop. Its live frames were all requested
+before the replay began, and the abort has released its replay entry.
 
 A failed coherence check always reaches hm_ctrl before the burst's first
 data record can leave, because hm_chest reports it A + 2 clocks before

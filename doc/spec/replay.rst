@@ -210,7 +210,12 @@ field             value
 hm_ctrl turns the abort into a cut with ``replay`` = 1, so hm_eq closes the
 burst with an abort record after the record of ``last_valid``, hm_chest
 frees the bank if none is valid, and the records already under way still
-leave.
+leave. A burst that overlapped the stored burst's last symbols can lock
+after the abort. Its preemption cuts the stored burst again, with
+``replay`` = 0, when it keeps fewer symbols than the abort (Control unit
+specification, Burst end and cuts). The entry is gone by then, so
+hm_replay ignores that cut, and hm_eq discards the replayed records beyond
+the new last valid symbol that have not yet left.
 
 Interaction with live traffic
 -----------------------------
@@ -309,7 +314,8 @@ hm_ctrl
    otherwise. An abort becomes a cut with ``replay`` = 1 on ``cut_o``, adds
    ``dropped`` to CNT_DROPPED_SYMBOLS, counts one abort, records cut cause 5
    (replay timeout) and sets BURST_ABORT. A second cut of a burst that was
-   cut in its live pass is allowed for this cause.
+   cut in its live pass is allowed for this cause, and a preemption after
+   the abort still cuts the burst when it keeps fewer symbols.
 hm_top
    Every frame request goes to both sources. The input ring gets
    ``req_valid`` when ``req.replay`` is 0 and hm_replay is ready, hm_replay

@@ -109,7 +109,6 @@ module hm_ctrl_seq
   // Stream record
   logic stream_valid_q;
   logic stream_cut_q;
-  logic stream_replayed_q;
   count_t stream_kept_q;
   logic [HmCpWidth-1:0] stream_prefix_q;
   logic [HmBurstIdWidth-1:0] stream_id_q;
@@ -239,8 +238,7 @@ module hm_ctrl_seq
   // A preemption also cuts a record cut before, down to the symbols it can still deliver. The
   // record's own close in this clock wins, because hm_eq and the last-burst entry have let it go.
   assign closing = burst_done_i && (done_burst_id_i == stream_id_q);
-  assign preempt = admit && stream_valid_q && !closing && !stream_replayed_q
-      && (walk_count_q < stream_kept_q);
+  assign preempt = admit && stream_valid_q && !closing && (walk_count_q < stream_kept_q);
   assign overflow_hit = overflow_i && open_record && !overflow_desc_i.replay
       && (overflow_desc_i.burst_id == stream_id_q);
   assign antennas_lost = live && ((stream_dropped_i & stream_mask_q) == stream_mask_q);
@@ -419,7 +417,6 @@ module hm_ctrl_seq
     if (!rst_ni) begin
       stream_valid_q <= 1'b0;
       stream_cut_q <= 1'b0;
-      stream_replayed_q <= 1'b0;
       stream_kept_q <= '0;
       stream_prefix_q <= '0;
       stream_id_q <= '0;
@@ -434,7 +431,6 @@ module hm_ctrl_seq
       if (admit) begin
         stream_valid_q <= 1'b1;
         stream_cut_q <= 1'b0;
-        stream_replayed_q <= 1'b0;
         stream_kept_q <= front_symbols_q;
         stream_prefix_q <= front_prefix_q;
         stream_id_q <= next_id_q;
@@ -455,10 +451,14 @@ module hm_ctrl_seq
           stream_kept_q <= late_delivered_q;
         end
 
-        // A replay abort keeps only symbols already replayed, so no preemption cut may follow it
+        // A replay abort lowers the symbols that a later preemption compares against
         if (replay_cut && (replay_burst == stream_id_q)) begin
           stream_cut_q <= 1'b1;
-          stream_replayed_q <= 1'b1;
+          if (replay_none) begin
+            stream_kept_q <= '0;
+          end else if (count_t'(replay_last) + count_t'(1) < stream_kept_q) begin
+            stream_kept_q <= count_t'(replay_last) + count_t'(1);
+          end
         end
 
         if (burst_done_i && stream_valid_q && (done_burst_id_i == stream_id_q)) begin

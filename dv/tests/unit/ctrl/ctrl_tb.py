@@ -1737,6 +1737,47 @@ async def test_replay_abort_then_overlap(dut):
 
 
 @watched(40_000)
+async def test_preemption_after_replay_abort(dut):
+    """A burst that overlaps a stored burst after its replay abort cuts it again when it keeps fewer symbols."""
+    env = await setup(dut, enable=True, samples=True)
+    cfg = model.default_config(env.build)
+    cfg.tag = 0x42
+    cfg.block_mode = 1
+    cfg.num_symbols = 4
+    cfg.ant_mask = 1
+    await env.program(cfg)
+    await env.commit()
+    while env.active_tag() != 0x42:
+        await env.clocks(16)
+    size, cp, symbols = 128, 16, 4
+    dut.store_free.value = 0x4000
+    stored = await env.lock_burst(env.now - 300)
+    assert stored["emit"] == 0, stored
+    dut.store_free.value = 0
+
+    # Abort the replay after three symbols, with the abort record still to leave
+    while env.now < model.symbol_end(stored["time"], size, cp, symbols - 1) + 4:
+        await env.clocks(4)
+    dropped = await env.counter(CNT_DROPPED)
+    await env.pulse(replay_abort_valid=1, replay_abort_burst=stored["id"], replay_abort_slot=stored["slot"],
+                    replay_abort_last=2, replay_abort_dropped=1)
+    await env.clocks(2)
+    assert [(c["replay"], c["last_valid"]) for c in env.cut_log] == [(1, 2)], env.cut_log
+
+    # Lock a burst that started inside data symbol 1, which keeps one symbol
+    overlap = await env.lock_burst(model.symbol_end(stored["time"], size, cp, 0) + 20)
+    await env.clocks(4)
+    got = [(c["id"], c["replay"], c["last_valid"], c["none_valid"]) for c in env.cut_log]
+    assert got == [(stored["id"], 1, 2, 0), (stored["id"], 0, 0, 0)], f"cuts {got}"
+    assert await env.counter(CNT_DROPPED) == dropped + 3
+    assert await env.counter(CNT_ABORTS) == 2
+    log(dut, "the preemption cut the aborted burst to one symbol, dropped symbols counted once")
+    await env.done(stored)
+    await env.done(overlap)
+    env.samples_on = False
+
+
+@watched(40_000)
 async def test_drop_request_waits_over_cut(dut):
     """A frame request raised before a cut and taken after it still gets the burst's frozen drop set."""
     env = await setup(dut, enable=True, samples=True)
