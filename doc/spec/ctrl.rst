@@ -520,11 +520,13 @@ flags, and the drop flags as well while no candidate is pending. The
 flags of hm_ingress clear only in the clock after ``burst_active_o``
 falls, so each set holds every drop of its burst. ``frame_drop_o`` is the
 set of the oldest burst in the table joined with the flags it would take
-in this clock, and the drop and late flags when the table is empty. When
-that set covers the burst's whole antenna mask, ``frame_drop_o`` holds
-only the burst's late antennas instead. The sequencer has then cut the
-burst, and the frames that the cut keeps must still be read, which a frame
-with no antenna never is.
+in this clock, and the drop and late flags when the table is empty. A set
+that covers the burst's whole antenna mask is given as it is, and the
+sequencer has then cut the burst. A frame that the cut keeps still reads
+every lane of its ``ant_frame``, and the transform replaces its empty
+``ant_use`` by the set at its last sample. That set still holds an
+antenna, because a kept frame ends before the last drop (FFT and frame
+scheduler section, Combining set).
 
 The burst admitted last, which the sequencer streams, has one more copy of
 its set that does not leave with the table and is cleared in the clock

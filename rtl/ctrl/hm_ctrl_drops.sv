@@ -46,11 +46,9 @@ module hm_ctrl_drops
 
   typedef struct packed {
     logic [HmBurstIdWidth-1:0] burst_id;
-    logic [HmSlotWidth-1:0] slot;
     frames_t frames;
     frames_t taken;
     logic [HmMaxAntennas-1:0] dropped;
-    logic [HmMaxAntennas-1:0] late;
   } entry_t;
 
   entry_t [NumEntries-1:0] entry_q;
@@ -75,9 +73,7 @@ module hm_ctrl_drops
   logic [HmMaxAntennas-1:0] live_share;
   logic [HmMaxAntennas-1:0] late_share;
   logic [HmMaxAntennas-1:0] entry_gain;
-  logic [HmMaxAntennas-1:0] head_mask;
   logic [HmMaxAntennas-1:0] head_dropped;
-  logic [HmMaxAntennas-1:0] head_late;
 
   // Classify the events
   assign fall = active_q && !burst_active_i;
@@ -149,7 +145,6 @@ module hm_ctrl_drops
         // Add the flags of its own burst to the newest entry
         if (valid_q[e] && (e == 32'(newest_q))) begin
           entry_q[e].dropped <= entry_q[e].dropped | entry_gain;
-          entry_q[e].late    <= entry_q[e].late | late_share;
         end
 
         if (retire[e]) begin
@@ -167,12 +162,10 @@ module hm_ctrl_drops
         valid_q[tail] <= 1'b1;
         newest_q <= tail;
         entry_q[tail].burst_id <= burst_i.burst_id;
-        entry_q[tail].slot <= burst_i.slot;
         entry_q[tail].frames <= frames_t'(cfg_slots_i[burst_i.slot].num_symbols) +
             frames_t'(CesFrames);
         entry_q[tail].taken <= '0;
         entry_q[tail].dropped <= ant_dropped_i | ant_late_i;
-        entry_q[tail].late <= ant_late_i;
       end
     end
   end
@@ -191,22 +184,11 @@ module hm_ctrl_drops
   end
 
   // Give the scheduler the drop set of the burst whose frames it requests next
-  // A set that covers the burst's mask is cut by the sequencer, but the frames that the cut
-  // keeps must still be read, so they fall back to leaving out only the late antennas.
+  // A set that covers the burst's mask is passed on as it is. Every frame keeps its lanes, and
+  // the transform replaces the set of a kept frame by the one at its last sample.
   assign head = valid_q[older_q] ? older_q : !older_q;
-  assign head_mask = cfg_slots_i[entry_q[head].slot].ant_mask;
   assign head_dropped = entry_q[head].dropped | ((head == newest_q) ? entry_gain : '0);
-  assign head_late = entry_q[head].late | ((head == newest_q) ? late_share : '0);
-
-  always_comb begin
-    if (!valid_q[head]) begin
-      frame_drop_o = ant_dropped_i | ant_late_i;
-    end else if ((head_mask & ~head_dropped) == '0) begin
-      frame_drop_o = head_late;
-    end else begin
-      frame_drop_o = head_dropped;
-    end
-  end
+  assign frame_drop_o = valid_q[head] ? head_dropped : (ant_dropped_i | ant_late_i);
 
   // Show a newly admitted burst its own starting set in its admission clock
   // The sequencer checks the new record in this clock, one clock before stream_q is loaded, and
@@ -234,11 +216,6 @@ module hm_ctrl_drops
   a_take_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       take |-> valid_q[older_q] && (req_i.desc.burst_id == entry_q[older_q].burst_id));
-
-  // A waiting burst always keeps an antenna for its frames
-  a_frame_has_antenna :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[head] && head_mask != '0 |-> (head_mask & ~frame_drop_o) != '0);
 
   // An entry's set only grows
   for (genvar e = 0; e < NumEntries; e++) begin : g_check
