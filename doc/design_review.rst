@@ -704,7 +704,8 @@ Faults found in the built design
        lock applies the preemption rule, also to a record cut before, and
        cuts it again with cause 1 when it keeps fewer symbols.
        CNT_DROPPED_SYMBOLS adds the difference and hm_eq keeps the smaller
-       cut. A record whose replay was aborted is not cut again.
+       cut. A record whose replay was aborted was not cut again, which
+       D20 changed.
      - ``unit/ctrl`` ``test_preemption_after_cut`` (antenna loss,
        overflow, timeout, and a preemption that keeps more)
    * - D15
@@ -736,6 +737,63 @@ Faults found in the built design
        loaded one clock later.
      - ``unit/ctrl`` ``test_new_burst_leaves_earlier_clip_drop``,
        ``top/test_recut.py::test_recut[preempt_after_antenna_loss]``
+   * - D17
+     - The fall of ``burst_active`` ignores the window shifts of frames
+       requested after the symbol count has reached S. The last frame reads
+       up to four samples before the fall, so five such shifts later would
+       let it read samples taken with the AGC and DC estimate running, and
+       nothing bounded or checked their number.
+     - minor
+     - No change to the fall. The Control unit section bounds the late
+       shifts by the input ring's depth and the tracking loop's shift rate
+       (five need at least 977 ppm in the large build), and the assertion
+       ``a_late_shift_bound`` of hm_ctrl_seq fails past four.
+     - ``unit/ctrl`` ``test_cut_follows_window_shifts`` (four late shifts
+       pass, and a run with five made the assertion fail), every top-level
+       test
+   * - D18
+     - The replay context of hm_chest remembers four cuts with no valid
+       symbol. A fifth cut before a replayed CES1 of the first cut burst
+       would let that frame take a bank, and only the stale-bank rule
+       would free it. The argument that no more than four fit in one
+       frame's flight was not checked.
+     - minor
+     - The bound assertion ``a_replay_cut_remembered`` marks every burst
+       cut with no valid symbol and fails when a replayed CES1 of a marked
+       burst is not recognized as cut.
+     - ``unit/chest`` ``replay_cuts_in_flight`` (four cuts, the most the
+       bound allows), every top-level test for the assertion
+   * - D19
+     - STATUS.ANT_DROPPED lost a streamed burst's clip drop at a newer
+       candidate. With antenna 0 clipped in data symbol 3 and a candidate
+       in data symbol 5 that was a false alarm, STATUS read 0 while the
+       burst's frames and its antenna-loss cut still left antenna 0 out.
+     - minor
+     - STATUS.ANT_DROPPED shows the drop flags of hm_ingress joined with
+       the streamed burst's own set, the one the antenna-loss cut reads.
+     - ``unit/ctrl`` ``test_status_drops_after_dropped_candidate``
+   * - D20
+     - A replay abort blocked every later preemption of the same stream
+       record. With S = 4, an abort that kept 3 symbols and a burst that
+       started inside data symbol 1 and locked after it, symbols 1 and 2
+       stayed valid although they hold the new burst's training block.
+     - serious
+     - A replay abort lowers the stream record's k to the symbols it keeps,
+       and a later preemption cuts the burst again when it keeps fewer.
+       hm_eq discards the replayed records beyond the new cut that have not
+       left, and the dropped-symbol counter adds only the difference.
+     - ``unit/ctrl`` ``test_preemption_after_replay_abort``,
+       ``test_replay_abort_then_overlap`` (a preemption that keeps more)
+   * - D21
+     - ``frame_drop_o`` fell back to the late antennas alone when a burst's
+       drop set covered its mask. Since every frame keeps its lanes and
+       the transform sets ``ant_use`` at the frame's last sample, the
+       fallback changed only frames beyond the antenna-loss cut, which
+       leave no record.
+     - minor
+     - The fallback and its assertion are removed, and the set is passed
+       on whole.
+     - ``unit/ctrl``, ``top/test_drop.py``
 
 Results of the covering tests
 -----------------------------

@@ -215,8 +215,8 @@ acq/test_acq_lock.py::test_lock_four_tap        lock rate of the acquisition mod
 chest/test_chest.py::test_chest                 smoothing_spans, noise_accuracy, banks_and_cuts, reset_in_traffic,
                                                 coherence_good_bursts, coherence_folded_bursts,
                                                 coherence_threshold, cut_memory, live_cut_covers_replay,
-                                                drop_between_symbols, cuts_beyond_memory (large and small
-                                                build)
+                                                drop_between_symbols, cuts_beyond_memory,
+                                                replay_cuts_in_flight (large and small build)
 chest/test_chest.py::test_coherence_margins     the reference rule on 100 good and 100 folded bursts per case, four
                                                 and two antennas
 common/test_arith.py                            test_mult and test_cmult: real_products, complex_products
@@ -246,7 +246,9 @@ ctrl/test_ctrl.py::test_ctrl                    test_reset_values, test_access_t
                                                 test_replay_status_and_chest_errors,
                                                 test_overflow_of_other_bursts, test_preemption_after_cut,
                                                 test_cut_follows_window_shifts,
-                                                test_new_burst_leaves_earlier_clip_drop (large and small build)
+                                                test_new_burst_leaves_earlier_clip_drop,
+                                                test_status_drops_after_dropped_candidate,
+                                                test_preemption_after_replay_abort (large and small build)
 ctrl/test_plateau_model.py                      the PLATEAU limit against the detector model at 10 dB, at two
                                                 thresholds for N = 128 and 512, and the former limit at 0x8000
                                                 rejected and late
@@ -324,6 +326,9 @@ chest live_cut_covers_replay           a live cut with none valid drops the repl
 chest cuts_beyond_memory               late CES frames after six cuts take a bank, the next CES1 of the
                                        context frees it unless a data frame reached it, and the next
                                        burst estimates exactly, in both contexts
+chest replay_cuts_in_flight            replayed CES frames after the live cut of their burst, two live
+                                       cuts of later bursts and the replay abort take no bank, and the
+                                       next replay and live bursts estimate exactly
 ctrl test_validator_rules              PLATEAU (19) at the largest legal det_plateau and one more, at
                                        five thresholds for N = 128, 512 and the build's largest N,
                                        every plateau from 0xD000 on, lowest code wins
@@ -338,8 +343,16 @@ ctrl test_preemption_after_cut         a preemption after an antenna-loss, an ov
                                        more, or that locks in the clock in which the cut burst closes,
                                        does not cut
 ctrl test_cut_follows_window_shifts    shift sums of +6 and -6 taken from the live frame requests move
-                                       the preemption cut by one symbol, and burst activity falls after
-                                       the shifted end of the last symbol
+                                       the preemption cut by one symbol, burst activity falls after the
+                                       shifted end of the last symbol, and four later shifts on frames
+                                       requested after the fall keep a_late_shift_bound quiet
+ctrl drops after a false alarm         test_status_drops_after_dropped_candidate, STATUS.ANT_DROPPED
+                                       keeps antenna 0, clipped in data symbol 3, through a candidate
+                                       in data symbol 5 and its false alarm, and reads 0 after the fall
+ctrl preemption after a replay abort   test_preemption_after_replay_abort, S = 4, a replay abort that
+                                       keeps 3 symbols, then a burst that started in data symbol 1
+                                       locks and cuts the stored burst again to 1 symbol (CNT_ABORTS 2,
+                                       CNT_DROPPED_SYMBOLS up by 3)
 ctrl new burst after a clip drop       test_new_burst_leaves_earlier_clip_drop, two antennas, antenna 0
                                        clipped in data symbol 3 of b, b + 1 in data symbol 10 and
                                        antenna 1 late before the lock. The lock cuts b again to symbols
