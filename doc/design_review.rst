@@ -793,7 +793,7 @@ Faults found in the built design
      - minor
      - The fallback and its assertion are removed, and the set is passed
        on whole.
-     - ``unit/ctrl``, ``top/test_drop.py``
+     - ``unit/ctrl`` ``test_frame_drop_covers_mask``, ``top/test_drop.py``
 
 Results of the covering tests
 -----------------------------

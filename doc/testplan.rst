@@ -248,7 +248,8 @@ ctrl/test_ctrl.py::test_ctrl                    test_reset_values, test_access_t
                                                 test_cut_follows_window_shifts,
                                                 test_new_burst_leaves_earlier_clip_drop,
                                                 test_status_drops_after_dropped_candidate,
-                                                test_preemption_after_replay_abort (large and small build)
+                                                test_preemption_after_replay_abort,
+                                                test_frame_drop_covers_mask (large and small build)
 ctrl/test_plateau_model.py                      the PLATEAU limit against the detector model at 10 dB, at two
                                                 thresholds for N = 128 and 512, and the former limit at 0x8000
                                                 rejected and late

@@ -1737,6 +1737,35 @@ async def test_replay_abort_then_overlap(dut):
 
 
 @watched(40_000)
+async def test_frame_drop_covers_mask(dut):
+    """A drop set that covers the burst's mask reaches the frame scheduler whole, with no late-antenna fallback."""
+    env = await setup(dut, enable=True, samples=True)
+    cfg = model.default_config(env.build)
+    cfg.tag = 0x23
+    cfg.ant_mask = 0x3
+    await env.program(cfg)
+    await env.commit()
+    while env.active_tag() != 0x23:
+        await env.clocks(16)
+    env.auto_frames = False
+    drops = play_ingress_drops(dut)
+
+    # Clip both antennas after the training frames and two data frames
+    burst = await env.lock_burst(env.now - 300)
+    for _ in range(4):
+        await env.take_frame(burst["id"])
+    drops["value"] = 0x3
+    await env.clocks(1)
+    await expect_frame_drop(dut, 0x3, "both antennas clipped")
+    await env.clocks(4)
+    assert [(c["id"], c["none_valid"]) for c in env.cut_log] == [(burst["id"], 1)], env.cut_log
+    log(dut, "the whole drop set went to the scheduler and the burst was cut with none valid")
+    drops["value"] = 0
+    await env.done(burst)
+    env.samples_on = False
+
+
+@watched(40_000)
 async def test_preemption_after_replay_abort(dut):
     """A burst that overlaps a stored burst after its replay abort cuts it again when it keeps fewer symbols."""
     env = await setup(dut, enable=True, samples=True)
