@@ -1187,3 +1187,34 @@ and, in parentheses, the cocotb tests of that node that cover the row.
      - passes, the top-level case in 20 s of simulation, and the unit case
        fails on the RTL before the fix with b + 1 cut with none valid
      - ``make test``
+   * - D17
+     - ``unit/ctrl/test_ctrl.py::test_ctrl[large]`` and ``[small]``
+       (``test_cut_follows_window_shifts``)
+     - passes with four late shifts, and a run with five fails on
+       ``a_late_shift_bound``
+     - ``make test``
+   * - D18
+     - ``unit/chest/test_chest.py::test_chest[large]`` and ``[small]``
+       (``replay_cuts_in_flight``), ``a_replay_cut_remembered`` in the
+       top-level tests of the recut, cut storm (N = 512), status, drop and
+       block replay groups
+     - passes, the assertion quiet in all 42 of those top-level tests
+     - ``make test``
+   * - D19
+     - ``unit/ctrl/test_ctrl.py::test_ctrl[large]`` and ``[small]``
+       (``test_status_drops_after_dropped_candidate``)
+     - passes, and fails on the RTL before the fix with STATUS.ANT_DROPPED
+       reading 0 at the candidate
+     - ``make test``
+   * - D20
+     - ``unit/ctrl/test_ctrl.py::test_ctrl[large]`` and ``[small]``
+       (``test_preemption_after_replay_abort``)
+     - passes, and fails on the RTL before the fix with only the replay cut
+       on the cut bus
+     - ``make test``
+   * - D21
+     - ``unit/ctrl/test_ctrl.py::test_ctrl[large]`` and ``[small]``
+       (``test_frame_drop_covers_mask``), ``top/test_drop.py``
+     - passes, and the unit case fails on the RTL before the change with
+       ``frame_drop_o`` at 0
+     - ``make test``
