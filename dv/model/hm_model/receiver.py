@@ -452,9 +452,8 @@ class Receiver:
         When every antenna would leave, the frame keeps the set it was
         requested with. The model takes that set from the same drop
         vectors, against the request vector that the test measured or the
-        time rule gives. It does not follow hm_ctrl's fallback to the late
-        antennas alone, which only a frame with no antenna left at its
-        request needs, and declines such a frame.
+        time rule gives. A frame with no antenna left at its request would
+        carry an empty set, and the model declines it.
         """
         last = first + airif.fft_size(trace.cfg) - 1
         use = [a for i, a in enumerate(antennas) if trace.drops[i] is None or trace.drops[i] > last]
