@@ -21,7 +21,7 @@ BUILD = int(os.environ.get("HM_BUILD", "0"))
 
 # Join skew K, and the clocks from a vector's acceptance to the start of its vector in the join
 JOIN_SKEW = 4
-JOIN_START = JOIN_SKEW + 2
+JOIN_START = JOIN_SKEW + 3
 
 # Clocks from the commit's access phase to the first clock in which the accepted set can be applied
 VALIDATION_EDGES = 5
