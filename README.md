@@ -83,16 +83,14 @@ waived. The row now names its line, a failed proof now fails the run, and
 proved equivalent by eqy, M01 and M09 waived with their reasons in
 `dv/mutants/mutants.csv`.
 
-On the previous release, before coverage joined CI and before the tests
-added in this one, a clean-clone run passed in 25 minutes 43 seconds on 8
-cores (`make test` 17 minutes 32 seconds, 137 CPU minutes in all), and the
-same release pinned to two cores (`JOBS=2 taskset -c 0,1 bash .ci/run`, no
-other load on those cores) passed in 68 minutes 44 seconds: lint 19 s, elab
-42 s, `make test` 49 minutes 59 seconds, `make formal` 2 minutes 12 seconds
-and `make mutants` 15 minutes 7 seconds. `make test` has grown since (288
-tests against 245) and now collects coverage, which costs about a quarter
-more CPU, so the two-core time of this release is expected near 100
-minutes; it was not measured.
+The same tests pinned to two cores (`JOBS=2 taskset -c 0,1 bash .ci/run`
+on a clean clone, with the other six cores of the machine busy) passed in
+64 minutes 23 seconds: lint 15 s, elab 30 s, `make test` with coverage 50
+minutes 35 seconds (257 passed, 33 skipped, 2 expected failures), `make
+coverage` 7 s with the same figures as above, `make formal` 1 minute 36
+seconds and `make mutants` 11 minutes 4 seconds. The release checks, the
+cut training block cases and the control-unit tests added after that run
+add about 6 CPU minutes to `make test`.
 
 The release before that did not finish its CI run within 120 minutes.
 test_replay_timeout spun without simulated time passing: the replay status
@@ -114,7 +112,7 @@ named beside it. The test plan (`doc/testplan.rst`) has the per-test detail.
 | 1. acquisition, missing lock | at most 1% of 200 bursts (N = 512, 10 dB AWGN, offsets over the full range) | 0 of 200 (rerun on the previous release) | `make test-full` |
 | 1. acquisition, timing | within two samples in 99% | 200 of 200 (rerun on the previous release) | `make test-full` |
 | 1. acquisition, fast run | same conditions, 12 bursts | passes (0 missing, every burst within two samples); 24 bursts on the previous release | `make test` |
-| 2. fine offset at 20 dB | MSE within 2 dB of the Cramer-Rao bound | +0.04 dB (95% interval 0.49 dB, 600 bursts) | `make test-full` |
+| 2. fine offset at 20 dB | MSE within 2 dB of the Cramer-Rao bound | +0.04 dB (95% interval 0.49 dB, 600 bursts, all locked, the first ten front-end results equal to the model) | `make test-full` |
 | 2. fine offset, fast run | same, 24 bursts | +0.54 dB (95% interval 2.46 dB) | `make test` |
 | 3. tracking EVM, N = 512 | within 0.5 dB of the float64 model (2% residual, -30 dB phase noise, four-tap channel, 64-QAM, 60 symbols, successive mode) | -0.03 dB (RTL -26.24 dB, float64 -26.21 dB) | `make test` |
 | 3. tracking EVM, N = 128 and 2048 | same | -0.05 dB and +0.10 dB, rerun on the previous release (at N = 128 one of two bursts counts, because the model misses lock on the other) | `make test-full` |
@@ -125,18 +123,16 @@ named beside it. The test plan (`doc/testplan.rst`) has the per-test detail.
 | 4. reconfiguration, fast run | same, 8 bursts | passes: 23 records, 22 data records equal to the model with the SNR code exact | `make test` |
 | acquisition limit, N = 512, CP = 64, full load | A_max = 3N + 20 CP - K + 242 = 2,674 clocks (Latency section) | 1,926 clocks before the shorter acquisition path, not remeasured; the acquisition unit tests show every size 121 clocks shorter | `make test` |
 | acquisition at the smallest prefix, N = 128, CP = 8, widest band, full load | A_max = 678 clocks (Latency section) | CES1 request 639 clocks after the last training sample; every data symbol within 2(N + CP)R + 600 | `make test` |
-| smallest prefix at N = 128, 256, 512, 1024 and 2048, four antennas, full load | A_max of the test's band, every data symbol within 2(N + CP)R + 600 | CES1 at 643, 1,036, 1,809, 3,342 and 6,423 clocks against 684, 1,116, 1,988, 3,716 and 7,172; worst symbol 1,616, 2,666, 4,762, 8,920 and 17,256 against 1,688, 2,776, 4,952, 9,304 and 18,008 (rerun on the previous release) | `make test-full` |
+| smallest prefix at N = 128, 256, 512, 1024 and 2048, four antennas, full load | A_max of the test's band, every data symbol within 2(N + CP)R + 600 | CES1 at 643, 1,036, 1,809, 3,342 and 6,423 clocks against 684, 1,116, 1,988, 3,716 and 7,172; worst symbol 1,616, 2,666, 4,762, 8,920 and 17,256 against 1,688, 2,776, 4,952, 9,304 and 18,008 (rerun on this release at 63a76e6, before the lane head register of the join added one clock to each) | `make test-full` |
 | worst data latency, same burst | 2T + 600 = 5,208 clocks | 4,449 clocks | `make test` |
 | latency of a symbol on time | 2T + 600 = 5,208 clocks (Latency section: 4N + K + P = 2,648) | 2,648 clocks on the last symbol | `make test` |
 
 Target 1 at full count was rerun on the previous release (55 minutes on a
-shared machine). The full-count run of target 2 was made two releases ago,
-before the acquisition engine shared its twiddle multipliers and shortened
-its path, which the acquisition unit tests show to be bit-exact. Its reruns
-on the previous release and on this one were stopped unfinished because the
-machine was shared (79 and 5 of 600 bursts, all locked). The full-count
-figures marked "rerun" were measured on the previous release's RTL and not
-repeated on this one. Its changes (the combining set at a frame's last
+shared machine). Target 2 at full count ran to the end on this release at
+7e72b77 (81 minutes on one core of a shared machine), before the lane head
+register of the join, which delays every sample by one clock and changes no
+estimate. The full-count figures marked "rerun" were measured on the
+previous release's RTL and not repeated on this one. Its changes (the combining set at a frame's last
 sample, the ring stop of stored and fallback frames, the fifth
 symbol-buffer slot, the recut at a lock, the PLATEAU rule and the reset
 det_plateau of 16) are expected to leave bursts without a drop, a cut or a
@@ -155,7 +151,7 @@ Design-review cases measured at the top level:
 | R9, M = 2, 60 symbols | one update every M symbols | 30 updates for 30 periods, each at d + 3, settled as the float64 model | `make test` |
 | R10, two pilot pairs at the minimum span, 25 dB | band-edge ramp loss within 0.2 dB | 0.65 dB (known issue) | `make test` |
 | S3, N = 128, 1,023 symbols at 320 ppm | window follows the drift | 44 shifts, window within one sample, records bit-exact | `make test-full` (255 symbols in `make test`) |
-| S3, N = 2048, CP = 128, 1,023 symbols at 20 ppm | window follows the drift | 44 shifts, window within 0.98 sample, records bit-exact (previous release; the rerun was stopped at 108 of 1,023 records, no check failed) | `make test-full` |
+| S3, N = 2048, CP = 128, 1,023 symbols at 20 ppm | window follows the drift | 44 shifts, window within 0.98 sample, records bit-exact (two releases ago; reruns on the previous release and on this one were stopped at 108 of 1,023 records after about 35 minutes, no check failed, because the whole run needs about five hours) | `make test-full` |
 | R4, store exactly full, then a commit to another geometry | every symbol leaves, then the set activates | commit waited 17,886 clocks and applied in the clock the replay ended, 14 records bit-exact | `make test` |
 | R5, replay at one antenna and N = 128 under output backpressure | no record overtakes, none lost | 100 records bit-exact and in order, 102 replay frames, output held 8,982 clocks | `make test` |
 | R5, no, random and bursty backpressure | same | every record bit-exact, output held 0, 9,615 and 22,761 clocks | `make test-full` |
