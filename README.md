@@ -130,8 +130,8 @@ named beside it. The test plan (`doc/testplan.rst`) has the per-test detail.
 Target 1 at full count was rerun on the previous release (55 minutes on a
 shared machine). Target 2 at full count ran to the end on this release at
 7e72b77 (81 minutes on one core of a shared machine), before the lane head
-register of the join, which delays every sample by one clock and changes no
-estimate. The full-count figures marked "rerun" were measured on the
+register of the join, which delays every sample by one clock. The fast
+run of `make test` covers target 2 after that change. The full-count figures marked "rerun" were measured on the
 previous release's RTL and not repeated on this one. Its changes (the combining set at a frame's last
 sample, the ring stop of stored and fallback frames, the fifth
 symbol-buffer slot, the recut at a lock, the PLATEAU rule and the reset
