@@ -299,12 +299,6 @@ expected failure, so it does not fail `make test`):
   The float64 model of the same slope filter loses as much, so the slope
   filter itself must change. Two attempts did not reach 0.2 dB while still
   following 20 ppm of drift.
-- test_training_cut_by_new_burst[16]: with det_plateau at its new reset
-  value of 16, a training block cut halfway by a new burst raises a
-  candidate of its own, and three records of the following burst then match
-  no transmitted burst while the model expects that burst whole. Not
-  analysed. The case of the test with the former plateau of 32, where the
-  cut block raises nothing, passes.
 
 Data the design delivers wrong, by its specification:
 
@@ -362,33 +356,43 @@ Open faults and weaknesses:
   wait that long when every symbol-buffer slot is held at the cut. A cut
   lands there in n_act of every (N + CP) R clocks, and no test places a
   cut there.
-- A shift whose frame is requested after the symbol count of its burst
-  has reached S does not move the fall of burst activity. The Control unit
-  section says the fall is safe while at most four such shifts arrive; that
-  bound is not proved.
-- A replay abort still blocks any later preemption cut of the same stream
-  record, because its records have already left.
+- The fall of burst activity follows no window shift of a frame requested
+  after the symbol count of its burst has reached S. The Control unit
+  section bounds these shifts by the input ring and the tracking loop (five
+  need at least 977 ppm in the large build, while the FFT section's window
+  bound allows up to 3,060 ppm at N = 128), and the assertion
+  a_late_shift_bound checks the bound in simulation only.
+- No top-level test drives a preemption after a replay abort, because the
+  model does not predict the second cut. The control unit test
+  test_preemption_after_replay_abort covers it.
 - hm_eq's symbol buffer has a fifth slot, so that live frames never wait
   for a slot that a replay record holds. It costs 6 more two-port macros in
   the large build (hm_eq alone 7.24 mm2 against 6.27 mm2, `make -C syn
   synth-units`) and 3 in the small one (from the RAM wrapper's macro table,
   not synthesized). Neither whole build was synthesized with it.
-- A live burst long enough to reach the replay timeout of a burst that
-  replays beside it was not tested at the top level.
-- hm_ctrl still drops only the late antennas from the kept frames of a
-  burst whose whole mask dropped. The fixed frame lanes no longer need
-  this, and the model follows it.
+- REPLAY_TIMEOUT has no lower limit in the register map. A value below the
+  reader's idle time while the replayed CES2 is estimated (about 532 clocks
+  at N = 128 with two antennas) aborts every replay after its
+  channel-estimation frames (Replay section).
+- At the start of a live burst, its channel-estimation and first data
+  frames hold a replay off for about three symbol periods (1,725 clocks
+  between takes against T = 544 at N = 128, CP = 8, two antennas). The
+  activation bound of the Control section assumes one replay frame per
+  period and does not count this wait.
+- A training block cut by a new burst can lock on the junction of its
+  copies (start N/2 early) or on its own centre. It is then admitted and
+  cut by the new burst with none valid, as the interface document states.
+  If the new burst misses lock, the cut block's records are built from the
+  new burst's samples, as for any false lock. The lock bands come from
+  model sweeps at N = 512 and N = 128 on one seed.
 - Realignment of a late antenna is exact only when its stream is within
   one clock of the others. At R = 4 an antenna three clocks behind is joined
-  again one sample off. The join's 4-clock skew allowance adds 4 clocks to
-  every latency from the ports.
+  again one sample off. The join's 4-clock skew allowance and its lane head
+  register add 5 clocks to every latency from the ports.
 - A change of the antenna mask to antennas that share none with the old
   mask drops the one or two instants that the old lanes still hold, so the
   time index falls behind the count of samples by as much (Ingress
   section).
-- After a candidate that is dropped, STATUS.ANT_DROPPED no longer shows the
-  earlier burst's clip drops from before the candidate, although that
-  burst's frames and its antenna-loss cut still use them.
 - The coherence check lets some one-subcarrier folds pass in a narrow band
   with few antennas: 17% at 20 occupied bins per side with one antenna and
   8.7% with two, in the chest reference. A flat channel with very few
@@ -400,10 +404,10 @@ Open faults and weaknesses:
   symbols leave with the wrong frequency.
 - hm_chest frees a bank held by a cut burst at the next CES1 of its
   context, but still keeps four cuts with no valid symbol for the replay
-  context. That this is enough (no geometry change while a replay is
-  pending, so at most two live cuts and one replay cut fit in one frame's
-  flight) is argued in the Channel estimator section, and no assertion
-  checks it.
+  context. That this is enough is argued in the Channel estimator section
+  and checked by the assertion a_replay_cut_remembered in the top-level
+  tests, not in the chest proof. Whether a top-level run reached a
+  replayed CES1 of a marked burst was not checked.
 - `m_llr_tuser` and `m_llr_tlast` come from the storage of hm_demap's
   output FIFO, which has no reset, so they are unknown until the first
   beat. Like `m_llr_tdata` they are defined only while `m_llr_tvalid` is
@@ -419,8 +423,9 @@ Open faults and weaknesses:
   det_plateau 13 comes about 58 clocks late against a margin of 39. Near
   the limit at high thresholds the plateau can end before it is long
   enough, and the burst counts as a false alarm (1 of 30 bursts at
-  N = 128 and 0x8FFF in the detector model). No top-level latency run at a
-  raised threshold was made.
+  N = 128 and 0x8FFF in the detector model). At 10 dB, 0x8FFF and
+  det_plateau 13, 30 bursts at N = 128, CP = 8 met the latency bound
+  (worst 1,636 against 1,688, `make test-full`, test_release).
 - In the model, 7 of 48 bursts in the four-tap channel at N = 128,
   CP = N/16 and 40 dB missed lock. No target covers this case. In the same
   channel at 30 dB the reset lock threshold (0x4000) misses lock on about
@@ -437,8 +442,9 @@ Open faults and weaknesses:
   Latency section's formula (about 460 clocks against 382 at N = 128,
   W = 16).
 - The target-4 test places each antenna-mask change at the first vector
-  that hm_ingress emits with the new set, read from the design, instead of
-  checking the activation clock against the Activation rules.
+  that hm_ingress emits with the new set, read from the design.
+  test_mask_activation checks six changes against the Activation rules,
+  but not a change to a mask with no joined antenna in common.
 - Formal: the replay-region proof runs on a 1,024-sample store, because at
   4,096 samples it did not finish in 21 minutes. Symbol conservation is
   proved on the slot table of hm_eq only; abort-record contents, the
