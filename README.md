@@ -121,11 +121,11 @@ named beside it. The test plan (`doc/testplan.rst`) has the per-test detail.
 | 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | three parts of 100 bursts on seeds 41, 42 and 43: 321, 301 and 295 records, none lost or duplicated, no mixed set, 315, 292 and 285 data records equal to the model with every SNR code exact (rerun at e78ae5d, before the recut and new-burst drop-set changes; the same three parts also passed at 46427b8) | `make test-full` (`HM_FULL=1`) |
 | 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | worst 962 against 1,728 (seed 41), 1,518 against 1,712 (seed 42) and 2,561 against 2,808 (seed 43) in the runs above | `make test-full` |
 | 4. reconfiguration, fast run | same, 8 bursts | passes: 23 records, 22 data records equal to the model with the SNR code exact | `make test` |
-| acquisition limit, N = 512, CP = 64, full load | A_max = 3N + 20 CP - K + 242 = 2,674 clocks (Latency section) | 1,926 clocks before the shorter acquisition path, not remeasured; the acquisition unit tests show every size 121 clocks shorter | `make test` |
-| acquisition at the smallest prefix, N = 128, CP = 8, widest band, full load | A_max = 678 clocks (Latency section) | CES1 request 639 clocks after the last training sample; every data symbol within 2(N + CP)R + 600 | `make test` |
+| acquisition limit, N = 512, CP = 64, full load | A_max = 3N + 20 CP - K + 242 = 2,674 clocks (Latency section) | CES1 request 1,810 clocks after the last training sample | `make test` (test_full_load_latency) |
+| acquisition at the smallest prefix, N = 128, CP = 8, widest band, full load | A_max of the test's band, 684 clocks (Latency section) | CES1 request 644 clocks after the last training sample; worst data symbol 1,617 against 2(N + CP)R + 600 = 1,688 | `make test` (test_smallest_prefix_latency_128) |
 | smallest prefix at N = 128, 256, 512, 1024 and 2048, four antennas, full load | A_max of the test's band, every data symbol within 2(N + CP)R + 600 | CES1 at 643, 1,036, 1,809, 3,342 and 6,423 clocks against 684, 1,116, 1,988, 3,716 and 7,172; worst symbol 1,616, 2,666, 4,762, 8,920 and 17,256 against 1,688, 2,776, 4,952, 9,304 and 18,008 (rerun on this release at 63a76e6, before the lane head register of the join added one clock to each) | `make test-full` |
-| worst data latency, same burst | 2T + 600 = 5,208 clocks | 4,449 clocks | `make test` |
-| latency of a symbol on time | 2T + 600 = 5,208 clocks (Latency section: 4N + K + P = 2,648) | 2,648 clocks on the last symbol | `make test` |
+| worst data latency, same burst | 2T + 600 = 5,208 clocks | 4,333 clocks | `make test` (test_full_load_latency) |
+| latency of a symbol on time | 2T + 600 = 5,208 clocks (Latency section: 4N + K + P + J = 2,653) | 2,653 clocks on the last symbol | `make test` (test_full_load_latency) |
 
 Target 1 at full count was rerun on the previous release (55 minutes on a
 shared machine). Target 2 at full count ran to the end on this release at
