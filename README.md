@@ -173,9 +173,9 @@ Design-review cases measured at the top level:
 | antenna late inside the window of the last data symbol after later window shifts, N = 128, 255 symbols | last record flagged and equal to the model | passes, the last frame moved 8 samples | `make test` (test_recut) |
 | training block cut halfway by a new burst, N = 512 (det_plateau 16 and 32) and N = 128, CP = 8 | the outcomes of the Acquisition section, new burst received whole | 4, 5 and 5 records equal to the model, last-burst registers and burst counters equal to the model's | `make test` (test_training_cut_by_new_burst) |
 | antenna-mask changes at N = 128 and 512, committed in noise, inside a burst and while the detector is armed | first vector with the new antennas where the Activation rules put it | 6 of 6 changes on the computed vector, 24 records equal to the model | `make test` (test_mask_activation) |
-| raised threshold, N = 128, CP = 8, four antennas, full load, 10 dB, det_threshold 0x8FFF with det_plateau 13 (the PLATEAU rule's limit) | every data symbol within 1,688 | 3 bursts: CES1 643 against 684, worst 1,616; 30 bursts: all locked, worst 1,636, 240 records equal to the model | `make test`, `make test-full` (test_raised_threshold_latency) |
-| replay timeout reached beside a live burst, N = 128, CP = 8, two antennas | replay cut with cause, counter and interrupt, live burst exact | abort in the clock the rule gives, cause 5, CNT_REPLAY_TIMEOUTS 1, live burst exact with worst 653 against 1,688 | `make test` (test_replay_timeout_beside_live) |
-| rst_n during a replay and during a preemption, then an access and a burst in the first cycle after reset | first-cycle transfers taken, next burst exact | both pass, LB_START as the model's, worst 1,522 against 1,752 | `make test` (test_release) |
+| raised threshold, N = 128, CP = 8, four antennas, full load, 10 dB, det_threshold 0x8FFF with det_plateau 13 (the PLATEAU rule's limit) | every data symbol within 1,688 | 3 bursts: CES1 643 against 684, worst 1,616; 30 bursts: all locked, worst 1,636, 240 records equal to the model (both before the lane head register, which adds one clock) | `make test`, `make test-full` (test_raised_threshold_latency) |
+| replay timeout reached beside a live burst, N = 128, CP = 8, two antennas | replay cut with cause, counter and interrupt, live burst exact | abort in the clock the rule gives, cause 5, CNT_REPLAY_TIMEOUTS 1, live burst exact with worst 653 against 1,688 (before the lane head register) | `make test` (test_replay_timeout_beside_live) |
+| rst_n during a replay and during a preemption, then an access and a burst in the first cycle after reset | first-cycle transfers taken, next burst exact | both pass, LB_START as the model's, worst 1,522 against 1,752 (before the lane head register) | `make test` (test_release) |
 
 Synthesis in IHP SG13G2 at 96 MHz (10.416 ns), after rebuffering and before
 layout, so without wire delay. Hold slack is before hold repair, which the
