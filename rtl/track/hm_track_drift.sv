@@ -32,6 +32,9 @@ module hm_track_drift
   localparam int unsigned GainSteps = 64;
   localparam int unsigned StepWidth = hm_clog2(GainSteps + 1);
   localparam int unsigned ErrorWidth = 27;
+  localparam int unsigned NoiseWidth = ErrorWidth - 1;
+  localparam int unsigned GateWidth = 16;
+  localparam int unsigned GateFraction = 18;
   localparam int unsigned ProductWidth = ErrorWidth + GainWidth + 1;
   localparam int unsigned QuantumBase = 18;
   localparam int unsigned LimitBase = 16;
@@ -54,8 +57,89 @@ module hm_track_drift
     return table_value;
   endfunction
 
+  // Noise weights 1/(h-1) in Q1.16, rounded half up
+  function automatic gain_table_t noise_weights(input int unsigned first_step);
+    gain_table_t table_value;
+    table_value = '0;
+    for (int unsigned h = first_step; h <= GainSteps; h++) begin
+      table_value[h] = GainWidth'(((2 << GainFraction) + h - 1) / (2 * (h - 1)));
+    end
+    return table_value;
+  endfunction
+
   localparam gain_table_t SlopeGain = gain_table(1'b0);
   localparam gain_table_t GrowthGain = gain_table(1'b1);
+  localparam gain_table_t NoiseGain = noise_weights(2);
+
+  // Gate scales round(2^8 sqrt(h(h+1)(h+2) / (6 pi))), h = 64 down to 0
+  localparam logic [GainSteps:0][GateWidth-1:0] GateGain = {
+    16'd30896,
+    16'd30186,
+    16'd29481,
+    16'd28782,
+    16'd28088,
+    16'd27400,
+    16'd26718,
+    16'd26042,
+    16'd25371,
+    16'd24706,
+    16'd24047,
+    16'd23394,
+    16'd22747,
+    16'd22106,
+    16'd21471,
+    16'd20843,
+    16'd20221,
+    16'd19605,
+    16'd18995,
+    16'd18392,
+    16'd17795,
+    16'd17205,
+    16'd16622,
+    16'd16045,
+    16'd15475,
+    16'd14912,
+    16'd14356,
+    16'd13807,
+    16'd13266,
+    16'd12731,
+    16'd12204,
+    16'd11685,
+    16'd11173,
+    16'd10668,
+    16'd10172,
+    16'd9683,
+    16'd9203,
+    16'd8731,
+    16'd8267,
+    16'd7811,
+    16'd7365,
+    16'd6927,
+    16'd6498,
+    16'd6078,
+    16'd5668,
+    16'd5267,
+    16'd4877,
+    16'd4496,
+    16'd4126,
+    16'd3766,
+    16'd3418,
+    16'd3081,
+    16'd2756,
+    16'd2443,
+    16'd2142,
+    16'd1855,
+    16'd1582,
+    16'd1324,
+    16'd1081,
+    16'd854,
+    16'd646,
+    16'd457,
+    16'd289,
+    16'd144,
+    16'd0
+  };
+  localparam logic [NoiseWidth-1:0] NoiseMax = '1;
   localparam logic signed [ErrorWidth-1:0] ErrorMax = {1'b0, {(ErrorWidth - 1) {1'b1}}};
   localparam logic signed [ErrorWidth-1:0] ErrorMin = {1'b1, {(ErrorWidth - 1) {1'b0}}};
   localparam logic signed [HmTrackSlopeWidth-1:0] SlopeMax = {
@@ -71,6 +155,8 @@ module hm_track_drift
   logic [HmTimeWidth-1:0] time_q[Contexts];
   logic signed [StateWidth-1:0] fit_q[Contexts];
   logic signed [StateWidth-1:0] growth_q[Contexts];
+  logic [NoiseWidth-1:0] noise_q[Contexts];
+  logic gate_q[Contexts];
   logic [StepWidth-1:0] steps_q[Contexts];
 
   // Hold the frame in this stage
@@ -82,7 +168,11 @@ module hm_track_drift
   // Write back filter results and orders
   logic signed [StateWidth-1:0] fit_next;
   logic signed [StateWidth-1:0] growth_next;
+  logic [NoiseWidth-1:0] noise_next;
+  logic gate_next;
   logic product_valid;
+  logic noise_valid;
+  logic gate_valid;
   logic update_valid_q;
   logic growth_valid_q;
   logic order_valid;
@@ -107,6 +197,9 @@ module hm_track_drift
   logic signed [StateWidth-1:0] predicted_q;
   logic [GainWidth-1:0] slope_gain_q;
   logic [GainWidth-1:0] growth_gain_q;
+  logic [GainWidth-1:0] noise_gain_q;
+  logic [GateWidth-1:0] gate_gain_q;
+  logic noise_on_q;
 
   assign quantum_shift = 5'(QuantumBase) - 5'(fft_log2_q);
   assign landed_slope = WideWidth'(landed_q[context_q]) <<< quantum_shift;
@@ -123,6 +216,8 @@ module hm_track_drift
       time_q        <= '{default: '0};
       fit_q         <= '{default: '0};
       growth_q      <= '{default: '0};
+      noise_q       <= '{default: '0};
+      gate_q        <= '{default: 1'b0};
       steps_q       <= '{default: '0};
       context_q     <= 1'b0;
       fft_log2_q    <= '0;
@@ -144,6 +239,8 @@ module hm_track_drift
           ordered_q[ctx] <= '0;
           fit_q[ctx]     <= '0;
           growth_q[ctx]  <= '0;
+          noise_q[ctx]   <= '0;
+          gate_q[ctx]    <= 1'b0;
           steps_q[ctx]   <= '0;
         end else begin
           landed_q[ctx] <= landed_q[ctx] + CountWidth'(time_step);
@@ -161,6 +258,12 @@ module hm_track_drift
       end
       if (growth_valid_q) begin
         growth_q[context_q] <= growth_next;
+      end
+      if (noise_valid && noise_on_q) begin
+        noise_q[context_q] <= noise_next;
+      end
+      if (gate_valid) begin
+        gate_q[context_q] <= gate_next;
       end
 
       // Count the orders
@@ -182,19 +285,70 @@ module hm_track_drift
       predicted_q   <= predicted;
       slope_gain_q  <= SlopeGain[steps_next];
       growth_gain_q <= GrowthGain[steps_next];
+      noise_gain_q  <= NoiseGain[steps_next];
+      gate_gain_q   <= GateGain[steps_next];
+      noise_on_q    <= steps_next >= StepWidth'(2);
     end
   end
 
-  // Weight the error by both gains in one multiplier, the slope gain first
+  // Take the error's distance from the mean absolute error
+  logic [ErrorWidth-1:0] error_size;
+  logic [NoiseWidth-1:0] spread;
+  logic signed [ErrorWidth-1:0] spread_step_q;
+
+  assign error_size = error_q < 0 ? ErrorWidth'(-error_q) : ErrorWidth'(error_q);
+  assign spread = error_size > ErrorWidth'(NoiseMax) ? NoiseMax : NoiseWidth'(error_size);
+
+  always_ff @(posedge clk_i) begin
+    if (error_valid_q) begin
+      spread_step_q <= ErrorWidth'(spread) - ErrorWidth'(noise_q[context_q]);
+    end
+  end
+
+  // Take the size of the new growth for the gate
+  logic [StateWidth-1:0] growth_size;
+  logic [NoiseWidth-1:0] growth_clipped_q;
+
+  assign growth_size = growth_next < 0 ? StateWidth'(-growth_next) : StateWidth'(growth_next);
+
+  always_ff @(posedge clk_i) begin
+    if (growth_valid_q) begin
+      growth_clipped_q <= growth_size > StateWidth'(NoiseMax) ? NoiseMax : NoiseWidth'(growth_size);
+    end
+  end
+
+  // Share one multiplier in turns: slope gain, growth gain, noise weight, then gate scale
   logic signed [ProductWidth-1:0] product;
   logic signed [StateWidth-1:0] predicted_late;
   logic growth_turn_q;
+  logic noise_turn_q;
+  logic gate_turn_q;
+  logic signed [ErrorWidth-1:0] factor;
+  logic [GainWidth-1:0] scale;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       growth_turn_q <= 1'b0;
+      noise_turn_q  <= 1'b0;
+      gate_turn_q   <= 1'b0;
     end else begin
       growth_turn_q <= error_valid_q;
+      noise_turn_q  <= growth_turn_q;
+      gate_turn_q   <= growth_valid_q;
+    end
+  end
+
+  always_comb begin
+    factor = error_q;
+    scale  = slope_gain_q;
+    if (growth_turn_q) begin
+      scale = growth_gain_q;
+    end else if (noise_turn_q) begin
+      factor = spread_step_q;
+      scale  = noise_gain_q;
+    end else if (gate_turn_q) begin
+      factor = ErrorWidth'(growth_clipped_q);
+      scale  = GainWidth'(gate_gain_q);
     end
   end
 
@@ -203,9 +357,29 @@ module hm_track_drift
       .BWidth(GainWidth + 1)
   ) u_gain (
       .clk_i(clk_i),
-      .a_i  (error_q),
-      .b_i  ({1'b0, growth_turn_q ? growth_gain_q : slope_gain_q}),
+      .a_i  (factor),
+      .b_i  ({1'b0, scale}),
       .p_o  (product)
+  );
+
+  hm_valid_delay #(
+      .Width(1),
+      .Depth(MultLatency)
+  ) u_noise_valid (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (noise_turn_q),
+      .q_o   (noise_valid)
+  );
+
+  hm_valid_delay #(
+      .Width(1),
+      .Depth(MultLatency)
+  ) u_gate_valid (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (gate_turn_q),
+      .q_o   (gate_valid)
   );
 
   hm_valid_delay #(
@@ -232,6 +406,12 @@ module hm_track_drift
 
   assign fit_next = predicted_late + StateWidth'(product >>> GainFraction);
   assign growth_next = growth_q[context_q] + StateWidth'(product >>> (GainFraction - SlopeFraction));
+
+  // Open the gate of the next frame while the growth stands out from the noise
+  assign noise_next = noise_q[context_q] + NoiseWidth'(product >>> GainFraction);
+  assign gate_next = noise_on_q && product >= $signed(
+      ProductWidth'({noise_q[context_q], GateFraction'(0)})
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -260,8 +440,9 @@ module hm_track_drift
   logic shift_valid_q;
   shift_t shift_q;
 
-  assign filtered = (StateWidth - SlopeFraction)'(
-      ((StateWidth + 1)'(fit_new_q) + (StateWidth + 1)'(1 << (SlopeFraction - 1))) >>> SlopeFraction);
+  // Hold the slope at zero until the gate opens, because a constant bias of the pilots is no drift
+  assign filtered = gate_q[context_q] ? (StateWidth - SlopeFraction)'(
+      ((StateWidth + 1)'(fit_new_q) + (StateWidth + 1)'(1 << (SlopeFraction - 1))) >>> SlopeFraction) : '0;
   assign ordered_slope = WideWidth'(ordered_q[context_q]) <<< quantum_shift;
   assign lead = WideWidth'(filtered) + ordered_slope;
   assign frame_slope = WideWidth'(filtered) + landed_slope;
@@ -309,7 +490,8 @@ module hm_track_drift
   // The slope of a frame arrives before the next frame reaches this stage
   a_one_frame :
   assert property (@(posedge clk_i) disable iff (checks_off)
-      frame_valid_i |-> !error_valid_q && !growth_turn_q && !product_valid && !growth_valid_q);
+      frame_valid_i |-> !error_valid_q && !growth_turn_q && !product_valid && !growth_valid_q &&
+      !noise_turn_q && !gate_turn_q && !noise_valid && !gate_valid);
 
   // A well-formed burst moves its window by at most one sample per frame
   a_shift_step :

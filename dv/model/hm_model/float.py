@@ -284,11 +284,13 @@ class OffsetLoop:
 
 
 class SlopeFilter:
-    """Alpha-beta line fit of the pair-phase slope, growing memory over the first 64 frames."""
+    """Alpha-beta line fit of the pair-phase slope, applied once its growth stands out from the noise."""
 
     def __init__(self):
         self.state = 0.0
         self.growth = 0.0
+        self.noise = 0.0
+        self.gate = False
         self.frames = 0
 
     def step(self, measured):
@@ -298,7 +300,11 @@ class SlopeFilter:
         error = measured - predicted
         self.state = predicted + 2 * (2 * h + 1) / ((h + 1) * (h + 2)) * error
         self.growth = self.growth + 6 / ((h + 1) * (h + 2)) * error
-        return self.state
+        if h >= 2:
+            self.noise += (abs(error) - self.noise) / (h - 1)
+        slope = self.state if self.gate else 0.0
+        self.gate = h >= 2 and abs(self.growth) * np.sqrt(h * (h + 1) * (h + 2) / (6 * np.pi)) >= 4 * self.noise
+        return slope
 
 
 def pair_slope(pilots, cpe, centres):

@@ -96,6 +96,7 @@ PAIR_ONE = 1 << 14
 SLOPE_HISTORY = 64
 SLOPE_ERROR_BITS = 27
 SLOPE_BITS = 16
+NOISE_MAX = (1 << 26) - 1
 LANDING_SYMBOLS = 3
 
 
@@ -118,6 +119,16 @@ def slope_gains(h):
     a = round(2 * (2 * h + 1) * 65536 / ((h + 1) * (h + 2)))
     b = round(6 * 65536 / ((h + 1) * (h + 2)))
     return a, b
+
+
+def noise_gain(h):
+    """Weight of frame h in the mean absolute error, in Q1.16."""
+    return round(65536 / (h - 1)) if h >= 2 else 0
+
+
+def gate_gain(h):
+    """Growth scale of the gate at frame h, in 2^-8 units."""
+    return round(256 * np.sqrt(h * (h + 1) * (h + 2) / (6 * np.pi)))
 
 
 def pair_estimate(d_re, d_im, s_re, s_im):
@@ -179,6 +190,8 @@ class TrackContext:
         self.ordered_shifts = 0
         self.slope_state = 0
         self.slope_growth = 0
+        self.slope_noise = 0
+        self.slope_gate = 0
         self.frames = 0
         self.phase_sum = 0
         self.pair_sum = 0
@@ -232,7 +245,14 @@ class TrackContext:
         error = saturate_int(sigma_u * 256 - predicted, SLOPE_ERROR_BITS)
         self.slope_state = wrap_int(predicted + ((error * gain_a) >> 16), 32)
         self.slope_growth = wrap_int(self.slope_growth + ((error * gain_b) >> 8), 32)
-        sigma_s = (self.slope_state + 128) >> 8
+        if self.frames >= 2:
+            spread = min(abs(error), NOISE_MAX)
+            self.slope_noise += ((spread - self.slope_noise) * noise_gain(self.frames)) >> 16
+
+        # Apply the fit only while its growth stood out from the noise at the previous frame
+        sigma_s = (self.slope_state + 128) >> 8 if self.slope_gate else 0
+        growth = min(abs(self.slope_growth), NOISE_MAX)
+        self.slope_gate = int(self.frames >= 2 and growth * gate_gain(self.frames) >= self.slope_noise << 18)
         corr.slope = saturate_int(sigma_s + self.landed_shifts * quantum, SLOPE_BITS)
         result = FrameResult(corr, pair_sum=pair_sum, measured_slope=sigma_d)
 

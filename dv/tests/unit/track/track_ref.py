@@ -16,6 +16,8 @@ GROWTH_FRACTION = 16
 GAIN_FRACTION = 16
 GAIN_STEPS = 64
 ERROR_BITS = 27
+NOISE_BITS = 26
+GATE_FRACTION = 18
 
 
 def slope_gain(step):
@@ -24,6 +26,18 @@ def slope_gain(step):
     scale = (step + 1) * (step + 2)
     return (round((2 * (2 * step + 1) << GAIN_FRACTION) / scale),
             round((6 << GAIN_FRACTION) / scale))
+
+
+def noise_gain(step):
+    """Weight 1 / (h - 1) of frame h in the mean absolute error, Q1.16."""
+    step = min(step, GAIN_STEPS)
+    return round((1 << GAIN_FRACTION) / (step - 1)) if step >= 2 else 0
+
+
+def gate_gain(step):
+    """Growth scale 2^8 sqrt(h (h + 1) (h + 2) / (6 pi)) of the gate."""
+    step = min(step, GAIN_STEPS)
+    return round(256 * math.sqrt(step * (step + 1) * (step + 2) / (6 * math.pi)))
 
 
 def wrap(value, bits):
@@ -152,6 +166,8 @@ class Context:
         self.ordered = 0
         self.slope = 0
         self.growth = 0
+        self.noise = 0
+        self.gate = 0
         self.steps = 0
         self.phase_sum = 0
         self.pair_sum = 0
@@ -199,7 +215,13 @@ class Tracker:
         slope_gain_q, growth_gain_q = slope_gain(context.steps)
         context.slope = wrap(predicted + ((error * slope_gain_q) >> GAIN_FRACTION), 32)
         context.growth = wrap(context.growth + ((error * growth_gain_q) >> (GAIN_FRACTION - SLOPE_FRACTION)), 32)
-        filtered = (context.slope + (1 << (SLOPE_FRACTION - 1))) >> SLOPE_FRACTION
+        noise_max = (1 << NOISE_BITS) - 1
+        if context.steps >= 2:
+            spread = min(abs(error), noise_max)
+            context.noise += ((spread - context.noise) * noise_gain(context.steps)) >> GAIN_FRACTION
+        filtered = (context.slope + (1 << (SLOPE_FRACTION - 1))) >> SLOPE_FRACTION if context.gate else 0
+        growth = min(abs(context.growth), noise_max)
+        context.gate = int(context.steps >= 2 and growth * gate_gain(context.steps) >= context.noise << GATE_FRACTION)
         slope = saturate(filtered + context.landed * quantum, 16)
 
         fields = {"replay": desc["replay"], "burst_id": desc["burst_id"], "symbol": symbol,
