@@ -234,7 +234,8 @@ context's burst or when d = 0. Loading sets
 * the burst to ``desc.burst_id`` and the period position j to 0,
 * the commanded word W and the period reference R to F_d,
 * the landed shift count S and the ordered shift count S_o to 0,
-* the slope state s, its growth g and the frame count h to 0,
+* the slope state s, its growth g, the mean absolute error m, the gate o
+  and the frame count h to 0,
 
 and the frame is then processed as every other frame. A frame that does not
 load its context first adds the shift it carries to S:
@@ -265,9 +266,28 @@ second-order (alpha-beta) filter whose gains follow a least-squares line
 fit with growing memory over the first 64 frames and then stay fixed. The
 channel-estimation symbols count as the fit's first point, with slope 0.
 The filter works on the slope referred to the unshifted window, so the
-steps of the window shifts never reach it. With the shift quantum
-Q = 2^(18-n), the slope step of a one-sample shift, and h the number of
-frames since the load, this frame included, limited to 64:
+steps of the window shifts never reach it.
+
+The noise of the channel estimate at the pilot subcarriers is the same in
+every frame of a burst, so the measured slopes carry a constant bias that
+no filter can average away. With two pilot pairs at 25 dB on four
+antennas it is about 4 LSB rms from burst to burst, and applied as a slope
+it alone costs about 0.4 dB of EVM at the band edge. A constant bias is no
+drift, so the fitted slope is applied only while the growth g of the
+fitted line stands out from its own noise, and the slope is 0 otherwise.
+The noise is taken from the mean absolute error m of the filter's
+prediction. The growth of a line fitted to h + 1 points with Gaussian
+noise σ has the standard deviation σ (12 / (h (h + 1) (h + 2)))^(1/2), and
+m approaches σ (2/π)^(1/2), so the gate o opens when g exceeds four of its
+standard deviations. A bias reaches g only through the channel-estimation
+point, and that share fades as frames come in, while the same bias makes
+the first errors and thus m large. Each frame uses the gate that the
+previous frame of its context decided, which keeps the test out of the
+path to the result.
+
+With the shift quantum Q = 2^(18-n), the slope step of a one-sample shift,
+and h the number of frames since the load, this frame included, limited
+to 64:
 
 #. σ_u = σ_d - S Q, the measured slope as if no shift had landed.
 #. p = s + (g >>> 8), the prediction, with s in units of 2^-26 and g in
@@ -282,7 +302,19 @@ frames since the load, this frame included, limited to 64:
       b_h = round\left(\frac{6 \cdot 2^{16}}{(h + 1)(h + 2)}\right)
 
    so a_1 = b_1 = 65536 and a_64 = 3941, b_64 = 92.
-#. σ_s = (s + 128) >>> 8, the filtered slope in 2^-18 turn per subcarrier.
+#. If h >= 2, m = m + (((min(\|e\|, 2^26 - 1) - m) c_h) >>> 16), with
+   c_h = round(2^16 / (h - 1)) from a constant table, so c_2 = 65536 and
+   c_64 = 1040.
+#. σ_s = (s + 128) >>> 8 if o = 1, and σ_s = 0 if o = 0. σ_s is the
+   applied slope in 2^-18 turn per subcarrier.
+#. o = 1 if h >= 2 and min(\|g\|, 2^26 - 1) v_h >= m 2^18, and o = 0
+   otherwise, with the constant table
+
+   .. math::
+
+      v_h = round\left(2^8 \sqrt{\frac{h (h + 1) (h + 2)}{6 \pi}}\right)
+
+   so v_1 = 144 and v_64 = 30896.
 #. ``slope`` = sat_16(σ_s + S Q).
 
 The last step gives hm_eq the slope of the window that the frame was
@@ -462,6 +494,8 @@ f_i                16        2^-14 (Q1.14), limited to ±16384
 s                  32        2^-26 turn per subcarrier, wrapping
 g                  32        2^-34 turn per subcarrier per frame, wrapping
 e                  27        2^-26 turn per subcarrier, saturated
+m                  26        2^-26 turn per subcarrier, unsigned
+o                  1         gate of the applied slope
 U                  36        2^-32 turn
 ν_θ, ν_F, B        34        2^-32 turn per sample
 F_d, R, W, Δ, ν̂    32        2^-32 turn per sample, wrapping (the frequency word)

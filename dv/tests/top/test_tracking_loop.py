@@ -1,7 +1,5 @@
 """Residual-offset loop, combined SNR and slope of hm_top on Verilator."""
 
-import pytest
-
 from test_tracking import run_tracking
 
 
@@ -13,7 +11,6 @@ def test_update_period():
     run_tracking("update_period", 0, "update_period")
 
 
-@pytest.mark.xfail(strict=False, reason="the slope filter costs 0.65 dB of band-edge EVM with two pairs at 25 dB, in RTL and float alike")
 def test_pilot_span_ramp():
     run_tracking("pilot_span_ramp", 0, "pilot_span_ramp")
 
