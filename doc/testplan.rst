@@ -362,6 +362,9 @@ ingress stall_drop, clip_drop          drop vectors of a late and of a clipping 
 track period_two                       M = 2 over 60 symbols: 30 updates, each at symbol d + 3
 track pair_limit, shift_orders         branch choice up to 0.9 subcarrier, limited pairs, drift
                                        within a sample at 20 ppm over 1,023 symbols
+track slope_and_smoothing              a window held 0.03 sample off with no drift (a constant pilot
+                                       slope of about 30 LSB) at 25 dB: the slope is applied in at most
+                                       3 of 60 frames
 =====================================  ===============================================================
 
 test_acquire[full] and test_lock_four_tap[9] are collected only with
@@ -547,7 +550,9 @@ the residual-offset loop (commit 82c0545), and "loop" is the design with the
 pilot tracker's loop, slope and window shift and the derotator's landing
 rule (commits a099681 to d3c24e3, and again after merging main at 21c17f8 for
 the N = 512 target 3, R8, R9, R10 and scaled S3 rows). Rows marked
-e57bf47 were run again at that commit with ``HM_FULL=1``. The seeds are
+e57bf47 were run again at that commit with ``HM_FULL=1``. Rows marked
+"gate" were run with the slope gate of the Pilot tracker section (commit
+6b917d3). The seeds are
 100 + 8 log2 N, plus 1 for CP = N/4, for the size sweep, 61 for R1,
 300 + log2 N for target 3 and 111 for S3.
 
@@ -562,6 +567,7 @@ records at N = 128, CP = 32, closed loop       test_fft_size                    
 R1, worst data-symbol latency                  test_fullcount_latency_2048       ``make test-full``  17,100 clocks (first symbol) against 18,008; 10,042 at       e57bf47
                                                                                                      the end of the 30-symbol burst, 30 records bit-exact
 target 3, N = 512                              test_target3_evm[9]               ``make test``       RTL -26.24 dB, float64 -26.21 dB, difference -0.03 dB      loop
+target 3, N = 512                              test_target3_evm[9]               ``make test``       RTL -26.30 dB, float64 -26.27 dB, difference -0.03 dB      gate
 target 3, N = 512, loop open                   test_target3_evm[9]               ``make test``       RTL -23.71 dB, float64 -26.21 dB, difference +2.50 dB      main
 target 3, N = 128                              test_target3_evm[7]               ``make test-full``  RTL -23.39 dB, float64 -23.34 dB, difference -0.05 dB      e57bf47
                                                                                                      (one of two bursts, the other missed lock)
@@ -570,11 +576,16 @@ target 3, N = 2048, two bursts                 test_target3_evm[11]             
                                                                                                      120 records bit-exact, 30 updates
 records at four sizes, closed loop             test_fullcount_fft_size           ``make test-full``  4 of 4 bit-exact (N = 1024, CP = 64; N = 2048, CP = 512;   loop
                                                                                                      small N = 128, CP = 8; small N = 512, CP = 128)
-R8, header SNR against ideal MRC               test_combined_snr                 ``make test``       36.44 dB against 36.12 dB, +0.32 dB                        loop
-R9, updates and convergence                    test_update_period                ``make test``       30 updates for 30 periods, each equal to the model's;      loop
+R8, header SNR against ideal MRC               test_combined_snr                 ``make test``       36.44 dB against 36.12 dB, +0.32 dB                        gate
+R9, updates and convergence                    test_update_period                ``make test``       30 updates for 30 periods, each equal to the model's;      gate
                                                                                                      within 10% of the drift after 3 periods (float64 3);
                                                                                                      final error 2e-5 subcarrier (float64 2e-5)
 R10, band-edge EVM with the ramp               test_pilot_span_ramp              ``make test``       -29.81 dB with, -30.47 dB without, +0.65 dB (bound 0.2)    loop
+R10, band-edge EVM with the ramp               test_pilot_span_ramp              ``make test``       -30.46 dB with, -30.46 dB without, +0.00 dB (bound 0.2),   gate
+                                                                                                     no slope applied in the 40 frames
+S3, scaled, N = 128, 255 symbols, 320 ppm      test_window_drift_scaled          ``make test``       11.3 samples of drift, 11 shift orders, window within      gate
+                                                                                                     0.96 sample of the symbols, 255 records bit-exact,
+                                                                                                     no bit error
 S3, scaled, N = 128, 1,023 symbols, 320 ppm    test_fullcount_window_drift_128   ``make test-full``  44.7 samples of drift, 44 shift orders, window within      loop
                                                                                                      1.00 sample of the symbols, 1,023 records bit-exact,
                                                                                                      no bit error
@@ -593,9 +604,10 @@ received and no check failed by then. On the shared machine it advanced
 500,000 clocks in about 10 minutes, so the S3 row is still from the loop
 design.
 
-The float64 model of the slope filter on the same samples also loses
-0.63 dB at the band edge in the R10 case, so the design follows its
-specification there and the loss belongs to the algorithm.
+Before the slope gate, the float64 model of the slope filter on the same
+samples also lost 0.63 dB at the band edge in the R10 case, because the
+filter converged to the constant bias that the channel estimate leaves in
+the pilot slope. With the gate the slope stays 0 in that case.
 
 Target 3 uses the phase-noise model of "A Phase Tracking Scheme Using
 Iterative Estimation of Residual Frequency Offset in OFDM Systems"
@@ -1704,9 +1716,6 @@ do not fail CI.
   model, their LLRs equal. Each of these bursts combines antenna 2, which
   had left in the change from mask 0x4 to 0xb at step 73. The run came
   before the DC correction above and has not been repeated.
-* test_pilot_span_ramp (R10): the tracked slope costs 0.65 dB of band-edge
-  EVM against the review's 0.2 dB, and the float64 model of the same slope
-  filter loses as much, so the case asks for a change of the algorithm.
 * test_access_after_each_reset[71]: the coverage build stops at time 0,
   before the clock starts, on ``a_open_bound`` of ``hm_ctrl_seq`` (open-burst
   count above its limit while the synchronized reset is high), from the
