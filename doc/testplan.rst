@@ -586,7 +586,7 @@ R10, band-edge EVM with the ramp               test_pilot_span_ramp             
 S3, scaled, N = 128, 255 symbols, 320 ppm      test_window_drift_scaled          ``make test``       11.3 samples of drift, 11 shift orders, window within      gate
                                                                                                      0.96 sample of the symbols, 255 records bit-exact,
                                                                                                      no bit error
-S3, scaled, N = 128, 1,023 symbols, 320 ppm    test_fullcount_window_drift_128   ``make test-full``  44.7 samples of drift, 44 shift orders, window within      loop
+S3, scaled, N = 128, 1,023 symbols, 320 ppm    test_fullcount_window_drift_128   ``make test-full``  44.7 samples of drift, 44 shift orders, window within      gate
                                                                                                      1.00 sample of the symbols, 1,023 records bit-exact,
                                                                                                      no bit error
 S3, N = 2048, 1,023 symbols, 20 ppm            test_fullcount_window_drift_2048  ``make test-full``  44.7 samples of drift, 44 shift orders, window within      loop
