@@ -362,8 +362,8 @@ ingress stall_drop, clip_drop          drop vectors of a late and of a clipping 
 track period_two                       M = 2 over 60 symbols: 30 updates, each at symbol d + 3
 track pair_limit, shift_orders         branch choice up to 0.9 subcarrier, limited pairs, drift
                                        within a sample at 20 ppm over 1,023 symbols
-track slope_and_smoothing              a window held 0.03 sample off with no drift (a constant pilot
-                                       slope of about 30 LSB) at 25 dB: the slope is applied in at most
+track slope_and_smoothing              a window held 0.005 sample off with no drift (a constant pilot
+                                       slope of about 5 LSB) at 25 dB: the slope is applied in at most
                                        3 of 60 frames
 =====================================  ===============================================================
 

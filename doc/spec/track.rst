@@ -271,19 +271,19 @@ steps of the window shifts never reach it.
 The noise of the channel estimate at the pilot subcarriers is the same in
 every frame of a burst, so the measured slopes carry a constant bias that
 no filter can average away. With two pilot pairs at 25 dB on four
-antennas it is about 4 LSB rms from burst to burst, and applied as a slope
-it alone costs about 0.4 dB of EVM at the band edge. A constant bias is no
-drift, so the fitted slope is applied only while the growth g of the
-fitted line stands out from its own noise, and the slope is 0 otherwise.
-The noise is taken from the mean absolute error m of the filter's
-prediction. The growth of a line fitted to h + 1 points with Gaussian
-noise σ has the standard deviation σ (12 / (h (h + 1) (h + 2)))^(1/2), and
-m approaches σ (2/π)^(1/2), so the gate o opens when g exceeds four of its
-standard deviations. A bias reaches g only through the channel-estimation
-point, and that share fades as frames come in, while the same bias makes
-the first errors and thus m large. Each frame uses the gate that the
-previous frame of its context decided, which keeps the test out of the
-path to the result.
+antennas it is about 4 LSB rms from burst to burst, half the noise of one
+frame's slope, and applied as a slope it alone costs about 0.4 dB of EVM
+at the band edge. The fitted slope is therefore applied only while it
+stands out from what the noise and such a bias can explain, and the slope
+is 0 otherwise. The noise σ of one frame's slope is estimated from the
+mean absolute error m of the filter's prediction, which approaches
+σ (2/π)^(1/2). The fitted value has the variance a_h σ² (a_h as below,
+in Q1.16 divided by 2^16), and a bias of σ/2 is allowed for, so the gate o
+opens when \|s\| exceeds 2.5 σ (a_h + 1/4)^(1/2). A drift raises the
+slope from 0 at the channel-estimation symbols, so the gate opens a few
+frames into a drifting burst. Each frame uses the gate that the previous
+frame of its context decided, which keeps the test out of the path to the
+result.
 
 With the shift quantum Q = 2^(18-n), the slope step of a one-sample shift,
 and h the number of frames since the load, this frame included, limited
@@ -307,14 +307,15 @@ to 64:
    c_64 = 1040.
 #. σ_s = (s + 128) >>> 8 if o = 1, and σ_s = 0 if o = 0. σ_s is the
    applied slope in 2^-18 turn per subcarrier.
-#. o = 1 if h >= 2 and min(\|g\|, 2^26 - 1) v_h >= m 2^18, and o = 0
+#. o = 1 if h >= 2 and min(\|s\|, 2^26 - 1) w_h >= m 2^16, and o = 0
    otherwise, with the constant table
 
    .. math::
 
-      v_h = round\left(2^8 \sqrt{\frac{h (h + 1) (h + 2)}{6 \pi}}\right)
+      w_h = round\left(\frac{2^{16}}{2.5 \sqrt{\pi / 2}
+            \sqrt{\frac{2 (2h + 1)}{(h + 1)(h + 2)} + \frac{1}{4}}}\right)
 
-   so v_1 = 144 and v_64 = 30896.
+   so w_1 = 18708 and w_64 = 37558.
 #. ``slope`` = sat_16(σ_s + S Q).
 
 The last step gives hm_eq the slope of the window that the frame was

@@ -33,8 +33,7 @@ module hm_track_drift
   localparam int unsigned StepWidth = hm_clog2(GainSteps + 1);
   localparam int unsigned ErrorWidth = 27;
   localparam int unsigned NoiseWidth = ErrorWidth - 1;
-  localparam int unsigned GateWidth = 16;
-  localparam int unsigned GateFraction = 18;
+  localparam int unsigned GateFraction = 16;
   localparam int unsigned ProductWidth = ErrorWidth + GainWidth + 1;
   localparam int unsigned QuantumBase = 18;
   localparam int unsigned LimitBase = 16;
@@ -71,73 +70,73 @@ module hm_track_drift
   localparam gain_table_t GrowthGain = gain_table(1'b1);
   localparam gain_table_t NoiseGain = noise_weights(2);
 
-  // Gate scales round(2^8 sqrt(h(h+1)(h+2) / (6 pi))), h = 64 down to 0
-  localparam logic [GainSteps:0][GateWidth-1:0] GateGain = {
-    16'd30896,
-    16'd30186,
-    16'd29481,
-    16'd28782,
-    16'd28088,
-    16'd27400,
-    16'd26718,
-    16'd26042,
-    16'd25371,
-    16'd24706,
-    16'd24047,
-    16'd23394,
-    16'd22747,
-    16'd22106,
-    16'd21471,
-    16'd20843,
-    16'd20221,
-    16'd19605,
-    16'd18995,
-    16'd18392,
-    16'd17795,
-    16'd17205,
-    16'd16622,
-    16'd16045,
-    16'd15475,
-    16'd14912,
-    16'd14356,
-    16'd13807,
-    16'd13266,
-    16'd12731,
-    16'd12204,
-    16'd11685,
-    16'd11173,
-    16'd10668,
-    16'd10172,
-    16'd9683,
-    16'd9203,
-    16'd8731,
-    16'd8267,
-    16'd7811,
-    16'd7365,
-    16'd6927,
-    16'd6498,
-    16'd6078,
-    16'd5668,
-    16'd5267,
-    16'd4877,
-    16'd4496,
-    16'd4126,
-    16'd3766,
-    16'd3418,
-    16'd3081,
-    16'd2756,
-    16'd2443,
-    16'd2142,
-    16'd1855,
-    16'd1582,
-    16'd1324,
-    16'd1081,
-    16'd854,
-    16'd646,
-    16'd457,
-    16'd289,
-    16'd144,
-    16'd0
+  // Level scales round(2^16 / (2.5 sqrt(pi/2) sqrt(a_h + 1/4))), a_h the slope gain, h = 64 down to 0
+  localparam gain_table_t LevelGain = {
+    17'd37558,
+    17'd37502,
+    17'd37446,
+    17'd37387,
+    17'd37327,
+    17'd37265,
+    17'd37202,
+    17'd37137,
+    17'd37070,
+    17'd37001,
+    17'd36930,
+    17'd36857,
+    17'd36781,
+    17'd36704,
+    17'd36623,
+    17'd36541,
+    17'd36455,
+    17'd36367,
+    17'd36276,
+    17'd36182,
+    17'd36084,
+    17'd35983,
+    17'd35879,
+    17'd35770,
+    17'd35658,
+    17'd35541,
+    17'd35420,
+    17'd35293,
+    17'd35162,
+    17'd35026,
+    17'd34883,
+    17'd34735,
+    17'd34580,
+    17'd34418,
+    17'd34248,
+    17'd34070,
+    17'd33884,
+    17'd33689,
+    17'd33483,
+    17'd33267,
+    17'd33039,
+    17'd32799,
+    17'd32545,
+    17'd32276,
+    17'd31990,
+    17'd31687,
+    17'd31364,
+    17'd31019,
+    17'd30650,
+    17'd30255,
+    17'd29829,
+    17'd29371,
+    17'd28874,
+    17'd28336,
+    17'd27748,
+    17'd27105,
+    17'd26398,
+    17'd25617,
+    17'd24748,
+    17'd23777,
+    17'd22687,
+    17'd21459,
+    17'd20096,
+    17'd18708,
+    17'd0
   };
   localparam logic [NoiseWidth-1:0] NoiseMax = '1;
   localparam logic signed [ErrorWidth-1:0] ErrorMax = {1'b0, {(ErrorWidth - 1) {1'b1}}};
@@ -167,6 +166,7 @@ module hm_track_drift
 
   // Write back filter results and orders
   logic signed [StateWidth-1:0] fit_next;
+  logic signed [StateWidth-1:0] fit_new_q;
   logic signed [StateWidth-1:0] growth_next;
   logic [NoiseWidth-1:0] noise_next;
   logic gate_next;
@@ -198,7 +198,7 @@ module hm_track_drift
   logic [GainWidth-1:0] slope_gain_q;
   logic [GainWidth-1:0] growth_gain_q;
   logic [GainWidth-1:0] noise_gain_q;
-  logic [GateWidth-1:0] gate_gain_q;
+  logic [GainWidth-1:0] level_gain_q;
   logic noise_on_q;
 
   assign quantum_shift = 5'(QuantumBase) - 5'(fft_log2_q);
@@ -286,7 +286,7 @@ module hm_track_drift
       slope_gain_q  <= SlopeGain[steps_next];
       growth_gain_q <= GrowthGain[steps_next];
       noise_gain_q  <= NoiseGain[steps_next];
-      gate_gain_q   <= GateGain[steps_next];
+      level_gain_q  <= LevelGain[steps_next];
       noise_on_q    <= steps_next >= StepWidth'(2);
     end
   end
@@ -305,19 +305,19 @@ module hm_track_drift
     end
   end
 
-  // Take the size of the new growth for the gate
-  logic [StateWidth-1:0] growth_size;
-  logic [NoiseWidth-1:0] growth_clipped_q;
+  // Take the size of the new slope for the gate
+  logic [StateWidth-1:0] fit_size;
+  logic [NoiseWidth-1:0] fit_clipped_q;
 
-  assign growth_size = growth_next < 0 ? StateWidth'(-growth_next) : StateWidth'(growth_next);
+  assign fit_size = fit_new_q < 0 ? StateWidth'(-fit_new_q) : StateWidth'(fit_new_q);
 
   always_ff @(posedge clk_i) begin
     if (growth_valid_q) begin
-      growth_clipped_q <= growth_size > StateWidth'(NoiseMax) ? NoiseMax : NoiseWidth'(growth_size);
+      fit_clipped_q <= fit_size > StateWidth'(NoiseMax) ? NoiseMax : NoiseWidth'(fit_size);
     end
   end
 
-  // Share one multiplier in turns: slope gain, growth gain, noise weight, then gate scale
+  // Share one multiplier in turns: slope gain, growth gain, noise weight, then level scale
   logic signed [ProductWidth-1:0] product;
   logic signed [StateWidth-1:0] predicted_late;
   logic growth_turn_q;
@@ -347,8 +347,8 @@ module hm_track_drift
       factor = spread_step_q;
       scale  = noise_gain_q;
     end else if (gate_turn_q) begin
-      factor = ErrorWidth'(growth_clipped_q);
-      scale  = GainWidth'(gate_gain_q);
+      factor = ErrorWidth'(fit_clipped_q);
+      scale  = level_gain_q;
     end
   end
 
@@ -402,12 +402,10 @@ module hm_track_drift
   );
 
   // Form the new state
-  logic signed [StateWidth-1:0] fit_new_q;
-
   assign fit_next = predicted_late + StateWidth'(product >>> GainFraction);
   assign growth_next = growth_q[context_q] + StateWidth'(product >>> (GainFraction - SlopeFraction));
 
-  // Open the gate of the next frame while the growth stands out from the noise
+  // Open the gate of the next frame while the slope stands out from the noise
   assign noise_next = noise_q[context_q] + NoiseWidth'(product >>> GainFraction);
   assign gate_next = noise_on_q && product >= $signed(
       ProductWidth'({noise_q[context_q], GateFraction'(0)})
@@ -440,7 +438,7 @@ module hm_track_drift
   logic shift_valid_q;
   shift_t shift_q;
 
-  // Hold the slope at zero until the gate opens, because a constant bias of the pilots is no drift
+  // Hold the slope at zero while the gate is closed, because a small constant bias of the pilots is no drift
   assign filtered = gate_q[context_q] ? (StateWidth - SlopeFraction)'(
       ((StateWidth + 1)'(fit_new_q) + (StateWidth + 1)'(1 << (SlopeFraction - 1))) >>> SlopeFraction) : '0;
   assign ordered_slope = WideWidth'(ordered_q[context_q]) <<< quantum_shift;

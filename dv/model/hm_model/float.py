@@ -284,7 +284,7 @@ class OffsetLoop:
 
 
 class SlopeFilter:
-    """Alpha-beta line fit of the pair-phase slope, applied once its growth stands out from the noise."""
+    """Alpha-beta line fit of the pair-phase slope, applied while it stands out from the noise and a small bias."""
 
     def __init__(self):
         self.state = 0.0
@@ -303,7 +303,8 @@ class SlopeFilter:
         if h >= 2:
             self.noise += (abs(error) - self.noise) / (h - 1)
         slope = self.state if self.gate else 0.0
-        self.gate = h >= 2 and abs(self.growth) * np.sqrt(h * (h + 1) * (h + 2) / (6 * np.pi)) >= 4 * self.noise
+        spread = 2.5 * np.sqrt(np.pi / 2) * self.noise * np.sqrt(2 * (2 * h + 1) / ((h + 1) * (h + 2)) + 0.25)
+        self.gate = h >= 2 and abs(self.state) >= spread
         return slope
 
 

@@ -126,9 +126,10 @@ def noise_gain(h):
     return round(65536 / (h - 1)) if h >= 2 else 0
 
 
-def gate_gain(h):
-    """Growth scale of the gate at frame h, in 2^-8 units."""
-    return round(256 * np.sqrt(h * (h + 1) * (h + 2) / (6 * np.pi)))
+def level_gain(h):
+    """Slope scale of the gate at frame h, 2^16 / (2.5 sqrt(pi/2) sqrt(a_h + 1/4)) with a_h the slope gain."""
+    a = 2 * (2 * h + 1) / ((h + 1) * (h + 2))
+    return round(65536 / (2.5 * np.sqrt(np.pi / 2) * np.sqrt(a + 0.25)))
 
 
 def pair_estimate(d_re, d_im, s_re, s_im):
@@ -249,10 +250,10 @@ class TrackContext:
             spread = min(abs(error), NOISE_MAX)
             self.slope_noise += ((spread - self.slope_noise) * noise_gain(self.frames)) >> 16
 
-        # Apply the fit only while its growth stood out from the noise at the previous frame
+        # Apply the fit only while it stood out from the noise at the previous frame
         sigma_s = (self.slope_state + 128) >> 8 if self.slope_gate else 0
-        growth = min(abs(self.slope_growth), NOISE_MAX)
-        self.slope_gate = int(self.frames >= 2 and growth * gate_gain(self.frames) >= self.slope_noise << 18)
+        level = min(abs(self.slope_state), NOISE_MAX)
+        self.slope_gate = int(self.frames >= 2 and level * level_gain(self.frames) >= self.slope_noise << 16)
         corr.slope = saturate_int(sigma_s + self.landed_shifts * quantum, SLOPE_BITS)
         result = FrameResult(corr, pair_sum=pair_sum, measured_slope=sigma_d)
 

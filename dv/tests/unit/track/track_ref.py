@@ -17,7 +17,7 @@ GAIN_FRACTION = 16
 GAIN_STEPS = 64
 ERROR_BITS = 27
 NOISE_BITS = 26
-GATE_FRACTION = 18
+GATE_FRACTION = 16
 
 
 def slope_gain(step):
@@ -34,10 +34,11 @@ def noise_gain(step):
     return round((1 << GAIN_FRACTION) / (step - 1)) if step >= 2 else 0
 
 
-def gate_gain(step):
-    """Growth scale 2^8 sqrt(h (h + 1) (h + 2) / (6 pi)) of the gate."""
+def level_gain(step):
+    """Slope scale 2^16 / (2.5 sqrt(pi/2) sqrt(a_h + 1/4)) of the gate, a_h the slope gain."""
     step = min(step, GAIN_STEPS)
-    return round(256 * math.sqrt(step * (step + 1) * (step + 2) / (6 * math.pi)))
+    gain = 2 * (2 * step + 1) / ((step + 1) * (step + 2))
+    return round((1 << 16) / (2.5 * math.sqrt(math.pi / 2) * math.sqrt(gain + 0.25)))
 
 
 def wrap(value, bits):
@@ -220,8 +221,8 @@ class Tracker:
             spread = min(abs(error), noise_max)
             context.noise += ((spread - context.noise) * noise_gain(context.steps)) >> GAIN_FRACTION
         filtered = (context.slope + (1 << (SLOPE_FRACTION - 1))) >> SLOPE_FRACTION if context.gate else 0
-        growth = min(abs(context.growth), noise_max)
-        context.gate = int(context.steps >= 2 and growth * gate_gain(context.steps) >= context.noise << GATE_FRACTION)
+        level = min(abs(context.slope), noise_max)
+        context.gate = int(context.steps >= 2 and level * level_gain(context.steps) >= context.noise << GATE_FRACTION)
         slope = saturate(filtered + context.landed * quantum, 16)
 
         fields = {"replay": desc["replay"], "burst_id": desc["burst_id"], "symbol": symbol,

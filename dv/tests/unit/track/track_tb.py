@@ -378,11 +378,11 @@ async def slope_and_smoothing(dut):
           f"filtered rms {np.sqrt(np.mean(filtered ** 2)):.1f} (2^-18 turn per subcarrier)", flush=True)
     assert np.sqrt(np.mean(filtered ** 2)) < 0.5 * np.sqrt(np.mean(measured ** 2))
 
-    # Hold the window 0.03 sample off for the whole burst, as the channel estimate's noise can bias the pilots
+    # Hold the window 0.005 sample off for the whole burst, as the channel estimate's noise can bias the pilots
     start = len(checker.expected)
     burst = Burst(rng, size=256, prefix=16, period=4, offset=0.0, snr_db=25.0,
                   bins=spread_bins(256, 4), burst_id=32)
-    burst.drift = lambda symbol=None: Burst.drift(burst, symbol) + 0.03
+    burst.drift = lambda symbol=None: Burst.drift(burst, symbol) + 0.005
     await run_bursts(bench, checker, [burst], 60)
     checker.compare(bench, start=start, label="constant slope")
     measured = np.array([e[3]["measured"] for e in checker.expected[start:]])
