@@ -552,7 +552,7 @@ rule (commits a099681 to d3c24e3, and again after merging main at 21c17f8 for
 the N = 512 target 3, R8, R9, R10 and scaled S3 rows). Rows marked
 e57bf47 were run again at that commit with ``HM_FULL=1``. Rows marked
 "gate" were run with the slope gate of the Pilot tracker section (commit
-6b917d3). The seeds are
+87b4ae6). The seeds are
 100 + 8 log2 N, plus 1 for CP = N/4, for the size sweep, 61 for R1,
 300 + log2 N for target 3 and 111 for S3.
 
