@@ -16,6 +16,8 @@ GROWTH_FRACTION = 16
 GAIN_FRACTION = 16
 GAIN_STEPS = 64
 ERROR_BITS = 27
+NOISE_BITS = 26
+GATE_FRACTION = 16
 
 
 def slope_gain(step):
@@ -24,6 +26,19 @@ def slope_gain(step):
     scale = (step + 1) * (step + 2)
     return (round((2 * (2 * step + 1) << GAIN_FRACTION) / scale),
             round((6 << GAIN_FRACTION) / scale))
+
+
+def noise_gain(step):
+    """Weight 1 / (h - 1) of frame h in the mean absolute error, Q1.16."""
+    step = min(step, GAIN_STEPS)
+    return round((1 << GAIN_FRACTION) / (step - 1)) if step >= 2 else 0
+
+
+def level_gain(step):
+    """Slope scale 2^16 / (2.5 sqrt(pi/2) sqrt(a_h + 1/4)) of the gate, a_h the slope gain."""
+    step = min(step, GAIN_STEPS)
+    gain = 2 * (2 * step + 1) / ((step + 1) * (step + 2))
+    return round((1 << 16) / (2.5 * math.sqrt(math.pi / 2) * math.sqrt(gain + 0.25)))
 
 
 def wrap(value, bits):
@@ -152,6 +167,8 @@ class Context:
         self.ordered = 0
         self.slope = 0
         self.growth = 0
+        self.noise = 0
+        self.gate = 0
         self.steps = 0
         self.phase_sum = 0
         self.pair_sum = 0
@@ -199,7 +216,13 @@ class Tracker:
         slope_gain_q, growth_gain_q = slope_gain(context.steps)
         context.slope = wrap(predicted + ((error * slope_gain_q) >> GAIN_FRACTION), 32)
         context.growth = wrap(context.growth + ((error * growth_gain_q) >> (GAIN_FRACTION - SLOPE_FRACTION)), 32)
-        filtered = (context.slope + (1 << (SLOPE_FRACTION - 1))) >> SLOPE_FRACTION
+        noise_max = (1 << NOISE_BITS) - 1
+        if context.steps >= 2:
+            spread = min(abs(error), noise_max)
+            context.noise += ((spread - context.noise) * noise_gain(context.steps)) >> GAIN_FRACTION
+        filtered = (context.slope + (1 << (SLOPE_FRACTION - 1))) >> SLOPE_FRACTION if context.gate else 0
+        level = min(abs(context.slope), noise_max)
+        context.gate = int(context.steps >= 2 and level * level_gain(context.steps) >= context.noise << GATE_FRACTION)
         slope = saturate(filtered + context.landed * quantum, 16)
 
         fields = {"replay": desc["replay"], "burst_id": desc["burst_id"], "symbol": symbol,
