@@ -156,7 +156,9 @@ First review
        gave 0.5 rad of ramp error at the band edge.
      - serious
      - The validator requires the pilot pairs to span at least half of the
-       occupied band. Slope tracking smooths the slope over symbols.
+       occupied band. Slope tracking smooths the slope over symbols and
+       applies the fitted slope only while it stands out from the noise
+       and a small constant bias of the channel estimate.
      - ``unit/ctrl`` ``test_validator_rules`` (clustered map rejected);
        ``top/test_top.py::test_commit_validation``; ``unit/track``
        ``slope_and_smoothing`` (no drift at 25 dB: the filtered slope's rms
@@ -1002,8 +1004,8 @@ and, in parentheses, the cocotb tests of that node that cover the row.
      - ``make test``
    * - R10
      - ``top/test_tracking_loop.py::test_pilot_span_ramp``
-     - expected failure, the ramp costs 0.65 dB of band-edge EVM against
-       0.2 dB
+     - passes, +0.00 dB against 0.2 dB (the slope gate closed in all 40
+       frames); 0.65 dB before the gate
      - ``make test``
    * - R11
      - ``unit/detect/test_detect.py::test_detect_large``
