@@ -658,6 +658,119 @@ async def replay_cut_then_live_cut(dut):
     await run_two_cuts(dut, live_first=False)
 
 
+async def run_recut(dut, replay, delay, hold=200):
+    """Cut burst 1 at symbol 2 and cut it again at symbol 0 once its abort record is in the readout.
+
+    The output is held for `hold` clocks from the moment the abort record
+    enters the readout. The second cut comes `delay` clocks after that
+    moment, or with `delay` None in the clock in which the abort record is
+    handed on.
+    """
+    rng = random.Random(55)
+    bench = Bench(dut, rng, cfg_slot=1)
+    await bench.start()
+    bench.set_bank(1, make_channel(rng, bench.n, [8000] * ANTENNAS), [(12 << 11) | 1000] * ANTENNAS)
+    dut.bank_replay_i.value = replay
+    await Timer(1000, unit="ns")
+    symbols = 3
+    full = (1 << ANTENNAS) - 1
+    masks = [full] * symbols
+    cpes = [(16384, 0)] * symbols
+    slopes = [0] * symbols
+    exps = [(1, 1, 1, 1)] * symbols
+    frames = []
+    for s in range(symbols):
+        frames.append(random_frame(rng, bench.n))
+        bench.corr_plan[s] = (cpes[s], slopes[s], 30 + s)
+
+    async def cut(cut_replay, last_valid):
+        dut.cut_valid_i.value = 1
+        dut.cut_slot_i.value = bench.cfg_slot
+        dut.cut_i.value = ref.pack([(cut_replay, 1), (1, 8), (last_valid, 10), (0, 1)])
+        await FallingEdge(dut.clk_i)
+        dut.cut_valid_i.value = 0
+
+    # Send symbols 0 to 2 of a longer burst, then cut it at symbol 2
+    for s in range(symbols):
+        await bench.send_frame(desc_word(1, s, replay=replay, ant_use=full, exponents=exps[s],
+                                         slot=bench.cfg_slot), frames[s], list(range(ANTENNAS)))
+    await cut(replay, 2)
+
+    # Hold the output once the abort record enters the readout, then cut again at symbol 0
+    start_abort = dut.u_eq.start_abort
+    for _ in range(20000):
+        if start_abort.value:
+            break
+        await FallingEdge(dut.clk_i)
+    assert start_abort.value, "the abort record never entered the readout"
+    entered = bench.cycle_now()
+    bench.ready_rate = 0.0
+    if delay is not None:
+        for _ in range(delay):
+            await FallingEdge(dut.clk_i)
+        await cut(0, 0)
+        dut._log.info("abort record entered the readout at cycle %d, second cut %d clocks later", entered, delay)
+    while bench.cycle_now() < entered + hold:
+        await FallingEdge(dut.clk_i)
+    assert not bench.done, "the burst closed while the output was held"
+    bench.ready_rate = 1.0
+    if delay is None:
+        # Cut again beside the ready that hands the abort record on
+        for _ in range(4000):
+            head = ref.unpack(int(dut.rec_o.value), [1, 1, 8, 10, 8, 8, 1, 1, 1, 1, 1, 3, 16, 16, 16])
+            if dut.rec_valid_o.value and head[0] and head[8]:
+                break
+            await FallingEdge(dut.clk_i)
+        await cut(0, 0)
+        assert bench.done, "the abort record did not leave beside the second cut"
+        dut._log.info("abort record entered the readout at cycle %d, second cut as it left", entered)
+
+    for _ in range(4000):
+        await FallingEdge(dut.clk_i)
+        if bench.records and bench.records[-1]["abort"] and bench.credits == 3:
+            break
+    for _ in range(500):
+        await FallingEdge(dut.clk_i)
+    summary = [(r["symbol"], r["abort"], r["first"], len(r["beats"])) for r in bench.records]
+    dut._log.info("records (symbol, abort, first, beats) %s, burst ends %s", summary, bench.done)
+
+    # Check the records of the first cut, one abort record and one burst end
+    assert [(r["symbol"], r["abort"]) for r in bench.records] == [(0, 0), (1, 0), (2, 0), (2, 1)], summary
+    assert not bench.truncated, bench.truncated
+    check_records(bench, frames, masks, cpes, slopes, exps, symbols)
+    assert bench.records[-1]["first"] == 0 and not bench.records[-1]["beats"], summary
+    assert bench.done == [{"burst": 1, "replay": replay, "slot": 1, "snr": 32}], bench.done
+    assert bench.credits == 3, f"{bench.credits} credits back"
+
+
+@cocotb.test()
+async def recut_as_abort_enters_readout(dut):
+    """A second cut in the clock in which the abort record enters the readout leaves the burst closed once."""
+    await run_recut(dut, replay=0, delay=0)
+    dut._log.info("second cut ignored, one abort record at symbol 2")
+
+
+@cocotb.test()
+async def recut_after_abort_issued(dut):
+    """A second cut while the abort record waits behind a held output leaves the burst closed once."""
+    await run_recut(dut, replay=0, delay=30)
+    dut._log.info("second cut ignored, one abort record at symbol 2")
+
+
+@cocotb.test()
+async def recut_after_replay_abort_issued(dut):
+    """A live cut after a replay abort has entered the readout leaves the stored burst closed once."""
+    await run_recut(dut, replay=1, delay=30)
+    dut._log.info("live cut ignored, one abort record at symbol 2 in the replay context")
+
+
+@cocotb.test()
+async def recut_as_abort_leaves(dut):
+    """A second cut in the clock in which the abort record is handed on leaves the burst closed once."""
+    await run_recut(dut, replay=0, delay=None)
+    dut._log.info("second cut ignored, one abort record at symbol 2")
+
+
 @cocotb.test()
 async def abort_slot_from_cut(dut):
     """An abort record with no frame of its burst seen takes the slot that comes with the cut."""
