@@ -140,7 +140,6 @@ module hm_eq
   logic head_discard;
   logic release_slot;
   logic [SlotWidth-1:0] released_slot;
-  logic final_done;
 
   // Cut table and issue
   logic cut_take;
@@ -312,7 +311,7 @@ module hm_eq
       .issued_burst_i  (issue_burst),
       .issued_symbol_i (issue_symbol),
       .issued_replay_i (issue_replay),
-      .done_i          (final_done),
+      .done_i          (burst_done_o),
       .done_burst_i    (burst_done_id_o),
       .done_replay_i   (burst_done_replay_o),
       .abort_take_i    (start_abort),
@@ -453,8 +452,7 @@ module hm_eq
       .burst_done_id_o    (burst_done_id_o),
       .burst_done_replay_o(burst_done_replay_o),
       .burst_done_slot_o  (burst_done_slot_o),
-      .burst_done_snr_o   (burst_done_snr_o),
-      .final_done_o       (final_done)
+      .burst_done_snr_o   (burst_done_snr_o)
   );
 
 `ifndef SYNTHESIS

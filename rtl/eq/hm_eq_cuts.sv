@@ -46,7 +46,8 @@ module hm_eq_cuts
   // An entry is pending from its cut until its abort record is issued, and
   // only an open burst can have one, so hm_ctrl's limit on open bursts bounds
   // the pending entries. The spare entries keep finished cuts for the frames
-  // of their bursts that are still in flight, at most one per credit.
+  // of their bursts that are still in flight, at most one per credit. An
+  // entry is closing from its abort record's issue until its burst is done.
   localparam int unsigned MaxPending = HmMaxOpenBursts;
   localparam int unsigned NumCuts = MaxPending + HmSymbolCredits + HmReplayCredits + 1;
   localparam int unsigned CutWidth = hm_clog2(NumCuts);
@@ -54,6 +55,7 @@ module hm_eq_cuts
   typedef struct packed {
     logic valid;
     logic pending;
+    logic closing;
     logic satisfied;
     logic replay;
     logic [HmBurstIdWidth-1:0] burst_id;
@@ -113,6 +115,7 @@ module hm_eq_cuts
     cut_new = '{
         valid: 1'b1,
         pending: 1'b1,
+        closing: 1'b0,
         satisfied: 1'b0,
         replay: cut_i.replay,
         burst_id: cut_i.burst_id,
@@ -138,7 +141,9 @@ module hm_eq_cuts
     end
   end
 
-  // Ignore a cut that comes after the burst's final record has left
+  // Ignore a cut that comes after the burst's abort record or final record
+  // has entered the readout. The abort record already names its last valid
+  // symbol, and a new entry would close the burst a second time.
   always_comb begin
     cut_closed = 1'b0;
     for (int unsigned c = 0; c < 2; c++) begin
@@ -147,6 +152,14 @@ module hm_eq_cuts
       end
     end
     if (done_i && done_burst_i == cut_i.burst_id) begin
+      cut_closed = 1'b1;
+    end
+    for (int unsigned c = 0; c < NumCuts; c++) begin
+      if (cut_q[c].valid && cut_q[c].closing && cut_q[c].burst_id == cut_i.burst_id) begin
+        cut_closed = 1'b1;
+      end
+    end
+    if (abort_take_i && abort_burst_o == cut_i.burst_id) begin
       cut_closed = 1'b1;
     end
   end
@@ -213,7 +226,7 @@ module hm_eq_cuts
       if (index >= NumCuts) begin
         index = index - NumCuts;
       end
-      if (!cut_q[index].pending) begin
+      if (!cut_q[index].pending && !cut_q[index].closing) begin
         cut_spare_found = 1'b1;
         cut_spare_index = CutWidth'(index);
       end
@@ -255,7 +268,7 @@ module hm_eq_cuts
       // Retire an entry when its burst id comes back as a new live burst
       if (frame_valid_i && frame_desc_i.kind == HmFrameCes1 && !frame_desc_i.replay) begin
         for (int unsigned c = 0; c < NumCuts; c++) begin
-          if (cut_q[c].burst_id == frame_desc_i.burst_id && !cut_q[c].pending) begin
+          if (cut_q[c].burst_id == frame_desc_i.burst_id && !cut_q[c].pending && !cut_q[c].closing) begin
             cut_q[c].valid <= 1'b0;
           end
         end
@@ -278,6 +291,7 @@ module hm_eq_cuts
 
       if (abort_take_i) begin
         cut_q[abort_index].pending <= 1'b0;
+        cut_q[abort_index].closing <= 1'b1;
       end
 
       if (cut_take_o && !cut_keep) begin
@@ -296,6 +310,11 @@ module hm_eq_cuts
 
       if (done_i) begin
         done_q[done_replay_i] <= '{valid: 1'b1, burst_id: done_burst_i};
+        for (int unsigned c = 0; c < NumCuts; c++) begin
+          if (cut_q[c].burst_id == done_burst_i) begin
+            cut_q[c].closing <= 1'b0;
+          end
+        end
       end
 
       if (frame_valid_i) begin
@@ -317,22 +336,71 @@ module hm_eq_cuts
   logic checks_off;
   assign checks_off = !rst_ni || $time == 0;
 
-  logic [CutWidth:0] pending_count;
+  localparam int unsigned NumIds = 2 ** HmBurstIdWidth;
+
+  logic [CutWidth:0] open_count;
   always_comb begin
-    pending_count = '0;
+    open_count = '0;
     for (int unsigned c = 0; c < NumCuts; c++) begin
-      pending_count = pending_count + (CutWidth + 1)'(cut_q[c].pending);
+      open_count = open_count + (CutWidth + 1)'(cut_q[c].pending || cut_q[c].closing);
     end
   end
 
-  // A new cut always finds an entry, and pending entries stay within the open bursts
+  // Bursts that issued an abort record or closed since their id was last admitted
+  logic [NumIds-1:0] aborted_q;
+  logic [NumIds-1:0] closed_q;
+  logic [HmBurstIdWidth-1:0] frame_far_id;
+  logic [HmBurstIdWidth-1:0] cut_far_id;
+  logic [HmBurstIdWidth-1:0] done_far_id;
+  assign frame_far_id = frame_desc_i.burst_id ^ HmBurstIdWidth'(NumIds / 2);
+  assign cut_far_id   = cut_i.burst_id ^ HmBurstIdWidth'(NumIds / 2);
+  assign done_far_id  = done_burst_i ^ HmBurstIdWidth'(NumIds / 2);
+
+  // Forget an id at its live CES1 frame, and also when the id half the range
+  // away is in use, because a burst whose CES1 frame was dropped reaches the
+  // unit only through its cut.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aborted_q <= '0;
+      closed_q  <= '0;
+    end else begin
+      if (frame_valid_i) begin
+        aborted_q[frame_far_id] <= 1'b0;
+        closed_q[frame_far_id]  <= 1'b0;
+      end
+      if (frame_valid_i && frame_desc_i.kind == HmFrameCes1 && !frame_desc_i.replay) begin
+        aborted_q[frame_desc_i.burst_id] <= 1'b0;
+        closed_q[frame_desc_i.burst_id]  <= 1'b0;
+      end
+      if (cut_valid_i) begin
+        aborted_q[cut_far_id] <= 1'b0;
+        closed_q[cut_far_id]  <= 1'b0;
+      end
+      if (done_i) begin
+        aborted_q[done_far_id] <= 1'b0;
+        closed_q[done_far_id]  <= 1'b0;
+        closed_q[done_burst_i] <= 1'b1;
+      end
+      if (abort_take_i) begin
+        aborted_q[abort_burst_o] <= 1'b1;
+      end
+    end
+  end
+
+  // A new cut always finds an entry, and open entries stay within the open bursts
   a_cut_pending_kept :
   assert property (@(posedge clk_i) disable iff (checks_off)
       cut_take_o && !cut_hit && !cut_free_found |-> cut_spare_found);
   a_cut_pending_bound :
-  assert property (@(posedge clk_i) disable iff (checks_off) 32'(pending_count) <= MaxPending);
+  assert property (@(posedge clk_i) disable iff (checks_off) 32'(open_count) <= MaxPending);
   a_abort_pending :
   assert property (@(posedge clk_i) disable iff (checks_off) abort_take_i |-> abort_found_o);
+
+  // At most one abort record and one burst end per burst id and admission
+  a_one_abort_per_burst :
+  assert property (@(posedge clk_i) disable iff (checks_off) abort_take_i |-> !aborted_q[abort_burst_o]);
+  a_one_done_per_burst :
+  assert property (@(posedge clk_i) disable iff (checks_off) done_i |-> !closed_q[done_burst_i]);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

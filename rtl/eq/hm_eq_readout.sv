@@ -47,8 +47,7 @@ module hm_eq_readout
     output logic           [HmBurstIdWidth-1:0] burst_done_id_o,
     output logic                                burst_done_replay_o,
     output logic           [   HmSlotWidth-1:0] burst_done_slot_o,
-    output logic           [    HmSnrWidth-1:0] burst_done_snr_o,
-    output logic                                final_done_o
+    output logic           [    HmSnrWidth-1:0] burst_done_snr_o
 );
 
   localparam int unsigned Depth = 48;
@@ -124,6 +123,7 @@ module hm_eq_readout
   logic drop;
   logic offered_q;
   logic record_done;
+  logic final_done;
 
   logic abort_busy_q;
   hm_rec_header_t abort_hdr_q;
@@ -396,8 +396,8 @@ module hm_eq_readout
   assign release_o = pop && !head_entry.header && !head_entry.abort_record && head_entry.last;
   assign release_slot_o = head_entry.slot;
   assign record_done = pop && !drop && !head_entry.abort_record && head_entry.last;
-  assign final_done_o = record_done && head_hdr_i.flags.last;
-  assign burst_done_o = final_done_o || (pop && head_entry.abort_record);
+  assign final_done = record_done && head_hdr_i.flags.last;
+  assign burst_done_o = final_done || (pop && head_entry.abort_record);
   assign burst_done_id_o = head_entry.abort_record ? abort_hdr_q.burst_id : head_hdr_i.burst_id;
   assign burst_done_replay_o = head_entry.abort_record ? abort_replay_q : head_replay_i;
   assign burst_done_slot_o = head_entry.abort_record ? abort_slot_q : head_cfg_slot_i;
