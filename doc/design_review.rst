@@ -819,6 +819,23 @@ Faults found in the built design
      - The fallback and its assertion are removed, and the set is passed
        on whole.
      - ``unit/ctrl`` ``test_frame_drop_covers_mask``, ``top/test_drop.py``
+   * - D23
+     - A second cut of a burst whose abort record had entered the readout
+       but not yet left hm_eq made a new pending entry in the cut table. A
+       burst cut at symbol 2 and cut again at symbol 0 left two abort
+       records and two ``burst_done_o`` pulses, from a live cut and from a
+       replay abort alike, and also when the second cut came in the clock
+       of the abort record's issue or hand-over.
+     - serious
+     - The cut table keeps an entry closing from its abort record's issue
+       until its burst ends, and a cut of that burst is ignored. The abort
+       record keeps the earlier last valid symbol, and the records up to it
+       leave whole. hm_ctrl still counts the later cut, as the Equalizer
+       section states. Assertions in hm_eq_cuts allow one abort record and
+       one burst end per burst id and admission.
+     - ``unit/eq`` ``recut_as_abort_enters_readout``,
+       ``recut_after_abort_issued``, ``recut_after_replay_abort_issued``,
+       ``recut_as_abort_leaves``
 
 Results of the covering tests
 -----------------------------
@@ -1250,4 +1267,11 @@ and, in parentheses, the cocotb tests of that node that cover the row.
        (``test_frame_drop_covers_mask``), ``top/test_drop.py``
      - passes, and the unit case fails on the RTL before the change with
        ``frame_drop_o`` at 0
+     - ``make test``
+   * - D23
+     - ``unit/eq/test_eq.py::test_eq[large]`` and ``[small]``
+       (``recut_as_abort_enters_readout``, ``recut_after_abort_issued``,
+       ``recut_after_replay_abort_issued``, ``recut_as_abort_leaves``)
+     - passes, and all four fail on the RTL before the fix with two abort
+       records and two burst ends
      - ``make test``

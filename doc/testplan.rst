@@ -263,6 +263,8 @@ eq/test_eq.py::test_eq                          combine_and_correct, hold_off, c
                                                 cut_during_readout, cut_truncates_record, cut_none_valid,
                                                 aborts_held_output, aborts_back_to_back, open_burst_limit_aborts,
                                                 live_cut_then_replay_cut, replay_cut_then_live_cut,
+                                                recut_as_abort_enters_readout, recut_after_abort_issued,
+                                                recut_after_replay_abort_issued, recut_as_abort_leaves,
                                                 abort_slot_from_cut, bankless_frame_releases_nothing,
                                                 single_antenna_release, ces_credit, full_load_credits,
                                                 pilot_values, credit_contexts, live_beside_replay (large and
@@ -362,6 +364,11 @@ acq test_frames_beyond_cut             stored, fallback and emitting data frames
                                        the clock after it, the latest stop keeps (N - 1) n_act beats, a
                                        cut in the last vector reads the frame whole, and kept, CES,
                                        replay and other-burst frames run whole
+eq recut after the abort record        burst cut at symbol 2, then cut at symbol 0 in the clock in
+                                       which its abort record enters the readout, 30 clocks later
+                                       behind a held output (live and replay abort) and in the clock in
+                                       which the abort record is handed on: records 0 to 2 whole and
+                                       bit-exact, one abort record naming symbol 2, one burst end
 eq live_beside_replay                  N = 128, CP = 8, two antennas, output taking one beat in two:
                                        with two replay and three live records behind a held output,
                                        the live records and their credits leave ahead of the waiting

@@ -274,9 +274,21 @@ abort record leaves after the record of the last valid symbol, in
 whichever context carries that burst's records, or at once when none is
 valid or that record has already been issued to the readout. A block-mode
 burst cut in its live pass is therefore closed after its replay reaches
-the last valid symbol. A cut that arrives after the final record of its
-burst has been handed on is ignored, so ``burst_done_o`` never pulses
-twice for one burst.
+the last valid symbol.
+
+A cut is ignored once the abort record of its burst has entered the
+readout, or once the burst's final record has been handed on, so every
+burst gets at most one abort record and one ``burst_done_o`` pulse. hm_ctrl
+cuts a burst again when a preemption keeps fewer symbols than an earlier
+cut or a replay abort (Control unit section, Burst end and cuts), and that
+cut can arrive after the abort record of the earlier cut has entered the
+readout but before it is handed on. The abort record then names the
+earlier cut's last valid symbol, and the records up to that symbol leave
+whole, because every one of them was issued to the readout ahead of the
+abort record. Only the symbols beyond the earlier cut are dropped. hm_ctrl
+counts the later cut all the same, so in this case CNT_DROPPED_SYMBOLS and
+the symbol count of LB_RESULT assume fewer symbols than the burst
+delivers.
 
 The abort record takes its tag, and ``burst_done_slot_o`` its slot, from
 ``cut_slot_i``, which hm_ctrl sends beside every cut. The active slot
@@ -285,16 +297,25 @@ active between a stored burst's live pass and the timeout of its replay.
 
 The cut is kept in a table until a live CES1 frame with the same burst id
 arrives, or until its entry is needed for a newer cut. An entry is pending
-from the cut until its abort record enters the readout. Every pending entry
-belongs to a different burst that has not yet raised ``burst_done_o``, that
-is an open burst of hm_ctrl, and hm_ctrl keeps at most ``HmMaxOpenBursts``
-(8) bursts open, so at most 8 entries are pending. The table has 14
-entries. The 6 spare entries keep finished cuts for frames of the burst
-that are still in flight, of which there are at most 5, one per credit.
-A new cut replaces the first entry that is not pending, searching from the
-one after the entry last replaced, so the oldest finished cuts go first.
-The unit test cuts 8 bursts behind a held output twice over and checks that
-every abort record leaves once.
+from the cut until its abort record enters the readout, and closing from
+then until its burst raises ``burst_done_o``. A closing entry is neither
+replaced nor retired, and a cut of its burst is ignored. Every pending or
+closing entry belongs to a different burst that has not yet raised
+``burst_done_o``, that is an open burst of hm_ctrl, and hm_ctrl keeps at
+most ``HmMaxOpenBursts`` (8) bursts open, so at most 8 entries are pending
+or closing. The table has 14 entries. The 6 spare entries keep finished
+cuts for frames of the burst that are still in flight, of which there are
+at most 5, one per credit. A new cut replaces the first entry that is
+neither pending nor closing, searching from the one after the entry last
+replaced, so the oldest finished cuts go first. The unit test cuts 8
+bursts behind a held output twice over and checks that every abort record
+leaves once.
+
+Assertions check that a burst id issues at most one abort record and
+raises ``burst_done_o`` at most once per admission. The unit sees an
+admission as the live CES1 frame of the id. A burst whose CES1 frame was
+dropped reaches the unit only through its cut, so the check also forgets
+an id whenever a frame, a cut or a burst end names the id 128 away.
 
 hm_chest bank release
 ---------------------
