@@ -141,9 +141,9 @@ module hm_eq_cuts
     end
   end
 
-  // Ignore a cut that comes after the burst's abort record or final record
-  // has entered the readout. The abort record already names its last valid
-  // symbol, and a new entry would close the burst a second time.
+  // Ignore a cut once its burst's abort record has entered the readout or its
+  // final record has left. The abort record already names its last valid
+  // symbol, so a new entry would close the burst twice.
   always_comb begin
     cut_closed = 1'b0;
     for (int unsigned c = 0; c < 2; c++) begin
