@@ -54,6 +54,10 @@ module hm_fft
 
   logic frame_done;
   logic frame_drop;
+  logic frame_cancel;
+  logic start;
+  desc_t start_desc;
+  logic cancel;
   logic ces1_done;
   logic push;
   logic [HmMaxAntennas-1:0] use_set;
@@ -92,6 +96,7 @@ module hm_fft
       .replay_offer_i      (replay_offer_i),
       .frame_done_i        (frame_done),
       .frame_drop_i        (frame_drop),
+      .frame_cancel_i      (frame_cancel),
       .ces1_done_i         (ces1_done),
       .rot_valid_i         (rot_valid_i),
       .rot_last_i          (rot_i.last),
@@ -121,30 +126,50 @@ module hm_fft
       .use_o        (use_set)
   );
 
+  hm_fft_cancel #(
+      .burst_t(burst_t),
+      .cut_t  (cut_t),
+      .desc_t (desc_t)
+  ) u_cancel (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .burst_valid_i(burst_valid_i),
+      .burst_i      (burst_i),
+      .cut_valid_i  (cut_valid_i),
+      .cut_i        (cut_i),
+      .start_i      (start),
+      .start_desc_i (start_desc),
+      .cancel_o     (cancel)
+  );
+
   hm_fft_core #(
       .Build (Build),
       .rot_t (rot_t),
       .desc_t(desc_t),
       .bin_t (bin_t)
   ) u_core (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_slots_i  (cfg_slots_i),
-      .rot_valid_i  (rot_valid_i),
-      .rot_i        (rot_i),
-      .desc_valid_i (desc_valid_i),
-      .desc_i       (desc_i),
-      .use_i        (use_set),
-      .bin_valid_o  (bin_valid_o),
-      .bin_o        (bin_o),
-      .desc_valid_o (desc_valid_o),
-      .desc_o       (desc_o),
-      .idle_o       (idle_o),
-      .frame_done_o (frame_done),
-      .frame_drop_o (frame_drop),
-      .push_o       (push),
-      .final_valid_o(final_valid_o),
-      .final_o      (final_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_slots_i   (cfg_slots_i),
+      .rot_valid_i   (rot_valid_i),
+      .rot_i         (rot_i),
+      .desc_valid_i  (desc_valid_i),
+      .desc_i        (desc_i),
+      .use_i         (use_set),
+      .bin_valid_o   (bin_valid_o),
+      .bin_o         (bin_o),
+      .desc_valid_o  (desc_valid_o),
+      .desc_o        (desc_o),
+      .idle_o        (idle_o),
+      .frame_done_o  (frame_done),
+      .frame_drop_o  (frame_drop),
+      .frame_cancel_o(frame_cancel),
+      .start_o       (start),
+      .start_desc_o  (start_desc),
+      .cancel_i      (cancel),
+      .push_o        (push),
+      .final_valid_o (final_valid_o),
+      .final_o       (final_o)
   );
 
 endmodule

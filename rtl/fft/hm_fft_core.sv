@@ -23,6 +23,10 @@ module hm_fft_core
     output logic                              idle_o,
     output logic                              frame_done_o,
     output logic                              frame_drop_o,
+    output logic                              frame_cancel_o,
+    output logic                              start_o,
+    output desc_t                             start_desc_o,
+    input  logic                              cancel_i,
     output logic                              push_o,
     output logic                              final_valid_o,
     output desc_t                             final_o
@@ -88,7 +92,11 @@ module hm_fft_core
   logic [LaneWidth-1:0] out_lane;
   logic [MaxLog2-1:0] out_vector;
   logic out_valid;
+  logic out_first;
   logic out_last;
+  logic out_cancel;
+  logic cancel_q;
+  logic cancel_start_q;
   logic [HmAntIdxWidth-1:0] out_antenna;
   logic [HmExpWidth-1:0] out_shift;
   logic [RoundWidth-1:0] out_half;
@@ -96,6 +104,7 @@ module hm_fft_core
   logic round_valid_q;
   logic round_first_q;
   logic round_last_q;
+  logic round_cancel_q;
   logic [HmBinWidth-1:0] round_bin_q;
   logic [HmAntIdxWidth-1:0] round_antenna_q;
   logic [HmExpWidth-1:0] round_shift_q;
@@ -104,6 +113,7 @@ module hm_fft_core
   desc_t desc_hold_q;
   logic bin_valid_q;
   logic desc_valid_q;
+  logic bin_end_q;
   bin_t bin_q;
   logic [FramesWidth-1:0] frames_q;
 
@@ -338,6 +348,7 @@ module hm_fft_core
 
   // Count output positions
   assign out_valid = stage_valid[MaxLog2];
+  assign out_first = out_valid && stage_first[MaxLog2];
   assign out_last = out_valid && (out_lane + 1'b1 >= lanes_q) &&
       ((BeatsWidth'(out_vector) + 1'b1) == (BeatsWidth'(1) << log2_q));
 
@@ -360,6 +371,25 @@ module hm_fft_core
   assign out_half = (out_shift == '0) ? '0 : RoundWidth'(1) << (out_shift - 1'b1);
   assign head_pop = out_last;
 
+  // Offer every frame's descriptor for a cancel as its output starts
+  assign start_o = out_first;
+  assign start_desc_o = head;
+
+  // Hold the cancel of a frame across its output run
+  assign out_cancel = out_first ? cancel_i : cancel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cancel_q       <= 1'b0;
+      cancel_start_q <= 1'b0;
+    end else begin
+      if (out_first) begin
+        cancel_q <= cancel_i;
+      end
+      cancel_start_q <= out_first && cancel_i;
+    end
+  end
+
   always_comb begin
     for (int unsigned b = 0; b < MaxLog2; b++) begin
       reversed[b] = out_vector[MaxLog2-1-b];
@@ -368,13 +398,15 @@ module hm_fft_core
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      round_valid_q <= 1'b0;
-      round_first_q <= 1'b0;
-      round_last_q  <= 1'b0;
+      round_valid_q  <= 1'b0;
+      round_first_q  <= 1'b0;
+      round_last_q   <= 1'b0;
+      round_cancel_q <= 1'b0;
     end else begin
-      round_valid_q <= out_valid;
-      round_first_q <= out_valid && stage_first[MaxLog2];
-      round_last_q  <= out_last;
+      round_valid_q  <= out_valid;
+      round_first_q  <= out_first;
+      round_last_q   <= out_last;
+      round_cancel_q <= out_valid && out_cancel;
     end
   end
 
@@ -384,7 +416,7 @@ module hm_fft_core
     round_shift_q   <= out_shift;
     round_re_q      <= RoundWidth'(stage_re[MaxLog2]) + $signed(out_half);
     round_im_q      <= RoundWidth'(stage_im[MaxLog2]) + $signed(out_half);
-    if (out_valid && stage_first[MaxLog2]) begin
+    if (out_first) begin
       desc_hold_q <= head;
     end
   end
@@ -406,12 +438,15 @@ module hm_fft_core
     if (!rst_ni) begin
       bin_valid_q  <= 1'b0;
       desc_valid_q <= 1'b0;
+      bin_end_q    <= 1'b0;
       bin_q        <= '0;
     end else begin
-      bin_valid_q   <= round_valid_q;
-      desc_valid_q  <= round_first_q;
-      bin_q.first   <= round_first_q;
-      bin_q.last    <= round_last_q;
+      // A cancelled frame leaves no bin, but its end still counts
+      bin_valid_q   <= round_valid_q && !round_cancel_q;
+      desc_valid_q  <= round_first_q && !round_cancel_q;
+      bin_end_q     <= round_last_q;
+      bin_q.first   <= round_first_q && !round_cancel_q;
+      bin_q.last    <= round_last_q && !round_cancel_q;
       bin_q.bin     <= round_bin_q;
       bin_q.antenna <= round_antenna_q;
       bin_q.re      <= scale(round_re_q, round_shift_q);
@@ -419,12 +454,13 @@ module hm_fft_core
     end
   end
 
-  assign bin_valid_o  = bin_valid_q;
-  assign bin_o        = bin_q;
-  assign desc_valid_o = desc_valid_q;
-  assign desc_o       = desc_hold_q;
-  assign frame_done_o = bin_valid_q && bin_q.last;
-  assign frame_drop_o = stage_drop[MaxLog2];
+  assign bin_valid_o    = bin_valid_q;
+  assign bin_o          = bin_q;
+  assign desc_valid_o   = desc_valid_q;
+  assign desc_o         = desc_hold_q;
+  assign frame_done_o   = bin_end_q;
+  assign frame_drop_o   = stage_drop[MaxLog2];
+  assign frame_cancel_o = cancel_start_q;
 
   // Count frames inside the pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -543,6 +579,13 @@ module hm_fft_core
   // still in the stages
   a_frames_range :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) frames_q <= FramesWidth'(DescDepth + 2));
+
+  // A frame is cancelled only as its output starts, and a cancelled frame shows no bin
+  a_cancel_at_start :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) cancel_i |-> out_first);
+  a_cancel_hidden :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      round_valid_q && round_cancel_q |=> !bin_valid_o && !desc_valid_o);
 
   // No saturation at the output
   a_no_saturation :

@@ -33,6 +33,7 @@ module hm_fft_sched
     input  req_t                                                  replay_offer_i,
     input  logic                                                  frame_done_i,
     input  logic                                                  frame_drop_i,
+    input  logic                                                  frame_cancel_i,
     input  logic                                                  ces1_done_i,
     input  logic                                                  rot_valid_i,
     input  logic                                                  rot_last_i,
@@ -587,7 +588,8 @@ module hm_fft_sched
   assign req_o = req_q;
 
   // Credits free and held by each context. A live frame that the input ring
-  // stopped at a cut never reaches hm_eq, so its credit comes back here.
+  // stopped at a cut, or that the transform cancelled at its output, never
+  // reaches hm_eq, so its credit comes back here.
   assign live_credit_ok = (credits_q != '0) && (live_held_q < CreditWidth'(HmSymbolCredits));
   assign replay_credit_ok = (credits_q != '0) && (replay_held_q < CreditWidth'(HmReplayCredits));
 
@@ -599,9 +601,10 @@ module hm_fft_sched
       flight_q      <= '0;
     end else begin
       credits_q <= credits_q - CreditWidth'(take) + CreditWidth'(credit_i) +
-          CreditWidth'(frame_drop_i);
+          CreditWidth'(frame_drop_i) + CreditWidth'(frame_cancel_i);
       live_held_q <= live_held_q + CreditWidth'(take && !req_q.replay) -
-          CreditWidth'(credit_i && !credit_replay_i) - CreditWidth'(frame_drop_i);
+          CreditWidth'(credit_i && !credit_replay_i) - CreditWidth'(frame_drop_i) -
+          CreditWidth'(frame_cancel_i);
       replay_held_q <= replay_held_q + CreditWidth'(take && req_q.replay) -
           CreditWidth'(credit_i && credit_replay_i);
       flight_q <= flight_q + FlightWidth'(take) - FlightWidth'(frame_done_i) -
@@ -678,6 +681,12 @@ module hm_fft_sched
   a_drop_range :
   assert property (@(posedge clk_i) disable iff (checks_off || !reset_seen_q)
       frame_drop_i |-> live_held_q != '0 && flight_q != '0 && !(frame_done_i && flight_q == FlightWidth'(1)));
+
+  // A cancelled frame was live and still holds its credit
+  a_cancel_range :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      frame_cancel_i |-> 32'(live_held_q) >= 32'(frame_cancel_i) + 32'(frame_drop_i) +
+      32'(credit_i && !credit_replay_i));
 
   // At most two bursts alive
   a_admit_room :

@@ -28,6 +28,8 @@ module hm_credit_formal
     input logic                                                     replay_offer_valid_i,
     input hm_frame_req_t                                            replay_offer_i,
     input logic                                                     frame_done_i,
+    input logic                                                     frame_drop_i,
+    input logic                                                     frame_cancel_i,
     input logic                                                     ces1_done_i,
     input logic                                                     rot_valid_i,
     input logic                                                     rot_last_i,
@@ -84,7 +86,8 @@ module hm_credit_formal
       .replay_offer_valid_i(replay_offer_valid_i),
       .replay_offer_i      (replay_offer_i),
       .frame_done_i        (frame_done_i),
-      .frame_drop_i        (1'b0),
+      .frame_drop_i        (frame_drop_i),
+      .frame_cancel_i      (frame_cancel_i),
       .ces1_done_i         (ces1_done_i),
       .rot_valid_i         (rot_valid_i),
       .rot_last_i          (rot_last_i),
@@ -159,7 +162,9 @@ module hm_credit_formal
     assume (rst_ni == !init_q);
   end
 
-  // Frames between the scheduler and hm_eq by context, neither made nor lost on the way
+  // Frames between the scheduler and hm_eq by context, neither made nor lost on the way. A live
+  // frame that the input ring stops or the transform cancels at a cut returns its credit to the
+  // scheduler instead of reaching hm_eq.
   logic take;
   logic arrive_data;
   logic take_live;
@@ -186,7 +191,7 @@ module hm_credit_formal
       transit_replay_q <= '0;
     end else begin
       transit_live_q <= transit_live_q + TallyWidth'(take_live) - TallyWidth'(arrive_live)
-          - TallyWidth'(ces_live);
+          - TallyWidth'(ces_live) - TallyWidth'(frame_drop_i) - TallyWidth'(frame_cancel_i);
       transit_replay_q <= transit_replay_q + TallyWidth'(take_replay)
           - TallyWidth'(arrive_replay) - TallyWidth'(ces_replay);
     end
@@ -194,7 +199,8 @@ module hm_credit_formal
 
   always_comb begin
     if (rst_ni) begin
-      assume (TallyWidth'(arrive_live) + TallyWidth'(ces_live) <= transit_live_q);
+      assume (TallyWidth'(arrive_live) + TallyWidth'(ces_live) + TallyWidth'(frame_drop_i)
+          + TallyWidth'(frame_cancel_i) <= transit_live_q);
       assume (TallyWidth'(arrive_replay) + TallyWidth'(ces_replay) <= transit_replay_q);
     end
   end

@@ -28,7 +28,12 @@ module hm_symbols_formal
     input logic           [     SlotWidth-1:0] release_slot_i,
     input logic           [HmBurstIdWidth-1:0] watch_burst_i,
     input logic                                watch_replay_i,
-    input logic           [ HmSymIdxWidth-1:0] watch_symbol_i
+    input logic           [ HmSymIdxWidth-1:0] watch_symbol_i,
+    input logic                                burst_valid_i,
+    input hm_burst_t                           burst_i,
+    input logic                                cut_valid_i,
+    input logic                                start_i,
+    input hm_desc_t                            start_desc_i
 );
 
   logic [SlotWidth-1:0] alloc_slot;
@@ -83,6 +88,21 @@ module hm_symbols_formal
       .release_slot_i     (release_slot_i),
       .credit_o           (),
       .credit_replay_o    ()
+  );
+
+  // The transform's cancel of frames beyond a cut, on the same cuts
+  logic cancel;
+
+  hm_fft_cancel u_cancel (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .burst_valid_i(burst_valid_i),
+      .burst_i      (burst_i),
+      .cut_valid_i  (cut_valid_i),
+      .cut_i        (cut_i),
+      .start_i      (start_i),
+      .start_desc_i (start_desc_i),
+      .cancel_o     (cancel)
   );
 
   // State codes of hm_eq_slots
@@ -311,6 +331,63 @@ module hm_symbols_formal
   a_order_after :
   assert property (@(posedge clk_i) !rst_ni || !(record_watched && record_after_q));
 
+
+  // Tightest live cut of the watched burst since its admission
+  logic live_cut_seen_q;
+  logic live_cut_none_q;
+  logic [HmSymIdxWidth-1:0] live_cut_last_q;
+  logic live_cut_seen;
+  logic live_cut_none;
+  logic [HmSymIdxWidth-1:0] live_cut_last;
+  logic watch_admit;
+  logic watch_live_cut;
+
+  assign watch_admit = burst_valid_i && burst_i.burst_id == watch_burst_i;
+  assign watch_live_cut = cut_valid_i && !cut_i.replay && cut_i.burst_id == watch_burst_i;
+
+  always_comb begin
+    live_cut_seen = watch_admit ? 1'b0 : live_cut_seen_q;
+    live_cut_none = watch_admit ? 1'b0 : live_cut_none_q;
+    live_cut_last = watch_admit ? '0 : live_cut_last_q;
+    if (watch_live_cut) begin
+      live_cut_none = cut_i.none_valid || (live_cut_seen && live_cut_none);
+      if (!live_cut_seen || cut_i.last_valid < live_cut_last) begin
+        live_cut_last = cut_i.last_valid;
+      end
+      live_cut_seen = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      live_cut_seen_q <= 1'b0;
+      live_cut_none_q <= 1'b0;
+      live_cut_last_q <= '0;
+    end else begin
+      live_cut_seen_q <= live_cut_seen;
+      live_cut_none_q <= live_cut_none;
+      live_cut_last_q <= live_cut_last;
+    end
+  end
+
+  // Cancel the watched live frame in the transform only beyond a cut of its burst
+  a_cancel_beyond_cut :
+  assert property (@(posedge clk_i) !rst_ni || !(cancel && !watch_replay_i
+      && start_desc_i.burst_id == watch_burst_i && start_desc_i.symbol == watch_symbol_i)
+      || (live_cut_seen_q && (live_cut_none_q || watch_symbol_i > live_cut_last_q)));
+
+  // The watched burst's record in the transform is never looser than its cuts
+  localparam int unsigned RecordWidth = 2;
+  logic [RecordWidth-1:0] watch_record;
+
+  assign watch_record = RecordWidth'(watch_burst_i);
+
+  a_cancel_record :
+  assert property (@(posedge clk_i) !rst_ni || !u_cancel.limit_q[watch_record].valid
+      || u_cancel.limit_q[watch_record].burst_id != watch_burst_i
+      || (live_cut_seen_q && (!u_cancel.limit_q[watch_record].none_valid || live_cut_none_q)
+      && (u_cancel.limit_q[watch_record].none_valid || live_cut_none_q
+      || live_cut_last_q <= u_cancel.limit_q[watch_record].last_valid)));
 
   // Slot table and readout orders behind the checks above
   localparam int unsigned OrderDepth = NumSlots;

@@ -7,7 +7,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang hm_pkg.sv hm_mult.sv hm_fifo.sv hm_delay.sv hm_valid_delay.sv hm_eq_slots.sv hm_symbols_formal.sv --top hm_symbols_formal
+read_slang hm_pkg.sv hm_mult.sv hm_fifo.sv hm_delay.sv hm_valid_delay.sv hm_eq_slots.sv hm_fft_cancel.sv hm_symbols_formal.sv --top hm_symbols_formal
 prep -top hm_symbols_formal
 
 [files]
@@ -17,4 +17,5 @@ prep -top hm_symbols_formal
 ../../../rtl/common/hm_delay.sv
 ../../../rtl/common/hm_valid_delay.sv
 ../../../rtl/eq/hm_eq_slots.sv
+../../../rtl/fft/hm_fft_cancel.sv
 hm_symbols_formal.sv

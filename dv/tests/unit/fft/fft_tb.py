@@ -757,7 +757,9 @@ class SchedBench:
         self.rng = random.Random(5)
         self.requests = []
         self.frames_done = []
+        self.frames_started = []
         self.frames_entered = []
+        self.descs_out = []
         self.pending_credits = []
         self.feed_queue = []
         self.raised_at = None
@@ -820,6 +822,8 @@ class SchedBench:
                 dut.desc_burst_i.value = request.burst
                 dut.desc_symbol_i.value = request.symbol
                 dut.desc_kind_i.value = request.kind
+                if first:
+                    self.frames_started.append((cycle, request))
                 if position == total - 1:
                     self.frames_entered.append((cycle, request))
             else:
@@ -842,6 +846,9 @@ class SchedBench:
                     self.requests.append(request)
                     self.feed_queue.append((cycle + 3, request))
                     self.raised_at = None
+            if int(dut.out_desc_valid_o.value):
+                self.descs_out.append((cycle, int(dut.out_burst_o.value), int(dut.out_kind_o.value),
+                                       int(dut.out_symbol_o.value)))
             if int(dut.bin_valid_o.value) and int(dut.bin_last_o.value):
                 self.frames_done.append(cycle)
                 self.pending_credits.append(cycle + self.credit_delay)
@@ -1158,6 +1165,116 @@ async def sched_cut(dut):
     bench.chest(0, 32)
     await bench.wait_requests(slot["symbols"] + 2, 100000)
     log("a later burst runs whole after the cuts")
+
+
+# Clocks from a cut to the first bin of a frame below which the transform no longer cancels it
+CANCEL_LEAD = 3
+
+# Clocks from an admission to the burst's lead quotient, and from the last start condition to the request
+DIVIDER_CLOCKS = 26
+RAISE_CLOCKS = 8
+
+
+async def cut_at(bench, burst_id, cycle, **kwargs):
+    """Raise a cut in bench cycle `cycle`, the clock whose edge samples it being the next one."""
+    while bench.clocked.cycle < cycle:
+        await FallingEdge(bench.dut.clk_i)
+    assert bench.clocked.cycle == cycle, f"cut for cycle {cycle} came at {bench.clocked.cycle}"
+    dut = bench.dut
+    dut.cut_valid_i.value = 1
+    dut.cut_burst_i.value = burst_id
+    dut.cut_last_i.value = kwargs.get("last_valid", 0)
+    dut.cut_none_i.value = kwargs.get("none_valid", 0)
+    dut.cut_replay_i.value = 0
+    await FallingEdge(dut.clk_i)
+    dut.cut_valid_i.value = 0
+
+
+@watched(200_000)
+async def sched_cut_last_vector(dut):
+    """A cut that the input ring can no longer stop cancels the data frame at the transform output.
+
+    The three live credits are held by CES1, CES2 and data frame 0 of a
+    late burst. A cut naming no valid symbol then lands in the last
+    vector of data frame 0, after its last beat, and in the last clock
+    that still cancels it. The frame leaves no bin and no descriptor, its
+    credit comes back to the scheduler as its output would start, and the
+    next burst's CES1 is requested on that credit while the other two stay
+    held. A cut one clock later leaves the frame whole, so that the next
+    CES1 waits for a credit from hm_eq.
+    """
+    clocked, bench, slots = await sched_start(dut, period=4, time_base=0)
+    slot = slots[1]
+    size = 1 << slot["log2"]
+    lanes = bin(slot["mask"]).count("1")
+    beats = size * lanes
+    delay = fft_model.latency(size, lanes)
+    lead = delay - (size - 1) * lanes
+    cases = [
+        ("in the last vector", beats - lanes + 1, True),
+        ("after the last beat", beats + 1, True),
+        ("in the last clock that cancels", delay - CANCEL_LEAD, True),
+        ("one clock too late", delay - CANCEL_LEAD + 1, False),
+    ]
+    burst_id = 100
+    for label, offset, cancelled in cases:
+        old, new = burst_id, burst_id + 1
+        burst_id += 2
+        bench.hold_credits = True
+        bench.requests.clear()
+        bench.frames_started.clear()
+        bench.descs_out.clear()
+        bench.chest(0, old)
+        await bench.admit(old, 1, clocked.cycle // 4 - 5000)
+        await bench.wait_requests(3, 5000)
+        assert [r.kind for r in bench.requests] == [KIND_CES1, KIND_CES2, KIND_DATA], "three live frames expected"
+        while not any(r.kind == KIND_DATA for _, r in bench.frames_started):
+            await RisingEdge(dut.clk_i)
+        first_beat = next(c for c, r in bench.frames_started if r.kind == KIND_DATA)
+        assert int(dut.u_sched.live_held_q.value) == 3, "the live credits are not all held"
+
+        # Cut the old burst before its first data symbol, and admit the new burst behind it
+        cut_cycle = first_beat + offset
+        await cut_at(bench, old, cut_cycle, none_valid=1)
+        admitted = clocked.cycle + 1
+        await bench.admit(new, 1, clocked.cycle // 4 - 5000)
+        returned = None
+        for _ in range(delay + 40):
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if returned is None and int(dut.u_sched.live_held_q.value) < 3:
+                returned = clocked.cycle
+        await FallingEdge(dut.clk_i)
+        left = [d for d in bench.descs_out if d[1] == old and d[2] == KIND_DATA]
+        raised = next((r.raised for r in bench.requests if r.burst == new), None)
+        log(f"cut {label} ({offset} clocks after the first beat, first bin due at {delay}): data frame "
+            f"{'left' if left else 'cancelled'}, credit back {None if returned is None else returned - cut_cycle} "
+            f"and next CES1 raised {None if raised is None else raised - cut_cycle} clocks after the cut")
+        if cancelled:
+            assert not left, f"cut {label}: the data frame beyond the cut left the transform"
+            assert returned is not None and returned - cut_cycle <= lead + CANCEL_LEAD + 2, (
+                f"cut {label}: the cancelled frame's credit came back at {returned}, cut at {cut_cycle}")
+            assert raised is not None and raised - max(returned, admitted + DIVIDER_CLOCKS) <= RAISE_CLOCKS, (
+                f"cut {label}: the next CES1 was not raised on the returned credit")
+        else:
+            assert len(left) == 1, f"cut {label}: the data frame did not leave whole"
+            assert returned is None and raised is None, (
+                f"cut {label}: a credit came back without hm_eq and the next CES1 took it")
+            frame_bins = [c for c in bench.frames_done if c >= left[0][0]]
+            assert frame_bins and frame_bins[0] - left[0][0] == beats - 1, "the uncancelled frame lost bins"
+
+        # Stop the new burst, return the credits of the frames that left (hm_eq discards the
+        # uncancelled data frame and returns its credit too) and check the counts
+        await bench.cut(new, none_valid=1)
+        await ClockCycles(dut.clk_i, 2000)
+        bench.hold_credits = False
+        await ClockCycles(dut.clk_i, 450)
+        await ReadOnly()
+        assert int(dut.u_sched.live_held_q.value) == 0, "live credits still held after the case"
+        assert int(dut.u_sched.credits_q.value) == 5, "credits lost in the case"
+        assert int(dut.u_sched.flight_q.value) == 0 and int(dut.idle_o.value) == 1, "frames left in flight"
+        await FallingEdge(dut.clk_i)
+    log("every frame beyond a cut that the ring could not stop was cancelled with its credit returned")
 
 
 @watched(50_000)

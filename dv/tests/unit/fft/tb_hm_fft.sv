@@ -83,6 +83,7 @@ module tb_hm_fft
     output logic [HmMaxAntennas*HmExpWidth-1:0]                      out_exponent_o,
     output logic [          HmBurstIdWidth-1:0]                      out_burst_o,
     output logic [           HmSymIdxWidth-1:0]                      out_symbol_o,
+    output logic [                         1:0]                      out_kind_o,
     output logic [           HmMaxAntennas-1:0]                      out_ant_use_o,
     output logic                                                     final_valid_o,
     output logic [          HmBurstIdWidth-1:0]                      final_burst_o,
@@ -103,6 +104,10 @@ module tb_hm_fft
   hm_desc_t desc_final;
   logic frame_done;
   logic frame_drop;
+  logic frame_cancel;
+  logic start;
+  hm_desc_t start_desc;
+  logic cancel;
   logic push;
   logic [HmMaxAntennas-1:0] use_set;
 
@@ -176,6 +181,7 @@ module tb_hm_fft
       .replay_offer_i      ('0),
       .frame_done_i        (frame_done && link_done_i),
       .frame_drop_i        (frame_drop && link_done_i),
+      .frame_cancel_i      (frame_cancel && link_done_i),
       .ces1_done_i         (out_desc_valid_o && desc_out.kind == HmFrameCes1 && link_done_i),
       .rot_valid_i         (rot_valid_i),
       .rot_last_i          (rot_last_i),
@@ -203,27 +209,43 @@ module tb_hm_fft
       .use_o        (use_set)
   );
 
+  hm_fft_cancel u_cancel (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .burst_valid_i(burst_valid_i),
+      .burst_i      (burst),
+      .cut_valid_i  (cut_valid_i),
+      .cut_i        (cut),
+      .start_i      (start),
+      .start_desc_i (start_desc),
+      .cancel_o     (cancel)
+  );
+
   hm_fft_core #(
       .Build(Build)
   ) u_core (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_slots_i  (cfg_slots),
-      .rot_valid_i  (rot_valid_i),
-      .rot_i        (rot),
-      .desc_valid_i (desc_valid_i),
-      .desc_i       (desc_in),
-      .use_i        (use_set),
-      .bin_valid_o  (bin_valid_o),
-      .bin_o        (bin),
-      .desc_valid_o (out_desc_valid_o),
-      .desc_o       (desc_out),
-      .idle_o       (idle_o),
-      .frame_done_o (frame_done),
-      .frame_drop_o (frame_drop),
-      .push_o       (push),
-      .final_valid_o(final_valid_o),
-      .final_o      (desc_final)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_slots_i   (cfg_slots),
+      .rot_valid_i   (rot_valid_i),
+      .rot_i         (rot),
+      .desc_valid_i  (desc_valid_i),
+      .desc_i        (desc_in),
+      .use_i         (use_set),
+      .bin_valid_o   (bin_valid_o),
+      .bin_o         (bin),
+      .desc_valid_o  (out_desc_valid_o),
+      .desc_o        (desc_out),
+      .idle_o        (idle_o),
+      .frame_done_o  (frame_done),
+      .frame_drop_o  (frame_drop),
+      .frame_cancel_o(frame_cancel),
+      .start_o       (start),
+      .start_desc_o  (start_desc),
+      .cancel_i      (cancel),
+      .push_o        (push),
+      .final_valid_o (final_valid_o),
+      .final_o       (desc_final)
   );
 
   // Unpack the outputs
@@ -251,6 +273,7 @@ module tb_hm_fft
   assign out_exponent_o = desc_out.exponent;
   assign out_burst_o = desc_out.burst_id;
   assign out_symbol_o = desc_out.symbol;
+  assign out_kind_o = desc_out.kind;
   assign out_ant_use_o = desc_out.ant_use;
   assign final_burst_o = desc_final.burst_id;
   assign final_ant_use_o = desc_final.ant_use;

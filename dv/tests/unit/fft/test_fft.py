@@ -32,6 +32,7 @@ SCHEDULER_TESTS = [
     "sched_chest_wait",
     "sched_chest_early",
     "sched_cut",
+    "sched_cut_last_vector",
     "sched_two_bursts",
     "sched_lead_per_burst",
     "sched_geometry_wait",
