@@ -34,7 +34,7 @@ at depth k, so its depth is not a bound on the trace.
 proof      unit                                   size                                  engine                 result
 =========  =====================================  ====================================  =====================  ==============
 ctrl       ``hm_ctrl``                            small build, 4 configuration slots    k-induction, depth 3   pass, 46 s
-symbols    ``hm_eq_slots``                        5 symbol-buffer slots                 k-induction, depth 3   pass, 75 s
+symbols    ``hm_eq_slots``, ``hm_fft_cancel``     5 symbol-buffer slots                 k-induction, depth 3   pass, 75 s
 credit     ``hm_fft_sched`` and ``hm_eq_slots``   small build, 5 slots                  k-induction, depth 4   pass, 46 s
 chest      ``hm_chest``                           small build, 2 banks                  ABC PDR                pass, 124 s
 replay     ``hm_replay_alloc``                    4 entries, 1,024-sample store         k-induction, depth 2   pass, 103 s
@@ -48,8 +48,9 @@ simulation jobs (load about 14 on 8 cores). There ``make formal`` took
 3 minutes 36 seconds for all seven proofs and 2 minutes 44 seconds of
 processor time. The ``symbols`` and ``credit`` rows were run again alone
 with the fifth slot and the readout order of each context, beside two
-simulations, and took 26 s and 16 s of processor time. ``make formal`` as
-a whole was not run again.
+simulations, and took 26 s and 16 s of processor time. With the
+transform's cancel added to both harnesses they were run again alone and
+passed in 12 s and 13 s. ``make formal`` as a whole was not run again.
 
 The ``symbols`` and ``credit`` proofs close at depths 3 and 4 because their
 helper invariants (each readout order against the slot table, and each
@@ -108,6 +109,11 @@ and readout order of ``hm_eq_slots``:
   start in symbol order.
 - ``a_live_first``: a replay record starts only when no live slot is ready,
   so a live record never waits for a replay record that has not started.
+- ``a_cancel_beyond_cut``: the transform's output cancel
+  (``hm_fft_cancel``, FFT section, Cancelled frames) drops the frame only
+  when it is live and a live cut of its burst since the burst's admission
+  names it. Its helper ``a_cancel_record`` ties the transform's cut record
+  of the burst to the tightest of those cuts.
 
 This is a proof of the frame-descriptor path with the datapath cut. The
 intake, combiner, weights, symbol-buffer RAM, the readout's per-bin tokens and
@@ -169,10 +175,11 @@ credit, and when a credit pulse reaches the scheduler, so the cut removes
 where a frame is but not how many there are. The transit count is kept per
 context, and a frame leaves it in the context it was requested in. The
 harness assumes that the replay store offers only replay frames, as the
-scheduler's own assertion requires. It ties the transform's drop pulse off,
-so a live frame dropped at a cut, whose credit the scheduler returns itself,
-is checked only by the simulation twin. The simulation twin counts the
-real frames between the scheduler and ``hm_eq``.
+scheduler's own assertion requires. The transform's drop and cancel pulses
+are free inputs. Each takes a live frame out of the transit count, because
+the scheduler returns that frame's credit itself, and the harness allows one
+only while a live frame is in transit. The simulation twin counts the real
+frames between the scheduler and ``hm_eq``.
 
 Exclusive ownership
 -------------------
@@ -247,7 +254,8 @@ bind file                          bound to                               proper
 =================================  =====================================  =========================================================
 ``dv/sva/hm_ctrl_sva.sv``          ``hm_ctrl``                            commit atomicity
 ``dv/sva/hm_eq_slots_sva.sv``      ``hm_eq_slots``                        symbol conservation and live first, every slot and burst
-``dv/sva/hm_credit_sva.sv``        ``hm_top``                             credit conservation per context, real frames in transit
+``dv/sva/hm_credit_sva.sv``        ``hm_top``                             credit conservation per context, real frames in transit,
+                                                                          output cancel only beyond a cut of every burst
 ``dv/sva/hm_chest_sva.sv``         ``hm_chest``                           bank ownership and stale banks for every burst, no ``error_o``
 ``dv/sva/hm_replay_sva.sv``        ``hm_replay_alloc``                    store and table regions
 ``dv/sva/hm_frame_source_sva.sv``  ``hm_acq_ring``, ``hm_replay_reader``  request answer and beat count

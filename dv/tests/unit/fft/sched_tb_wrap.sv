@@ -63,6 +63,7 @@ module tb_hm_fft_sched
       .replay_offer_i      (replay_offer_i),
       .frame_done_i        (frame_done_i),
       .frame_drop_i        (1'b0),
+      .frame_cancel_i      (1'b0),
       .ces1_done_i         (ces1_done_i),
       .rot_valid_i         (rot_valid_i),
       .rot_last_i          (rot_last_i),
