@@ -100,6 +100,38 @@ class RingProbe:
         return next((r for r in self.reads if not r.desc["replay"] and r.desc["burst_id"] == burst_id), None)
 
 
+class CancelProbe:
+    """Every frame that the transform cancels at its output, with the clock of its first output position."""
+
+    def __init__(self, harness):
+        self.harness = harness
+        self.cancel = find_unit(harness.dut.u_top.u_fft, ("cancel_o", "start_desc_i"))
+        self.cancelled = []
+
+    async def run(self):
+        if self.cancel is None:
+            self.harness.tb.log.warning("hm_fft has no output cancel, so no frame is cancelled")
+            return
+        self.desc_width = len(self.cancel.start_desc_i)
+        clk = self.harness.dut.clk
+        while True:
+            await RisingEdge(clk)
+            if int(self.cancel.cancel_o.value):
+                desc = fields_from_top(int(self.cancel.start_desc_i.value), self.desc_width, DESC_FIELDS)
+                self.cancelled.append((self.harness.now(), desc))
+
+    def find(self, burst_id, symbol):
+        return next((c for c, d in self.cancelled if d["burst_id"] == burst_id and d["kind"] == KIND_DATA
+                     and d["symbol"] == symbol), None)
+
+
+def first_bin_lead(cfg):
+    """Clocks from a cut to the first bin of a frame in its last vector, n + 6 floor((n - 1)/2) + 17 (FFT section,
+    Cancelled frames). The transform cancels the frame two clocks before that bin."""
+    n = cfg["fft_log2"]
+    return n + 6 * ((n - 1) // 2) + 17
+
+
 # Drops inside a data symbol
 
 
@@ -321,6 +353,8 @@ async def preempt(dut, seed, cfg, stored_ahead, symbol, lead, window, label, hol
     cocotb.start_soon(watch.run())
     ring = RingProbe(h)
     cocotb.start_soon(ring.run())
+    cancels = CancelProbe(h)
+    cocotb.start_soon(cancels.run())
     n_fft = airif.fft_size(cfg)
     n_act = len(airif.antennas(cfg))
     period = cfg["sample_period"]
@@ -386,10 +420,18 @@ async def preempt(dut, seed, cfg, stored_ahead, symbol, lead, window, label, hol
                           f"the cut, not one of vectors {window.start} to {window.stop - 1} of data symbol {symbol}, so "
                           f"the case was not reached")
 
-        # Check that the ring stops a frame beyond the cut at the read after it, unless that read is in its last vector
+        # Check that the ring stops a frame beyond the cut at the read after it, unless that read is in its last
+        # vector, when the transform cancels the frame instead
         elif desc["symbol"] > cut["last_valid"] or cut["none_valid"]:
+            cancelled = cancels.find(cut_item.burst_id, desc["symbol"])
             if vector >= n_fft - 1 and len(read.beats) != frame_beats:
                 h.board.error(f"{label}: the frame in its last vector at the cut was stopped after {len(read.beats)} beats")
+            elif vector >= n_fft - 1 and (cancelled is None or cancelled - cut_clock > first_bin_lead(cfg)):
+                h.board.error(f"{label}: the frame in its last vector at the cut was not cancelled within "
+                              f"{first_bin_lead(cfg)} clocks of the cut (cancel at {cancelled}, cut at {cut_clock})")
+            elif vector >= n_fft - 1:
+                tb.log.info("%s: the transform cancelled the frame %d clocks after the cut", label,
+                            cancelled - cut_clock)
             elif vector < n_fft - 1 and (len(read.beats) != issued + 1 or read.beats[-1] > cut_clock + 1 + READ_TO_BEAT):
                 h.board.error(f"{label}: the frame beyond the cut gave {len(read.beats)} of {frame_beats} beats, the last "
                               f"{read.beats[-1] - cut_clock} clocks after the cut, instead of {issued + 1} beats ending "
@@ -474,3 +516,220 @@ async def preempt_stored_in_second_last_vector(dut):
     cfg = preempt_config(0x93, HALF_STORE_SYMBOLS)
     await preempt(dut, 114, cfg, False, 4, LEAD_AT_END, second_last_vector_only(cfg),
                   "stored live pass cut in a frame's second-last vector", hold=SECOND_LAST_HOLD)
+
+
+# Preemption of a successive burst while the output holds its last valid records
+
+
+class OutputGate:
+    """LLR output that holds while `hold` is set and closes again after the record named in `close_after`."""
+
+    def __init__(self, harness):
+        tb = harness.tb
+        self.harness = harness
+        self.dut = tb.dut
+        self.hold = False
+        self.close_after = None
+        self.ended = {}
+        tb.sink.set_pause_generator(self._pauses())
+        cocotb.start_soon(self._watch())
+
+    def _pauses(self):
+        while True:
+            yield self.hold
+
+    async def _watch(self):
+        dut = self.dut
+        current = None
+        while True:
+            await RisingEdge(dut.clk)
+            if not (int(dut.m_llr_tvalid.value) and int(dut.m_llr_tready.value)):
+                continue
+            if int(dut.m_llr_tuser.value):
+                word = int(dut.m_llr_tdata.value)
+                current = (word & 0xFF, (word >> 8) & 0x3FF)
+            if int(dut.m_llr_tlast.value) and current is not None:
+                self.ended[current] = self.harness.now()
+                if self.close_after == current:
+                    self.hold = True
+                    self.close_after = None
+
+
+# Vectors from the end of the last valid symbol of the cut burst to the new burst's first sample
+JUNCTION_AFTER = 20
+
+
+async def preempt_held(dut, seed, cfg, valid, release, label, reopen=100):
+    """A burst that starts just after data symbol `valid` of a successive burst cuts it while the records of
+    symbols `valid` - 1 and `valid` wait at a held output.
+
+    The output holds from the read of data frame `valid` on. `release`
+    clocks after that read it lets the record of symbol `valid` - 2 leave,
+    whose credit starts data frame `valid` + 1 late, so that the new
+    burst's cut lands in that frame's last vector while the other two live
+    credits are held. The output opens again `reopen` clocks after the cut.
+    The frame beyond the cut must not hold up the new burst: every data
+    symbol of the new burst meets 2(N + CP)R + 600, and every record equals
+    the model.
+    """
+    tb, h = await bench(dut, seed=seed)
+    await h.start(cfg)
+    h.start_model()
+    await h.check_irq(irq_mask("COMMIT_APPLIED"), "first commit")
+    watch = PortWatch(h, 0, airif.antennas(cfg))
+    cocotb.start_soon(watch.run())
+    ring = RingProbe(h)
+    cocotb.start_soon(ring.run())
+    gate = OutputGate(h)
+    cancels = CancelProbe(h)
+    cocotb.start_soon(cancels.run())
+    sched = dut.u_top.u_fft.u_sched
+    n_fft = airif.fft_size(cfg)
+    n_act = len(airif.antennas(cfg))
+    period = cfg["sample_period"]
+
+    # Join the bursts just after the last valid symbol of the old one
+    old = h.burst_chunk([cfg], lead=2 * n_fft + 200, tail=0)
+    new = h.burst_chunk([cfg], lead=0, tail=200)
+    old_start = old.bursts[0].start
+    junction = symbol_end(old_start, cfg, valid) + JUNCTION_AFTER
+    re = [np.concatenate([x[:junction], y]) for x, y in zip(old.re, new.re)]
+    im = [np.concatenate([x[:junction], y]) for x, y in zip(old.im, new.im)]
+    bursts = [old.bursts[0], stimulus.PlacedBurst(new.bursts[0].burst, new.bursts[0].scenario, junction)]
+    stream = stimulus.Stream(re, im, bursts)
+    chunk = h.send_stream(stream, period)
+    items = h.plan(stream, chunk)
+    for item in items:
+        item.slot = h.slot
+        item.ant_drop = ()
+    cut_item, new_item = items
+    cut_item.kept = kept_symbols(cut_item.start, cfg, new_item.start)
+    # The held records of the cut burst are late by design
+    cut_item.latency_checked = False
+    assert cut_item.kept == valid + 1, f"the new burst leaves {cut_item.kept} symbols, not {valid + 1}"
+
+    # Hold the output, let one record through and open it after the cut
+    seen = {}
+
+    async def steer():
+        while True:
+            await RisingEdge(dut.clk)
+            reads = [r for r in ring.reads if not r.desc["replay"] and r.desc["kind"] == KIND_DATA
+                     and r.desc["symbol"] == valid]
+            if reads:
+                break
+        seen["old"] = reads[0].desc["burst_id"]
+        seen["hold"] = reads[0].clock
+        gate.hold = True
+        await ClockCycles(dut.clk, release)
+        gate.close_after = (seen["old"], valid - 2)
+        gate.hold = False
+        while True:
+            await RisingEdge(dut.clk)
+            if ring.live_cut(seen["old"])[0] is not None:
+                break
+        seen["held"] = int(sched.live_held_q.value)
+        await ClockCycles(dut.clk, reopen)
+        gate.close_after = None
+        gate.hold = False
+
+    cocotb.start_soon(steer())
+    tb.log.info("%s: new burst at chunk vector %d, %d vectors after data symbol %d of the cut burst, which keeps %d "
+                "of %d symbols", label, new_item.start - chunk, JUNCTION_AFTER, valid, cut_item.kept, cfg["num_symbols"])
+
+    # Wait for every record
+    await h.drain()
+    if not await h.wait_complete(items, 300_000):
+        h.board.error(f"{label}: the bursts did not finish")
+    h.model_chunk(stream, cfg, items)
+    for item in items:
+        tb.log.info("%s: burst %s records %s", label, item.burst_id,
+                    [(r.header["symbol"], r.header["abort"]) for r in item.records])
+
+    # Check that the cut landed in the last vector of the frame after the last valid symbol
+    cut_clock, cut = ring.live_cut(cut_item.burst_id)
+    read, beats = ring.read_at(cut_clock, cut_item.burst_id) if cut_clock is not None else (None, 0)
+    vector = (beats + READ_TO_BEAT) // n_act
+    hold = seen.get("hold")
+    frame = next((r for r in ring.reads if not r.desc["replay"] and r.desc["burst_id"] == cut_item.burst_id
+                  and r.desc["kind"] == KIND_DATA and r.desc["symbol"] == valid + 1), None)
+    base = hold or 0
+    tb.log.info("%s: output held at clock %s, cut at %s; data reads (symbol, first beat, last beat) %s; records "
+                "(symbol, last beat) %s", label, hold, None if cut_clock is None else cut_clock - base,
+                [(r.desc["symbol"], r.beats[0] - base, r.beats[-1] - base) for r in ring.reads
+                 if not r.desc["replay"] and r.desc["burst_id"] == cut_item.burst_id and r.desc["kind"] == KIND_DATA
+                 and r.beats and r.desc["symbol"] >= valid - 3],
+                sorted((symbol, clock - base) for (burst, symbol), clock in gate.ended.items()
+                       if burst == cut_item.burst_id and symbol >= valid - 3))
+    if cut_clock is None or hold is None or frame is None:
+        h.board.error(f"{label}: no cut ({cut_clock}), no held output ({hold}) or no read of data frame {valid + 1} "
+                      f"({frame})")
+    else:
+        tb.log.info("%s: output held from clock %d, data frame %d read from %d to %d, cut at %d (%+d from the read's "
+                    "last beat), %d live credits held at the cut", label, hold, valid + 1, frame.beats[0] - hold,
+                    frame.beats[-1] - hold, cut_clock - hold, cut_clock - frame.beats[-1], seen.get("held", -1))
+        if read is not frame or vector != n_fft - 1:
+            h.board.error(f"{label}: the cut read vector {vector} of {'no frame' if read is None else read.desc}, "
+                          f"not the last vector of data frame {valid + 1}, so the case was not reached")
+        elif len(read.beats) != n_fft * n_act:
+            h.board.error(f"{label}: the frame in its last vector at the cut was stopped after {len(read.beats)} beats")
+        cancelled = cancels.find(cut_item.burst_id, valid + 1)
+        tb.log.info("%s: the transform cancelled data frame %d %s clocks after the cut", label, valid + 1,
+                    None if cancelled is None else cancelled - cut_clock)
+        if cancelled is None or cancelled - cut_clock > first_bin_lead(cfg):
+            h.board.error(f"{label}: data frame {valid + 1} was not cancelled within {first_bin_lead(cfg)} clocks of "
+                          f"the cut")
+        if seen.get("held") != 3:
+            h.board.error(f"{label}: {seen.get('held')} live credits held at the cut, so not every other one was held")
+        for symbol in (valid - 1, valid):
+            ended = gate.ended.get((cut_item.burst_id, symbol))
+            if ended is None or ended < cut_clock:
+                h.board.error(f"{label}: the record of symbol {symbol} left before the cut, so it held no credit there")
+    ces1 = ring.first_read(new_item.burst_id)
+    if ces1 is not None and cut_clock is not None:
+        tb.log.info("%s: the new burst's CES1 read starts %d clocks after the cut", label, ces1.clock - cut_clock)
+
+    # Check counters and interrupts
+    await ClockCycles(dut.clk, 400)
+    h.expected["CNT_BURSTS"] += len(items)
+    h.expected["CNT_ABORTS"] += 1
+    h.expected["CNT_DROPPED_SYMBOLS"] += cfg["num_symbols"] - cut_item.kept
+    await h.check_counters(label)
+    await h.check_last_burst(new_item, label)
+    await h.check_irq(irq_mask("BURST_ADMITTED", "BURST_DONE", "BURST_ABORT"), label)
+    watch.check()
+    h.finish()
+    tb.log.info("%s: worst latency %s", label, h.board.worst)
+
+
+def successive_config(log2, cp, tag, symbols):
+    cfg = full_load_config(log2, cp, tag=tag, num_symbols=symbols, occ_half=52 << (log2 - 7), pairs=4,
+                           modulation=airif.QAM16)
+    reason = validate(cfg, BUILD)
+    assert reason == 0, f"set 0x{tag:02x} breaks validator rule {reason}"
+    return cfg
+
+
+# Clocks from the read of data frame `valid` to the release of the record of symbol `valid` - 2 that start data
+# frame `valid` + 1 so late that the new burst's cut lands in its last vector (measured)
+HELD_VALID = 8
+HELD_RELEASE_128 = 1061
+HELD_VALID_2048 = 6
+HELD_RELEASE_2048 = 16350
+
+
+@cocotb.test()
+async def preempt_held_in_last_vector(dut):
+    """A burst cuts a successive burst in the last vector of a data frame while the output holds both other live
+    credits, N = 128, CP = 8, four antennas at full load."""
+    cfg = successive_config(7, 8, 0x94, 16)
+    await preempt_held(dut, 115, cfg, HELD_VALID, HELD_RELEASE_128, "successive burst cut in a frame's last vector "
+                       "with both other live credits held")
+
+
+@cocotb.test()
+async def preempt_held_in_last_vector_2048(dut):
+    """The same cut at N = 2048, CP = 128, four antennas at full load."""
+    cfg = successive_config(11, 128, 0x95, 10)
+    await preempt_held(dut, 116, cfg, HELD_VALID_2048, HELD_RELEASE_2048, "successive burst cut in a frame's last "
+                       "vector with both other live credits held, N = 2048", reopen=400)

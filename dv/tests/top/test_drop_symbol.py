@@ -20,6 +20,8 @@ CASES = [
     "late_last_vectors_2048",
     "late_mid_symbol_2048_block",
     "late_last_vectors_2048_block",
+    "preempt_held_in_last_vector",
+    pytest.param("preempt_held_in_last_vector_2048", marks=pytest.mark.full),
 ]
 
 
