@@ -648,8 +648,7 @@ Faults found in the built design
        rule allows ((N - 1) n_act beats at most). hm_replay replays only up
        to the cut, so the partly written store place of a stopped stored
        frame is never read. A frame in its last vector at the cut is still
-       read to its end and keeps its credit until hm_eq discards it (known
-       issue).
+       read to its end, and row D17 cancels it in the transform.
      - ``unit/acq`` ``test_frames_beyond_cut`` (stored, fallback and
        emitting frames, the latest stop at (N - 1) n_act beats, a cut in
        the last vector), ``unit/fft`` ``transform_dropped_frames`` with a
@@ -736,6 +735,28 @@ Faults found in the built design
        loaded one clock later.
      - ``unit/ctrl`` ``test_new_burst_leaves_earlier_clip_drop``,
        ``top/test_recut.py::test_recut[preempt_after_antenna_loss]``
+   * - D17
+     - A burst locks in the last vector of data frame L + 1 of a successive
+       burst at N = 128, CP = 8 with four antennas at R = 4, while the
+       output holds the records of symbols L - 1 and L. The input ring can
+       no longer stop the frame, which kept its credit until hm_eq
+       discarded it behind the two held records, so all three live credits
+       stayed held and the new CES1 waited for the output. With the output
+       opened 100 clocks after the cut, the CES1 read started 199 clocks
+       after the cut and the first data symbol took 1,779 clocks against
+       1,688.
+     - serious
+     - The transform keeps the tightest live cut of the last four bursts
+       and cancels a live data frame beyond its cut where its output would
+       start. No bin or descriptor of it leaves, and its credit goes back
+       to the scheduler at most n + 6 floor((n - 1)/2) + 17 clocks after the
+       cut. The credit and symbol proofs take the cancel, and a bound
+       assertion checks that only frames beyond a cut are cancelled.
+     - ``unit/fft`` ``sched_cut_last_vector``;
+       ``top/test_drop_symbol.py::test_drop_symbol[preempt_held_in_last_vector]``
+       and ``[preempt_held_in_last_vector_2048]``;
+       ``[preempt_stored_in_last_vector]`` (stored live pass); the
+       ``credit`` and ``symbols`` proofs
 
 Results of the covering tests
 -----------------------------
@@ -1129,3 +1150,20 @@ and, in parentheses, the cocotb tests of that node that cover the row.
      - passes, the top-level case in 20 s of simulation, and the unit case
        fails on the RTL before the fix with b + 1 cut with none valid
      - ``make test``
+   * - D17
+     - ``unit/fft/test_fft.py::test_scheduler[sched_cut_last_vector-large]``
+       and ``[sched_cut_last_vector-small]``,
+       ``top/test_drop_symbol.py::test_drop_symbol[preempt_held_in_last_vector]``,
+       ``[preempt_stored_in_last_vector]``, the ``credit`` and ``symbols``
+       proofs
+     - passes in the large build: the cut lands in the last vector of data
+       frame 9 with three live credits held, the frame is cancelled 38
+       clocks after the cut, the new CES1 read starts 46 clocks after it
+       and the worst data symbol takes 1,626 clocks against 1,688. On the
+       RTL before the fix the same test fails (199 clocks and 1,779). The
+       unit nodes and both proofs pass
+     - ``make test``, ``make formal``
+   * - D17
+     - ``top/test_drop_symbol.py::test_drop_symbol[preempt_held_in_last_vector_2048]``
+     - not run (no result recorded)
+     - ``make test-full``

@@ -269,8 +269,9 @@ fft/test_fft.py::test_transform                 one node per case: transform_siz
                                                 transform_reset_mid_frame, transform_dropped_frames,
                                                 transform_combining_set
 fft/test_fft.py::test_scheduler                 one node per case: sched_just_in_time, sched_credits,
-                                                sched_chest_wait, sched_chest_early, sched_cut, sched_two_bursts,
-                                                sched_lead_per_burst, sched_geometry_wait, sched_reset_mid_burst
+                                                sched_chest_wait, sched_chest_early, sched_cut,
+                                                sched_cut_last_vector, sched_two_bursts, sched_lead_per_burst,
+                                                sched_geometry_wait, sched_reset_mid_burst
 fft/test_fft_sched.py::test_sched_shift         one node per case: shift_later_and_earlier,
                                                 shift_under_backpressure, shift_dropped_with_burst,
                                                 shift_reset_mid_burst, shift_near_decision
@@ -915,7 +916,17 @@ it must meet the latency bound of 2(N + CP)R + 600 clocks. The test also
 checks the stop rule of the input ring: a data frame beyond the cut must end
 with the read issued in the clock after the cut, its last beat 3 clocks
 after the cut, unless that read is in its last vector, when the frame is
-read to its end.
+read to its end and the transform must cancel it within
+n + 6 floor((n - 1)/2) + 17 clocks of the cut (FFT section, Cancelled frames).
+
+The held-output tests cut a successive burst instead. The LLR output holds
+from the read of the frame of the last valid data symbol L, lets the record
+of symbol L - 2 leave at a measured clock, which starts data frame L + 1
+late, and opens again 100 clocks after the cut (400 at N = 2048). The cut
+must land in the last vector of data frame L + 1 with all three live
+credits held and the records of L - 1 and L still waiting, the transform
+must cancel the frame, and every data symbol of the new burst must meet the
+latency bound. The cut burst's held records are exempt from the bound.
 
 =====================================  ===============================================================
 test                                   what it checks
@@ -960,6 +971,12 @@ preempt_stored_in_last_vector          as preempt_stored_at_frame_start, the rin
                                        every source holds for 4 clocks 272 vectors into the new burst
 preempt_stored_in_second_last_vector   as preempt_stored_in_last_vector with a hold of 7 clocks, the
                                        ring reading the frame's second-last vector, so the frame stops
+preempt_held_in_last_vector            a successive 16-symbol burst at N = 128, CP = 8, four antennas
+                                       at R = 4, 16-QAM, cut 20 vectors after data symbol 8 while the
+                                       output holds records 7 and 8; the cut lands in the last vector
+                                       of data frame 9, every record equal to the model
+preempt_held_in_last_vector_2048       ``make test-full`` only; as preempt_held_in_last_vector at
+                                       N = 2048, CP = 128, ten symbols, cut after data symbol 6
 =====================================  ===============================================================
 
 Without the combining set taken at the last sample, the drop cases leave the
@@ -1615,6 +1632,9 @@ four runs at N = 2048                              [late_last_vectors] and [late
                                                    same drops at N = 128
 test_cut_storm[11]                                 test_cut_storm[9], the same storm of cuts with none
                                                    valid at N = 512 (its mark is in test_cut_storm.py)
+test_drop_symbol, held output at N = 2048          test_drop_symbol[preempt_held_in_last_vector], the
+                                                   same cut at N = 128 (its mark is in
+                                                   test_drop_symbol.py)
 =================================================  ===================================================
 
 Workers and CPU time

@@ -484,7 +484,8 @@ the clock after the pulse.
 
 A frame in its last vector at that clock is read to its end, at most
 n_act - 1 more beats, because the transform has already started its output
-run. It then passes the transform whole and hm_chest and hm_eq discard it.
+run. The transform then cancels it at its output (FFT section, Cancelled
+frames), so hm_chest and hm_eq never see it.
 Channel-estimation frames are never stopped, because hm_chest expects every
 channel-estimation frame of a burst cut with none valid and drops it
 itself.

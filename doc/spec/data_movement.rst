@@ -136,8 +136,8 @@ A burst ends normally after its last data symbol, whose record carries the
 last flag. hm_ctrl ends a burst early with a cut (``hm_cut_t``) that names
 the last valid symbol, or says that none is valid. The scheduler then issues
 no later frame of that burst, the input ring stops a later data frame that
-it is reading (unless the frame is in its last vector), and hm_chest and
-hm_eq discard any later frame of it already in flight. hm_eq closes the burst with a header-only abort
+it is reading, the transform cancels one that the ring can no longer stop,
+and hm_chest and hm_eq discard any later frame of it already in flight. hm_eq closes the burst with a header-only abort
 record after the record of the last valid symbol.
 
 Latency
@@ -182,15 +182,51 @@ clocks for the rest of the old frame.
 
 The ring cannot stop a frame that is in its last vector at the cut, because
 the transform's last stage has started its output by then. That frame is
-read to its end, at most n_act - 1 clocks, and keeps its credit until hm_eq
-discards it, about D clocks after the cut. The new CES1 waits for that
-credit only when every other symbol-buffer slot is held at the cut. A cut
-lands in a last vector in n_act of every (N + CP) R clocks at full load
-(4 of 544 at N = 128, CP = 8). The top-level test
-``test_drop_symbol[preempt_stored_in_last_vector]`` places a cut there in a
-stored live pass (four antennas at R = 8, because block mode with four
-antennas at R = 4 breaks the REPLAY_SLOT rule) and meets the latency bound.
-The wait is not bounded here for every geometry.
+read to its end, at most n_act - 1 more clocks, and the transform cancels it
+where its output would start (FFT section, Cancelled frames). Its credit is
+back at most n + 6 floor((n - 1)/2) + 17 clocks after the cut, 42 clocks at
+N = 128 and 58 at N = 2048, about when the drop marker of a stopped frame
+returns its credit. A data frame beyond the cut that the ring was reading
+therefore never delays the new CES1 by more than that, whatever the other
+credits do.
+
+Before the cancel, that frame kept its credit until hm_eq discarded it,
+about D clocks after the cut. hm_eq frees the slots of live data frames in
+request order, so the frame's credit came back after both older live
+credits, and the new CES1 waited for the older of them whenever all three
+were held at the cut. No geometry made CES1 wait for the frame's own
+credit, but the frame kept the third credit from serving it. The two older
+credits belong to records of the old burst's last valid symbols, or to
+discarded frames queued behind them. With the output taking every record,
+each of those records leaves within 2(N + CP)R + 600 clocks of its symbol's
+last sample, and the new CES1 is due at least 2NR + A clocks after the last
+valid symbol's last sample. At full load the wait was therefore at most
+8 CP + 600 - A clocks, which the margin A_max - A + 10 covers when
+K + 348 <= 3N + 12 CP, true at every legal geometry (24 clocks to spare at
+N = 128, CP = 8 and the widest band). A held output made the wait as long
+as the hold.
+
+The case that shows it is a successive burst at N = 128, CP = 8 with four
+antennas at R = 4 whose output holds the records of data symbols L - 1 and
+L when the new burst locks in the last vector of data frame L + 1. All
+three live credits are then held. The top-level test
+``test_drop_symbol[preempt_held_in_last_vector]`` builds it with L = 8 and
+opens the output 100 clocks after the cut. Without the cancel the new CES1
+read started 199 clocks after the cut and the first data symbol of the new
+burst missed the latency bound by 91 clocks. With the cancel the frame is
+cancelled 38 clocks after the cut, the CES1 read starts 46 clocks after it
+and every data symbol of the new burst meets the bound (worst 1,626 clocks
+against 1,688). ``test_drop_symbol[preempt_held_in_last_vector_2048]``
+(``make test-full``) runs the same case at N = 2048, CP = 128.
+
+In a stored live pass the frames carry emit = 0, so their slots free at
+their correction and no record holds a live credit. Each live frame then
+holds its credit for about N n_act + D clocks plus the correction, and
+REPLAY_SLOT keeps N n_act within half a symbol period, so frames that start
+on time hold at most two live credits at a cut and the new CES1 does not
+wait for one. ``test_drop_symbol[preempt_stored_in_last_vector]`` places
+a cut in the last vector in a stored live pass and checks that the frame is
+cancelled.
 
 The FFT emits one bin per clock, so a burst that follows a burst with a
 larger frame must wait until the old burst's last frame has left the

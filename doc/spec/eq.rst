@@ -108,6 +108,12 @@ credit is returned, when:
   out or freed.
 
 A slot of one context never waits for a slot of the other to be freed.
+Because discarded slots are freed in readout order too, a discarded frame
+queued behind a record that waits for the output keeps its credit until
+that record has left. A live data frame beyond a cut that the input ring
+stops, or that the transform cancels at its output, never arrives here,
+and the scheduler takes its credit back itself (FFT section, Dropped frames
+and Cancelled frames).
 
 A channel-estimation frame returns its credit when its last bin has passed
 the input register, without taking a slot. A frame of kind close is treated

@@ -124,7 +124,9 @@ exception is a live data frame beyond a cut, which the input ring may stop
 early (Acquisition section, Frames beyond a cut). The transform drops such a
 frame and reports it on an internal pulse, which counts as the frame
 leaving the transform and also returns the frame's live credit, because the
-frame never reaches hm_eq.
+frame never reaches hm_eq. A live data frame beyond a cut that the ring
+reads whole is cancelled at the transform output instead (Cancelled frames
+below), and its credit comes back in the same way.
 
 Combining set
 ~~~~~~~~~~~~~
@@ -257,9 +259,11 @@ A cut with ``replay`` = 0 that names an alive burst limits its frames to m
 <= ``last_valid`` + 2, or removes every frame not yet requested when
 ``none_valid`` is set. A burst whose frames are all requested or removed
 leaves the scheduler. A request raised before the cut is still completed.
-A data frame beyond the cut that the input ring is reading is stopped there
-unless it is in its last vector, so the next burst's CES1 does not wait for
-it. A cut for a
+A data frame beyond the cut that the input ring is reading is stopped there.
+One that is in its last vector, or that has been read whole but has not
+started its output, is cancelled at the transform output. Either way its
+credit comes back within a few tens of clocks, so the next burst's CES1 does
+not wait for it. A cut for a
 burst that is not alive is ignored, and so is every cut with ``replay`` =
 1.
 
@@ -406,9 +410,10 @@ N = 2048, CP = 128                           REPLAY_SLOT allows at most two ante
 Output held off, credits exhausted by live   Live frames hold 3 credits and wait, replay frames hold at most
 traffic alone                                2. No credit is lost, and frames resume in request order when
                                              the output takes records again.
-Preemption during a replay                   The cut burst's frames past its last valid symbol are discarded
-                                             in hm_eq and return live credits. Replay credits are untouched,
-                                             and the new burst starts as in the first row.
+Preemption during a replay                   The cut burst's frames past its last valid symbol are stopped
+                                             at the input ring, cancelled at the transform output or
+                                             discarded in hm_eq, and return live credits. Replay credits are
+                                             untouched, and the new burst starts as in the first row.
 ``rst_ni`` mid-replay                        All credits free, both counts zero. The first request after the
                                              release can take a credit in its first clock.
 ``presetn`` mid-replay                       No effect on the scheduler or its credits.
@@ -702,6 +707,44 @@ and no bin or descriptor of a dropped frame ever leaves. The marker leaves the l
 clocks after the clock without a beat (42 at N = 2048), and in that clock the frame counts as done for ``idle_o`` and for the
 scheduler's frames in flight and live credits.
 
+Cancelled frames
+~~~~~~~~~~~~~~~~
+
+The transform keeps the tightest live cut of each recent burst in one of
+four records, chosen by the two low bits of the burst id as for the
+combining set. A record is cleared when a burst with its index is admitted,
+and a later cut of the same burst never loosens it. Cuts with ``replay`` = 1
+are ignored. When the first output position of a frame is reached, the
+frame is cancelled if it is a live data frame (``replay`` 0, kind data)
+whose burst's record holds a cut with ``none_valid`` set or with
+``last_valid`` below the frame's ``symbol``. A cut counts for a frame when
+it arrives at least 3 clocks before the frame's first bin would leave.
+
+A cancelled frame runs through the last stage as usual, but no bin and no
+descriptor of it leaves, so hm_chest and hm_eq never see it. Its end still
+counts for ``idle_o`` and for the scheduler's frames in flight, so a frame
+of another geometry still waits for it. In the clock after its first
+output position the transform returns the frame's live credit to the
+scheduler on an internal pulse. ``final_valid_o`` has already reported the
+frame after its last beat.
+
+The input ring stops a frame beyond a cut while at most N - 2 of its
+vectors have been read in full, and the cancel covers the rest: a frame in
+its last vector at the cut, and one read whole whose output has not
+started. Its credit is back in the scheduler's count in the clock in which
+its first bin would have left. The ring issues the first read of the last
+vector no later than the clock after the cut, and its beats reach the
+transform 13 clocks after their reads (2 in hm_acq and 11 in hm_nco), so
+the credit is back at most
+
+.. math::
+
+   n + 6 \lfloor (n - 1)/2 \rfloor + 17
+
+clocks after the cut (42 at N = 128 and 58 at N = 2048). A frame whose
+output has started before the cut still leaves whole, and hm_eq discards
+it.
+
 Memories
 ~~~~~~~~
 
@@ -734,7 +777,7 @@ Reset
 -----
 
 ``rst_ni`` clears the scheduler (bursts, credit counts, frames in flight), the
-drop records and the transform's control (frame timing, exponents,
+drop and cut records and the transform's control (frame timing, exponents,
 descriptors). A frame
 cut by the reset never leaves, and no bin or descriptor leaves until a
 frame has entered after the release. The delay lines are not cleared,
@@ -777,6 +820,12 @@ sched_chest_wait                first data frame waits for its burst in either b
 sched_chest_early               first data frame N + 112 clocks after CES2 entered, and the
                                 fallback while an older bank is not ready
 sched_cut                       cut at a symbol, ``none_valid``, foreign and replay cuts ignored
+sched_cut_last_vector           three live credits held by CES1, CES2 and data frame 0 of a late
+                                burst, a cut with ``none_valid`` in that frame's last vector,
+                                after its last beat and in the last clock that cancels it: no
+                                bin or descriptor of the frame leaves, its credit is back by its
+                                first bin's clock and the next burst's CES1 is raised on it; a
+                                cut one clock later leaves the frame whole
 sched_two_bursts                old burst's frames first, new burst whole after a cut
 sched_geometry_wait             new geometry raised only after the old frames left
 sched_reset_mid_burst           reset in mid burst, admission in the first clock after it
