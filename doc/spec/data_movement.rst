@@ -217,7 +217,10 @@ burst missed the latency bound by 91 clocks. With the cancel the frame is
 cancelled 38 clocks after the cut, the CES1 read starts 46 clocks after it
 and every data symbol of the new burst meets the bound (worst 1,626 clocks
 against 1,688). ``test_drop_symbol[preempt_held_in_last_vector_2048]``
-(``make test-full``) runs the same case at N = 2048, CP = 128.
+(``make test-full``) runs the same case at N = 2048, CP = 128 with L = 6,
+where the frame is cancelled 54 clocks after the cut, the CES1 read starts
+62 clocks after it and the worst data symbol takes 17,154 clocks against
+18,008.
 
 In a stored live pass the frames carry emit = 0, so their slots free at
 their correction and no record holds a live credit. Each live frame then

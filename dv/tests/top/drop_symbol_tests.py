@@ -715,7 +715,7 @@ def successive_config(log2, cp, tag, symbols):
 HELD_VALID = 8
 HELD_RELEASE_128 = 1061
 HELD_VALID_2048 = 6
-HELD_RELEASE_2048 = 16350
+HELD_RELEASE_2048 = 17192
 
 
 @cocotb.test()
