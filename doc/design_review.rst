@@ -1168,5 +1168,6 @@ and, in parentheses, the cocotb tests of that node that cover the row.
      - passes: the cut lands in the last vector of data frame 7 with three
        live credits held, the frame is cancelled 54 clocks after the cut,
        the new CES1 read starts 62 clocks after it and the worst data
-       symbol takes 17,154 clocks against 18,008
+       symbol takes 17,154 clocks against 18,008. On the RTL before the fix
+       it fails (2,062 clocks and 19,154)
      - ``make test-full``
