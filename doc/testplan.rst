@@ -990,6 +990,16 @@ bound held in every preemption case at R = 8 (worst 1,007 clocks against
 test_stall.py passed, and the five ``make test-full`` cases passed with the
 combining-set change alone.
 
+With the output cancel, the nine cases above and preempt_held_in_last_vector
+passed, and preempt_stored_in_last_vector found its frame cancelled. In
+preempt_held_in_last_vector the transform cancelled data frame 9 38 clocks
+after the cut, the new CES1 read started 46 clocks after it and the worst
+data symbol of the new burst took 1,626 clocks against 1,688. On the RTL
+before the cancel the same test failed, with the CES1 read 199 clocks after
+the cut and 1,779 clocks. preempt_held_in_last_vector_2048 passed with the
+cancel 54 clocks after the cut, the CES1 read 62 clocks after it and 17,154
+clocks against 18,008, and failed before it (2,062 clocks and 19,154).
+
 Preemption after an earlier cut, and activity after window shifts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
