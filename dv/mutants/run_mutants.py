@@ -168,6 +168,9 @@ def run_row(row, work):
     if copy.exists():
         shutil.rmtree(copy)
     shutil.copytree(ROOT / "rtl", copy / "rtl")
+
+    # Copy the assertion binds beside it, because unit tests find them next to rtl/
+    shutil.copytree(ROOT / "dv" / "sva", copy / "dv" / "sva")
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
@@ -204,6 +207,10 @@ def run_row(row, work):
     # Count a filter that selects nothing as a fault of the table, not as a kill
     if "no cocotb test ran" in log:
         return "no cocotb test matched (no kill)"
+
+    # Count a test that failed before any simulation started as a build error
+    if "cocotb.regression" not in log:
+        return "build error (no kill)"
     return "killed"
 
 
