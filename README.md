@@ -36,7 +36,7 @@ runs on one 96 MHz clock, and the reference technology is IHP SG13G2.
 | Maximum-likelihood fine offset with CORDIC and energy-weighted combining | in RTL |
 | Check of the fine estimate by the coherence of adjacent channel-estimate bins, which cuts a burst whose offset folded by a subcarrier | in RTL |
 | Phase-continuous 32-bit derotator, frequency updates landing on the data symbol they name | in RTL |
-| Frame scheduler with prefix removal at the read and a one-sample window shift for sampling-clock drift, radix-2^2 SDF FFT with block floating point, a frame beyond a preemption cut stopped at the input ring and dropped in the transform | in RTL |
+| Frame scheduler with prefix removal at the read and a one-sample window shift for sampling-clock drift, radix-2^2 SDF FFT with block floating point, a frame beyond a preemption cut stopped at the input ring and dropped in the transform, or cancelled at the transform output when the ring can no longer stop it | in RTL |
 | Channel estimate with CES rotation removal, smoothing and per-antenna noise variance | in RTL |
 | Maximal-ratio combining, Newton reciprocal, common-phase and sampling-offset ramp correction | in RTL |
 | Residual-offset loop over M = 2 to 8 symbols, limited pilot-pair estimate as branch check, pilot phase slope with line-fit tracking, applied while it stands out from the noise | in RTL |
@@ -164,6 +164,9 @@ Design-review cases measured at the top level:
 | antenna late or clipping inside a data symbol whose frame was already requested (in its middle, in its last two vectors and just after it), N = 128, CP = 8, four antennas, full load, successive and block mode | the record of that symbol flagged and combined over the healthy antennas, every record equal to the model, no bit error at 35 dB | every case passes; before the combining set at the frame's last sample the record was unflagged (header SNR 81 against the model's 113) | `make test` (test_drop_symbol) |
 | same at N = 2048, CP = 128 | same | every case passes | `make test-full` |
 | preemption of a fallback burst and of a stored live pass, the cut at a frame's start and in its last two vectors (four antennas at R = 8, since block mode at R = 4 breaks REPLAY_SLOT) | frame beyond the cut stopped, every data symbol of the new burst within 2(N + CP)R + 600 | new CES1 read 30 clocks after the cut (was 379, and 507 behind a fallback burst) | `make test` (test_drop_symbol) |
+| successive burst at N = 128, CP = 8, full load, a new burst's lock in the last vector of a data frame while the output holds both other live credits | every data symbol of the new burst within 1,688 | frame cancelled at the transform output, new CES1 read 46 clocks after the cut, worst 1,626 (199 clocks and 1,779 on the RTL before the cancel) | `make test` (test_drop_symbol) |
+| same at N = 2048, CP = 128 | within 18,008 | CES1 read 62 clocks after the cut, worst 17,154 (2,062 and 19,154 before the cancel) | `make test-full` (test_drop_symbol) |
+| second cut of a burst whose abort record has entered hm_eq's readout (unit test, four timings) | one abort record and one burst end | passes; two abort records and two burst ends before the closing entry | `make test` (hm_eq unit) |
 | output taking one beat in two, live burst during a replay, N = 128, CP = 8 | every live symbol within its bound (the output's refused beats subtracted), replay complete, records bit-exact | four antennas at R = 8: 42 records, worst 691 against 2,776; two antennas at R = 4: 74 records, worst 716 against 1,688 | `make test` (test_holdoff) |
 | LLR output held off longer than the input ring covers, block mode | no silent overwrite: an overrun closes its burst with CAUSE 2 | live case: two bursts cut with CAUSE 2, CNT_OVERFLOWS 2, every earlier record exact; replay case: no overrun, every record equal to the uncut model | `make test` (test_holdoff) |
 | cuts with no valid symbol back to back while CES frames are in flight, then a normal burst | no bank held, next burst exact | N = 512: 8 cuts, 6 with the cut burst's CES frames in flight, CNT_CHEST_ERRORS 0, next burst exact; N = 2048 the same | `make test`, `make test-full` (test_cut_storm) |
@@ -332,10 +335,17 @@ Checks not run or not complete:
   synthesized again with this release's changes (the fifth symbol-buffer
   slot of hm_eq, the drop records of hm_fft, the per-burst tables of the
   sequencer).
-- The proofs of the input ring and of the credits tie the preemption-cut
-  and frame-drop inputs off, so the stopped ring read and the dropped
-  frame are checked in simulation only (the bound assertions, the FFT unit
-  test transform_dropped_frames and the top-level preemption tests).
+- The proof of the input ring ties the preemption-cut input off, so the
+  stopped ring read is checked in simulation only (the bound assertions,
+  the FFT unit test transform_dropped_frames and the top-level preemption
+  tests). The credit proof takes the transform's drop and cancel pulses as
+  free inputs, and the symbols proof includes the transform's cancel.
+- A cut in a frame's last vector with every other live credit held cannot
+  occur in a stored live pass, where no record holds a live credit (Data
+  movement section, Latency), so preempt_stored_in_last_vector checks the
+  cancel without that condition. The held-output preemption tests place
+  their cut with measured release constants, so a change of acquisition
+  timing is reported as a case not reached, not as a pass.
 - The half-rate output tests (test_holdoff) never provoked the live credit
   wait behind a replay record, even on the RTL before the fifth slot, so
   the top-level check of that fault rests on a case that did not occur
@@ -348,13 +358,14 @@ Checks not run or not complete:
 
 Open faults and weaknesses:
 
-- A data frame that is in its last vector when a preemption cut arrives
-  cannot be stopped at the input ring, because the transform has started
-  its output. It is read to its end and keeps its credit until hm_eq
-  discards it, about D clocks later, so the preempting burst's CES1 can
-  wait that long when every symbol-buffer slot is held at the cut. A cut
-  lands there in n_act of every (N + CP) R clocks, and no test places a
-  cut there.
+- A frame discarded in hm_eq that is queued behind a record waiting for
+  the output keeps its credit until that record leaves. A data frame in
+  its last vector at a preemption cut no longer does, because the
+  transform cancels it at its output.
+- A preemption that cuts a burst again after its abort record has entered
+  hm_eq's readout is ignored by hm_eq, so the burst delivers the earlier
+  cut's symbols, while CNT_DROPPED_SYMBOLS and LB_RESULT count the later
+  cut, because hm_ctrl does not see that the cut was ignored.
 - The fall of burst activity follows no window shift of a frame requested
   after the symbol count of its burst has reached S. The Control unit
   section bounds these shifts by the input ring and the tracking loop (five
@@ -455,8 +466,9 @@ Open faults and weaknesses:
   4,096 samples it did not finish in 21 minutes. Symbol conservation is
   proved on the slot table of hm_eq only; abort-record contents, the
   readout and hm_demap are checked in simulation. The credit proof treats
-  the path from the scheduler to hm_eq as lossless, which only the bound
-  assertion checks, and no cover trace reaches three live credits.
+  the path from the scheduler to hm_eq as lossless apart from the drop and
+  cancel pulses, which it takes as free inputs, and no cover trace reaches
+  three live credits.
 - Replay takes, cuts and aborts are read at hm_replay's ports in the
   replay tests, because no register shows them.
 - A burst whose training block arrives while the detector refills after an
