@@ -1248,3 +1248,112 @@ async def live_beside_replay(dut):
     driver.cancel()
     order = [(r["burst"], r["symbol"]) for r in bench.records]
     dut._log.info("%d records bit-exact, each burst in symbol order, output order %s", len(order), order)
+
+
+async def run_recut_after_other_record(dut, none_valid):
+    """Cut burst 1 at symbol 2 once its records are out, issue a record of burst 2, then cut burst 1 again.
+
+    The abort record of burst 9 is held at the output, so the satisfied abort
+    of burst 1 waits while burst 2 issues its record in the same context. The
+    second cut keeps symbol 0 only, or no symbol with `none_valid` set.
+    """
+    rng = random.Random(58)
+    bench = Bench(dut, rng, half=20, pilots=[-15, -6, 5, 14], cfg_slot=1)
+    await bench.start()
+    channel = make_channel(rng, bench.n, [8000] * ANTENNAS)
+    noise = [(12 << 11) | 1000] * ANTENNAS
+    bench.set_bank(1, channel, noise)
+
+    # Give burst 2 the second bank
+    noise_word = ref.pack([(v, 16) for v in reversed(noise)])
+    dut.bank_valid_i.value = 3
+    dut.bank_ready_i.value = 3
+    dut.bank_burst_i.value = (2 << 8) | 1
+    dut.noise_var_i.value = (noise_word << (16 * ANTENNAS)) | noise_word
+    await Timer(1000, unit="ns")
+    full = (1 << ANTENNAS) - 1
+    exps = (0, 0, 0, 0)
+    for s in range(3):
+        bench.corr_plan[s] = ((16384, 0), 0, 30 + s)
+
+    # Send symbols 0 to 2 of burst 1 and let their records out
+    bench.ready_rate = 1.0
+    for s in range(3):
+        await bench.send_frame(desc_word(1, s, ant_use=full, exponents=exps, slot=1), random_frame(rng, bench.n),
+                               list(range(ANTENNAS)))
+    for _ in range(4000):
+        if len(bench.records) == 3:
+            break
+        await FallingEdge(dut.clk_i)
+    assert [(r["burst"], r["symbol"]) for r in bench.records] == [(1, 0), (1, 1), (1, 2)], bench.records
+
+    # Hold the output behind the abort record of burst 9
+    bench.ready_rate = 0.0
+    await FallingEdge(dut.clk_i)
+    await send_cut(bench, 9, 0, 1)
+    for _ in range(200):
+        if dut.u_eq.abort_busy.value:
+            break
+        await FallingEdge(dut.clk_i)
+    assert dut.u_eq.abort_busy.value, "the abort record of burst 9 never entered the readout"
+
+    # Cut burst 1 at symbol 2, which is due at once but has to wait
+    await send_cut(bench, 1, 2, 0)
+    await FallingEdge(dut.clk_i)
+    assert dut.u_eq.abort_found.value and int(dut.u_eq.abort_burst.value) == 1, "the first cut is not due"
+    dut._log.info("cut of burst 1 at symbol 2 due behind the held abort record of burst 9")
+
+    # Issue the record of burst 2 in the live context
+    await bench.send_frame(desc_word(2, 0, last=1, ant_use=full, exponents=exps, slot=1),
+                           random_frame(rng, bench.n), list(range(ANTENNAS)))
+    issued = False
+    for _ in range(4000):
+        await FallingEdge(dut.clk_i)
+        if dut.u_eq.issue_end.value and int(dut.u_eq.issue_burst.value) == 2:
+            issued = True
+            break
+    assert issued, "the record of burst 2 was never issued"
+    await FallingEdge(dut.clk_i)
+    assert dut.u_eq.abort_found.value and int(dut.u_eq.abort_burst.value) == 1, "the first cut left its entry"
+    dut._log.info("record of burst 2 issued at cycle %d, abort of burst 1 still waiting", bench.cycle_now())
+
+    # Cut burst 1 again, keeping fewer symbols, then free the output
+    await send_cut(bench, 1, 0, none_valid)
+    for _ in range(50):
+        await FallingEdge(dut.clk_i)
+    bench.ready_rate = 1.0
+    for _ in range(4000):
+        await FallingEdge(dut.clk_i)
+        if any(r["burst"] == 1 and r["abort"] for r in bench.records) and bench.credits == 3:
+            break
+    for _ in range(300):
+        await FallingEdge(dut.clk_i)
+    summary = [(r["burst"], r["symbol"], r["abort"], r["first"], len(r["beats"])) for r in bench.records]
+    dut._log.info("records (burst, symbol, abort, first, beats) %s, burst ends %s", summary, bench.done)
+
+    # Check one abort record naming the second cut, one burst end each, all credits back
+    aborts = [r for r in bench.records if r["burst"] == 1 and r["abort"]]
+    assert len(aborts) == 1, f"burst 1 left {len(aborts)} abort records, so the burst never closed: {summary}"
+    assert aborts[0]["symbol"] == 0 and aborts[0]["first"] == none_valid and not aborts[0]["beats"], summary
+    assert [(r["burst"], r["symbol"], r["abort"]) for r in bench.records] == [
+        (1, 0, 0), (1, 1, 0), (1, 2, 0), (9, 0, 1), (2, 0, 0), (1, 0, 1)], summary
+    assert sorted(d["burst"] for d in bench.done) == [1, 2, 9], bench.done
+    done = [d for d in bench.done if d["burst"] == 1][0]
+    assert done["replay"] == 0 and done["slot"] == 1, done
+    if none_valid:
+        assert done["snr"] == 0, done
+    assert bench.credits == 3, f"{bench.credits} credits back"
+
+
+@cocotb.test()
+async def recut_fewer_after_other_record(dut):
+    """A second cut keeping fewer symbols, after another burst issued a record in the context, still closes the burst."""
+    await run_recut_after_other_record(dut, none_valid=0)
+    dut._log.info("burst 1 closed once by an abort record at symbol 0")
+
+
+@cocotb.test()
+async def recut_none_after_other_record(dut):
+    """A second cut keeping no symbol, after another burst issued a record in the context, closes the burst."""
+    await run_recut_after_other_record(dut, none_valid=1)
+    dut._log.info("burst 1 closed once by an abort record with none valid")
