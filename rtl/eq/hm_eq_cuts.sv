@@ -139,6 +139,13 @@ module hm_eq_cuts
     if (issued_i && issued_burst_i == cut_i.burst_id && issued_symbol_i >= cut_i.last_valid) begin
       cut_new.satisfied = 1'b1;
     end
+
+    // Carry over the state of a satisfied entry that the cut replaces. A burst issues its records
+    // in symbol order, and the last record issued in its context can already belong to another
+    // burst, so without this the abort record would wait forever.
+    if (cut_hit && cut_q[cut_index].pending && cut_q[cut_index].satisfied) begin
+      cut_new.satisfied = 1'b1;
+    end
   end
 
   // Ignore a cut once its burst's abort record has entered the readout or its
@@ -387,6 +394,51 @@ module hm_eq_cuts
     end
   end
 
+  // Highest record issued per burst id since the id was last admitted
+  logic [NumIds-1:0] issued_seen_q;
+  logic [HmSymIdxWidth-1:0] issued_top_q[NumIds];
+  logic [HmBurstIdWidth-1:0] issued_far_id;
+  assign issued_far_id = issued_burst_i ^ HmBurstIdWidth'(NumIds / 2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_seen_q <= '0;
+    end else begin
+      if (frame_valid_i) begin
+        issued_seen_q[frame_far_id] <= 1'b0;
+      end
+      if (frame_valid_i && frame_desc_i.kind == HmFrameCes1 && !frame_desc_i.replay) begin
+        issued_seen_q[frame_desc_i.burst_id] <= 1'b0;
+      end
+      if (cut_valid_i) begin
+        issued_seen_q[cut_far_id] <= 1'b0;
+      end
+      if (done_i) begin
+        issued_seen_q[done_far_id] <= 1'b0;
+      end
+      if (issued_i) begin
+        issued_seen_q[issued_far_id]  <= 1'b0;
+        issued_seen_q[issued_burst_i] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issued_i && (!issued_seen_q[issued_burst_i] ||
+                     issued_symbol_i > issued_top_q[issued_burst_i])) begin
+      issued_top_q[issued_burst_i] <= issued_symbol_i;
+    end
+  end
+
+  // Pending entries whose last valid record has been issued
+  logic [NumCuts-1:0] cut_owed;
+  always_comb begin
+    for (int unsigned c = 0; c < NumCuts; c++) begin
+      cut_owed[c] = cut_q[c].valid && cut_q[c].pending && !cut_q[c].none_valid &&
+          issued_seen_q[cut_q[c].burst_id] && issued_top_q[cut_q[c].burst_id] >= cut_q[c].last_valid;
+    end
+  end
+
   // A new cut always finds an entry, and open entries stay within the open bursts
   a_cut_pending_kept :
   assert property (@(posedge clk_i) disable iff (checks_off)
@@ -401,6 +453,12 @@ module hm_eq_cuts
   assert property (@(posedge clk_i) disable iff (checks_off) abort_take_i |-> !aborted_q[abort_burst_o]);
   a_one_done_per_burst :
   assert property (@(posedge clk_i) disable iff (checks_off) done_i |-> !closed_q[done_burst_i]);
+
+  // An entry whose last valid record has been issued can issue its abort record
+  for (genvar c = 0; c < NumCuts; c++) begin : g_owed
+    a_owed_satisfied :
+    assert property (@(posedge clk_i) disable iff (checks_off) cut_owed[c] |-> cut_q[c].satisfied);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
