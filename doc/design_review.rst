@@ -838,6 +838,22 @@ Faults found in the built design
      - ``unit/eq`` ``recut_as_abort_enters_readout``,
        ``recut_after_abort_issued``, ``recut_after_replay_abort_issued``,
        ``recut_as_abort_leaves``
+   * - D24
+     - A second cut that kept fewer symbols replaced a pending entry whose
+       abort record was already due, and the new entry looked only at the
+       last record issued in each context. With burst 1 cut at symbol 2
+       after its records 0 to 2 were issued, the abort record waiting behind
+       another one, a record of burst 2 issued in the live context and a
+       second cut of burst 1 at symbol 0, the abort record was never issued
+       and burst 1 never closed.
+     - serious
+     - An entry replaced by a cut that keeps fewer symbols stays due when
+       the old entry was due, because a burst issues its records in symbol
+       order. The assertion ``a_owed_satisfied`` in hm_eq_cuts checks that
+       every pending entry whose burst has issued a record at or beyond its
+       last valid symbol is due.
+     - ``unit/eq`` ``recut_fewer_after_other_record``,
+       ``recut_none_after_other_record`` (a second cut with none valid)
 
 Results of the covering tests
 -----------------------------

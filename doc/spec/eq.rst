@@ -243,7 +243,11 @@ and keeps no more symbols than the later one. The later cut is then
 ignored, so a symbol that one cut removed never comes back. A stored burst
 can be cut twice, in its live pass and when its replay times out, and
 without this rule its abort record could wait for a record that never
-comes.
+comes. When the later cut keeps fewer symbols and the abort record of the
+earlier cut was already due, the new entry is due at once. The records of a
+burst are issued in symbol order, so the record of the new last valid symbol
+has been issued, although another burst may have issued a record in that
+context since.
 
 A record of a discarded slot that is already in the readout pipeline or the
 output buffer is removed at the head of the output buffer, one beat per
@@ -312,10 +316,12 @@ bursts behind a held output twice over and checks that every abort record
 leaves once.
 
 Assertions check that a burst id issues at most one abort record and
-raises ``burst_done_o`` at most once per admission. The unit sees an
-admission as the live CES1 frame of the id. A burst whose CES1 frame was
-dropped reaches the unit only through its cut, so the check also forgets
-an id whenever a frame, a cut or a burst end names the id 128 away.
+raises ``burst_done_o`` at most once per admission, and that every pending
+entry whose burst has issued a record at or beyond its last valid symbol is
+due. The unit sees an admission as the live CES1 frame of the id. A burst
+whose CES1 frame was dropped reaches the unit only through its cut, so the
+checks also forget an id whenever a frame, a cut or a burst end names the
+id 128 away.
 
 hm_chest bank release
 ---------------------
