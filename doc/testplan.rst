@@ -265,7 +265,8 @@ eq/test_eq.py::test_eq                          combine_and_correct, hold_off, c
                                                 live_cut_then_replay_cut, replay_cut_then_live_cut,
                                                 recut_as_abort_enters_readout, recut_after_abort_issued,
                                                 recut_after_replay_abort_issued, recut_as_abort_leaves,
-                                                abort_slot_from_cut, bankless_frame_releases_nothing,
+                                                recut_fewer_after_other_record,
+                                                recut_none_after_other_record, abort_slot_from_cut, bankless_frame_releases_nothing,
                                                 single_antenna_release, ces_credit, full_load_credits,
                                                 pilot_values, credit_contexts, live_beside_replay (large and
                                                 small build)
