@@ -859,6 +859,22 @@ Faults found in the built design
        and ``[preempt_held_in_last_vector_2048]``;
        ``[preempt_stored_in_last_vector]`` (stored live pass); the
        ``credit`` and ``symbols`` proofs
+   * - D25
+     - A second cut that kept fewer symbols replaced a pending entry whose
+       abort record was already due, and the new entry looked only at the
+       last record issued in each context. With burst 1 cut at symbol 2
+       after its records 0 to 2 were issued, the abort record waiting behind
+       another one, a record of burst 2 issued in the live context and a
+       second cut of burst 1 at symbol 0, the abort record was never issued
+       and burst 1 never closed.
+     - serious
+     - An entry replaced by a cut that keeps fewer symbols stays due when
+       the old entry was due, because a burst issues its records in symbol
+       order. The assertion ``a_owed_satisfied`` in hm_eq_cuts checks that
+       every pending entry whose burst has issued a record at or beyond its
+       last valid symbol is due.
+     - ``unit/eq`` ``recut_fewer_after_other_record``,
+       ``recut_none_after_other_record`` (a second cut with none valid)
 
 Results of the covering tests
 -----------------------------
@@ -1319,3 +1335,9 @@ and, in parentheses, the cocotb tests of that node that cover the row.
        symbol takes 17,154 clocks against 18,008. On the RTL before the fix
        it fails (2,062 clocks and 19,154)
      - ``make test-full``
+   * - D25
+     - ``unit/eq/test_eq.py::test_eq[large]`` and ``[small]``
+       (``recut_fewer_after_other_record``, ``recut_none_after_other_record``)
+     - passes, and ``recut_fewer_after_other_record`` hangs on the RTL
+       before the fix with no abort record for the cut burst
+     - ``make test``
