@@ -167,6 +167,7 @@ Design-review cases measured at the top level:
 | successive burst at N = 128, CP = 8, full load, a new burst's lock in the last vector of a data frame while the output holds both other live credits | every data symbol of the new burst within 1,688 | frame cancelled at the transform output, new CES1 read 46 clocks after the cut, worst 1,626 (199 clocks and 1,779 on the RTL before the cancel) | `make test` (test_drop_symbol) |
 | same at N = 2048, CP = 128 | within 18,008 | CES1 read 62 clocks after the cut, worst 17,154 (2,062 and 19,154 before the cancel) | `make test-full` (test_drop_symbol) |
 | second cut of a burst whose abort record has entered hm_eq's readout (unit test, four timings) | one abort record and one burst end | passes; two abort records and two burst ends before the closing entry | `make test` (hm_eq unit) |
+| second cut keeping fewer symbols after the burst's abort record was due and another burst's record was issued (unit test, two cases) | one abort record naming the new last valid symbol, no hang | passes; the abort record never left before the fix | `make test` (hm_eq unit) |
 | output taking one beat in two, live burst during a replay, N = 128, CP = 8 | every live symbol within its bound (the output's refused beats subtracted), replay complete, records bit-exact | four antennas at R = 8: 42 records, worst 691 against 2,776; two antennas at R = 4: 74 records, worst 716 against 1,688 | `make test` (test_holdoff) |
 | LLR output held off longer than the input ring covers, block mode | no silent overwrite: an overrun closes its burst with CAUSE 2 | live case: two bursts cut with CAUSE 2, CNT_OVERFLOWS 2, every earlier record exact; replay case: no overrun, every record equal to the uncut model | `make test` (test_holdoff) |
 | cuts with no valid symbol back to back while CES frames are in flight, then a normal burst | no bank held, next burst exact | N = 512: 8 cuts, 6 with the cut burst's CES frames in flight, CNT_CHEST_ERRORS 0, next burst exact; N = 2048 the same | `make test`, `make test-full` (test_cut_storm) |
