@@ -115,7 +115,7 @@ named beside it. The test plan (`doc/testplan.rst`) has the per-test detail.
 | 2. fine offset at 20 dB | MSE within 2 dB of the Cramer-Rao bound | +0.04 dB (95% interval 0.49 dB, 600 bursts, all locked, the first ten front-end results equal to the model) | `make test-full` |
 | 2. fine offset, fast run | same, 24 bursts | +0.54 dB (95% interval 2.46 dB) | `make test` |
 | 3. tracking EVM, N = 512 | within 0.5 dB of the float64 model (2% residual, -30 dB phase noise, four-tap channel, 64-QAM, 60 symbols, successive mode) | -0.03 dB (RTL -26.30 dB, float64 -26.27 dB, with the slope gate) | `make test` |
-| 3. tracking EVM, N = 128 and 2048 | same | -0.05 dB and +0.10 dB, rerun on the previous release before the slope gate (at N = 128 one of two bursts counts, because the model misses lock on the other) | `make test-full` |
+| 3. tracking EVM, N = 128 and 2048 | same | -0.05 dB and -0.00 dB on this release with the slope gate (RTL -23.33 and -27.57 dB; at N = 128 one of two bursts counts, because the model misses lock on the other) | `make test-full` |
 | 3. tracking EVM, block mode, N = 128, two antennas | same, block mode | -0.01 dB (RTL -19.14 dB, float64 -19.14 dB) | `make test` |
 | 3. tracking EVM, block mode, N = 128 two antennas and N = 256 one antenna, two bursts each | same | -0.01 dB and -0.07 dB, rerun as above, before the slope gate | `make test-full` |
 | 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | three parts of 100 bursts on seeds 41, 42 and 43: 321, 301 and 295 records, none lost or duplicated, no mixed set, 315, 292 and 285 data records equal to the model with every SNR code exact (rerun at e78ae5d, before the recut and new-burst drop-set changes; the same three parts also passed at 46427b8) | `make test-full` (`HM_FULL=1`) |
