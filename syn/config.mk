@@ -55,6 +55,11 @@ export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
 
+# Lay the tracks on the cell grid (0.48 um sites, 3.78 um rows). The
+# platform's own track script predates the turn of the layer directions in the
+# PDK, and puts Metal2 on a 0.42 um pitch that misses the cell pins.
+export MAKE_TRACKS = $(HM_SYN_DIR)/make_tracks.tcl
+
 # Global routing layers and their derating
 export FASTROUTE_TCL = $(HM_SYN_DIR)/fastroute.tcl
 
