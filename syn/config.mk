@@ -11,7 +11,9 @@ export VERILOG_FILES   = $(HM_VERILOG_FILES)
 export VERILOG_DEFINES = $(HM_DEFINES)
 export SDC_FILE        = $(HM_SYN_DIR)/constraint.sdc
 
-# Front end and synthesis
+# Read the RTL with slang, which takes its packages, structs and type
+# parameters. The flow maps with its own ABC step after synthesis, at the
+# 96 MHz period of every unit, so the generic pass skips ABC.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ABC_CLOCK_PERIOD_IN_PS = 10416
@@ -22,7 +24,8 @@ export ABC_CLOCK_PERIOD_IN_PS = 10416
 # already a macro behind the RAM wrapper.
 export SYNTH_MEMORY_MAX_BITS = 32768
 
-# SRAM macros
+# Offer every IHP SRAM macro to the flow, because the RAM wrapper picks the
+# shapes from the depth and width of each array.
 HM_SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 HM_SRAM_NAMES = $(basename $(notdir $(wildcard $(HM_SRAM_DIR)/lef/*.lef)))
 
@@ -33,21 +36,30 @@ export ADDITIONAL_TYP_LIBS  = $(wildcard $(HM_SRAM_DIR)/lib/*_typ_1p20V_25C.lib)
 export ADDITIONAL_FAST_LIBS = $(wildcard $(HM_SRAM_DIR)/lib/*_fast_1p32V_m55C.lib)
 export ADDITIONAL_LIBS      = $(ADDITIONAL_TYP_LIBS)
 
-# Corners (1.08 V at 125 C and 1.32 V at -40 C for the cells)
+# Time setup at the slow corner (1.08 V, 125 C) and hold at the fast corner
+# (1.32 V, -40 C for the cells), as sign-off requires.
 export CORNERS = slow fast
 
-# Floorplan, power grid and placement
+# Leave 60 % of the core for the buffers of timing repair and for routing,
+# and spread the cells a little more than the platform's density of 0.65.
 export CORE_UTILIZATION  ?= 40
 export PLACE_DENSITY     ?= 0.60
+
+# Keep cells 20 um clear of a macro, half the platform's halo. That leaves
+# room for the macro straps and pin escape without wasting the area around
+# the many small macros of the larger units.
 export MACRO_PLACE_HALO  ?= 20 20
+
+# Extend the platform's power grid to the supply pins of the macros
 export PDN_TCL            = $(HM_SYN_DIR)/pdn.tcl
+
+# Repair every failing endpoint, because sign-off allows no negative slack
 export TNS_END_PERCENT    = 100
 
 # Spread the sine table of hm_nco. Its two 1,024-word copies become dense
-# logic of many-pin cells, and at a density of 0.60 the detailed router still
-# had 8,377 violations, nearly all on Metal2, after its second pass. One site
-# of padding and a lower target density leave free tracks between the pins
-# of neighbouring cells.
+# logic of many-pin cells, which filled some 20 um squares to 80 % at a
+# density of 0.60. One site of padding and a lower target density leave free
+# tracks between the pins of neighbouring cells.
 ifeq ($(HM_TOP),hm_nco)
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY    = 0.55
@@ -63,12 +75,14 @@ export MAKE_TRACKS = $(HM_SYN_DIR)/make_tracks.tcl
 # Global routing layers and their derating
 export FASTROUTE_TCL = $(HM_SYN_DIR)/fastroute.tcl
 
-# Timing repair
+# Repair hold to 0.2 ns and setup to 0.05 ns before detailed routing. The
+# margins cover the change from global-route to extracted parasitics.
 export HOLD_SLACK_MARGIN  = 0.2
 export SETUP_SLACK_MARGIN = 0.05
 
-# Fill and taps
+# Fill every empty site with the platform's filler and decap cells, so the
+# rows are continuous for the wells and the supply rails.
 export USE_FILL = 1
 
-# Sign-off figures for the layout report
+# Write the figures that pnr_report.py checks after the final report
 export POST_FINAL_REPORT_TCL = $(HM_SYN_DIR)/pnr_signoff.tcl
