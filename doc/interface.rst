@@ -160,6 +160,17 @@ are then built partly from the new burst's training samples and carry no
 abort flag. To avoid this, a transmitter must not start a burst before the
 previous burst has ended.
 
+A burst that starts inside the training block of the burst before it
+gives that block one of three outcomes. The block raises no candidate, or
+its candidate misses lock (CNT_MISSING_LOCKS and MISSING_LOCK), or it is
+admitted and then cut by the new burst with none valid (one abort record,
+CAUSE 1, one count in CNT_ABORTS and S in CNT_DROPPED_SYMBOLS). Which one
+happens depends on where the cut falls and on ``det_plateau``, as the
+acquisition specification states (Training block cut by a new burst). An
+admitted cut block takes a burst id, and its LB_START can lie N/2 vectors
+before its true start. It leaves no data record, and the new burst is
+received whole under the next burst id, provided that the new burst locks.
+
 A record can end without ``tlast`` after ``rst_n``, and also when a burst is
 cut while its record is leaving. A decoder that sees a header beat before
 ``tlast`` must discard the cut record.
@@ -258,7 +269,7 @@ STATUS             [8:4]    RO      0            REASON code of the last rejecti
 STATUS             [13:12]  RO      0            ACTIVE_SLOT
 STATUS             [18:16]  RO      0            SEQ_STATE (0 idle, 1 acquire, 2 fine, 3 admit)
 STATUS             [19]     RO      0            STREAMING, a burst's samples are arriving
-STATUS             [23:20]  RO      0            ANT_DROPPED, live drop flag per antenna
+STATUS             [23:20]  RO      0            ANT_DROPPED, antennas left out of the current burst
 STATUS             [27:24]  RO      0            ANT_STALLED, live stall flag per antenna
 STATUS             [31:28]  RO      0            SLOT_HELD, one bit per slot that a burst refers to
 REPLAY_STATUS      [14:0]   RO      see below    STORE_FREE, free replay store in samples
@@ -364,6 +375,13 @@ that is dropped before admission (false alarm or missing lock) has no
 burst id and never appears here. If a replay timeout cuts a burst that
 was already cut in its live pass, the later cut gives CAUSE and the symbol
 count.
+
+ANT_DROPPED shows an antenna while the burst that streams or the candidate
+being acquired has left it out of combining, and reads 0 between bursts. A
+candidate clears the clip drops in the front end, but the burst that still
+streams keeps them for its remaining frames, and ANT_DROPPED keeps showing
+them, also after the candidate is dropped as a false alarm or a missing
+lock.
 
 CNT_ANT_DROPS counts each antenna each time its drop flag rises. The drop
 flags clear between bursts, and the clip drops also clear when a new burst

@@ -234,8 +234,7 @@ to CNT_DROPPED_SYMBOLS, counts one abort and one replay timeout, sets
 BURST_ABORT and records cause 5 in LB_RESULT when the burst is the last
 admitted one. It is allowed for a burst that was already cut in its live
 pass. When it names the burst of the stream record, that record counts as
-cut, so a burst that overlaps the stored burst's last symbols and locks
-later does not cut it again and its symbols are not counted twice. When a
+cut, and its k drops to the symbols that the abort keeps. When a
 live cut and a replay abort meet in one clock, the live cut goes out first
 and the replay cut follows one clock later.
 
@@ -266,8 +265,33 @@ c < S, c increases by one and e(c) by N + CP, one step per clock. σ keeps
 following the requests after c has reached S, for the cut search.
 
 The last frame of the burst reads up to e(S - 1) - 4 + σ_(S+1). The count
-reaches S after that frame's last vector as long as at most four of the
-shifts in σ_(S+1) are requested after the count has reached S.
+reaches S after that frame's last vector as long as the shifts in
+σ_(S+1) that are requested after the count has reached S move the windows
+by at most four samples later in all.
+
+These late shifts are bounded by the tracking loop and the input ring. A
+shift is requested with its frame, and a frame is requested after the count
+has reached S only when the output holds back the burst's records. Such a
+frame must still be in the input ring when it is read, or the ring
+overflows and the sequencer cuts the burst before that frame. Every frame
+requested after the fall therefore starts within the ring's 2^(L+1)
+vectors before the fall (4,096 in the large build and 1,024 in the small).
+hm_track orders a shift whenever its filtered drift has moved three
+quarters of a sample against the ordered window (Pilot tracker section,
+Window shift), so after the first order every further one needs one more
+sample of drift. Five late shifts thus need a drift of 4 samples within
+2^(L+1) vectors, that is a clock offset of at least 977 ppm in the large
+build and 3,906 ppm in the small, far beyond the 20 ppm that every legal
+geometry supports. As in the FFT section, the estimation noise of the
+filtered drift comes on top of this bound.
+
+The assertion ``a_late_shift_bound`` of hm_ctrl_seq checks the bound in
+every simulation. It sums the moves of the shifts of a burst from the
+clock in which its count reaches S, later ones counted positive, and fails
+when the sum exceeds four. The shifts of the requests taken in that clock
+and in the clock before it are counted too, because the end time compared
+in that clock does not hold them yet. The ctrl proof leaves this assertion
+out, because the bound rests on the tracking loop outside hm_ctrl.
 
 Burst end and cuts
 ------------------
@@ -321,10 +345,19 @@ The dropped-symbol counter adds k - (last_valid + 1) for each cut, or k
 when none is valid, where k is the number of symbols that the burst could
 still deliver before the cut. For a first cut k is S.
 
-A replay abort that names the record's burst ends the record for cuts as
-well, and no preemption cut follows it. The replay has then already run,
-so its records up to the abort have left or are leaving, and a later cut
-could not stop them.
+A replay abort that names the record's burst is such an earlier cut. A
+burst that overlaps the stored burst's last symbols can lock after the
+abort, and its preemption then cuts the stored burst again when it keeps
+fewer symbols than the abort. The second cut carries ``replay`` = 0 like
+every preemption, and the dropped-symbol counter adds only the symbols
+between the two cuts. The replayed records up to the abort's last symbol
+may still wait in hm_eq, and hm_eq discards those beyond the new last
+valid symbol and moves the abort record behind the new one. Records that
+have already left cannot be recalled, as for any preemption. Once the
+abort record has left, hm_eq reports the burst's end and the sequencer
+drops the record, so no later cut names the burst. The other units find
+nothing of the burst left to stop. Its live frames were all requested
+before the replay began, and the abort has released its replay entry.
 
 A failed coherence check always reaches hm_ctrl before the burst's first
 data record can leave, because hm_chest reports it A + 2 clocks before
@@ -487,11 +520,13 @@ flags, and the drop flags as well while no candidate is pending. The
 flags of hm_ingress clear only in the clock after ``burst_active_o``
 falls, so each set holds every drop of its burst. ``frame_drop_o`` is the
 set of the oldest burst in the table joined with the flags it would take
-in this clock, and the drop and late flags when the table is empty. When
-that set covers the burst's whole antenna mask, ``frame_drop_o`` holds
-only the burst's late antennas instead. The sequencer has then cut the
-burst, and the frames that the cut keeps must still be read, which a frame
-with no antenna never is.
+in this clock, and the drop and late flags when the table is empty. A set
+that covers the burst's whole antenna mask is given as it is, and the
+sequencer has then cut the burst. A frame that the cut keeps still reads
+every lane of its ``ant_frame``, and the transform replaces its empty
+``ant_use`` by the set at its last sample. That set still holds an
+antenna, because a kept frame ends before the last drop (FFT and frame
+scheduler section, Combining set).
 
 The burst admitted last, which the sequencer streams, has one more copy of
 its set that does not leave with the table and is cleared in the clock
@@ -503,5 +538,7 @@ burst starts with instead (the drop and late flags of hm_ingress in that
 clock). A clip drop of the earlier burst never cuts the new one at its
 admission.
 The cut thus fires when the streamed burst's own set covers its mask, also after a candidate that was dropped again.
-STATUS.ANT_DROPPED, CNT_ANT_DROPS, IRQ ANT_DROP and LB_RESULT.ANT_DROP
-follow the drop flags of hm_ingress.
+CNT_ANT_DROPS, IRQ ANT_DROP and LB_RESULT.ANT_DROP follow the drop flags
+of hm_ingress. STATUS.ANT_DROPPED shows these flags joined with the set
+that the antenna-loss cut reads, so it keeps the streamed burst's clip
+drops across a newer candidate, also when that candidate is dropped.

@@ -109,7 +109,6 @@ module hm_ctrl_seq
   // Stream record
   logic stream_valid_q;
   logic stream_cut_q;
-  logic stream_replayed_q;
   count_t stream_kept_q;
   logic [HmCpWidth-1:0] stream_prefix_q;
   logic [HmBurstIdWidth-1:0] stream_id_q;
@@ -239,8 +238,7 @@ module hm_ctrl_seq
   // A preemption also cuts a record cut before, down to the symbols it can still deliver. The
   // record's own close in this clock wins, because hm_eq and the last-burst entry have let it go.
   assign closing = burst_done_i && (done_burst_id_i == stream_id_q);
-  assign preempt = admit && stream_valid_q && !closing && !stream_replayed_q
-      && (walk_count_q < stream_kept_q);
+  assign preempt = admit && stream_valid_q && !closing && (walk_count_q < stream_kept_q);
   assign overflow_hit = overflow_i && open_record && !overflow_desc_i.replay
       && (overflow_desc_i.burst_id == stream_id_q);
   assign antennas_lost = live && ((stream_dropped_i & stream_mask_q) == stream_mask_q);
@@ -419,7 +417,6 @@ module hm_ctrl_seq
     if (!rst_ni) begin
       stream_valid_q <= 1'b0;
       stream_cut_q <= 1'b0;
-      stream_replayed_q <= 1'b0;
       stream_kept_q <= '0;
       stream_prefix_q <= '0;
       stream_id_q <= '0;
@@ -434,7 +431,6 @@ module hm_ctrl_seq
       if (admit) begin
         stream_valid_q <= 1'b1;
         stream_cut_q <= 1'b0;
-        stream_replayed_q <= 1'b0;
         stream_kept_q <= front_symbols_q;
         stream_prefix_q <= front_prefix_q;
         stream_id_q <= next_id_q;
@@ -455,10 +451,14 @@ module hm_ctrl_seq
           stream_kept_q <= late_delivered_q;
         end
 
-        // A replay abort keeps only symbols already replayed, so no preemption cut may follow it
+        // A replay abort lowers the symbols that a later preemption compares against
         if (replay_cut && (replay_burst == stream_id_q)) begin
           stream_cut_q <= 1'b1;
-          stream_replayed_q <= 1'b1;
+          if (replay_none) begin
+            stream_kept_q <= '0;
+          end else if (count_t'(replay_last) + count_t'(1) < stream_kept_q) begin
+            stream_kept_q <= count_t'(replay_last) + count_t'(1);
+          end
         end
 
         if (burst_done_i && stream_valid_q && (done_burst_id_i == stream_id_q)) begin
@@ -795,6 +795,65 @@ module hm_ctrl_seq
   a_admit_from_lock :
   assert property (@(posedge clk_i) disable iff (checks_off)
       admit |-> state_q inside {HmSeqFine, HmSeqAdmit});
+
+  // Sum the shifts that land on a burst's frames after its activity has fallen
+  // The scheduler holds two bursts with consecutive ids, so the lowest id bit picks the entry.
+  // The shifts of the request taken in the clock of the last count step and of the one before it
+  // are not in the end time that clock compares, so they count as late.
+  localparam int unsigned LateShiftWidth = HmSymCountWidth + ShiftWidth;
+  localparam logic signed [LateShiftWidth-1:0] LateShiftLimit = 4;
+
+  logic count_complete;
+  logic [1:0] tail_valid_q;
+  logic [HmBurstIdWidth-1:0] tail_id_q[2];
+  logic [HmCpWidth-1:0] tail_prefix_q[2];
+  logic signed [LateShiftWidth-1:0] tail_shift_q[2];
+
+  assign count_complete = stream_valid_q && !admit && (stream_count_q < stream_symbols_q)
+      && !time_before(arrived_q, stream_end_q)
+      && (stream_count_q + count_t'(1) == stream_symbols_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_valid_q <= '0;
+      for (int e = 0; e < 2; e++) begin
+        tail_id_q[e] <= '0;
+        tail_prefix_q[e] <= '0;
+        tail_shift_q[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        if (frame_req_valid_i && frame_req_ready_i && !frame_req_i.replay && tail_valid_q[e]
+            && (frame_req_i.desc.burst_id == tail_id_q[e])
+            && (frame_req_i.desc.kind != HmFrameCes1)) begin
+          tail_shift_q[e] <= tail_shift_q[e] + LateShiftWidth'($signed(
+              {1'b0, frame_req_i.prefix_skipped}
+          )) - LateShiftWidth'($signed(
+              {1'b0, tail_prefix_q[e]}
+          ));
+        end
+      end
+      if (count_complete) begin
+        tail_valid_q[stream_id_q[0]] <= 1'b1;
+        tail_id_q[stream_id_q[0]] <= stream_id_q;
+        tail_prefix_q[stream_id_q[0]] <= stream_prefix_q;
+        tail_shift_q[stream_id_q[0]] <= LateShiftWidth'(signed'(landed_shift))
+            + (shift_seen ? LateShiftWidth'(shift_step) : '0);
+      end
+      for (int e = 0; e < 2; e++) begin
+        if (burst_done_i && tail_valid_q[e] && (done_burst_id_i == tail_id_q[e])) begin
+          tail_valid_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The last frame reads 4 samples short of the fall, so at most four late shifts are safe
+  for (genvar e = 0; e < 2; e++) begin : g_late_shift
+    a_late_shift_bound :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        tail_valid_q[e] |-> tail_shift_q[e] <= LateShiftLimit);
+  end
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -94,18 +94,10 @@ def test_stalled_antenna():
     run_top("stalled_antenna")
 
 
-# The reset plateau of 64 vectors raises a candidate on the cut training block,
-# and the records of the burst that follows then differ from the model
-TRAINING_CUT_RESET_PLATEAU = ("with det_plateau 16, its reset value, the cut training block raises a candidate, and "
-                              "three records of the following burst match no transmitted burst while the model "
-                              "expects that burst whole; not analysed")
-
-
-@pytest.mark.parametrize(
-    "plateau", [32, pytest.param(16, marks=pytest.mark.xfail(strict=False, reason=TRAINING_CUT_RESET_PLATEAU))]
-)
-def test_training_cut_by_new_burst(plateau):
-    run_top("training_cut_by_new_burst", extra_env={"HM_PLATEAU": str(plateau)}, suffix=f"_plateau{plateau}")
+@pytest.mark.parametrize("plateau, n128", [(32, False), (16, False), (16, True)], ids=["32", "16", "16-n128"])
+def test_training_cut_by_new_burst(plateau, n128):
+    env = {"HM_PLATEAU": str(plateau), "HM_N128": "1" if n128 else ""}
+    run_top("training_cut_by_new_burst", extra_env=env, suffix=f"_plateau{plateau}{'_n128' if n128 else ''}")
 
 
 def test_target1_acquisition():

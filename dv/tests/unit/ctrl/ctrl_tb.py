@@ -1737,6 +1737,76 @@ async def test_replay_abort_then_overlap(dut):
 
 
 @watched(40_000)
+async def test_frame_drop_covers_mask(dut):
+    """A drop set that covers the burst's mask reaches the frame scheduler whole, with no late-antenna fallback."""
+    env = await setup(dut, enable=True, samples=True)
+    cfg = model.default_config(env.build)
+    cfg.tag = 0x23
+    cfg.ant_mask = 0x3
+    await env.program(cfg)
+    await env.commit()
+    while env.active_tag() != 0x23:
+        await env.clocks(16)
+    env.auto_frames = False
+    drops = play_ingress_drops(dut)
+
+    # Clip both antennas after the training frames and two data frames
+    burst = await env.lock_burst(env.now - 300)
+    for _ in range(4):
+        await env.take_frame(burst["id"])
+    drops["value"] = 0x3
+    await env.clocks(1)
+    await expect_frame_drop(dut, 0x3, "both antennas clipped")
+    await env.clocks(4)
+    assert [(c["id"], c["none_valid"]) for c in env.cut_log] == [(burst["id"], 1)], env.cut_log
+    log(dut, "the whole drop set went to the scheduler and the burst was cut with none valid")
+    drops["value"] = 0
+    await env.done(burst)
+    env.samples_on = False
+
+
+@watched(40_000)
+async def test_preemption_after_replay_abort(dut):
+    """A burst that overlaps a stored burst after its replay abort cuts it again when it keeps fewer symbols."""
+    env = await setup(dut, enable=True, samples=True)
+    cfg = model.default_config(env.build)
+    cfg.tag = 0x42
+    cfg.block_mode = 1
+    cfg.num_symbols = 4
+    cfg.ant_mask = 1
+    await env.program(cfg)
+    await env.commit()
+    while env.active_tag() != 0x42:
+        await env.clocks(16)
+    size, cp, symbols = 128, 16, 4
+    dut.store_free.value = 0x4000
+    stored = await env.lock_burst(env.now - 300)
+    assert stored["emit"] == 0, stored
+    dut.store_free.value = 0
+
+    # Abort the replay after three symbols, with the abort record still to leave
+    while env.now < model.symbol_end(stored["time"], size, cp, symbols - 1) + 4:
+        await env.clocks(4)
+    dropped = await env.counter(CNT_DROPPED)
+    await env.pulse(replay_abort_valid=1, replay_abort_burst=stored["id"], replay_abort_slot=stored["slot"],
+                    replay_abort_last=2, replay_abort_dropped=1)
+    await env.clocks(2)
+    assert [(c["replay"], c["last_valid"]) for c in env.cut_log] == [(1, 2)], env.cut_log
+
+    # Lock a burst that started inside data symbol 1, which keeps one symbol
+    overlap = await env.lock_burst(model.symbol_end(stored["time"], size, cp, 0) + 20)
+    await env.clocks(4)
+    got = [(c["id"], c["replay"], c["last_valid"], c["none_valid"]) for c in env.cut_log]
+    assert got == [(stored["id"], 1, 2, 0), (stored["id"], 0, 0, 0)], f"cuts {got}"
+    assert await env.counter(CNT_DROPPED) == dropped + 3
+    assert await env.counter(CNT_ABORTS) == 2
+    log(dut, "the preemption cut the aborted burst to one symbol, dropped symbols counted once")
+    await env.done(stored)
+    await env.done(overlap)
+    env.samples_on = False
+
+
+@watched(40_000)
 async def test_drop_request_waits_over_cut(dut):
     """A frame request raised before a cut and taken after it still gets the burst's frozen drop set."""
     env = await setup(dut, enable=True, samples=True)
@@ -2058,6 +2128,48 @@ async def test_new_burst_leaves_earlier_clip_drop(dut):
     env.samples_on = False
 
 
+@watched(40_000)
+async def test_status_drops_after_dropped_candidate(dut):
+    """STATUS.ANT_DROPPED keeps the streamed burst's clip drop across a candidate that is dropped."""
+    env = await setup(dut, enable=True, samples=True)
+    size, cp = 128, 16
+
+    async def wait_until(time):
+        while env.now < time:
+            await env.clocks(1)
+
+    async def status_drops():
+        return (await env.rd(STATUS)) >> 20 & 0xF
+
+    # Clip antenna 0 in data symbol 3 of the burst
+    burst = await env.lock_burst(env.now - 300)
+    await wait_until(model.symbol_end(burst["time"], size, cp, 3) + 20)
+    dut.ant_dropped.value = 0x1
+    await env.clocks(4)
+    assert await status_drops() == 0x1
+
+    # A candidate clears the clip drops of hm_ingress and the burst keeps its own
+    await env.candidate(model.symbol_end(burst["time"], size, cp, 5))
+    await env.clocks(2)
+    dut.ant_dropped.value = 0
+    await env.clocks(4)
+    assert await status_drops() == 0x1, "the streamed burst's clip drop vanished at the candidate"
+    log(dut, "a pending candidate left the streamed burst's drop in STATUS")
+
+    # The candidate is a false alarm and the streamed burst still leaves antenna 0 out
+    await env.pulse(false_alarm=1)
+    await env.clocks(4)
+    assert await status_drops() == 0x1, "the streamed burst's clip drop vanished after the false alarm"
+    log(dut, "after the false alarm STATUS still shows the streamed burst's drop")
+
+    # The drops clear after the burst's activity falls
+    await wait_until(model.symbol_end(burst["time"], size, cp, 15) + 10)
+    assert not dut.burst_active.value
+    assert await status_drops() == 0
+    await env.done(burst)
+    env.samples_on = False
+
+
 @watched(60_000)
 async def test_cut_follows_window_shifts(dut):
     """Symbol tracking and the preemption cut add the shifts that the burst's live frame requests carry."""
@@ -2105,6 +2217,12 @@ async def test_cut_follows_window_shifts(dut):
     await wait_until(last_end + 6 + 4)
     assert not dut.burst_active.value, "burst activity still high after the shifted end"
     log(dut, "burst activity fell after the last symbol moved 6 samples later")
+
+    # Request the rest of the frames after the fall with the most late shifts the bound allows
+    for step in [1, 0, 1, 0, 1, 0, 1] + [0] * (symbols - 10):
+        await env.take_frame(burst["id"], kind=2, prefix=cp + step)
+    assert not dut.burst_active.value, "late shifts raised burst activity again"
+    log(dut, "four shifts landed on frames requested after the fall")
     await env.done(burst)
     env.samples_on = False
 
