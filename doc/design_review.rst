@@ -324,10 +324,12 @@ are limits of the credit change that its specification now states.
        empty antenna mask, a frame without beats or descriptor.
      - serious
      - The antenna-loss cut reads the streamed burst's own set. A set that
-       covers its burst's mask gives the frames that the cut keeps only the
-       late antennas to leave out, so they are always read.
+       covers its burst's mask gave the frames that the cut keeps only the
+       late antennas to leave out, so they were always read. Row D22 removed
+       that fallback once every frame kept its lanes, and the set is now
+       passed on whole.
      - ``unit/ingress`` ``drop_sets_follow_bursts``,
-       ``covered_set_keeps_clipped_antenna``;
+       ``covered_set_passed_whole``;
        ``top/test_reconfig.py::test_timeouts`` (antenna loss of a
        two-antenna burst)
    * - T4
@@ -1139,7 +1141,7 @@ and, in parentheses, the cocotb tests of that node that cover the row.
      - ``make test``
    * - T2, T3
      - ``unit/ingress/test_ingress.py::test_ctrl_drops``
-       (``drop_sets_follow_bursts``, ``covered_set_keeps_clipped_antenna``),
+       (``drop_sets_follow_bursts``, ``covered_set_passed_whole``),
        ``top/test_reconfig.py::test_timeouts``
      - passes
      - ``make test``

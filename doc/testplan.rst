@@ -297,7 +297,7 @@ ingress/test_ingress.py::test_ingress           join_dc_power, stall_drop, rejoi
                                                 stall_timeout_maximum, skew_at_the_bound,
                                                 realign_leaves_healthy_untouched, skewed_return_stays_late,
                                                 fixed_skew_at_slow_rate
-ingress/test_ingress.py::test_ctrl_drops        drop_sets_follow_bursts, covered_set_keeps_clipped_antenna
+ingress/test_ingress.py::test_ctrl_drops        drop_sets_follow_bursts, covered_set_passed_whole
 ingress/test_ingress.py::test_dc_residue        the DC remover costs under 0.2 dB of EVM and no bit error at
                                                 N = 512, 30 dB and 64-QAM, at two offsets
 test_dc_residue_detects_fast_loop               in ``ingress/test_ingress.py``, the same run with a 1,024-sample

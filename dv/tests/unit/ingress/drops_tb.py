@@ -120,8 +120,8 @@ async def drop_sets_follow_bursts(dut):
 
 
 @cocotb.test()
-async def covered_set_keeps_clipped_antenna(dut):
-    """Two antennas: a clip drop before a candidate and a late antenna after it cover the mask."""
+async def covered_set_passed_whole(dut):
+    """Two antennas: a clip drop before a candidate and a late antenna after it cover the mask, and the frames get the whole set."""
     bench = DropBench(dut)
     await bench.start()
     dut.burst_active_i.value = 1
@@ -131,10 +131,10 @@ async def covered_set_keeps_clipped_antenna(dut):
     await bench.expect(0b0001, 0b0001, "antenna 0 clip-dropped")
     await bench.take()
     bench.flags(dropped=0b0010, late=0b0010)
-    await bench.expect(0b0010, 0b0011, "antenna 1 late, the set covers the mask")
+    await bench.expect(0b0011, 0b0011, "antenna 1 late, the set covers the mask")
     await bench.pulse("release_i")
-    await bench.expect(0b0010, 0b0011, "candidate dropped, still covered")
-    dut._log.info("the streamed set covers the mask for the antenna-loss cut, frames keep the clipped antenna")
+    await bench.expect(0b0011, 0b0011, "candidate dropped, still covered")
+    dut._log.info("the streamed set covers the mask for the antenna-loss cut, and the frames get it whole")
     await bench.request(5, FRAMES)
     dut.burst_active_i.value = 0
     bench.flags(dropped=0, late=0)
