@@ -269,24 +269,26 @@ records, every LLR equal to the model. The whole small netlist (1.6 million
 cells) needs about 32 GB in Verilator and about three days in Icarus for
 that burst, so it was not run.
 
-Layout (`make -C syn pnr PNR_TOP=hm_nco`) has been run on hm_nco of the
-large build only, with its own placement density and derated routing
-layers (`syn/config.mk`, `syn/fastroute.tcl`). After global routing the
-worst setup slack over both corners was +0.04 ns and the worst hold slack
-+0.20 ns, with 20,493 nets routed and no overflow. Detailed routing went
-from 9,453 violations after its first pass to 3,747 after its second, on a
-machine shared with the test runs, and had not converged when the previous release
-was made. No unit has passed the sign-off check of `make pnr` yet.
+Layout runs unit by unit on the large build in the stock OpenROAD flow
+(`make -C syn pnr PNR_TOP=<unit>`, `syn/README.rst`), at 96 MHz with both
+corners. Every net must be routed with no router DRC violation and no
+negative setup or hold slack. Two units pass, each on two cores of a
+machine shared with test runs. The size is the die, and the area is that
+of the placed cells as the flow reports it, without filler.
 
-hm_ingress of the large build went through the same flow for the first
-time (`make -C syn pnr PNR_TOP=hm_ingress`, started from this release's
-first commit): 23,557 cells and 0.41 mm2 of standard cells, 24,531 nets
-routed globally with no overflow, worst hold slack +0.20 ns and worst setup
-slack -0.26 ns after global routing. The failing path runs from the read
-pointer of a lane's input FIFO through the join's late decision into the
-joined-vector register, and it needs another register stage in the join.
-Detailed routing had 9,523 violations after its first pass and was still
-running when this release was made.
+| unit (`make -C syn pnr`) | size (um) | cells | area (mm2) | setup slack, slow | hold slack, fast | nets routed | router DRC | result |
+|---|---|---|---|---|---|---|---|---|
+| hm_nco | 863 x 863 | 20,547 | 0.274 | +0.989 ns | +0.153 ns | 20,646 | 0 | pass, 71 min |
+| hm_ingress | 973 x 973 | 24,152 | 0.436 | +0.730 ns | +0.178 ns | 24,205 | 0 | pass, 59 to 65 min |
+
+The earlier runs did not converge in detailed routing (3,747 violations on
+hm_nco after two passes, 9,523 on hm_ingress after one), because the
+platform's track script put Metal2 on a 0.42 um pitch that misses the pins
+on the 0.48 um cell grid. `syn/make_tracks.tcl` lays the tracks on the cell
+grid. hm_ingress also missed setup by 0.26 ns after global routing on a
+path through its join, before the lane heads were registered. hm_ctrl,
+hm_demap, hm_fine, hm_track and the units past 60,000 cells have not been
+laid out.
 
 Unit-level figures, all from `make test`:
 
@@ -327,10 +329,10 @@ Checks not run or not complete:
   108 records on the previous release and not finished here); the 255-symbol
   run at N = 128 in `make test` and the 1,023-symbol run at N = 128 in
   `make test-full` keep the case.
-- Layout: no unit has passed `make pnr` (see above). hm_ingress misses
-  96 MHz by 0.26 ns after global routing on a path through its join, which
-  needs a pipeline register, and hm_nco did not converge in detailed
-  routing after two attempts. The gate-level reset
+- Layout: hm_nco and hm_ingress pass `make pnr` (see above). hm_ctrl,
+  hm_demap, hm_fine, hm_track, hm_replay, hm_fft, hm_detect, hm_eq,
+  hm_chest, hm_track and hm_acq have not been laid out, so no release of
+  the whole block has passed the release flow yet. The gate-level reset
   checks of hm_acq and of the whole small netlist, and a smoke burst on
   any netlist larger than hm_ctrl, have not run. Neither whole build was
   synthesized again with this release's changes (the fifth symbol-buffer
