@@ -331,7 +331,7 @@ Checks not run or not complete:
   `make test-full` keep the case.
 - Layout: hm_nco and hm_ingress pass `make pnr` (see above). hm_ctrl,
   hm_demap, hm_fine, hm_track, hm_replay, hm_fft, hm_detect, hm_eq,
-  hm_chest, hm_track and hm_acq have not been laid out, so no release of
+  hm_chest and hm_acq have not been laid out, so no release of
   the whole block has passed the release flow yet. The gate-level reset
   checks of hm_acq and of the whole small netlist, and a smoke burst on
   any netlist larger than hm_ctrl, have not run. Neither whole build was
