@@ -14,6 +14,10 @@ PYTHON    ?= python3
 SYNTH_BUILD    ?= large
 SYNTH_FILELIST ?= $(RTL_DIR)/hm_$(SYNTH_BUILD).f
 
+# Take a relative file list from the top of the repository, because this
+# Makefile runs in syn/ whether it is called from there or from the top
+override SYNTH_FILELIST := $(if $(filter /%,$(SYNTH_FILELIST)),$(SYNTH_FILELIST),$(ROOT_DIR)/$(SYNTH_FILELIST))
+
 # Unit and build of the layout run
 PNR_TOP      ?= hm_ctrl
 PNR_BUILD    ?= large
