@@ -184,6 +184,7 @@ endif
 
 # Leave out outputs that carry a payload beside a valid. Their flops have no
 # reset by design, and the valids that qualify them are checked.
+GLS_DATA_PORTS_hm_acq     := pair_o
 GLS_DATA_PORTS_hm_ctrl    := burst_o cut_o cut_slot_o
 GLS_DATA_PORTS_hm_chest   := noise_var_o ch_rd_data_o check_burst_o
 GLS_DATA_PORTS_hm_eq      := pilot_o pilot_desc_o rec_o burst_done_id_o burst_done_replay_o burst_done_slot_o burst_done_snr_o
