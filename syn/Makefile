@@ -14,6 +14,10 @@ PYTHON    ?= python3
 SYNTH_BUILD    ?= large
 SYNTH_FILELIST ?= $(RTL_DIR)/hm_$(SYNTH_BUILD).f
 
+# Take a relative file list from the top of the repository, because this
+# Makefile runs in syn/ whether it is called from there or from the top
+override SYNTH_FILELIST := $(if $(filter /%,$(SYNTH_FILELIST)),$(SYNTH_FILELIST),$(ROOT_DIR)/$(SYNTH_FILELIST))
+
 # Unit and build of the layout run
 PNR_TOP      ?= hm_ctrl
 PNR_BUILD    ?= large
@@ -180,6 +184,7 @@ endif
 
 # Leave out outputs that carry a payload beside a valid. Their flops have no
 # reset by design, and the valids that qualify them are checked.
+GLS_DATA_PORTS_hm_acq     := pair_o
 GLS_DATA_PORTS_hm_ctrl    := burst_o cut_o cut_slot_o
 GLS_DATA_PORTS_hm_chest   := noise_var_o ch_rd_data_o check_burst_o
 GLS_DATA_PORTS_hm_eq      := pilot_o pilot_desc_o rec_o burst_done_id_o burst_done_replay_o burst_done_slot_o burst_done_snr_o
