@@ -257,17 +257,30 @@ twiddles of the first stage into swaps, which takes the engine from about
 400 multipliers to about 190 with every output bit-exact.
 
 Gate-level checks (`make -C syn gls` and `make -C syn gls-smoke`, see
-`syn/README.rst`). Each unit netlist of the large build below, synthesized
-with the settings of `make synth`, was started from X in Icarus and every
-control output was known after reset: hm_ctrl, hm_nco, hm_demap,
-hm_ingress, hm_replay, hm_fine, hm_detect, hm_fft, hm_track, hm_chest and
-hm_eq, each from the RTL before the previous release's drop, preemption and chest
-changes. hm_acq was not synthesized on its own for the check, and the
-check of the whole small netlist did not finish. The top-level smoke burst ran
-with the hm_ctrl netlist in place of its RTL inside the large build: 8
-records, every LLR equal to the model. The whole small netlist (1.6 million
-cells) needs about 32 GB in Verilator and about three days in Icarus for
-that burst, so it was not run.
+`syn/README.rst`) ran on the unit netlists of this release's RTL (at
+7e72b77, before the lane head register, the transform-output cancel, the
+closing cut entry and the slope gate), synthesized with the settings of
+`make synth`. Every unit netlist of the large build was started from X in
+Icarus and left reset with every control output known: hm_ctrl, hm_nco,
+hm_demap, hm_ingress, hm_replay, hm_fine, hm_detect, hm_fft, hm_track,
+hm_chest, hm_eq and hm_acq (791,097 cells, 7.1 GB in Icarus). The smoke
+burst ran with a unit netlist in place of its RTL inside the large build,
+and each run gave 8 records with every LLR equal to the model:
+
+| netlist in the smoke burst (`make -C syn gls-smoke`) | cells | result |
+|---|---|---|
+| hm_ingress | 28,933 | pass |
+| hm_demap | 46,204 | pass |
+| hm_nco | 26,563 | pass |
+| hm_fine | 111,300 | pass |
+| hm_replay | 55,566 | pass |
+| hm_ctrl (previous release's RTL) | 48,108 | pass |
+
+The smoke burst did not run on the netlists of hm_fft, hm_track, hm_detect,
+hm_eq, hm_chest and hm_acq (the hm_fft build passed 20 minutes unfinished).
+The whole small netlist (1.6 million cells) needs about 32 GB in Verilator
+and about three days in Icarus for that burst, so it was not run, and its
+reset check has never finished.
 
 Layout runs unit by unit on the large build in the stock OpenROAD flow
 (`make -C syn pnr PNR_TOP=<unit>`, `syn/README.rst`), at 96 MHz with both
@@ -332,12 +345,13 @@ Checks not run or not complete:
 - Layout: hm_nco and hm_ingress pass `make pnr` (see above). hm_ctrl,
   hm_demap, hm_fine, hm_track, hm_replay, hm_fft, hm_detect, hm_eq,
   hm_chest and hm_acq have not been laid out, so no release of
-  the whole block has passed the release flow yet. The gate-level reset
-  checks of hm_acq and of the whole small netlist, and a smoke burst on
-  any netlist larger than hm_ctrl, have not run. Neither whole build was
-  synthesized again with this release's changes (the fifth symbol-buffer
-  slot of hm_eq, the drop records of hm_fft, the per-burst tables of the
-  sequencer).
+  the whole block has passed the release flow yet. The reset check of the
+  whole small netlist and the smoke burst on the netlists of hm_fft,
+  hm_track, hm_detect, hm_eq, hm_chest and hm_acq have not run. Neither
+  whole build was synthesized again on this release's RTL: both runs were
+  stopped unfinished on a loaded machine (the large build after 95 minutes
+  with 152 of 923 modules mapped), so the synthesis tables above are from
+  the previous release.
 - The proof of the input ring ties the preemption-cut input off, so the
   stopped ring read is checked in simulation only (the bound assertions,
   the FFT unit test transform_dropped_frames and the top-level preemption
