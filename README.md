@@ -440,8 +440,9 @@ Open faults and weaknesses:
   beat. Like `m_llr_tdata` they are defined only while `m_llr_tvalid` is
   high.
 - hm_acq is still the largest unit, 19.91 mm2 of which 9.93 mm2 are its 64
-  SRAM macros, and it was not synthesized on its own again after its peak
-  search gained four wide multipliers. The radix-4 restoring division step
+  SRAM macros, and it was not timed on its own again after its peak search
+  gained four wide multipliers (its unit netlist for the gate-level check,
+  mapped with the settings of `make synth`, has 791,097 cells). The radix-4 restoring division step
   is written twice, in hm_acq_metric and hm_fine_divider, instead of once
   in the common blocks.
 - With two pilot pairs at the minimum span, 25 dB and 20 ppm at N = 256,
