@@ -328,20 +328,17 @@ Data the design delivers wrong, by its specification:
 Checks not run or not complete:
 
 - CI time: `make test` took 20 minutes with coverage on a shared 8-core
-  machine (28 minutes in an earlier run under more load) against the aim of
-  about ten minutes, and the two-core
-  time of this release, expected near 100 minutes against the limit of 120,
-  was not measured. Two attempts at cutting `make test` (moving repeated
-  runs to `make test-full`, sharing builds) brought it to 17.5 minutes
-  before this release's tests and coverage were added.
-- Target 2 at full count (600 bursts) was not rerun to the end on the
-  changed acquisition engine. Two attempts on a shared machine stopped at 79
-  and at 5 bursts, all locked. The figure in Measured results is from two
-  releases ago; the fast run of `make test` passes on this release.
+  machine against the aim of about ten minutes. Two attempts at cutting
+  it (moving repeated runs to `make test-full`, sharing builds) brought it
+  to 17.5 minutes before the tests and coverage of the last two releases
+  were added. On two cores the whole CI run took 64 minutes, inside its
+  limit of 120.
 - S3 at N = 2048 over 1,023 symbols was not rerun to the end (stopped at
-  108 records on the previous release and not finished here); the 255-symbol
-  run at N = 128 in `make test` and the 1,023-symbol run at N = 128 in
-  `make test-full` keep the case.
+  108 records on the previous release and again on this one, because the
+  run needs about five hours); the 255-symbol run at N = 128 in `make test`
+  and the 1,023-symbol run at N = 128 in `make test-full`, which passed on
+  this release with the slope gate (44 shifts, 1,023 records bit-exact),
+  keep the case.
 - Layout: hm_nco and hm_ingress pass `make pnr` (see above). hm_ctrl,
   hm_demap, hm_fine, hm_track, hm_replay, hm_fft, hm_detect, hm_eq,
   hm_chest and hm_acq have not been laid out, so no release of
