@@ -1019,10 +1019,10 @@ and, in parentheses, the cocotb tests of that node that cover the row.
    * - R6
      - ``top/test_reconfig.py::test_target4_reconfiguration`` with
        ``HM_FULL=1``
-     - seed 41 passed its first 50 bursts (52132fc). Parts 1 and 2 are
-       expected failures: seed 42 passed its first 49 bursts and seed 43
-       ran 100 bursts with no mixed set and no symbol lost or duplicated,
-       but six SNR codes one or two off the model
+     - passes: the three parts of 100 bursts (seeds 41, 42 and 43) at
+       e78ae5d, with 315, 292 and 285 data records equal to the model and
+       every SNR code exact, none lost or duplicated; seed 41 again on
+       this release (d558877), 315 data records equal
      - ``make test-full``
    * - R6
      - ``top/test_top.py::test_commit_one_cycle_before_burst``
@@ -1221,8 +1221,9 @@ and, in parentheses, the cocotb tests of that node that cover the row.
    * - D6
      - ``top/test_reconfig.py::test_target4_reconfiguration[2]`` with
        ``HM_FULL=1`` (seed 43)
-     - expected failure, 100 bursts and 295 records with none lost or
-       duplicated, six SNR codes one or two off the model
+     - passes at e78ae5d, 100 bursts and 295 records with none lost or
+       duplicated, 285 data records equal to the model with every SNR code
+       exact
      - ``make test-full``
    * - D7
      - ``unit/chest/test_chest.py::test_chest[large]`` (``cuts_beyond_memory``,

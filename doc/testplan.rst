@@ -1748,34 +1748,25 @@ run took 12 minutes. The 600-burst target 2 run took 36 minutes at commit
 Known failing tests
 -------------------
 
-These tests fail and are marked as expected failures that
-do not fail CI.
+No test is marked as an expected failure. The last ones were fixed as
+follows.
 
-* test_target4_reconfiguration, full-count part 1 (seed 42): in the
-  70-burst run, burst 48 (N = 1024, CP = 184, mask 0x5, 256-QAM, block
-  mode, S = 2) left data symbol 1 with header SNR code 163 against the
-  model's 162, its LLRs equal. The model then kept the DC state of an
-  antenna that leaves in a mask change with no antenna in common one
-  sample too far (antenna 1 in step 5), which moved hm_ingress's output by
-  1 LSB in later bursts. With that corrected, the first 49 bursts pass
-  with all 144 data records equal to the model, the SNR code exact. A
-  probe run outside the suite also found the DC state of every antenna
-  equal to the design's at every conditioned sample. The part stays marked
-  until its 100 bursts have been run.
-* test_target4_reconfiguration, full-count part 2 (seed 43): all 100
-  bursts run, with no symbol lost or duplicated, but six data records of
-  bursts 82, 83, 97 and 99 leave header SNR codes one or two from the
-  model, their LLRs equal. Each of these bursts combines antenna 2, which
-  had left in the change from mask 0x4 to 0xb at step 73. The run came
-  before the DC correction above and has not been repeated.
-* test_access_after_each_reset[71]: the coverage build stops at time 0,
-  before the clock starts, on ``a_open_bound`` of ``hm_ctrl_seq`` (open-burst
-  count above its limit while the synchronized reset is high), from the
-  random initial state of Verilator seed 71. Seed 72 passes. The plain
-  build lays out its random state differently and was not run on seed 71,
-  so the mark is not strict.
+* test_target4_reconfiguration, full-count parts 1 and 2 (seeds 42 and
+  43) left header SNR codes one or two from the model, because the model
+  kept the DC state of an antenna that leaves in a mask change with no
+  antenna in common one sample too far. With the model corrected, all
+  three parts passed at e78ae5d with every data record and SNR code equal.
+* test_access_after_each_reset[71] stopped at time 0 on ``a_open_bound``
+  of ``hm_ctrl_seq`` from the random initial state of seed 71. The
+  assertions of the sequencer now skip time zero, and the seed passes.
+* test_training_cut_by_new_burst[16] expected no record of the cut
+  training block. The block is admitted and cut with none valid, as the
+  model predicts (Acquisition section, Training block cut by a new burst),
+  and the test now follows the model.
+* test_pilot_span_ramp (R10) passes with the slope gate of the Tracking
+  section.
 
-Apart from these, no top-level test is expected to fail. Seed 12 of test_random_initial_state
+Seed 12 of test_random_initial_state
 failed until the assertions that check ports in reset waited for the third
 clock edge in reset, and the release check of the reset synchronizer waited
 for two edges after the reset was seen. A reset net that powers up low has no
@@ -1905,7 +1896,7 @@ test_access_after_each_reset[72]       an APB read and write driven by hand, wit
                                        the first cycle with ``pready`` high after ``rst_n`` alone and
                                        after ``presetn`` alone; ID, the written register and
                                        CTRL.ENABLE read back
-test_access_after_each_reset[71]       the same on seed 71, an expected failure (Known failing tests)
+test_access_after_each_reset[71]       the same on seed 71 (Known failing tests gives its history)
 test_pilot_count_reason                sets with no pilot pair and with 17 are rejected with reason 7
                                        (PILOT_COUNT), CNT_REJECTS counts both, and a legal set is
                                        accepted after them
