@@ -1544,7 +1544,7 @@ target 1, missing lock             200     0 of 200                            3
 target 1, timing within 2 samples  200     200 of 200, every error 0           3e90a0a
 target 1, coarse outside window    200     0 of 200, every error 0             3e90a0a
 target 2, MSE above the CRB        24      +0.54 dB (95% interval +-2.46 dB)   3e90a0a
-target 2, MSE above the CRB        600     +0.04 dB (95% interval +-0.49 dB)   0e06486
+target 2, MSE above the CRB        600     +0.04 dB (95% interval +-0.49 dB)   7e72b77
 =================================  ======  ==================================  =======
 
 With no failure in n bursts, the 95% upper bound on a failure rate is about
@@ -1574,8 +1574,10 @@ full-count rows above are from the earlier commits.
 Target 1 was then run to the end on the RTL of this release (55 minutes on
 a shared machine): 0 of 200 bursts missed lock and 200 of 200 were within
 two samples. Its fast run now sends 12 bursts and passes with no missing
-lock and every burst within two samples. The 600-burst target 2 run has not
-been repeated to the end since commit 0e06486.
+lock and every burst within two samples. The 600-burst target 2 run
+(seed 22) ran to the end again at 7e72b77 in 81 minutes: every burst locked,
+the MSE was 0.04 dB above the bound (95% interval 0.49 dB), and the first ten
+front-end results were equal to the model.
 
 The corner offsets locked with the start, grid offset and frequency word of
 each equal to the model's, and every estimate was within 0.002 subcarrier
