@@ -69,28 +69,29 @@ needs (apt packages too) and then runs `make lint`, `make elab`, `make test`
 with `HM_COVERAGE=1`, `make coverage` (report only, from the data of that
 `make test`), `make formal` and `make mutants`.
 
-A clean-clone run of `bash .ci/run` on this release, on an 8-core machine
-shared with a layout run, gave lint 22 s, elab 44 s, `make test` with
-coverage 20 minutes (257 passed, 33 skipped, 2 expected failures), `make
-coverage` 6 s (lines 97.8% and branches 96.6% for the design, the lowest
-unit at 92.6% of branches, 123 of 125 cover points hit and the other two
-listed with their reasons), `make formal` 1 minute 41 seconds (every proof
-passed) and `make mutants` 3 minutes 34 seconds. The whole run took 26
-minutes 35 seconds. In that run the eqy proof of M31 failed, because its row
-named a line that had moved, and the mutant runner counted the row as
-waived. The row now names its line, a failed proof now fails the run, and
-`make mutants` on the final commit passed: 42 rows, 38 killed, M10 and M31
-proved equivalent by eqy, M01 and M09 waived with their reasons in
-`dv/mutants/mutants.csv`.
+A clean-clone run of `bash .ci/run` on this release (at edc83b6, whose
+later commits change only documents and `syn/`), on an 8-core machine
+shared with a test run, gave lint 13 s, elab 23 s, `make test` with
+coverage 21 minutes 15 seconds (267 passed, 35 skipped, no expected
+failure), `make coverage` 6 s (lines 97.8% and branches 96.6% for the
+design, the lowest unit at 92.6% of branches, 123 of 125 cover points hit
+and the other two listed with their reasons), `make formal` 1 minute 31
+seconds (every proof passed) and `make mutants` 4 minutes 34 seconds (42
+rows: 38 killed, M10 and M31 proved equivalent by eqy, M01 and M09 waived
+with their reasons in `dv/mutants/mutants.csv`). The whole run took 28
+minutes 8 seconds. The mutant runner copies `dv/sva` beside each mutant's
+`rtl/` and counts a test that fails before any simulation as a build
+error. Before that change the hm_eq rows failed to build and were counted
+as killed; all five are killed by real test failures now.
 
-The same tests pinned to two cores (`JOBS=2 taskset -c 0,1 bash .ci/run`
-on a clean clone, with the other six cores of the machine busy) passed in
-64 minutes 23 seconds: lint 15 s, elab 30 s, `make test` with coverage 50
-minutes 35 seconds (257 passed, 33 skipped, 2 expected failures), `make
-coverage` 7 s with the same figures as above, `make formal` 1 minute 36
-seconds and `make mutants` 11 minutes 4 seconds. The release checks, the
-cut training block cases and the control-unit tests added after that run
-add about 6 CPU minutes to `make test`.
+The first commit of this release pinned to two cores (`JOBS=2 taskset -c
+0,1 bash .ci/run` on a clean clone, with the other six cores of the
+machine busy) passed in 64 minutes 23 seconds: lint 15 s, elab 30 s, `make
+test` with coverage 50 minutes 35 seconds (257 passed, 33 skipped, 2
+expected failures), `make coverage` 7 s with the same figures as above,
+`make formal` 1 minute 36 seconds and `make mutants` 11 minutes 4 seconds.
+The tests added after that run (ten more in `make test`) were not timed on
+two cores.
 
 The release before that did not finish its CI run within 120 minutes.
 test_replay_timeout spun without simulated time passing: the replay status
