@@ -328,7 +328,7 @@ Data the design delivers wrong, by its specification:
 
 Checks not run or not complete:
 
-- CI time: `make test` took 20 minutes with coverage on a shared 8-core
+- CI time: `make test` took 21 minutes with coverage on a shared 8-core
   machine against the aim of about ten minutes. Two attempts at cutting
   it (moving repeated runs to `make test-full`, sharing builds) brought it
   to 17.5 minutes before the tests and coverage of the last two releases
@@ -381,6 +381,18 @@ Open faults and weaknesses:
   hm_eq's readout is ignored by hm_eq, so the burst delivers the earlier
   cut's symbols, while CNT_DROPPED_SYMBOLS and LB_RESULT count the later
   cut, because hm_ctrl does not see that the cut was ignored.
+- hm_eq keeps a replaced cut entry due only when the entry it replaces was
+  already due. An entry that was not yet due, whose records up to the new
+  cut's last valid symbol had left before a record of another burst in
+  the same context, would start not due. This is argued unreachable,
+  because the frames of one context arrive in time order, and the
+  assertion a_owed_satisfied would fail on it. The two-entry list of
+  recently finished bursts in hm_eq is cleared only by a frame with the
+  same id, so an id reused without any frame reaching hm_eq could have a
+  cut wrongly ignored.
+- The Combining set part of the FFT section still speaks of the set a
+  frame was requested with, which can be empty for a frame beyond an
+  antenna-loss cut. Such a frame leaves no record.
 - The fall of burst activity follows no window shift of a frame requested
   after the symbol count of its burst has reached S. The Control unit
   section bounds these shifts by the input ring and the tracking loop (five
