@@ -1021,8 +1021,8 @@ and, in parentheses, the cocotb tests of that node that cover the row.
        ``HM_FULL=1``
      - passes: the three parts of 100 bursts (seeds 41, 42 and 43) at
        e78ae5d, with 315, 292 and 285 data records equal to the model and
-       every SNR code exact, none lost or duplicated; seeds 41 and 42
-       again on this release (d558877), 315 and 292 data records equal
+       every SNR code exact, none lost or duplicated; all three again on
+       this release (d558877) with the same counts
      - ``make test-full``
    * - R6
      - ``top/test_top.py::test_commit_one_cycle_before_burst``

@@ -119,8 +119,8 @@ named beside it. The test plan (`doc/testplan.rst`) has the per-test detail.
 | 3. tracking EVM, N = 128 and 2048 | same | -0.05 dB and -0.00 dB on this release with the slope gate (RTL -23.33 and -27.57 dB; at N = 128 one of two bursts counts, because the model misses lock on the other) | `make test-full` |
 | 3. tracking EVM, block mode, N = 128, two antennas | same, block mode | -0.01 dB (RTL -19.14 dB, float64 -19.14 dB) | `make test` |
 | 3. tracking EVM, block mode, N = 128 two antennas and N = 256 one antenna, two bursts each | same | -0.01 dB and -0.07 dB, rerun as above, before the slope gate | `make test-full` |
-| 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | three parts of 100 bursts on seeds 41, 42 and 43: 321, 301 and 295 records, none lost or duplicated, no mixed set, 315, 292 and 285 data records equal to the model with every SNR code exact (rerun at e78ae5d, before the recut and new-burst drop-set changes; the same three parts also passed at 46427b8). The seed-41 and seed-42 parts rerun on this release at d558877: 321 and 301 records, none lost or duplicated, 315 and 292 data records equal to the model with every SNR code exact; the seed-43 part was not rerun | `make test-full` (`HM_FULL=1`) |
-| 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | worst 962 against 1,728 (seed 41), 1,518 against 1,712 (seed 42) and 2,561 against 2,808 (seed 43) in the runs above; 963 against 1,728 (seed 41) and 1,519 against 1,712 (seed 42) at d558877 | `make test-full` |
+| 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | three parts of 100 bursts on seeds 41, 42 and 43: 321, 301 and 295 records, none lost or duplicated, no mixed set, 315, 292 and 285 data records equal to the model with every SNR code exact (rerun at e78ae5d, before the recut and new-burst drop-set changes; the same three parts also passed at 46427b8). All three parts rerun on this release at d558877: 321, 301 and 295 records, none lost or duplicated, no mixed set, 315, 292 and 285 data records equal to the model with every SNR code exact | `make test-full` (`HM_FULL=1`) |
+| 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | worst 962 against 1,728 (seed 41), 1,518 against 1,712 (seed 42) and 2,561 against 2,808 (seed 43) in the runs above; 963 against 1,728, 1,519 against 1,712 and 2,562 against 2,808 at d558877 | `make test-full` |
 | 4. reconfiguration, fast run | same, 8 bursts | passes: 23 records, 22 data records equal to the model with the SNR code exact | `make test` |
 | acquisition limit, N = 512, CP = 64, full load | A_max = 3N + 20 CP - K + 242 = 2,674 clocks (Latency section) | CES1 request 1,810 clocks after the last training sample | `make test` (test_full_load_latency) |
 | acquisition at the smallest prefix, N = 128, CP = 8, widest band, full load | A_max of the test's band, 684 clocks (Latency section) | CES1 request 644 clocks after the last training sample; worst data symbol 1,617 against 2(N + CP)R + 600 = 1,688 | `make test` (test_smallest_prefix_latency_128) |
