@@ -69,20 +69,23 @@ needs (apt packages too) and then runs `make lint`, `make elab`, `make test`
 with `HM_COVERAGE=1`, `make coverage` (report only, from the data of that
 `make test`), `make formal` and `make mutants`.
 
-A clean-clone run of `bash .ci/run` on this release (at edc83b6, whose
-later commits change only documents and `syn/`), on an 8-core machine
-shared with a test run, gave lint 13 s, elab 23 s, `make test` with
-coverage 21 minutes 15 seconds (267 passed, 35 skipped, no expected
-failure), `make coverage` 6 s (lines 97.8% and branches 96.6% for the
-design, the lowest unit at 92.6% of branches, 123 of 125 cover points hit
-and the other two listed with their reasons), `make formal` 1 minute 31
-seconds (every proof passed) and `make mutants` 4 minutes 34 seconds (42
-rows: 38 killed, M10 and M31 proved equivalent by eqy, M01 and M09 waived
-with their reasons in `dv/mutants/mutants.csv`). The whole run took 28
-minutes 8 seconds. The mutant runner copies `dv/sva` beside each mutant's
-`rtl/` and counts a test that fails before any simulation as a build
-error. Before that change the hm_eq rows failed to build and were counted
-as killed; all five are killed by real test failures now.
+A clean-clone run of `bash .ci/run` on this release (at ba48b25, whose
+later commits change only documents), on an 8-core machine with one other
+test run, gave lint 16 s, elab 28 s, `make test` with coverage 15 minutes
+52 seconds (267 passed, 35 skipped, no expected failure), `make coverage`
+8 s (lines 97.8% and branches 96.6% for the design, the lowest unit at
+92.6% of branches, 123 of 125 cover points hit and the other two listed
+with their reasons), `make formal` 1 minute 41 seconds (every proof
+passed) and `make mutants` 3 minutes 55 seconds (42 rows: 38 killed, M10
+and M31 proved equivalent by eqy, M01 and M09 waived with their reasons in
+`dv/mutants/mutants.csv`). The whole run took 22 minutes 27 seconds. An
+earlier run at edc83b6, on a more loaded machine, took 28 minutes 8
+seconds with `make test` at 21 minutes 15 seconds.
+
+The mutant runner copies `dv/sva` beside each mutant's `rtl/` and counts a
+test that fails before any simulation as a build error. Before that change
+the hm_eq rows failed to build and were counted as killed. All five are
+killed by real test failures now.
 
 The first commit of this release pinned to two cores (`JOBS=2 taskset -c
 0,1 bash .ci/run` on a clean clone, with the other six cores of the
@@ -328,8 +331,8 @@ Data the design delivers wrong, by its specification:
 
 Checks not run or not complete:
 
-- CI time: `make test` took 21 minutes with coverage on a shared 8-core
-  machine against the aim of about ten minutes. Two attempts at cutting
+- CI time: `make test` took 16 to 21 minutes with coverage on a shared
+  8-core machine against the aim of about ten minutes. Two attempts at cutting
   it (moving repeated runs to `make test-full`, sharing builds) brought it
   to 17.5 minutes before the tests and coverage of the last two releases
   were added. On two cores the whole CI run took 64 minutes, inside its
