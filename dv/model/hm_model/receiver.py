@@ -38,6 +38,7 @@ CAUSE_PREEMPTION = 1
 CAUSE_OVERFLOW = 2
 CAUSE_ANTENNAS = 3
 CAUSE_TIMEOUT = 4
+CAUSE_REPLAY_TIMEOUT = 5
 CAUSE_COHERENCE = 6
 
 
@@ -62,6 +63,13 @@ class Options:
     # Cuts that the model cannot time (antenna loss, timeout, overflow), by burst id, as
     # (kept symbols, cause, last vector loaded with burst_active high)
     cuts: dict = None
+
+    # Replay aborts by burst id, as the data symbols that the abort keeps (last valid + 1, 0 for none valid)
+    replay_aborts: dict = None
+
+    # Vector by burst id from which a preemption leaves the burst's records as they are, because its
+    # final or abort record had entered hm_eq's readout by then
+    final_vectors: dict = None
 
 
 @dataclass
@@ -101,6 +109,7 @@ class BurstTrace:
     coherence_failed: bool = False
     cause: int = None
     sigma: int = 0
+    replay_last: int = None
 
     @property
     def admitted(self):
@@ -278,7 +287,8 @@ class Receiver:
                 superseded = traces.pop()
                 superseded.burst_id = None
                 if superseded.victim is not None:
-                    superseded.victim.kept, superseded.victim.cause = superseded.victim_before
+                    victim = superseded.victim
+                    victim.kept, victim.cause, victim.replay_last = superseded.victim_before
                 begin, _ = intervals.pop()
                 changed_at = last_sample_clock(candidate.time, period, len(antennas)) + opts.freeze_lag
                 intervals.append((begin, changed_at))
@@ -361,16 +371,24 @@ class Receiver:
         if not admitted:
             return
         old = admitted[-1]
+        final = (self.options.final_vectors or {}).get(old.burst_id)
+        if final is not None and final <= new.done_vector:
+            return
         count = old.cfg["num_symbols"]
         sigma = landed_shift(old, new.done_vector)
         keep = 0
         while keep < count and symbol_end(old.start, old.cfg, keep) + sigma - new.start < 0:
             keep += 1
-        before = (old.kept, old.cause)
+        before = (old.kept, old.cause, old.replay_last)
         old.cut(keep, CAUSE_PREEMPTION)
-        if (old.kept, old.cause) != before:
+        if (old.kept, old.cause) != before[:2]:
             new.victim = old
             new.victim_before = before
+
+            # Keep the last replayed frame of a live pass that ended before the lock
+            previous = count if before[0] is None else before[0]
+            if previous and new.done_vector > symbol_end(old.start, old.cfg, previous - 1) + old.sigma:
+                old.replay_last = replay.TRAINING_FRAMES + previous - 1
 
     def run_stream(self, re, im, configs):
         """Records of every admitted burst for ADC codes `re`, `im` (one array per build antenna).
@@ -396,6 +414,8 @@ class Receiver:
                     continue
                 trace.stored = store.admit(trace)
                 trace.drops = drops[id(trace)]
+                if trace.stored:
+                    self._abort_replay(trace)
                 burst_records = self.back_end(trace, y_re, y_im, antennas)
 
                 # Replace the live pass of a stored burst with its replay
@@ -409,6 +429,22 @@ class Receiver:
                 return Run(records, traces, alarms, conditioned)
             cut_ends = found
             landed = shifts
+
+    def _abort_replay(self, trace):
+        """Fix the last live frame L of a stored burst, then apply its replay abort.
+
+        The abort comes after the live pass, so L stays where the live cuts
+        left it. A preemption that keeps fewer symbols than the abort has
+        cut the burst again after it, and every other cut gives way to the
+        abort (Control unit section, Burst end and cuts).
+        """
+        count = trace.cfg["num_symbols"] if trace.kept is None else trace.kept
+        if trace.replay_last is None:
+            trace.replay_last = replay.TRAINING_FRAMES + count - 1
+        abort = (self.options.replay_aborts or {}).get(trace.burst_id)
+        if abort is not None and (trace.kept is None or abort <= trace.kept):
+            trace.kept = abort
+            trace.cause = CAUSE_REPLAY_TIMEOUT
 
     @staticmethod
     def _same_shifts(found, landed):
@@ -514,11 +550,17 @@ class Receiver:
         num = self.options.num_antennas
         context = nco.Context()
         count = cfg["num_symbols"] if trace.kept is None else trace.kept
+        frames = count
         word = None
         if replay_of is None:
             trace.live = []
+
+            # Run the live pass of a stored burst to its last replayed frame
+            if trace.stored and trace.replay_last is not None:
+                frames = max(count, trace.replay_last - replay.TRAINING_FRAMES + 1)
         elif count:
-            word = replay.final_word(replay_of, count + 1)
+            last = count + 1 if trace.replay_last is None else trace.replay_last
+            word = replay.final_word(replay_of, last)
             trace.symbols = []
         else:
             # Drop the entry of a burst cut with none valid, so only its abort record leaves
@@ -538,6 +580,7 @@ class Receiver:
             trace.cause = CAUSE_COHERENCE
             trace.coherence_failed = True
             count = 0
+            frames = 0
         weights = [eq.weight(int(code)) for code in bank.noise_code]
         data, lower, upper = eq.occupied_index(cfg)
         bins = airif.occupied(cfg) % n_fft
@@ -545,7 +588,7 @@ class Receiver:
         records = []
         tracker = track.TrackContext(replay=int(replay_of is not None))
         shifts = {}
-        for d in range(count):
+        for d in range(frames):
             shift = sum(step for landing, step in shifts.items() if landing <= d)
             if replay_of is not None:
                 shift = replay_of[d + 2].shift
@@ -569,6 +612,8 @@ class Receiver:
                 shifts[tracked.shift[1]] = shifts.get(tracked.shift[1], 0) + (1 if tracked.shift[2] else -1)
             if replay_of is None:
                 trace.orders.append((d, tracked.update, tracked.shift))
+            if d >= count:
+                continue
             out_re, out_im = eq.correct(x_re[data], x_im[data], corr.cpe_cos, corr.cpe_sin, corr.slope, subcarriers)
             llr = demap.llr(out_re, out_im, rel[data], cfg["modulation"])
             trace.symbols.append(SymbolTrace(d, mask, exponents, x_re, x_im, rel, out_re, out_im, corr))
