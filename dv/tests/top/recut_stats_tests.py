@@ -353,6 +353,14 @@ ABORT_STALL_AFTER = 40
 ABORT_STALL_CLOCKS = 5000
 ABORT_REPLAY_TIMEOUT = 1500
 
+# hm_demap's FIFO and hm_eq's output buffer, which records issued to the readout fill while the output is held
+DOWNSTREAM_BEATS = 10 + EQ_OUTPUT_BUFFER
+
+# Occupied half-width and pilot pairs that make records of 17 beats, so that both replayed records and the
+# abort record fit downstream of the readout
+NARROW_HALF = 10
+NARROW_PAIRS = 2
+
 
 def spliced(h, cfg_old, cfg_new, junction_of, new_tail=400, ahead=None):
     """Burst b, and b + 1 starting at the vector `junction_of` gives from b's start, after an optional chunk ahead."""
@@ -374,13 +382,18 @@ def spliced(h, cfg_old, cfg_new, junction_of, new_tail=400, ahead=None):
     return stimulus.Stream(re, im, bursts), old_start, junction
 
 
-@cocotb.test()
-async def preempt_after_replay_abort(dut):
-    """A burst that started inside data symbol 1 of a stored burst locks after that burst's replay timed out
-    having taken data frames 0 and 1, and cuts it again to symbol 0 (Control unit section, Burst end and cuts)."""
-    label = "preemption after a replay abort"
-    cfg = drop_config(7, 8, 0xB3, num_symbols=ABORT_SYMBOLS, ant_mask=0x1, block_mode=1)
-    tb, h, watch = await drop_bench(dut, seed=133, cfg=cfg, healthy=(0,))
+async def lock_after_replay_abort(dut, seed, cfg, distance, label):
+    """Stored burst b's replay times out after data frames 0 and 1, and b + 1, which started inside b's data
+    symbol 1, locks while b's record 1 waits in its slot (`distance` "waiting") or after b's abort record has
+    entered hm_eq's readout ("readout").
+
+    In the waiting case the lock cuts b again to symbol 0 (Control unit
+    section, Burst end and cuts). With the abort record in the readout, b's
+    records up to symbol 1 leave as they are (Equalizer section, Cuts and
+    abort records). Either way the counters and LB_RESULT must describe
+    what left the output.
+    """
+    tb, h, watch = await drop_bench(dut, seed=seed, cfg=cfg, healthy=(0,))
     eq = EqProbe(h)
     cocotb.start_soon(eq.run())
     handle = find_replay(dut.u_top)
@@ -391,6 +404,7 @@ async def preempt_after_replay_abort(dut):
     gate.hold = True
     await hm_regs.write(tb, "REPLAY_TIMEOUT", ABORT_REPLAY_TIMEOUT)
     period = cfg["sample_period"]
+    record_beats = len(airif.data_subcarriers(cfg)) + 1
 
     # Join the bursts and stall the sources inside b + 1's training block
     stream, old_start, junction = spliced(h, cfg, cfg, lambda s: symbol_end(s, cfg, 1) - ABORT_JUNCTION_BEFORE + 1)
@@ -402,65 +416,101 @@ async def preempt_after_replay_abort(dut):
     old, new = h.plan(stream, chunk, latency_checked=False)
     for item in (old, new):
         item.slot = h.slot
-        item.ant_drop = None
+        item.ant_drop = ()
     old.kept = UNKNOWN_CUT
     recut_keep = kept_symbols(old_start, cfg, junction)
+
+    # Records of b that the preemption would drop hold b + 1's training samples, so only the model checks them
+    old.drop_edges = tuple(range(recut_keep, ABORT_SYMBOLS))
     tb.log.info("%s: b + 1 at chunk vector %d, %d vectors before the end of b's data symbol 1, sources stall at %d for "
-                "%d clocks, the preemption keeps %d of %d symbols", label, junction, ABORT_JUNCTION_BEFORE, stall,
-                ABORT_STALL_CLOCKS, recut_keep, ABORT_SYMBOLS)
+                "%d clocks, the preemption keeps %d of %d symbols, records of %d beats", label, junction,
+                ABORT_JUNCTION_BEFORE, stall, ABORT_STALL_CLOCKS, recut_keep, ABORT_SYMBOLS, record_beats)
 
     # Open the output once b + 1 has locked
     await wait_arrival(h, watch, chunk + junction + REOPEN_AFTER_START)
     gate.hold = False
     tb.log.info("%s: output held until clock %d", label, h.now())
-    if not await wait_closed(h, old, 60_000):
-        h.board.error(f"{label}: burst b closed without an abort record")
-    else:
-        abort = old.aborts[0]
-        tb.log.info("%s: b's abort record names symbol %d, none valid %d", label, abort["symbol"], abort["none_valid"])
-        await h.check_last_burst(old, f"{label}, burst b", cause=CAUSE["preemption"])
-    await h.drain()
-    if not await h.wait_complete([old, new], 200_000):
-        h.board.error(f"{label}: the bursts did not finish")
 
     # Read the abort's kept symbols from the replay takes before it, which the Replay section fixes
     aborts = probe.aborts
     takes = [c for c in probe.takes if aborts and c < aborts[0]]
     abort_keep = max(len(takes) - 2, 0)
+
+    # Check LB_RESULT as soon as b closes, before b + 1 does
+    outcome = None
+    if not await wait_closed(h, old, 60_000):
+        h.board.error(f"{label}: burst b closed without an abort record")
+    else:
+        allowed = (recut_keep,) if distance == "waiting" else (abort_keep, recut_keep)
+        outcome = await check_statistics(h, old, label, abort_keep, CAUSE_REPLAY_TIMEOUT, recut_keep, allowed)
+    await h.drain()
+    if not await h.wait_complete([old, new], 200_000):
+        h.board.error(f"{label}: the bursts did not finish")
+
+    # Measure the order of the abort, the lock and b's end
     cuts = eq.cuts_of(0)
-    tb.log.info("%s: replay takes %s, abort at %s (keeps %d), cuts of b at hm_eq (clock, replay, last valid, none "
-                "valid) %s, b closed at %s", label, probe.takes, aborts, abort_keep,
-                [(c, cut["replay"], cut["last_valid"], cut["none_valid"]) for c, cut in cuts], eq.done.get(0))
     live_cuts = [c for c, cut in cuts if not cut["replay"]]
     replay_cuts = [c for c, cut in cuts if cut["replay"]]
-    if len(aborts) != 1 or not replay_cuts or not live_cuts or not replay_cuts[0] < live_cuts[0]:
-        h.board.error(f"{label}: no replay abort ahead of the preemption (aborts {aborts}, cuts {cuts}), so the case "
-                      f"was not reached")
+    closed = eq.done.get(0)
+    tb.log.info("%s: replay takes %s, abort at %s (keeps %d), cuts of b at hm_eq (clock, replay, last valid, none "
+                "valid) %s, b closed at %s", label, probe.takes, aborts, abort_keep,
+                [(c, cut["replay"], cut["last_valid"], cut["none_valid"]) for c, cut in cuts], closed)
+    lock = live_cuts[0] if live_cuts else None
+    waiting = [d for d in range(recut_keep, abort_keep) if lock is not None and eq.beats_by((0, d, 0), lock)]
+    if len(aborts) != 1 or not replay_cuts or lock is None or closed is None or not replay_cuts[0] < lock < closed:
+        h.board.error(f"{label}: no replay abort ahead of the lock before b closed (aborts {aborts}, cuts {cuts}, end "
+                      f"{closed}), so the case was not reached")
     elif abort_keep <= recut_keep:
         h.board.error(f"{label}: the abort keeps {abort_keep} symbols, not more than the preemption's {recut_keep}, so "
                       f"the case was not reached")
+    elif distance == "waiting" and waiting:
+        h.board.error(f"{label}: records of symbols {waiting} reached hm_demap before the lock, so the case was not "
+                      f"reached")
+    elif distance == "readout" and abort_keep * record_beats + 1 > DOWNSTREAM_BEATS:
+        h.board.error(f"{label}: {abort_keep} records of {record_beats} beats and the abort record do not fit the "
+                      f"{DOWNSTREAM_BEATS} beats after the readout, so the abort record was not in it at the lock")
 
-    # Compare with the model, given the replay decisions of the records and the abort's symbols
-    decisions = {k: int(item.fallback == 0) for k, item in enumerate((old, new)) if item.fallback is not None}
-    run = model_records(h, stream, cfg, replay_decisions=decisions, replay_aborts={0: abort_keep})
-    compare_with_model(h, run, [old, new], label)
-    trace = run.bursts[0]
-    tb.log.info("%s: model keeps %s symbols of b with cause %s, last replayed frame %s", label, trace.kept, trace.cause,
-                trace.replay_last)
-    if (trace.kept, trace.cause) != (recut_keep, receiver.CAUSE_PREEMPTION):
-        h.board.error(f"{label}: the model keeps {trace.kept} symbols with cause {trace.cause}")
+    # Compare with the model, given the replay decisions of the records, the abort, and the end of b if it came first
+    if outcome is not None:
+        delivered, cut_count = outcome
+        decisions = {k: int(item.fallback == 0) for k, item in enumerate((old, new)) if item.fallback is not None}
+        final = {0: vectors_by(watch.arrivals, replay_cuts[0]) - chunk} if cut_count == 1 and replay_cuts else None
+        run = model_records(h, stream, cfg, replay_decisions=decisions, replay_aborts={0: abort_keep},
+                            final_vectors=final)
+        compare_with_model(h, run, [old, new], label)
+        trace = run.bursts[0]
+        tb.log.info("%s: model keeps %s symbols of b with cause %s, last replayed frame %s", label, trace.kept,
+                    trace.cause, trace.replay_last)
+        if trace.kept != delivered:
+            h.board.error(f"{label}: the model keeps {trace.kept} symbols of b, the output {delivered}")
 
-    # Check the counters: the abort drops the frames it did not take, the preemption the symbols between
-    await ClockCycles(dut.clk, 400)
-    h.expected["CNT_BURSTS"] += 2
-    h.expected["CNT_ABORTS"] += 2
-    h.expected["CNT_DROPPED_SYMBOLS"] += ABORT_SYMBOLS - recut_keep
-    h.expected["CNT_REPLAY_TIMEOUTS"] += 1
-    await h.check_counters(label)
-    await h.check_last_burst(new, f"{label}, burst b + 1")
-    await h.check_irq(irq_mask("BURST_ADMITTED", "BURST_DONE", "BURST_ABORT"), label)
+        # Check the counters: the abort drops the frames it did not take, a second cut the symbols between
+        await ClockCycles(dut.clk, 400)
+        h.expected["CNT_BURSTS"] += 2
+        h.expected["CNT_ABORTS"] += cut_count
+        h.expected["CNT_DROPPED_SYMBOLS"] += ABORT_SYMBOLS - delivered
+        h.expected["CNT_REPLAY_TIMEOUTS"] += 1
+        await h.check_counters(label)
+        await h.check_last_burst(new, f"{label}, burst b + 1")
+        await h.check_irq(irq_mask("BURST_ADMITTED", "BURST_DONE", "BURST_ABORT"), label)
     watch.check()
     h.finish(allow_latency=True)
+
+
+@cocotb.test()
+async def preempt_after_replay_abort(dut):
+    """A burst that started inside data symbol 1 of a stored burst locks after that burst's replay timed out
+    having taken data frames 0 and 1, and cuts it again to symbol 0."""
+    cfg = drop_config(7, 8, 0xB3, num_symbols=ABORT_SYMBOLS, ant_mask=0x1, block_mode=1)
+    await lock_after_replay_abort(dut, 133, cfg, "waiting", "preemption after a replay abort")
+
+
+@cocotb.test()
+async def replay_abort_in_readout(dut):
+    """The same lock after the replay abort's abort record has entered hm_eq's readout behind short records."""
+    cfg = drop_config(7, 8, 0xB6, num_symbols=ABORT_SYMBOLS, ant_mask=0x1, block_mode=1, occ_half=NARROW_HALF,
+                      pairs=NARROW_PAIRS)
+    await lock_after_replay_abort(dut, 136, cfg, "readout", "preemption with the replay abort record in the readout")
 
 
 # Replayed CES1 of a burst cut with none valid: stored burst a holds the replay behind a held output,

@@ -19,6 +19,14 @@ CASES = [
         ),
     ),
     "preempt_after_replay_abort",
+    pytest.param(
+        "replay_abort_in_readout",
+        marks=pytest.mark.xfail(
+            reason="hm_eq ignores the preemption once the replay abort's abort record is in its readout, while "
+            "hm_ctrl counts it in CNT_ABORTS, CNT_DROPPED_SYMBOLS and LB_RESULT",
+            strict=False,
+        ),
+    ),
     "replayed_ces1_after_cut",
 ]
 
