@@ -1092,6 +1092,98 @@ that fixed it passes as well (7 tests of test_recut.py in 161 s). On the RTL
 before the cut-again change all three fail: b's abort record names data symbol 11, and the
 record of the last symbol of the drift case has no antenna-drop flag.
 
+Statistics after a second cut
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests are in ``dv/tests/top/recut_stats_tests.py``, run by the pytest
+node test_recut_stats in ``dv/tests/top/test_recut_stats.py`` on the large
+build, with the harness and port watch of the antenna-drop tests. Probes at
+the ports of hm_eq, hm_chest and hm_replay inside ``hm_top`` time the cuts,
+the records handed to hm_demap, the burst ends, the replay takes and the CES
+frames, so that each test can report whether its case was reached.
+
+The first three tests use the stream of preempt_after_timeout, so the burst
+timeout cuts b to 12 symbols long before b + 1 locks, and b + 1 started
+inside b's data symbol 10. They differ in where the output is held, and so
+in where b's last records and its abort record are when b + 1 locks. The
+abort record that leaves gives the symbols that b delivered. The model is
+run with the cut that this record shows (``Options.final_vectors`` when
+the lock left b alone), and LB_RESULT, read as soon as b closes,
+CNT_ABORTS and CNT_DROPPED_SYMBOLS must describe the same output: one cut
+with cause 4 and 12 symbols, or two cuts with cause 1 and 10 symbols. The
+replay-abort tests apply the same rule with the abort's symbols and cause
+5, and take the abort's symbols from the replay frames taken before it, as
+the Replay section fixes them (``Options.replay_aborts``).
+
+========================================  ====================================================================
+test                                      what it checks
+========================================  ====================================================================
+recut_records_waiting                     output held after record 8 of b until 520 vectors after b + 1's
+                                          start, so records 10 and 11 wait in their slots at the lock; b
+                                          delivers 10 symbols, CNT_ABORTS 2, CNT_DROPPED_SYMBOLS 10, LB_RESULT
+                                          cause 1
+recut_abort_in_readout                    output closed after 62 of the 97 beats of b's record 11, so the rest
+                                          fills hm_demap and hm_eq's output buffer and the abort record enters
+                                          the readout at the timeout cut, before b + 1 locks; expected failure
+recut_after_abort_left                    output not held, so b's abort record leaves during the stall and
+                                          b + 1's lock cuts nothing; b delivers 12 symbols, CNT_ABORTS 1,
+                                          CNT_DROPPED_SYMBOLS 8, LB_RESULT cause 4
+preempt_after_replay_abort                stored b with mask 0x1 and 3 data symbols, REPLAY_TIMEOUT 1,500,
+                                          b + 1 starting 30 vectors before the end of b's data symbol 1,
+                                          output held, every source held for 5,000 clocks 40 vectors after b's
+                                          last sample. b's replay takes data frames 0 and 1 and times out,
+                                          then b + 1 locks and cuts b again to symbol 0: records equal to the
+                                          model, CNT_ABORTS 2, CNT_DROPPED_SYMBOLS 2, CNT_REPLAY_TIMEOUTS 1,
+                                          LB_RESULT cause 1
+replay_abort_in_readout                   the same with an occupied half-width of 10 and two pilot pairs, so
+                                          that both 17-beat records and the abort record fit after the readout
+                                          and the abort record is in it when b + 1 locks; expected failure
+replayed_ces1_after_cut                   N = 512, CP = 32, four antennas at R = 8, W = 8. Stored a (3
+                                          symbols) holds the replay behind a held output, a set with S = 1 is
+                                          committed, then stored b and b + 1 starting 20 vectors before b's
+                                          last sample, which cuts b with none valid. Every source stops 6
+                                          vectors before the end of b + 1's training block until b's replayed
+                                          CES1 is taken, and the output opens. The CES1 frame must reach
+                                          hm_chest after the cut, take no bank and raise no ``error_o``; b
+                                          closes with one abort record with none valid, CNT_CHEST_ERRORS 0,
+                                          and the records of a and b + 1 equal the model
+test_model_preemption_after_replay_abort  plain pytest; with a replay abort that keeps 2 symbols the model
+                                          cuts b again to 1 with cause 1, and one that keeps 1 stays with
+                                          cause 5, in both cases replaying with the word of live frame S + 1
+test_model_lock_after_final_record        plain pytest; a lock after the vector given in
+                                          ``Options.final_vectors`` leaves an earlier timeout cut of 12
+                                          symbols, and one before it cuts again to 10
+========================================  ====================================================================
+
+Both expected failures show one fault, the second cut of a burst whose
+abort record is already in hm_eq's readout (Equalizer section, Cuts and
+abort records). hm_eq ignores the cut and the records leave whole with the
+earlier abort record, while hm_ctrl counts the cut. In
+recut_abort_in_readout 73 of the 97 beats of b's record 11 had been handed
+to hm_demap at the timeout cut (clock 12,558), b + 1 locked at 14,369 and b
+closed at 14,846. b delivered symbols 0 to 11 and an abort record naming
+11, equal to the model, while LB_RESULT read 0x0021000a (10 symbols, cause
+1), CNT_ABORTS 2 and CNT_DROPPED_SYMBOLS 10 against 12 symbols, cause 4, 1
+and 8. In replay_abort_in_readout the replay aborted at clock 8,021 after
+data frames 0 and 1, b + 1 locked at 11,624 and b closed at 12,102. b
+delivered symbols 0 and 1 and an abort record naming 1, while LB_RESULT
+showed 1 symbol and cause 1, CNT_ABORTS 2 and CNT_DROPPED_SYMBOLS 2
+against 2 symbols, cause 5, 1 and 1.
+
+The other tests pass on this release. In recut_records_waiting b + 1 locked
+at clock 14,377 with neither of b's records 10 and 11 at hm_demap, and b
+closed at 14,911 with an abort record naming 9. In recut_after_abort_left b
+closed at 12,602 and b + 1's CES1 request was taken at 14,392, with no
+second cut on the cut bus. In preempt_after_replay_abort the replay aborted
+at clock 8,021 keeping 2 symbols, the replay cut reached hm_eq at 8,102 and
+the preemption at 11,624, and b closed at 12,167 with symbol 0 and an abort
+record naming 0. In replayed_ces1_after_cut b's replayed CES1 was taken at
+clock 88,219, the cut with none valid reached hm_chest at 89,608 and the
+CES1 frame at 90,313, 705 clocks later. No bank was taken for b in the
+replay context, ``error_o`` stayed low and ``a_replay_cut_remembered`` was
+quiet, so the replayed CES1 of a burst marked as cut is reached at the top
+level. Each run takes 16 to 58 CPU seconds (``build/cpu_seconds.csv``).
+
 Register coverage
 ~~~~~~~~~~~~~~~~~
 
@@ -1750,8 +1842,13 @@ run took 12 minutes. The 600-burst target 2 run took 36 minutes at commit
 Known failing tests
 -------------------
 
-No test is marked as an expected failure. The last ones were fixed as
-follows.
+Two tests are marked as expected failures (``strict=False``), both for
+the second cut of a burst whose abort record has entered hm_eq's readout
+(Statistics after a second cut): test_recut_stats[recut_abort_in_readout]
+and test_recut_stats[replay_abort_in_readout]. CNT_ABORTS,
+CNT_DROPPED_SYMBOLS and LB_RESULT count the cut that hm_eq ignores, so
+they do not describe the records that leave. The earlier expected failures
+were fixed as follows.
 
 * test_target4_reconfiguration, full-count parts 1 and 2 (seeds 42 and
   43) left header SNR codes one or two from the model, because the model
