@@ -13,7 +13,9 @@ module hm_ring_formal
     input logic          sample_valid_i,
     input hm_sample_t    sample_i,
     input logic          req_valid_i,
-    input hm_frame_req_t req_i
+    input hm_frame_req_t req_i,
+    input logic          cut_valid_i,
+    input hm_cut_t       cut_i
 );
 
   logic req_ready;
@@ -32,8 +34,8 @@ module hm_ring_formal
       .req_valid_i    (req_valid_i),
       .req_ready_o    (req_ready),
       .req_i          (req_i),
-      .cut_valid_i    (1'b0),
-      .cut_i          ('0),
+      .cut_valid_i    (cut_valid_i),
+      .cut_i          (cut_i),
       .beat_valid_o   (beat_valid),
       .beat_o         (beat),
       .desc_valid_o   (desc_valid),
@@ -92,28 +94,55 @@ module hm_ring_formal
 
   assign beats = lanes << req_i.fft_log2;
 
+  // Keep the last live cut until a request of another burst is taken
+  logic cut_held_q;
+  hm_cut_t cut_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cut_held_q <= 1'b0;
+      cut_q <= '0;
+    end else if (cut_valid_i && !cut_i.replay) begin
+      cut_held_q <= 1'b1;
+      cut_q <= cut_i;
+    end else if (grant && req_i.desc.burst_id != cut_q.burst_id) begin
+      cut_held_q <= 1'b0;
+    end
+  end
+
   // Model the beats leaving the issue stage, one per clock from the clock after the grant
   logic [BeatWidth-1:0] issue_count_q;
+  logic [BeatWidth-1:0] issue_lanes_q;
   logic issue_first_q;
   hm_desc_t issue_desc_q;
   logic issue_valid;
   logic issue_last;
+  logic issue_stop;
+  logic alive_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       issue_count_q <= '0;
       issue_first_q <= 1'b0;
     end else begin
-      issue_count_q <= grant ? beats : (issue_valid ? issue_count_q - 1'b1 : '0);
+      issue_count_q <= grant ? beats : (issue_valid && !issue_stop ? issue_count_q - 1'b1 : '0);
       issue_first_q <= grant;
     end
     if (grant) begin
-      issue_desc_q <= req_i.desc;
+      issue_desc_q  <= req_i.desc;
+      issue_lanes_q <= lanes;
     end
+    alive_q <= rst_ni;
   end
 
   assign issue_valid = issue_count_q != '0;
   assign issue_last  = issue_count_q == BeatWidth'(1);
+
+  // Stop a live data frame beyond the kept cut while its last vector is still unread
+  assign issue_stop = issue_valid && cut_held_q && !issue_desc_q.replay
+      && issue_desc_q.kind == HmFrameData && issue_desc_q.burst_id == cut_q.burst_id
+      && (cut_q.none_valid || issue_desc_q.symbol > cut_q.last_valid)
+      && issue_count_q > issue_lanes_q;
 
   // Delay the model by the two stages to the port
   logic [Latency-2:0] model_valid_q;
@@ -141,7 +170,12 @@ module hm_ring_formal
   a_answer_desc :
   assert property (@(posedge clk_i) !rst_ni || !desc_valid || desc == model_desc_q[Latency-2]);
 
-  // Send the owed beats back to back, the last one flagged
+  // Take the next request only after the last beat's read or a stop
+  a_ready :
+  assert property (@(posedge clk_i) !rst_ni
+      || req_ready == (alive_q && (!issue_valid || issue_last)));
+
+  // Send the owed beats back to back, the last one flagged, or end a stopped frame unflagged
   a_beats_due :
   assert property (@(posedge clk_i) !rst_ni || beat_valid == model_valid_q[Latency-2]);
 
@@ -160,9 +194,10 @@ module hm_ring_formal
   assign remaining = ((u_dut.slot_last_q == '0) ? vectors_done : vectors_done << 1)
       + BeatWidth'(u_dut.slot_last_q) - BeatWidth'(u_dut.slot_q) + 1'b1;
 
-  // No cut reaches the reader here, so it never stops a frame
-  a_no_cut_held :
-  assert property (@(posedge clk_i) !rst_ni || !u_dut.cut_held_q);
+  a_cut_kept :
+  assert property (@(posedge clk_i) !rst_ni
+      || (u_dut.cut_held_q == cut_held_q && u_dut.cut_burst_q == cut_q.burst_id
+      && u_dut.cut_last_valid_q == cut_q.last_valid && u_dut.cut_none_valid_q == cut_q.none_valid));
 
   a_issue_active :
   assert property (@(posedge clk_i) !rst_ni || u_dut.active_q == issue_valid);
@@ -171,7 +206,8 @@ module hm_ring_formal
   assert property (@(posedge clk_i) !rst_ni || !issue_valid
       || (issue_count_q == remaining && u_dut.vectors_left_q != '0
       && u_dut.slot_q <= u_dut.slot_last_q && u_dut.slot_last_q <= 2'd1
-      && u_dut.first_q == issue_first_q && u_dut.desc_q == issue_desc_q));
+      && u_dut.first_q == issue_first_q && u_dut.desc_q == issue_desc_q
+      && issue_lanes_q == BeatWidth'(u_dut.slot_last_q) + 1'b1));
 
   a_issue_limit :
   assert property (@(posedge clk_i) !rst_ni
@@ -185,7 +221,7 @@ module hm_ring_formal
 
   a_desc_hold :
   assert property (@(posedge clk_i) !rst_ni || !model_first_q[0]
-      || (u_dut.desc_q == model_desc_q[0] && issue_desc_q == model_desc_q[0] && issue_valid
+      || (u_dut.desc_q == model_desc_q[0] && issue_desc_q == model_desc_q[0]
       && !issue_first_q));
 
   a_output :
