@@ -1,6 +1,6 @@
 # Formal proofs, one SymbiYosys run per harness folder
 
-PROOFS    ?= ctrl symbols credit chest replay ring reader
+PROOFS    ?= ctrl symbols credit chest cuts replay ring reader
 BUILD_DIR ?= $(or $(HM_BUILD_ROOT),../../build)/formal
 SBY       ?= sby
 export TMPDIR := /tmp
