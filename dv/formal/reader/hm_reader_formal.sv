@@ -114,6 +114,7 @@ module hm_reader_formal
   hm_desc_t issue_desc_q;
   logic issue_valid;
   logic issue_last;
+  logic alive_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -126,6 +127,7 @@ module hm_reader_formal
     if (grant) begin
       issue_desc_q <= req_i.desc;
     end
+    alive_q <= rst_ni;
   end
 
   assign issue_valid = issue_count_q != '0;
@@ -156,6 +158,11 @@ module hm_reader_formal
 
   a_answer_desc :
   assert property (@(posedge clk_i) !rst_ni || !desc_valid || desc == model_desc_q[Latency-2]);
+
+  // Take the next request only in the clock of the last beat's read
+  a_ready :
+  assert property (@(posedge clk_i) !rst_ni
+      || req_ready == (alive_q && (!issue_valid || issue_last)));
 
   // Send the owed beats back to back, the last one flagged
   a_beats_due :

@@ -136,7 +136,7 @@ module hm_ring_formal
   end
 
   assign issue_valid = issue_count_q != '0;
-  assign issue_last  = issue_count_q == BeatWidth'(1);
+  assign issue_last = issue_count_q == BeatWidth'(1);
 
   // Stop a live data frame beyond the kept cut while its last vector is still unread
   assign issue_stop = issue_valid && cut_held_q && !issue_desc_q.replay
