@@ -1,9 +1,10 @@
 Formal proofs
 =============
 
-Seven SymbiYosys proofs cover what simulation misses most easily: commit
+Eight SymbiYosys proofs cover what simulation misses most easily: commit
 atomicity, symbol conservation, exclusive ownership of channel banks and store
-regions, credit conservation and progress of a frame request. Each proof has
+regions, the cut memory of the channel estimator, credit conservation and
+progress of a frame request. Each proof has
 its own folder under ``dv/formal/`` with a ``.sby`` file and a harness module.
 The harness instantiates the unit at the small build or smaller, drives its
 inputs freely except for the assumptions listed below, and states every
@@ -30,27 +31,39 @@ Every proof below is unbounded. A k-induction proof holds for every reachable
 state once the base case passes to depth k and the assertions are inductive
 at depth k, so its depth is not a bound on the trace.
 
-=========  =====================================  ====================================  =====================  ==============
-proof      unit                                   size                                  engine                 result
-=========  =====================================  ====================================  =====================  ==============
-ctrl       ``hm_ctrl``                            small build, 4 configuration slots    k-induction, depth 3   pass, 46 s
-symbols    ``hm_eq_slots``, ``hm_fft_cancel``     5 symbol-buffer slots                 k-induction, depth 3   pass, 75 s
-credit     ``hm_fft_sched`` and ``hm_eq_slots``   small build, 5 slots                  k-induction, depth 4   pass, 46 s
-chest      ``hm_chest``                           small build, 2 banks                  ABC PDR                pass, 124 s
-replay     ``hm_replay_alloc``                    4 entries, 1,024-sample store         k-induction, depth 2   pass, 103 s
-ring       ``hm_acq_ring``                        small build, N from 128 to 512        k-induction, depth 3   pass, 2 s
-reader     ``hm_replay_reader``                   small build, N from 128 to 512        k-induction, depth 3   pass, 2 s
-=========  =====================================  ====================================  =====================  ==============
+=========  =====================================  ====================================  =====================
+proof      unit                                   size                                  engine
+=========  =====================================  ====================================  =====================
+ctrl       ``hm_ctrl``                            small build, 4 configuration slots    k-induction, depth 3
+symbols    ``hm_eq_slots``, ``hm_fft_cancel``     5 symbol-buffer slots                 k-induction, depth 3
+credit     ``hm_fft_sched`` and ``hm_eq_slots``   small build, 5 slots                  k-induction, depth 4
+chest      ``hm_chest``                           small build, 2 banks                  ABC PDR
+cuts       ``hm_chest``                           small build, 4 cuts per context       k-induction, depth 2
+replay     ``hm_replay_alloc``                    4 entries, 1,024-sample store         k-induction, depth 2
+ring       ``hm_acq_ring``                        small build, N from 128 to 512        k-induction, depth 3
+reader     ``hm_replay_reader``                   small build, N from 128 to 512        k-induction, depth 3
+=========  =====================================  ====================================  =====================
 
-The k-induction proofs run on ``smtbmc`` with Bitwuzla. The times are the
-SymbiYosys run times, elaboration included, on a machine shared with several
-simulation jobs (load about 14 on 8 cores). There ``make formal`` took
-3 minutes 36 seconds for all seven proofs and 2 minutes 44 seconds of
-processor time. The ``symbols`` and ``credit`` rows were run again alone
-with the fifth slot and the readout order of each context, beside two
-simulations, and took 26 s and 16 s of processor time. With the
-transform's cancel added to both harnesses they were run again alone and
-passed in 12 s and 13 s. ``make formal`` as a whole was not run again.
+The k-induction proofs run on ``smtbmc`` with Bitwuzla. Every proof passes.
+The table below gives the processor time of each proof, elaboration and
+solvers included, from one run of each target. That run was made on a
+machine shared with synthesis, layout and simulation jobs (load about 22 on
+8 cores), so the wall-clock times are about four times the processor
+times. ``make formal`` took 12 minutes 38 seconds at that load for all
+eight proofs, with 121 seconds of processor time.
+
+=========  ==============  ==========
+proof      processor time  wall clock
+=========  ==============  ==========
+ctrl       22 s            101 s
+symbols    14 s            64 s
+credit     11 s            46 s
+chest      25 s            101 s
+cuts       1.5 s           6 s
+replay     41 s            166 s
+ring       2.0 s           7 s
+reader     1.8 s           6 s
+=========  ==============  ==========
 
 The ``symbols`` and ``credit`` proofs close at depths 3 and 4 because their
 helper invariants (each readout order against the slot table, and each
@@ -89,6 +102,35 @@ sequence software can write and more. The validator is kept, so "rejected"
 means rejected by the real checks. The fold-check failure reports and the
 channel-estimator error are free inputs too. The harness assumes that a burst end
 (``burst_done_i``) names a slot that holds an admitted burst.
+
+The late-shift bound (``a_late_shift_bound`` of hm_ctrl_seq, Control unit
+section, Symbol tracking) is not proved, because it does not follow from
+hm_ctrl. It bounds the sum of ``prefix_skipped`` - CP over the live requests
+of a burst taken from the clock before its symbol count reaches S. These
+values come in on ``frame_req_i``, which is free in the harness, so nothing
+there stops five such requests with ``prefix_skipped`` = CP + 1. The bound
+holds in the system because of three facts outside the unit:
+
+- the frame scheduler moves a window by one sample per landed order, at
+  most two per request (FFT section, Window shift),
+- hm_track orders each further shift only after one more sample of drift
+  (Pilot tracker section, Window shift), so the shifts within a span of
+  vectors are limited by the clock offset, and
+- a frame requested after the count reaches S starts within the input
+  ring's 2^(L+1) vectors before that time, or the ring overflows and the
+  sequencer cuts the burst before that frame.
+
+The proof would need one assumption on ``frame_req_i`` that joins the last
+two facts: the live requests of one burst whose first samples lie within
+2^(L+1) vectors of each other carry at most four later shifts in all, and
+no live request of a burst is taken after its count reaches S with a first
+sample more than 2^(L+1) vectors before that clock. The first half holds
+only below a clock offset of 977 ppm in the large build and 3,906 ppm in
+the small one, and it is the argument of the Control unit section restated
+at the port. Proving it would need a harness around hm_track, the frame
+scheduler and the input ring. The assertion therefore stays a simulation
+check, which ``unit/ctrl`` ``test_cut_follows_window_shifts`` provokes with
+four late shifts.
 
 Symbol conservation
 -------------------
@@ -175,11 +217,33 @@ credit, and when a credit pulse reaches the scheduler, so the cut removes
 where a frame is but not how many there are. The transit count is kept per
 context, and a frame leaves it in the context it was requested in. The
 harness assumes that the replay store offers only replay frames, as the
-scheduler's own assertion requires. The transform's drop and cancel pulses
-are free inputs. Each takes a live frame out of the transit count, because
-the scheduler returns that frame's credit itself, and the harness allows one
-only while a live frame is in transit. The simulation twin counts the real
+scheduler's own assertion requires. The simulation twin counts the real
 frames between the scheduler and ``hm_eq``.
+
+The transform's drop and cancel pulses (``frame_drop_i`` and
+``frame_cancel_i``) are free inputs. Each takes a live frame out of the
+transit count, because the scheduler returns that frame's credit itself.
+One assumption constrains them: in every clock the live data frames that
+reach ``hm_eq``, the live CES credits and the two pulses together number at
+most the live frames in transit. Each part of it is a rule of the FFT
+section, and nothing more:
+
+- Dropped frames. The input ring stops only live data frames (``ring``
+  proof), and the replay reader never breaks a frame (``reader`` proof), so
+  a drop belongs to a live frame that was requested earlier. No bin or
+  descriptor of it leaves, so it never reaches ``hm_eq``.
+- Cancelled frames. Only live data frames are cancelled, no bin or
+  descriptor of them leaves, and the credit comes back once, in the clock
+  after the frame's first output position.
+- A stopped frame enters at most (N - 1)·n_act beats, so it never reaches
+  the first output position and is never also cancelled.
+
+The harness is looser than these rules wherever a count cannot tell frames
+apart. A pulse can come in any clock in which a live frame is in transit,
+with no cut before it, for a CES frame as well as a data frame, and both
+pulses can come in one clock. Nothing ties them to the order of frames or
+to the transform's latency, so every pulse pattern that the FFT section
+allows is covered.
 
 Exclusive ownership
 -------------------
@@ -200,6 +264,33 @@ once. The proof is unbounded (ABC PDR), so it has no depth. It took
 124 seconds (43 seconds of processor time) with ``a_stale_freed`` added,
 and with the stale-bank release removed from ``hm_chest`` it fails
 ``a_stale_freed`` at step 8.
+
+The ``cuts`` harness proves the cut memory of ``hm_chest`` on which the
+Channel estimator section relies for replayed CES frames:
+
+- ``a_replay_cut_remembered``: a replayed CES1 frame of the watched burst is
+  recognized as cut, so it takes no bank, when a cut with ``none_valid``
+  named that burst, at most three such cuts of other bursts followed, and
+  no replayed CES1 frame of another burst started in between.
+
+Cuts of both contexts count, because a live cut is remembered in the replay
+context too. The cuts, the frames and the watched burst are free. The count
+of later cuts is part of the assertion rather than an assumption, so the
+proof shows that the memory holds four cuts. That no more than four fall
+within a replayed frame's flight rests on the admission rules of hm_ctrl
+and on the transform's latency. Only the top-level form of the assertion in
+``dv/sva/hm_chest_sva.sv`` checks that, in simulation. The top-level form
+also leaves out the condition on other replayed CES1 frames, which is
+stronger here than the unit's rule (the unit forgets its cuts only at a
+CES1 frame that is not cut). The proof closes at depth 2 with one helper,
+which places the watched cut in the memory at the position given by the
+later cuts. With a memory of three entries, or with live cuts kept out of
+the replay context, a bounded run of 10 steps fails.
+
+The assertion is a proof of its own, because with it added to the ``chest``
+harness the PDR run did not end within the 8-minute limit. The ``cuts``
+harness needs no bank state, so the rest of ``hm_chest`` drops out and
+k-induction closes in seconds.
 
 The ``replay`` harness proves for the store allocator of ``hm_replay``:
 
@@ -222,25 +313,43 @@ Progress
 
 The ``ring`` harness proves for the input ring of ``hm_acq`` that a granted
 frame request (``req_valid_i`` and ``req_ready_o``) is answered within a fixed
-bound:
+bound, and that a frame beyond a cut is stopped as the Acquisition section
+(Frames beyond a cut) states:
 
 - ``a_answer`` and ``a_answer_desc``: the request's descriptor leaves
   3 clocks after the grant, together with the frame's first beat.
-- ``a_beats_due``, ``a_beat_first`` and ``a_beat_last``: exactly N·n_act beats
+- ``a_beats_due``, ``a_beat_first`` and ``a_beat_last``: N·n_act beats
   follow back to back, and the last one is flagged, so the frame ends
   N·n_act + 2 clocks after the grant (at most 1,026 clocks in the small build
-  and 8,194 in the large one).
+  and 8,194 in the large one). A frame that meets the stop rule ends with
+  the beat of the clock in which the rule holds, and none of its beats is
+  flagged last.
+- ``a_ready``: ``req_ready_o`` is high exactly while no frame is being read
+  or the last beat's read is issued, and low in the first clock after
+  reset. The request after a stopped frame is therefore taken from the
+  next clock on.
 
-The ring RAM is cut, because sample values do not steer the issue logic. The
-harness assumes that a waiting request is held and that its mask and size are
-legal. It ties the cut input off, so the proof does not cover a frame that the
-reader stops at a cut (Acquisition section, Frames beyond a cut). Its
-simulation twin ends the beats owed by such a frame at the stop, and
-``unit/fft`` ``transform_dropped_frames`` checks the transform's side. The same answer holds whether the samples are present or have been
-overwritten, in which case zeros are sent and the overflow is flagged.
+The harness keeps its own copy of the last cut with ``replay`` = 0, clears
+it at a request of another burst, and applies the four conditions of the
+stop rule to the frame it expects. The unit's stop decision is thus checked
+against the rule rather than taken from the unit. The cut input
+(``cut_valid_i`` and ``cut_i``) is free in every clock with no assumption,
+because the interface states none: a cut may name any burst, symbol and
+context and may come in consecutive clocks. The ring RAM is cut, because
+sample values do not steer the issue logic. The harness assumes that a
+waiting request is held and that its mask and size are legal. The same
+answer holds whether the samples are present or have been overwritten, in
+which case zeros are sent and the overflow is flagged.
 
-The ``reader`` harness proves the same five properties, with the same bound,
-for the replay store's reader in ``hm_replay``. There the request is a copy of
+To check that the stop properties bite, single faults were put into a copy
+of ``hm_acq_ring``. Without the ``none_valid`` term, the context term or
+the kind term of the stop, or with the kept cut cleared at a request of its
+own burst, a bounded run of 12 steps fails. Without the last-vector term the
+induction fails, because a real trace of that fault needs a whole frame.
+
+The ``reader`` harness proves the same properties except the stop, with the
+same bound, for the replay store's reader in ``hm_replay``, which has no cut
+input. There the request is a copy of
 the reader's own offer (``offer_o``), which the harness assumes, as the
 scheduler raises a replay request only from a valid offer. The store, time
 and frequency words are free inputs, because the reader's RAMs sit in
@@ -256,9 +365,10 @@ bind file                          bound to                               proper
 ``dv/sva/hm_eq_slots_sva.sv``      ``hm_eq_slots``                        symbol conservation and live first, every slot and burst
 ``dv/sva/hm_credit_sva.sv``        ``hm_top``                             credit conservation per context, real frames in transit,
                                                                           output cancel only beyond a cut of every burst
-``dv/sva/hm_chest_sva.sv``         ``hm_chest``                           bank ownership and stale banks for every burst, no ``error_o``
+``dv/sva/hm_chest_sva.sv``         ``hm_chest``                           bank ownership and stale banks for every burst, no ``error_o``,
+                                                                          replayed CES1 of every burst cut with none valid dropped
 ``dv/sva/hm_replay_sva.sv``        ``hm_replay_alloc``                    store and table regions
-``dv/sva/hm_frame_source_sva.sv``  ``hm_acq_ring``, ``hm_replay_reader``  request answer and beat count
+``dv/sva/hm_frame_source_sva.sv``  ``hm_acq_ring``, ``hm_replay_reader``  request answer, ready, beat count, stop at a kept cut
 =================================  =====================================  =========================================================
 
 The twins check every frame and burst rather than a watched one. The

@@ -398,8 +398,11 @@ cut that keeps no symbol until a CES1 frame of that id starts, and fails
 when a replayed CES1 frame of a marked burst is not recognized as cut. A
 live CES1 frame clears the mark as well, so that an id reused 256 bursts
 later starts clean. A burst cut before its own live CES1 frame arrives is
-therefore not checked. The ``chest`` proof does not carry the assertion,
-because the bound rests on the admission rules of hm_ctrl.
+therefore not checked. The ``cuts`` proof shows the unit's part: a replayed
+CES1 frame is recognized as cut while its cut is one of the last four with
+``none_valid`` and no replayed CES1 frame of another burst has started
+since. The bound on the cuts itself rests on the admission rules of hm_ctrl
+and is checked in simulation only.
 
 The unit test ``cut_memory`` drives the memory, ``live_cut_covers_replay``
 drives a live cut that meets replayed CES frames before and after they take

@@ -291,7 +291,8 @@ clock in which its count reaches S, later ones counted positive, and fails
 when the sum exceeds four. The shifts of the requests taken in that clock
 and in the clock before it are counted too, because the end time compared
 in that clock does not hold them yet. The ctrl proof leaves this assertion
-out, because the bound rests on the tracking loop outside hm_ctrl.
+out, because the bound rests on the tracking loop and the input ring
+outside hm_ctrl.
 
 Burst end and cuts
 ------------------
