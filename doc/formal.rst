@@ -332,7 +332,8 @@ bound, and that a frame beyond a cut is stopped as the Acquisition section
 The harness keeps its own copy of the last cut with ``replay`` = 0, clears
 it at a request of another burst, and applies the four conditions of the
 stop rule to the frame it expects. The unit's stop decision is thus checked
-against the rule rather than taken from the unit. The cut input
+against the rule rather than taken from the unit, here and in the
+simulation twin. The cut input
 (``cut_valid_i`` and ``cut_i``) is free in every clock with no assumption,
 because the interface states none: a cut may name any burst, symbol and
 context and may come in consecutive clocks. The ring RAM is cut, because
@@ -349,11 +350,10 @@ induction fails, because a real trace of that fault needs a whole frame.
 
 The ``reader`` harness proves the same properties except the stop, with the
 same bound, for the replay store's reader in ``hm_replay``, which has no cut
-input. There the request is a copy of
-the reader's own offer (``offer_o``), which the harness assumes, as the
-scheduler raises a replay request only from a valid offer. The store, time
-and frequency words are free inputs, because the reader's RAMs sit in
-``hm_replay``.
+input. There the request is a copy of the reader's own offer (``offer_o``),
+which the harness assumes, as the scheduler raises a replay request only
+from a valid offer. The store, time and frequency words are free inputs,
+because the reader's RAMs sit in ``hm_replay``.
 
 Simulation twins
 ----------------
