@@ -107,9 +107,13 @@ The late-shift bound (``a_late_shift_bound`` of hm_ctrl_seq, Control unit
 section, Symbol tracking) is not proved, because it does not follow from
 hm_ctrl. It bounds the sum of ``prefix_skipped`` - CP over the live requests
 of a burst taken from the clock before its symbol count reaches S. These
-values come in on ``frame_req_i``, which is free in the harness, so nothing
-there stops five such requests with ``prefix_skipped`` = CP + 1. The bound
-holds in the system because of three facts outside the unit:
+values come in on ``frame_req_i``, which is free in the harness. A bounded
+run of the harness with a copy of the assertion added fails at step 13.
+With every live request held within two samples of CP, the scheduler's own
+limit, it still fails at step 15: requests that move by +1, +2 and +2
+samples are taken in the clock before the count reaches S, in that clock
+and in the next one. The bound holds in the system because of three facts
+outside the unit:
 
 - the frame scheduler moves a window by one sample per landed order, at
   most two per request (FFT section, Window shift),
