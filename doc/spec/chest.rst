@@ -222,7 +222,7 @@ H = 55, 200 bursts per row). The worst bound is the smallest
 to be compared with 1/4.
 
 ==================  ===  ======  ===============  ===========  ========
-case                A    SNR     \|C\|/E range     worst bound  failed
+case                A    SNR     C/E range        worst bound  failed
 ==================  ===  ======  ===============  ===========  ========
 good, CP = N/16     4    10 dB   0.857 to 0.966   0.891        0
 good, CP = N/16     4    30 dB   0.970 to 0.994   0.981        0
