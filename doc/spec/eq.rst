@@ -288,17 +288,24 @@ the last valid symbol.
 
 A cut is ignored once the abort record of its burst has entered the
 readout, or once the burst's final record has been handed on, so every
-burst gets at most one abort record and one ``burst_done_o`` pulse. hm_ctrl
-cuts a burst again when a preemption keeps fewer symbols than an earlier
-cut or a replay abort (Control unit section, Burst end and cuts), and that
-cut can arrive after the abort record of the earlier cut has entered the
-readout but before it is handed on. The abort record then names the
-earlier cut's last valid symbol, and the records up to that symbol leave
-whole, because every one of them was issued to the readout ahead of the
-abort record. Only the symbols beyond the earlier cut are dropped. hm_ctrl
-counts the later cut all the same, so in this case CNT_DROPPED_SYMBOLS and
-the symbol count of LB_RESULT assume fewer symbols than the burst
-delivers.
+burst gets at most one abort record and one ``burst_done_o`` pulse. This
+includes a cut in the clock in which the abort record enters the readout
+or the final record is handed on. hm_ctrl cuts a burst again when a
+preemption keeps fewer symbols than an earlier cut or a replay abort
+(Control unit section, Burst end and cuts), and that cut can arrive after
+the abort record of the earlier cut has entered the readout but before it
+is handed on. The abort record then names the earlier cut's last valid
+symbol, and the records up to that symbol leave whole, because every one
+of them was issued to the readout ahead of the abort record. Only the
+symbols beyond the earlier cut are dropped.
+
+``cut_ignored_o`` is high for one clock, the clock after ``cut_valid_i``,
+when the cut changes nothing that leaves the unit. That is a cut that is
+ignored by the rule above, or a later cut that keeps at least as many
+symbols as a pending entry of its burst. hm_ctrl counts a cut only when
+this report stays low, so its counters and last-burst values describe the
+cut that closes the burst. The report is decided from the table in the
+clock of the cut and needs no stall.
 
 The abort record takes its tag, and ``burst_done_slot_o`` its slot, from
 ``cut_slot_i``, which hm_ctrl sends beside every cut. The active slot
@@ -439,6 +446,7 @@ port                      dir  width                        meaning
 ``cut_valid_i``           in   1                            cut valid
 ``cut_i``                 in   ``cut_t``                    cut
 ``cut_slot_i``            in   2                            configuration slot of the cut's burst
+``cut_ignored_o``         out  1                            the cut of the clock before changed nothing
 ``credit_o``              out  1                            one symbol-buffer credit returned
 ``credit_replay_o``       out  1                            the credit was held by a replay frame
 ``rec_valid_o``           out  1                            record beat valid

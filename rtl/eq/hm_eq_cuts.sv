@@ -24,6 +24,7 @@ module hm_eq_cuts
     input  logic                       cut_valid_i,
     input  cut_t                       cut_i,
     output logic                       cut_take_o,
+    output logic                       cut_ignored_o,
     // Records issued and bursts finished
     input  logic                       issued_i,
     input  logic  [HmBurstIdWidth-1:0] issued_burst_i,
@@ -172,6 +173,16 @@ module hm_eq_cuts
   end
 
   assign cut_take_o = cut_valid_i && !cut_closed;
+
+  // Report a cut that changes nothing that leaves, so that hm_ctrl counts only cuts that close
+  // the burst. The report is registered and follows the cut by one clock.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_ignored_o <= 1'b0;
+    end else begin
+      cut_ignored_o <= cut_valid_i && (cut_closed || cut_keep);
+    end
+  end
 
   // Discard a frame beyond a cut in the table or in this cycle
   always_comb begin

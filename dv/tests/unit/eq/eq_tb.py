@@ -609,11 +609,13 @@ async def run_two_cuts(dut, live_first):
     exps = [(1, 1, 1, 1)] * symbols
 
     async def cut(replay, last_valid):
+        """Send one cut and return the ignored report of the clock after it."""
         bench.cut_cycle = bench.cycle_now()
         dut.cut_valid_i.value = 1
         dut.cut_i.value = ref.pack([(replay, 1), (1, 8), (last_valid, 10), (0, 1)])
         await FallingEdge(dut.clk_i)
         dut.cut_valid_i.value = 0
+        return int(dut.cut_ignored_o.value)
 
     # Replay symbols 0 and 1 behind a held output, then the replay abort and a late live cut
     bench.ready_rate = 0.0
@@ -627,10 +629,13 @@ async def run_two_cuts(dut, live_first):
     for _ in range(100):
         await FallingEdge(dut.clk_i)
     order = [(0, 3), (1, 1)] if live_first else [(1, 1), (0, 3)]
+    reports = []
     for replay, last_valid in order:
-        await cut(replay, last_valid)
+        reports.append(await cut(replay, last_valid))
         await FallingEdge(dut.clk_i)
-    dut._log.info("cuts (replay, last valid) %s with the output held", order)
+    dut._log.info("cuts (replay, last valid) %s with the output held, ignored reports %s", order, reports)
+    # A later cut that keeps more symbols than the pending one changes nothing and is reported
+    assert reports == ([0, 0] if live_first else [0, 1]), f"ignored reports {reports}"
 
     bench.ready_rate = 1.0
     for _ in range(4000):
@@ -684,17 +689,22 @@ async def run_recut(dut, replay, delay, hold=200):
         bench.corr_plan[s] = (cpes[s], slopes[s], 30 + s)
 
     async def cut(cut_replay, last_valid):
+        """Send one cut and return the ignored report of the clock after it, which lasts one clock."""
         dut.cut_valid_i.value = 1
         dut.cut_slot_i.value = bench.cfg_slot
         dut.cut_i.value = ref.pack([(cut_replay, 1), (1, 8), (last_valid, 10), (0, 1)])
         await FallingEdge(dut.clk_i)
         dut.cut_valid_i.value = 0
+        report = int(dut.cut_ignored_o.value)
+        await FallingEdge(dut.clk_i)
+        assert not dut.cut_ignored_o.value, "the ignored report lasted more than one clock"
+        return report
 
     # Send symbols 0 to 2 of a longer burst, then cut it at symbol 2
     for s in range(symbols):
         await bench.send_frame(desc_word(1, s, replay=replay, ant_use=full, exponents=exps[s],
                                          slot=bench.cfg_slot), frames[s], list(range(ANTENNAS)))
-    await cut(replay, 2)
+    assert await cut(replay, 2) == 0, "the first cut was reported as ignored"
 
     # Hold the output once the abort record enters the readout, then cut again at symbol 0
     start_abort = dut.u_eq.start_abort
@@ -708,7 +718,7 @@ async def run_recut(dut, replay, delay, hold=200):
     if delay is not None:
         for _ in range(delay):
             await FallingEdge(dut.clk_i)
-        await cut(0, 0)
+        assert await cut(0, 0) == 1, "the second cut was not reported as ignored"
         dut._log.info("abort record entered the readout at cycle %d, second cut %d clocks later", entered, delay)
     while bench.cycle_now() < entered + hold:
         await FallingEdge(dut.clk_i)
@@ -721,7 +731,7 @@ async def run_recut(dut, replay, delay, hold=200):
             if dut.rec_valid_o.value and head[0] and head[8]:
                 break
             await FallingEdge(dut.clk_i)
-        await cut(0, 0)
+        assert await cut(0, 0) == 1, "the second cut was not reported as ignored"
         assert bench.done, "the abort record did not leave beside the second cut"
         dut._log.info("abort record entered the readout at cycle %d, second cut as it left", entered)
 
