@@ -55,6 +55,7 @@ module hm_ctrl
     output logic                                                cut_valid_o,
     output cut_t                                                cut_o,
     output logic       [     HmSlotWidth-1:0]                   cut_slot_o,
+    input  logic                                                cut_ignored_i,
     output logic                                                burst_active_o,
     output logic                                                burst_start_o,
     input  logic                                                burst_done_i,
@@ -333,6 +334,37 @@ module hm_ctrl
   assign status.ant_dropped = ant_dropped | stream_drop;
   assign status.ant_stalled = ant_stalled;
 
+  // Hold each cut for one clock until hm_eq reports whether it took it
+  typedef struct packed {
+    cut_t cut;
+    hm_cut_cause_e cause;
+    logic [HmSymCountWidth-1:0] delivered;
+    logic [HmSymCountWidth-1:0] dropped;
+  } counted_cut_t;
+
+  logic counted_valid_q;
+  counted_cut_t counted_q;
+  logic cut_counted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counted_valid_q <= 1'b0;
+    end else begin
+      counted_valid_q <= cut_valid_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cut_valid_o) begin
+      counted_q.cut <= cut_o;
+      counted_q.cause <= cut_cause;
+      counted_q.delivered <= cut_delivered;
+      counted_q.dropped <= cut_dropped;
+    end
+  end
+
+  assign cut_counted = counted_valid_q && !cut_ignored_i;
+
   // Counter increments
   logic [HmNumCounters-1:0][HmIncrementWidth-1:0] increments;
 
@@ -341,15 +373,15 @@ module hm_ctrl
     increments[HmCntBursts] = HmIncrementWidth'(burst_valid_o);
     increments[HmCntFalseAlarms] = HmIncrementWidth'(false_alarms);
     increments[HmCntMissingLocks] = HmIncrementWidth'(missing_lock);
-    increments[HmCntAborts] = HmIncrementWidth'(cut_valid_o);
-    increments[HmCntDroppedSymbols] = cut_valid_o ? HmIncrementWidth'(cut_dropped) : '0;
+    increments[HmCntAborts] = HmIncrementWidth'(cut_counted);
+    increments[HmCntDroppedSymbols] = cut_counted ? HmIncrementWidth'(counted_q.dropped) : '0;
     increments[HmCntAntDrops] = HmIncrementWidth'(ant_rises);
     increments[HmCntOverflows] = HmIncrementWidth'(overflow_i);
     increments[HmCntRejects] = HmIncrementWidth'(rejects);
     for (int a = 0; a < NumAntennas; a++) begin
       increments[HmCntClips+a] = HmIncrementWidth'(clip_event_i[a]);
     end
-    increments[HmCntReplayTimeouts] = HmIncrementWidth'(cut_valid_o && cut_o.replay);
+    increments[HmCntReplayTimeouts] = HmIncrementWidth'(cut_counted && counted_q.cut.replay);
     increments[HmCntRotationFails] = HmIncrementWidth'(rotation_fail_valid_i);
     increments[HmCntChestErrors] = HmIncrementWidth'(chest_error_i);
   end
@@ -376,10 +408,11 @@ module hm_ctrl
       .admit_coarse_i (admit_coarse),
       .admit_tag_i    (admit_tag),
       .admit_symbols_i(admit_symbols),
-      .cut_valid_i    (cut_valid_o),
-      .cut_i          (cut_o),
-      .cut_cause_i    (cut_cause),
-      .cut_delivered_i(cut_delivered),
+      .cut_valid_i    (cut_counted),
+      .cut_i          (counted_q.cut),
+      .cut_cause_i    (counted_q.cause),
+      .cut_delivered_i(counted_q.delivered),
+      .cut_ignored_i  (counted_valid_q && cut_ignored_i),
       .ant_drop_i     (ant_rises != '0),
       .ant_dropped_i  (ant_dropped != '0),
       .burst_done_i   (burst_done_i),
@@ -397,7 +430,7 @@ module hm_ctrl
     irq_events[HmIrqAdmitted] = burst_valid_o;
     irq_events[HmIrqMissingLock] = missing_lock;
     irq_events[HmIrqFalseAlarm] = false_alarms != '0;
-    irq_events[HmIrqAbort] = cut_valid_o;
+    irq_events[HmIrqAbort] = cut_counted;
     irq_events[HmIrqAntDrop] = ant_rises != '0;
     irq_events[HmIrqOverflow] = overflow_i;
     irq_events[HmIrqFallback] = burst_valid_o && burst_o.fallback;
@@ -411,7 +444,39 @@ module hm_ctrl
   assign stall_timeout_o = settings.stall_timeout;
   assign clip_limit_o = settings.clip_limit;
   assign acq_lock_threshold_o = settings.acq_lock_threshold;
-  assign replay_timeout_o = settings.replay_timeout;
+
+  // Raise a short replay timeout to the limit of the active geometry
+  // A stored burst always has the active set's geometry, because a set of another geometry waits
+  // for the replays to end, so the active slot gives the limit of every pending replay.
+  localparam int unsigned LimitWidth = HmMaxFftLog2 + 4;
+
+  logic [HmFftLog2Width-1:0] active_log2;
+  logic [HmMaxAntennas-1:0] active_mask;
+  logic [$clog2(HmMaxAntennas):0] active_lanes;
+  logic [LimitWidth-1:0] replay_limit_q;
+
+  assign active_log2 = cfg_slots_o[active_slot_o].fft_log2;
+  assign active_mask = cfg_slots_o[active_slot_o].ant_mask;
+
+  always_comb begin
+    active_lanes = '0;
+    for (int a = 0; a < NumAntennas; a++) begin
+      active_lanes = active_lanes + ($clog2(HmMaxAntennas) + 1)'(active_mask[a]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_limit_q <= '0;
+    end else begin
+      replay_limit_q <= (LimitWidth'(active_lanes + 2'd2) << active_log2)
+          + LimitWidth'(HmReplayLimitMargin);
+    end
+  end
+
+  assign replay_timeout_o = ((settings.replay_timeout != '0) &&
+                             (settings.replay_timeout < HmTimeoutWidth'(replay_limit_q))) ?
+      HmTimeoutWidth'(replay_limit_q) : settings.replay_timeout;
 
 `ifndef SYNTHESIS
   // Waived because disable iff samples the asynchronous reset at the clock

@@ -166,6 +166,9 @@ package hm_ctrl_pkg;
 
   // Timeout widths
   localparam int unsigned HmTimeoutWidth = 24;
+
+  // Clocks added to (n_act + 2) N for the shortest replay timeout
+  localparam int unsigned HmReplayLimitMargin = 256;
   localparam int unsigned HmStallWidth = 16;
   localparam int unsigned HmClipWidth = 8;
   localparam int unsigned HmAgcTargetWidth = 16;

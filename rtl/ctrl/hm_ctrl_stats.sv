@@ -23,6 +23,7 @@ module hm_ctrl_stats
     /* verilator lint_on UNUSEDSIGNAL */
     input  hm_cut_cause_e                                             cut_cause_i,
     input  logic          [HmSymCountWidth-1:0]                       cut_delivered_i,
+    input  logic                                                      cut_ignored_i,
     input  logic                                                      ant_drop_i,
     input  logic                                                      ant_dropped_i,
     input  logic                                                      burst_done_i,
@@ -143,6 +144,10 @@ module hm_ctrl_stats
   always_comb begin
     closing = entries_q[done_index];
     closing.ant_drop = entries_q[done_index].ant_drop || ant_drop_i;
+    if (cut_hit[done_index]) begin
+      closing.symbols = cut_delivered_i;
+      closing.cause   = cut_cause_i;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -199,6 +204,14 @@ module hm_ctrl_stats
 
   a_cut_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) cut_valid_i |-> cut_hit != '0);
+
+  // A cut that hm_eq ignores comes after a counted cut of its burst, or after the burst closed
+  for (genvar e = 0; e < NumEntries; e++) begin : g_ignored_checks
+    a_ignored_after_counted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
+        cut_ignored_i && entries_q[e].valid && (entries_q[e].burst_id == cut_i.burst_id)
+        |-> entries_q[e].cause != HmCutNone);
+  end
 
   a_done_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) burst_done_i |-> done_found);

@@ -97,6 +97,7 @@ module hm_top
   logic                                                                        cut_valid;
   hm_cut_t                                                                     cut;
   logic           [     HmSlotWidth-1:0]                                       cut_slot;
+  logic                                                                        cut_ignored;
   logic                                                                        req_valid;
   logic                                                                        req_ready;
   hm_frame_req_t                                                               req;
@@ -236,6 +237,7 @@ module hm_top
       .cut_valid_o           (cut_valid),
       .cut_o                 (cut),
       .cut_slot_o            (cut_slot),
+      .cut_ignored_i         (cut_ignored),
       .burst_active_o        (burst_active),
       .burst_start_o         (burst_start),
       .burst_done_i          (burst_done),
@@ -547,6 +549,7 @@ module hm_top
       .corr_i             (corr),
       .cut_valid_i        (cut_valid),
       .cut_i              (cut),
+      .cut_ignored_o      (cut_ignored),
       .credit_o           (credit),
       .credit_replay_o    (credit_replay),
       .rec_valid_o        (rec_valid),

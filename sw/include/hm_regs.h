@@ -183,6 +183,12 @@
 #define HM_ACQ_LOCK_MASK        0xFFFFu
 #define HM_ACQ_LOCK_RESET       0x00004000u
 
+/* Shortest nonzero REPLAY_TIMEOUT for n_act antennas at N = 2^log2. A
+   smaller nonzero value acts as this limit of the active set. */
+#define HM_REPLAY_TIMEOUT_MARGIN 256u
+#define HM_REPLAY_TIMEOUT_LIMIT(n_act, log2) \
+  ((((n_act) + 2u) << (log2)) + HM_REPLAY_TIMEOUT_MARGIN)
+
 /* CFG_TAG */
 #define HM_CFG_TAG_SHIFT 0u
 #define HM_CFG_TAG_MASK  0xFFu

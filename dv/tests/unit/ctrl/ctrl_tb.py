@@ -66,8 +66,21 @@ INPUTS = (
     "store_free replay_abort_valid replay_abort_burst replay_abort_last replay_abort_none replay_abort_dropped "
     "frame_req_valid frame_req_ready frame_req_replay frame_req_id frame_req_kind frame_req_prefix "
     "replay_abort_slot "
-    "rotation_fail_valid rotation_fail_burst chest_error"
+    "rotation_fail_valid rotation_fail_burst chest_error cut_ignored"
 ).split()
+
+# Clocks added to (n_act + 2) N for the shortest replay timeout, from the register header
+REPLAY_LIMIT_MARGIN = model.header_defines()["HM_REPLAY_TIMEOUT_MARGIN"]
+
+
+def replay_limit(fft_log2, ant_mask):
+    """Shortest nonzero replay timeout that hm_ctrl passes on for this geometry."""
+    return (bin(ant_mask).count("1") + 2 << fft_log2) + REPLAY_LIMIT_MARGIN
+
+
+def effective_timeout(value, limit):
+    """REPLAY_TIMEOUT as hm_replay gets it: 0 stays off, short values rise to the limit."""
+    return value if value == 0 or value >= limit else limit
 
 
 def current_build():
@@ -94,6 +107,8 @@ class Env:
         # Frame requests of admitted bursts, taken at once unless a test takes them by hand
         self.auto_frames = True
         self.frame_queue = []
+        # Bursts whose cuts the equalizer reports as ignored
+        self.ignored_ids = set()
 
     async def start(self):
         dut = self.dut
@@ -114,6 +129,7 @@ class Env:
         cocotb.start_soon(self._samples())
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._scheduler())
+        cocotb.start_soon(self._eq_reports())
         for _ in range(4):
             await FallingEdge(dut.clk)
 
@@ -175,6 +191,18 @@ class Env:
                     self.cuts.append(cut)
             if dut.det_restart.value:
                 self.restarts += 1
+
+    async def _eq_reports(self):
+        """Report a cut of a burst in ignored_ids as ignored, in the clock after it, as hm_eq does."""
+        dut = self.dut
+        pending = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            seen = int(bool(dut.cut_valid.value) and int(dut.cut_id.value) in self.ignored_ids)
+            await FallingEdge(dut.clk)
+            dut.cut_ignored.value = pending
+            pending = seen
 
     async def _scheduler(self):
         """Take the frames of every admitted burst in admission order, as the frame scheduler does."""
@@ -453,7 +481,8 @@ async def test_access_types(dut):
     assert int(dut.stall_timeout.value) == mirror[DROP] & 0xFFFF
     assert int(dut.clip_limit.value) == mirror[DROP] >> 16 & 0xFF
     assert int(dut.acq_lock_threshold.value) == mirror[ACQ_LOCK]
-    assert int(dut.replay_timeout.value) == mirror[REPLAY_TIMEOUT]
+    limit = replay_limit(7, (1 << env.build.num_antennas) - 1)
+    assert int(dut.replay_timeout.value) == effective_timeout(mirror[REPLAY_TIMEOUT], limit)
 
     # Write read-only registers
     for addr in READ_ONLY:
@@ -2289,3 +2318,123 @@ async def test_replay_status_and_chest_errors(dut):
     await env.wr(CTRL, 0x4)
     assert await env.counter(CNT_CHEST_ERRORS) == 0
     log(dut, "CNT_CHEST_ERRORS counts every error pulse and clears")
+
+
+@watched(80_000)
+async def test_ignored_cut_not_counted(dut):
+    """A cut that hm_eq reports as ignored changes no counter, interrupt or last-burst value."""
+    env = await setup(dut, enable=True, samples=True)
+    size, cp, symbols = 128, 16, 16
+    await env.wr(IRQ_ENABLE, IRQ_ABORT)
+
+    async def wait_until(time):
+        while env.now < time:
+            await env.clocks(1)
+
+    async def counters():
+        return dict(aborts=await env.counter(CNT_ABORTS), dropped=await env.counter(CNT_DROPPED),
+                    timeouts=await env.counter(CNT_REPLAY_TIMEOUTS))
+
+    # Cut by an overflow of data symbol 9, counted
+    old = await env.lock_burst(env.now - 300)
+    await wait_until(model.symbol_end(old["time"], size, cp, 9) + 10)
+    await env.pulse(overflow=1, overflow_id=old["id"], overflow_kind=2, overflow_symbol=9)
+    await env.clocks(3)
+    assert await counters() == dict(aborts=1, dropped=symbols - 9, timeouts=0)
+    assert await env.rd(IRQ_STATUS) & IRQ_ABORT
+    await env.wr(IRQ_STATUS, IRQ_ABORT)
+    log(dut, "the overflow cut keeps 9 symbols and counts once")
+
+    # The abort record has entered the readout, so hm_eq ignores the preemption that follows
+    env.ignored_ids.add(old["id"])
+    cuts = len(env.cut_log)
+    new_start = model.symbol_end(old["time"], size, cp, 4) + 10
+    await wait_until(new_start + 2 * size)
+    new = await env.lock_burst(new_start)
+    await env.clocks(3)
+    got = [(c["id"], c["last_valid"]) for c in env.cut_log[cuts:]]
+    assert got == [(old["id"], 4)], f"the preemption did not cut the burst again: {got}"
+    assert await counters() == dict(aborts=1, dropped=symbols - 9, timeouts=0), "an ignored cut was counted"
+    assert not await env.rd(IRQ_STATUS) & IRQ_ABORT, "an ignored cut set BURST_ABORT"
+    await env.done(old)
+    seen = await last_burst(env)
+    assert (seen["id"], seen["cause"], seen["symbols"]) == (old["id"], 2, 9), f"LB after an ignored cut: {seen}"
+    log(dut, "the ignored preemption left CNT_ABORTS, CNT_DROPPED_SYMBOLS, BURST_ABORT and LB_RESULT alone")
+
+    # An ignored replay abort after a counted overflow cut counts no replay timeout either
+    await wait_until(model.symbol_end(new["time"], size, cp, 5) + 10)
+    await env.pulse(overflow=1, overflow_id=new["id"], overflow_kind=2, overflow_symbol=5)
+    await env.clocks(3)
+    dropped = 2 * symbols - 9 - 5
+    assert await counters() == dict(aborts=2, dropped=dropped, timeouts=0)
+    env.ignored_ids.add(new["id"])
+    await env.pulse(replay_abort_valid=1, replay_abort_burst=new["id"], replay_abort_slot=new["slot"],
+                    replay_abort_last=1, replay_abort_dropped=3)
+    await env.clocks(3)
+    assert env.cut_log[-1]["replay"] == 1 and env.cut_log[-1]["id"] == new["id"], env.cut_log[-1]
+    assert await counters() == dict(aborts=2, dropped=dropped, timeouts=0), "an ignored replay abort was counted"
+    await env.done(new)
+    seen = await last_burst(env)
+    assert (seen["id"], seen["cause"], seen["symbols"]) == (new["id"], 2, 5), f"LB after an ignored abort: {seen}"
+    log(dut, "an ignored replay abort counted nothing")
+
+    # A counted cut whose report meets the burst's close in one clock still reaches the last-burst values
+    third = await env.lock_burst(env.now - 300)
+    await wait_until(model.symbol_end(third["time"], size, cp, 6) + 10)
+    dut.overflow.value = 1
+    dut.overflow_id.value = third["id"]
+    dut.overflow_kind.value = 2
+    dut.overflow_symbol.value = 6
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if dut.cut_valid.value:
+            break
+    await FallingEdge(dut.clk)
+    dut.overflow.value = 0
+    # The report follows the cut by one clock, so the close is driven in the clock after the cut
+    await FallingEdge(dut.clk)
+    env.live.pop(third["id"], None)
+    env.frame_queue = [entry for entry in env.frame_queue if entry["id"] != third["id"]]
+    await env.pulse(burst_done=1, done_id=third["id"], done_slot=third["slot"])
+    seen = await last_burst(env)
+    assert (seen["id"], seen["cause"], seen["symbols"]) == (third["id"], 2, 6), f"LB with the close beside the report: {seen}"
+    assert await counters() == dict(aborts=3, dropped=dropped + symbols - 6, timeouts=0)
+    log(dut, "a cut counted in the clock of its burst's close shows in LB_RESULT")
+    env.samples_on = False
+
+
+@watched(40_000)
+async def test_replay_timeout_limit(dut):
+    """REPLAY_TIMEOUT reaches hm_replay raised to (n_act + 2) N + 256 of the active set, and 0 stays off."""
+    env = await setup(dut)
+    full = (1 << env.build.num_antennas) - 1
+
+    async def check(value, limit):
+        await env.wr(REPLAY_TIMEOUT, value)
+        await env.clocks(2)
+        assert await env.rd(REPLAY_TIMEOUT) == value, "REPLAY_TIMEOUT does not read back as written"
+        got = int(dut.replay_timeout.value)
+        assert got == effective_timeout(value, limit), f"REPLAY_TIMEOUT {value} gives {got}, limit {limit}"
+
+    limit = replay_limit(7, full)
+    for value in (limit, limit - 1, 1, 0, limit + 1):
+        await check(value, limit)
+    log(dut, f"N = 128 with mask 0x{full:x}: limit {limit}, {limit - 1} raised to it, 0 off")
+
+    # A set with another geometry moves the limit once it is active
+    cfg = model.default_config(env.build)
+    cfg.fft_log2 = 9
+    cfg.cp_len = 32
+    cfg.ant_mask = 1
+    cfg.tag = 0x5A
+    await env.program(cfg)
+    await env.commit(enable=0)
+    while env.active_tag() != 0x5A:
+        await env.clocks(8)
+    limit = replay_limit(9, 1)
+    await env.clocks(2)
+    assert int(dut.replay_timeout.value) == limit, "the active set's limit did not apply to the held value"
+    for value in (limit, limit - 1, 0):
+        await check(value, limit)
+    log(dut, f"N = 512 with one antenna: limit {limit}, {limit - 1} raised to it, 0 off")
