@@ -304,9 +304,19 @@ AGC             [31]     RW      1            ENABLE, AGC loop runs while set
 DROP            [15:0]   RW      256          STALL_TIMEOUT in clocks, 0 never flags a stall
 DROP            [23:16]  RW      8            CLIP_LIMIT, clipped samples per symbol and antenna
 BURST_TIMEOUT   [23:0]   RW      65536        clocks without input before a streaming burst is cut, 0 off
-REPLAY_TIMEOUT  [23:0]   RW      65536        clocks without replay progress before a replay is aborted, 0 off
+REPLAY_TIMEOUT  [23:0]   RW      65536        clocks without replay progress before a replay is aborted, 0 off,
+                                              with a lower limit (below)
 ACQ_LOCK        [15:0]   RW      0x4000       lock threshold of the normalized acquisition metric
 ==============  =======  ======  ===========  ==============================================================
+
+REPLAY_TIMEOUT reads back as written. A nonzero value below the limit
+(n_act + 2) N + 256, with N and n_act of the active set, acts as the limit,
+and 0 turns the timeout off at every geometry. The limit covers the time
+that every replay spends waiting for its channel estimate (Replay section,
+Replay timeout), so a short value cannot abort every replay. The limit
+follows the active set from the second clock after it is applied. A set
+of another geometry never becomes active while a replay is pending, so the
+limit of a pending replay never changes.
 
 Shadow configuration
 ~~~~~~~~~~~~~~~~~~~~
@@ -421,16 +431,28 @@ CAUSE 2.
 
 A preemption keeps only the data symbols whose windows end before the new
 burst's start, with the window shifts that have landed by then. It applies
-this rule also to a burst that an antenna loss, an overflow or the burst
-timeout has cut before. When it keeps fewer symbols than the earlier cut,
-it cuts the burst again, CNT_ABORTS counts the second cut,
-CNT_DROPPED_SYMBOLS adds the symbols that it removes, and LB_RESULT shows
-CAUSE 1 with the smaller count. The burst still closes with one abort
-record. A burst that a replay timeout has cut is not cut again.
+this rule also to a burst that an antenna loss, an overflow, the burst
+timeout or a replay timeout has cut before. When it keeps fewer symbols
+than the earlier cut, it cuts the burst again, CNT_ABORTS counts the second
+cut, CNT_DROPPED_SYMBOLS adds the symbols that it removes, and LB_RESULT
+shows CAUSE 1 with the smaller count. The burst still closes with one abort
+record.
 
-CNT_DROPPED_SYMBOLS adds, for every cut, the data symbols that the burst
-will not deliver. CNT_COHERENCE_FAILS counts every burst whose coherence
-check failed (Coherence check), whether or not the failure cut it.
+A cut takes effect only while the burst's abort record has not yet been
+committed to the output (it has entered the equalizer's readout) and its
+last record has not left. A later cut, including one in the clock of that
+commitment, leaves the burst as the earlier cut closed it and counts
+nowhere: not in CNT_ABORTS, CNT_DROPPED_SYMBOLS or CNT_REPLAY_TIMEOUTS, not
+in BURST_ABORT and not in LB_RESULT. The statistics therefore always agree
+with the records that leave. For every burst cut at least once, LB_RESULT
+shows the symbol count that its abort record gives (its symbol field + 1,
+or 0 with none valid) and the CAUSE of the cut that set it, and the
+additions of all its cuts that take effect to CNT_DROPPED_SYMBOLS sum to
+S less that count.
+
+CNT_DROPPED_SYMBOLS adds, for every cut that takes effect, the data symbols
+that the burst will not deliver. CNT_COHERENCE_FAILS counts every burst
+whose coherence check failed (Coherence check), whether or not the failure cut it.
 CNT_CHEST_ERRORS counts every CES frame that the channel estimator could
 not place in a bank (its error pulse, see the channel estimator
 specification). CLEAR in CTRL sets every counter to zero. A counter

@@ -154,15 +154,37 @@ burst is therefore admitted in successive mode with the fallback flag set,
 so that no further replay becomes pending.
 
 This bounds the wait of such a set. Only bursts stored before the commit
-are replayed, each with its 2 + S frames, and the REPLAY_SLOT rule leaves a
-replay slot in every symbol period of the live traffic. Each replay
-therefore ends at most (2 + S)(N + CP) R clocks after its own live pass or
-after the replay before it, whichever is later, with N, CP, R and S of the
-stored burst's set. The set is applied at the first idle front end after
-the last of these replays, that is within one more burst and its gap, or
-earlier when a replay is aborted by its timeout. The top-level test of
-design-review case S5 checks the activation against this bound plus 600
-clocks.
+are replayed, each with its 2 + S frames. In the steady state of the live
+traffic, the REPLAY_SLOT rule leaves a replay slot in every symbol period
+T = (N + CP) R. The start of a live burst takes more. From its admission,
+its two CES frames, the wait for its channel estimate (N + 112 clocks) and
+its first data frames, which start late, run with no slot for a replay, so
+the replay can wait about three periods for its next frame (FFT and frame
+scheduler section, Replay frames). The bound counts three more periods for
+each live burst admitted while the replay runs:
+
+.. math::
+
+   t_{end} \le t_{begin} + (2 + S + 3m)\,T
+
+where t_begin is the end of the stored burst's live pass or of the replay
+before it, whichever is later, m is the number of live bursts admitted
+between t_begin and t_end, and N, CP, R and S are those of the stored
+burst's set. The three periods come from the step times of the FFT
+section at REPLAY_SLOT geometries (2 N n_act <= T) and were checked by
+measurement at N = 128, CP = 8 and two antennas at R = 4, where the gap
+between two replay takes was 1,725 clocks, or 3.2 T, against the 4 T that
+the bound allows. They are not proved for every geometry. The set is
+applied at the first idle front end after the last of these replays, that
+is within one more burst and its gap, or earlier when a replay is aborted
+by its timeout.
+
+The top-level test of design-review case S5 (test_s5_commit_under_block_traffic
+in ``dv/tests/top/test_block_replay.py``) measures the activation against
+this bound plus one burst and its gap. It counts in m every live burst
+whose training block ends between one period before t_begin and t_end,
+because a burst is admitted within about one period after its training
+block.
 
 ``active_slot_o`` takes the new value on the next clock edge. In the same
 edge ``det_restart_o`` pulses for one clock if the new set differs from the
@@ -229,14 +251,15 @@ abort, and hm_eq takes the tag of the abort record from it.
 
 A replay abort from hm_replay (``replay_abort_valid_i`` with its burst id,
 last valid symbol, none-valid flag and dropped count) becomes a cut with
-``replay`` = 1 that names that burst and symbol. It adds the dropped count
-to CNT_DROPPED_SYMBOLS, counts one abort and one replay timeout, sets
-BURST_ABORT and records cause 5 in LB_RESULT when the burst is the last
-admitted one. It is allowed for a burst that was already cut in its live
-pass. When it names the burst of the stream record, that record counts as
-cut, and its k drops to the symbols that the abort keeps. When a
-live cut and a replay abort meet in one clock, the live cut goes out first
-and the replay cut follows one clock later.
+``replay`` = 1 that names that burst and symbol. When hm_eq takes the cut
+(Counting a cut), it adds the dropped count to CNT_DROPPED_SYMBOLS, counts
+one abort and one replay timeout, sets BURST_ABORT and records cause 5 in
+LB_RESULT when the burst is the last admitted one. It is allowed for a
+burst that was already cut in its live pass. When it names the burst of
+the stream record, that record counts as cut, and its k drops to the
+symbols that the abort keeps. When a live cut and a replay abort meet in
+one clock, the live cut goes out first and the replay cut follows one
+clock later.
 
 Symbol tracking
 ---------------
@@ -335,15 +358,16 @@ and the cut then keeps c symbols. A missing lock of the new candidate
 leaves the old burst untouched. The new burst uses the slot that was
 active at its own candidate, which may differ from the old burst's slot.
 
-A second cut by a preemption is handled like the first. ``cut_slot_o``
-carries the record's slot, CNT_ABORTS counts it, BURST_ABORT is set, and
-the burst's last-burst entry takes cause 1 and the new symbol count. hm_eq
-keeps the cut that delivers fewer symbols, so the burst still gets one
-abort record, after its last kept record.
+A second cut by a preemption is sent like the first, with the record's
+slot on ``cut_slot_o``. hm_eq keeps the cut that delivers fewer symbols,
+so the burst still gets one abort record, after its last kept record. A
+cut that reaches hm_eq after the abort record of the earlier cut has
+entered its readout is ignored there, and hm_ctrl then counts it nowhere
+(Counting a cut below).
 
-The dropped-symbol counter adds k - (last_valid + 1) for each cut, or k
-when none is valid, where k is the number of symbols that the burst could
-still deliver before the cut. For a first cut k is S.
+The dropped-symbol counter adds k - (last_valid + 1) for each counted cut,
+or k when none is valid, where k is the number of symbols that the burst
+could still deliver before the cut. For a first cut k is S.
 
 A replay abort that names the record's burst is such an earlier cut. A
 burst that overlaps the stored burst's last symbols can lock after the
@@ -411,6 +435,38 @@ burst still gets one abort record, after its last kept record.
 
 Counters and last burst
 -----------------------
+
+Counting a cut
+~~~~~~~~~~~~~~
+
+hm_eq reports on ``cut_ignored_i``, in the clock after each cut, whether
+the cut changed nothing that leaves it (Equalizer section, Cuts and abort
+records). hm_ctrl holds the statistics of every cut for that one clock in
+a register beside the cut bus and applies them only when the report is
+low. A counted cut adds 1 to CNT_ABORTS, its dropped symbols to
+CNT_DROPPED_SYMBOLS and, for a replay abort, 1 to CNT_REPLAY_TIMEOUTS. It
+raises the BURST_ABORT event and writes its symbol count and cause into
+the burst's last-burst entry. An ignored cut does none of this, so the
+counters and the last-burst registers always describe the cut that closes
+the burst, for every order of cuts, abort record and burst end. The cut
+bus can carry a cut in every clock, and the hold register takes one in
+every clock, so nothing waits.
+
+An ignored cut still lowers k, the symbols that the stream record and the
+open-burst table say the burst can deliver. This is harmless. hm_eq
+ignores a cut once the burst's abort record is in its readout or the
+burst has ended, and then it ignores every later cut of the burst as
+well. It also ignores a cut that keeps at least as many symbols as a
+pending cut of the burst, which only a replay abort can send, and a replay
+abort lowers k only when it keeps fewer. The counted cuts of a burst
+therefore lower k one after the other, and the dropped symbols they add
+sum to S less the symbols that the closing record names. When a counted cut and the close of its burst fall
+in one clock, the last-burst registers take the cut's values. An assertion
+checks that an ignored cut names a closed burst or one whose entry already
+holds a counted cut.
+
+Other counters
+~~~~~~~~~~~~~~
 
 The two counters that follow hm_chest count these events, each in the
 clock after it. The interface document gives the meaning of every register.

@@ -194,11 +194,32 @@ or in the next such clock if T is lowered below the count. A value of 0
 disables the timeout.
 
 The counter also runs while hm_chest estimates the replayed CES2, because
-no data frame can be offered before that estimate is ready. The reader is
-then idle for about 532 clocks at N = 128 with two antennas, and longer at
-larger N, so a value below that idle time aborts every replay right after
-its channel-estimation frames. Set T to several symbol periods of the
-largest geometry in use (the reset value covers N = 2048).
+no data frame can be offered before that estimate is ready. With F = N
+n_act the clocks of one replay frame, the reader is idle from the end of
+the CES2 frame while that frame passes the transform (about F clocks and
+its pipeline), while hm_chest finishes its pass N + 103 + A clocks after
+the last bin (Channel estimator section, Timing), and until the first
+data frame is raised and taken. This is about F + N + 150 clocks, and 532
+clocks were measured at N = 128 with two antennas. When the other bank's
+pass is still running, the estimate waits up to N + 3 clocks more. A
+smaller T would abort every replay right after its channel-estimation
+frames, so hm_ctrl passes on a nonzero REPLAY_TIMEOUT of at least
+
+.. math::
+
+   T_{min} = (n_{act} + 2) N + 256
+
+with N and n_act of the active set, which covers F + 2N + 153 with about
+100 clocks to spare. A smaller nonzero value acts as T_min (768 clocks at
+N = 128 with two antennas, 12,544 at N = 2048 with four). The active set
+gives the geometry of every pending replay, because a set of another
+geometry is not activated while a replay is pending (Control unit
+section, Activation). T_min does not cover the hold of a replay by the
+first frames of a live burst (FFT and frame scheduler section, Replay
+frames), which lasts up to about three symbol periods, so a value between
+T_min and that hold can abort a replay when a live burst starts beside
+it. Set T to several symbol periods of the largest geometry in use to
+avoid this (the reset value covers N = 2048).
 
 An abort withdraws the offer and releases the entry, so ``store_free_o``
 rises one clock after ``abort_valid_o``. ``abort_valid_o`` is high for one
@@ -259,7 +280,7 @@ port                   type or width             dir  meaning
 ``clk_i``              1                         in   clock
 ``rst_ni``             1                         in   asynchronous reset, active low
 ``cfg_slots_i``        ``hm_cfg_slots_t``        in   committed configuration slots
-``replay_timeout_i``   24                        in   REPLAY_TIMEOUT in clocks, 0 off
+``replay_timeout_i``   24                        in   REPLAY_TIMEOUT in clocks, 0 off, raised to T_min
 ``burst_valid_i``      1                         in   burst admitted (one-cycle pulse)
 ``burst_i``            ``burst_t``               in   admitted burst (``hm_burst_t``), stored when emit = 0
 ``cut_valid_i``        1                         in   burst cut (one-cycle pulse)
