@@ -877,6 +877,50 @@ Faults found in the built design
        last valid symbol is due.
      - ``unit/eq`` ``recut_fewer_after_other_record``,
        ``recut_none_after_other_record`` (a second cut with none valid)
+   * - D26
+     - A burst cut by an overflow at data symbol 9, whose abort record had
+       entered hm_eq's readout, was cut again by a preemption that kept 5
+       symbols. hm_eq ignored the second cut and closed the burst with 9
+       symbols, but CNT_ABORTS counted two cuts, CNT_DROPPED_SYMBOLS added
+       11 instead of 7 and LB_RESULT showed cause 1 with 5 symbols. A
+       replay abort ignored in the same way counted a replay timeout.
+     - minor
+     - hm_eq reports a cut that changes nothing on ``cut_ignored_o`` in the
+       clock after it. hm_ctrl holds the statistics of each cut for that
+       clock and applies them, and BURST_ABORT, only when the report is
+       low, so the pipeline never waits. The assertion
+       ``a_ignored_after_counted`` in hm_ctrl_stats checks that an ignored
+       cut names a closed burst or one that already holds a counted cut.
+     - ``unit/ctrl`` ``test_ignored_cut_not_counted``; ``unit/eq``
+       ``recut_as_abort_enters_readout``, ``recut_after_abort_issued``,
+       ``recut_after_replay_abort_issued``, ``recut_as_abort_leaves``,
+       ``replay_cut_then_live_cut`` (the report)
+   * - D27
+     - REPLAY_TIMEOUT had no lower limit. Any value below the reader's idle
+       time while the replayed CES2 is estimated (532 clocks at N = 128
+       with two antennas) aborted every replay after its channel-estimation
+       frames, as a run at N = 128, CP = 8 and four antennas at R = 8 with
+       REPLAY_TIMEOUT 476 did.
+     - minor
+     - hm_ctrl passes a nonzero REPLAY_TIMEOUT below (n_act + 2) N + 256 of
+       the active set on as that limit, derived in the Replay section from
+       the frame, transform and channel-estimate times. The register reads
+       back as written, and 0 still turns the timeout off.
+     - ``unit/ctrl`` ``test_replay_timeout_limit``, ``test_access_types``
+   * - D28
+     - The activation bound of a set with another geometry assumed one
+       replay frame per symbol period. The first frames of a live burst
+       hold a replay off for about three periods (1,725 clocks between two
+       takes against T = 544 at N = 128, CP = 8, two antennas at R = 4), so
+       each live burst admitted during a replay could push the activation
+       about two periods past the bound.
+     - minor
+     - The bound counts three more periods for each live burst admitted
+       while a replay runs, (2 + S + 3m) T (Control unit section,
+       Activation). The allowance is derived from the FFT section's step
+       times and measured at one geometry, not proved for all.
+     - ``top/test_block_replay.py::test_s5_commit_under_block_traffic``,
+       which reads the new bound
 
 Results of the covering tests
 -----------------------------

@@ -249,7 +249,8 @@ ctrl/test_ctrl.py::test_ctrl                    test_reset_values, test_access_t
                                                 test_new_burst_leaves_earlier_clip_drop,
                                                 test_status_drops_after_dropped_candidate,
                                                 test_preemption_after_replay_abort,
-                                                test_frame_drop_covers_mask (large and small build)
+                                                test_frame_drop_covers_mask, test_ignored_cut_not_counted,
+                                                test_replay_timeout_limit (large and small build)
 ctrl/test_plateau_model.py                      the PLATEAU limit against the detector model at 10 dB, at two
                                                 thresholds for N = 128 and 512, and the former limit at 0x8000
                                                 rejected and late
@@ -370,7 +371,22 @@ eq recut after the abort record        burst cut at symbol 2, then cut at symbol
                                        which its abort record enters the readout, 30 clocks later
                                        behind a held output (live and replay abort) and in the clock in
                                        which the abort record is handed on: records 0 to 2 whole and
-                                       bit-exact, one abort record naming symbol 2, one burst end
+                                       bit-exact, one abort record naming symbol 2, one burst end, and
+                                       ``cut_ignored_o`` high for exactly the clock after the second
+                                       cut and low after the first
+eq ignored report on a kept cut        replay_cut_then_live_cut reports the live cut that keeps more
+                                       than the pending replay abort as ignored, and
+                                       live_cut_then_replay_cut reports neither cut
+ctrl ignored cut                       test_ignored_cut_not_counted, a preemption keeping 5 symbols
+                                       after an overflow cut at 9 and a replay abort after an overflow
+                                       cut at 5, both reported ignored: the cuts reach the cut bus, and
+                                       CNT_ABORTS, CNT_DROPPED_SYMBOLS, CNT_REPLAY_TIMEOUTS, BURST_ABORT
+                                       and LB_RESULT keep the counted cut's values. A counted cut whose
+                                       report meets its burst's close in one clock shows in LB_RESULT
+ctrl replay timeout limit              test_replay_timeout_limit, REPLAY_TIMEOUT at the limit, one below
+                                       (raised to it), 1, 0 (off) and one above, at N = 128 with every
+                                       antenna and at N = 512 with one, the register reading back as
+                                       written and the limit moving with the active set
 eq live_beside_replay                  N = 128, CP = 8, two antennas, output taking one beat in two:
                                        with two replay and three live records behind a held output,
                                        the live records and their credits leave ahead of the waiting
