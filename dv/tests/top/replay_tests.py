@@ -428,14 +428,28 @@ async def s5_commit_under_block_traffic(dut):
     assert errors == 0, f"{errors} bit errors at {SNR_DB} dB"
     await check_counters(tb, CNT_ABORTS=0, CNT_DROPPED_SYMBOLS=0, CNT_OVERFLOWS=0, CNT_REPLAY_TIMEOUTS=0)
 
-    # Bound the activation by the Control section: each stored replay ends (2 + S)(N + CP)R after its live pass or the one before, then one burst and its gap
+    # Bound the activation by the Control section: each stored replay ends (2 + S + 3m)(N + CP)R after its live pass
+    # or the one before, where m counts the live bursts admitted meanwhile, then one burst and its gap. A burst is
+    # admitted after its training block and within about a period of it, so m counts every burst whose training
+    # block ends between one period before the replay's start and its end.
     period = period_clocks(cfg)
     duration = (burst_vectors(cfg) + gap) * cfg["sample_period"]
+    training_ends = [tb.taps.vector_clock[offset + p.start + 2 * airif.fft_size(cfg)] for p in stream.bursts
+                     if offset + p.start + 2 * airif.fft_size(cfg) < len(tb.taps.vector_clock)]
     finish_clock = 0
     for b in before:
         if flags[b] == {0}:
             end = tb.taps.vector_clock[offset + last_useful_vector(cfg, stream.bursts[b].start, cfg["num_symbols"] - 1)]
-            finish_clock = max(end, finish_clock) + (2 + cfg["num_symbols"]) * period
+            begin = max(end, finish_clock)
+            admitted = 0
+            while True:
+                finish_clock = begin + (2 + cfg["num_symbols"] + 3 * admitted) * period
+                count = sum(1 for t in training_ends if begin - period < t <= finish_clock)
+                if count <= admitted:
+                    break
+                admitted = count
+            tb.log.info("S5: burst %d replay from clock %d ends by %d with %d live bursts admitted meanwhile",
+                        b, begin, finish_clock, admitted)
     bound = max(finish_clock, committed) - committed + duration
     delay = None if applied is None else applied - committed
     tb.log.info("S5: commit at clock %d, applied %s clocks later, bound %d clocks (replays pending at the commit end by %d)",
