@@ -1393,14 +1393,15 @@ and, in parentheses, the cocotb tests of that node that cover the row.
        (``test_ignored_cut_not_counted``), ``unit/eq/test_eq.py::test_eq[large]``
        and ``[small]`` (the recut tests and ``replay_cut_then_live_cut``)
      - passes. With the report left unused in hm_ctrl, the ctrl case fails
-       with CNT_ABORTS 2 and CNT_DROPPED_SYMBOLS 11 against 1 and 7
+       in the large build with CNT_ABORTS 2 and CNT_DROPPED_SYMBOLS 11
+       against 1 and 7
      - ``make test``
    * - D27
      - ``unit/ctrl/test_ctrl.py::test_ctrl[large]`` and ``[small]``
        (``test_replay_timeout_limit``, ``test_access_types``),
        ``top/test_release.py::test_replay_timeout_beside_live``
-     - passes, the unit case failing without the limit (1,023 passed on
-       against 1,024). The release test still aborts beside the live burst
+     - passes, the unit case failing in the large build without the limit
+       (1,023 passed on against 1,024). The release test still aborts beside the live burst
        at REPLAY_TIMEOUT 1,000 against a limit of 768, with idle runs of 532
        and 288 clocks before B's CES1
      - ``make test``
