@@ -833,8 +833,8 @@ Faults found in the built design
      - The cut table keeps an entry closing from its abort record's issue
        until its burst ends, and a cut of that burst is ignored. The abort
        record keeps the earlier last valid symbol, and the records up to it
-       leave whole. hm_ctrl still counts the later cut, as the Equalizer
-       section states. Assertions in hm_eq_cuts allow one abort record and
+       leave whole. hm_ctrl no longer counts the ignored cut (D26).
+       Assertions in hm_eq_cuts allow one abort record and
        one burst end per burst id and admission.
      - ``unit/eq`` ``recut_as_abort_enters_readout``,
        ``recut_after_abort_issued``, ``recut_after_replay_abort_issued``,

@@ -378,7 +378,8 @@ burst's channel-estimation frames and its late first data frames take
 the free slots and credits, so the replay can wait about three symbol
 periods for its next frame (1,725 clocks between takes at N = 128, CP = 8,
 two antennas at R = 4, in ``test_replay_timeout_beside_live``). The
-activation bound of the Control section does not count this wait.
+activation bound of the Control section counts three symbol periods for
+each live burst admitted during a replay.
 
 With the output held off, records and their credits wait in hm_eq. Live
 frames then take their three credits and wait, and the input ring fills
