@@ -1171,20 +1171,21 @@ test_model_lock_after_final_record        plain pytest; a lock after the vector 
                                           symbols, and one before it cuts again to 10
 ========================================  ====================================================================
 
-Both expected failures show one fault, the second cut of a burst whose
-abort record is already in hm_eq's readout (Equalizer section, Cuts and
-abort records). hm_eq ignores the cut and the records leave whole with the
-earlier abort record, while hm_ctrl counts the cut. In
-recut_abort_in_readout 73 of the 97 beats of b's record 11 had been handed
-to hm_demap at the timeout cut (clock 12,558), b + 1 locked at 14,369 and b
-closed at 14,846. b delivered symbols 0 to 11 and an abort record naming
-11, equal to the model, while LB_RESULT read 0x0021000a (10 symbols, cause
-1), CNT_ABORTS 2 and CNT_DROPPED_SYMBOLS 10 against 12 symbols, cause 4, 1
-and 8. In replay_abort_in_readout the replay aborted at clock 8,021 after
-data frames 0 and 1, b + 1 locked at 11,624 and b closed at 12,102. b
-delivered symbols 0 and 1 and an abort record naming 1, while LB_RESULT
-showed 1 symbol and cause 1, CNT_ABORTS 2 and CNT_DROPPED_SYMBOLS 2
-against 2 symbols, cause 5, 1 and 1.
+Before hm_ctrl counted only the cuts that hm_eq takes, both cases failed
+on one fault, the second cut of a burst whose abort record is already in
+hm_eq's readout (Equalizer section, Cuts and abort records). hm_eq ignores
+the cut and the records leave whole with the earlier abort record, while
+hm_ctrl counted the cut. In recut_abort_in_readout 73 of the 97 beats of
+b's record 11 had been handed to hm_demap at the timeout cut (clock
+12,558), b + 1 locked at 14,369 and b closed at 14,846. b delivered
+symbols 0 to 11 and an abort record naming 11, equal to the model, while
+LB_RESULT read 0x0021000a (10 symbols, cause 1), CNT_ABORTS 2 and
+CNT_DROPPED_SYMBOLS 10 against 12 symbols, cause 4, 1 and 8. In
+replay_abort_in_readout the replay aborted at clock 8,021 after data
+frames 0 and 1, b + 1 locked at 11,624 and b closed at 12,102. b delivered
+symbols 0 and 1 and an abort record naming 1, while LB_RESULT showed 1
+symbol and cause 1, CNT_ABORTS 2 and CNT_DROPPED_SYMBOLS 2 against 2
+symbols, cause 5, 1 and 1.
 
 The other tests pass on this release. In recut_records_waiting b + 1 locked
 at clock 14,377 with neither of b's records 10 and 11 at hm_demap, and b
@@ -1858,13 +1859,15 @@ run took 12 minutes. The 600-burst target 2 run took 36 minutes at commit
 Known failing tests
 -------------------
 
-Two tests are marked as expected failures (``strict=False``), both for
-the second cut of a burst whose abort record has entered hm_eq's readout
-(Statistics after a second cut): test_recut_stats[recut_abort_in_readout]
-and test_recut_stats[replay_abort_in_readout]. CNT_ABORTS,
-CNT_DROPPED_SYMBOLS and LB_RESULT count the cut that hm_eq ignores, so
-they do not describe the records that leave. The earlier expected failures
+No test is marked as an expected failure. The earlier expected failures
 were fixed as follows.
+
+* test_recut_stats[recut_abort_in_readout] and
+  test_recut_stats[replay_abort_in_readout] counted, in CNT_ABORTS,
+  CNT_DROPPED_SYMBOLS and LB_RESULT, a second cut that hm_eq ignores
+  because the burst's abort record is already in its readout. hm_eq now
+  reports the ignored cut and hm_ctrl counts only the cuts that hm_eq takes
+  (Control unit section), and both tests pass.
 
 * test_target4_reconfiguration, full-count parts 1 and 2 (seeds 42 and
   43) left header SNR codes one or two from the model, because the model

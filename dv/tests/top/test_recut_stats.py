@@ -10,23 +10,9 @@ from test_top import top_sources
 CASES = [
     "recut_records_waiting",
     "recut_after_abort_left",
-    pytest.param(
-        "recut_abort_in_readout",
-        marks=pytest.mark.xfail(
-            reason="hm_eq ignores the second cut once the abort record is in its readout, while hm_ctrl counts it in "
-            "CNT_ABORTS, CNT_DROPPED_SYMBOLS and LB_RESULT",
-            strict=False,
-        ),
-    ),
+    "recut_abort_in_readout",
     "preempt_after_replay_abort",
-    pytest.param(
-        "replay_abort_in_readout",
-        marks=pytest.mark.xfail(
-            reason="hm_eq ignores the preemption once the replay abort's abort record is in its readout, while "
-            "hm_ctrl counts it in CNT_ABORTS, CNT_DROPPED_SYMBOLS and LB_RESULT",
-            strict=False,
-        ),
-    ),
+    "replay_abort_in_readout",
     "replayed_ces1_after_cut",
 ]
 
