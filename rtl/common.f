@@ -16,4 +16,5 @@ common/hm_recip_step.sv
 common/hm_recip_round.sv
 common/hm_recip.sv
 common/hm_divider.sv
+common/hm_radix4_step.sv
 common/hm_twiddle_rom.sv

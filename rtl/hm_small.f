@@ -19,6 +19,7 @@ common/hm_recip_step.sv
 common/hm_recip_round.sv
 common/hm_recip.sv
 common/hm_divider.sv
+common/hm_radix4_step.sv
 ctrl/hm_ctrl_pkg.sv
 ctrl/hm_ctrl_validate.sv
 ctrl/hm_ctrl_regs.sv

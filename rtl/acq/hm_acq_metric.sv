@@ -22,15 +22,9 @@ module hm_acq_metric #(
   logic [CountWidth-1:0] count_q;
   logic empty_q;
   logic saturate_q;
-  logic [StepWidth-1:0] single_q;
-  logic [StepWidth-1:0] double_q;
-  logic [StepWidth-1:0] triple_q;
   logic [StepWidth-1:0] remainder_q;
   logic [MetricWidth-1:0] quotient_q;
-  logic [StepWidth-1:0] shifted;
-  logic [StepWidth:0] less_single;
-  logic [StepWidth:0] less_double;
-  logic [StepWidth:0] less_triple;
+  logic [StepWidth-1:0] divisor;
   logic [1:0] digit;
   logic [StepWidth-1:0] remainder_next;
 
@@ -54,36 +48,25 @@ module hm_acq_metric #(
     end
   end
 
-  // Bring down two zero bits of the fraction and subtract the largest multiple that fits
-  assign shifted = remainder_q << 2;
-  assign less_single = {1'b0, shifted} - {1'b0, single_q};
-  assign less_double = {1'b0, shifted} - {1'b0, double_q};
-  assign less_triple = {1'b0, shifted} - {1'b0, triple_q};
-
-  always_comb begin
-    if (!less_triple[StepWidth]) begin
-      digit          = 2'd3;
-      remainder_next = less_triple[StepWidth-1:0];
-    end else if (!less_double[StepWidth]) begin
-      digit          = 2'd2;
-      remainder_next = less_double[StepWidth-1:0];
-    end else if (!less_single[StepWidth]) begin
-      digit          = 2'd1;
-      remainder_next = less_single[StepWidth-1:0];
-    end else begin
-      digit          = 2'd0;
-      remainder_next = shifted;
-    end
-  end
+  // Bring down two zero bits of the fraction
+  hm_radix4_step #(
+      .Width(StepWidth)
+  ) u_step (
+      .clk_i      (clk_i),
+      .load_i     (start_i && !busy_q),
+      .divisor_i  (StepWidth'(square_i)),
+      .remainder_i(remainder_q),
+      .bits_i     (2'b00),
+      .divisor_o  (divisor),
+      .digit_o    (digit),
+      .remainder_o(remainder_next)
+  );
 
   // Start from the power, which is below the square unless the metric saturates
   always_ff @(posedge clk_i) begin
     if (start_i && !busy_q) begin
       empty_q     <= square_i == '0;
       saturate_q  <= power_i >= square_i;
-      single_q    <= StepWidth'(square_i);
-      double_q    <= StepWidth'(square_i) << 1;
-      triple_q    <= StepWidth'(square_i) + (StepWidth'(square_i) << 1);
       remainder_q <= StepWidth'(power_i);
       quotient_q  <= '0;
     end else if (busy_q) begin
@@ -117,7 +100,7 @@ module hm_acq_metric #(
   // The remainder stays below the square, so no quotient digit overflows
   a_remainder_bound :
   assert property (@(posedge clk_i) disable iff (checks_off)
-      busy_q && !empty_q && !saturate_q |-> remainder_q < single_q);
+      busy_q && !empty_q && !saturate_q |-> remainder_q < divisor);
   a_done_pulse :
   assert property (@(posedge clk_i) disable iff (checks_off) done_o |=> !done_o);
   /* verilator lint_on SYNCASYNCNET */

@@ -36,17 +36,11 @@ module hm_fine_divider #(
   logic [Width-1:0] magnitude_q;
   logic negative_q;
   logic saturate_q;
-  logic [StepWidth-1:0] single_q;
-  logic [StepWidth-1:0] double_q;
-  logic [StepWidth-1:0] triple_q;
   logic [StepWidth-1:0] remainder_q;
   logic [OutWidth-1:0] low_q;
   logic [OutWidth-1:0] quotient_q;
   logic signed [OutWidth-1:0] result_q;
-  logic [StepWidth-1:0] shifted;
-  logic [StepWidth:0] less_single;
-  logic [StepWidth:0] less_double;
-  logic [StepWidth:0] less_triple;
+  logic [StepWidth-1:0] divisor;
   logic [1:0] digit;
   logic [StepWidth-1:0] remainder_next;
 
@@ -85,43 +79,32 @@ module hm_fine_divider #(
     end
   end
 
-  // Take the magnitude and the multiples of the divisor
+  // Take the magnitude of the dividend
   always_ff @(posedge clk_i) begin
     if (state_q == DivideIdle && start_i) begin
       magnitude_q <= dividend_i[Width-1] ? Width'(-dividend_i) : Width'(dividend_i);
       negative_q  <= dividend_i[Width-1];
-      single_q    <= StepWidth'(divisor_i);
-      double_q    <= StepWidth'(divisor_i) << 1;
-      triple_q    <= StepWidth'(divisor_i) + (StepWidth'(divisor_i) << 1);
     end
   end
 
-  // Bring down two dividend bits and subtract the largest multiple that fits
-  assign shifted = {remainder_q[StepWidth-3:0], low_q[OutWidth-1-:2]};
-  assign less_single = {1'b0, shifted} - {1'b0, single_q};
-  assign less_double = {1'b0, shifted} - {1'b0, double_q};
-  assign less_triple = {1'b0, shifted} - {1'b0, triple_q};
-
-  always_comb begin
-    if (!less_triple[StepWidth]) begin
-      digit          = 2'd3;
-      remainder_next = less_triple[StepWidth-1:0];
-    end else if (!less_double[StepWidth]) begin
-      digit          = 2'd2;
-      remainder_next = less_double[StepWidth-1:0];
-    end else if (!less_single[StepWidth]) begin
-      digit          = 2'd1;
-      remainder_next = less_single[StepWidth-1:0];
-    end else begin
-      digit          = 2'd0;
-      remainder_next = shifted;
-    end
-  end
+  // Bring down two dividend bits
+  hm_radix4_step #(
+      .Width(StepWidth)
+  ) u_step (
+      .clk_i      (clk_i),
+      .load_i     (state_q == DivideIdle && start_i),
+      .divisor_i  (StepWidth'(divisor_i)),
+      .remainder_i(remainder_q),
+      .bits_i     (low_q[OutWidth-1-:2]),
+      .divisor_o  (divisor),
+      .digit_o    (digit),
+      .remainder_o(remainder_next)
+  );
 
   // Start below the divisor unless the quotient saturates
   always_ff @(posedge clk_i) begin
     if (state_q == DivideLoad) begin
-      saturate_q  <= (magnitude_q >> LimitShift) >= Width'(single_q);
+      saturate_q  <= (magnitude_q >> LimitShift) >= Width'(divisor);
       remainder_q <= StepWidth'(magnitude_q >> HighShift);
       low_q       <= {magnitude_q[HighShift-1:0], DropBits'(0)};
       quotient_q  <= '0;
@@ -167,7 +150,7 @@ module hm_fine_divider #(
   // The remainder stays below the divisor, so no quotient digit overflows
   a_remainder_bound :
   assert property (@(posedge clk_i) disable iff (checks_off)
-      state_q == DivideStep && !saturate_q |-> remainder_q < single_q);
+      state_q == DivideStep && !saturate_q |-> remainder_q < divisor);
   a_done_pulse :
   assert property (@(posedge clk_i) disable iff (checks_off) done_o |=> !done_o);
   /* verilator lint_on SYNCASYNCNET */
