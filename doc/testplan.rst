@@ -224,6 +224,7 @@ common/test_cordic.py::test_cordic              stream_against_model, reset_flus
 common/test_delay.py                            test_delay and test_valid_delay: data_delay,
                                                 valid_delay_with_reset
 common/test_divider.py::test_divider            quotients, reset_mid_division
+common/test_radix4_step.py::test_radix4_step    single_steps, chained_division, divisor_held, at ``Width`` 35 and 65
 common/test_ram.py                              test_ram_sp and test_ram_1r1w: single_port, two_port
 common/test_recip.py                            test_recip and test_normalize: recip_every_divisor,
                                                 normalize_values, recip_reset_in_flight,

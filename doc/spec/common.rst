@@ -25,6 +25,7 @@ hm_cordic          2 ``Stages`` + 2                      CORDIC, vectoring or ro
 hm_normalize       2                                     leading-zero count and shift
 hm_recip           10                                    Newton-Raphson reciprocal
 hm_divider         ``Width`` + 2 from start to done      iterative restoring divider
+hm_radix4_step     0, and 1 from ``load_i``              radix-4 restoring division step
 =================  ====================================  =========================================
 
 Latency is counted from the cycle in which an input is presented to the
@@ -255,6 +256,42 @@ You can start the next division in the cycle in which ``done_o`` is high.
 A reset abandons a division in flight, and no ``done_o`` follows it. A zero
 divisor, or a start while ``busy_o`` is high, is an error that an assertion
 reports, and its result is undefined.
+
+Radix-4 division step
+---------------------
+
+``hm_radix4_step`` is one step of a radix-4 restoring division, for blocks
+that find two quotient bits per clock and keep the remainder and the
+quotient in their own registers (``hm_acq_metric`` and
+``hm_fine_divider``). ``load_i`` registers the divisor d with its double
+and triple, which the block holds until the next load. From the next clock
+on, the block takes the remainder r on ``remainder_i`` and the next two
+dividend bits b on ``bits_i`` and returns, without a register,
+
+.. math::
+
+   digit = \lfloor (4 r + b) / d \rfloor, \qquad
+   remainder = 4 r + b - digit \cdot d
+
+The step is exact when r < d < 2^(``Width`` - 2), and the new remainder is
+then below d again, so you can register it and feed it back for the next
+digit. The two free bits above d keep 3 d and 4 r + b within ``Width``
+bits. A load that breaks this limit is an error that an assertion reports.
+For r >= d the outputs have no meaning. A block whose first remainder can
+reach d must detect that case itself and discard the quotient, as both
+users do when they saturate.
+
+===============  =========  ==================================================
+port             direction  meaning
+===============  =========  ==================================================
+``load_i``       in         take ``divisor_i`` at this clock edge
+``divisor_i``    in         divisor d, below 2^(``Width`` - 2)
+``remainder_i``  in         remainder r of the previous step, below d
+``bits_i``       in         next two dividend bits, zero for fraction bits
+``divisor_o``    out        the divisor held since the last load
+``digit_o``      out        quotient digit, 0 to 3
+``remainder_o``  out        new remainder
+===============  =========  ==================================================
 
 Assertions
 ----------
