@@ -170,14 +170,21 @@ beat, and hm_ingress raises a drop no later than the clock in which the
 last sample of its drop vector is on ``smp_o``, so every drop at
 or before e_m is in the record by then.
 
-When every antenna of ``ant_frame`` would leave, the frame keeps the set
-it was requested with (Control unit section, Antenna drops in frames).
-This needs the last antenna of the burst to drop at or before e_m. The
-antenna-loss cut keeps only the data symbols whose last useful sample had
-arrived before that drop, and e_m lies four vectors before that sample,
-because the symbol ends of the sequencer follow the landed window shifts
-(Control unit section, Symbol tracking). Such a frame is then beyond the
-cut and leaves no record, so the rule is a guard that no test reaches.
+When every antenna of ``ant_frame`` would leave, the transform passes on
+``ant_use`` as the scheduler formed it, which is ``ant_frame`` without the
+antennas set in ``ant_dropped_i`` at the request (Control unit section,
+Antenna drops in frames). That set is empty when the last antenna of the
+burst had dropped before the request. No antenna is left only when the last
+antenna of the burst drops at or before e_m. The antenna-loss cut keeps only
+the data symbols whose last useful sample had arrived before that drop, and
+e_m lies four vectors before that sample, because the symbol ends of the
+sequencer follow the landed window shifts (Control unit section, Symbol
+tracking). A data frame with no antenna left is therefore beyond the cut of
+its burst. The input ring stops it, the transform cancels it or hm_eq
+discards it (Cancelled frames below), so it leaves no record. A CES frame
+with no antenna left belongs to a burst that the cut leaves with no valid
+symbol, and hm_chest receives it with the set of its request. hm_replay
+replays neither frame (Replay section, Live pass).
 
 Replay frames keep the ``ant_use`` of their offer, which is the set of
 their live frame (Replay section).
