@@ -7,6 +7,7 @@ common/hm_delay.sv
 common/hm_valid_delay.sv
 common/hm_mult.sv
 common/hm_cmult.sv
+common/hm_twiddle_mult.sv
 common/hm_cordic_step.sv
 common/hm_cordic_core.sv
 common/hm_cordic.sv

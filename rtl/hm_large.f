@@ -9,6 +9,7 @@ common/hm_delay.sv
 common/hm_valid_delay.sv
 common/hm_mult.sv
 common/hm_cmult.sv
+common/hm_twiddle_mult.sv
 common/hm_cordic_step.sv
 common/hm_cordic_core.sv
 common/hm_cordic.sv
@@ -49,7 +50,6 @@ detect/hm_detect.sv
 acq/hm_acq_pkg.sv
 common/hm_twiddle_rom.sv
 acq/hm_acq_twiddle.sv
-acq/hm_acq_rotate.sv
 acq/hm_acq_wide_mult.sv
 acq/hm_acq_capture.sv
 acq/hm_acq_energy.sv
@@ -69,7 +69,6 @@ fine/hm_fine.sv
 nco/hm_nco_sine_rom.sv
 nco/hm_nco.sv
 fft/hm_fft_twiddle.sv
-fft/hm_fft_rotate.sv
 fft/hm_fft_delay.sv
 fft/hm_fft_position.sv
 fft/hm_fft_stage.sv

@@ -21,6 +21,7 @@ hm_delay           ``Depth``                             datapath delay line, no
 hm_valid_delay     ``Depth``                             valid delay line with reset
 hm_mult            2                                     signed multiplier
 hm_cmult           4                                     complex multiplier, round and saturate
+hm_twiddle_mult    4                                     complex multiplier with three products
 hm_cordic          2 ``Stages`` + 2                      CORDIC, vectoring or rotation
 hm_normalize       2                                     leading-zero count and shift
 hm_recip           10                                    Newton-Raphson reciprocal
@@ -132,6 +133,22 @@ The upper signs apply when ``Conjugate`` is 0. h is 2^(``Shift`` - 1), or
 0 when ``Shift`` is 0, so a tie rounds up toward plus infinity. sat clamps
 to the signed range of ``OutWidth`` bits. An output that is not saturated
 is within half an output LSB of the exact value.
+
+``hm_twiddle_mult`` gives the result of ``hm_cmult`` with ``OutWidth``
+equal to ``DataWidth``, ``Conjugate`` = 0 and a ``Shift`` of at least 1,
+from three ``hm_mult`` instead of four. It forms
+
+.. math::
+
+   c = w_{re} (a_{re} + a_{im}), \quad
+   p_{re} = c - a_{im} (w_{re} + w_{im}), \quad
+   p_{im} = c + a_{re} (w_{im} - w_{re})
+
+and rounds and saturates both parts as ``hm_cmult`` does. You supply w_re
+on ``w_re_i`` and the two sums on ``w_sum_i`` and ``w_diff_i``, either from
+a table (hm_acq) or added ahead of the operand registers (hm_fft).
+``PairWidth`` must hold both sums exactly. The latency is 4, as for
+``hm_cmult``.
 
 CORDIC
 ------

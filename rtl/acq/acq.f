@@ -1,6 +1,5 @@
 acq/hm_acq_pkg.sv
 acq/hm_acq_twiddle.sv
-acq/hm_acq_rotate.sv
 acq/hm_acq_wide_mult.sv
 acq/hm_acq_capture.sv
 acq/hm_acq_energy.sv

@@ -181,9 +181,10 @@ module hm_acq_lanes
         .q_o  (even_out)
     );
 
-    hm_acq_rotate #(
+    hm_twiddle_mult #(
         .DataWidth(DataWidth),
         .CoefWidth(CoefWidth),
+        .PairWidth(CoefWidth),
         .Shift    (CoefFraction)
     ) u_modulate (
         .clk_i   (clk_i),

@@ -255,9 +255,10 @@ module hm_acq_sdf_stage #(
       assign turn_in = second_half_q ? candidate_q[Swapped] : candidate_q[Straight];
       assign pass_in = second_half_q ? candidate_q[Straight] : candidate_q[Swapped];
 
-      hm_acq_rotate #(
+      hm_twiddle_mult #(
           .DataWidth(DataWidth),
           .CoefWidth(CoefWidth),
+          .PairWidth(CoefWidth),
           .Shift    (CoefFraction)
       ) u_rotate (
           .clk_i   (clk_i),

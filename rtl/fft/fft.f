@@ -1,5 +1,4 @@
 fft/hm_fft_twiddle.sv
-fft/hm_fft_rotate.sv
 fft/hm_fft_delay.sv
 fft/hm_fft_position.sv
 fft/hm_fft_stage.sv

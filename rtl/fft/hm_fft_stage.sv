@@ -219,6 +219,8 @@ module hm_fft_stage #(
     /* verilator lint_on UNUSEDSIGNAL */
     logic signed [TwiddleWidth-1:0] twiddle_re;
     logic signed [TwiddleWidth-1:0] twiddle_im;
+    logic signed [TwiddleWidth:0] twiddle_sum;
+    logic signed [TwiddleWidth:0] twiddle_difference;
     word_t delayed;
     logic [3:0] side;
     logic [MaxLog2:0] mid_vector_wide;
@@ -252,18 +254,24 @@ module hm_fft_stage #(
         .q_o  (delayed)
     );
 
-    hm_fft_rotate #(
-        .DataWidth   (OutWidth),
-        .TwiddleWidth(TwiddleWidth),
-        .Shift       (TwiddleShift)
+    // Pre-add the twiddle ahead of the operand registers
+    assign twiddle_sum = (TwiddleWidth + 1)'(twiddle_re) + (TwiddleWidth + 1)'(twiddle_im);
+    assign twiddle_difference = (TwiddleWidth + 1)'(twiddle_im) - (TwiddleWidth + 1)'(twiddle_re);
+
+    hm_twiddle_mult #(
+        .DataWidth(OutWidth),
+        .CoefWidth(TwiddleWidth),
+        .PairWidth(TwiddleWidth + 1),
+        .Shift    (TwiddleShift)
     ) u_rotate (
-        .clk_i (clk_i),
-        .a_re_i(delayed.re),
-        .a_im_i(delayed.im),
-        .w_re_i(twiddle_re),
-        .w_im_i(twiddle_im),
-        .p_re_o(out_re_o),
-        .p_im_o(out_im_o)
+        .clk_i   (clk_i),
+        .a_re_i  (delayed.re),
+        .a_im_i  (delayed.im),
+        .w_re_i  (twiddle_re),
+        .w_sum_i (twiddle_sum),
+        .w_diff_i(twiddle_difference),
+        .p_re_o  (out_re_o),
+        .p_im_o  (out_im_o)
     );
 
     hm_valid_delay #(

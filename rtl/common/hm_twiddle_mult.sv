@@ -1,23 +1,24 @@
 // Three-multiplier twiddle product
 
-module hm_acq_rotate #(
+module hm_twiddle_mult #(
     parameter int unsigned DataWidth = 16,
     parameter int unsigned CoefWidth = 16,
+    parameter int unsigned PairWidth = 16,
     parameter int unsigned Shift     = 14
 ) (
     input  logic                        clk_i,
     input  logic signed [DataWidth-1:0] a_re_i,
     input  logic signed [DataWidth-1:0] a_im_i,
     input  logic signed [CoefWidth-1:0] w_re_i,
-    input  logic signed [CoefWidth-1:0] w_sum_i,
-    input  logic signed [CoefWidth-1:0] w_diff_i,
+    input  logic signed [PairWidth-1:0] w_sum_i,
+    input  logic signed [PairWidth-1:0] w_diff_i,
     output logic signed [DataWidth-1:0] p_re_o,
     output logic signed [DataWidth-1:0] p_im_o
 );
 
   localparam int unsigned CommonWidth = DataWidth + CoefWidth + 1;
-  localparam int unsigned ProductWidth = DataWidth + CoefWidth;
-  localparam int unsigned SumWidth = CommonWidth + 1;
+  localparam int unsigned PartWidth = DataWidth + PairWidth;
+  localparam int unsigned SumWidth = ((CommonWidth > PartWidth) ? CommonWidth : PartWidth) + 1;
   localparam int unsigned RoundWidth = SumWidth + 1;
   localparam int unsigned ShiftedWidth = RoundWidth - Shift;
   localparam logic signed [RoundWidth-1:0] Half = RoundWidth'(1) <<< (Shift - 1);
@@ -27,8 +28,8 @@ module hm_acq_rotate #(
 
   logic signed [DataWidth:0] a_sum;
   logic signed [CommonWidth-1:0] common;
-  logic signed [ProductWidth-1:0] re_part;
-  logic signed [ProductWidth-1:0] im_part;
+  logic signed [PartWidth-1:0] re_part;
+  logic signed [PartWidth-1:0] im_part;
   logic signed [SumWidth-1:0] sum_re_q;
   logic signed [SumWidth-1:0] sum_im_q;
   logic signed [ShiftedWidth-1:0] shifted_re;
@@ -46,8 +47,7 @@ module hm_acq_rotate #(
     return value;
   endfunction
 
-  // Share one product between both components. The integer results equal
-  // those of the four-multiplier form, so rounding and saturation match it.
+  // Form w.re (a.re + a.im), a.im (w.re + w.im) and a.re (w.im - w.re)
   assign a_sum = (DataWidth + 1)'(a_re_i) + (DataWidth + 1)'(a_im_i);
 
   hm_mult #(
@@ -62,7 +62,7 @@ module hm_acq_rotate #(
 
   hm_mult #(
       .AWidth(DataWidth),
-      .BWidth(CoefWidth)
+      .BWidth(PairWidth)
   ) u_mult_re (
       .clk_i(clk_i),
       .a_i  (a_im_i),
@@ -72,7 +72,7 @@ module hm_acq_rotate #(
 
   hm_mult #(
       .AWidth(DataWidth),
-      .BWidth(CoefWidth)
+      .BWidth(PairWidth)
   ) u_mult_im (
       .clk_i(clk_i),
       .a_i  (a_re_i),
@@ -80,7 +80,7 @@ module hm_acq_rotate #(
       .p_o  (im_part)
   );
 
-  // Combine the products
+  // Combine to a.re w.re - a.im w.im and a.im w.re + a.re w.im
   always_ff @(posedge clk_i) begin
     sum_re_q <= SumWidth'(common) - SumWidth'(re_part);
     sum_im_q <= SumWidth'(common) + SumWidth'(im_part);
@@ -103,7 +103,7 @@ module hm_acq_rotate #(
   // Check the parameters
   initial begin
     assert (Shift >= 1 && Shift < SumWidth)
-    else $fatal(1, "hm_acq_rotate: Shift must leave at least one bit");
+    else $fatal(1, "hm_twiddle_mult: Shift must leave at least one bit");
   end
 `endif
 
