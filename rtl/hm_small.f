@@ -30,7 +30,6 @@ ctrl/hm_ctrl_stats.sv
 ctrl/hm_ctrl_drops.sv
 ctrl/hm_ctrl.sv
 chest/hm_chest_pkg.sv
-chest/hm_phasor.sv
 chest/hm_chest_phasor.sv
 chest/hm_chest_noise.sv
 chest/hm_chest_coherence.sv

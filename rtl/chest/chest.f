@@ -1,5 +1,4 @@
 chest/hm_chest_pkg.sv
-chest/hm_phasor.sv
 chest/hm_chest_phasor.sv
 chest/hm_chest_noise.sv
 chest/hm_chest_coherence.sv

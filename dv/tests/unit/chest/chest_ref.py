@@ -69,7 +69,7 @@ def leading_shift(re, im, fit_bits=17):
 
 
 def phasor(re, im, stages, negate=False):
-    """Angle and unit phasor as hm_phasor forms them."""
+    """Angle and unit phasor as hm_chest_phasor and hm_track_phasor form them."""
     shift = leading_shift(re, im)
     _, _, angle = cordic(re >> shift, im >> shift, 0, width=18, stages=stages, vectoring=True)
     angle = int(angle)
