@@ -11,6 +11,7 @@ common/hm_twiddle_mult.sv
 common/hm_cordic_step.sv
 common/hm_cordic_core.sv
 common/hm_cordic.sv
+common/hm_vector_fit.sv
 common/hm_normalize.sv
 common/hm_recip_seed.sv
 common/hm_recip_step.sv

@@ -23,6 +23,7 @@ hm_mult            2                                     signed multiplier
 hm_cmult           4                                     complex multiplier, round and saturate
 hm_twiddle_mult    4                                     complex multiplier with three products
 hm_cordic          2 ``Stages`` + 2                      CORDIC, vectoring or rotation
+hm_vector_fit      2                                     fit of a wide vector to a CORDIC input
 hm_normalize       2                                     leading-zero count and shift
 hm_recip           10                                    Newton-Raphson reciprocal
 hm_divider         ``Width`` + 2 from start to done      iterative restoring divider
@@ -210,6 +211,13 @@ S = ``Stages``:
 
 For 16 stages the first term of the angle bound is 3.05e-5 rad
 (4.86e-6 turn), and for 12 stages it is 4.88e-4 rad (7.77e-5 turn).
+
+``hm_vector_fit`` prepares a wide complex value for a vectoring pass. It
+shifts both parts right (floor) by the least s >= 0 that brings them into
+the signed range of ``OutWidth`` bits, and the result is on ``re_o`` and
+``im_o`` two clocks later. The shift keeps the angle up to the truncation
+and is not reported. hm_chest_phasor and hm_track_phasor use it ahead of
+their CORDIC.
 
 Normalizer and reciprocal
 -------------------------

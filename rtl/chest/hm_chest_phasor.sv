@@ -24,9 +24,6 @@ module hm_chest_phasor #(
   localparam int unsigned GuardBits = hm_pkg::hm_clog2(Stages);
   localparam int unsigned IntWidth = VectorWidth + 2 + GuardBits;
   localparam int unsigned RotateOutWidth = OutWidth + 2;
-  localparam int unsigned WideWidth = (InWidth > VectorWidth) ? InWidth : VectorWidth;
-  localparam int unsigned ShiftWidth = hm_pkg::hm_clog2(WideWidth);
-  localparam int unsigned FitBits = VectorWidth - 1;
   localparam int unsigned NormLatency = 2;
   localparam int unsigned StepWidth = hm_pkg::hm_clog2(Stages);
   localparam int unsigned TableIndexWidth = 5;
@@ -52,40 +49,22 @@ module hm_chest_phasor #(
     PhasorDone
   } phasor_state_e;
 
-  // Find the shift that fits both parts into the vectoring input
-  logic signed [WideWidth-1:0] re_wide;
-  logic signed [WideWidth-1:0] im_wide;
-  logic [WideWidth-1:0] magnitude_bits;
-  logic [ShiftWidth-1:0] shift;
-  logic signed [WideWidth-1:0] re_q;
-  logic signed [WideWidth-1:0] im_q;
-  logic [ShiftWidth-1:0] shift_q;
-  logic signed [VectorWidth-1:0] vector_re_q;
-  logic signed [VectorWidth-1:0] vector_im_q;
+  logic signed [VectorWidth-1:0] vector_re;
+  logic signed [VectorWidth-1:0] vector_im;
   logic [NormLatency-1:0] norm_valid_q;
   T user_q;
 
-  assign re_wide = WideWidth'(re_i);
-  assign im_wide = WideWidth'(im_i);
-  assign magnitude_bits = (re_wide ^ {WideWidth{re_wide[WideWidth-1]}}) |
-      (im_wide ^ {WideWidth{im_wide[WideWidth-1]}});
-
-  always_comb begin
-    shift = '0;
-    for (int unsigned i = FitBits; i < WideWidth; i++) begin
-      if (magnitude_bits[i]) begin
-        shift = ShiftWidth'(i - FitBits + 1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    re_q <= re_wide;
-    im_q <= im_wide;
-    shift_q <= shift;
-    vector_re_q <= VectorWidth'(re_q >>> shift_q);
-    vector_im_q <= VectorWidth'(im_q >>> shift_q);
-  end
+  // Fit both parts into the vectoring input
+  hm_vector_fit #(
+      .InWidth (InWidth),
+      .OutWidth(VectorWidth)
+  ) u_fit (
+      .clk_i(clk_i),
+      .re_i (re_i),
+      .im_i (im_i),
+      .re_o (vector_re),
+      .im_o (vector_im)
+  );
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
@@ -162,10 +141,10 @@ module hm_chest_phasor #(
   logic signed [IntWidth-1:0] y_step;
   logic signed [AngleWidth-1:0] z_step;
 
-  assign vector_x = IntWidth'(vector_re_q) <<< GuardBits;
-  assign vector_y = IntWidth'(vector_im_q) <<< GuardBits;
+  assign vector_x = IntWidth'(vector_re) <<< GuardBits;
+  assign vector_y = IntWidth'(vector_im) <<< GuardBits;
   assign rotate_x = IntWidth'(StartX) <<< GuardBits;
-  assign vector_flip = vector_re_q[VectorWidth-1];
+  assign vector_flip = vector_re[VectorWidth-1];
   assign rotate_flip = angle_q[AngleWidth-1] ^ angle_q[AngleWidth-2];
 
   always_ff @(posedge clk_i) begin

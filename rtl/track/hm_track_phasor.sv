@@ -25,48 +25,30 @@ module hm_track_phasor #(
 
   localparam int unsigned VectorWidth = 18;
   localparam int unsigned CordicOutWidth = VectorWidth + 2;
-  localparam int unsigned WideWidth = (InWidth > VectorWidth) ? InWidth : VectorWidth;
-  localparam int unsigned ShiftWidth = hm_pkg::hm_clog2(WideWidth);
-  localparam int unsigned FitBits = VectorWidth - 1;
   localparam int unsigned NormLatency = 2;
   // Start vector of the rotation, round(2^14 / gain), the same for 12 to 16 stages
   localparam logic signed [VectorWidth-1:0] StartX = 18'sd9949;
   localparam logic signed [CordicOutWidth-1:0] OutMax = CordicOutWidth'(2 ** (OutWidth - 1) - 1);
   localparam logic signed [CordicOutWidth-1:0] OutMin = -CordicOutWidth'(2 ** (OutWidth - 1));
 
-  // Find the shift that fits both parts into the vectoring input
-  logic signed [WideWidth-1:0] re_wide;
-  logic signed [WideWidth-1:0] im_wide;
-  logic [WideWidth-1:0] magnitude_bits;
-  logic [ShiftWidth-1:0] shift;
-  logic signed [WideWidth-1:0] re_q;
-  logic signed [WideWidth-1:0] im_q;
-  logic [ShiftWidth-1:0] shift_q;
-  logic signed [VectorWidth-1:0] vector_re_q;
-  logic signed [VectorWidth-1:0] vector_im_q;
+  logic signed [VectorWidth-1:0] vector_re;
+  logic signed [VectorWidth-1:0] vector_im;
   logic [NormLatency-1:0] norm_valid_q;
   T user_q[NormLatency];
 
-  assign re_wide = WideWidth'(re_i);
-  assign im_wide = WideWidth'(im_i);
-  assign magnitude_bits = (re_wide ^ {WideWidth{re_wide[WideWidth-1]}}) |
-      (im_wide ^ {WideWidth{im_wide[WideWidth-1]}});
-
-  always_comb begin
-    shift = '0;
-    for (int unsigned i = FitBits; i < WideWidth; i++) begin
-      if (magnitude_bits[i]) begin
-        shift = ShiftWidth'(i - FitBits + 1);
-      end
-    end
-  end
+  // Fit both parts into the vectoring input
+  hm_vector_fit #(
+      .InWidth (InWidth),
+      .OutWidth(VectorWidth)
+  ) u_fit (
+      .clk_i(clk_i),
+      .re_i (re_i),
+      .im_i (im_i),
+      .re_o (vector_re),
+      .im_o (vector_im)
+  );
 
   always_ff @(posedge clk_i) begin
-    re_q <= re_wide;
-    im_q <= im_wide;
-    shift_q <= shift;
-    vector_re_q <= VectorWidth'(re_q >>> shift_q);
-    vector_im_q <= VectorWidth'(im_q >>> shift_q);
     user_q[0] <= in_user_i;
     user_q[1] <= user_q[0];
   end
@@ -96,8 +78,8 @@ module hm_track_phasor #(
   assign turn = cordic_valid && !cordic_rotate;
   assign job_valid = turn || norm_valid_q[NormLatency-1];
   assign job_user = turn ? cordic_user : user_q[NormLatency-1];
-  assign job_x = turn ? StartX : vector_re_q;
-  assign job_y = turn ? '0 : vector_im_q;
+  assign job_x = turn ? StartX : vector_re;
+  assign job_y = turn ? '0 : vector_im;
   assign job_z = turn ? (Negate ? -cordic_z : cordic_z) : '0;
 
   hm_cordic_core #(
