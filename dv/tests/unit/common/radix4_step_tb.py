@@ -87,7 +87,8 @@ async def chained_division(dut):
         for index in reversed(range(digits)):
             digit, remainder = await step(dut, remainder, (dividend >> (2 * index)) & 3)
             quotient = (quotient << 2) | digit
-        assert (quotient, remainder) == divmod(dividend, divisor), f"{dividend} / {divisor}: got {quotient}, {remainder}"
+        want = divmod(dividend, divisor)
+        assert (quotient, remainder) == want, f"{dividend} / {divisor}: got {quotient}, {remainder}"
     dut._log.info("200 divisions of %d digits exact", digits)
 
 
