@@ -233,6 +233,8 @@ common/test_reset_sync.py::test_reset_sync      assert_and_release, pulse_betwee
                                                 with synchronized assertion
 common/test_stream.py                           test_fifo and test_skid: ready_low_in_reset, full_throughput,
                                                 random_traffic_with_resets
+common/test_twiddle_mult.py::test_twiddle_mult  twiddle_products against the four-product formula
+common/test_vector_fit.py::test_vector_fit      vector_fits, at ``InWidth`` 46 and 12
 ctrl/test_ctrl.py::test_ctrl                    test_reset_values, test_access_types, test_validator_rules,
                                                 test_commit_snapshot_and_busy, test_activation_rules,
                                                 test_four_slots, test_sequencer_paths, test_preemption,
