@@ -224,6 +224,7 @@ common/test_cordic.py::test_cordic              stream_against_model, reset_flus
 common/test_delay.py                            test_delay and test_valid_delay: data_delay,
                                                 valid_delay_with_reset
 common/test_divider.py::test_divider            quotients, reset_mid_division
+common/test_radix4_step.py::test_radix4_step    single_steps, chained_division, divisor_held, at ``Width`` 35 and 65
 common/test_ram.py                              test_ram_sp and test_ram_1r1w: single_port, two_port
 common/test_recip.py                            test_recip and test_normalize: recip_every_divisor,
                                                 normalize_values, recip_reset_in_flight,
@@ -232,6 +233,8 @@ common/test_reset_sync.py::test_reset_sync      assert_and_release, pulse_betwee
                                                 with synchronized assertion
 common/test_stream.py                           test_fifo and test_skid: ready_low_in_reset, full_throughput,
                                                 random_traffic_with_resets
+common/test_twiddle_mult.py::test_twiddle_mult  twiddle_products against the four-product formula
+common/test_vector_fit.py::test_vector_fit      vector_fits, at ``InWidth`` 46 and 12
 ctrl/test_ctrl.py::test_ctrl                    test_reset_values, test_access_types, test_validator_rules,
                                                 test_commit_snapshot_and_busy, test_activation_rules,
                                                 test_four_slots, test_sequencer_paths, test_preemption,

@@ -21,10 +21,13 @@ hm_delay           ``Depth``                             datapath delay line, no
 hm_valid_delay     ``Depth``                             valid delay line with reset
 hm_mult            2                                     signed multiplier
 hm_cmult           4                                     complex multiplier, round and saturate
+hm_twiddle_mult    4                                     complex multiplier with three products
 hm_cordic          2 ``Stages`` + 2                      CORDIC, vectoring or rotation
+hm_vector_fit      2                                     fit of a wide vector to a CORDIC input
 hm_normalize       2                                     leading-zero count and shift
 hm_recip           10                                    Newton-Raphson reciprocal
 hm_divider         ``Width`` + 2 from start to done      iterative restoring divider
+hm_radix4_step     0, and 1 from ``load_i``              radix-4 restoring division step
 =================  ====================================  =========================================
 
 Latency is counted from the cycle in which an input is presented to the
@@ -132,6 +135,22 @@ The upper signs apply when ``Conjugate`` is 0. h is 2^(``Shift`` - 1), or
 to the signed range of ``OutWidth`` bits. An output that is not saturated
 is within half an output LSB of the exact value.
 
+``hm_twiddle_mult`` gives the result of ``hm_cmult`` with ``OutWidth``
+equal to ``DataWidth``, ``Conjugate`` = 0 and a ``Shift`` of at least 1,
+from three ``hm_mult`` instead of four. It forms
+
+.. math::
+
+   c = w_{re} (a_{re} + a_{im}), \quad
+   p_{re} = c - a_{im} (w_{re} + w_{im}), \quad
+   p_{im} = c + a_{re} (w_{im} - w_{re})
+
+and rounds and saturates both parts as ``hm_cmult`` does. You supply w_re
+on ``w_re_i`` and the two sums on ``w_sum_i`` and ``w_diff_i``, either from
+a table (hm_acq) or added ahead of the operand registers (hm_fft).
+``PairWidth`` must hold both sums exactly. The latency is 4, as for
+``hm_cmult``.
+
 CORDIC
 ------
 
@@ -192,6 +211,13 @@ S = ``Stages``:
 
 For 16 stages the first term of the angle bound is 3.05e-5 rad
 (4.86e-6 turn), and for 12 stages it is 4.88e-4 rad (7.77e-5 turn).
+
+``hm_vector_fit`` prepares a wide complex value for a vectoring pass. It
+shifts both parts right (floor) by the least s >= 0 that brings them into
+the signed range of ``OutWidth`` bits, and the result is on ``re_o`` and
+``im_o`` two clocks later. The shift keeps the angle up to the truncation
+and is not reported. hm_chest_phasor and hm_track_phasor use it ahead of
+their CORDIC.
 
 Normalizer and reciprocal
 -------------------------
@@ -255,6 +281,42 @@ You can start the next division in the cycle in which ``done_o`` is high.
 A reset abandons a division in flight, and no ``done_o`` follows it. A zero
 divisor, or a start while ``busy_o`` is high, is an error that an assertion
 reports, and its result is undefined.
+
+Radix-4 division step
+---------------------
+
+``hm_radix4_step`` is one step of a radix-4 restoring division, for blocks
+that find two quotient bits per clock and keep the remainder and the
+quotient in their own registers (``hm_acq_metric`` and
+``hm_fine_divider``). ``load_i`` registers the divisor d with its double
+and triple, which the block holds until the next load. From the next clock
+on, the block takes the remainder r on ``remainder_i`` and the next two
+dividend bits b on ``bits_i`` and returns, without a register,
+
+.. math::
+
+   digit = \lfloor (4 r + b) / d \rfloor, \qquad
+   remainder = 4 r + b - digit \cdot d
+
+The step is exact when r < d < 2^(``Width`` - 2), and the new remainder is
+then below d again, so you can register it and feed it back for the next
+digit. The two free bits above d keep 3 d and 4 r + b within ``Width``
+bits. A load that breaks this limit is an error that an assertion reports.
+For r >= d the outputs have no meaning. A block whose first remainder can
+reach d must detect that case itself and discard the quotient, as both
+users do when they saturate.
+
+===============  =========  ==================================================
+port             direction  meaning
+===============  =========  ==================================================
+``load_i``       in         take ``divisor_i`` at this clock edge
+``divisor_i``    in         divisor d, below 2^(``Width`` - 2)
+``remainder_i``  in         remainder r of the previous step, below d
+``bits_i``       in         next two dividend bits, zero for fraction bits
+``divisor_o``    out        the divisor held since the last load
+``digit_o``      out        quotient digit, 0 to 3
+``remainder_o``  out        new remainder
+===============  =========  ==================================================
 
 Assertions
 ----------
