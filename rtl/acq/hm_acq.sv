@@ -3,7 +3,7 @@
 module hm_acq
   import hm_pkg::*;
 #(
-    parameter  hm_build_t   Build       = HmBuildLarge,
+    parameter  hm_build_t   Build       = HmBuildDefault,
     parameter  type         sample_t    = hm_sample_t,
     parameter  type         cand_t      = hm_candidate_t,
     parameter  type         result_t    = hm_acq_result_t,

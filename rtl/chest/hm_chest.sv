@@ -4,7 +4,7 @@ module hm_chest
   import hm_pkg::*;
   import hm_chest_pkg::*;
 #(
-    parameter  hm_build_t   Build       = HmBuildLarge,
+    parameter  hm_build_t   Build       = HmBuildDefault,
     parameter  type         bin_t       = hm_bin_t,
     parameter  type         desc_t      = hm_desc_t,
     parameter  type         cut_t       = hm_cut_t,

@@ -4,7 +4,7 @@ module hm_ctrl
   import hm_pkg::*;
   import hm_ctrl_pkg::*;
 #(
-    parameter hm_build_t Build = HmBuildLarge,
+    parameter hm_build_t Build = HmBuildDefault,
     parameter type cfg_t = hm_cfg_t,
     parameter type sample_t = hm_sample_t,
     parameter type candidate_t = hm_candidate_t,

@@ -3,7 +3,7 @@
 module hm_demap
   import hm_pkg::*;
 #(
-    parameter hm_build_t   Build       = HmBuildLarge,
+    parameter hm_build_t   Build       = HmBuildDefault,
     parameter type         rec_t       = hm_eq_rec_t,
     parameter int unsigned LlrFracBits = 1
 ) (

@@ -3,7 +3,7 @@
 module hm_eq
   import hm_pkg::*;
 #(
-    parameter  hm_build_t   Build    = HmBuildLarge,
+    parameter  hm_build_t   Build    = HmBuildDefault,
     parameter  type         bin_t    = hm_bin_t,
     parameter  type         desc_t   = hm_desc_t,
     parameter  type         pilot_t  = hm_pilot_t,

@@ -3,7 +3,7 @@
 module hm_fft
   import hm_pkg::*;
 #(
-    parameter hm_build_t Build = HmBuildLarge,
+    parameter hm_build_t Build = HmBuildDefault,
     parameter type burst_t = hm_burst_t,
     parameter type cut_t = hm_cut_t,
     parameter type req_t = hm_frame_req_t,

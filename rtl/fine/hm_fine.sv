@@ -3,7 +3,7 @@
 module hm_fine
   import hm_pkg::*;
 #(
-    parameter  hm_build_t   Build       = HmBuildLarge,
+    parameter  hm_build_t   Build       = HmBuildDefault,
     parameter  type         pair_t      = hm_pair_t,
     parameter  type         result_t    = hm_acq_result_t,
     parameter  type         fine_t      = hm_fine_t,

@@ -2,7 +2,7 @@
 module hm_ingress
   import hm_pkg::*;
 #(
-    parameter  hm_build_t   Build      = HmBuildLarge,
+    parameter  hm_build_t   Build      = HmBuildDefault,
     parameter  type         sample_t   = hm_sample_t,
     localparam int unsigned NumAnt     = Build.num_antennas,
     localparam int unsigned AxisWidth  = 2 * HmAdcWidth,

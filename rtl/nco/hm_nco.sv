@@ -2,7 +2,7 @@
 module hm_nco
   import hm_pkg::*;
 #(
-    parameter hm_build_t Build  = HmBuildLarge,
+    parameter hm_build_t Build  = HmBuildDefault,
     parameter type       beat_t = hm_frame_beat_t,
     parameter type       rot_t  = hm_rot_beat_t,
     parameter type       desc_t = hm_desc_t,

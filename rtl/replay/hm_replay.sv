@@ -4,7 +4,7 @@ module hm_replay
   import hm_pkg::*;
   import hm_replay_pkg::*;
 #(
-    parameter hm_build_t Build   = HmBuildLarge,
+    parameter hm_build_t Build   = HmBuildDefault,
     parameter type       burst_t = hm_burst_t,
     parameter type       cut_t   = hm_cut_t,
     parameter type       req_t   = hm_frame_req_t,

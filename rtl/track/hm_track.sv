@@ -7,7 +7,7 @@ module hm_track
 #(
     // Both builds share one tracker
     /* verilator lint_off UNUSEDPARAM */
-    parameter hm_build_t Build   = HmBuildLarge,
+    parameter hm_build_t Build   = HmBuildDefault,
     /* verilator lint_on UNUSEDPARAM */
     parameter type       pilot_t = hm_pilot_t,
     parameter type       desc_t  = hm_desc_t,
