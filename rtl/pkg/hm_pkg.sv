@@ -88,6 +88,14 @@ package hm_pkg;
       ring_depth: 1024
   };
 
+  // Reduced sizes of the largest units for layout, never shipped
+  localparam hm_build_t HmBuildReduced = '{
+      num_antennas: 2,
+      fft_max_log2: 7,
+      replay_depth: 1024,
+      ring_depth: 256
+  };
+
   // Modulation codes
   typedef enum logic [2:0] {
     HmModBpsk  = 3'd0,
@@ -320,6 +328,8 @@ package hm_pkg;
   // Build chosen by the file list
 `ifdef HM_BUILD_SMALL
   localparam hm_build_t HmBuildDefault = HmBuildSmall;
+`elsif HM_BUILD_REDUCED
+  localparam hm_build_t HmBuildDefault = HmBuildReduced;
 `else
   localparam hm_build_t HmBuildDefault = HmBuildLarge;
 `endif
