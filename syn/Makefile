@@ -18,10 +18,16 @@ SYNTH_FILELIST ?= $(RTL_DIR)/hm_$(SYNTH_BUILD).f
 # Makefile runs in syn/ whether it is called from there or from the top
 override SYNTH_FILELIST := $(if $(filter /%,$(SYNTH_FILELIST)),$(SYNTH_FILELIST),$(ROOT_DIR)/$(SYNTH_FILELIST))
 
-# Unit and build of the layout run
+# Unit and build of the layout run. A unit top takes the build that the
+# define of its file list selects, so PNR_BUILD=small or reduced lays out the
+# unit at that size.
 PNR_TOP      ?= hm_ctrl
 PNR_BUILD    ?= large
 PNR_FILELIST ?= $(RTL_DIR)/hm_$(PNR_BUILD).f
+
+ifeq ($(wildcard $(PNR_FILELIST)),)
+$(error syn: no file list $(PNR_FILELIST) for PNR_BUILD=$(PNR_BUILD))
+endif
 
 # Worst paths listed per corner
 PATH_COUNT ?= 10
