@@ -288,6 +288,8 @@ fft/test_fft_sched.py::test_sched_replay        one node per case: replay_free_s
                                                 replay_two_per_period, replay_live_drop, replay_live_2048
 fine/test_fine.py::test_fine                    one node per case: test_mse_20db, test_edges_and_masks,
                                                 test_abort, test_full_scale_2048, test_random_pairs
+fine/test_fine_build.py::test_fine_build        antenna_ports: hm_fine as the top takes the build of the
+                                                small and reduced defines (two antennas)
 ingress/test_ingress.py::test_ingress           join_dc_power, stall_drop, rejoin_after_burst,
                                                 dead_antenna_later_bursts, dead_antenna_reset_timeout_idle,
                                                 dead_antenna_reset_timeout_skewed, rejoin_skewed_stream,
