@@ -10,15 +10,18 @@ common/hm_delay.sv
 common/hm_valid_delay.sv
 common/hm_mult.sv
 common/hm_cmult.sv
+common/hm_twiddle_mult.sv
 common/hm_cordic_step.sv
 common/hm_cordic_core.sv
 common/hm_cordic.sv
+common/hm_vector_fit.sv
 common/hm_normalize.sv
 common/hm_recip_seed.sv
 common/hm_recip_step.sv
 common/hm_recip_round.sv
 common/hm_recip.sv
 common/hm_divider.sv
+common/hm_radix4_step.sv
 ctrl/hm_ctrl_pkg.sv
 ctrl/hm_ctrl_validate.sv
 ctrl/hm_ctrl_regs.sv
@@ -28,7 +31,6 @@ ctrl/hm_ctrl_stats.sv
 ctrl/hm_ctrl_drops.sv
 ctrl/hm_ctrl.sv
 chest/hm_chest_pkg.sv
-chest/hm_phasor.sv
 chest/hm_chest_phasor.sv
 chest/hm_chest_noise.sv
 chest/hm_chest_coherence.sv
@@ -49,7 +51,6 @@ detect/hm_detect.sv
 acq/hm_acq_pkg.sv
 common/hm_twiddle_rom.sv
 acq/hm_acq_twiddle.sv
-acq/hm_acq_rotate.sv
 acq/hm_acq_wide_mult.sv
 acq/hm_acq_capture.sv
 acq/hm_acq_energy.sv
@@ -69,7 +70,6 @@ fine/hm_fine.sv
 nco/hm_nco_sine_rom.sv
 nco/hm_nco.sv
 fft/hm_fft_twiddle.sv
-fft/hm_fft_rotate.sv
 fft/hm_fft_delay.sv
 fft/hm_fft_position.sv
 fft/hm_fft_stage.sv
