@@ -47,7 +47,8 @@ runs on one 96 MHz clock, and the reference technology is IHP SG13G2.
 ## Using it
 
 The top level is `hm_top` in `rtl/top/hm_top.sv`. The file lists
-`rtl/hm_large.f` and `rtl/hm_small.f` select the build. The ports, the
+`rtl/hm_large.f` and `rtl/hm_small.f` select the build, and
+`rtl/hm_reduced.f` gives a smaller size of the units for layout only. The ports, the
 register map and the record format are in `doc/interface.rst`, and the
 algorithms and fixed-point formats are in `doc/spec/`. Software uses the
 register header `sw/include/hm_regs.h`.
@@ -159,7 +160,7 @@ Design-review cases measured at the top level:
 | R4, store exactly full, then a commit to another geometry | every symbol leaves, then the set activates | commit waited 17,886 clocks and applied in the clock the replay ended, 14 records bit-exact | `make test` |
 | R5, replay at one antenna and N = 128 under output backpressure | no record overtakes, none lost | 100 records bit-exact and in order, 102 replay frames, output held 8,982 clocks | `make test` |
 | R5, no, random and bursty backpressure | same | every record bit-exact, output held 0, 9,615 and 22,761 clocks | `make test-full` |
-| S5, block traffic at N = 128 with a commit to N = 256 | the new set activates within the Control section's bound | 23,648 clocks against 37,720, three bursts stored before the commit | `make test` |
+| S5, block traffic at N = 128 with a commit to N = 256 | the new set activates within the Control section's bound, which counts three symbol periods for each live burst admitted during a replay | 23,654 clocks against 39,640, three bursts stored before the commit | `make test` (test_s5_commit_under_block_traffic) |
 | live burst during a replay | live burst within its latency bound, replay completes | worst symbol 905 clocks against 3,160, replay complete | `make test-full` (test_live_ahead_of_replay_128 in `make test`) |
 | replay timeout | abort at the programmed count with cause, counter and interrupt | abort in the expected clock, cause 5, CNT_REPLAY_TIMEOUTS 1, abort record after the last taken symbol | `make test` |
 | every FFT size, both builds, CP = N/16 and N/4 | records bit-exact with the model | 16 of 16 geometries bit-exact (rerun) | `make test-full` |
@@ -172,6 +173,10 @@ Design-review cases measured at the top level:
 | same at N = 2048, CP = 128 | within 18,008 | CES1 read 62 clocks after the cut, worst 17,154 (2,062 and 19,154 before the cancel) | `make test-full` (test_drop_symbol) |
 | second cut of a burst whose abort record has entered hm_eq's readout (unit test, four timings) | one abort record and one burst end | passes; two abort records and two burst ends before the closing entry | `make test` (hm_eq unit) |
 | second cut keeping fewer symbols after the burst's abort record was due and another burst's record was issued (unit test, two cases) | one abort record naming the new last valid symbol, no hang | passes; the abort record never left before the fix | `make test` (hm_eq unit) |
+| second cut of a burst cut by the burst timeout, N = 128: records waiting at a held output, abort record in hm_eq's readout, abort record gone | CNT_ABORTS, CNT_DROPPED_SYMBOLS and LB_RESULT describe the records that leave | all three pass; with the abort record in the readout the second cut is ignored and not counted (LB_RESULT 12 symbols and cause 4, CNT_ABORTS 1, CNT_DROPPED_SYMBOLS 8; before the fix 10 symbols, cause 1, 2 and 10) | `make test` (test_recut_stats) |
+| preemption after a replay abort, with the abort record waiting and in the readout | records equal to the model, counters as the records | passes: CNT_ABORTS 2, CNT_DROPPED_SYMBOLS 2, CNT_REPLAY_TIMEOUTS 1, LB_RESULT cause 1; in the readout case the preemption is ignored and LB_RESULT keeps 2 symbols and cause 5 | `make test` (test_recut_stats) |
+| replayed CES1 of a burst cut with no valid symbol | no bank taken, no channel-estimator error | reached 705 clocks after the cut: no bank, no error, CNT_CHEST_ERRORS 0, the other bursts equal to the model | `make test` (test_recut_stats) |
+| REPLAY_TIMEOUT below (n_act + 2)N + 256 of the active set | acts as that floor, 0 stays off | at N = 128 with every antenna (floor 1,024 with four, 768 with two) and N = 512 with one antenna (floor 1,792), the floor and one below act as the floor, 1 is raised and 0 stays off, on both builds | `make test` (hm_ctrl unit, test_replay_timeout_limit) |
 | output taking one beat in two, live burst during a replay, N = 128, CP = 8 | every live symbol within its bound (the output's refused beats subtracted), replay complete, records bit-exact | four antennas at R = 8: 42 records, worst 691 against 2,776; two antennas at R = 4: 74 records, worst 716 against 1,688 | `make test` (test_holdoff) |
 | LLR output held off longer than the input ring covers, block mode | no silent overwrite: an overrun closes its burst with CAUSE 2 | live case: two bursts cut with CAUSE 2, CNT_OVERFLOWS 2, every earlier record exact; replay case: no overrun, every record equal to the uncut model | `make test` (test_holdoff) |
 | cuts with no valid symbol back to back while CES frames are in flight, then a normal burst | no bank held, next burst exact | N = 512: 8 cuts, 6 with the cut burst's CES frames in flight, CNT_CHEST_ERRORS 0, next burst exact; N = 2048 the same | `make test`, `make test-full` (test_cut_storm) |
@@ -187,66 +192,74 @@ Design-review cases measured at the top level:
 
 Synthesis in IHP SG13G2 at 96 MHz (10.416 ns), after rebuffering and before
 layout, so without wire delay. Hold slack is before hold repair, which the
-layout flow does; every negative hold path found ends at an SRAM macro
-input. The whole large build was synthesized from the previous release's
-RTL with `make synth`, which maps with the ABC area script (see `syn/README.rst`); the 157
-SRAM macros take 27.78 mm2 of its area. The worst setup path runs from a
-capture-ring macro of hm_acq into the engine's window register.
+layout flow does, and only the units with SRAM macros have negative hold
+slack. Both builds were synthesized with `make synth` (the ABC area script,
+see `syn/README.rst`) from this release's RTL at 1e27215, each on one core
+of a shared machine (Yosys 61 minutes for the large build and 51 minutes
+for the small one). The later changes of this release, the counted cuts
+in hm_ctrl and hm_eq and the shared division step, twiddle product and
+vector fit in hm_acq, hm_fine, hm_fft, hm_chest and hm_track, were not
+synthesized again.
+
+The large build has 2,009,334 cells and 53.18 mm2, of which its 169 SRAM
+macros take 29.64 mm2. Its worst setup slack at the slow corner is +1.62 ns,
+from `paddr` to `prdata` through the register read (+1.69 ns register to
+register, in hm_acq), and its worst hold slack at the fast corner is
+-0.31 ns (total -1,231 ns) before hold repair.
 
 | instance (`make synth`) | cells | area (mm2, with macros) | worst setup slack, slow corner | worst hold slack, fast corner |
 |---|---|---|---|---|
-| hm_top, whole design | 1,855,446 | 49.87 | +1.69 ns | -0.31 ns |
-| u_acq | 742,037 | 18.31 | +1.69 ns | -0.30 ns |
-| u_eq | 207,039 | 5.34 | +2.31 ns | -0.20 ns |
-| u_chest | 197,144 | 8.64 | +1.83 ns | -0.28 ns |
-| u_track | 173,731 | 2.11 | +5.34 ns | +0.07 ns |
-| u_fft | 120,213 | 3.58 | +2.47 ns | -0.31 ns |
-| u_fine | 108,160 | 1.32 | +5.09 ns | +0.07 ns |
-| u_detect | 81,787 | 3.26 | +2.33 ns | -0.23 ns |
-| u_replay | 55,488 | 5.13 | +1.85 ns | -0.20 ns |
-| u_ingress | 51,899 | 0.78 | +2.68 ns | +0.07 ns |
-| u_demap | 46,310 | 0.51 | +5.32 ns | +0.07 ns |
-| u_ctrl | 42,741 | 0.56 | +2.77 ns | +0.07 ns |
-| u_nco | 27,475 | 0.31 | +5.14 ns | +0.07 ns |
+| hm_top, whole design | 2,009,334 | 53.18 | +1.62 ns | -0.31 ns |
+| u_acq | 788,864 | 18.72 | +1.69 ns | -0.30 ns |
+| u_chest | 303,045 | 9.74 | +1.83 ns | -0.28 ns |
+| u_eq | 212,771 | 7.28 | +2.26 ns | -0.18 ns |
+| u_track | 175,866 | 2.13 | +5.22 ns | +0.07 ns |
+| u_fft | 124,867 | 3.66 | +2.47 ns | -0.31 ns |
+| u_fine | 111,522 | 1.35 | +5.09 ns | +0.07 ns |
+| u_detect | 80,451 | 3.24 | +2.33 ns | -0.23 ns |
+| u_replay | 55,566 | 5.13 | +1.85 ns | -0.20 ns |
+| u_ctrl | 52,870 | 0.70 | +2.02 ns | +0.07 ns |
+| u_demap | 46,320 | 0.51 | +5.27 ns | +0.07 ns |
+| u_ingress | 29,387 | 0.40 | +1.95 ns | +0.07 ns |
+| u_nco | 27,559 | 0.31 | +5.14 ns | +0.07 ns |
 
-The small build (two antennas, N up to 512) was synthesized and timed the
-same way with `make synth SYNTH_BUILD=small SYNTH_FILELIST=rtl/hm_small.f`,
-from the previous release's RTL before its drop and preemption changes. It has
-1,602,096 cells and 25.32 mm2 with macros. Its worst setup slack at the
-slow corner is +1.64 ns (`paddr` to `prdata`; +1.94 ns register to
-register) and its worst hold slack at the fast corner, before the layout
-flow's hold repair, is -0.31 ns (total -507 ns), on paths from RAM-view
-write registers into two-port macros of the FFT's first stage.
+The small build (two antennas, N up to 512), made with `make synth
+SYNTH_BUILD=small SYNTH_FILELIST=rtl/hm_small.f`, has 1,615,332 cells and
+25.97 mm2, of which its 62 SRAM macros take 6.98 mm2. Its worst setup slack
+at the slow corner is +1.94 ns, register to register (+1.98 ns from
+`paddr` to `prdata`), and its worst hold slack at the fast corner is
+-0.31 ns (total -513 ns) before hold repair.
 
-| instance, small build | cells | area (mm2, with macros) | worst setup slack, slow corner | worst hold slack, fast corner |
+| instance, small build (`make synth`) | cells | area (mm2, with macros) | worst setup slack, slow corner | worst hold slack, fast corner |
 |---|---|---|---|---|
-| u_acq | 615,380 | 9.49 | +2.37 ns | -0.30 ns |
-| u_eq | 208,370 | 3.49 | +2.55 ns | -0.19 ns |
-| u_chest | 174,801 | 2.82 | +2.95 ns | -0.29 ns |
-| u_track | 174,356 | 2.11 | +5.32 ns | +0.07 ns |
-| u_fine | 93,314 | 1.16 | +5.14 ns | +0.07 ns |
-| u_fft | 92,949 | 1.74 | +3.27 ns | -0.31 ns |
-| u_detect | 81,698 | 1.41 | +2.56 ns | -0.29 ns |
-| u_ctrl | 47,275 | 0.63 | +2.59 ns | +0.07 ns |
-| u_demap | 46,310 | 0.51 | +5.32 ns | +0.07 ns |
-| u_nco | 27,483 | 0.31 | +5.14 ns | +0.07 ns |
-| u_replay | 21,102 | 1.40 | +1.94 ns | -0.25 ns |
-| u_ingress | 18,580 | 0.23 | +3.88 ns | +0.07 ns |
+| u_acq | 615,618 | 9.49 | +2.37 ns | -0.30 ns |
+| u_eq | 210,585 | 3.99 | +2.40 ns | -0.20 ns |
+| u_track | 176,339 | 2.14 | +5.12 ns | +0.07 ns |
+| u_chest | 175,067 | 2.83 | +2.95 ns | -0.29 ns |
+| u_fft | 96,803 | 1.79 | +3.27 ns | -0.31 ns |
+| u_fine | 93,379 | 1.16 | +5.11 ns | +0.07 ns |
+| u_detect | 80,453 | 1.40 | +2.56 ns | -0.29 ns |
+| u_ctrl | 52,513 | 0.69 | +2.60 ns | +0.07 ns |
+| u_demap | 46,320 | 0.51 | +5.27 ns | +0.07 ns |
+| u_nco | 27,560 | 0.31 | +5.11 ns | +0.07 ns |
+| u_replay | 21,121 | 1.40 | +1.94 ns | -0.25 ns |
+| u_ingress | 19,080 | 0.24 | +4.96 ns | +0.07 ns |
 
 Each unit synthesized on its own with the flow's speed script (`make -C syn
 synth-units`), which buffers more than the area script, so its cell counts
-are not comparable with the table above. The rows of hm_eq, hm_fft, hm_fine
-and hm_ingress are from the previous release's RTL. hm_acq, hm_chest and hm_ctrl
-changed in that release and were not synthesized again, and the other units
-did not change.
+are not comparable with the table above. The cells and area of hm_chest
+and hm_fft were measured again on this release's RTL at 1e27215 without
+timing, and their slacks are from the previous release. The rows of hm_eq,
+hm_fine and hm_ingress are from the previous release's RTL, and hm_acq and
+hm_ctrl were not synthesized on their own since the release before it.
 
 | unit (`make -C syn synth-units`) | cells | area (mm2, with macros) | worst setup slack, slow corner | worst hold slack, fast corner |
 |---|---|---|---|---|
 | hm_acq | 958,311 (was 1,625,619) | 19.91 (was 26.07) | +1.54 ns | -0.73 ns |
-| hm_chest | 249,963 | 8.96 | +0.99 ns | -0.57 ns |
+| hm_chest | 377,542 (was 249,963) | 10.21 (was 8.96) | +0.99 ns, not timed again | -0.57 ns, not timed again |
 | hm_eq | 220,553 (was 218,536) | 7.24 (was 6.27) | +1.52 ns | -0.40 ns |
 | hm_track | 172,305 | 1.96 | +0.43 ns | +0.06 ns |
-| hm_fft | 147,507 | 3.78 | +0.29 ns (input `cfg_slots_i`; register to register +1.69 ns) | -0.77 ns |
+| hm_fft | 155,204 (was 147,507) | 3.89 (was 3.78) | +0.29 ns (input `cfg_slots_i`; register to register +1.69 ns), not timed again | -0.77 ns, not timed again |
 | hm_fine | 103,348 | 1.33 | +2.63 ns | +0.06 ns |
 | hm_detect | 89,716 | 3.45 | +2.11 ns | -0.57 ns |
 | hm_demap | 40,192 | 0.47 | +2.67 ns | +0.06 ns |
@@ -353,11 +366,11 @@ Checks not run or not complete:
   stopped unfinished on a loaded machine (the large build after 95 minutes
   with 152 of 923 modules mapped), so the synthesis tables above are from
   the previous release.
-- The proof of the input ring ties the preemption-cut input off, so the
-  stopped ring read is checked in simulation only (the bound assertions,
-  the FFT unit test transform_dropped_frames and the top-level preemption
-  tests). The credit proof takes the transform's drop and cancel pulses as
-  free inputs, and the symbols proof includes the transform's cancel.
+- The drop and cancel pulses of the credit proof are bound only by the count
+  of live frames in transit, which the FFT section's rules imply. No cover
+  trace shows a drop beside a cancel in one clock (a 30-minute cover run
+  reached neither), so that this bound is not looser than needed is argued,
+  not shown.
 - A cut in a frame's last vector with every other live credit held cannot
   occur in a stored live pass, where no record holds a live credit (Data
   movement section, Latency), so preempt_stored_in_last_vector checks the
@@ -380,10 +393,6 @@ Open faults and weaknesses:
   the output keeps its credit until that record leaves. A data frame in
   its last vector at a preemption cut no longer does, because the
   transform cancels it at its output.
-- A preemption that cuts a burst again after its abort record has entered
-  hm_eq's readout is ignored by hm_eq, so the burst delivers the earlier
-  cut's symbols, while CNT_DROPPED_SYMBOLS and LB_RESULT count the later
-  cut, because hm_ctrl does not see that the cut was ignored.
 - hm_eq keeps a replaced cut entry due only when the entry it replaces was
   already due. An entry that was not yet due, whose records up to the new
   cut's last valid symbol had left before a record of another burst in
@@ -393,32 +402,32 @@ Open faults and weaknesses:
   recently finished bursts in hm_eq is cleared only by a frame with the
   same id, so an id reused without any frame reaching hm_eq could have a
   cut wrongly ignored.
-- The Combining set part of the FFT section still speaks of the set a
-  frame was requested with, which can be empty for a frame beyond an
-  antenna-loss cut. Such a frame leaves no record.
 - The fall of burst activity follows no window shift of a frame requested
   after the symbol count of its burst has reached S. The Control unit
   section bounds these shifts by the input ring and the tracking loop (five
   need at least 977 ppm in the large build, while the FFT section's window
   bound allows up to 3,060 ppm at N = 128), and the assertion
-  a_late_shift_bound checks the bound in simulation only.
-- No top-level test drives a preemption after a replay abort, because the
-  model does not predict the second cut. The control unit test
-  test_preemption_after_replay_abort covers it.
+  a_late_shift_bound checks the bound in simulation only. The ctrl proof
+  cannot carry it, because the shifts arrive on its free frame requests (a
+  bounded run fails at step 15 even with every request held within two
+  samples), and a proof would need an assumption on the frame requests that
+  restates the tracking loop's shift rate and the input ring's depth.
 - hm_eq's symbol buffer has a fifth slot, so that live frames never wait
   for a slot that a replay record holds. It costs 6 more two-port macros in
   the large build (hm_eq alone 7.24 mm2 against 6.27 mm2, `make -C syn
   synth-units`) and 3 in the small one (from the RAM wrapper's macro table,
   not synthesized). Neither whole build was synthesized with it.
-- REPLAY_TIMEOUT has no lower limit in the register map. A value below the
-  reader's idle time while the replayed CES2 is estimated (about 532 clocks
-  at N = 128 with two antennas) aborts every replay after its
-  channel-estimation frames (Replay section).
-- At the start of a live burst, its channel-estimation and first data
-  frames hold a replay off for about three symbol periods (1,725 clocks
-  between takes against T = 544 at N = 128, CP = 8, two antennas). The
-  activation bound of the Control section assumes one replay frame per
-  period and does not count this wait.
+- A nonzero REPLAY_TIMEOUT below (n_act + 2)N + 256 of the active set acts
+  as that floor (Replay section). The floor rests on one measured idle time
+  of the reader while the replayed CES2 is estimated (532 clocks at N = 128
+  with two antennas) and on the unit timings of the Replay section, not on a
+  sweep over N.
+- The activation bound of the Control section counts three symbol periods
+  for each live burst admitted during a replay, because that burst's
+  channel-estimation and first data frames hold the replay off. The
+  allowance comes from the FFT section's step times and was measured only at
+  N = 128, CP = 8 with two antennas (3.2 T between two replay takes), so it
+  is not proved for every geometry.
 - A training block cut by a new burst can lock on the junction of its
   copies (start N/2 early) or on its own centre. It is then admitted and
   cut by the new burst with none valid, as the interface document states.
@@ -442,12 +451,15 @@ Open faults and weaknesses:
   be cut with cause 6 (inferred, not run). A check failure that arrives
   after a preemption that kept some symbols is only counted, and those
   symbols leave with the wrong frequency.
-- hm_chest frees a bank held by a cut burst at the next CES1 of its
-  context, but still keeps four cuts with no valid symbol for the replay
-  context. That this is enough is argued in the Channel estimator section
-  and checked by the assertion a_replay_cut_remembered in the top-level
-  tests, not in the chest proof. Whether a top-level run reached a
-  replayed CES1 of a marked burst was not checked.
+- hm_chest frees a bank held by a cut burst at the next CES1 of its context,
+  but still keeps four cuts with no valid symbol for the replay context.
+  That this is enough is argued in the Channel estimator section and the
+  cuts proof shows that a replayed CES1 is recognised as cut while its cut
+  is among the last four cuts with none valid and no replayed CES1 of
+  another burst has started since. That no more than four fall within a
+  replayed frame's flight is checked only by the top-level form of
+  a_replay_cut_remembered. test_recut_stats[replayed_ces1_after_cut] reaches
+  a replayed CES1 of a marked burst at the top level.
 - `m_llr_tuser` and `m_llr_tlast` come from the storage of hm_demap's
   output FIFO, which has no reset, so they are unknown until the first
   beat. Like `m_llr_tdata` they are defined only while `m_llr_tvalid` is
@@ -455,9 +467,23 @@ Open faults and weaknesses:
 - hm_acq is still the largest unit, 19.91 mm2 of which 9.93 mm2 are its 64
   SRAM macros, and it was not timed on its own again after its peak search
   gained four wide multipliers (its unit netlist for the gate-level check,
-  mapped with the settings of `make synth`, has 791,097 cells). The radix-4 restoring division step
-  is written twice, in hm_acq_metric and hm_fine_divider, instead of once
-  in the common blocks.
+  mapped with the settings of `make synth`, has 791,097 cells).
+- hm_acq_twiddle and hm_fft_twiddle each fold the index around
+  hm_twiddle_rom, over a half and a full circle with different latencies,
+  and hm_chest_phasor and hm_track_phasor each keep their own rotation start
+  vector and output saturation. The phasor's shared vector fit was checked
+  by the unit and smoke tests only; a SAT miter of the old and new phasors
+  did not close.
+- The reduced layout build (`rtl/hm_reduced.f`: two antennas, N up to 128, a
+  1,024-sample replay store and a 256-vector input ring) brings none of the
+  seven units past 60,000 cells under that count (`syn/README.rst`, Reduced
+  sizes). hm_chest and hm_detect grow at its size, because their 4,096-bit
+  arrays fall under the RAM view's flop limit, and no build field shrinks
+  hm_track or hm_eq, whose sizes come from the air interface and the credit
+  rules. Verilator `-Wall` gives six width warnings on it in hm_chest and
+  hm_fine, so it is elaborated (`make elab BUILDS="large small reduced"`)
+  but not part of `make lint`, and its file list repeats that of the large
+  build.
 - With two pilot pairs at the minimum span, 25 dB and 20 ppm at N = 256,
   the slope gate opens a few symbols into a burst, so the band-edge EVM over
   40 symbols is about 0.9 dB worse than with the former filter that always
