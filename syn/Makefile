@@ -234,6 +234,12 @@ gls:
 # synth-units then replaces its RTL in the large build.
 GLS_SMOKE_TOP  ?= hm_top
 GLS_SMOKE_JOBS ?= 2
+
+# C++ optimization of the smoke build, empty for the -Os of Verilator. GCC at
+# -Os spends over ten minutes on some single files of a netlist model, and
+# GLS_SMOKE_OPT=-O0 compiles them in a fraction of that time and memory for
+# a slower simulation. Each level builds in its own folder.
+GLS_SMOKE_OPT  ?=
 GLS_CELLS      := $(BUILD_DIR)/gls_cells/sg13g2_cells.v
 ifeq ($(GLS_SMOKE_TOP),hm_top)
 GLS_SMOKE_BUILD   := $(SYNTH_BUILD)
@@ -242,7 +248,8 @@ else
 GLS_SMOKE_BUILD   := large
 GLS_SMOKE_NETLIST ?= $(UNITS_WORK)/$(GLS_SMOKE_TOP)/results/ihp-sg13g2/$(GLS_SMOKE_TOP)/base/1_2_yosys.v
 endif
-GLS_SMOKE_WORK := $(BUILD_DIR)/gls_smoke_$(GLS_SMOKE_TOP)_$(GLS_SMOKE_BUILD)
+GLS_SMOKE_AREA := gls_smoke_$(GLS_SMOKE_TOP)_$(GLS_SMOKE_BUILD)$(subst -,_,$(GLS_SMOKE_OPT))
+GLS_SMOKE_WORK := $(BUILD_DIR)/$(GLS_SMOKE_AREA)
 
 $(GLS_CELLS): $(SYN_DIR)/gls/hm_gls_cells.tcl
 	@mkdir -p $(dir $@)
@@ -255,8 +262,8 @@ gls-smoke: $(GLS_CELLS)
 	@mkdir -p $(GLS_SMOKE_WORK)
 	HM_VERILATOR_JOBS=$(GLS_SMOKE_JOBS) $(PYTHON) $(SYN_DIR)/gls/hm_gls_smoke.py \
 	  --netlist $(GLS_SMOKE_NETLIST) --top $(GLS_SMOKE_TOP) --cells $(GLS_CELLS) \
-	  --build $(GLS_SMOKE_BUILD) --sram-models $(SRAM_MODELS) \
-	  --area syn/gls_smoke_$(GLS_SMOKE_TOP)_$(GLS_SMOKE_BUILD)/sim 2>&1 | tee $(GLS_SMOKE_WORK)/smoke.log; \
+	  --build $(GLS_SMOKE_BUILD) --sram-models $(SRAM_MODELS) $(if $(GLS_SMOKE_OPT),--opt=$(GLS_SMOKE_OPT)) \
+	  --area syn/$(GLS_SMOKE_AREA)/sim 2>&1 | tee $(GLS_SMOKE_WORK)/smoke.log; \
 	  exit $${PIPESTATUS[0]}
 
 # One unit through the whole flow to GDS

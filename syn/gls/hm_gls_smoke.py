@@ -39,6 +39,7 @@ def main():
     parser.add_argument("--area", default="syn/gls_smoke")
     parser.add_argument("--testcase", default="smoke_burst")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--opt", help="C++ optimization level of the build, such as -O0")
     args = parser.parse_args()
 
     for path in (args.netlist, args.cells):
@@ -50,8 +51,14 @@ def main():
     # signal public, which a gate-level netlist cannot afford in memory.
     build_args = [str(SYN / "gls" / "hm_gls.vlt"), "--no-public-flat-rw", "-Wno-lint", "-Wno-style"]
 
+    # Override the -Os of Verilator's makefile. GCC takes the last level given,
+    # and the user flags follow it on every compile line.
+    if args.opt:
+        build_args += ["-CFLAGS", args.opt]
+
     build = BUILDS[args.build]
-    print(f"gls: {args.testcase} with {args.top} from {args.netlist}, {args.build} build", flush=True)
+    level = args.opt or "-Os"
+    print(f"gls: {args.testcase} with {args.top} from {args.netlist}, {args.build} build, C++ at {level}", flush=True)
     started = time.monotonic()
     run_cocotb(
         area=args.area,
