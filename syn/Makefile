@@ -235,10 +235,10 @@ gls:
 GLS_SMOKE_TOP  ?= hm_top
 GLS_SMOKE_JOBS ?= 2
 
-# C++ optimization of the smoke build, empty for the -Os of Verilator. GCC at
-# -Os spends over ten minutes on some single files of a netlist model, and
-# GLS_SMOKE_OPT=-O0 compiles them in a fraction of that time and memory for
-# a slower simulation. Each level builds in its own folder.
+# C++ optimization of the smoke build, empty for the -Os of Verilator. GCC
+# is slow at -Os on the few large files of a netlist model, and
+# GLS_SMOKE_OPT=-O0 builds them faster for a slower simulation. Each level
+# builds in its own folder.
 GLS_SMOKE_OPT  ?=
 GLS_CELLS      := $(BUILD_DIR)/gls_cells/sg13g2_cells.v
 ifeq ($(GLS_SMOKE_TOP),hm_top)
