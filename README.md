@@ -274,30 +274,29 @@ twiddles of the first stage into swaps, which takes the engine from about
 400 multipliers to about 190 with every output bit-exact.
 
 Gate-level checks (`make -C syn gls` and `make -C syn gls-smoke`, see
-`syn/README.rst`) ran on the unit netlists of this release's RTL (at
-7e72b77, before the lane head register, the transform-output cancel, the
-closing cut entry and the slope gate), synthesized with the settings of
-`make synth`. Every unit netlist of the large build was started from X in
-Icarus and left reset with every control output known: hm_ctrl, hm_nco,
-hm_demap, hm_ingress, hm_replay, hm_fine, hm_detect, hm_fft, hm_track,
-hm_chest, hm_eq and hm_acq (791,097 cells, 7.1 GB in Icarus). The smoke
-burst ran with a unit netlist in place of its RTL inside the large build,
-and each run gave 8 records with every LLR equal to the model:
+`syn/README.rst`) ran on this release's RTL at 1e27215, before the counted
+cuts and the shared blocks, with the unit netlists synthesized with the
+settings of `make synth`. Every unit netlist of the large build, hm_acq
+included (2 min 35 s and 7.1 GB in Icarus), and the whole netlist of the
+small build (1,615,332 cells, 3 min 42 s and 14.8 GB in Icarus) were
+started from X in Icarus and left reset with every control output known.
+The smoke burst ran with a unit netlist in place of its RTL inside the
+large build, and each run gave 8 records with every LLR equal to the model:
 
 | netlist in the smoke burst (`make -C syn gls-smoke`) | cells | result |
 |---|---|---|
-| hm_ingress | 28,933 | pass |
-| hm_demap | 46,204 | pass |
-| hm_nco | 26,563 | pass |
-| hm_fine | 111,300 | pass |
-| hm_replay | 55,566 | pass |
-| hm_ctrl (previous release's RTL) | 48,108 | pass |
+| hm_detect | 80,416 | pass |
+| hm_fft | 125,657 | pass |
+| hm_track | 177,278 | pass |
+| hm_eq | 212,266 | pass |
+| hm_chest | 303,229 | pass |
+| hm_ctrl | 52,960 | pass |
+| hm_ingress | 29,484 | pass |
+| hm_demap, hm_nco, hm_fine and hm_replay (RTL unchanged since 7e72b77, run there) | 46,204, 26,563, 111,300 and 55,566 | pass |
 
-The smoke burst did not run on the netlists of hm_fft, hm_track, hm_detect,
-hm_eq, hm_chest and hm_acq (the hm_fft build passed 20 minutes unfinished).
-The whole small netlist (1.6 million cells) needs about 32 GB in Verilator
-and about three days in Icarus for that burst, so it was not run, and its
-reset check has never finished.
+The smoke burst did not run on the hm_acq netlist, which needs about 16 GB
+in Verilator and did not fit beside the layout runs, nor on the whole small
+netlist (about 32 GB in Verilator, about three days in Icarus).
 
 Layout runs unit by unit on the large build in the stock OpenROAD flow
 (`make -C syn pnr PNR_TOP=<unit>`, `syn/README.rst`), at 96 MHz with both
