@@ -67,6 +67,14 @@ export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
 
+# Pack the replay store closer. Its 16 two-port macros take 4.2 mm2 against
+# 0.95 mm2 of cells, and at 40 % the macro placer spread them round a 3.6 mm
+# die, so the read data ran up to 2.5 mm to the bank mux. The macros leave
+# about 2.6 ns of the slow-corner period after their 7.4 ns access time.
+ifeq ($(HM_TOP),hm_replay)
+export CORE_UTILIZATION = 55
+endif
+
 # Lay the tracks on the cell grid (0.48 um sites, 3.78 um rows). The
 # platform's own track script predates the turn of the layer directions in the
 # PDK, and puts Metal2 on a 0.42 um pitch that misses the cell pins.

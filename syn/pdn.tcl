@@ -18,8 +18,8 @@ foreach inst [[ord::get_db_block] getInsts] {
 
 # Strap the Metal4 pins of every macro with Metal5 up to the core grid
 if {$macro_count > 0} {
-  define_pdn_grid -macro -name {sram} -voltage_domains {CORE} -halo {2.0 2.0 2.0 2.0} \
-    -grid_over_boundary
+  define_pdn_grid -macro -default -name {sram} -voltage_domains {CORE} \
+    -halo {2.0 2.0 2.0 2.0} -grid_over_boundary
   add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.81} -pitch {20.0} -offset {5.0}
   add_pdn_connect -grid {sram} -layers {Metal4 Metal5}
   add_pdn_connect -grid {sram} -layers {Metal5 TopMetal1}
