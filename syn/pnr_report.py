@@ -11,9 +11,12 @@ LINE = re.compile(
     r"^(?:slack (?P<check>max|min) (?P<corner>\w+) (?P<slack>-?[\d.]+)"
     r"|nets (?P<state>routed|unrouted) (?P<nets>\d+)"
     r"|cells (?P<cells>\d+)"
-    r"|area_um2 (?P<area>[\d.]+))$")
+    r"|area_um2 (?P<area>[\d.]+)"
+    r"|macros (?P<macros>\d+)"
+    r"|macro_area_um2 (?P<macro_area>[\d.]+))$")
 
-NEEDED = ["slack max slow", "slack min fast", "nets routed", "nets unrouted", "cells", "area_um2"]
+NEEDED = ["slack max slow", "slack min fast", "nets routed", "nets unrouted", "cells", "area_um2",
+          "macros", "macro_area_um2"]
 
 VIOLATION = re.compile(r"^\s*violation type:")
 ELAPSED = re.compile(r"^Elapsed time: (?P<time>[\d:.]+)\[h:\]min:sec\.", re.MULTILINE)
@@ -43,8 +46,12 @@ def read_signoff(path):
             figures[f"nets {match['state']}"] = int(match["nets"])
         elif match["cells"]:
             figures["cells"] = int(match["cells"])
-        else:
+        elif match["area"]:
             figures["area_um2"] = float(match["area"])
+        elif match["macros"]:
+            figures["macros"] = int(match["macros"])
+        else:
+            figures["macro_area_um2"] = float(match["macro_area"])
     missing = [key for key in NEEDED if key not in figures]
     if missing:
         fail(f"sign-off report {path} lacks {', '.join(missing)}")
@@ -98,8 +105,10 @@ def main():
     listed = read_drc_report(args.work / "reports" / base / "5_route_drc.rpt")
     seconds = read_wall_time(args.work / "logs" / base)
 
-    print(f"pnr: {args.top} cells {figures['cells']}, area {figures['area_um2'] / 1e6:.3f} mm2 "
-          f"(cells and macros)")
+    print(f"pnr: {args.top} standard cells {figures['cells']}, "
+          f"area {figures['area_um2'] / 1e6:.3f} mm2")
+    print(f"pnr: {args.top} macros {figures['macros']}, "
+          f"area {figures['macro_area_um2'] / 1e6:.3f} mm2")
     print(f"pnr: worst setup slack at the slow corner {figures['slack max slow']:+.3f} ns")
     print(f"pnr: worst hold slack at the fast corner {figures['slack min fast']:+.3f} ns")
     print(f"pnr: nets routed {figures['nets routed']}, unrouted {figures['nets unrouted']}, "

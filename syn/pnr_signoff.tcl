@@ -30,19 +30,29 @@ foreach net [$block getNets] {
 puts $signoff "nets routed $routed"
 puts $signoff "nets unrouted $unrouted"
 
-# Count the standard cells and their area
+# Count the standard cells and the macros, each with its area
 set cells 0
 set area 0.0
+set macros 0
+set macro_area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {[$master isFiller] || [$master getType] in {CORE_SPACER CORE_WELLTAP ENDCAP}} {
     continue
   }
-  incr cells
-  set area [expr {$area + [$master getWidth] * [$master getHeight]}]
+  set inst_area [expr {double([$master getWidth]) * [$master getHeight]}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $inst_area}]
+  } else {
+    incr cells
+    set area [expr {$area + $inst_area}]
+  }
 }
 set dbu [$block getDbUnitsPerMicron]
 puts $signoff [format "cells %d" $cells]
 puts $signoff [format "area_um2 %.1f" [expr {$area / $dbu / $dbu}]]
+puts $signoff [format "macros %d" $macros]
+puts $signoff [format "macro_area_um2 %.1f" [expr {$macro_area / $dbu / $dbu}]]
 close $signoff
 puts "signoff: wrote $signoff_file"
