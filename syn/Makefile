@@ -18,10 +18,12 @@ SYNTH_FILELIST ?= $(RTL_DIR)/hm_$(SYNTH_BUILD).f
 # Makefile runs in syn/ whether it is called from there or from the top
 override SYNTH_FILELIST := $(if $(filter /%,$(SYNTH_FILELIST)),$(SYNTH_FILELIST),$(ROOT_DIR)/$(SYNTH_FILELIST))
 
-# Unit and build of the layout run
+# Unit and build of the layout run, and the last flow stage. A stage short
+# of the end leaves no final reports, so the sign-off check then fails.
 PNR_TOP      ?= hm_ctrl
 PNR_BUILD    ?= large
 PNR_FILELIST ?= $(RTL_DIR)/hm_$(PNR_BUILD).f
+PNR_TARGET   ?=
 
 # Worst paths listed per corner
 PATH_COUNT ?= 10
@@ -263,7 +265,7 @@ gls-smoke: $(GLS_CELLS)
 pnr:
 	$(call make_filelist,$(PNR_FILELIST),$(PNR_LIST),$(RAM_FILES),$(SWAP_RAMS))
 	@echo "syn: layout of $(PNR_TOP), $(PNR_BUILD) build, in $(PNR_WORK)"
-	$(call run_flow,$(PNR_WORK),$(PNR_TOP),$(PNR_LIST),$(PNR_FILELIST),)
+	$(call run_flow,$(PNR_WORK),$(PNR_TOP),$(PNR_LIST),$(PNR_FILELIST),$(PNR_TARGET))
 	@$(PYTHON) $(SYN_DIR)/pnr_report.py --work $(PNR_WORK) --top $(PNR_TOP) > $(PNR_WORK)/signoff.txt; \
 	  status=$$?; cat $(PNR_WORK)/signoff.txt; exit $$status
 
