@@ -71,14 +71,8 @@ endif
 # 0.95 mm2 of cells, and at 40 % the macro placer spread them round a 3.6 mm
 # die, so the read data ran up to 2.5 mm to the bank mux. The macros leave
 # about 2.6 ns of the slow-corner period after their 7.4 ns access time.
-#
-# Keep the platform's 40 um halo for these macros. The placer sets them in
-# rows with two halos between neighbours, and at 20 um the 40 um gaps could
-# not carry the pins of the macros that face them and the nets that cross the
-# rows, because nothing but Metal5 crosses a macro.
 ifeq ($(HM_TOP),hm_replay)
-export CORE_UTILIZATION = 52
-export MACRO_PLACE_HALO = 40 40
+export CORE_UTILIZATION = 55
 endif
 
 # Lay the tracks on the cell grid (0.48 um sites, 3.78 um rows). The
