@@ -18,12 +18,14 @@ SYNTH_FILELIST ?= $(RTL_DIR)/hm_$(SYNTH_BUILD).f
 # Makefile runs in syn/ whether it is called from there or from the top
 override SYNTH_FILELIST := $(if $(filter /%,$(SYNTH_FILELIST)),$(SYNTH_FILELIST),$(ROOT_DIR)/$(SYNTH_FILELIST))
 
-# Unit and build of the layout run. A unit top takes the build that the
-# define of its file list selects, so PNR_BUILD=small or reduced lays out the
-# unit at that size.
+# Unit and build of the layout run, and the last flow stage. A unit top
+# takes the build that the define of its file list selects, so
+# PNR_BUILD=small or reduced lays out the unit at that size. A stage short of
+# the end leaves no final reports, so the sign-off check then fails.
 PNR_TOP      ?= hm_ctrl
 PNR_BUILD    ?= large
 PNR_FILELIST ?= $(RTL_DIR)/hm_$(PNR_BUILD).f
+PNR_TARGET   ?=
 
 ifeq ($(wildcard $(PNR_FILELIST)),)
 $(error syn: no file list $(PNR_FILELIST) for PNR_BUILD=$(PNR_BUILD))
@@ -276,7 +278,7 @@ gls-smoke: $(GLS_CELLS)
 pnr:
 	$(call make_filelist,$(PNR_FILELIST),$(PNR_LIST),$(RAM_FILES),$(SWAP_RAMS))
 	@echo "syn: layout of $(PNR_TOP), $(PNR_BUILD) build, in $(PNR_WORK)"
-	$(call run_flow,$(PNR_WORK),$(PNR_TOP),$(PNR_LIST),$(PNR_FILELIST),)
+	$(call run_flow,$(PNR_WORK),$(PNR_TOP),$(PNR_LIST),$(PNR_FILELIST),$(PNR_TARGET))
 	@$(PYTHON) $(SYN_DIR)/pnr_report.py --work $(PNR_WORK) --top $(PNR_TOP) > $(PNR_WORK)/signoff.txt; \
 	  status=$$?; cat $(PNR_WORK)/signoff.txt; exit $$status
 
