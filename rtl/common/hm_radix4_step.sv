@@ -68,10 +68,18 @@ module hm_radix4_step #(
   a_divisor_range :
   assert property (@(posedge clk_i) load_i |-> (divisor_i >> (Width - DigitWidth)) == '0);
 
-  // Check each step against integer division while the remainder is below the divisor
+  // Load the three multiples together
+  a_multiples :
+  assert property (@(posedge clk_i)
+      load_i |=> double_q == single_q << 1 && triple_q == single_q + (single_q << 1));
+
+  // Check each step against integer division while the remainder is below the
+  // divisor. The multiples start unrelated before the first load, so the step
+  // is checked only once they agree.
   a_step_exact :
   assert property (@(posedge clk_i)
-      remainder_i < single_q && (single_q >> (Width - DigitWidth)) == '0 |->
+      remainder_i < single_q && (single_q >> (Width - DigitWidth)) == '0 &&
+      double_q == single_q << 1 && triple_q == single_q + (single_q << 1) |->
       CheckWidth'(digit_o) * CheckWidth'(single_q) + CheckWidth'(remainder_o) == CheckWidth'(shifted)
       && remainder_o < single_q);
 `endif
