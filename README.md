@@ -123,8 +123,8 @@ named beside it. The test plan (`doc/testplan.rst`) has the per-test detail.
 | 3. tracking EVM, N = 128 and 2048 | same | -0.05 dB and -0.00 dB on this release with the slope gate (RTL -23.33 and -27.57 dB; at N = 128 one of two bursts counts, because the model misses lock on the other) | `make test-full` |
 | 3. tracking EVM, block mode, N = 128, two antennas | same, block mode | -0.01 dB (RTL -19.14 dB, float64 -19.14 dB) | `make test` |
 | 3. tracking EVM, block mode, N = 128 two antennas and N = 256 one antenna, two bursts each | same | -0.01 dB and -0.07 dB, rerun as above, before the slope gate | `make test-full` |
-| 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | three parts of 100 bursts on seeds 41, 42 and 43: 321, 301 and 295 records, none lost or duplicated, no mixed set, 315, 292 and 285 data records equal to the model with every SNR code exact (rerun at e78ae5d, before the recut and new-burst drop-set changes; the same three parts also passed at 46427b8). All three parts rerun on this release at d558877: 321, 301 and 295 records, none lost or duplicated, no mixed set, 315, 292 and 285 data records equal to the model with every SNR code exact | `make test-full` (`HM_FULL=1`) |
-| 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | worst 962 against 1,728 (seed 41), 1,518 against 1,712 (seed 42) and 2,561 against 2,808 (seed 43) in the runs above; 963 against 1,728, 1,519 against 1,712 and 2,562 against 2,808 at d558877 | `make test-full` |
+| 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | three parts of 100 bursts on seeds 41, 42 and 43: 321, 301 and 295 records, none lost or duplicated, no mixed set, 315, 292 and 285 data records equal to the model with every SNR code exact (rerun at e78ae5d, before the recut and new-burst drop-set changes; the same three parts also passed at 46427b8). All three parts rerun at d558877 and again on this landing at 8bf932a, after the counted cuts and the shared blocks, with the same figures | `make test-full` (`HM_FULL=1`) |
+| 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | worst 962 against 1,728 (seed 41), 1,518 against 1,712 (seed 42) and 2,561 against 2,808 (seed 43) in the runs above; 963 against 1,728, 1,519 against 1,712 and 2,562 against 2,808 at d558877 and at 8bf932a | `make test-full` |
 | 4. reconfiguration, fast run | same, 8 bursts | passes: 23 records, 22 data records equal to the model with the SNR code exact | `make test` |
 | acquisition limit, N = 512, CP = 64, full load | A_max = 3N + 20 CP - K + 242 = 2,674 clocks (Latency section) | CES1 request 1,810 clocks after the last training sample | `make test` (test_full_load_latency) |
 | acquisition at the smallest prefix, N = 128, CP = 8, widest band, full load | A_max of the test's band, 684 clocks (Latency section) | CES1 request 644 clocks after the last training sample; worst data symbol 1,617 against 2(N + CP)R + 600 = 1,688 | `make test` (test_smallest_prefix_latency_128) |
@@ -301,23 +301,38 @@ netlist (about 32 GB in Verilator, about three days in Icarus).
 Layout runs unit by unit on the large build in the stock OpenROAD flow
 (`make -C syn pnr PNR_TOP=<unit>`, `syn/README.rst`), at 96 MHz with both
 corners. Every net must be routed with no router DRC violation and no
-negative setup or hold slack. Two units pass, each on two cores of a
+negative setup or hold slack. Three units pass, each on two cores of a
 machine shared with test runs. The size is the die, and the area is that
-of the placed cells as the flow reports it, without filler.
+of the placed cells as the flow reports it, without filler. hm_ctrl and
+hm_demap were laid out from the RTL of 1e27215.
 
 | unit (`make -C syn pnr`) | size (um) | cells | area (mm2) | setup slack, slow | hold slack, fast | nets routed | router DRC | result |
 |---|---|---|---|---|---|---|---|---|
 | hm_nco | 863 x 863 | 20,547 | 0.274 | +0.989 ns | +0.153 ns | 20,646 | 0 | pass, 71 min |
 | hm_ingress | 973 x 973 | 24,152 | 0.436 | +0.730 ns | +0.178 ns | 24,205 | 0 | pass, 59 to 65 min |
+| hm_demap | 1,118 x 1,118 | 34,077 | 0.406 | +0.863 ns | +0.138 ns | 34,072 | 0 | pass, 113 min |
+HM_CTRL_ROW
+| hm_replay | 3,080 x 3,080 | | | -0.39 ns after clock tree synthesis | hold repair out of buffers | | | fails, three attempts |
 
 The earlier runs did not converge in detailed routing (3,747 violations on
 hm_nco after two passes, 9,523 on hm_ingress after one), because the
 platform's track script put Metal2 on a 0.42 um pitch that misses the pins
 on the 0.48 um cell grid. `syn/make_tracks.tcl` lays the tracks on the cell
-grid. hm_ingress also missed setup by 0.26 ns after global routing on a
-path through its join, before the lane heads were registered. hm_ctrl,
-hm_demap, hm_fine, hm_track and the units past 60,000 cells have not been
-laid out.
+grid.
+
+hm_replay, the first unit with SRAM macros, has not passed in three
+attempts. The first stopped in the power grid, which now covers every
+macro. The second, at 55% utilization, left 371 global routing overflows in
+the narrow channels between stacked macros. The third, at 52% with a 40 um
+macro halo, stopped in clock tree synthesis when hold repair reached the
+resizer's buffer limit: the clock tree reaches the flops about 2.7 ns after
+the clock port at the slow corner, while the SDC lets inputs change 0.5 ns
+after it, so about 10,000 input paths missed hold by up to 2.1 ns. Its
+worst setup path runs from a macro's read port (7.43 ns clock to output at
+the slow corner) through the RAM view's 16-way bank mux into the reader's
+beat register, -0.39 ns after clock tree synthesis in the second attempt.
+hm_fine, hm_track, hm_fft, hm_detect, hm_eq, hm_chest and hm_acq have not
+been laid out.
 
 Unit-level figures, all from `make test`:
 
@@ -355,16 +370,16 @@ Checks not run or not complete:
   and the 1,023-symbol run at N = 128 in `make test-full`, which passed on
   this release with the slope gate (44 shifts, 1,023 records bit-exact),
   keep the case.
-- Layout: hm_nco and hm_ingress pass `make pnr` (see above). hm_ctrl,
-  hm_demap, hm_fine, hm_track, hm_replay, hm_fft, hm_detect, hm_eq,
-  hm_chest and hm_acq have not been laid out, so no release of
-  the whole block has passed the release flow yet. The reset check of the
-  whole small netlist and the smoke burst on the netlists of hm_fft,
-  hm_track, hm_detect, hm_eq, hm_chest and hm_acq have not run. Neither
-  whole build was synthesized again on this release's RTL: both runs were
-  stopped unfinished on a loaded machine (the large build after 95 minutes
-  with 152 of 923 modules mapped), so the synthesis tables above are from
-  the previous release.
+- Release flow: hm_nco, hm_ingress and hm_demap pass `make pnr` (see above),
+  HM_CTRL_STATE hm_replay fails after three attempts (a read path of -0.39
+  ns through the RAM view's bank mux, and hold repair of its input paths out
+  of buffers on a 3 mm die), and hm_fine, hm_track, hm_fft, hm_detect,
+  hm_eq, hm_chest and hm_acq have not been laid out, at full or reduced
+  size. So no release of the whole block has passed the release flow, and
+  release 1.0 is not declared. Both builds were synthesized and timed on
+  this release's RTL at 1e27215, before the counted cuts and the shared
+  blocks. The smoke burst has not run on the hm_acq netlist or on a whole
+  netlist, because neither fits the memory of the machine in Verilator.
 - The drop and cancel pulses of the credit proof are bound only by the count
   of live frames in transit, which the FFT section's rules imply. No cover
   trace shows a drop beside a cancel in one clock (a 30-minute cover run
@@ -523,7 +538,7 @@ Open faults and weaknesses:
   proved on the slot table of hm_eq only; abort-record contents, the
   readout and hm_demap are checked in simulation. The credit proof treats
   the path from the scheduler to hm_eq as lossless apart from the drop and
-  cancel pulses, which it takes as free inputs, and no cover trace reaches
+  cancel pulses (see the count rule above), and no cover trace reaches
   three live credits.
 - Replay takes, cuts and aborts are read at hm_replay's ports in the
   replay tests, because no register shows them.
