@@ -311,7 +311,7 @@ hm_demap were laid out from the RTL of 1e27215.
 | hm_nco | 863 x 863 | 20,547 | 0.274 | +0.989 ns | +0.153 ns | 20,646 | 0 | pass, 71 min |
 | hm_ingress | 973 x 973 | 24,152 | 0.436 | +0.730 ns | +0.178 ns | 24,205 | 0 | pass, 59 to 65 min |
 | hm_demap | 1,118 x 1,118 | 34,077 | 0.406 | +0.863 ns | +0.138 ns | 34,072 | 0 | pass, 113 min |
-HM_CTRL_ROW
+| hm_ctrl | 1,591 x 1,591 | 48,039 | 0.722 | -0.072 ns (`paddr_i` to `prdata_o`) | +0.172 ns | 48,022 | 0 | fails on setup, first attempt, 176 min |
 | hm_replay | 3,080 x 3,080 | | | -0.39 ns after clock tree synthesis | hold repair out of buffers | | | fails, three attempts |
 
 The earlier runs did not converge in detailed routing (3,747 violations on
@@ -319,6 +319,12 @@ hm_nco after two passes, 9,523 on hm_ingress after one), because the
 platform's track script put Metal2 on a 0.42 um pitch that misses the pins
 on the 0.48 um cell grid. `syn/make_tracks.tcl` lays the tracks on the cell
 grid.
+
+hm_ctrl routed every net with no DRC violation and +0.172 ns of hold
+slack, but its APB read path from `paddr_i` through the address decode and
+read mux to `prdata_o` needs 4.06 ns where the port delays leave 3.92 ns.
+Taking the address into a register in the APB setup phase would remove
+that path without a wait state, and that change has not been made.
 
 hm_replay, the first unit with SRAM macros, has not passed in three
 attempts. The first stopped in the power grid, which now covers every
@@ -371,7 +377,7 @@ Checks not run or not complete:
   this release with the slope gate (44 shifts, 1,023 records bit-exact),
   keep the case.
 - Release flow: hm_nco, hm_ingress and hm_demap pass `make pnr` (see above),
-  HM_CTRL_STATE hm_replay fails after three attempts (a read path of -0.39
+  hm_ctrl routes with no DRC violation but misses setup by 0.072 ns at the slow corner on the APB read path from `paddr_i` to `prdata_o` in its first attempt (the fix, a register of the decoded address taken in the APB setup phase, is not made), hm_replay fails after three attempts (a read path of -0.39
   ns through the RAM view's bank mux, and hold repair of its input paths out
   of buffers on a 3 mm die), and hm_fine, hm_track, hm_fft, hm_detect,
   hm_eq, hm_chest and hm_acq have not been laid out, at full or reduced
