@@ -114,10 +114,10 @@ named beside it. The test plan (`doc/testplan.rst`) has the per-test detail.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| 1. acquisition, missing lock | at most 1% of 200 bursts (N = 512, 10 dB AWGN, offsets over the full range) | 0 of 200 (rerun on the previous release) | `make test-full` |
-| 1. acquisition, timing | within two samples in 99% | 200 of 200 (rerun on the previous release) | `make test-full` |
+| 1. acquisition, missing lock | at most 1% of 200 bursts (N = 512, 10 dB AWGN, offsets over the full range) | 0 of 200 (measured again on this landing at edd7213) | `make test-full` |
+| 1. acquisition, timing | within two samples in 99% | 200 of 200 (measured again on this landing at edd7213) | `make test-full` |
 | 1. acquisition, fast run | same conditions, 12 bursts | passes (0 missing, every burst within two samples); 24 bursts on the previous release | `make test` |
-| 2. fine offset at 20 dB | MSE within 2 dB of the Cramer-Rao bound | +0.04 dB (95% interval 0.49 dB, 600 bursts, all locked, the first ten front-end results equal to the model) | `make test-full` |
+| 2. fine offset at 20 dB | MSE within 2 dB of the Cramer-Rao bound | +0.04 dB (95% interval 0.49 dB, 600 bursts, all locked, the first ten front-end results equal to the model), again on this landing at edd7213 with the shared division step | `make test-full` |
 | 2. fine offset, fast run | same, 24 bursts | +0.54 dB (95% interval 2.46 dB) | `make test` |
 | 3. tracking EVM, N = 512 | within 0.5 dB of the float64 model (2% residual, -30 dB phase noise, four-tap channel, 64-QAM, 60 symbols, successive mode) | -0.03 dB (RTL -26.30 dB, float64 -26.27 dB, with the slope gate) | `make test` |
 | 3. tracking EVM, N = 128 and 2048 | same | -0.05 dB and -0.00 dB on this release with the slope gate (RTL -23.33 and -27.57 dB; at N = 128 one of two bursts counts, because the model misses lock on the other) | `make test-full` |
@@ -132,16 +132,15 @@ named beside it. The test plan (`doc/testplan.rst`) has the per-test detail.
 | worst data latency, same burst | 2T + 600 = 5,208 clocks | 4,333 clocks | `make test` (test_full_load_latency) |
 | latency of a symbol on time | 2T + 600 = 5,208 clocks (Latency section: 4N + K + P + J = 2,653) | 2,653 clocks on the last symbol | `make test` (test_full_load_latency) |
 
-Target 1 at full count was rerun on the previous release (55 minutes on a
-shared machine). Target 2 at full count ran to the end on this release at
-7e72b77 (81 minutes on one core of a shared machine), before the lane head
-register of the join, which delays every sample by one clock. The fast
-run of `make test` covers target 2 after that change. The full-count figures marked "rerun" were measured on the
-previous release's RTL and not repeated on this one. Its changes (the combining set at a frame's last
-sample, the ring stop of stored and fallback frames, the fifth
-symbol-buffer slot, the recut at a lock, the PLATEAU rule and the reset
-det_plateau of 16) are expected to leave bursts without a drop, a cut or a
-replay beside a live burst unchanged where a test sets its own plateau.
+Targets 1 and 2 at full count were rerun on this landing at edd7213, after
+the shared division step of hm_acq and hm_fine, in 48 minutes on two cores
+of a shared machine. The full-count figures marked "(rerun)" were measured
+on the previous release's RTL and not repeated on this one. The changes of
+that release (the combining set at a frame's last sample, the ring stop of
+stored and fallback frames, the fifth symbol-buffer slot, the recut at a
+lock, the PLATEAU rule and the reset det_plateau of 16) are expected to
+leave bursts without a drop, a cut or a replay beside a live burst
+unchanged where a test sets its own plateau.
 
 Design-review cases measured at the top level:
 
