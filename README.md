@@ -70,32 +70,33 @@ needs (apt packages too) and then runs `make lint`, `make elab`, `make test`
 with `HM_COVERAGE=1`, `make coverage` (report only, from the data of that
 `make test`), `make formal` and `make mutants`.
 
-A clean-clone run of `bash .ci/run` on this release (at ba48b25, whose
+A clean-clone run of `bash .ci/run` on this release (at 0cebf0d, whose
 later commits change only documents), on an 8-core machine with one other
-test run, gave lint 16 s, elab 28 s, `make test` with coverage 15 minutes
-52 seconds (267 passed, 35 skipped, no expected failure), `make coverage`
-8 s (lines 97.8% and branches 96.6% for the design, the lowest unit at
-92.6% of branches, 123 of 125 cover points hit and the other two listed
-with their reasons), `make formal` 1 minute 41 seconds (every proof
-passed) and `make mutants` 3 minutes 55 seconds (42 rows: 38 killed, M10
-and M31 proved equivalent by eqy, M01 and M09 waived with their reasons in
-`dv/mutants/mutants.csv`). The whole run took 22 minutes 27 seconds. An
-earlier run at edc83b6, on a more loaded machine, took 28 minutes 8
-seconds with `make test` at 21 minutes 15 seconds.
+test run in its first minutes, gave lint 8 s, elab 15 s, `make test` with
+coverage 9 minutes 12 seconds (284 passed, 35 skipped, no expected
+failure), `make coverage` 3 s (lines 97.9% and branches 96.8% for the
+design, the lowest unit at 92.6% of branches, 123 of 125 cover points hit
+and the other two listed with their reasons), `make formal` 1 minute (all
+eight proofs passed) and `make mutants` 2 minutes 18 seconds (42 rows: 38
+killed, M10 and M31 proved equivalent by eqy, M01 and M09 waived with their
+reasons in `dv/mutants/mutants.csv`). The whole run took 13 minutes 1
+second. An earlier run at c0ed19f, beside a layout and a full-count target
+run, took `make test` 12 minutes 8 seconds with the same counts, and
+stopped in `make formal` on a file list that the cuts proof still named
+after the shared vector fit removed that file.
 
 The mutant runner copies `dv/sva` beside each mutant's `rtl/` and counts a
 test that fails before any simulation as a build error. Before that change
 the hm_eq rows failed to build and were counted as killed. All five are
 killed by real test failures now.
 
-The first commit of this release pinned to two cores (`JOBS=2 taskset -c
-0,1 bash .ci/run` on a clean clone, with the other six cores of the
-machine busy) passed in 64 minutes 23 seconds: lint 15 s, elab 30 s, `make
-test` with coverage 50 minutes 35 seconds (257 passed, 33 skipped, 2
-expected failures), `make coverage` 7 s with the same figures as above,
-`make formal` 1 minute 36 seconds and `make mutants` 11 minutes 4 seconds.
-The tests added after that run (ten more in `make test`) were not timed on
-two cores.
+The first commit of the previous release pinned to two cores (`JOBS=2
+taskset -c 0,1 bash .ci/run` on a clean clone, with the other six cores of
+the machine busy) passed in 64 minutes 23 seconds: lint 15 s, elab 30 s,
+`make test` with coverage 50 minutes 35 seconds (257 passed, 33 skipped, 2
+expected failures), `make coverage` 7 s, `make formal` 1 minute 36 seconds
+and `make mutants` 11 minutes 4 seconds. The tests added after that run
+(27 more in `make test`) and the eighth proof were not timed on two cores.
 
 The release before that did not finish its CI run within 120 minutes.
 test_replay_timeout spun without simulated time passing: the replay status
@@ -363,12 +364,12 @@ Data the design delivers wrong, by its specification:
 
 Checks not run or not complete:
 
-- CI time: `make test` took 16 to 21 minutes with coverage on a shared
-  8-core machine against the aim of about ten minutes. Two attempts at cutting
-  it (moving repeated runs to `make test-full`, sharing builds) brought it
-  to 17.5 minutes before the tests and coverage of the last two releases
-  were added. On two cores the whole CI run took 64 minutes, inside its
-  limit of 120.
+- CI time: `make test` took 9 minutes 12 seconds with coverage on a quiet
+  8-core machine, within the aim of about ten minutes, and 12 minutes 8
+  seconds beside a layout and a full-count run (16 to 21 minutes on the
+  previous releases, on busier machines). The whole CI run on two cores was
+  last timed on the previous release's first commit (64 minutes, inside its
+  limit of 120), and the tests added since then were not timed on two cores.
 - S3 at N = 2048 over 1,023 symbols was not rerun to the end (stopped at
   108 records on the previous release and again on this one, because the
   run needs about five hours); the 255-symbol run at N = 128 in `make test`
