@@ -377,15 +377,19 @@ Checks not run or not complete:
   this release with the slope gate (44 shifts, 1,023 records bit-exact),
   keep the case.
 - Release flow: hm_nco, hm_ingress and hm_demap pass `make pnr` (see above),
-  hm_ctrl routes with no DRC violation but misses setup by 0.072 ns at the slow corner on the APB read path from `paddr_i` to `prdata_o` in its first attempt (the fix, a register of the decoded address taken in the APB setup phase, is not made), hm_replay fails after three attempts (a read path of -0.39
-  ns through the RAM view's bank mux, and hold repair of its input paths out
-  of buffers on a 3 mm die), and hm_fine, hm_track, hm_fft, hm_detect,
-  hm_eq, hm_chest and hm_acq have not been laid out, at full or reduced
-  size. So no release of the whole block has passed the release flow, and
-  release 1.0 is not declared. Both builds were synthesized and timed on
-  this release's RTL at 1e27215, before the counted cuts and the shared
-  blocks. The smoke burst has not run on the hm_acq netlist or on a whole
-  netlist, because neither fits the memory of the machine in Verilator.
+  hm_ctrl routes with no DRC violation but misses setup by 0.072 ns at the
+  slow corner on the APB read path from `paddr_i` to `prdata_o` in its first
+  attempt (the fix, a register of the decoded address taken in the APB setup
+  phase, is not made), hm_replay fails after three attempts (a read path of
+  -0.39 ns through the RAM view's bank mux, and hold repair of its input
+  paths out of buffers on a 3 mm die), and hm_fine, hm_track, hm_fft,
+  hm_detect, hm_eq, hm_chest and hm_acq have not been laid out, at full or
+  reduced size. So no release of the whole block has passed the release
+  flow, and release 1.0 is not declared. Both builds were synthesized and
+  timed on this release's RTL at 1e27215, before the counted cuts and the
+  shared blocks. The smoke burst has not run on the hm_acq netlist or on a
+  whole netlist, because neither fits the memory of the machine in
+  Verilator.
 - The drop and cancel pulses of the credit proof are bound only by the count
   of live frames in transit, which the FFT section's rules imply. No cover
   trace shows a drop beside a cancel in one clock (a 30-minute cover run
