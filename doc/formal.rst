@@ -286,7 +286,7 @@ and on the transform's latency. Only the top-level form of the assertion in
 ``dv/sva/hm_chest_sva.sv`` checks that, in simulation. The top-level form
 also leaves out the condition on other replayed CES1 frames, which is
 stronger here than the unit's rule (the unit forgets its cuts only at a
-CES1 frame that is not cut). The proof closes at depth 2 with one helper,
+CES1 frame that is not cut). The proof closes at depth 2 with one auxiliary invariant,
 which places the watched cut in the memory at the position given by the
 later cuts. With a memory of three entries, or with live cuts kept out of
 the replay context, a bounded run of 10 steps fails.
