@@ -107,6 +107,10 @@ synth-sta:
 	    openroad -no_init -exit $(SYN_DIR)/sta.tcl > $(SYNTH_WORK)/sta_$$corner.log 2>&1; \
 	  grep -q "^sta: done" $(SYNTH_WORK)/sta_$$corner.log \
 	    || { tail -5 $(SYNTH_WORK)/sta_$$corner.log; exit 1; }; \
+	  for check in max min; do \
+	    grep -q "^worst slack $$check $$corner " $(SYNTH_WORK)/sta_$$corner.log \
+	      || { echo "syn: no $$check slack at the $$corner corner"; exit 1; }; \
+	  done; \
 	  sed -n '/^sta: totals/,$$p' $(SYNTH_WORK)/sta_$$corner.log; \
 	done
 
@@ -152,6 +156,7 @@ synth-units:
 	    openroad -no_init -exit $(SYN_DIR)/sta.tcl > $(UNITS_WORK)/$$unit.sta.log 2>&1 \
 	    || failed="$$failed $$unit"; \
 	  grep "^worst slack" $(UNITS_WORK)/$$unit.sta.log; \
+	  [ "$$(grep -c '^worst slack' $(UNITS_WORK)/$$unit.sta.log)" = 4 ] || failed="$$failed $$unit"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "syn: failed:$$failed"; exit 1; fi
 

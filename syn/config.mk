@@ -36,8 +36,8 @@ export ADDITIONAL_TYP_LIBS  = $(wildcard $(HM_SRAM_DIR)/lib/*_typ_1p20V_25C.lib)
 export ADDITIONAL_FAST_LIBS = $(wildcard $(HM_SRAM_DIR)/lib/*_fast_1p32V_m55C.lib)
 export ADDITIONAL_LIBS      = $(ADDITIONAL_TYP_LIBS)
 
-# Time setup at the slow corner (1.08 V, 125 C) and hold at the fast corner
-# (1.32 V, -40 C for the cells), as sign-off requires.
+# Time setup and hold at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C
+# for the cells) corners, as sign-off requires
 export CORNERS = slow fast
 
 # Leave 60 % of the core for the buffers of timing repair and for routing,

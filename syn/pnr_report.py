@@ -15,7 +15,8 @@ LINE = re.compile(
     r"|macros (?P<macros>\d+)"
     r"|macro_area_um2 (?P<macro_area>[\d.]+))$")
 
-NEEDED = ["slack max slow", "slack min fast", "nets routed", "nets unrouted", "cells", "area_um2",
+SLACKS = ["slack max slow", "slack min slow", "slack max fast", "slack min fast"]
+NEEDED = SLACKS + ["nets routed", "nets unrouted", "cells", "area_um2",
           "macros", "macro_area_um2"]
 
 VIOLATION = re.compile(r"^\s*violation type:")
@@ -109,17 +110,18 @@ def main():
           f"area {figures['area_um2'] / 1e6:.3f} mm2")
     print(f"pnr: {args.top} macros {figures['macros']}, "
           f"area {figures['macro_area_um2'] / 1e6:.3f} mm2")
-    print(f"pnr: worst setup slack at the slow corner {figures['slack max slow']:+.3f} ns")
-    print(f"pnr: worst hold slack at the fast corner {figures['slack min fast']:+.3f} ns")
+    for corner in ("slow", "fast"):
+        print(f"pnr: worst setup slack at the {corner} corner {figures[f'slack max {corner}']:+.3f} ns, "
+              f"worst hold slack {figures[f'slack min {corner}']:+.3f} ns")
     print(f"pnr: nets routed {figures['nets routed']}, unrouted {figures['nets unrouted']}, "
           f"router DRC violations {drc} ({listed} in the DRC report)")
     print(f"pnr: flow time {seconds / 60:.0f} minutes over all stages")
 
     faults = []
-    if figures["slack max slow"] < 0:
-        faults.append("negative setup slack")
-    if figures["slack min fast"] < 0:
-        faults.append("negative hold slack")
+    for key in SLACKS:
+        _, check, corner = key.split()
+        if figures[key] < 0:
+            faults.append(f"negative {'setup' if check == 'max' else 'hold'} slack at the {corner} corner")
     if figures["nets unrouted"]:
         faults.append("unrouted nets")
     if drc or listed:

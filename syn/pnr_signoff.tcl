@@ -3,10 +3,12 @@
 set signoff_file [file join $::env(REPORTS_DIR) hm_signoff.rpt]
 set signoff [open $signoff_file w]
 
-# Write the worst slack of each check at its corner
-foreach {corner check} {slow max fast min} {
-  set slack [sta::worst_slack -$check -corner $corner]
-  puts $signoff [format "slack %s %s %.3f" $check $corner $slack]
+# Write the worst setup and hold slack at both corners
+foreach corner {slow fast} {
+  foreach check {max min} {
+    set slack [sta::worst_slack -$check -corner $corner]
+    puts $signoff [format "slack %s %s %.3f" $check $corner $slack]
+  }
 }
 
 # Count signal nets with and without routing

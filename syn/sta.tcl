@@ -69,19 +69,28 @@ proc report_corner {check corner path_count} {
   report_checks -path_delay $check -scenes $corner -fields {fanout capacitance slew} -digits 3
 }
 
-# Check setup at the slow corner and hold at the fast corner
-set corner_check {slow max fast min}
+# Check setup and hold at every corner timed
 foreach corner $corners {
-  report_corner [dict get $corner_check $corner] $corner $path_count
+  foreach check {max min} {
+    report_corner $check $corner $path_count
+  }
 }
 
-# Report the totals of the corners timed
+# Report the worst slack of each check at each corner, failing on a corner
+# that gives no figure
 puts "sta: totals"
 foreach corner $corners {
-  set check [dict get $corner_check $corner]
-  report_worst_slack -$check -digits 3
-  report_tns -$check -digits 3
+  foreach check {max min} {
+    set slack [sta::worst_slack -$check -corner $corner]
+    if {$slack eq "" || abs($slack) > 1e20} {
+      puts "sta: no $check slack at the $corner corner"
+      exit 1
+    }
+    puts [format "worst slack %s %s %.3f" $check $corner $slack]
+  }
 }
+report_tns -max -digits 3
+report_tns -min -digits 3
 
 # Return the worst slack of the paths that end in some registers
 proc worst_slack_to {check corner registers} {
@@ -109,12 +118,13 @@ foreach register [all_registers] {
 
 # Report the worst slack of every instance below the top
 foreach corner $corners {
-  set check [dict get $corner_check $corner]
-  puts "sta: worst $check slack per instance at the $corner corner"
-  foreach instance [lsort [dict keys $instance_registers]] {
-    set registers [dict get $instance_registers $instance]
-    puts [format "instance %-12s %s %s %9s" $instance $corner $check \
-      [worst_slack_to $check $corner $registers]]
+  foreach check {max min} {
+    puts "sta: worst $check slack per instance at the $corner corner"
+    foreach instance [lsort [dict keys $instance_registers]] {
+      set registers [dict get $instance_registers $instance]
+      puts [format "instance %-12s %s %s %9s" $instance $corner $check \
+        [worst_slack_to $check $corner $registers]]
+    }
   }
 }
 puts "sta: done"
