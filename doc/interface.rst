@@ -264,8 +264,9 @@ CTRL               [1]      WO      0            COMMIT, writing 1 commits the s
 CTRL               [2]      WO      0            CLEAR, writing 1 clears every counter
 STATUS             [0]      RO      0            COMMIT_BUSY, a commit is being validated or waits
 STATUS             [1]      RO      0            COMMIT_WAITING, an accepted set waits for activation
-STATUS             [3:2]    RO      0            RESULT of the last commit (0 none, 1 applied, 2 rejected)
-STATUS             [8:4]    RO      0            REASON code of the last rejection, 0 otherwise
+STATUS             [3:2]    RO      0            RESULT of the latest outcome (0 none, 1 applied, 2 rejected); a BUSY
+                                                 rejection shows 2 until the pending set becomes active, which shows 1
+STATUS             [8:4]    RO      0            REASON code of the latest rejection, 0 after an applied set
 STATUS             [13:12]  RO      0            ACTIVE_SLOT
 STATUS             [18:16]  RO      0            SEQ_STATE (0 idle, 1 acquire, 2 fine, 3 admit)
 STATUS             [19]     RO      0            STREAMING, a burst's samples are arriving
@@ -303,7 +304,11 @@ AGC             [19:16]  RW      1            STEP, largest gain-code change per
 AGC             [31]     RW      1            ENABLE, AGC loop runs while set
 DROP            [15:0]   RW      256          STALL_TIMEOUT in clocks, 0 never flags a stall
 DROP            [23:16]  RW      8            CLIP_LIMIT, clipped samples per symbol and antenna
-BURST_TIMEOUT   [23:0]   RW      65536        clocks without input before a streaming burst is cut, 0 off
+BURST_TIMEOUT   [23:0]   RW      65536        clocks without input before a streaming burst is cut, 0 off,
+                                              counted from the last sample that left the antenna join,
+                                              which passes a vector's n_act samples on consecutive clocks,
+                                              so a pause of g clocks between samples at the ports cuts
+                                              the burst when BURST_TIMEOUT is at most g - n_act
 REPLAY_TIMEOUT  [23:0]   RW      65536        clocks without replay progress before a replay is aborted, 0 off,
                                               with a lower limit (below)
 ACQ_LOCK        [15:0]   RW      0x4000       lock threshold of the normalized acquisition metric
@@ -403,9 +408,11 @@ Samples of an antenna outside the active mask and the discarded samples of
 a late antenna are not counted. A read does not clear it.
 ANT_POWERi holds in bits [15:0] the mean power of antenna i over the last
 power window of 256 sample vectors, in the units of the ingress
-specification. It changes at the end of every window, reads 0 until the
-first window after ``rst_n`` has ended and for an antenna outside the
-active mask. Antennas that the build lacks read 0 in both registers.
+specification. It changes at the end of every window and reads 0 until the
+first window after ``rst_n`` has ended. For an antenna that leaves the
+active mask it reads 0 from the end of the first window that starts after
+it left the mask, and the window in which it leaves shows the power of its
+samples up to then. Antennas that the build lacks read 0 in both registers.
 A burst whose input stops is cut by the burst timeout (CAUSE 4) when the
 input stops where no frame is reading, for example in a prefix. When every
 antenna stops inside the useful part of a data symbol, that symbol's frame
@@ -429,8 +436,8 @@ that meets a preemption in the same clock cuts the burst a second time if
 it lands on a symbol that the preemption kept, so LB_RESULT then shows
 CAUSE 2.
 
-A preemption keeps only the data symbols whose windows end before the new
-burst's start, with the window shifts that have landed by then. It applies
+A preemption keeps only the data symbols whose last useful sample arrives
+before the new burst's start, with the window shifts that have landed by then. It applies
 this rule also to a burst that an antenna loss, an overflow, the burst
 timeout or a replay timeout has cut before. When it keeps fewer symbols
 than the earlier cut, it cuts the burst again, CNT_ABORTS counts the second

@@ -329,6 +329,22 @@ The threshold is compared in the same Q0.16 format, so a threshold of
 ``round(Lambda_min * 65536)`` locks at Lambda >= Lambda_min. A noise-free
 block gives 65535. The threshold is read when the result is formed.
 
+One LSB of G_b is 2^(n+6) squared LSBs of the capture ring's 10-bit
+samples, which is about 2^(n+10) squared LSBs of the 12-bit input samples,
+summed over the N vectors of the lane and the antennas of the burst's mask.
+G_b is therefore 0, and no burst locks even at ``ACQ_LOCK`` 0, when the
+mean power of a vector, summed over those antennas, is below about 64
+squared capture LSBs, or 1,024 squared input LSBs (an RMS level of about
+32 input LSBs, -36 dBFS, with one antenna).
+
+A channel that makes the received training block antisymmetric, such as
+two equal paths in opposite phase, turns every pair product by half a turn,
+so no burst locks with the right offset at any ``ACQ_LOCK``. Depending on
+the delay between the paths and on ``ACQ_LOCK``, such a burst either misses
+lock, because the fine estimate leaves the tracking range, or locks with an
+offset error of 0.1 subcarrier or more (bit-exact model of the engine and
+the fine estimator at N = 128 and 512, paths 1 to 8 samples apart).
+
 The reset value of ``ACQ_LOCK`` (0x4000, Lambda_min = 0.25) is chosen for
 target 1, which is in AWGN. A dispersive channel lowers the peak, because
 every echo of the training block is offset from the symmetry centre and

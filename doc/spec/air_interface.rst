@@ -83,7 +83,7 @@ are 0, 0, 0, 0, 1, 1, 1, 0.
 Data symbols and pilots
 -----------------------
 
-The configuration lists P pilot pairs (1 to 16) by their lower subcarrier
+The configuration lists P pilot pairs (2 to 16) by their lower subcarrier
 k_i. Pair i occupies subcarriers k_i and k_i + 1 and carries +p(d) on k_i and
 -p(d) on k_i + 1 in data symbol d. Both subcarriers of every pair lie inside
 the occupied band, off DC, and no two pairs overlap (the validator rejects

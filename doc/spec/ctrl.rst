@@ -347,7 +347,10 @@ this order of precedence within one cycle:
 #. Antenna loss. Every antenna in the burst's mask is reported dropped
    while the burst streams. The cut keeps the c symbols that have arrived.
 #. Burst timeout. No sample has arrived for BURST_TIMEOUT clocks while the
-   burst streams. The cut keeps the c symbols that have arrived. A value of
+   burst streams, counted from the last sample that left the antenna join,
+   which passes a vector's n_act samples on consecutive clocks, so a pause
+   of g clocks between samples at the ports cuts the burst when
+   BURST_TIMEOUT is at most g - n_act. The cut keeps the c symbols that have arrived. A value of
    zero disables the timeout.
 
 The cut search for a preemption starts from (c, e(c) + σ) when the new

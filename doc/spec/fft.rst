@@ -508,8 +508,12 @@ d + 3 is moved. The largest drift left in a window is therefore
 This bound also keeps consecutive orders at least two symbols apart, so
 the queue of two orders never overflows. The estimation noise of the
 filtered drift comes on top and is not part of the bound. The bound covers
-the window position only, and the offset loop and the slope fit have their
-own limits (Pilot tracker section).
+the window position only. The tracking is specified up to 20 ppm, and
+larger drifts are not specified.
+
+A start on a later path of a dispersive channel (Acquisition section) puts
+the window past the start of the earlier paths' useful part, and their next
+symbol then leaks into the window.
 
 ============================  ======  =========  ============  =================================  =====================
 geometry                      N + CP  bound      u at 20 ppm   drift over 1023 symbols at 20 ppm  worst error at 20 ppm

@@ -223,7 +223,8 @@ A window is 256 consecutive vectors and ends with the vector whose
 ``power_o`` of each antenna becomes ``min(floor(sum / 2^15), 65535)`` and
 the sums restart. A full-scale tone therefore reads about 32,700. An
 antenna outside the active mask reads 0 from the end of the first window
-after it left the mask. Substituted samples add zero, so the power of an
+that starts after it left the mask. The window in which it leaves shows the
+power of its samples up to then. Substituted samples add zero, so the power of an
 antenna that is late for part of a window reads low.
 
 AGC loop

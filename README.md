@@ -113,6 +113,9 @@ the CPU quota, the affinity mask and the free memory instead of `nproc`.
 Every figure below comes from a test on fixed seeds, run by the make target
 named beside it. The test plan (`doc/testplan.rst`) has the per-test detail.
 
+No figure bounds the LLR output against an ideal receiver; its accuracy is
+given by the fixed-point bounds of the units and by target 3.
+
 | target | requirement | measured | make target |
 |---|---|---|---|
 | 1. acquisition, missing lock | at most 1% of 200 bursts (N = 512, 10 dB AWGN, offsets over the full range) | 0 of 200 (measured again on this landing at edd7213) | `make test-full` |
