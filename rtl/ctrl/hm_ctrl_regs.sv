@@ -48,7 +48,24 @@ module hm_ctrl_regs
   localparam int unsigned RingLog2 = $clog2(Build.ring_depth);
   localparam int unsigned SettingIndexWidth = $clog2(HmNumSettingWords);
   localparam int unsigned ShadowIndexWidth = $clog2(HmNumShadowWords);
+  localparam int unsigned IndexWidth = ShadowIndexWidth;
   localparam hm_shadow_words_t ShadowReset = hm_shadow_reset(Build.num_antennas);
+
+  typedef enum logic [3:0] {
+    SelectUnmapped,
+    SelectId,
+    SelectBuild,
+    SelectCtrl,
+    SelectStatus,
+    SelectReplayStatus,
+    SelectIrqStatus,
+    SelectIrqEnable,
+    SelectSetting,
+    SelectShadow,
+    SelectCounter,
+    SelectLastBurst,
+    SelectPower
+  } select_e;
 
   hm_shadow_words_t shadow_q;
   hm_setting_words_t settings_q;
@@ -58,30 +75,33 @@ module hm_ctrl_regs
   logic irq_q;
 
   logic access;
-  logic write;
+  logic address_phase;
   logic aligned;
-  logic mapped;
-  logic writable;
-  hm_word_t read_word;
-  hm_word_t strobe_mask;
-  hm_word_t write_word;
   logic [HmApbAddrWidth-1:0] setting_offset;
   logic [HmApbAddrWidth-1:0] cfg_offset;
   logic [HmApbAddrWidth-1:0] pilot_offset;
   logic [HmApbAddrWidth-1:0] counter_offset;
   logic [HmApbAddrWidth-1:0] last_offset;
   logic [HmApbAddrWidth-1:0] power_offset;
-  logic setting_hit;
-  logic shadow_hit;
-  logic counter_hit;
-  logic last_hit;
-  logic power_hit;
-  logic [SettingIndexWidth-1:0] setting_index;
-  logic [ShadowIndexWidth-1:0] shadow_index;
+  select_e select_d;
+  logic [IndexWidth-1:0] index_d;
+  logic writable_d;
+  logic error_d;
+  select_e select_q;
+  logic [IndexWidth-1:0] index_q;
+  logic writable_q;
+  logic error_q;
+  logic write;
+  hm_word_t read_word;
+  hm_word_t strobe_mask;
+  hm_word_t write_word;
 
-  // Decode the access
+  // Phases of a transfer
   assign pready_o = apb_rst_ni;
   assign access = psel_i && penable_i && apb_rst_ni;
+  assign address_phase = psel_i && !access;
+
+  // Decode the address in the setup phase
   assign aligned = paddr_i[1:0] == 2'b00;
   assign setting_offset = paddr_i - HmRegAgc;
   assign cfg_offset = paddr_i - HmRegCfgTag;
@@ -89,46 +109,75 @@ module hm_ctrl_regs
   assign counter_offset = paddr_i - HmRegCounter;
   assign last_offset = paddr_i - HmRegLastBurst;
   assign power_offset = paddr_i - HmRegAntPower;
-  assign setting_hit = aligned && (paddr_i >= HmRegAgc) && (setting_offset < SettingSpan);
-  assign counter_hit = aligned && (paddr_i >= HmRegCounter) && (counter_offset < CounterSpan);
-  assign last_hit = aligned && (paddr_i >= HmRegLastBurst) && (last_offset < LastBurstSpan);
-  assign power_hit = aligned && (paddr_i >= HmRegAntPower) && (power_offset < PowerSpan);
-  assign setting_index = setting_offset[2+:SettingIndexWidth];
 
-  // Map the configuration and pilot words onto one index
   always_comb begin
-    shadow_hit   = 1'b0;
-    shadow_index = '0;
-    if (aligned && (paddr_i >= HmRegCfgTag) && (cfg_offset < CfgSpan)) begin
-      shadow_hit   = 1'b1;
-      shadow_index = cfg_offset[2+:ShadowIndexWidth];
-    end else if (aligned && (paddr_i >= HmRegCfgPilot) && (pilot_offset < PilotSpan)) begin
-      shadow_hit   = 1'b1;
-      shadow_index = ShadowIndexWidth'(HmNumCfgWords) + pilot_offset[2+:ShadowIndexWidth];
-    end
+    select_d = SelectUnmapped;
+    index_d  = '0;
+    case (paddr_i)
+      HmRegId: select_d = SelectId;
+      HmRegBuild: select_d = SelectBuild;
+      HmRegCtrl: select_d = SelectCtrl;
+      HmRegStatus: select_d = SelectStatus;
+      HmRegReplayStatus: select_d = SelectReplayStatus;
+      HmRegIrqStatus: select_d = SelectIrqStatus;
+      HmRegIrqEnable: select_d = SelectIrqEnable;
+      default: begin
+        if (!aligned) begin
+          select_d = SelectUnmapped;
+        end else if ((paddr_i >= HmRegAgc) && (setting_offset < SettingSpan)) begin
+          select_d = SelectSetting;
+          index_d  = IndexWidth'(setting_offset[2+:SettingIndexWidth]);
+        end else if ((paddr_i >= HmRegCfgTag) && (cfg_offset < CfgSpan)) begin
+          select_d = SelectShadow;
+          index_d  = cfg_offset[2+:IndexWidth];
+        end else if ((paddr_i >= HmRegCfgPilot) && (pilot_offset < PilotSpan)) begin
+          select_d = SelectShadow;
+          index_d  = IndexWidth'(HmNumCfgWords) + pilot_offset[2+:IndexWidth];
+        end else if ((paddr_i >= HmRegCounter) && (counter_offset < CounterSpan)) begin
+          select_d = SelectCounter;
+          index_d  = IndexWidth'(counter_offset[2+:CounterIndexWidth]);
+        end else if ((paddr_i >= HmRegLastBurst) && (last_offset < LastBurstSpan)) begin
+          select_d = SelectLastBurst;
+          index_d  = IndexWidth'(last_offset[2+:LastIndexWidth]);
+        end else if ((paddr_i >= HmRegAntPower) && (power_offset < PowerSpan)) begin
+          select_d = SelectPower;
+          index_d  = IndexWidth'(power_offset[2+:PowerIndexWidth]);
+        end
+      end
+    endcase
+  end
+
+  assign writable_d = (select_d == SelectCtrl) || (select_d == SelectIrqStatus)
+      || (select_d == SelectIrqEnable) || (select_d == SelectSetting) || (select_d == SelectShadow);
+  assign error_d = (select_d == SelectUnmapped) || (pwrite_i && !writable_d);
+
+  // Hold the decode for the access phase. These flops load in every cycle and have no reset, so
+  // that a transfer left waiting by a reset still completes on its own address. An access phase
+  // always follows a cycle with the same address, and pslverr clears after every completed access.
+  always_ff @(posedge clk_i) begin
+    select_q   <= select_d;
+    index_q    <= index_d;
+    writable_q <= writable_d;
+    error_q    <= address_phase && error_d;
   end
 
   // Build the read view of the addressed register
   always_comb begin
     read_word = '0;
-    mapped = aligned;
-    writable = 1'b1;
-    case (paddr_i)
-      HmRegId: begin
+    case (select_q)
+      SelectId: begin
         read_word = {HmIdCode, HmIdMajor, HmIdMinor};
-        writable  = 1'b0;
       end
-      HmRegBuild: begin
-        read_word[2:0] = 3'(Build.num_antennas);
-        read_word[7:4] = 4'(Build.fft_max_log2);
-        read_word[12:8] = 5'(ReplayLog2);
+      SelectBuild: begin
+        read_word[2:0]   = 3'(Build.num_antennas);
+        read_word[7:4]   = 4'(Build.fft_max_log2);
+        read_word[12:8]  = 5'(ReplayLog2);
         read_word[20:16] = 5'(RingLog2);
-        writable = 1'b0;
       end
-      HmRegCtrl: begin
+      SelectCtrl: begin
         read_word[HmCtrlEnableBit] = enable_q;
       end
-      HmRegStatus: begin
+      SelectStatus: begin
         read_word[0] = status_i.commit_busy;
         read_word[1] = status_i.commit_waiting;
         read_word[3:2] = status_i.result;
@@ -139,34 +188,34 @@ module hm_ctrl_regs
         read_word[23:20] = status_i.ant_dropped;
         read_word[27:24] = status_i.ant_stalled;
         read_word[31:28] = status_i.slot_held;
-        writable = 1'b0;
       end
-      HmRegReplayStatus: begin
+      SelectReplayStatus: begin
         read_word[HmStoreFreeWidth-1:0] = store_free_i;
         read_word[16] = replay_pending_i;
-        writable = 1'b0;
       end
-      HmRegIrqStatus: begin
+      SelectIrqStatus: begin
         read_word[HmIrqWidth-1:0] = irq_status_q;
       end
-      HmRegIrqEnable: begin
+      SelectIrqEnable: begin
         read_word[HmIrqWidth-1:0] = irq_enable_q;
       end
+      SelectSetting: begin
+        read_word = settings_q[index_q[SettingIndexWidth-1:0]];
+      end
+      SelectShadow: begin
+        read_word = shadow_q[index_q[ShadowIndexWidth-1:0]];
+      end
+      SelectCounter: begin
+        read_word = counters_i[index_q[CounterIndexWidth-1:0]];
+      end
+      SelectLastBurst: begin
+        read_word = last_burst_i[index_q[LastIndexWidth-1:0]];
+      end
+      SelectPower: begin
+        read_word = power_i[index_q[PowerIndexWidth-1:0]];
+      end
       default: begin
-        writable = setting_hit || shadow_hit;
-        if (setting_hit) begin
-          read_word = settings_q[setting_index];
-        end else if (shadow_hit) begin
-          read_word = shadow_q[shadow_index];
-        end else if (counter_hit) begin
-          read_word = counters_i[counter_offset[2+:CounterIndexWidth]];
-        end else if (last_hit) begin
-          read_word = last_burst_i[last_offset[2+:LastIndexWidth]];
-        end else if (power_hit) begin
-          read_word = power_i[power_offset[2+:PowerIndexWidth]];
-        end else begin
-          mapped = 1'b0;
-        end
+        read_word = '0;
       end
     endcase
   end
@@ -181,12 +230,12 @@ module hm_ctrl_regs
   assign write_word = (read_word & ~strobe_mask) | (pwdata_i & strobe_mask);
 
   // Flag unmapped addresses and writes to read-only registers
-  assign pslverr_o = access && (!mapped || (pwrite_i && !writable));
-  assign write = access && pwrite_i && mapped && writable;
+  assign pslverr_o = error_q && apb_rst_ni;
+  assign write = access && pwrite_i && writable_q;
 
   // Pulse commit and counter clear
-  assign commit_o = write && (paddr_i == HmRegCtrl) && pstrb_i[0] && pwdata_i[HmCtrlCommitBit];
-  assign clear_o = write && (paddr_i == HmRegCtrl) && pstrb_i[0] && pwdata_i[HmCtrlClearBit];
+  assign commit_o = write && (select_q == SelectCtrl) && pstrb_i[0] && pwdata_i[HmCtrlCommitBit];
+  assign clear_o = write && (select_q == SelectCtrl) && pstrb_i[0] && pwdata_i[HmCtrlClearBit];
 
   // Control and front-end settings, block reset only
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -194,11 +243,12 @@ module hm_ctrl_regs
       enable_q   <= 1'b0;
       settings_q <= HmSettingReset;
     end else if (write) begin
-      if (paddr_i == HmRegCtrl) begin
+      if (select_q == SelectCtrl) begin
         enable_q <= write_word[HmCtrlEnableBit];
       end
-      if (setting_hit) begin
-        settings_q[setting_index] <= write_word & HmSettingMask[setting_index];
+      if (select_q == SelectSetting) begin
+        settings_q[index_q[SettingIndexWidth-1:0]] <=
+            write_word & HmSettingMask[index_q[SettingIndexWidth-1:0]];
       end
     end
   end
@@ -207,8 +257,8 @@ module hm_ctrl_regs
   always_ff @(posedge clk_i or negedge apb_rst_ni) begin
     if (!apb_rst_ni) begin
       shadow_q <= ShadowReset;
-    end else if (write && shadow_hit) begin
-      shadow_q[shadow_index] <= write_word & hm_shadow_mask(int'(shadow_index));
+    end else if (write && (select_q == SelectShadow)) begin
+      shadow_q[index_q] <= write_word & hm_shadow_mask(int'(index_q));
     end
   end
 
@@ -219,13 +269,13 @@ module hm_ctrl_regs
       irq_enable_q <= '0;
       irq_q <= 1'b0;
     end else begin
-      if (write && (paddr_i == HmRegIrqStatus)) begin
+      if (write && (select_q == SelectIrqStatus)) begin
         irq_status_q <= (irq_status_q & ~(pwdata_i[HmIrqWidth-1:0] & strobe_mask[HmIrqWidth-1:0]))
             | irq_events_i;
       end else begin
         irq_status_q <= irq_status_q | irq_events_i;
       end
-      if (write && (paddr_i == HmRegIrqEnable)) begin
+      if (write && (select_q == SelectIrqEnable)) begin
         irq_enable_q <= write_word[HmIrqWidth-1:0];
       end
       irq_q <= |(irq_status_q & irq_enable_q);
@@ -256,6 +306,11 @@ module hm_ctrl_regs
   ) && $stable(
       pwrite_i
   ));
+
+  // Access phase uses the decode of its own address
+  a_decode_held :
+  assert property (@(posedge clk_i) disable iff (!apb_rst_ni)
+      access |-> select_q == select_d && index_q == index_d && error_q == error_d);
 
   // Error only in an access phase
   a_error_in_access :
