@@ -265,7 +265,7 @@ CTRL               [2]      WO      0            CLEAR, writing 1 clears every c
 STATUS             [0]      RO      0            COMMIT_BUSY, a commit is being validated or waits
 STATUS             [1]      RO      0            COMMIT_WAITING, an accepted set waits for activation
 STATUS             [3:2]    RO      0            RESULT of the last commit (0 none, 1 applied, 2 rejected)
-STATUS             [8:4]    RO      0            REASON code of the last rejection, 0 otherwise
+STATUS             [8:4]    RO      0            REASON code of the last rejection (1 to 20), 0 otherwise
 STATUS             [13:12]  RO      0            ACTIVE_SLOT
 STATUS             [18:16]  RO      0            SEQ_STATE (0 idle, 1 acquire, 2 fine, 3 admit)
 STATUS             [19]     RO      0            STREAMING, a burst's samples are arriving
@@ -333,7 +333,7 @@ CFG_FFT      [3:0]    7            fft_log2, N = 2^fft_log2
 CFG_FFT      [25:16]  16           cp_len, prefix length in samples
 CFG_ANT      [6:0]    4            sample_period R, clocks per sample vector
 CFG_ANT      [11:8]   all          ant_mask, one bit per antenna (0xF or 0x3)
-CFG_BAND     [9:0]    52           occ_half H, occupied subcarriers are 1 <= \|k\| <= H
+CFG_BAND     [9:0]    52           occ_half H, occupied band 1 <= \|k\| <= H, H >= 32 (reason 20)
 CFG_BAND     [20:16]  4            pilot_pairs P
 CFG_MOD      [2:0]    1            modulation (0 BPSK, 1 QPSK, 2 16-QAM, 3 64-QAM, 4 256-QAM)
 CFG_MOD      [8]      0            block_mode

@@ -17,8 +17,8 @@ index that counts vectors and wraps.
 The FFT size is N, from 128 to the build's largest, and the cyclic prefix is
 CP samples, any integer from N/16 to N/4. Subcarrier k runs from -N/2 to
 N/2-1 and sits in FFT bin k mod N. The occupied band is 1 <= \|k\| <= H,
-where H is the configured occupied half-width (H <= N/2 - N/16 - 1). DC and
-the guard bins carry nothing.
+where H is the configured occupied half-width (32 <= H <= N/2 - N/16 - 1).
+DC and the guard bins carry nothing.
 
 The carrier offset epsilon is measured in subcarrier spacings of N. A
 received sample is r(t) = s(t) exp(j 2 pi epsilon t / N) plus noise, so the

@@ -72,10 +72,21 @@ code  name              the set is rejected when
 17    REPLAY_SLOT       block mode and 2 N n_act > (N + cp_len) sample_period
 18    BUSY              a commit is already being validated or waiting
 19    PLATEAU           4 det_plateau > F_b N / 1024 + 17, or bin b has no entry
+20    NARROW_BAND       H < 32
 ====  ================  ==========================================================
 
 The minimum half-width 2P keeps at least half of the occupied subcarriers
-for data. The two replay rules make sure that a block-mode set can be
+for data. The NARROW_BAND rule keeps a burst from being preempted by its
+own data symbols. In a band narrower than 32 subcarriers on each side,
+the data symbols repeat closely enough at a lag of N that the detector
+raises candidates inside the burst, and the repeating pilot pairs make some
+of these candidates pass the acquisition lock. The bound holds at every N,
+because both effects depend on H and the pilot map but not on N. In the
+detector and acquisition models, with the reset lock threshold, detection
+thresholds 0x4000 and 0x2000 and SNRs from 20 dB to noise-free, such locks
+were found at H = 24 and below at N = 128, 256 and 512. At H = 32 no data
+candidate locked, and the largest lock metric of one was 13,454 against the
+lock threshold of 16,384. The two replay rules make sure that a block-mode set can be
 stored and replayed at all. Whether one burst is stored is decided at its
 admission, as described under Burst sequencer.
 

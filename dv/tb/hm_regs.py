@@ -94,6 +94,7 @@ REASONS = {
     "REPLAY_SLOT": 17,
     "BUSY": 18,
     "PLATEAU": 19,
+    "NARROW_BAND": 20,
 }
 
 CTRL_ENABLE = 1 << 0

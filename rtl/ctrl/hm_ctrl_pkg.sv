@@ -63,12 +63,17 @@ package hm_ctrl_pkg;
     HmReasonReplayFit    = 5'd16,
     HmReasonReplaySlot   = 5'd17,
     HmReasonBusy         = 5'd18,
-    HmReasonPlateau      = 5'd19
+    HmReasonPlateau      = 5'd19,
+    HmReasonNarrowBand   = 5'd20
   } hm_reason_e;
 
   // Number of validator rules, codes 1 to HmNumRules
   // Code 18 comes from the commit logic and is never raised by the validator.
-  localparam int unsigned HmNumRules = 19;
+  localparam int unsigned HmNumRules = 20;
+
+  // Narrowest legal occupied half-width. Below it the data symbols raise detector candidates that
+  // lock in acquisition and preempt their own burst.
+  localparam int unsigned HmMinOccHalf = 32;
 
   // Plateau room at the candidate vector, one entry per det_threshold bin
   localparam int unsigned HmPlateauBinWidth = 4;

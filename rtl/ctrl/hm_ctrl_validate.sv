@@ -137,6 +137,7 @@ module hm_ctrl_validate
     bad1[HmReasonAcqWindow] = (cfg_q.acq_window < HmWindowWidth'(8))
         || (cfg_q.acq_window > HmWindowWidth'(16)) || (cfg_q.acq_window[1:0] != 2'b00);
     bad1[HmReasonPlateau] = !plateau_entry.reached || (plateau_need > plateau_room);
+    bad1[HmReasonNarrowBand] = cfg_q.occ_half < HmHalfWidthWidth'(HmMinOccHalf);
   end
 
   // Check each pilot against the occupied band

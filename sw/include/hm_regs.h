@@ -47,6 +47,7 @@
 #define HM_REG_ANT_POWER(i)        (0x160u + 4u * (unsigned)(i))
 
 #define HM_PILOT_PAIRS_MAX 16u
+#define HM_OCC_HALF_MIN    32u
 
 /* Field helpers */
 #define HM_FIELD_MASK(name)       (HM_##name##_MASK << HM_##name##_SHIFT)
@@ -146,6 +147,7 @@
 #define HM_REASON_REPLAY_SLOT   17u
 #define HM_REASON_BUSY          18u
 #define HM_REASON_PLATEAU       19u
+#define HM_REASON_NARROW_BAND   20u
 
 /* IRQ_STATUS and IRQ_ENABLE bits */
 #define HM_IRQ_COMMIT_APPLIED  (1u << 0)

@@ -40,6 +40,10 @@ REPLAY_FIT = 16
 REPLAY_SLOT = 17
 BUSY = 18
 PLATEAU = 19
+NARROW_BAND = 20
+
+# Narrowest occupied half-width that keeps data symbols from locking
+MIN_OCC_HALF = 32
 
 
 @dataclass
@@ -141,6 +145,8 @@ def validate(cfg, build):
         failed.append(REPLAY_SLOT)
     if cfg.det_plateau > plateau_limit(size, cfg.det_threshold):
         failed.append(PLATEAU)
+    if half < MIN_OCC_HALF:
+        failed.append(NARROW_BAND)
     return min(failed) if failed else 0
 
 
@@ -184,7 +190,7 @@ def legal_config(rng, build, tag=0):
         cfg.sample_period = rng.randint(4, 8)
         pairs = rng.randint(1, 16)
         cfg.pilot_pairs = pairs
-        cfg.occ_half = rng.randint(max(2 * pairs, 4), 7 * size // 16 - 1)
+        cfg.occ_half = rng.randint(max(2 * pairs, MIN_OCC_HALF), 7 * size // 16 - 1)
         half = cfg.occ_half
         lows = [-half, half - 1] if pairs > 1 else [-(half // 2) - 1]
         candidates = [k for k in range(-half + 2, half - 2) if k not in (-2, -1, 0)]

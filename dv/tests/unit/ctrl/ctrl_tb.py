@@ -541,7 +541,14 @@ def rule_cases(build):
     case(model.OCC_HALF, occ_half=56)
     case(model.OCC_HALF, pilot_pairs=2, pilot_bin=[-3, 2] + [0] * 14, occ_half=3)
     case(0, occ_half=55, pilot_bin=[-55, -15, 14, 54] + [0] * 12)
-    case(0, pilot_pairs=2, pilot_bin=[-4, 2] + [0] * 14, occ_half=4)
+    # Narrow bands whose data symbols lock, and the narrowest legal band
+    case(model.NARROW_BAND, pilot_pairs=2, pilot_bin=[3, -4] + [0] * 14, occ_half=4)
+    case(model.NARROW_BAND, pilot_pairs=2, pilot_bin=[6, -8] + [0] * 14, occ_half=8)
+    case(model.NARROW_BAND, pilot_pairs=2, pilot_bin=[-31, 30] + [0] * 14, occ_half=31)
+    case(0, pilot_pairs=2, pilot_bin=[-32, 31] + [0] * 14, occ_half=32)
+    case(0, pilot_pairs=16, pilot_bin=[-32 + 4 * i for i in range(8)] + [3 + 4 * i for i in range(8)], occ_half=32)
+    case(model.OCC_HALF, pilot_pairs=16, pilot_bin=[-31 + 4 * i for i in range(8)] + [2 + 4 * i for i in range(8)],
+         occ_half=31)
     case(model.PILOT_COUNT, pilot_pairs=0)
     case(model.PILOT_COUNT, pilot_pairs=17, occ_half=55)
     case(0, pilot_pairs=16, pilot_bin=[-52 + 4 * i for i in range(8)] + [3 + 4 * i for i in range(8)])
