@@ -71,6 +71,7 @@ module hm_acq_ring
   logic [HmBurstIdWidth-1:0] cut_burst_q;
   logic [HmSymIdxWidth-1:0] cut_last_valid_q;
   logic cut_none_valid_q;
+  logic beyond_cut;
   logic drop;
 
   // Select stage
@@ -154,12 +155,16 @@ module hm_acq_ring
     end
   end
 
-  // Stop reading a data frame beyond the cut, stored, fallback or not. The last
-  // vector is always read, because the transform can drop a frame only while
+  // Stop reading a data frame beyond the cut, stored, fallback or not, and the CES2
+  // frame of a burst cut with none valid. CES1 is read whole, because the scheduler
+  // counts it on its way to hm_chest until its descriptor leaves the transform. The
+  // last vector is always read, because the transform can drop a frame only while
   // its last stage has not started, which needs at least one whole vector unread.
-  assign drop = active_q && cut_held_q && !desc_q.replay && (desc_q.kind == HmFrameData) &&
-      (desc_q.burst_id == cut_burst_q) && (cut_none_valid_q || desc_q.symbol > cut_last_valid_q) &&
-      (vectors_left_q > VectorCountWidth'(1));
+  assign beyond_cut = (desc_q.kind == HmFrameData) ?
+      (cut_none_valid_q || desc_q.symbol > cut_last_valid_q) :
+      (desc_q.kind == HmFrameCes2 && cut_none_valid_q);
+  assign drop = active_q && cut_held_q && !desc_q.replay && (desc_q.burst_id == cut_burst_q) &&
+      beyond_cut && (vectors_left_q > VectorCountWidth'(1));
 
   // Check the vector against the writes
   assign age = now_time_q - time_q;
@@ -325,6 +330,8 @@ module hm_acq_ring
       !(beat_valid_o && beat_o.first));
   a_drop_owed :
   assert property (@(posedge clk_i) disable iff (checks_off) drop |-> !accept && !issue_last);
+  a_drop_not_ces1 :
+  assert property (@(posedge clk_i) disable iff (checks_off) drop |-> desc_q.kind != HmFrameCes1);
   // The overflow names the frame whose beat leaves with it
   a_overflow_desc :
   assert property (@(posedge clk_i) disable iff (checks_off) overflow_o |->

@@ -42,6 +42,7 @@ module hm_fft_cancel
   logic [RecordWidth-1:0] frame_index;
   limit_t held;
   limit_t frame_limit;
+  logic frame_beyond;
   logic cut_hit;
   logic cut_same;
 
@@ -70,12 +71,16 @@ module hm_fft_cancel
     end
   end
 
-  // Cancel a live data frame beyond its burst's cut as its output starts
+  // Cancel a live data frame beyond its burst's cut, or the CES2 frame of a burst cut with
+  // none valid, as its output starts. CES1 always leaves, because the scheduler counts it on
+  // its way to hm_chest until its descriptor leaves.
   assign frame_index = RecordWidth'(start_desc_i.burst_id);
   assign frame_limit = limit_q[frame_index];
-  assign cancel_o = start_i && !start_desc_i.replay && start_desc_i.kind == HmFrameData &&
-      frame_limit.valid && frame_limit.burst_id == start_desc_i.burst_id &&
-      (frame_limit.none_valid || start_desc_i.symbol > frame_limit.last_valid);
+  assign frame_beyond = (start_desc_i.kind == HmFrameData) ?
+      (frame_limit.none_valid || start_desc_i.symbol > frame_limit.last_valid) :
+      (start_desc_i.kind == HmFrameCes2 && frame_limit.none_valid);
+  assign cancel_o = start_i && !start_desc_i.replay && frame_limit.valid &&
+      frame_limit.burst_id == start_desc_i.burst_id && frame_beyond;
 
 `ifndef SYNTHESIS
   logic checks_off;
@@ -121,10 +126,13 @@ module hm_fft_cancel
       cut_tighten_q |-> kept.none_valid ||
       (!held_none_q && kept.last_valid <= held_last_q));
 
-  // Only a live frame whose output starts is cancelled
+  // Only a live frame whose output starts is cancelled, and never a CES1 frame
   a_cancel_live :
   assert property (@(posedge clk_i) disable iff (checks_off)
       cancel_o |-> start_i && !start_desc_i.replay);
+  a_cancel_not_ces1 :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      cancel_o |-> start_desc_i.kind != HmFrameCes1);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -138,10 +138,13 @@ module hm_ring_formal
   assign issue_valid = issue_count_q != '0;
   assign issue_last = issue_count_q == BeatWidth'(1);
 
-  // Stop a live data frame beyond the kept cut while its last vector is still unread
+  // Stop a live data frame beyond the kept cut, or the CES2 frame of a burst cut with none
+  // valid, while its last vector is still unread
   assign issue_stop = issue_valid && cut_held_q && !issue_desc_q.replay
-      && issue_desc_q.kind == HmFrameData && issue_desc_q.burst_id == cut_q.burst_id
-      && (cut_q.none_valid || issue_desc_q.symbol > cut_q.last_valid)
+      && issue_desc_q.burst_id == cut_q.burst_id
+      && ((issue_desc_q.kind == HmFrameData
+      && (cut_q.none_valid || issue_desc_q.symbol > cut_q.last_valid))
+      || (issue_desc_q.kind == HmFrameCes2 && cut_q.none_valid))
       && issue_count_q > issue_lanes_q;
 
   // Delay the model by the two stages to the port

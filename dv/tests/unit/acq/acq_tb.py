@@ -733,11 +733,50 @@ async def cut_after_beats(bench, beats, cut):
     dut.cut_valid_i.value = 0
 
 
-@cocotb.test()
-async def test_frames_beyond_cut(dut):
-    """Live data frames beyond a cut stop at the ring whether stored, fallback or emitting, except in their last vector."""
-    n = 7
+# The cut is sampled one clock after the watched beat and stops the read of the clock after that,
+# whose beat leaves two clocks later. A stop therefore keeps `watched + 3` beats.
+CUT_LAG = 3
+
+
+async def read_across_cut(bench, n, label, desc, cut, watched, stopped, follow=None):
+    """Read one frame with a cut after `watched` beats and check where it ends.
+
+    A `follow` request is raised while the frame runs and waits for the ring's ready.
+    """
+    dut = bench.dut
     size = 1 << n
+    whole = size * bin(bench.mask).count("1")
+    bench.beats.clear()
+    bench.descs.clear()
+    start = int(dut.now_time_o.value) - 300
+    desc = dict(desc)
+    desc = frame_desc(start, desc.pop("burst_id"), **desc)
+    cutter = cocotb.start_soon(cut_after_beats(bench, watched, cut))
+    await request(bench, start, n, bench.mask, desc["burst_id"], desc=desc)
+    if follow is not None:
+        follow = dict(follow)
+        burst_id = follow.pop("burst_id")
+        await request(bench, start + size + 8, n, bench.mask, burst_id,
+                      desc=frame_desc(start + size + 8, burst_id, **follow))
+    await ClockCycles(dut.clk_i, 2 * whole + 40)
+    cutter.cancel()
+    frames = frames_of(bench)
+    kept = len(frames[0])
+    if stopped:
+        assert kept == watched + CUT_LAG, f"{label}: {kept} beats, expected {watched + CUT_LAG}"
+        assert not any(beat["last"] for _, beat in frames[0]), f"{label}: a stopped frame has no last beat"
+    else:
+        assert kept == whole and frames[0][-1][1]["last"], f"{label}: {kept} beats, expected the whole frame"
+    if follow is not None:
+        assert len(frames) == 2 and len(frames[1]) == whole, f"{label}: the next frame must run whole"
+        gap = frames[1][0][0] - frames[0][-1][0]
+        assert gap >= (2 if stopped else 1), f"{label}: next frame {gap} clocks after the last beat"
+    dut._log.info("%s: %d of %d beats read", label, kept, whole)
+    return frames
+
+
+async def start_cut_bench(dut, n):
+    """Bench with a noise stream well ahead of the reads."""
     bench = Bench(dut)
     await bench.start([slot(n, mask=bench.mask)] * 4)
     first = 200
@@ -745,40 +784,28 @@ async def test_frames_beyond_cut(dut):
     drive = cocotb.start_soon(bench.drive(burst))
     while bench.sent_time is None or bench.sent_time < first + 400:
         await RisingEdge(dut.clk_i)
+    return bench, drive
+
+
+async def stop_cut_bench(dut, bench, drive):
+    assert not bench.overflows, "no frame may overflow here"
+    drive.kill()
+    dut.sample_valid_i.value = 0
+    await ClockCycles(dut.clk_i, 8)
+
+
+@cocotb.test()
+async def test_frames_beyond_cut(dut):
+    """Live data frames beyond a cut stop at the ring whether stored, fallback or emitting, except in their last vector."""
+    n = 7
+    size = 1 << n
+    bench, drive = await start_cut_bench(dut, n)
     lanes = bin(bench.mask).count("1")
     whole = size * lanes
-    # The cut is sampled one clock after the watched beat and stops the read of the clock after that,
-    # whose beat leaves two clocks later. A stop therefore keeps `watched + 3` beats.
-    lag = 3
+    lag = CUT_LAG
 
     async def run(label, desc, cut, watched, stopped, follow=None):
-        bench.beats.clear()
-        bench.descs.clear()
-        start = int(dut.now_time_o.value) - 300
-        desc = dict(desc)
-        desc = frame_desc(start, desc.pop("burst_id"), **desc)
-        cutter = cocotb.start_soon(cut_after_beats(bench, watched, cut))
-        await request(bench, start, n, bench.mask, desc["burst_id"], desc=desc)
-        if follow is not None:
-            follow = dict(follow)
-            burst_id = follow.pop("burst_id")
-            await request(bench, start + size + 8, n, bench.mask, burst_id,
-                          desc=frame_desc(start + size + 8, burst_id, **follow))
-        await ClockCycles(dut.clk_i, 2 * whole + 40)
-        cutter.cancel()
-        frames = frames_of(bench)
-        kept = len(frames[0])
-        if stopped:
-            assert kept == watched + lag, f"{label}: {kept} beats, expected {watched + lag}"
-            assert not any(beat["last"] for _, beat in frames[0]), f"{label}: a stopped frame has no last beat"
-        else:
-            assert kept == whole and frames[0][-1][1]["last"], f"{label}: {kept} beats, expected the whole frame"
-        if follow is not None:
-            assert len(frames) == 2 and len(frames[1]) == whole, f"{label}: the next frame must run whole"
-            gap = frames[1][0][0] - frames[0][-1][0]
-            assert gap >= (2 if stopped else 1), f"{label}: next frame {gap} clocks after the last beat"
-        dut._log.info("%s: %d of %d beats read", label, kept, whole)
-        return frames
+        return await read_across_cut(bench, n, label, desc, cut, watched, stopped, follow)
 
     # The ring keeps a cut until it takes a frame of another burst, so every case uses its own burst
     data = dict(kind=2, symbol=6, ant_frame=bench.mask, ant_use=bench.mask)
@@ -809,8 +836,8 @@ async def test_frames_beyond_cut(dut):
     # Frames the cut keeps, channel-estimation frames, replay frames and other bursts run whole
     frame = case(symbol=5, emit=0)
     await run("symbol at the cut", frame, cut_of(frame), 50, False)
-    frame = dict(case(emit=0), kind=1, symbol=0)
-    await run("CES2 beyond a cut with none valid", frame, cut_of(frame, none_valid=1), 50, False)
+    frame = dict(case(emit=0), kind=0, symbol=0)
+    await run("CES1 beyond a cut with none valid", frame, cut_of(frame, none_valid=1), 50, False)
     frame = case(replay=1)
     await run("replay frame", frame, cut_of(frame), 50, False)
     frame = case(emit=0)
@@ -819,10 +846,57 @@ async def test_frames_beyond_cut(dut):
     # A none-valid cut stops every data frame of its burst
     frame = case(symbol=0, emit=1, fallback=1)
     await run("symbol 0 after none valid", frame, cut_of(frame, none_valid=1), 10, True)
-    assert not bench.overflows, "no frame may overflow here"
-    drive.kill()
-    dut.sample_valid_i.value = 0
-    await ClockCycles(dut.clk_i, 8)
+    await stop_cut_bench(dut, bench, drive)
+
+
+@cocotb.test()
+async def test_ces_beyond_cut(dut):
+    """The CES2 frame of a burst cut with none valid stops at the ring, and the next burst's CES1 follows at once.
+
+    This is a training block cut by a new burst: the new burst locks while the
+    ring reads the old burst's CES2 frame, and its CES1 request waits for the
+    ring's ready. CES1 frames and CES2 frames of a burst that keeps symbols are
+    read whole, and so is a CES2 frame cut in its last vector.
+    """
+    n = 7
+    size = 1 << n
+    bench, drive = await start_cut_bench(dut, n)
+    lanes = bin(bench.mask).count("1")
+    whole = size * lanes
+    ids = iter(range(60, 100))
+
+    def ces(kind, **fields):
+        return dict(dict(kind=kind, symbol=0, ant_frame=bench.mask, ant_use=bench.mask, burst_id=next(ids)), **fields)
+
+    def none_valid(desc):
+        return dict(burst_id=desc["burst_id"], none_valid=1)
+
+    # Stop CES2 early, midway and in the second-last vector, each with the next burst's CES1 behind it
+    for label, watched, fields in [
+        ("CES2 after its first vector", lanes, dict(emit=1)),
+        ("CES2 midway", whole // 2, dict(emit=0)),
+        ("CES2 in its second-last vector", whole - lanes - CUT_LAG, dict(emit=1, fallback=1)),
+    ]:
+        frame = ces(1, **fields)
+        frames = await read_across_cut(bench, n, label, frame, none_valid(frame), watched, True,
+                                       follow=ces(0, emit=1))
+        wait = frames[1][0][0] - frames[0][-1][0]
+        assert wait <= 2, f"{label}: the next CES1 started {wait} clocks after the stopped frame's last beat"
+        dut._log.info("%s: next CES1 %d clocks after the last beat read", label, wait)
+
+    # CES2 in its last vector, CES1 and a CES2 whose burst keeps symbols run whole
+    frame = ces(1, emit=1)
+    await read_across_cut(bench, n, "CES2 in its last vector", frame, none_valid(frame),
+                          whole - lanes - CUT_LAG + 1, False, follow=ces(0))
+    frame = ces(0, emit=1)
+    await read_across_cut(bench, n, "CES1 of a burst cut with none valid", frame, none_valid(frame), 50, False,
+                          follow=ces(0))
+    frame = ces(1, emit=1)
+    await read_across_cut(bench, n, "CES2 of a burst that keeps symbols", frame,
+                          dict(burst_id=frame["burst_id"], last_valid=3), 50, False)
+    frame = ces(1, replay=1)
+    await read_across_cut(bench, n, "replay CES2", frame, none_valid(frame), 50, False)
+    await stop_cut_bench(dut, bench, drive)
 
 
 def check_overflow(overflow, beat_cycle, desc):

@@ -24,7 +24,8 @@ GROUPS = {
         "test_equal_hypotheses",
         "test_empty_norms",
     ],
-    "ring": ["test_centres", "test_cut_off", "test_frames", "test_frames_beyond_cut", "test_reset_in_traffic"],
+    "ring": ["test_centres", "test_cut_off", "test_frames", "test_frames_beyond_cut", "test_ces_beyond_cut",
+             "test_reset_in_traffic"],
 }
 if FULL:
     GROUPS["full"] = ["test_n2048"]

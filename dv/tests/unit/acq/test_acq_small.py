@@ -12,7 +12,8 @@ GROUPS = {
         "test_n128_edge",
         "test_n128_negative_edge",
     ],
-    "ring": ["test_centres", "test_cut_off", "test_frames", "test_frames_beyond_cut", "test_reset_in_traffic"],
+    "ring": ["test_centres", "test_cut_off", "test_frames", "test_frames_beyond_cut", "test_ces_beyond_cut",
+             "test_reset_in_traffic"],
 }
 
 
