@@ -159,14 +159,15 @@ module hm_credit_sva
     end
   end
 
-  // The transform cancels only a live data frame beyond a cut of its own burst, so no valid
-  // symbol is lost there
+  // The transform cancels only a live data frame beyond a cut of its own burst, or the CES2
+  // frame of a burst cut with none valid, so no valid symbol is lost there
   /* verilator lint_off SYNCASYNCNET */
   a_cancel_beyond_cut :
   assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0)
-      cancel_now |-> !cancel_desc.replay && cancel_desc.kind == HmFrameData &&
-      cut_seen_q[cancel_desc.burst_id] && (cut_none_q[cancel_desc.burst_id] ||
-      cancel_desc.symbol > cut_last_q[cancel_desc.burst_id]));
+      cancel_now |-> !cancel_desc.replay && cut_seen_q[cancel_desc.burst_id] &&
+      ((cancel_desc.kind == HmFrameData && (cut_none_q[cancel_desc.burst_id] ||
+      cancel_desc.symbol > cut_last_q[cancel_desc.burst_id])) ||
+      (cancel_desc.kind == HmFrameCes2 && cut_none_q[cancel_desc.burst_id])));
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -64,7 +64,8 @@ module hm_frame_source_sva
   logic [BeatWidth-1:0] owed_q;
   logic [BeatWidth-1:0] owed_lanes_q;
   logic owed_first_q;
-  logic owed_data_q;
+  logic owed_live_q;
+  hm_frame_kind_e owed_kind_q;
   logic [HmBurstIdWidth-1:0] owed_burst_q;
   logic [HmSymIdxWidth-1:0] owed_symbol_q;
   logic owed_valid;
@@ -77,7 +78,8 @@ module hm_frame_source_sva
       owed_q <= '0;
       owed_lanes_q <= '0;
       owed_first_q <= 1'b0;
-      owed_data_q <= 1'b0;
+      owed_live_q <= 1'b0;
+      owed_kind_q <= HmFrameCes1;
       owed_burst_q <= '0;
       owed_symbol_q <= '0;
       alive_q <= 1'b0;
@@ -87,7 +89,8 @@ module hm_frame_source_sva
       alive_q <= 1'b1;
       if (grant) begin
         owed_lanes_q  <= lanes;
-        owed_data_q   <= !req_i.desc.replay && req_i.desc.kind == HmFrameData;
+        owed_live_q   <= !req_i.desc.replay;
+        owed_kind_q   <= req_i.desc.kind;
         owed_burst_q  <= req_i.desc.burst_id;
         owed_symbol_q <= req_i.desc.symbol;
       end
@@ -97,9 +100,11 @@ module hm_frame_source_sva
   assign owed_valid = owed_q != '0;
   assign owed_last = owed_q == BeatWidth'(1);
 
-  // Stop a live data frame beyond the kept cut while its last vector is still unread
-  assign owed_stop = owed_valid && cut_held_q && owed_data_q && owed_burst_q == cut_burst_q
-      && (cut_none_valid_q || owed_symbol_q > cut_last_valid_q) && owed_q > owed_lanes_q;
+  // Stop a live data frame beyond the kept cut, or the CES2 frame of a burst cut with none
+  // valid, while its last vector is still unread
+  assign owed_stop = owed_valid && cut_held_q && owed_live_q && owed_burst_q == cut_burst_q
+      && ((owed_kind_q == HmFrameData && (cut_none_valid_q || owed_symbol_q > cut_last_valid_q))
+      || (owed_kind_q == HmFrameCes2 && cut_none_valid_q)) && owed_q > owed_lanes_q;
 
   // Waived because disable iff samples the asynchronous reset at the clock. The
   // checks skip time 0, where a random initial state can meet a clock edge
