@@ -454,6 +454,9 @@ admitted like any other burst, and its channel-estimation frames read the
 new burst's training block. When the new burst locks, it preempts the cut
 block (Control unit section, Burst end and cuts). The cut keeps no data
 symbol, because the first one ends about 3(N + CP) vectors after x. The
+cut block's CES2 frame is often still being read at that point, and the
+input ring stops it (Frames beyond a cut below), so the new burst's CES1
+does not wait for it. The
 new burst locks at most 3N + 5n + 196 clocks after its last training
 sample (Data movement section, Latency), which is before the cut block's
 first data record could leave, so that record is discarded. The cut block
@@ -508,10 +511,11 @@ of another burst. A frame that is being read is stopped when all of these
 hold in a clock:
 
 #. The kept cut names its burst (``desc.burst_id``).
-#. It is a live data frame (``replay`` = 0, kind data), whatever its
-   ``emit`` and ``fallback`` flags.
-#. The cut has ``none_valid`` set, or the frame's symbol index is larger
-   than ``last_valid``.
+#. It is a live frame (``replay`` = 0), whatever its ``emit`` and
+   ``fallback`` flags.
+#. It is a data frame and the cut has ``none_valid`` set or the frame's
+   symbol index is larger than ``last_valid``, or it is a CES2 frame and
+   the cut has ``none_valid`` set.
 #. At most N - 2 of its vectors have been read in full, so the vector
    being read is not its last.
 
@@ -526,10 +530,17 @@ the clock after the pulse.
 A frame in its last vector at that clock is read to its end, at most
 n_act - 1 more beats, because the transform has already started its output
 run. The transform then cancels it at its output (FFT section, Cancelled
-frames), so hm_chest and hm_eq never see it.
-Channel-estimation frames are never stopped, because hm_chest expects every
-channel-estimation frame of a burst cut with none valid and drops it
-itself.
+frames), so hm_chest and hm_eq never see it. hm_chest frees the bank of a
+burst cut with none valid at the cut itself, so it needs no CES2 frame of
+that burst.
+
+CES1 frames are never stopped. The scheduler counts a CES1 frame as on its
+way to hm_chest until its descriptor leaves the transform, so a CES1 frame
+without bins would keep every later CES1 waiting. hm_chest recognizes the
+CES1 frame of a burst cut with none valid and drops it itself. In a
+training block cut by a new burst, the new burst locks well over N vectors
+after the cut burst's CES1 request (about 200 vectors at N = 128), so that
+CES1 has been read by then and only CES2 can be in the ring at the cut.
 
 A stopped frame of a stored live pass leaves part of its samples in its own
 place in the replay store and is never reported as written. hm_replay

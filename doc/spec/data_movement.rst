@@ -175,11 +175,14 @@ backlog by (N + CP) R - N n_act clocks (CP R at full load).
 A burst that preempts another starts like any other burst. When the new
 burst locks, the input ring is usually reading a data frame of the old burst
 beyond the cut, and it stops that frame in the clock after the cut (FFT
-section, Dropped frames). This holds for a stored live pass and a fallback
-burst as well as for a burst in successive mode. The new CES1 then waits
-only until the drop marker has returned the old frame's credit (42 clocks
-after the cut at N = 128 with four antennas), instead of up to N n_act
-clocks for the rest of the old frame.
+section, Dropped frames). When the new burst cuts off the old burst's
+training block, the cut leaves no valid symbol and the ring is reading the
+old burst's CES2 frame instead, which it stops in the same way. This holds
+for a stored live pass and a fallback burst as well as for a burst in
+successive mode. The new CES1 then waits at most until the drop marker has
+returned the old frame's credit (42 clocks after the cut at N = 128 with
+four antennas), instead of up to N n_act clocks for the rest of the old
+frame.
 
 The ring cannot stop a frame that is in its last vector at the cut, because
 the transform's last stage has started its output by then. That frame is
@@ -187,9 +190,9 @@ read to its end, at most n_act - 1 more clocks, and the transform cancels it
 where its output would start (FFT section, Cancelled frames). Its credit is
 back at most n + 6 floor((n - 1)/2) + 17 clocks after the cut, 42 clocks at
 N = 128 and 58 at N = 2048, about when the drop marker of a stopped frame
-returns its credit. A data frame beyond the cut that the ring was reading
-therefore never delays the new CES1 by more than that, whatever the other
-credits do.
+returns its credit. A data frame beyond the cut, or a CES2 frame of a burst
+cut with none valid, that the ring was reading therefore never delays the
+new CES1 by more than that, whatever the other credits do.
 
 Before the cancel, that frame kept its credit until hm_eq discarded it,
 about D clocks after the cut. hm_eq frees the slots of live data frames in

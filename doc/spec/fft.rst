@@ -120,13 +120,14 @@ after a drop waits for the transform to drain. n_act below is the number of
 ones in ``ant_mask``. hm_acq must turn every request it takes into exactly
 one frame of N n_act beats into the transform, in request order, because
 the scheduler counts frames in flight to decide geometry changes. The one
-exception is a live data frame beyond a cut, which the input ring may stop
-early (Acquisition section, Frames beyond a cut). The transform drops such a
-frame and reports it on an internal pulse, which counts as the frame
-leaving the transform and also returns the frame's live credit, because the
-frame never reaches hm_eq. A live data frame beyond a cut that the ring
-reads whole is cancelled at the transform output instead (Cancelled frames
-below), and its credit comes back in the same way.
+exception is a live data frame beyond a cut, or the CES2 frame of a burst
+cut with none valid, which the input ring may stop early (Acquisition
+section, Frames beyond a cut). The transform drops such a frame and reports
+it on an internal pulse, which counts as the frame leaving the transform
+and also returns the frame's live credit, because the frame never reaches
+hm_eq. Such a frame that the ring reads whole is cancelled at the transform
+output instead (Cancelled frames below), and its credit comes back in the
+same way.
 
 Combining set
 ~~~~~~~~~~~~~
@@ -183,7 +184,8 @@ tracking). A data frame with no antenna left is therefore beyond the cut of
 its burst. The input ring stops it, the transform cancels it or hm_eq
 discards it (Cancelled frames below), so it leaves no record. A CES frame
 with no antenna left belongs to a burst that the cut leaves with no valid
-symbol, and hm_chest receives it with the set of its request. hm_replay
+symbol. The ring stops or the transform cancels it if it is a CES2 frame,
+and otherwise hm_chest receives it with the set of its request. hm_replay
 replays neither frame (Replay section, Live pass).
 
 Replay frames keep the ``ant_use`` of their offer, which is the set of
@@ -266,11 +268,13 @@ A cut with ``replay`` = 0 that names an alive burst limits its frames to m
 <= ``last_valid`` + 2, or removes every frame not yet requested when
 ``none_valid`` is set. A burst whose frames are all requested or removed
 leaves the scheduler. A request raised before the cut is still completed.
-A data frame beyond the cut that the input ring is reading is stopped there.
-One that is in its last vector, or that has been read whole but has not
-started its output, is cancelled at the transform output. Either way its
-credit comes back within a few tens of clocks, so the next burst's CES1 does
-not wait for it. A cut for a
+A data frame beyond the cut, or the CES2 frame of a burst cut with none
+valid, that the input ring is reading is stopped there. One that is in its
+last vector, or that has been read whole but has not started its output,
+is cancelled at the transform output. Either way its credit comes back
+within a few tens of clocks, so the next burst's CES1 does not wait for it.
+A CES1 frame always leaves the transform whole, because it is on its way to
+hm_chest until its descriptor leaves (Start conditions above). A cut for a
 burst that is not alive is ignored, and so is every cut with ``replay`` =
 1.
 
@@ -730,9 +734,11 @@ four records, chosen by the two low bits of the burst id as for the
 combining set. A record is cleared when a burst with its index is admitted,
 and a later cut of the same burst never loosens it. Cuts with ``replay`` = 1
 are ignored. When the first output position of a frame is reached, the
-frame is cancelled if it is a live data frame (``replay`` 0, kind data)
-whose burst's record holds a cut with ``none_valid`` set or with
-``last_valid`` below the frame's ``symbol``. A cut counts for a frame when
+frame is cancelled if it is a live frame (``replay`` 0) whose burst's
+record holds a cut that covers it. A cut covers a data frame when it has
+``none_valid`` set or ``last_valid`` below the frame's ``symbol``, and a
+CES2 frame when it has ``none_valid`` set. CES1 frames are never cancelled.
+A cut counts for a frame when
 it arrives at least 3 clocks before the frame's first bin would leave.
 
 A cancelled frame runs through the last stage as usual, but no bin and no
@@ -758,7 +764,7 @@ the credit is back at most
 
 clocks after the cut (42 at N = 128 and 58 at N = 2048). A frame whose
 output has started before the cut still leaves whole, and hm_eq discards
-it.
+it, or hm_chest if it is a CES2 frame.
 
 Memories
 ~~~~~~~~
