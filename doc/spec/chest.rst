@@ -16,8 +16,9 @@ A bank goes through these steps for every burst:
 #. Two CORDICs turn the correlation into the unit phasor of the common
    rotation between CES1 and CES2.
 #. One pass in subcarrier order derotates CES2, averages it with CES1,
-   accumulates the noise energy and the coherence sums, and smooths. It
-   writes the final estimate over the CES1 values.
+   accumulates the noise energy and the coherence sums, and smooths with
+   the phase ramp of the window advance removed. It writes the final
+   estimate over the CES1 values.
 #. The coherence check of a live burst is decided, the noise variances are
    scaled and the bank is reported ready.
 
@@ -286,12 +287,77 @@ The occupied bins of one antenna form a list in ascending order of k, from
 +1 are neighbours for smoothing. With the span L = ``smooth_span`` of the
 burst's slot (1, 3, 5 or 7) and h = (L - 1) / 2, the window of list entry i
 is every entry j with \|j - i\| <= h inside the list. The window holds n
-entries, fewer than L near the band edges. With S the sum of u over the
-window,
+entries, fewer than L near the band edges.
+
+Every FFT window starts ``HmWindowAdvance`` = 4 samples before the useful
+part of its symbol (FFT and frame scheduler section, Bursts), so both CES
+symbols, and u with them, carry the phase ramp e^{-j 2π 4 k / N} on
+subcarrier k. The pass removes this ramp from every bin before the window
+sum and restores the ramp of the centre bin after it. A flat channel
+therefore keeps its magnitude and phase at every span, at the band edges
+and in the window across DC, where the ramp steps by two subcarriers. Only
+the known advance is removed. A timing error of the acquisition or an
+unremoved drift leaves its own ramp in the estimate, and the smoothing
+averages that ramp. The coherence sums and the noise energy take u and d
+as defined above, without this step.
+
+For a burst of N = 2^n points, the ramp phasor of subcarrier k has the
+index
 
 .. math::
 
-   \hat H = sat_{16}(\lfloor (S\, R(n) + 2^{15}) / 2^{16} \rfloor)
+   m(k) = (k\, 2^{13 - n}) \bmod 2048
+
+for L > 1, and m = 0 for every bin when L = 1. The phasor
+P(k) = (p_c, p_s) is entry m of the 2048-point twiddle table, read from the
+octant table C(i) = floor(2^14 cos(2π i / 2048) + 1/2) and
+S(i) = floor(2^14 sin(2π i / 2048) + 1/2), i = 0 to 256. With j = m mod 512
+and the quadrant g = floor(m / 512), the octant gives (c, s) = (C(j), S(j))
+for j <= 256 and (c, s) = (S(512 - j), C(512 - j)) otherwise, and
+
+=====  =============
+g      (p_c, p_s)
+=====  =============
+0      (c, s)
+1      (-s, c)
+2      (-c, -s)
+3      (s, -c)
+=====  =============
+
+This is round(2^14 cos(2π m / 2048)) and round(2^14 sin(2π m / 2048))
+exactly, since no entry falls on a tie. P(k) stands for e^{+j 2π 4 k / N}.
+
+The common rotation and the ramp are combined into one phasor per bin,
+q = r^* P, so that CES2 is derotated and freed of the ramp in one product:
+
+.. math::
+
+   q_c = \lfloor (r_c p_c + r_s p_s + 2^{13}) / 2^{14} \rfloor, \quad
+   q_s = \lfloor (r_c p_s - r_s p_c + 2^{13}) / 2^{14} \rfloor
+
+Both parts fit 17 bits and are not saturated. For every occupied bin of an
+active antenna the ramp-free sum is
+
+.. math::
+
+   u'_{re} = sat_{18}(\lfloor (a_{1,re} p_c - a_{1,im} p_s + a_{2,re} q_c - a_{2,im} q_s + 2^{13}) / 2^{14} \rfloor)
+
+   u'_{im} = sat_{18}(\lfloor (a_{1,re} p_s + a_{1,im} p_c + a_{2,im} q_c + a_{2,re} q_s + 2^{13}) / 2^{14} \rfloor)
+
+which is P u with a single rounding. With S the sum of u' over the window
+of entry i, and (p_c, p_s) the phasor of entry i itself, the coefficient
+
+.. math::
+
+   Q_c = \lfloor (R(n)\, p_c + 2^9) / 2^{10} \rfloor, \quad
+   Q_s = \lfloor (R(n)\, p_s + 2^9) / 2^{10} \rfloor
+
+(21 bits signed) restores the ramp and divides by n in one product,
+
+.. math::
+
+   \hat H_{re} = sat_{16}(\lfloor (S_{re} Q_c + S_{im} Q_s + 2^{19}) / 2^{20} \rfloor), \quad
+   \hat H_{im} = sat_{16}(\lfloor (S_{im} Q_c - S_{re} Q_s + 2^{19}) / 2^{20} \rfloor)
 
 where R(n) = round(2^15 / n) is the constant table below. The factor 2 of
 u is folded into the shift.
@@ -305,6 +371,11 @@ n    R(n)   n    R(n)
 4    8192
 ===  =====  ===  =====
 
+At L = 1, P = (2^14, 0) gives q = (r_c, -r_s), u' = u and
+Q = (16 R(1), 0), so the estimate is sat_16(floor((u + 1) / 2)), the
+unsmoothed value. Bins where m(k) = 0 (k = ±N/4) take u unchanged at every
+span.
+
 Every bin outside the occupied band, DC included, reads as 0. The bins of
 antennas outside the active set also read as 0.
 
@@ -316,11 +387,18 @@ arithmetic, so the bound below is taken against the same stored values
 derotated by the exact unit phasor of C. The 16-stage CORDICs keep the
 phasor within 2^-13 of it (angle within 2^-14 rad, magnitude within 2^-14),
 so each part of w is off by at most 0.5 + 2^-13 \|a2\| LSB, which is
-6.2 LSB at full scale and about 77 dB below the value. Smoothing adds 0.5
-LSB of rounding, and the table adds at most 2n \|R(n) - 2^15 / n\| LSB,
-which is 4 LSB at full scale (n = 5 or 6). The noise variance
-loses at most 2^-14 to the divisor q and 2^-10 to the code, both
-downwards.
+6.2 LSB at full scale and about 77 dB below the value. The ramp phasor P
+and the coefficient Q are within half an LSB of their exact values, which
+is 2^-15 of P and 2^-20 to 2^-17 of Q (n = 1 to 7), and q adds half an LSB
+of 2^14. Each of these errors scales with the value, and together they
+add at most 3 LSB at full scale. u' rounds once to the LSB of u, which
+adds 0.25 LSB. Smoothing adds 0.5 LSB of rounding, and the table adds at
+most 2n \|R(n) - 2^15 / n\| LSB, which is 4 LSB at full scale (n = 5 or 6).
+For a flat channel with the ramp of the advance, the smoothed estimate
+therefore stays within 8 LSB of the unsmoothed one at full scale and within
+3 LSB below 2^13, at every N and span. The unit test ``ramp_flat`` holds it
+to 2 LSB at about 2^14 (N = 128, spans 3 and 7). The noise variance loses
+at most 2^-14 to the divisor q and 2^-10 to the code, both downwards.
 
 Banks
 -----

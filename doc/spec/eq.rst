@@ -62,11 +62,18 @@ with e_d the frame's exponent of that antenna and delta = e_d - e_c (from
 -15 to 15), all products are exact and every shift is arithmetic:
 
 #. P = Y H* (35-bit complex) and E = \|H\|^2 (31-bit).
-#. D_a = floor(E q_w / 2^(w + 4)), saturated to 2^32 - 1.
+#. D_a = floor(E q_w / 2^(w + 4)), kept in 43 bits without saturation.
 #. Z_a = floor(P q_w / 2^s) with s = w + 6 - delta. When s is negative the
    product is shifted left by -s instead. Both parts are saturated to
    [-2^35, 2^35 - 1].
-#. Z = sum of Z_a (38-bit) and D = sum of D_a (34-bit) over the bin.
+#. Z = sum of Z_a (38-bit) and D = sum of D_a (45-bit) over the bin.
+
+Because E <= 2^31, q_w < 2^17 and w >= 1, every D_a is below 2^43 and D
+below 2^45, so D is never saturated. Z_a is saturated only when a part
+reaches 2^35. Without noise a part of Z_a is the part of x times D_a, so
+this needs a post-combining SNR of the antenna of at least 2^23 / \|x\|
+per part, 68.6 dB for the outer points of 256-QAM (1.15). Above that bound
+Z is clipped while D stays exact, and x shrinks.
 
 Z and D carry 12 fraction bits. D is the post-combining SNR of the bin, and
 Z / D is the estimate of x. The combiner uses the zero-forcing form x = Z/D
@@ -80,10 +87,12 @@ Division
 Each bin is divided by its own D through a pipelined Newton reciprocal:
 
 #. If D = 0, the result is x = 0 and the reliability is 0.
-#. z_D is the number of leading zeros of D as a 34-bit value, n = D << z_D,
-   and d = n >> 18 (16 bits, top bit set).
+#. z_D is the number of leading zeros of D as a 45-bit value, n = D << z_D,
+   and d = n >> 29 (16 bits, top bit set).
 #. q = recip(d), the hm_recip output for Width 16 (17 bits).
-#. Zt = floor(Z 2^z_D / 2^18), saturated to [-2^20, 2^20 - 1].
+#. Zt = floor(Z 2^z_D / 2^29), saturated to [-2^20, 2^20 - 1]. The shift
+   follows the width of D, so Zt is Z on the scale of d whatever the size
+   of D.
 #. x = (Zt q + 2^19) >> 20 for the real and imaginary parts, with an
    arithmetic shift (round half up), saturated to 16 bits. The format is
    Q3.12 (1.0 = 4096).
