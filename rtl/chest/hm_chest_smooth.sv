@@ -47,15 +47,29 @@ module hm_chest_smooth
   localparam int unsigned SumPartWidth = HmChanWidth + 2;
   localparam int unsigned PairWidth = SumPartWidth + 1;
   localparam int unsigned WindowWidth = SumPartWidth + 3;
-  localparam int unsigned ProductWidth = WindowWidth + RecipWidth;
+  localparam int unsigned PhasorWidth = 16;
+  localparam int unsigned TurnPhasorWidth = 17;
+  localparam int unsigned RampShiftWidth = 3;
+  localparam int unsigned ReadLatency = 2;
+  localparam int unsigned RampLatency = 5;
+  localparam int unsigned RampLead = RampLatency - ReadLatency;
+  localparam int unsigned RampPosWidth = 11;
+  localparam int unsigned UnrampLatency = 5;
+  localparam int unsigned RawCoefWidth = RecipWidth + 1 + PhasorWidth;
+  localparam int unsigned CoefShift = 10;
+  localparam int unsigned CoefWidth = 21;
+  localparam int unsigned ProductWidth = WindowWidth + CoefWidth;
+  localparam int unsigned RestoreWidth = ProductWidth + 1;
+  localparam int unsigned RestoreShift = 20;
   localparam int unsigned CountWidth = 3;
   localparam int unsigned AntIdxWidth = hm_clog2(NumAntennas);
   localparam int unsigned CmultLatency = 4;
   localparam int unsigned MultLatency = 2;
   localparam int unsigned Stages = 13;
   localparam int unsigned Flush = MaxHalf;
-  localparam logic signed [ProductWidth:0] ProductHalf = (ProductWidth + 1)'(1) <<< 15;
-  localparam int unsigned RoundedWidth = ProductWidth - 14;
+  localparam logic signed [RawCoefWidth-1:0] CoefHalf = RawCoefWidth'(1) <<< (CoefShift - 1);
+  localparam logic signed [RestoreWidth-1:0] RestoreHalf = RestoreWidth'(1) <<< (RestoreShift - 1);
+  localparam int unsigned RoundedWidth = RestoreWidth - RestoreShift;
   localparam logic signed [RoundedWidth-1:0] ChanMax = RoundedWidth'(2 ** (HmChanWidth - 1) - 1);
   localparam logic signed [RoundedWidth-1:0] ChanMin = -RoundedWidth'(2 ** (HmChanWidth - 1));
 
@@ -85,9 +99,15 @@ module hm_chest_smooth
   } pair_t;
 
   typedef struct packed {
+    logic signed [PhasorWidth-1:0] c;
+    logic signed [PhasorWidth-1:0] s;
+  } phasor_t;
+
+  typedef struct packed {
     logic exists;
     logic occupied;
     logic [AddrWidth-1:0] bin;
+    phasor_t ramp;
     part_t [NumAntennas-1:0] value;
   } entry_t;
 
@@ -98,6 +118,7 @@ module hm_chest_smooth
   logic [AddrWidth-1:0] bin_mask_q;
   logic [HmHalfWidthWidth-1:0] occ_half_q;
   logic [1:0] span_half_q;
+  logic [RampShiftWidth-1:0] ramp_shift_q;
   logic [NumAntennas-1:0] use_q;
   logic [NumAntennas-1:0][HmExpWidth-1:0] shift_first_q;
   logic [NumAntennas-1:0][HmExpWidth-1:0] shift_second_q;
@@ -176,6 +197,7 @@ module hm_chest_smooth
       pos_end_q <= PosWidth'((32'(1) << fft_log2_i) + Flush - 1);
       occ_half_q <= occ_half_i;
       span_half_q <= smooth_span_i[2:1];
+      ramp_shift_q <= RampShiftWidth'(5'd13 - 5'(fft_log2_i));
       use_q <= use_i;
       shift_first_q <= shift_first_i;
       shift_second_q <= shift_second_i;
@@ -261,6 +283,59 @@ module hm_chest_smooth
     );
   end
 
+  // Ramp phasor a few positions ahead, so that it meets the read words
+  phasor_t ramp_read;
+  logic signed [TurnPhasorWidth-1:0] turn_c;
+  logic signed [TurnPhasorWidth-1:0] turn_s;
+  logic [RampPosWidth-1:0] ramp_position;
+
+  assign ramp_position = RampPosWidth'(pos_q) + RampPosWidth'(RampLead);
+
+  hm_chest_ramp u_ramp (
+      .clk_i        (clk_i),
+      .position_i   (ramp_position),
+      .index_shift_i(ramp_shift_q),
+      .flat_i       (span_half_q == '0),
+      .rot_c_i      (rot_c_q),
+      .rot_s_i      (rot_s_q),
+      .ramp_c_o     (ramp_read.c),
+      .ramp_s_o     (ramp_read.s),
+      .turn_c_o     (turn_c),
+      .turn_s_o     (turn_s)
+  );
+
+  // Remove the ramp from the sum for smoothing
+  phasor_t ramp_sum;
+  part_t [NumAntennas-1:0] free_sum;
+
+  for (genvar a = 0; a < NumAntennas; a++) begin : g_unramp
+    hm_chest_unramp #(
+        .ValueWidth(HmChanWidth),
+        .OutWidth  (SumPartWidth)
+    ) u_unramp (
+        .clk_i      (clk_i),
+        .first_re_i (first_aligned[a].re),
+        .first_im_i (first_aligned[a].im),
+        .second_re_i(second_aligned[a].re),
+        .second_im_i(second_aligned[a].im),
+        .ramp_c_i   (ramp_read.c),
+        .ramp_s_i   (ramp_read.s),
+        .turn_c_i   (turn_c),
+        .turn_s_i   (turn_s),
+        .sum_re_o   (free_sum[a].re),
+        .sum_im_o   (free_sum[a].im)
+    );
+  end
+
+  hm_delay #(
+      .Width($bits(phasor_t)),
+      .Depth(UnrampLatency)
+  ) u_ramp_sum_delay (
+      .clk_i(clk_i),
+      .d_i  (ramp_read),
+      .q_o  (ramp_sum)
+  );
+
   // Sum and difference of the two symbols
   tag_t tag_sum_q;
   part_t [NumAntennas-1:0] sum_q;
@@ -339,7 +414,8 @@ module hm_chest_smooth
           exists: tag_sum_q.exists,
           occupied: tag_sum_q.occupied,
           bin: tag_sum_q.bin,
-          value: sum_q
+          ramp: ramp_sum,
+          value: free_sum
       };
       for (int unsigned i = 1; i < WindowSize; i++) begin
         window_q[i] <= window_q[i-1];
@@ -356,7 +432,7 @@ module hm_chest_smooth
   logic write_pair_q;
   logic occupied_pair_q;
   logic [AddrWidth-1:0] bin_pair_q;
-  logic [CountWidth-1:0] count_pair_q;
+  logic [CountWidth-1:0] count;
   pair_t [NumAntennas-1:0][MaxHalf:0] pair_q;
 
   always_comb begin
@@ -364,13 +440,13 @@ module hm_chest_smooth
       counted[i] = window_q[i].occupied && (i <= 2 * 32'(span_half_q));
     end
     center = window_q[{1'b0, span_half_q}];
+    count  = CountWidth'($countones(counted));
   end
 
   always_ff @(posedge clk_i) begin
     write_pair_q <= (shifted_q && center.exists) || dc_q;
     occupied_pair_q <= !dc_q && center.occupied;
     bin_pair_q <= dc_q ? '0 : center.bin;
-    count_pair_q <= CountWidth'($countones(counted));
     for (int unsigned a = 0; a < NumAntennas; a++) begin
       for (int unsigned p = 0; p <= MaxHalf; p++) begin
         pair_q[a][p].re <= pair_part(counted, p, a, 1'b1);
@@ -393,19 +469,49 @@ module hm_chest_smooth
     return total;
   endfunction
 
-  // Window total and divisor
+  // Coefficient of the centre bin, R(n) conj(P)
+  logic signed [RawCoefWidth-1:0] coef_c_raw;
+  logic signed [RawCoefWidth-1:0] coef_s_raw;
+  logic signed [CoefWidth-1:0] coef_c;
+  logic signed [CoefWidth-1:0] coef_s;
+  logic signed [RecipWidth:0] recip;
+
+  assign recip = (RecipWidth + 1)'(smooth_recip(count));
+
+  hm_mult #(
+      .AWidth(RecipWidth + 1),
+      .BWidth(PhasorWidth)
+  ) u_coef_c (
+      .clk_i(clk_i),
+      .a_i  (recip),
+      .b_i  (center.ramp.c),
+      .p_o  (coef_c_raw)
+  );
+
+  hm_mult #(
+      .AWidth(RecipWidth + 1),
+      .BWidth(PhasorWidth)
+  ) u_coef_s (
+      .clk_i(clk_i),
+      .a_i  (recip),
+      .b_i  (center.ramp.s),
+      .p_o  (coef_s_raw)
+  );
+
+  assign coef_c = CoefWidth'((coef_c_raw + CoefHalf) >>> CoefShift);
+  assign coef_s = CoefWidth'((coef_s_raw + CoefHalf) >>> CoefShift);
+
+  // Window total
   logic write_total_q;
   logic occupied_total_q;
   logic [AddrWidth-1:0] bin_total_q;
   logic signed [WindowWidth-1:0] total_re_q[NumAntennas];
   logic signed [WindowWidth-1:0] total_im_q[NumAntennas];
-  logic signed [RecipWidth:0] recip_q;
 
   always_ff @(posedge clk_i) begin
     write_total_q <= write_pair_q;
     occupied_total_q <= occupied_pair_q;
     bin_total_q <= bin_pair_q;
-    recip_q <= (RecipWidth + 1)'(smooth_recip(count_pair_q));
     for (int unsigned a = 0; a < NumAntennas; a++) begin
       total_re_q[a] <= WindowWidth'(pair_q[a][0].re) + WindowWidth'(pair_q[a][1].re) +
           WindowWidth'(pair_q[a][2].re) + WindowWidth'(pair_q[a][3].re);
@@ -414,32 +520,54 @@ module hm_chest_smooth
     end
   end
 
-  // Scale by the reciprocal, round and saturate
-  logic signed [ProductWidth:0] scaled_re[NumAntennas];
-  logic signed [ProductWidth:0] scaled_im[NumAntennas];
+  // Divide by the count and restore the ramp in one product
+  logic signed [ProductWidth-1:0] total_cc[NumAntennas];
+  logic signed [ProductWidth-1:0] total_ss[NumAntennas];
+  logic signed [ProductWidth-1:0] total_cs[NumAntennas];
+  logic signed [ProductWidth-1:0] total_sc[NumAntennas];
   logic write_scaled;
   logic occupied_scaled;
   logic [AddrWidth-1:0] bin_scaled;
 
-  for (genvar a = 0; a < NumAntennas; a++) begin : g_scale
+  for (genvar a = 0; a < NumAntennas; a++) begin : g_restore
     hm_mult #(
         .AWidth(WindowWidth),
-        .BWidth(RecipWidth + 1)
-    ) u_mult_re (
+        .BWidth(CoefWidth)
+    ) u_mult_cc (
         .clk_i(clk_i),
         .a_i  (total_re_q[a]),
-        .b_i  (recip_q),
-        .p_o  (scaled_re[a])
+        .b_i  (coef_c),
+        .p_o  (total_cc[a])
     );
 
     hm_mult #(
         .AWidth(WindowWidth),
-        .BWidth(RecipWidth + 1)
-    ) u_mult_im (
+        .BWidth(CoefWidth)
+    ) u_mult_ss (
         .clk_i(clk_i),
         .a_i  (total_im_q[a]),
-        .b_i  (recip_q),
-        .p_o  (scaled_im[a])
+        .b_i  (coef_s),
+        .p_o  (total_ss[a])
+    );
+
+    hm_mult #(
+        .AWidth(WindowWidth),
+        .BWidth(CoefWidth)
+    ) u_mult_cs (
+        .clk_i(clk_i),
+        .a_i  (total_re_q[a]),
+        .b_i  (coef_s),
+        .p_o  (total_cs[a])
+    );
+
+    hm_mult #(
+        .AWidth(WindowWidth),
+        .BWidth(CoefWidth)
+    ) u_mult_sc (
+        .clk_i(clk_i),
+        .a_i  (total_im_q[a]),
+        .b_i  (coef_c),
+        .p_o  (total_sc[a])
     );
   end
 
@@ -467,15 +595,19 @@ module hm_chest_smooth
   always_ff @(posedge clk_i) begin
     write_bin_q <= bin_scaled;
     for (int unsigned a = 0; a < NumAntennas; a++) begin
-      write_data_q[a].re <= (occupied_scaled && use_q[a]) ? round_chan(scaled_re[a]) : '0;
-      write_data_q[a].im <= (occupied_scaled && use_q[a]) ? round_chan(scaled_im[a]) : '0;
+      write_data_q[a].re <= (occupied_scaled && use_q[a]) ? round_chan(
+          RestoreWidth'(total_cc[a]) + RestoreWidth'(total_ss[a])
+      ) : '0;
+      write_data_q[a].im <= (occupied_scaled && use_q[a]) ? round_chan(
+          RestoreWidth'(total_sc[a]) - RestoreWidth'(total_cs[a])
+      ) : '0;
     end
   end
 
   function automatic logic signed [HmChanWidth-1:0] round_chan(
-      input logic signed [ProductWidth:0] value);
+      input logic signed [RestoreWidth-1:0] value);
     logic signed [RoundedWidth-1:0] shifted;
-    shifted = RoundedWidth'((value + ProductHalf) >>> 16);
+    shifted = RoundedWidth'((value + RestoreHalf) >>> RestoreShift);
     if (shifted > ChanMax) begin
       return HmChanWidth'(ChanMax);
     end else if (shifted < ChanMin) begin

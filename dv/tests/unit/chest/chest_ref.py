@@ -1,5 +1,7 @@
 """Reference of the channel estimator arithmetic, written from its specification."""
 
+import math
+
 import numpy as np
 
 from hm_common_model import cmult, cordic
@@ -8,6 +10,10 @@ CHAN_BITS = 16
 ROTATE_START = 9949
 SCALE_SHIFT = 28
 RECIP = {1: 32768, 2: 16384, 3: 10923, 4: 8192, 5: 6554, 6: 5461, 7: 4681}
+WINDOW_ADVANCE = 4
+TWIDDLE_SIZE = 2048
+OCTANT_COS = [math.floor(16384 * math.cos(2 * math.pi * i / TWIDDLE_SIZE) + 0.5) for i in range(257)]
+OCTANT_SIN = [math.floor(16384 * math.sin(2 * math.pi * i / TWIDDLE_SIZE) + 0.5) for i in range(257)]
 
 
 def seq_bits(count=127):
@@ -76,6 +82,43 @@ def phasor(re, im, stages, negate=False):
     turn = -angle if negate else angle
     x, y, _ = cordic(ROTATE_START, 0, turn, width=16, stages=stages, vectoring=False)
     return angle, saturate(int(x), 16), saturate(int(y), 16)
+
+
+def ramp_index(k, fft_size, span):
+    """Twiddle index m of the window-advance ramp of subcarrier k."""
+    if span == 1:
+        return 0
+    log2 = fft_size.bit_length() - 1
+    return (k << (13 - log2)) % TWIDDLE_SIZE
+
+
+def ramp_phasor(index):
+    """Entry of the 2048-point twiddle table unfolded from the octant, 1.0 at 2^14."""
+    rest = index % 512
+    quadrant = index // 512
+    if rest <= 256:
+        c, s = OCTANT_COS[rest], OCTANT_SIN[rest]
+    else:
+        c, s = OCTANT_SIN[512 - rest], OCTANT_COS[512 - rest]
+    return [(c, s), (-s, c), (-c, -s), (s, -c)][quadrant]
+
+
+def ramp_free(a1, a2, rot_c, rot_s, p_c, p_s):
+    """u' = P u with one rounding, CES2 taken through q = conj(r) P."""
+    q_c = (rot_c * p_c + rot_s * p_s + (1 << 13)) >> 14
+    q_s = (rot_c * p_s - rot_s * p_c + (1 << 13)) >> 14
+    re = a1[0] * p_c - a1[1] * p_s + a2[0] * q_c - a2[1] * q_s
+    im = a1[0] * p_s + a1[1] * p_c + a2[1] * q_c + a2[0] * q_s
+    return (saturate((re + (1 << 13)) >> 14, 18), saturate((im + (1 << 13)) >> 14, 18))
+
+
+def restore(total, count, p_c, p_s):
+    """Divide the window sum by its count and put the centre bin's ramp back."""
+    q_c = (RECIP[count] * p_c + (1 << 9)) >> 10
+    q_s = (RECIP[count] * p_s + (1 << 9)) >> 10
+    re = total[0] * q_c + total[1] * q_s
+    im = total[1] * q_c - total[0] * q_s
+    return (saturate((re + (1 << 19)) >> 20, 16), saturate((im + (1 << 19)) >> 20, 16))
 
 
 def noise_code(variance):
@@ -152,6 +195,8 @@ def estimate(ces1, ces2, exp1, exp2, use1, use2, fft_size, half, span):
     scale = (n_act << SCALE_SHIFT) // (4 * half * n_act - 1) if n_act else 0
     codes = [0] * antennas
     sums = {}
+    free = {}
+    phasors = {k: ramp_phasor(ramp_index(k, fft_size, span)) for k in bands}
     for a in active:
         energy = 0
         for k in bands:
@@ -161,22 +206,19 @@ def estimate(ces1, ces2, exp1, exp2, use1, use2, fft_size, half, span):
             d = (a1[0] - int(w_re), a1[1] - int(w_im))
             energy += d[0] ** 2 + d[1] ** 2
             sums[(a, k)] = u
+            free[(a, k)] = ramp_free(a1, a2, rot_c, rot_s, *phasors[k])
         codes[a] = noise_code((energy * scale) >> SCALE_SHIFT)
 
     corr_re, corr_im, energy = coherence(sums, active, half)
 
-    # Smoothing over the occupied list, DC skipped
+    # Smoothing over the occupied list without the ramp, DC skipped
     h = (span - 1) // 2
     estimate_map = {(a, b): (0, 0) for a in range(antennas) for b in range(fft_size)}
     for a in active:
         for i, k in enumerate(bands):
             window = bands[max(0, i - h):i + h + 1]
-            total_re = sum(sums[(a, j)][0] for j in window)
-            total_im = sum(sums[(a, j)][1] for j in window)
-            recip = RECIP[len(window)]
-            value = (saturate((total_re * recip + (1 << 15)) >> 16, 16),
-                     saturate((total_im * recip + (1 << 15)) >> 16, 16))
-            estimate_map[(a, k % fft_size)] = value
+            total = (sum(free[(a, j)][0] for j in window), sum(free[(a, j)][1] for j in window))
+            estimate_map[(a, k % fft_size)] = restore(total, len(window), *phasors[k])
     return {
         "estimate": estimate_map,
         "noise": codes,

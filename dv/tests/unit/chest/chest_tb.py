@@ -786,3 +786,57 @@ async def drop_between_symbols(dut):
         await bench.release(0)
         print(f"antenna {dropped} dropped: estimate of the others and noise codes match", flush=True)
     assert bench.errors == 0
+
+
+def ramp_ces(fft_size, half, gains, turns, rotation, amplitude=60000.0):
+    """Noise-free CES bins of a flat channel seen through a window 4 samples into the prefix."""
+    ces1 = {}
+    ces2 = {}
+    for a in range(ANTENNAS):
+        for b in range(fft_size):
+            k = b - fft_size if b >= fft_size // 2 else b
+            if not chest_ref.occupied(k, half):
+                continue
+            ramp = np.exp(-2j * np.pi * chest_ref.WINDOW_ADVANCE * k / fft_size)
+            clean = gains[a] * amplitude * np.exp(1j * turns[a]) * ramp * chest_ref.ces_value(k, half)
+            ces1[(a, b)] = clip_bin(clean)
+            ces2[(a, b)] = clip_bin(clean * np.exp(1j * rotation))
+    return ces1, ces2
+
+
+@cocotb.test()
+async def ramp_flat(dut):
+    """A flat channel with the window-advance ramp keeps its unsmoothed value at spans 7 and 3."""
+    bench = Bench(dut)
+    await bench.start()
+    fft_size, half, bound = 128, 52, 2
+    gains = [1.0, 0.5, 0.8, 0.3][:ANTENNAS]
+    turns = [0.4, -2.1, 1.3, 2.9][:ANTENNAS]
+    use = (1 << ANTENNAS) - 1
+    exps = [2] * ANTENNAS
+    ces1, ces2 = ramp_ces(fft_size, half, gains, turns, 0.25)
+    plain = chest_ref.estimate(ces1, ces2, exps, exps, use, use, fft_size, half, 1)["estimate"]
+    for burst, span in enumerate((7, 3)):
+        bench.slots[0] = slot_config(7, half, span)
+        bench.set_slots()
+        print(f"span {span}: flat channel with the advance ramp, N = {fft_size}, H = {half}", flush=True)
+        expect = chest_ref.estimate(ces1, ces2, exps, exps, use, use, fft_size, half, span)
+        await bench.frame(KIND_CES1, 90 + burst, ces1, exps, use)
+        await bench.frame(KIND_CES2, 90 + burst, ces2, exps, use)
+        await bench.wait_ready(0)
+        got = await read_all(bench, 0, fft_size)
+
+        # Compare with the unsmoothed estimate of the same bins, band edges and DC included
+        worst = 0
+        worst_key = None
+        for key, value in plain.items():
+            error = max(abs(got[key][0] - value[0]), abs(got[key][1] - value[1]))
+            if error > worst:
+                worst, worst_key = error, key
+        print(f"span {span}: largest distance from the unsmoothed estimate {worst} LSB "
+              f"(antenna, bin {worst_key})", flush=True)
+        assert worst <= bound, f"span {span}: {worst} LSB from the unsmoothed estimate at {worst_key}"
+        check_bank(bench, 0, expect, got, f"span {span}")
+        await bench.release(0)
+        print(f"span {span}: within {bound} LSB and bit-exact", flush=True)
+    assert bench.errors == 0
