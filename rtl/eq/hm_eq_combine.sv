@@ -37,13 +37,14 @@ module hm_eq_combine
   localparam int unsigned MaxLeftShift = 8;
   localparam int unsigned WideWidth = WeightedZWidth + MaxLeftShift;
   localparam int unsigned TermZWidth = 36;
-  localparam int unsigned TermDWidth = 32;
+  localparam int unsigned TermDWidth = 43;
   localparam int unsigned SumZWidth = TermZWidth + 2;
   localparam int unsigned SumDWidth = TermDWidth + 2;
   localparam int unsigned NormShiftWidth = hm_clog2(SumDWidth + 1);
   localparam int unsigned RecipWidth = 16;
   localparam int unsigned QuotWidth = 21;
   localparam int unsigned ScaledZWidth = SumZWidth + SumDWidth;
+  localparam int unsigned ZDropWidth = SumDWidth - RecipWidth;
   localparam int unsigned OutProductWidth = QuotWidth + RecipWidth + 2;
   localparam int unsigned CmultLatency = 4;
   localparam int unsigned MultLatency = 2;
@@ -263,8 +264,7 @@ module hm_eq_combine
   always_ff @(posedge clk_i) begin
     term_re_q <= shifted_ctrl_q.use_term ? saturate_term(shifted_re_q) : '0;
     term_im_q <= shifted_ctrl_q.use_term ? saturate_term(shifted_im_q) : '0;
-    term_d_q    <= !shifted_ctrl_q.use_term ? '0 :
-        (shifted_d_q > WeightedDWidth'({TermDWidth{1'b1}})) ? '1 : TermDWidth'(shifted_d_q);
+    term_d_q    <= shifted_ctrl_q.use_term ? TermDWidth'(shifted_d_q) : '0;
     term_ctrl_q <= shifted_ctrl_q;
   end
 
@@ -440,7 +440,7 @@ module hm_eq_combine
   function automatic logic signed [QuotWidth-1:0] scale_z(input logic signed [SumZWidth-1:0] value,
                                                           input logic [NormShiftWidth-1:0] amount);
     logic signed [ScaledZWidth-1:0] scaled;
-    scaled = (ScaledZWidth'(value) <<< amount) >>> 18;
+    scaled = (ScaledZWidth'(value) <<< amount) >>> ZDropWidth;
     if (scaled > ScaledZWidth'(2 ** (QuotWidth - 1) - 1)) begin
       return {1'b0, {(QuotWidth - 1) {1'b1}}};
     end else if (scaled < -ScaledZWidth'(2 ** (QuotWidth - 1))) begin
@@ -480,7 +480,13 @@ module hm_eq_combine
       in_valid_i && in_use_i |-> int'(shift_z_i) >= -int'(MaxLeftShift));
   a_shift_d_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
-      in_valid_i && in_use_i |-> shift_d_i <= ShiftWidth'(42));
+      in_valid_i && in_use_i |-> shift_d_i >= ShiftWidth'(1) && shift_d_i <= ShiftWidth'(42));
+
+  // D of one antenna is exact, so it must fit its term
+  a_term_d_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || checks_off || $time == 0)
+      front_valid_q[FrontLatency-2] && shifted_ctrl_q.use_term |->
+      (shifted_d_q >> TermDWidth) == '0);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -3,7 +3,8 @@
 import hm_common_model as cm
 
 TERM_Z_BITS = 36
-TERM_D_MAX = (1 << 32) - 1
+SUM_D_BITS = 45
+RECIP_BITS = 16
 CORDIC_GAIN_INVERSE = 19898
 
 
@@ -53,7 +54,7 @@ def combine_bin(terms):
         p_re = y_re * h_re + y_im * h_im
         p_im = y_im * h_re - y_re * h_im
         energy = h_re * h_re + h_im * h_im
-        d += min(TERM_D_MAX, (energy * q) >> (w + 4))
+        d += (energy * q) >> (w + 4)
         shift = w + 6 - delta
         if shift >= 0:
             t_re, t_im = (p_re * q) >> shift, (p_im * q) >> shift
@@ -67,12 +68,13 @@ def combine_bin(terms):
 def divide(z_re, z_im, d):
     if d == 0:
         return 0, 0, 0
-    zeros = 34 - d.bit_length()
-    divisor = (d << zeros) >> 18
+    drop = SUM_D_BITS - RECIP_BITS
+    zeros = SUM_D_BITS - d.bit_length()
+    divisor = (d << zeros) >> drop
     q = int(cm.recip(divisor, 16))
     out = []
     for z in (z_re, z_im):
-        scaled = clamp((z << zeros) >> 18, 21)
+        scaled = clamp((z << zeros) >> drop, 21)
         out.append(clamp((scaled * q + (1 << 19)) >> 20, 16))
     return out[0], out[1], min(65535, d >> 8)
 

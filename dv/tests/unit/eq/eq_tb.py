@@ -1367,3 +1367,52 @@ async def recut_none_after_other_record(dut):
     """A second cut keeping no symbol, after another burst issued a record in the context, closes the burst."""
     await run_recut_after_other_record(dut, none_valid=1)
     dut._log.info("burst 1 closed once by an abort record with none valid")
+
+
+@cocotb.test()
+async def bin_above_60_db(dut):
+    """A flat channel at 64 dB per antenna keeps x = Z/D, with D past its former 32-bit limit."""
+    rng = random.Random(64)
+    bench = Bench(dut, rng)
+    await bench.start()
+    gains = [complex(8000, 3000), complex(-5000, 7000), complex(6500, -6500), complex(-9000, -1000)][:ANTENNAS]
+    noise_word = 29
+    channel = [[g] * bench.n for g in gains]
+    bench.set_bank(1, channel, [noise_word] * ANTENNAS)
+    await Timer(1000, unit="ns")
+    snr = 10 * np.log10(min(abs(g) ** 2 for g in gains) / noise_word)
+    print(f"flat channel, {snr:.1f} dB per antenna, 256-QAM on every bin", flush=True)
+
+    # Send noise-free 256-QAM symbols, Y = 4 H x
+    levels = list(range(-15, 16, 2))
+    symbols = 2
+    full = (1 << ANTENNAS) - 1
+    points = []
+    frames = []
+    for s in range(symbols):
+        x = [complex(rng.choice(levels), rng.choice(levels)) / np.sqrt(170) for _ in range(bench.n)]
+        points.append(x)
+        values = [[complex(round((4 * g * x[b]).real), round((4 * g * x[b]).imag)) for b in range(bench.n)]
+                  for g in gains]
+        frames.append(values)
+        bench.corr_plan[s] = ((16384, 0), 0, 30 + s)
+    for s in range(symbols):
+        desc = desc_word(1, s, last=int(s == symbols - 1), ant_use=full)
+        await bench.send_frame(desc, frames[s], list(range(ANTENNAS)))
+    for _ in range(4000):
+        await FallingEdge(dut.clk_i)
+        if len(bench.records) == symbols and bench.credits == 3:
+            break
+    assert len(bench.records) == symbols, f"{len(bench.records)} records"
+    cpes = [(16384, 0)] * symbols
+    check_records(bench, frames, [full] * symbols, cpes, [0] * symbols, [(0, 0, 0, 0)] * symbols, symbols)
+
+    # Compare every data subcarrier with the transmitted point
+    largest_d = max(ref.combine_bin([(frames[0][a][1], gains[a], noise_word, 0)])[2] for a in range(ANTENNAS))
+    worst = 0.0
+    for s, record in enumerate(bench.records):
+        for (o_re, o_im, _), k in zip(record["beats"], ref.data_subcarriers(bench.half, bench.pilots)):
+            x = points[s][k % bench.n]
+            worst = max(worst, abs(o_re - 4096 * x.real), abs(o_im - 4096 * x.imag))
+    print(f"reliability of one antenna {largest_d}, largest error {worst:.2f} LSB of Q3.12", flush=True)
+    assert worst <= 2, f"output {worst:.2f} LSB from the transmitted point"
