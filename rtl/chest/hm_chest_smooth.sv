@@ -58,9 +58,6 @@ module hm_chest_smooth
   localparam int unsigned RawCoefWidth = RecipWidth + 1 + PhasorWidth;
   localparam int unsigned CoefShift = 10;
   localparam int unsigned CoefWidth = 21;
-  localparam int unsigned ProductWidth = WindowWidth + CoefWidth;
-  localparam int unsigned RestoreWidth = ProductWidth + 1;
-  localparam int unsigned RestoreShift = 20;
   localparam int unsigned CountWidth = 3;
   localparam int unsigned AntIdxWidth = hm_clog2(NumAntennas);
   localparam int unsigned CmultLatency = 4;
@@ -68,10 +65,6 @@ module hm_chest_smooth
   localparam int unsigned Stages = 13;
   localparam int unsigned Flush = MaxHalf;
   localparam logic signed [RawCoefWidth-1:0] CoefHalf = RawCoefWidth'(1) <<< (CoefShift - 1);
-  localparam logic signed [RestoreWidth-1:0] RestoreHalf = RestoreWidth'(1) <<< (RestoreShift - 1);
-  localparam int unsigned RoundedWidth = RestoreWidth - RestoreShift;
-  localparam logic signed [RoundedWidth-1:0] ChanMax = RoundedWidth'(2 ** (HmChanWidth - 1) - 1);
-  localparam logic signed [RoundedWidth-1:0] ChanMin = -RoundedWidth'(2 ** (HmChanWidth - 1));
 
   typedef enum logic [1:0] {
     PassIdle,
@@ -521,53 +514,24 @@ module hm_chest_smooth
   end
 
   // Divide by the count and restore the ramp in one product
-  logic signed [ProductWidth-1:0] total_cc[NumAntennas];
-  logic signed [ProductWidth-1:0] total_ss[NumAntennas];
-  logic signed [ProductWidth-1:0] total_cs[NumAntennas];
-  logic signed [ProductWidth-1:0] total_sc[NumAntennas];
+  logic signed [HmChanWidth-1:0] restored_re[NumAntennas];
+  logic signed [HmChanWidth-1:0] restored_im[NumAntennas];
   logic write_scaled;
   logic occupied_scaled;
   logic [AddrWidth-1:0] bin_scaled;
 
   for (genvar a = 0; a < NumAntennas; a++) begin : g_restore
-    hm_mult #(
-        .AWidth(WindowWidth),
-        .BWidth(CoefWidth)
-    ) u_mult_cc (
-        .clk_i(clk_i),
-        .a_i  (total_re_q[a]),
-        .b_i  (coef_c),
-        .p_o  (total_cc[a])
-    );
-
-    hm_mult #(
-        .AWidth(WindowWidth),
-        .BWidth(CoefWidth)
-    ) u_mult_ss (
-        .clk_i(clk_i),
-        .a_i  (total_im_q[a]),
-        .b_i  (coef_s),
-        .p_o  (total_ss[a])
-    );
-
-    hm_mult #(
-        .AWidth(WindowWidth),
-        .BWidth(CoefWidth)
-    ) u_mult_cs (
-        .clk_i(clk_i),
-        .a_i  (total_re_q[a]),
-        .b_i  (coef_s),
-        .p_o  (total_cs[a])
-    );
-
-    hm_mult #(
-        .AWidth(WindowWidth),
-        .BWidth(CoefWidth)
-    ) u_mult_sc (
-        .clk_i(clk_i),
-        .a_i  (total_im_q[a]),
-        .b_i  (coef_c),
-        .p_o  (total_sc[a])
+    hm_chest_restore #(
+        .WindowWidth(WindowWidth),
+        .CoefWidth  (CoefWidth)
+    ) u_restore (
+        .clk_i     (clk_i),
+        .total_re_i(total_re_q[a]),
+        .total_im_i(total_im_q[a]),
+        .coef_c_i  (coef_c),
+        .coef_s_i  (coef_s),
+        .value_re_o(restored_re[a]),
+        .value_im_o(restored_im[a])
     );
   end
 
@@ -595,26 +559,10 @@ module hm_chest_smooth
   always_ff @(posedge clk_i) begin
     write_bin_q <= bin_scaled;
     for (int unsigned a = 0; a < NumAntennas; a++) begin
-      write_data_q[a].re <= (occupied_scaled && use_q[a]) ? round_chan(
-          RestoreWidth'(total_cc[a]) + RestoreWidth'(total_ss[a])
-      ) : '0;
-      write_data_q[a].im <= (occupied_scaled && use_q[a]) ? round_chan(
-          RestoreWidth'(total_sc[a]) - RestoreWidth'(total_cs[a])
-      ) : '0;
+      write_data_q[a].re <= (occupied_scaled && use_q[a]) ? restored_re[a] : '0;
+      write_data_q[a].im <= (occupied_scaled && use_q[a]) ? restored_im[a] : '0;
     end
   end
-
-  function automatic logic signed [HmChanWidth-1:0] round_chan(
-      input logic signed [RestoreWidth-1:0] value);
-    logic signed [RoundedWidth-1:0] shifted;
-    shifted = RoundedWidth'((value + RestoreHalf) >>> RestoreShift);
-    if (shifted > ChanMax) begin
-      return HmChanWidth'(ChanMax);
-    end else if (shifted < ChanMin) begin
-      return HmChanWidth'(ChanMin);
-    end
-    return HmChanWidth'(shifted);
-  endfunction
 
   assign wr_en_o   = write_q;
   assign wr_addr_o = write_bin_q;

@@ -6,7 +6,7 @@ timeout 480
 abc pdr
 
 [script]
-read_slang --blackboxed-module hm_ram_sp --blackboxed-module hm_ram_1r1w hm_pkg.sv hm_mult.sv hm_cmult.sv hm_cordic_step.sv hm_cordic_core.sv hm_cordic.sv hm_vector_fit.sv hm_divider.sv hm_delay.sv hm_valid_delay.sv hm_ram_sp.sv hm_ram_1r1w.sv hm_chest_pkg.sv hm_chest_phasor.sv hm_chest_noise.sv hm_chest_coherence.sv hm_twiddle_rom.sv hm_chest_ramp.sv hm_chest_unramp.sv hm_chest_smooth.sv hm_chest_rotation.sv hm_chest_check.sv hm_chest_store.sv hm_chest.sv hm_chest_formal.sv --top hm_chest_formal
+read_slang --blackboxed-module hm_ram_sp --blackboxed-module hm_ram_1r1w hm_pkg.sv hm_mult.sv hm_cmult.sv hm_cordic_step.sv hm_cordic_core.sv hm_cordic.sv hm_vector_fit.sv hm_divider.sv hm_delay.sv hm_valid_delay.sv hm_ram_sp.sv hm_ram_1r1w.sv hm_chest_pkg.sv hm_chest_phasor.sv hm_chest_noise.sv hm_chest_coherence.sv hm_twiddle_rom.sv hm_chest_ramp.sv hm_chest_unramp.sv hm_chest_restore.sv hm_chest_smooth.sv hm_chest_rotation.sv hm_chest_check.sv hm_chest_store.sv hm_chest.sv hm_chest_formal.sv --top hm_chest_formal
 cutpoint -blackbox
 prep -top hm_chest_formal
 
@@ -30,6 +30,7 @@ prep -top hm_chest_formal
 ../../../rtl/common/hm_twiddle_rom.sv
 ../../../rtl/chest/hm_chest_ramp.sv
 ../../../rtl/chest/hm_chest_unramp.sv
+../../../rtl/chest/hm_chest_restore.sv
 ../../../rtl/chest/hm_chest_smooth.sv
 ../../../rtl/chest/hm_chest_rotation.sv
 ../../../rtl/chest/hm_chest_check.sv
