@@ -556,15 +556,21 @@ per symbol. These rules follow:
 
 Replayed frames keep the ``ant_use`` of their live frames.
 
-To do this, hm_ctrl follows the two bursts that the scheduler holds. It
-watches the live frame requests that are taken (``frame_req_valid_i`` and
+To do this, hm_ctrl follows the queue of the frame scheduler with a table
+of the same ``HmMaxOpenBursts`` (8) entries in admission order. It watches
+the live frame requests that are taken (``frame_req_valid_i`` and
 ``frame_req_ready_i`` high with ``replay`` = 0) and counts them for each
 admitted burst against its 2 + S frames. A live cut lowers that number as
-the scheduler does, to last_valid + 3, or to 0 when none is valid. A burst
-leaves the table when its last frame has been requested or when hm_eq
-reports its end. A request that was raised before a cut is still taken
-after it, so a burst with a request waiting stays in the table until that
-request is taken.
+the scheduler does, to last_valid + 3, or to 0 when none is valid. The
+oldest burst leaves the table when its last frame has been requested. A
+request that was raised before a cut is still taken after it, so a burst
+with a request waiting stays in the table until that request is taken. A
+cut with none valid that names the newest of several bursts removes it at
+once, as in the scheduler, and an admission in the same clock takes its
+place. hm_eq reports a burst's end (``burst_done_i``) only after its last
+frame has been requested or after a cut with none valid, so a closed burst
+has already left the table and the scheduler, and every open burst has an
+entry in both. A close that still names an entry sets its count to 0.
 
 Each burst in the table keeps its own drop set, which starts as the drop
 flags and the late flags of hm_ingress in the clock of its

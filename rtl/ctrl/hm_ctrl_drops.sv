@@ -36,13 +36,16 @@ module hm_ctrl_drops
     output logic   [ HmMaxAntennas-1:0] stream_drop_o
 );
 
-  // The frame scheduler holds two bursts and requests their frames in admission order, so two
-  // entries follow it exactly.
-  localparam int unsigned NumEntries = 2;
+  // The frame scheduler keeps one entry per open burst and requests their frames in admission
+  // order, so a queue of the same depth follows it exactly.
+  localparam int unsigned NumEntries = HmMaxOpenBursts;
+  localparam int unsigned IndexWidth = hm_clog2(NumEntries);
+  localparam int unsigned CountWidth = hm_clog2(NumEntries + 1);
   localparam int unsigned CesFrames = 2;
   localparam int unsigned FrameWidth = HmSymCountWidth + 2;
 
   typedef logic [FrameWidth-1:0] frames_t;
+  typedef logic [IndexWidth-1:0] index_t;
 
   typedef struct packed {
     logic [HmBurstIdWidth-1:0] burst_id;
@@ -53,8 +56,9 @@ module hm_ctrl_drops
 
   entry_t [NumEntries-1:0] entry_q;
   logic [NumEntries-1:0] valid_q;
-  logic older_q;
-  logic newest_q;
+  logic [CountWidth-1:0] count_q;
+  index_t older_q;
+  index_t newest_q;
   logic active_q;
   logic take_q;
   logic release_q;
@@ -65,11 +69,14 @@ module hm_ctrl_drops
   logic collecting;
   logic take;
   logic admit;
-  logic tail;
+  index_t tail;
+  index_t last;
+  logic last_drop;
   logic cut_live;
   logic current;
-  logic [NumEntries-1:0] retire;
-  logic head;
+  logic [NumEntries-1:0] cut_match;
+  logic retire;
+  logic head_waiting;
   logic [HmMaxAntennas-1:0] live_share;
   logic [HmMaxAntennas-1:0] late_share;
   logic [HmMaxAntennas-1:0] entry_gain;
@@ -79,9 +86,22 @@ module hm_ctrl_drops
   assign fall = active_q && !burst_active_i;
   assign collecting = burst_active_i || active_q;
   assign take = req_valid_i && req_ready_i && !req_i.replay;
-  assign admit = burst_valid_i && !(&valid_q);
-  assign tail = valid_q[older_q] ? !older_q : older_q;
   assign cut_live = cut_valid_i && !cut_i.replay;
+
+  // Match a live cut against every entry
+  always_comb begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      cut_match[e] = cut_live && valid_q[e] && (entry_q[e].burst_id == cut_i.burst_id);
+    end
+  end
+
+  // Remove the newest entry when a cut leaves it without frames, as the scheduler does
+  assign last = older_q + IndexWidth'(count_q - 1'b1);
+  assign last_drop = cut_match[last] && cut_i.none_valid && (last != older_q);
+
+  // Admit behind the newest entry, or in place of a removed one
+  assign tail = last_drop ? last : older_q + IndexWidth'(count_q);
+  assign admit = burst_valid_i && ((count_q != CountWidth'(NumEntries)) || last_drop);
 
   // Line the candidate events up with the registered admission
   // burst_valid_i leaves the sequencer one clock after its admit, so the take and release of
@@ -108,24 +128,24 @@ module hm_ctrl_drops
   assign live_share = (collecting && current) ? ant_dropped_i : '0;
   assign entry_gain = late_share | live_share;
 
-  // Retire an entry once its last frame is requested or its burst has closed
+  // Retire the oldest entry once its last frame is requested
   // A request raised before a cut is still taken after it, so an entry with a request waiting
   // stays until the take.
-  for (genvar e = 0; e < NumEntries; e++) begin : g_retire
-    logic waiting;
-
-    assign waiting = req_valid_i && !req_i.replay && (req_i.desc.burst_id == entry_q[e].burst_id);
-    assign retire[e] = valid_q[e] && (((entry_q[e].taken >= entry_q[e].frames) && !waiting) ||
-        (burst_done_i && (done_burst_id_i == entry_q[e].burst_id)));
-  end
+  assign head_waiting = req_valid_i && !req_i.replay &&
+      (req_i.desc.burst_id == entry_q[older_q].burst_id);
+  assign retire = valid_q[older_q] && (entry_q[older_q].taken >= entry_q[older_q].frames) &&
+      !head_waiting;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q  <= '0;
-      older_q  <= 1'b0;
-      newest_q <= 1'b0;
+      count_q  <= '0;
+      older_q  <= '0;
+      newest_q <= '0;
       entry_q  <= '0;
     end else begin
+      count_q <= count_q + CountWidth'(admit) - CountWidth'(retire) - CountWidth'(last_drop);
+
       for (int unsigned e = 0; e < NumEntries; e++) begin
         // Count the live frames requested for the entry
         if (take && valid_q[e] && (req_i.desc.burst_id == entry_q[e].burst_id)) begin
@@ -133,7 +153,7 @@ module hm_ctrl_drops
         end
 
         // Shorten a cut burst as the scheduler does
-        if (cut_live && valid_q[e] && (cut_i.burst_id == entry_q[e].burst_id)) begin
+        if (cut_match[e]) begin
           if (cut_i.none_valid) begin
             entry_q[e].frames <= '0;
           end else if (frames_t'(cut_i.last_valid) + frames_t'(CesFrames + 1) <
@@ -142,19 +162,27 @@ module hm_ctrl_drops
           end
         end
 
+        // End a closed burst where it waits
+        // hm_eq closes a burst only after its last frame has been requested, so a close finds no
+        // entry at the top level. One that does empties the entry, which leaves at the head.
+        if (valid_q[e] && burst_done_i && (done_burst_id_i == entry_q[e].burst_id)) begin
+          entry_q[e].frames <= '0;
+        end
+
         // Add the flags of its own burst to the newest entry
         if (valid_q[e] && (e == 32'(newest_q))) begin
           entry_q[e].dropped <= entry_q[e].dropped | entry_gain;
         end
-
-        if (retire[e]) begin
-          valid_q[e] <= 1'b0;
-        end
       end
 
-      // Step the age pointer past a retired oldest entry
-      if (retire[older_q] || (!valid_q[older_q] && valid_q[!older_q])) begin
-        older_q <= !older_q;
+      // Step past the retired oldest entry
+      if (retire) begin
+        valid_q[older_q] <= 1'b0;
+        older_q <= older_q + 1'b1;
+      end
+
+      if (last_drop) begin
+        valid_q[last] <= 1'b0;
       end
 
       // Take a newly admitted burst with the flags of its own drop period
@@ -186,9 +214,8 @@ module hm_ctrl_drops
   // Give the scheduler the drop set of the burst whose frames it requests next
   // A set that covers the burst's mask is passed on as it is. Every frame keeps its lanes, and
   // the transform replaces the set of a kept frame by the one at its last sample.
-  assign head = valid_q[older_q] ? older_q : !older_q;
-  assign head_dropped = entry_q[head].dropped | ((head == newest_q) ? entry_gain : '0);
-  assign frame_drop_o = valid_q[head] ? head_dropped : (ant_dropped_i | ant_late_i);
+  assign head_dropped = entry_q[older_q].dropped | ((older_q == newest_q) ? entry_gain : '0);
+  assign frame_drop_o = valid_q[older_q] ? head_dropped : (ant_dropped_i | ant_late_i);
 
   // Show a newly admitted burst its own starting set in its admission clock
   // The sequencer checks the new record in this clock, one clock before stream_q is loaded, and
@@ -205,12 +232,19 @@ module hm_ctrl_drops
 
   assign burst_start_o = take_q;
 
+  // Wrap the entry indices as a power of two
+  if (NumEntries != (1 << IndexWidth)) begin : g_entry_wrap
+    $error("hm_ctrl_drops needs a power-of-two number of entries");
+  end
+
 `ifndef SYNTHESIS
   // Waived because disable iff samples the asynchronous reset at the clock
   /* verilator lint_off SYNCASYNCNET */
-  // The scheduler never holds more than two bursts
+  // Every admission finds an entry, and the count follows the entries
   a_admit_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_valid_i |-> !(&valid_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_valid_i |-> admit);
+  a_entry_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'($countones(valid_q)) == 32'(count_q));
 
   // Requests name a waiting burst, the oldest one first
   a_take_known :
@@ -221,7 +255,7 @@ module hm_ctrl_drops
   for (genvar e = 0; e < NumEntries; e++) begin : g_check
     a_set_grows :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        valid_q[e] && !retire[e] && !(admit && tail == 1'(e)) |=>
+        valid_q[e] && !(admit && tail == IndexWidth'(e)) |=>
         (($past(
         entry_q[e].dropped
     ) & ~entry_q[e].dropped) == '0));

@@ -797,17 +797,17 @@ module hm_ctrl_seq
       admit |-> state_q inside {HmSeqFine, HmSeqAdmit});
 
   // Sum the shifts that land on a burst's frames after its activity has fallen
-  // The scheduler holds two bursts with consecutive ids, so the lowest id bit picks the entry.
-  // The shifts of the request taken in the clock of the last count step and of the one before it
+  // Each burst is tracked in the place of its open entry. The shifts of the request taken in the clock of the last count step and of the one before it
   // are not in the end time that clock compares, so they count as late.
   localparam int unsigned LateShiftWidth = HmSymCountWidth + ShiftWidth;
   localparam logic signed [LateShiftWidth-1:0] LateShiftLimit = 4;
 
   logic count_complete;
-  logic [1:0] tail_valid_q;
-  logic [HmBurstIdWidth-1:0] tail_id_q[2];
-  logic [HmCpWidth-1:0] tail_prefix_q[2];
-  logic signed [LateShiftWidth-1:0] tail_shift_q[2];
+  logic [OpenIndexWidth-1:0] stream_open_q;
+  logic [HmMaxOpenBursts-1:0] tail_valid_q;
+  logic [HmBurstIdWidth-1:0] tail_id_q[HmMaxOpenBursts];
+  logic [HmCpWidth-1:0] tail_prefix_q[HmMaxOpenBursts];
+  logic signed [LateShiftWidth-1:0] tail_shift_q[HmMaxOpenBursts];
 
   assign count_complete = stream_valid_q && !admit && (stream_count_q < stream_symbols_q)
       && !time_before(arrived_q, stream_end_q)
@@ -815,14 +815,22 @@ module hm_ctrl_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      stream_open_q <= '0;
+    end else if (admit) begin
+      stream_open_q <= open_free_index;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       tail_valid_q <= '0;
-      for (int e = 0; e < 2; e++) begin
+      for (int e = 0; e < HmMaxOpenBursts; e++) begin
         tail_id_q[e] <= '0;
         tail_prefix_q[e] <= '0;
         tail_shift_q[e] <= '0;
       end
     end else begin
-      for (int e = 0; e < 2; e++) begin
+      for (int e = 0; e < HmMaxOpenBursts; e++) begin
         if (frame_req_valid_i && frame_req_ready_i && !frame_req_i.replay && tail_valid_q[e]
             && (frame_req_i.desc.burst_id == tail_id_q[e])
             && (frame_req_i.desc.kind != HmFrameCes1)) begin
@@ -834,13 +842,13 @@ module hm_ctrl_seq
         end
       end
       if (count_complete) begin
-        tail_valid_q[stream_id_q[0]] <= 1'b1;
-        tail_id_q[stream_id_q[0]] <= stream_id_q;
-        tail_prefix_q[stream_id_q[0]] <= stream_prefix_q;
-        tail_shift_q[stream_id_q[0]] <= LateShiftWidth'(signed'(landed_shift))
+        tail_valid_q[stream_open_q] <= 1'b1;
+        tail_id_q[stream_open_q] <= stream_id_q;
+        tail_prefix_q[stream_open_q] <= stream_prefix_q;
+        tail_shift_q[stream_open_q] <= LateShiftWidth'(signed'(landed_shift))
             + (shift_seen ? LateShiftWidth'(shift_step) : '0);
       end
-      for (int e = 0; e < 2; e++) begin
+      for (int e = 0; e < HmMaxOpenBursts; e++) begin
         if (burst_done_i && tail_valid_q[e] && (done_burst_id_i == tail_id_q[e])) begin
           tail_valid_q[e] <= 1'b0;
         end
@@ -849,7 +857,7 @@ module hm_ctrl_seq
   end
 
   // The last frame reads 4 samples short of the fall, so at most four late shifts are safe
-  for (genvar e = 0; e < 2; e++) begin : g_late_shift
+  for (genvar e = 0; e < HmMaxOpenBursts; e++) begin : g_late_shift
     a_late_shift_bound :
     assert property (@(posedge clk_i) disable iff (checks_off)
         tail_valid_q[e] |-> tail_shift_q[e] <= LateShiftLimit);

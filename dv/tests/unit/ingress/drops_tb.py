@@ -20,7 +20,8 @@ class DropBench:
                    for mask in (0b1111, 0b0011, 0b1111, 0b1111)]
         dut.cfg_slots_i.value = pack_slots(configs)
         for name in ("rst_ni", "burst_active_i", "ant_dropped_i", "ant_late_i", "take_i", "release_i",
-                     "burst_valid_i", "burst_id_i", "burst_slot_i", "req_valid_i", "req_ready_i",
+                     "burst_valid_i", "burst_id_i", "burst_slot_i", "cut_valid_i", "cut_burst_id_i",
+                     "cut_last_valid_i", "cut_none_valid_i", "req_valid_i", "req_ready_i",
                      "req_burst_id_i", "burst_done_i", "done_burst_id_i"):
             getattr(dut, name).value = 0
         await Timer(1, unit="ns")
@@ -48,6 +49,22 @@ class DropBench:
         # The sequencer's admit and the registered burst_valid are one clock apart
         await FallingEdge(self.dut.clk_i)
         await self.pulse("burst_valid_i", burst_id_i=burst_id, burst_slot_i=slot)
+
+    async def cut_before_frames(self, burst_id, admit_id=None, slot=0):
+        """Cut a burst before its first frame, with the next admission in the same clock if asked."""
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        dut.cut_burst_id_i.value = burst_id
+        dut.cut_last_valid_i.value = 0
+        dut.cut_none_valid_i.value = 1
+        dut.cut_valid_i.value = 1
+        if admit_id is not None:
+            dut.burst_id_i.value = admit_id
+            dut.burst_slot_i.value = slot
+            dut.burst_valid_i.value = 1
+        await FallingEdge(dut.clk_i)
+        dut.cut_valid_i.value = 0
+        dut.burst_valid_i.value = 0
 
     async def request(self, burst_id, count=1):
         dut = self.dut
@@ -139,3 +156,74 @@ async def covered_set_passed_whole(dut):
     dut.burst_active_i.value = 0
     bench.flags(dropped=0, late=0)
     await ClockCycles(dut.clk_i, 4)
+
+
+# One drop set per open burst, each different
+QUEUE_SETS = (0b0001, 0b0010, 0b0100, 0b1000, 0b0011, 0b0110, 0b1100, 0b1001, 0b0101)
+
+
+async def admit_queue(bench, burst_ids):
+    """Admit bursts back to back, each with its own clip drops, while no frame is requested."""
+    for index, burst_id in enumerate(burst_ids):
+        # hm_ingress clears the clip drops for the candidate one clock after the take
+        await bench.take()
+        await FallingEdge(bench.dut.clk_i)
+        bench.flags(dropped=QUEUE_SETS[index])
+        await bench.admit(burst_id, 0)
+        await FallingEdge(bench.dut.clk_i)
+
+
+@cocotb.test()
+async def eight_bursts_wait(dut):
+    """Eight bursts admitted with their frames held off each keep their own set until their frames leave."""
+    bench = DropBench(dut)
+    await bench.start()
+    dut.burst_active_i.value = 1
+    burst_ids = list(range(8))
+    await admit_queue(bench, burst_ids)
+    dut._log.info("eight bursts waiting, the newest still streaming")
+    for index, burst_id in enumerate(burst_ids):
+        await bench.expect(QUEUE_SETS[index], QUEUE_SETS[len(burst_ids) - 1], f"burst {burst_id} at the head")
+        await bench.request(burst_id, FRAMES)
+    dut.burst_active_i.value = 0
+    bench.flags(dropped=0, late=0)
+    await FallingEdge(dut.clk_i)
+    await bench.expect(0, 0, "queue empty")
+    for burst_id in burst_ids:
+        await bench.pulse("burst_done_i", done_burst_id_i=burst_id)
+    dut._log.info("every burst reached the head with its own set")
+
+
+@cocotb.test()
+async def full_queue_newest_cut(dut):
+    """A cut before the first frame removes the newest burst, and a full queue takes the admission of that clock."""
+    bench = DropBench(dut)
+    await bench.start()
+    dut.burst_active_i.value = 1
+    burst_ids = list(range(10, 18))
+    await admit_queue(bench, burst_ids)
+
+    # Burst 18 preempts burst 17 before its first frame
+    await bench.take()
+    await FallingEdge(dut.clk_i)
+    bench.flags(dropped=QUEUE_SETS[8])
+    await bench.cut_before_frames(17, admit_id=18)
+    dut._log.info("burst 17 cut before its first frame as burst 18 is admitted")
+    await bench.pulse("burst_done_i", done_burst_id_i=17)
+
+    # Burst 18 is cut alone, burst 19 then takes its place
+    await bench.cut_before_frames(18)
+    await bench.pulse("burst_done_i", done_burst_id_i=18)
+    await bench.take()
+    await FallingEdge(dut.clk_i)
+    bench.flags(dropped=0b1110)
+    await bench.admit(19, 0)
+    await FallingEdge(dut.clk_i)
+    sets = [(burst_id, QUEUE_SETS[index]) for index, burst_id in enumerate(burst_ids[:-1])] + [(19, 0b1110)]
+    for burst_id, dropped in sets:
+        await bench.expect(dropped, 0b1110, f"burst {burst_id} at the head")
+        await bench.request(burst_id, FRAMES)
+    dut.burst_active_i.value = 0
+    bench.flags(dropped=0, late=0)
+    await ClockCycles(dut.clk_i, 4)
+    dut._log.info("bursts 10 to 16 and 19 left in order, the cut bursts left no entry")

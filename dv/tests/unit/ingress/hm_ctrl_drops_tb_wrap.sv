@@ -13,6 +13,10 @@ module hm_ctrl_drops_tb_wrap
     input  logic                               burst_valid_i,
     input  logic          [HmBurstIdWidth-1:0] burst_id_i,
     input  logic          [   HmSlotWidth-1:0] burst_slot_i,
+    input  logic                               cut_valid_i,
+    input  logic          [HmBurstIdWidth-1:0] cut_burst_id_i,
+    input  logic          [ HmSymIdxWidth-1:0] cut_last_valid_i,
+    input  logic                               cut_none_valid_i,
     input  logic                               req_valid_i,
     input  logic                               req_ready_i,
     input  logic          [HmBurstIdWidth-1:0] req_burst_id_i,
@@ -33,6 +37,9 @@ module hm_ctrl_drops_tb_wrap
     req = '0;
     req.desc.burst_id = req_burst_id_i;
     cut = '0;
+    cut.burst_id = cut_burst_id_i;
+    cut.last_valid = cut_last_valid_i;
+    cut.none_valid = cut_none_valid_i;
   end
 
   hm_ctrl_drops u_dut (
@@ -46,7 +53,7 @@ module hm_ctrl_drops_tb_wrap
       .release_i      (release_i),
       .burst_valid_i  (burst_valid_i),
       .burst_i        (burst),
-      .cut_valid_i    (1'b0),
+      .cut_valid_i    (cut_valid_i),
       .cut_i          (cut),
       .req_valid_i    (req_valid_i),
       .req_ready_i    (req_ready_i),
