@@ -488,6 +488,16 @@ CNT_MISSING_LOCKS counts it and MISSING_LOCK is set, and it cuts no other
 burst. Open bursts pile up only while the LLR output is held off for
 several bursts, because the records of every burst then wait.
 
+Every open burst waits for its frames in admission order, and the frames of
+a burst are read only after those of every earlier burst. When you release
+the output, the waiting bursts are read one after another. A burst whose
+samples have been overwritten in the input ring by then is cut as an
+overflow (CAUSE 2) at its first late frame and closes with its abort record
+(Counters and last burst above). The abort record of a burst that keeps no
+data symbol can leave before the last records of an earlier burst. Every
+admitted burst thus closes, and its open place is freed when its last
+record or abort record has left.
+
 Configuration commit
 --------------------
 

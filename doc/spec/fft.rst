@@ -64,10 +64,30 @@ Frame scheduler
 Bursts
 ~~~~~~
 
-The scheduler keeps up to two admitted bursts in admission order. It issues
-the frames of the older burst first and starts the younger one only when
-the older has no frame left. A third admission while two bursts are alive
-is a protocol error (an assertion fires and the admission is ignored).
+The scheduler keeps the admitted bursts in a queue of ``HmMaxOpenBursts``
+(8) entries in admission order, one for every burst that hm_ctrl can hold
+open. It issues the frames of the oldest burst (the head) and starts the
+next one only when the head has no frame left. The other bursts wait with
+their start, slot and frame count. A live cut lowers the frame count of
+the burst it names, wherever that burst waits, to last_valid + 3, or to 0
+when none is valid. A head whose count is reached leaves the queue once no
+request of it is waiting.
+
+A cut with none valid can name a waiting burst only when that burst is the
+newest entry (the burst that hm_ctrl streams). That entry leaves the queue
+in the clock of the cut, and an admission in the same clock takes its
+place. It must not wait for the head, because its abort record can leave
+while the head still waits for credits, and hm_ctrl then frees its open
+place. The queue thus holds only open bursts and always has an entry for
+an admission. An admission into a full queue is a protocol error, and an assertion
+(``a_admit_room``) fires. A burst that waits until its samples have left
+the input ring reads them as an overflow when it reaches the head, and the
+overflow cut then closes it (Acquisition section, Input ring).
+
+The start lead of the time rule below needs one division per burst. The
+divider works on the head, or on the next entry once the head has its
+quotient, so a burst that has waited behind another starts without
+waiting for its quotient.
 
 For a burst with start s in the slot c = ``cfg_slots_i[burst.slot]``, frame
 m (m = 0 for CES1, 1 for CES2 and d + 2 for data symbol d) reads the N

@@ -47,7 +47,10 @@ module hm_fft_sched
     output req_t                                                  req_o
 );
 
-  localparam int unsigned NumEntries = 2;
+  // One entry for every burst that the sequencer can hold open
+  localparam int unsigned NumEntries = HmMaxOpenBursts;
+  localparam int unsigned EntryIndexWidth = hm_clog2(NumEntries);
+  localparam int unsigned EntryCountWidth = hm_clog2(NumEntries + 1);
   localparam int unsigned FrameWidth = HmSymIdxWidth + 1;
   localparam int unsigned LaneWidth = hm_clog2(HmMaxAntennas + 1);
   // One credit per symbol-buffer slot of hm_eq. The pool is the sum of both
@@ -82,9 +85,12 @@ module hm_fft_sched
     logic [QuotientWidth-1:0] quotient;
   } entry_t;
 
+  typedef logic [EntryIndexWidth-1:0] entry_index_t;
+
   entry_t entry_q[NumEntries];
   logic [NumEntries-1:0] entry_valid_q;
-  logic head_q;
+  entry_index_t head_q;
+  logic [EntryCountWidth-1:0] entry_count_q;
   logic loaded_q;
   logic [FrameWidth-1:0] next_frame_q;
   logic [HmTimeWidth-1:0] next_first_q;
@@ -121,7 +127,11 @@ module hm_fft_sched
   logic head_ready;
   logic head_done;
   logic admit;
-  logic tail;
+  logic room;
+  entry_index_t last;
+  entry_index_t tail;
+  logic last_drop;
+  logic [NumEntries-1:0] cut_match;
   logic load;
   logic take;
   logic raise;
@@ -170,8 +180,8 @@ module hm_fft_sched
   logic divider_done;
   logic signed [DividerWidth-1:0] divider_quotient;
   logic divider_start;
-  logic divider_entry;
-  logic divider_entry_q;
+  entry_index_t divider_entry;
+  entry_index_t divider_entry_q;
   logic divider_pending_q;
   logic signed [DividerWidth-1:0] dividend;
   logic [HmBurstIdWidth-1:0] divider_burst_q;
@@ -191,17 +201,34 @@ module hm_fft_sched
   assign head_ready = entry_valid_q[head_q] && loaded_q;
   assign head_done = head_ready && !req_valid_q && (next_frame_q >= head.frames);
 
-  // Admit into the free entry
-  assign tail = entry_valid_q[head_q] ? !head_q : head_q;
-  assign admit = burst_valid_i && !(&entry_valid_q);
   assign load = entry_valid_q[head_q] && !loaded_q;
   assign take = req_valid_q && req_ready_i;
   assign cut_hit = cut_valid_i && !cut_i.replay;
 
+  // Match a live cut against every entry
+  always_comb begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      cut_match[e] = cut_hit && entry_valid_q[e] && entry_q[e].burst.burst_id == cut_i.burst_id;
+    end
+  end
+
+  // Remove a waiting burst that a cut leaves without frames
+  // Only the stream burst, the newest entry, can be cut before its frames are requested. Its
+  // abort record can leave while older bursts still wait, and the sequencer then frees its
+  // open place, so the entry must go at once to keep a place for the next admission.
+  assign last = head_q + EntryIndexWidth'(entry_count_q - 1'b1);
+  assign last_drop = cut_match[last] && cut_i.none_valid && (last != head_q);
+
+  // Admit behind the newest entry, or in place of a removed one
+  assign tail = last_drop ? last : head_q + EntryIndexWidth'(entry_count_q);
+  assign room = (entry_count_q != EntryCountWidth'(NumEntries)) || last_drop;
+  assign admit = burst_valid_i && room;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_valid_q <= '0;
-      head_q        <= 1'b0;
+      entry_count_q <= '0;
+      head_q        <= '0;
       loaded_q      <= 1'b0;
       next_frame_q  <= '0;
       next_first_q  <= '0;
@@ -209,11 +236,18 @@ module hm_fft_sched
         entry_q[e] <= '0;
       end
     end else begin
+      entry_count_q <= entry_count_q + EntryCountWidth'(admit) - EntryCountWidth'(head_done) -
+          EntryCountWidth'(last_drop);
+
       // Retire the head
       if (head_done) begin
         entry_valid_q[head_q] <= 1'b0;
-        head_q                <= !head_q;
+        head_q                <= head_q + 1'b1;
         loaded_q              <= 1'b0;
+      end
+
+      if (last_drop) begin
+        entry_valid_q[last] <= 1'b0;
       end
 
       // Take a new burst
@@ -245,22 +279,21 @@ module hm_fft_sched
       end
 
       // Limit a cut burst
-      if (cut_hit) begin
-        for (int unsigned e = 0; e < NumEntries; e++) begin
-          if (entry_valid_q[e] && entry_q[e].burst.burst_id == cut_i.burst_id) begin
-            if (cut_i.none_valid) begin
-              entry_q[e].frames <= '0;
-            end else if (FrameWidth'(cut_i.last_valid) + FrameWidth'(CesFrames + 1) <
-                         entry_q[e].frames) begin
-              entry_q[e].frames <= FrameWidth'(cut_i.last_valid) + FrameWidth'(CesFrames + 1);
-            end
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        if (cut_match[e] && !(admit && tail == EntryIndexWidth'(e))) begin
+          if (cut_i.none_valid) begin
+            entry_q[e].frames <= '0;
+          end else if (FrameWidth'(cut_i.last_valid) + FrameWidth'(CesFrames + 1) <
+                       entry_q[e].frames) begin
+            entry_q[e].frames <= FrameWidth'(cut_i.last_valid) + FrameWidth'(CesFrames + 1);
           end
         end
       end
 
       // Store the lead quotient
       if (divider_done && entry_valid_q[divider_entry_q] &&
-          entry_q[divider_entry_q].burst.burst_id == divider_burst_q) begin
+          entry_q[divider_entry_q].burst.burst_id == divider_burst_q &&
+          !(last_drop && last == divider_entry_q)) begin
         entry_q[divider_entry_q].quotient_valid <= 1'b1;
         entry_q[divider_entry_q].quotient <= divider_quotient;
       end
@@ -318,7 +351,7 @@ module hm_fft_sched
 
   // Divide once per burst
   assign divider_entry = (entry_valid_q[head_q] && !entry_q[head_q].quotient_valid) ?
-      head_q : !head_q;
+      head_q : head_q + 1'b1;
   assign divider_cfg = cfg_slots_i[entry_q[divider_entry].burst.slot];
   assign divider_start = !divider_busy && !divider_pending_q && entry_valid_q[divider_entry] &&
       !entry_q[divider_entry].quotient_valid;
@@ -326,7 +359,7 @@ module hm_fft_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       divider_pending_q <= 1'b0;
-      divider_entry_q   <= 1'b0;
+      divider_entry_q   <= '0;
       divider_burst_q   <= '0;
     end else if (divider_start) begin
       divider_pending_q <= 1'b1;
@@ -612,6 +645,11 @@ module hm_fft_sched
     end
   end
 
+  // Wrap the entry indices as a power of two
+  if (NumEntries != (1 << EntryIndexWidth)) begin : g_entry_wrap
+    $error("hm_fft_sched needs a power-of-two number of entries");
+  end
+
 `ifndef SYNTHESIS
   // Skip the evaluation at time zero, which sees the random power-up state
   // before the testbench has driven the reset.
@@ -688,9 +726,19 @@ module hm_fft_sched
       frame_cancel_i |-> 32'(live_held_q) >= 32'(frame_cancel_i) + 32'(frame_drop_i) +
       32'(credit_i && !credit_replay_i));
 
-  // At most two bursts alive
+  // Every admission finds an entry, and the count follows the entries
   a_admit_room :
-  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) burst_valid_i |-> !(&entry_valid_q));
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) burst_valid_i |-> room);
+  a_entry_count :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) 32'($countones(
+      entry_valid_q
+  )) == 32'(entry_count_q));
+
+  // A waiting burst cut before its first frame is the newest one
+  a_cut_waiting_last :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      cut_hit && cut_i.none_valid && ((cut_match & ~(NumEntries'(1) << head_q)) != '0) |->
+      cut_match[last]);
 
   // Shift orders arrive before their frame is requested, and the queue never overflows
   a_shift_in_time :

@@ -1,4 +1,4 @@
-"""Build hm_fft_sched alone on both builds and run its window shift and replay tests."""
+"""Build hm_fft_sched alone on both builds and run its window shift, replay and burst queue tests."""
 
 import sys
 from pathlib import Path
@@ -41,6 +41,11 @@ REPLAY_TESTS = [
     "replay_live_2048",
 ]
 
+QUEUE_TESTS = [
+    "queue_held_bursts",
+    "queue_newest_cut",
+]
+
 
 def run(build, module, testcase):
     small = build == "small"
@@ -66,3 +71,9 @@ def test_sched_shift(build, testcase):
 @pytest.mark.parametrize("testcase", REPLAY_TESTS)
 def test_sched_replay(build, testcase):
     run(build, "sched_replay_tb", testcase)
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("testcase", QUEUE_TESTS)
+def test_sched_queue(build, testcase):
+    run(build, "sched_queue_tb", testcase)
