@@ -94,10 +94,9 @@ def test_stalled_antenna():
     run_top("stalled_antenna")
 
 
-@pytest.mark.parametrize("plateau, n128", [(32, False), (16, False), (16, True)], ids=["32", "16", "16-n128"])
-def test_training_cut_by_new_burst(plateau, n128):
-    env = {"HM_PLATEAU": str(plateau), "HM_N128": "1" if n128 else ""}
-    run_top("training_cut_by_new_burst", extra_env=env, suffix=f"_plateau{plateau}{'_n128' if n128 else ''}")
+@pytest.mark.parametrize("case", ["32", "16", "16-n128", "21-half", "21-end", "repeat"])
+def test_training_cut_by_new_burst(case):
+    run_top("training_cut_by_new_burst", extra_env={"HM_CUT_CASE": case}, suffix=f"_{case}")
 
 
 def test_target1_acquisition():

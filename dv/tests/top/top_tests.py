@@ -8,6 +8,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
 import hm_regs
+import latency_tests as latency
 from hm_env import ExpectedBurst, Testbench
 from hm_model import airif, channel, receiver, stimulus
 from hm_model import float as reference
@@ -554,47 +555,178 @@ def model_last_burst(trace):
     return (trace.start, trace.acq.coarse_offset, trace.freq, kept, trace.cause or 0)
 
 
+# Cuts of a training block by a new burst, each case as (det_plateau, N = 128 geometry, cut, seed, latency checked).
+# The cut is the vector of the cut block's training at which the new burst starts, or "repeat" for a
+# block followed at its end by the same burst sent again with the opposite sign.
+
+TRAINING_CUTS = {
+    "32": (32, None, "half", 12, True),
+    "16": (16, None, "half", 12, True),
+    "16-n128": (16, "shifted_pilots", "half", 12, False),
+    "21-half": (21, "reset_pilots", 3 * 128 // 2 + 3, 13, True),
+    "21-end": (21, "reset_pilots", 2 * 128 - 24, 12, True),
+    "repeat": (8, "reset_pilots", "repeat", 12, True),
+}
+CUT_GEOMETRIES = {
+    None: {},
+    "shifted_pilots": dict(fft_log2=7, cp_len=8, occ_half=52, pilot_bin=[-50, -20, 10, 40]),
+    "reset_pilots": dict(fft_log2=7, cp_len=8, occ_half=52, pilot_bin=[-43, -15, 14, 42]),
+}
+
+
+def training_cut_stream(tb, cfg, cut):
+    """The cut block's burst and the new burst with the samples of both, and the new burst's start."""
+    n_fft = airif.fft_size(cfg)
+    offsets = [4.2 * n_fft / 512, -9.6 * n_fft / 512]
+    first = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=offsets[0], snr_db=HIGH_SNR_DB)], tb.num_antennas, tb.rng)
+    second = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=offsets[1], snr_db=HIGH_SNR_DB)], tb.num_antennas, tb.rng, gap=0)
+    junction = first.bursts[0].start + (n_fft + n_fft // 2 if cut == "half" else cut)
+    re = [np.concatenate([a[:junction], b]) for a, b in zip(first.re, second.re)]
+    im = [np.concatenate([a[:junction], b]) for a, b in zip(first.im, second.im)]
+    return first.bursts[0].burst, second.bursts[0].burst, re, im, junction + second.bursts[0].start
+
+
+def data_latencies(probe, cfg, start, burst_id):
+    """Clocks from the last sample of every data symbol of a burst to its last LLR, None for a missing record."""
+    n_fft, cp = airif.fft_size(cfg), cfg["cp_len"]
+    latencies = []
+    for d in range(cfg["num_symbols"]):
+        last_sample = probe.vector_clock[start + 2 * n_fft + (d + 3) * (n_fft + cp) - 1]
+        end = probe.record_end.get((burst_id, d))
+        latencies.append(None if end is None else end - last_sample)
+    return latencies
+
+
+def over_bound(cfg, latencies):
+    bound = 2 * (airif.fft_size(cfg) + cfg["cp_len"]) * cfg["sample_period"] + latency.LATENCY_MARGIN
+    return bound, [(d, clocks) for d, clocks in enumerate(latencies) if clocks is None or clocks > bound]
+
+
+def candidates_in_acquisition(probe):
+    """Candidates that came while the one before had neither a fine estimate nor an admission."""
+    candidates = probe.events["cand"]
+    ends = probe.events["fine"] + probe.events["burst"]
+    return [later for earlier, later in zip(candidates, candidates[1:]) if not any(earlier < clock <= later for clock in ends)]
+
+
+async def repeated_training_block(tb, probe, cfg):
+    """A burst's training block, then the whole burst again with the opposite sign.
+
+    The pairs across the junction correlate with the opposite sign, so the
+    detector raises a candidate for each of the three apexes, N vectors
+    apart. At N = 128 and R = 4 acquisition and fine estimate take 513 clocks
+    from the candidate (Data movement section, Latency), one more than the
+    512 clocks between the first two candidates, so the second candidate
+    meets the first in fine estimation and replaces it. The model finishes
+    its fine estimate later than that section states, so it is not used here.
+    """
+    n_fft = airif.fft_size(cfg)
+    tb.model_unknown("the model's fine estimate ends later than the Latency section states, so it replaces other candidates")
+    scenario = channel.Scenario(epsilon=3.0, snr_db=HIGH_SNR_DB)
+    first = stimulus.burst_stream([cfg], [scenario], tb.num_antennas, tb.rng, lead=2 * n_fft + 600)
+    start = first.bursts[0].start
+    junction = start + 2 * n_fft
+    re = [np.concatenate([a[:junction], np.clip(-a[start:], -2048, 2047)]) for a in first.re]
+    im = [np.concatenate([a[:junction], np.clip(-a[start:], -2048, 2047)]) for a in first.im]
+    burst = first.bursts[0].burst
+    for _ in range(3):
+        tb.scoreboard.expect(ExpectedBurst(cfg, burst))
+    tb.log.info("training block at vector %d, the same burst with the opposite sign from vector %d", start, junction)
+    tb.send(re, im)
+    await tb.drain_inputs()
+    await tb.wait_records(cfg["num_symbols"], 4 * symbol_cycles(cfg, 10) + 20_000)
+    await ClockCycles(tb.dut.clk, 2000)
+    tb.log.info("candidates at clocks %s, acquisition results %s, fine estimates %s, admissions %s", probe.events["cand"],
+                probe.events["acq"], probe.events["fine"], probe.events["burst"])
+
+    # The records of the last admitted burst are checked whole below, whichever expected burst they were matched to
+    tb.assert_clean(allow_missing=True)
+
+    # Check that a candidate met the one before in acquisition or fine estimation
+    overlapped = candidates_in_acquisition(probe)
+    tb.log.info("candidates that met the one before in acquisition or fine estimation: %s", overlapped)
+    assert overlapped, f"candidates at {probe.events['cand']} met no candidate still in acquisition"
+
+    # Check that only the last admitted burst delivers data and every earlier one closes with none valid
+    ids = sorted({r.header["burst_id"] for r in tb.decoder.records})
+    last = ids[-1]
+    delivered = sorted(r.header["symbol"] for r in tb.decoder.records if r.header["burst_id"] == last and not r.header["abort"])
+    earlier = [r.header for r in tb.decoder.records if r.header["burst_id"] != last]
+    tb.log.info("burst ids %s, burst %d delivers symbols %s, records of earlier bursts %s", ids, last, delivered,
+                [(h["burst_id"], h["symbol"], h["abort"], h["none_valid"]) for h in earlier])
+    assert delivered == list(range(cfg["num_symbols"])), f"burst {last} delivers symbols {delivered}"
+    assert all(h["abort"] and h["none_valid"] for h in earlier), f"an earlier burst left a data record: {earlier}"
+    assert tb.scoreboard.bit_errors == 0, f"{tb.scoreboard.bit_errors} bit errors"
+
+    # Check the counters against the candidates, admissions and cuts
+    counters = {name: await hm_regs.read(tb, name) for name in ("CNT_BURSTS", "CNT_MISSING_LOCKS", "CNT_FALSE_ALARMS", "CNT_ABORTS",
+                                                                  "CNT_DROPPED_SYMBOLS")}
+    tb.log.info("counters %s", counters)
+    assert counters["CNT_BURSTS"] == len(ids), f"CNT_BURSTS {counters['CNT_BURSTS']} for burst ids {ids}"
+    assert counters["CNT_MISSING_LOCKS"] >= len(overlapped), f"{len(overlapped)} replaced candidates, CNT_MISSING_LOCKS {counters['CNT_MISSING_LOCKS']}"
+    assert counters["CNT_ABORTS"] == len(earlier), f"CNT_ABORTS {counters['CNT_ABORTS']} for {len(earlier)} abort records"
+    assert counters["CNT_DROPPED_SYMBOLS"] == len(earlier) * cfg["num_symbols"], f"CNT_DROPPED_SYMBOLS {counters['CNT_DROPPED_SYMBOLS']}"
+    start_seen = await hm_regs.read(tb, "LB_START")
+    assert abs(start_seen - junction) <= 2, f"LB_START {start_seen} for the burst at vector {junction}"
+
+    # Measure the last burst's data symbols
+    latencies = data_latencies(probe, cfg, junction, last)
+    bound, late = over_bound(cfg, latencies)
+    tb.log.info("burst %d: latencies %s, bound %d", last, latencies, bound)
+    assert not late, f"data symbols (index, clocks) over the bound {bound}: {late}"
+
+
 @cocotb.test()
 async def training_cut_by_new_burst(dut):
     """A training block cut off by a new burst: the new burst leaves whole under its own id.
 
     The cut block's own candidate may lock. Cut halfway through its second
-    copy, it locks on the junction of the two copies, N/2 early, and the new
-    burst then cuts it with none valid. At N = 128 and CP = 8 the new burst
-    locks about 30 vectors after the last sample of the cut block's first
-    data frame, so that frame is discarded on its way to the output.
+    copy, it locks on the junction of the two copies, N/2 early, and cut
+    20 to 34 vectors before the end of that copy it locks on its own start.
+    The new burst then cuts it with none valid. At N = 128 and CP = 8 the
+    new burst locks after the cut block's first frames were requested, and
+    every data symbol of the new burst must still leave within
+    2(N + CP)R + 600 clocks of its last sample. A block followed at its end
+    by the same burst with the opposite sign gives a candidate while the
+    sequencer still acquires or estimates the one before.
     """
-    tb = await bench(dut, seed=12)
-    plateau = int(os.environ.get("HM_PLATEAU", "32"))
-    small = dict(fft_log2=7, cp_len=8, occ_half=52, pilot_bin=[-50, -20, 10, 40]) if os.environ.get("HM_N128") else {}
-    cfg = first_config(num_symbols=4, det_plateau=plateau, **small)
+    case = os.environ.get("HM_CUT_CASE", "32")
+    plateau, geometry, cut, seed, bounded = TRAINING_CUTS[case]
+    tb = await bench(dut, seed=seed)
+    probe = latency.Probe(dut, tb.num_antennas)
+    cocotb.start_soon(probe.run())
+    cfg = first_config(num_symbols=4, det_plateau=plateau, **CUT_GEOMETRIES[geometry])
     status = await hm_regs.configure(tb, cfg)
     assert status == 0, f"commit rejected with reason {status}"
-    n_fft = airif.fft_size(cfg)
-    offsets = [4.2 * n_fft / 512, -9.6 * n_fft / 512]
-    first = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=offsets[0], snr_db=HIGH_SNR_DB)], tb.num_antennas, tb.rng)
-    second = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=offsets[1], snr_db=HIGH_SNR_DB)], tb.num_antennas, tb.rng, gap=0)
-    cut = first.bursts[0].start + n_fft + n_fft // 2
-    re = [np.concatenate([a[:cut], b]) for a, b in zip(first.re, second.re)]
-    im = [np.concatenate([a[:cut], b]) for a, b in zip(first.im, second.im)]
+    if cut == "repeat":
+        await repeated_training_block(tb, probe, cfg)
+        return
+    cut_burst, new_burst, re, im, new_start = training_cut_stream(tb, cfg, cut)
+    tb.log.info("case %s: det_plateau %d, cut %s, new burst at vector %d", case, plateau, cut, new_start)
     tb.send(re, im)
 
-    # Take from the model what becomes of the cut block's candidate
+    # Take from the model what becomes of the cut block's candidate, and every candidate that a newer one replaced
     run = tb.stream.run or tb.stream.evaluate()
     assert run is not None, "the model cannot place this stream"
+    model = receiver.Receiver(receiver.Options(num_antennas=tb.num_antennas))
+    model.run_stream(*tb.stream.samples(), tb.stream.activations)
+    replaced = [t for t in model.started if all(t.candidate.time != b.candidate.time for b in run.bursts)]
+    replaced_times = {t.candidate.time for t in replaced}
     admitted = [t for t in run.bursts if t.admitted]
     rejected = [t for t in run.bursts if not t.admitted]
-    new_start = tb.stream.vectors - len(re[0]) + cut + second.bursts[0].start
     assert admitted and admitted[-1].start == new_start and admitted[-1].kept is None, "the model loses the new burst"
     cut_block = admitted[:-1]
-    for trace in run.bursts:
-        tb.log.info("model: candidate at vector %d, coarse start %d, %s, start %s, data symbols kept %s",
+    for trace in run.bursts + replaced:
+        tb.log.info("model: candidate at vector %d, coarse start %d, %s, start %s, data symbols kept %s%s",
                     trace.candidate.time, trace.candidate.coarse_start,
-                    "locked" if trace.acq.locked else "no lock", trace.start, trace.kept)
+                    "locked" if trace.acq.locked else "no lock", trace.start, trace.kept,
+                    ", replaced by a newer candidate" if trace.candidate.time in replaced_times else "")
     tb.log.info("model: new burst starts at vector %d, the cut block %s", new_start,
                 "is admitted and cut" if cut_block else "is not admitted")
-    tb.scoreboard.expect(ExpectedBurst(cfg, first.bursts[0].burst, locks=bool(cut_block)))
-    tb.scoreboard.expect(ExpectedBurst(cfg, second.bursts[0].burst))
+    if isinstance(cut, int):
+        assert cut_block, "the model does not admit the cut block, which this case needs"
+    tb.scoreboard.expect(ExpectedBurst(cfg, cut_burst, locks=bool(cut_block)))
+    tb.scoreboard.expect(ExpectedBurst(cfg, new_burst))
 
     # Read the cut block's last-burst registers after its abort record, before the new burst closes
     if cut_block:
@@ -604,6 +736,8 @@ async def training_cut_by_new_burst(dut):
         assert seen == want, f"last-burst registers of the cut block {seen}, model {want}"
     await tb.drain_inputs()
     await tb.wait_records(len(run.records), 4 * symbol_cycles(cfg, 10) + 20_000)
+    tb.log.info("candidates at clocks %s, acquisition results %s, fine estimates %s, admissions %s", probe.events["cand"],
+                probe.events["acq"], probe.events["fine"], probe.events["burst"])
     tb.assert_clean()
 
     # Check that the cut block leaves no data record
@@ -617,7 +751,7 @@ async def training_cut_by_new_burst(dut):
     assert seen == want, f"last-burst registers of the new burst {seen}, model {want}"
     expected = {
         "CNT_BURSTS": len(admitted),
-        "CNT_MISSING_LOCKS": len(rejected),
+        "CNT_MISSING_LOCKS": len(rejected) + len(replaced),
         "CNT_FALSE_ALARMS": len(run.false_alarms),
         "CNT_ABORTS": len(cut_block),
         "CNT_DROPPED_SYMBOLS": sum(t.cfg["num_symbols"] - t.kept for t in cut_block),
@@ -625,6 +759,23 @@ async def training_cut_by_new_burst(dut):
     counters = {name: await hm_regs.read(tb, name) for name in expected}
     tb.log.info("counters %s, model %s", counters, expected)
     assert counters == expected, f"counters {counters}, model {expected}"
+
+    # Check that each replaced candidate met the next one before its fine estimate
+    overlapped = candidates_in_acquisition(probe)
+    assert len(overlapped) >= len(replaced), f"candidates at {probe.events['cand']} met no candidate still in acquisition"
+
+    # Measure every data symbol of the new burst from its last sample to its last LLR
+    new_id = admitted[-1].burst_id
+    latencies = data_latencies(probe, cfg, new_start, new_id)
+    bound, late = over_bound(cfg, latencies)
+    training_end = probe.vector_clock[new_start + 2 * airif.fft_size(cfg) - 1]
+    first_request = probe.after("request", training_end)
+    tb.log.info("new burst %d: first request %s clocks after its last training sample, latencies %s, bound %d", new_id,
+                None if first_request is None else first_request - training_end, latencies, bound)
+    if bounded:
+        assert not late, f"data symbols of the new burst (index, clocks) over the bound {bound}: {late}"
+    elif late:
+        tb.log.warning("data symbols (index, clocks) over the bound %d, not checked in this case: %s", bound, late)
 
 
 # Acquisition targets
