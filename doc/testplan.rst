@@ -2274,6 +2274,29 @@ its last bin. The storm therefore sends its cuts back to back, one every
 transform. Six cuts within one flight are driven only at the ports of
 hm_chest, by its unit test cuts_beyond_memory.
 
+Open bursts behind a held-off output
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These cocotb tests are in ``dv/tests/top/open_burst_tests.py`` and the
+pytest nodes in ``test_open_burst.py``. Each takes the reset set with
+S = 6, holds ``m_llr_tready`` low from the start, sends its bursts one
+prefix apart at 35 dB and releases the output four input-ring depths (BUILD
+field, times R clocks) after the last burst's last sample.
+
+=======================================  ======================================================================
+test                                     what it checks
+=======================================  ======================================================================
+test_three_bursts_held                   three bursts on each build (``[large]``, ``[small]``); no assertion
+                                         fires, every admitted burst closes exactly once after the release,
+                                         with all its records or with its kept records and one abort record,
+                                         within 400,000 clocks and with the watchdog's idle limit of 200,000
+                                         clocks; every record equals the model cut where the abort records
+                                         say; CNT_BURSTS, CNT_MISSING_LOCKS 0, CNT_ABORTS, CNT_DROPPED_SYMBOLS
+                                         and CNT_OVERFLOWS agree with the abort records, and LB_RESULT with
+                                         the last burst to close; a later burst is then received whole
+test_many_bursts_held                    the same with seven bursts on the large build, at most eight open
+=======================================  ======================================================================
+
 Held-off output results
 ~~~~~~~~~~~~~~~~~~~~~~~
 
