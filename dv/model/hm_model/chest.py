@@ -1,5 +1,6 @@
 """Bit-exact model of the hm_chest estimate and noise variance."""
 
+import math
 from dataclasses import dataclass
 
 import numpy as np
@@ -17,6 +18,12 @@ PHASOR_SHIFT = 14
 VARIANCE_SHIFT = 28
 SMOOTH_TABLE = {1: 32768, 2: 16384, 3: 10923, 4: 8192, 5: 6554, 6: 5461, 7: 4681}
 MANTISSA_BITS = 11
+RAMP_POINTS = 2048
+RAMP_OCTANT = 256
+RAMP_ONE = 1 << 14
+SUM_BITS = 18
+OCTANT_COS = [math.floor(RAMP_ONE * math.cos(2 * math.pi * i / RAMP_POINTS) + 0.5) for i in range(RAMP_OCTANT + 1)]
+OCTANT_SIN = [math.floor(RAMP_ONE * math.sin(2 * math.pi * i / RAMP_POINTS) + 0.5) for i in range(RAMP_OCTANT + 1)]
 
 
 @dataclass
@@ -62,19 +69,52 @@ def noise_code(variance):
     return (t << MANTISSA_BITS) | (variance >> t)
 
 
-def smooth(u, span):
-    """Smoothed estimate of one antenna's doubled values u, band edges truncated."""
-    u = np.asarray(u, dtype=np.int64)
-    count = len(u)
+def ramp_phasor(k, fft_log2, span):
+    """P(k) = (p_c, p_s), the twiddle that stands for exp(+j 2 pi 4 k / N), (2^14, 0) at span 1."""
+    m = (int(k) << (13 - fft_log2)) % RAMP_POINTS if span > 1 else 0
+    j, quadrant = m % 512, m // 512
+    c, s = (OCTANT_COS[j], OCTANT_SIN[j]) if j <= RAMP_OCTANT else (OCTANT_SIN[512 - j], OCTANT_COS[512 - j])
+    return ((c, s), (-s, c), (-c, -s), (s, -c))[quadrant]
+
+
+def ramp_phasors(cfg):
+    """Ramp phasors of the occupied list as two arrays."""
+    pairs = [ramp_phasor(k, cfg["fft_log2"], cfg["smooth_span"]) for k in airif.occupied(cfg)]
+    return np.array([p[0] for p in pairs], dtype=np.int64), np.array([p[1] for p in pairs], dtype=np.int64)
+
+
+def ramp_free_sum(a1, a2, rotation, ramp):
+    """u' = P u with one rounding, CES2 derotated by q = r* P."""
+    r_c, r_s = rotation
+    p_c, p_s = ramp
+    q_c = (r_c * p_c + r_s * p_s + (1 << 13)) >> 14
+    q_s = (r_c * p_s - r_s * p_c + (1 << 13)) >> 14
+    u_re = a1[0] * p_c - a1[1] * p_s + a2[0] * q_c - a2[1] * q_s
+    u_im = a1[0] * p_s + a1[1] * p_c + a2[1] * q_c + a2[0] * q_s
+    return common.saturate((u_re + (1 << 13)) >> 14, SUM_BITS), common.saturate((u_im + (1 << 13)) >> 14, SUM_BITS)
+
+
+def smooth(u_re, u_im, span, ramp):
+    """Smoothed estimate of one antenna from its ramp-free values u', band edges truncated, ramp restored."""
+    u_re = np.asarray(u_re, dtype=np.int64)
+    u_im = np.asarray(u_im, dtype=np.int64)
+    count = len(u_re)
     half = (span - 1) // 2
-    total = np.cumsum(np.concatenate([[0], u]))
     index = np.arange(count)
     low = np.maximum(index - half, 0)
     high = np.minimum(index + half, count - 1)
-    window = total[high + 1] - total[low]
-    n = high - low + 1
-    factor = np.array([SMOOTH_TABLE[int(k)] for k in n], dtype=np.int64)
-    return common.saturate((window * factor + (1 << 15)) >> 16, STORE_BITS)
+    total_re = np.cumsum(np.concatenate([[0], u_re]))
+    total_im = np.cumsum(np.concatenate([[0], u_im]))
+    s_re = total_re[high + 1] - total_re[low]
+    s_im = total_im[high + 1] - total_im[low]
+    factor = np.array([SMOOTH_TABLE[int(k)] for k in high - low + 1], dtype=np.int64)
+
+    # Restore the ramp and divide by the window size in one coefficient
+    q_c = (factor * ramp[0] + (1 << 9)) >> 10
+    q_s = (factor * ramp[1] + (1 << 9)) >> 10
+    h_re = common.saturate((s_re * q_c + s_im * q_s + (1 << 19)) >> 20, STORE_BITS)
+    h_im = common.saturate((s_im * q_c - s_re * q_s + (1 << 19)) >> 20, STORE_BITS)
+    return h_re, h_im
 
 
 def coherence(u_re, u_im, half):
@@ -134,6 +174,7 @@ def estimate(ces1, ces2, cfg, num_antennas):
     variance = np.zeros(num_antennas, dtype=np.int64)
     codes = np.zeros(num_antennas, dtype=np.int64)
     c_re = c_im = pair_energy = 0
+    ramp = ramp_phasors(cfg)
     for a in active:
         w_re, w_im = common.cmult(a2[a][0], a2[a][1], r_c, r_s, DEROTATE_BITS, PHASOR_SHIFT, conjugate=True)
         u_re, u_im = a1[a][0] + w_re, a1[a][1] + w_im
@@ -143,6 +184,6 @@ def estimate(ces1, ces2, cfg, num_antennas):
         energy = int(np.sum(d_re * d_re + d_im * d_im))
         variance[a] = (energy * divisor) >> VARIANCE_SHIFT
         codes[a] = noise_code(variance[a])
-        h_re[a] = smooth(u_re, cfg["smooth_span"])
-        h_im[a] = smooth(u_im, cfg["smooth_span"])
+        free_re, free_im = ramp_free_sum(a1[a], a2[a], (r_c, r_s), ramp)
+        h_re[a], h_im[a] = smooth(free_re, free_im, cfg["smooth_span"], ramp)
     return Estimate(h_re, h_im, exponent, codes, variance, active, (r_c, r_s), angle, (c_re, c_im, pair_energy))

@@ -9,9 +9,9 @@ import hm_common_model as common
 from . import airif
 
 RECIP_WIDTH = 16
-D_MAX = (1 << 32) - 1
 Z_BITS = 36
-D_BITS = 34
+D_BITS = 45
+DIVISOR_SHIFT = D_BITS - RECIP_WIDTH
 ZT_BITS = 21
 OUT_BITS = 16
 RELIABILITY_MAX = 65535
@@ -58,7 +58,7 @@ def combine(y_re, y_im, exponents, h_re, h_im, bank_exponents, weights, antennas
         p_im = yi * hr - yr * hi
         energy = hr * hr + hi * hi
         q, w = weights[a].q, weights[a].w
-        d_a = np.array([min((int(e) * q) >> (w + 4), D_MAX) for e in energy], dtype=object)
+        d_a = np.array([(int(e) * q) >> (w + 4) for e in energy], dtype=object)
         shift = w + 6 - (int(exponents[a]) - int(bank_exponents[a]))
         za_re = np.array([min(max(shift_signed(int(v) * q, shift), -z_top), z_top - 1) for v in p_re], dtype=object)
         za_im = np.array([min(max(shift_signed(int(v) * q, shift), -z_top), z_top - 1) for v in p_im], dtype=object)
@@ -79,10 +79,10 @@ def divide(z_re, z_im, d):
         if value == 0:
             continue
         zeros = D_BITS - value.bit_length()
-        divisor = (value << zeros) >> 18
+        divisor = (value << zeros) >> DIVISOR_SHIFT
         q = int(common.recip(divisor, RECIP_WIDTH))
         for part, out in ((z_re, x_re), (z_im, x_im)):
-            zt = min(max((int(part[i]) << zeros) >> 18, -zt_top), zt_top - 1)
+            zt = min(max((int(part[i]) << zeros) >> DIVISOR_SHIFT, -zt_top), zt_top - 1)
             out[i] = min(max((zt * q + (1 << 19)) >> 20, -out_top), out_top - 1)
         rel[i] = min(RELIABILITY_MAX, value >> 8)
     return x_re, x_im, rel

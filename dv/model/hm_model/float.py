@@ -83,14 +83,15 @@ def fine_offset(rx, start, grid, n_fft):
 # Channel estimate and equalization
 
 
-def smooth(values, span):
-    """Moving average over `span` subcarriers, truncated at the band edges."""
+def smooth(values, span, ramp=None):
+    """Moving average over `span` subcarriers, truncated at the band edges, taken with `ramp` removed."""
     if span <= 1:
         return values
+    ramp = np.ones(len(values)) if ramp is None else ramp
     kernel = np.ones(span)
-    total = np.convolve(values, kernel, mode="same")
+    total = np.convolve(values / ramp, kernel, mode="same")
     count = np.convolve(np.ones(len(values)), kernel, mode="same")
-    return total / count
+    return total / count * ramp
 
 
 @dataclass
@@ -182,7 +183,8 @@ class Receiver:
         y2 = frame(start + 2 * n_fft + (n_fft + cp))
         rotation = np.angle(np.sum(y2 * np.conj(y1)))
         y2 = y2 * np.exp(-1j * rotation)
-        chan = smooth_rows((y1 + y2) / 2 / ces, self.cfg["smooth_span"])
+        advance_ramp = np.exp(-2j * np.pi * self.advance * airif.occupied(self.cfg) / n_fft)
+        chan = smooth_rows((y1 + y2) / 2 / ces, self.cfg["smooth_span"], advance_ramp)
         count = y1.shape[1]
         noise = np.sum(np.abs(y1 - y2) ** 2, axis=1) / (2 * count) * count / (count - 1)
         result.noise_var = noise
@@ -325,8 +327,8 @@ def mean_difference(measures, n_fft, cp):
     return float(np.mean(estimates))
 
 
-def smooth_rows(values, span):
-    return np.array([smooth(row, span) for row in values])
+def smooth_rows(values, span, ramp=None):
+    return np.array([smooth(row, span, ramp) for row in values])
 
 
 def max_log_llr(points, reliability, modulation):

@@ -333,6 +333,59 @@ def test_chest_noise_variance_and_estimate():
     assert chest.noise_code(2047) == 2047 and chest.noise_code(2048) == (1 << 11) | 1024
 
 
+def flat_estimate(cfg, gain, span):
+    """Estimate of antenna 0 for a flat channel seen through windows that start 4 samples early."""
+    n_fft = airif.fft_size(cfg)
+    k = airif.occupied(cfg)
+    value = 4 * gain * airif.ces_values(cfg) * np.exp(-2j * np.pi * 4 * k / n_fft)
+    re = np.zeros((4, n_fft), dtype=np.int64)
+    im = np.zeros((4, n_fft), dtype=np.int64)
+    re[0, k % n_fft] = np.round(value.real)
+    im[0, k % n_fft] = np.round(value.imag)
+    frame = (re, im, [0, 0, 0, 0], 0x1)
+    bank = chest.estimate(frame, frame, dict(cfg, smooth_span=span, ant_mask=0x1), 4)
+    return bank.h_re[0], bank.h_im[0]
+
+
+def test_chest_smoothing_keeps_flat_channel():
+    """With the advance ramp removed, every span leaves a flat channel within 8 LSB (3 below 2^13) of span 1."""
+    for log2 in range(7, 12):
+        n_fft = 1 << log2
+        cfg = airif.make_config(fft_log2=log2, occ_half=7 * n_fft // 16 - 1, pilot_bin=[-n_fft // 4, n_fft // 4])
+        for magnitude, bound in ((32000, 8), (8000, 3)):
+            gain = magnitude * np.exp(0.7j)
+            base_re, base_im = flat_estimate(cfg, gain, 1)
+            worst = 0
+            for span in (3, 5, 7):
+                h_re, h_im = flat_estimate(cfg, gain, span)
+                worst = max(worst, int(np.max(np.abs(h_re - base_re))), int(np.max(np.abs(h_im - base_im))))
+            print(f"N={n_fft}, magnitude {magnitude}: largest smoothing error {worst} LSB")
+            assert worst <= bound
+
+    # Check the phasor table against the exact rounding
+    for k in range(-1023, 1024, 7):
+        m = (4 * k) % 2048
+        assert chest.ramp_phasor(k, 11, 3) == (round(16384 * np.cos(2 * np.pi * m / 2048)), round(16384 * np.sin(2 * np.pi * m / 2048)))
+    assert chest.ramp_phasor(-5, 9, 1) == (16384, 0)
+
+
+def test_eq_energy_not_saturated():
+    """An antenna whose D_a passes 2^32 keeps its exact energy, and x stays Z/D."""
+    h_re = np.array([[30000, -20000]] + [[0, 0]] * 3, dtype=np.int64)
+    h_im = np.array([[-12000, 25000]] + [[0, 0]] * 3, dtype=np.int64)
+    y_re = 4 * h_re
+    y_im = 4 * h_im
+    weights = [eq.weight(640)] * 4
+    z_re, z_im, d = eq.combine(y_re, y_im, [0] * 4, h_re, h_im, [0] * 4, weights, [0])
+    energy = h_re[0].astype(object) ** 2 + h_im[0].astype(object) ** 2
+    exact = [(int(e) * weights[0].q) >> (weights[0].w + 4) for e in energy]
+    print(f"D {list(d)}, Z {list(z_re)}")
+    assert list(d) == exact and min(exact) >= 1 << 32
+    x_re, x_im, rel = eq.divide(z_re, z_im, d)
+    assert np.all(np.abs(x_re - 4096) <= 2) and np.all(np.abs(x_im) <= 2)
+    assert np.all(rel == 65535)
+
+
 def test_eq_division_error_bound():
     """x stays within 2 LSB of Z/D and the corrected value within 4 LSB of x c."""
     rng = np.random.default_rng(10)
