@@ -157,7 +157,9 @@ per clock, pairs in ascending index. The first beat carries ``first`` and
 ``pilot_desc_o`` (the frame's descriptor), the last carries ``last``. Each
 value is exactly the x of its bin from step 5 under Division (0 when D = 0),
 the same integer that is written into the symbol buffer. No phase or ramp
-correction and no further scaling is applied. A frame that is discarded
+correction and no further scaling is applied, because hm_track refers every
+pair to the ramp that it predicts for the symbol itself (Pilot tracker,
+Predicted ramp). A frame that is discarded
 before its last bin sends no pilots. Every other data frame sends them, and
 hm_eq then expects exactly one correction for it. Corrections arrive in the
 order in which the pilots left.

@@ -72,6 +72,61 @@ k_i            ``c.pilot_bin[pair]`` as an 11-bit two's complement number
 x_i            2 k_i + 1, the centre of pair i in half subcarriers
 =============  ==============================================================
 
+Predicted ramp
+--------------
+
+hm_eq removes from the data of symbol d the ramp given by the ``slope`` of
+its correction, pivoted at DC. Before a pair enters the pilot vector, the
+slope fit or the offset loop, hm_track turns it back by the ramp that it
+predicts for the symbol, so every estimator sees only what the prediction
+leaves. The common phase is then the phase at DC for every pilot map, and
+pairs near the band edges stay close to it however far the window drifts
+against the symbol. The pilot map therefore need not be symmetric about DC.
+
+The predicted slope π_d, in 2^-18 turn per subcarrier, is formed from the
+state that the context's previous frame left (Slope tracking) and from the
+shift that the frame carries. If the frame loads its context, π_d = 0.
+Otherwise
+
+.. math::
+
+   S' = S + wrap_{24}(T_d - T_{prev} - L), \quad
+   p' = wrap_{32}(s + (g >>> 8))
+
+   \sigma_p = (p' + 128) >>> 8 \text{ if } o = 1, \quad \sigma_p = 0 \text{ if } o = 0
+
+   \pi_d = sat_{16}(\sigma_p + S' Q)
+
+with s, g, o and S as the previous frame of the context left them, and
+σ_p computed without wrapping. S' is the shift count that the frame itself
+will reach. σ_p is exactly σ_s of step 6 under Slope tracking without the
+frame's own measurement, and it uses the same gate o, so π_d differs from
+the frame's ``slope`` only by the filter's correction of that frame.
+
+For pair i, with the product P_i = π_d x_i in 2^-19 turn (exact, 27 bits),
+
+.. math::
+
+   m_i = ((P_i + 2^7) >> 8) \bmod 2048, \quad
+   \theta_i = ((P_i + 2^2) >> 3) \bmod 2^{16}
+
+where >> is an arithmetic shift (floor). m_i is the pair's ramp in
+2^-11 turn and θ_i the same ramp in 2^-16 turn. The pair's difference is
+rotated by the twiddle W(m_i) = (W_re, W_im) of the FFT section (Twiddle
+table), the rounded value of 16384 exp(-j 2π m_i / 2048):
+
+.. math::
+
+   r_{i,re} = (\Delta_{i,re} W_{re} - \Delta_{i,im} W_{im} + 2^{13}) >> 14
+
+   r_{i,im} = (\Delta_{i,re} W_{im} + \Delta_{i,im} W_{re} + 2^{13}) >> 14
+
+each saturated to 18 bits, which never takes effect, because \|r_i\|
+exceeds \|Δ_i\| < 92,682 by at most 5 LSB. Δ_i is defined below. The index m_i
+resolves the ramp to 2^-12 turn, which moves the common phase by at most
+1.6 x 10^-3 rad. The slope fit uses the exact θ_i instead, so this
+rounding never reaches the slope.
+
 Common phase error
 ------------------
 
@@ -81,9 +136,11 @@ Each beat gives the difference and the sum of its pair (17 bits, exact):
 
    \Delta_i = Z_{l,i} - Z_{u,i}, \quad \Sigma_i = Z_{l,i} + Z_{u,i}
 
-The pilot vector is G = p(d) Σ_i Δ_i (21 bits), which points along the
-common phase error φ. G is shifted right (floor) by the least s >= 0 that
-brings both parts into [-2^17, 2^17), and ``hm_cordic`` in vectoring mode
+The pilot vector is G = p(d) Σ_i r_i (22 bits), with the rotated
+differences r_i of Predicted ramp. It points along the common phase error φ
+at DC, up to the prediction's error times the centre of the pilot map.
+G is shifted right (floor) by the least s >= 0 that brings both parts
+into [-2^17, 2^17), and ``hm_cordic`` in vectoring mode
 (18-bit input, 12 stages) returns φ in units of 2^-32 turn. A second
 ``hm_cordic`` in rotation mode (16-bit input, 12 stages) rotates (9949, 0)
 by -φ (two's complement negation modulo 2^32). 9949 is round(2^14 / G12),
@@ -187,19 +244,22 @@ A sampling offset moves the symbol against the FFT window. A symbol that
 starts τ samples later than the window rotates subcarrier k by -τ k / N
 turn, so the pilot phases lie on a line across k. The channel estimate
 removes the window position of the channel-estimation symbols, so the
-slope measures the drift since then.
+slope measures the drift since then. The fit below measures only
+the residual slope σ_d that the predicted ramp π_d leaves.
 
-For every beat the pair vector g_i = p(d) Δ_i (18 bits) goes through
-``hm_cordic`` in vectoring mode (``Width`` 18, 12 stages, z_i = 0). Its
-angle, shifted right by 16, gives a_i in units of 2^-16 turn. When
-Δ_i = 0, a_i is set to φ16 instead. With φ16 = φ >> 16 from the common phase
-error φ (0 for an all-zero G), each pair's phase about the common phase is
+For every beat the pair vector g_i = p(d) Δ_i (18 bits), not rotated,
+goes through ``hm_cordic`` in vectoring mode (``Width`` 18, 12 stages,
+z_i = 0). Its angle, shifted right by 16, gives a_i in units of 2^-16 turn.
+With φ16 = φ >> 16 from the common phase error φ (0 for an all-zero G) and
+the ramp angle θ_i of Predicted ramp, each pair's residual phase about the
+common phase is
 
 .. math::
 
-   \delta_i = wrap_{16}(a_i - \varphi_{16})
+   \delta_i = wrap_{16}(a_i - \theta_i - \varphi_{16})
 
-a signed 16-bit value. The least-squares line through (x_i, δ_i) uses
+a signed 16-bit value, and δ_i = 0 when Δ_i = 0. The least-squares line
+through (x_i, δ_i) uses
 
 .. math::
 
@@ -210,7 +270,7 @@ a signed 16-bit value. The least-squares line through (x_i, δ_i) uses
 
 Because x_i is in half subcarriers and δ_i in 2^-16 turn, the slope in units
 of 2^-18 turn per subcarrier is 8 Num / Den. It is computed as follows. If
-Den = 0, the measured slope σ_d is 0. Otherwise, with z = 32 -
+Den = 0, the measured residual slope σ_d is 0. Otherwise, with z = 32 -
 bitlength(Den), D = floor(Den 2^z / 2^16) and q = ``hm_recip`` of D with
 ``Width`` 16,
 
@@ -218,10 +278,17 @@ bitlength(Den), D = floor(Den 2^z / 2^16) and q = ``hm_recip`` of D with
 
    \sigma_d = sat_{16}(\lfloor (Num \cdot q + 2^{44-z}) / 2^{45-z} \rfloor)
 
-The fit is valid while every pilot's phase stays within half a turn of the
-common phase. The window shift below keeps the drift against the window
-under one sample, and the occupied band is narrower than N, so this holds
-for every pilot map.
+The fit and the pilot vector are valid while every pair's residual phase
+stays within a quarter turn of the common phase, that is while
+\|σ - π_d\| \|k_i\| < 2^16 for the true slope σ of the frame. Once the
+gate is open, σ_p follows a linear drift without lag, and the difference
+is the slope noise of a few frames. Before the gate opens, σ_p is 0 and
+the pairs carry the whole drift since the channel estimate. At the band
+edge this reaches a quarter turn after about 0.57 / u symbols, for the
+drift u per symbol of the FFT section (Supported drift), which is 11
+symbols at N = 2048, CP = 512 and 20 ppm, so the gate must open before
+then. With a single pilot pair no slope is measured, and the common phase
+is the phase at that pair.
 
 Contexts
 --------
@@ -289,7 +356,8 @@ With the shift quantum Q = 2^(18-n), the slope step of a one-sample shift,
 and h the number of frames since the load, this frame included, limited
 to 64:
 
-#. σ_u = σ_d - S Q, the measured slope as if no shift had landed.
+#. σ_u = σ_p + σ_d, the measured slope as if no shift had landed, with
+   σ_p of Predicted ramp (0 when the frame loaded its context).
 #. p = s + (g >>> 8), the prediction, with s in units of 2^-26 and g in
    units of 2^-34 turn per subcarrier (32-bit signed, wrapping).
 #. e = sat_27(σ_u 2^8 - p).
@@ -322,13 +390,6 @@ The last step gives hm_eq the slope of the window that the frame was
 actually read with. In the frame that carries a shift the ``slope`` field
 steps by exactly Q, as the data's own ramp does, so the corrected data
 shows no step and the filter sees none either.
-
-Note that the phasor removes the common phase at the centre of the pilot
-map, k_c = S_x / (2P), while hm_eq pivots the ramp at DC. With a map whose
-centre is off DC, the corrected data keeps a common phase error of
-2π σ_s k_c 2^-18 rad, and every window shift steps the common phase of
-the loop's differences by k_c / N turn. Place the pilot pairs
-symmetrically about DC to avoid both.
 
 Window shift
 ------------
@@ -461,17 +522,22 @@ a burst only refine the internal word W.
 Output and latency
 ------------------
 
-``corr_valid_o`` is high for one clock, exactly 66 clocks after the clock
-of a frame's last pilot beat. The slope, the offset loop and the drift
-tracker start from the common phase angle as soon as the vectoring pass
-ends, while the rotation pass forms the phasor beside them, so the last
-result of a frame (the tracked slope) is ready 63 clocks after its last
-beat. ``corr_o`` carries ``replay``, ``burst_id``
-and ``symbol`` from the descriptor, the phasor, ``slope`` and the SNR code.
+``corr_valid_o`` is high for one clock, exactly 75 clocks after the clock
+of a frame's last pilot beat. The predicted ramp adds 9 clocks before the
+pilot vector. The slope, the offset loop and the drift tracker start from
+the common phase angle as soon as the vectoring pass ends, while the
+rotation pass forms the phasor beside them, so the last result of a frame
+(the tracked slope) is ready 72 clocks after its last beat, and the
+context's state is complete a few clocks later. ``corr_o`` carries
+``replay``, ``burst_id`` and ``symbol`` from the descriptor, the phasor,
+``slope`` and the SNR code.
 ``upd_valid_o`` and ``shift_valid_o`` are high only in such a clock, for the
-frame whose correction leaves. The last beats of two frames must be at
-least 64 clocks apart, which every data frame of N n_act >= 128 beats
-satisfies.
+frame whose correction leaves. The first beat of a frame must come at
+least 96 clocks after the last beat of the frame before, because the
+prediction reads the state of the previous frame at the first beat. hm_eq
+starts the pilots of two data frames at least 128 clocks apart (a frame
+has N n_act >= 128 bins) and sends at most 16 beats, so at least 113
+clocks lie between them.
 
 Reset
 -----
@@ -488,10 +554,15 @@ Formats
 value              bits      unit
 =================  ========  ==========================================================
 φ, u               32        2^-32 turn, wrapping
-a_i, δ_i           16        2^-16 turn, wrapping
+a_i, θ_i, δ_i      16        2^-16 turn, wrapping
+m_i                11        2^-11 turn, wrapping
+P_i                27        2^-19 turn
+r_i                18        Q3.12 like Δ_i, saturated
+G                  22        Q3.12
 f_i                16        2^-14 (Q1.14), limited to ±16384
 Φ, Φ_d             24, 20    2^-14
-σ_d, ``slope``     16        2^-18 turn per subcarrier, saturated
+π_d, σ_d, slope    16        2^-18 turn per subcarrier, saturated
+σ_p                25        2^-18 turn per subcarrier
 s                  32        2^-26 turn per subcarrier, wrapping
 g                  32        2^-34 turn per subcarrier per frame, wrapping
 e                  27        2^-26 turn per subcarrier, saturated
@@ -514,7 +585,7 @@ tests.
 result              bound
 ==================  =======================================================
 f_i                 within 2^-12 of the float ratio limited to [-1, 1]
-σ_d                 within 1 + 8 E Σ\|x_i - x̄\| / Σ(x_i - x̄)^2 LSB of 8 Num / Den on the exact angles, where E = 7.2 is the CORDIC angle error of one pair and the two truncations, in 2^-16 turn
+σ_d                 within 1 + 8 E Σ\|x_i - x̄\| / Σ(x_i - x̄)^2 LSB of 8 Num / Den on the exact residual angles, where E = 7.2 is the CORDIC angle error of one pair and the two truncations, in 2^-16 turn
 ν_θ                 within 2^-14 \|U\| / Dm + 1 of U / Dm
 ν_F                 within 2^-14 \|Φ\| 2^(18-n) / C + 1 of the float value
 ==================  =======================================================
