@@ -93,15 +93,17 @@ Otherwise
    S' = S + wrap_{24}(T_d - T_{prev} - L), \quad
    p' = wrap_{32}(s + (g >>> 8))
 
-   \sigma_p = (p' + 128) >>> 8 \text{ if } o = 1, \quad \sigma_p = 0 \text{ if } o = 0
+   \sigma_p = (p' + 128) >>> 8, \quad \pi_d = sat_{16}(\sigma_p + S' Q)
 
-   \pi_d = sat_{16}(\sigma_p + S' Q)
-
-with s, g, o and S as the previous frame of the context left them, and
-σ_p computed without wrapping. S' is the shift count that the frame itself
-will reach. σ_p is exactly σ_s of step 6 under Slope tracking without the
-frame's own measurement, and it uses the same gate o, so π_d differs from
-the frame's ``slope`` only by the filter's correction of that frame.
+with s, g and S as the previous frame of the context left them, and σ_p
+computed without wrapping. S' is the shift count that the frame itself
+will reach. σ_p is σ_s of step 6 under Slope tracking as it would be with
+the gate open and without the frame's own measurement. While the gate is
+open, π_d therefore differs from the frame's ``slope`` only by the filter's
+correction of that frame. The prediction ignores the gate, so the pairs
+follow the drift also while the gate holds the applied slope at 0. G is
+then the common phase at DC in every frame, and the slope that the gate
+holds back leaves the data an error that is symmetric about DC.
 
 For pair i, with the product P_i = π_d x_i in 2^-19 turn (exact, 27 bits),
 
@@ -280,15 +282,15 @@ bitlength(Den), D = floor(Den 2^z / 2^16) and q = ``hm_recip`` of D with
 
 The fit and the pilot vector are valid while every pair's residual phase
 stays within a quarter turn of the common phase, that is while
-\|σ - π_d\| \|k_i\| < 2^16 for the true slope σ of the frame. Once the
-gate is open, σ_p follows a linear drift without lag, and the difference
-is the slope noise of a few frames. Before the gate opens, σ_p is 0 and
-the pairs carry the whole drift since the channel estimate. At the band
-edge this reaches a quarter turn after about 0.57 / u symbols, for the
-drift u per symbol of the FFT section (Supported drift), which is 11
-symbols at N = 2048, CP = 512 and 20 ppm, so the gate must open before
-then. With a single pilot pair no slope is measured, and the common phase
-is the phase at that pair.
+\|σ - π_d\| \|k_i\| < 2^16 for the true slope σ of the frame. The
+filter follows a linear drift without lag, so from the second frame of a
+context on the difference is the slope noise of a few frames, and in the
+first frames the part of the drift rate that the filter has not yet
+learned. The first frame has π_d = 0 and carries the drift since the
+channel estimate, about 2u samples for the drift u per symbol of the FFT
+section (Supported drift), against the quarter turn that a pair at the
+band edge reaches at 0.57 sample. With a single pilot pair no slope is
+measured, and the common phase is the phase at that pair.
 
 Contexts
 --------
