@@ -34,7 +34,7 @@ module hm_track
 );
 
   localparam int unsigned PartWidth = HmTrackPartWidth;
-  localparam int unsigned VectorWidth = PartWidth + hm_clog2(HmMaxPilotPairs);
+  localparam int unsigned VectorWidth = HmTrackTurnedWidth + hm_clog2(HmMaxPilotPairs);
   localparam int unsigned CpeStages = 12;
   localparam int unsigned SpacingWidth = 7;
   localparam int unsigned ReleaseWidth = hm_clog2(HmTrackLatency);
@@ -42,6 +42,7 @@ module hm_track
 
   // Fields kept from a frame descriptor
   typedef struct packed {
+    logic load;
     logic replay;
     logic [HmBurstIdWidth-1:0] burst_id;
     logic [HmSlotWidth-1:0] slot;
@@ -55,6 +56,14 @@ module hm_track
     logic no_pilot;
   } phasor_user_t;
 
+  // Decide at the first beat whether the frame loads its context
+  logic context_loaded_q[2];
+  logic [HmBurstIdWidth-1:0] context_burst_q[2];
+  logic desc_load;
+
+  assign desc_load = !context_loaded_q[pilot_desc_i.replay] ||
+      context_burst_q[pilot_desc_i.replay] != pilot_desc_i.burst_id || pilot_desc_i.symbol == '0;
+
   // Hold the descriptor of the frame in flight
   meta_t meta_q;
   logic  negative_q;
@@ -63,6 +72,7 @@ module hm_track
 
   assign meta = pilot_desc_valid_i ?
       '{
+          load: desc_load,
           replay: pilot_desc_i.replay,
           burst_id: pilot_desc_i.burst_id,
           slot: pilot_desc_i.slot,
@@ -131,7 +141,50 @@ module hm_track
     beat_q.delta.im <= PartWidth'(pilot_i.lower_im) - PartWidth'(pilot_i.upper_im);
     beat_q.total.re <= PartWidth'(pilot_i.lower_re) + PartWidth'(pilot_i.upper_re);
     beat_q.total.im <= PartWidth'(pilot_i.lower_im) + PartWidth'(pilot_i.upper_im);
+    beat_q.ramp <= '0;
   end
+
+  // Predict the frame's slope from its context at the first beat
+  // Only the geometry of the slot is read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  hm_cfg_t desc_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [HmTrackLengthWidth-1:0] desc_length;
+  logic signed [HmTrackSlopeWidth-1:0] ramp_slope;
+
+  assign desc_cfg = cfg_slots_i[pilot_desc_i.slot];
+  assign desc_length = (HmTrackLengthWidth'(1) << desc_cfg.fft_log2) +
+      HmTrackLengthWidth'(desc_cfg.cp_len);
+
+  // Turn each pair back by the predicted ramp
+  logic ramp_valid;
+  hm_track_beat_t ramp_beat;
+  logic turned_valid;
+  logic turned_first;
+  logic turned_last;
+  logic turned_bank;
+  logic turned_negative;
+  logic signed [HmTrackTurnedWidth-1:0] turned_re;
+  logic signed [HmTrackTurnedWidth-1:0] turned_im;
+
+  hm_track_ramp #(
+      .beat_t(hm_track_beat_t)
+  ) u_ramp (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .beat_valid_i     (beat_valid_q),
+      .beat_i           (beat_q),
+      .slope_i          (ramp_slope),
+      .ramp_valid_o     (ramp_valid),
+      .ramp_beat_o      (ramp_beat),
+      .turned_valid_o   (turned_valid),
+      .turned_first_o   (turned_first),
+      .turned_last_o    (turned_last),
+      .turned_bank_o    (turned_bank),
+      .turned_negative_o(turned_negative),
+      .turned_re_o      (turned_re),
+      .turned_im_o      (turned_im)
+  );
 
   // Sum the pilot vector, signed by the polarity
   logic signed [VectorWidth-1:0] vector_re_q;
@@ -141,16 +194,16 @@ module hm_track
   logic launch_q;
   logic launch_bank_q;
 
-  assign vector_next_re = (beat_q.first ? '0 : vector_re_q) +
-      (beat_q.negative ? -VectorWidth'(beat_q.delta.re) : VectorWidth'(beat_q.delta.re));
-  assign vector_next_im = (beat_q.first ? '0 : vector_im_q) +
-      (beat_q.negative ? -VectorWidth'(beat_q.delta.im) : VectorWidth'(beat_q.delta.im));
+  assign vector_next_re = (turned_first ? '0 : vector_re_q) +
+      (turned_negative ? -VectorWidth'(turned_re) : VectorWidth'(turned_re));
+  assign vector_next_im = (turned_first ? '0 : vector_im_q) +
+      (turned_negative ? -VectorWidth'(turned_im) : VectorWidth'(turned_im));
 
   always_ff @(posedge clk_i) begin
-    if (beat_valid_q) begin
+    if (turned_valid) begin
       vector_re_q   <= vector_next_re;
       vector_im_q   <= vector_next_im;
-      launch_bank_q <= beat_q.bank;
+      launch_bank_q <= turned_bank;
     end
   end
 
@@ -158,7 +211,7 @@ module hm_track
     if (!rst_ni) begin
       launch_q <= 1'b0;
     end else begin
-      launch_q <= beat_valid_q && beat_q.last;
+      launch_q <= turned_valid && turned_last;
     end
   end
 
@@ -266,23 +319,18 @@ module hm_track
   /* verilator lint_off UNUSEDSIGNAL */
   hm_cfg_t phase_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic phase_load;
   logic [HmPhaseWidth-1:0] phase_angle;
   hm_track_frame_t frame;
-  logic context_loaded_q[2];
-  logic [HmBurstIdWidth-1:0] context_burst_q[2];
   logic stage_bank_q;
 
   assign phase_meta = meta_bank_q[angle_user.bank];
   assign phase_cfg = cfg_slots_i[phase_meta.slot];
-  assign phase_load = !context_loaded_q[phase_meta.replay] ||
-      context_burst_q[phase_meta.replay] != phase_meta.burst_id || phase_meta.symbol == '0;
   assign phase_angle = angle_user.no_pilot ? '0 : phasor_angle;
 
   assign frame = '{
           bank: angle_user.bank,
           replay: phase_meta.replay,
-          load: phase_load,
+          load: phase_meta.load,
           burst_id: phase_meta.burst_id,
           symbol: phase_meta.symbol,
           freq: phase_meta.freq,
@@ -367,8 +415,8 @@ module hm_track
   ) u_slope (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .beat_valid_i   (beat_valid_q),
-      .beat_i         (beat_q),
+      .beat_valid_i   (ramp_valid),
+      .beat_i         (ramp_beat),
       .phase_valid_i  (angle_valid),
       .phase_bank_i   (angle_user.bank),
       .phase_i        (phase_angle[HmPhaseWidth-1-:16]),
@@ -393,16 +441,23 @@ module hm_track
       .frame_t(hm_track_frame_t),
       .shift_t(shift_t)
   ) u_drift (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .frame_valid_i (angle_valid),
-      .frame_i       (frame),
-      .slope_valid_i (measured_valid),
-      .slope_i       (measured_slope),
-      .result_valid_o(drift_valid),
-      .result_slope_o(drift_slope),
-      .shift_valid_o (order_valid),
-      .shift_o       (order)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .predict_valid_i   (pilot_desc_valid_i),
+      .predict_replay_i  (pilot_desc_i.replay),
+      .predict_load_i    (desc_load),
+      .predict_time_i    (pilot_desc_i.first_time),
+      .predict_length_i  (desc_length),
+      .predict_fft_log2_i(desc_cfg.fft_log2),
+      .predict_slope_o   (ramp_slope),
+      .frame_valid_i     (angle_valid),
+      .frame_i           (frame),
+      .slope_valid_i     (measured_valid),
+      .slope_i           (measured_slope),
+      .result_valid_o    (drift_valid),
+      .result_slope_o    (drift_slope),
+      .shift_valid_o     (order_valid),
+      .shift_o           (order)
   );
 
   // Close the residual-offset loop
@@ -579,9 +634,10 @@ module hm_track
   assert property (@(posedge clk_i) disable iff (checks_off)
       pilot_desc_valid_i == (pilot_valid_i && pilot_i.first));
 
-  a_frame_spacing :
+  // The prediction reads the previous frame's state at the first beat
+  a_frame_gap :
   assert property (@(posedge clk_i) disable iff (checks_off)
-      frame_end |-> 32'(since_last_q) >= HmTrackFrameSpacing - 1);
+      pilot_desc_valid_i |-> 32'(since_last_q) >= HmTrackFrameGap - 1);
 
   a_pair_range :
   assert property (@(posedge clk_i) disable iff (checks_off)

@@ -7,19 +7,26 @@ module hm_track_drift
     parameter type frame_t = hm_track_frame_t,
     parameter type shift_t = hm_window_shift_t
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                frame_valid_i,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 predict_valid_i,
+    input  logic                                 predict_replay_i,
+    input  logic                                 predict_load_i,
+    input  logic        [       HmTimeWidth-1:0] predict_time_i,
+    input  logic        [HmTrackLengthWidth-1:0] predict_length_i,
+    input  logic        [    HmFftLog2Width-1:0] predict_fft_log2_i,
+    output logic signed [ HmTrackSlopeWidth-1:0] predict_slope_o,
+    input  logic                                 frame_valid_i,
     // The offset fields of the frame belong to the offset loop
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_t                              frame_i,
+    input  frame_t                               frame_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                slope_valid_i,
-    input  logic signed [HmTrackSlopeWidth-1:0] slope_i,
-    output logic                                result_valid_o,
-    output logic signed [HmTrackSlopeWidth-1:0] result_slope_o,
-    output logic                                shift_valid_o,
-    output shift_t                              shift_o
+    input  logic                                 slope_valid_i,
+    input  logic signed [ HmTrackSlopeWidth-1:0] slope_i,
+    output logic                                 result_valid_o,
+    output logic signed [ HmTrackSlopeWidth-1:0] result_slope_o,
+    output logic                                 shift_valid_o,
+    output shift_t                               shift_o
 );
 
   localparam int unsigned Contexts = 2;
@@ -37,7 +44,9 @@ module hm_track_drift
   localparam int unsigned ProductWidth = ErrorWidth + GainWidth + 1;
   localparam int unsigned QuantumBase = 18;
   localparam int unsigned LimitBase = 16;
-  localparam int unsigned WideWidth = 24;
+  localparam int unsigned FilteredWidth = StateWidth - SlopeFraction + 1;
+  localparam int unsigned WideWidth = FilteredWidth + 1;
+  localparam int unsigned ErrorWideWidth = StateWidth + 2;
   localparam int unsigned MultLatency = 2;
 
   typedef logic [GainSteps:0][GainWidth-1:0] gain_table_t;
@@ -185,12 +194,69 @@ module hm_track_drift
   assign ctx = frame_i.replay;
   assign time_step = frame_i.first_time - time_q[ctx] - HmTimeWidth'(frame_i.length);
 
+  // Predict the ramp of a frame at its first beat from the state of the context's previous frame
+  logic predict_ctx;
+  logic signed [StateWidth-1:0] predict_state;
+  logic signed [CountWidth-1:0] predict_step;
+  logic predict_valid_q;
+  logic signed [FilteredWidth-1:0] predict_base_q;
+  logic signed [CountWidth-1:0] predict_landed_q;
+  logic signed [CountWidth-1:0] predict_step_q;
+  logic [HmFftLog2Width-1:0] predict_fft_log2_q;
+
+  assign predict_ctx = predict_replay_i;
+  assign predict_state = fit_q[predict_ctx] +
+      (growth_q[predict_ctx] >>> (GrowthFraction - SlopeFraction));
+  assign predict_step = CountWidth'(predict_time_i - time_q[predict_ctx] - HmTimeWidth'(predict_length_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      predict_valid_q <= 1'b0;
+    end else begin
+      predict_valid_q <= predict_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (predict_valid_i) begin
+      predict_base_q <= predict_load_i ? '0 : FilteredWidth'(
+          ((StateWidth + 1)'(predict_state) + (StateWidth + 1)'(1 << (SlopeFraction - 1))) >>>
+          SlopeFraction);
+      predict_landed_q <= predict_load_i ? '0 : landed_q[predict_ctx];
+      predict_step_q <= predict_load_i ? '0 : predict_step;
+      predict_fft_log2_q <= predict_fft_log2_i;
+    end
+  end
+
+  logic signed [CountWidth-1:0] predict_count;
+  logic signed [WideWidth-1:0] predict_wide;
+  logic signed [HmTrackSlopeWidth-1:0] predict_slope_q;
+
+  assign predict_count = predict_landed_q + predict_step_q;
+  assign predict_wide = WideWidth'(predict_base_q) +
+      (WideWidth'(predict_count) <<< (5'(QuantumBase) - 5'(predict_fft_log2_q)));
+
+  always_ff @(posedge clk_i) begin
+    if (predict_valid_q) begin
+      if (predict_wide > WideWidth'(SlopeMax)) begin
+        predict_slope_q <= SlopeMax;
+      end else if (predict_wide < WideWidth'(SlopeMin)) begin
+        predict_slope_q <= SlopeMin;
+      end else begin
+        predict_slope_q <= HmTrackSlopeWidth'(predict_wide);
+      end
+    end
+  end
+
+  assign predict_slope_o = predict_slope_q;
+
   // Predict the slope and form the error
   logic [4:0] quantum_shift;
   logic signed [WideWidth-1:0] landed_slope;
+  logic signed [FilteredWidth-1:0] base_slope;
   logic signed [WideWidth-1:0] unshifted;
   logic signed [StateWidth-1:0] predicted;
-  logic signed [StateWidth:0] error_wide;
+  logic signed [ErrorWideWidth-1:0] error_wide;
   logic [StepWidth-1:0] steps_next;
   logic error_valid_q;
   logic signed [ErrorWidth-1:0] error_q;
@@ -203,9 +269,11 @@ module hm_track_drift
 
   assign quantum_shift = 5'(QuantumBase) - 5'(fft_log2_q);
   assign landed_slope = WideWidth'(landed_q[context_q]) <<< quantum_shift;
-  assign unshifted = WideWidth'(slope_i) - landed_slope;
   assign predicted = fit_q[context_q] + (growth_q[context_q] >>> (GrowthFraction - SlopeFraction));
-  assign error_wide = ((StateWidth + 1)'(unshifted) <<< SlopeFraction) - (StateWidth + 1)'(predicted);
+  assign base_slope = FilteredWidth'(
+      ((StateWidth + 1)'(predicted) + (StateWidth + 1)'(1 << (SlopeFraction - 1))) >>> SlopeFraction);
+  assign unshifted = WideWidth'(slope_i) + WideWidth'(base_slope);
+  assign error_wide = (ErrorWideWidth'(unshifted) <<< SlopeFraction) - ErrorWideWidth'(predicted);
   assign steps_next = (steps_q[context_q] == StepWidth'(GainSteps)) ? steps_q[context_q] :
       steps_q[context_q] + 1'b1;
 
@@ -275,9 +343,9 @@ module hm_track_drift
 
   always_ff @(posedge clk_i) begin
     if (slope_valid_i) begin
-      if (error_wide > (StateWidth + 1)'(ErrorMax)) begin
+      if (error_wide > ErrorWideWidth'(ErrorMax)) begin
         error_q <= ErrorMax;
-      end else if (error_wide < (StateWidth + 1)'(ErrorMin)) begin
+      end else if (error_wide < ErrorWideWidth'(ErrorMin)) begin
         error_q <= ErrorMin;
       end else begin
         error_q <= ErrorWidth'(error_wide);
@@ -428,7 +496,7 @@ module hm_track_drift
   end
 
   // Round the slope, refer it to the window and decide on a shift
-  logic signed [StateWidth-SlopeFraction-1:0] filtered;
+  logic signed [FilteredWidth-1:0] filtered;
   logic signed [WideWidth-1:0] ordered_slope;
   logic signed [WideWidth-1:0] lead;
   logic signed [WideWidth-1:0] frame_slope;
@@ -439,7 +507,7 @@ module hm_track_drift
   shift_t shift_q;
 
   // Hold the slope at zero while the gate is closed, because a small constant bias of the pilots is no drift
-  assign filtered = gate_q[context_q] ? (StateWidth - SlopeFraction)'(
+  assign filtered = gate_q[context_q] ? FilteredWidth'(
       ((StateWidth + 1)'(fit_new_q) + (StateWidth + 1)'(1 << (SlopeFraction - 1))) >>> SlopeFraction) : '0;
   assign ordered_slope = WideWidth'(ordered_q[context_q]) <<< quantum_shift;
   assign lead = WideWidth'(filtered) + ordered_slope;
@@ -496,6 +564,24 @@ module hm_track_drift
   assert property (@(posedge clk_i) disable iff (checks_off)
       frame_valid_i && !frame_i.load |->
       time_step == '0 || time_step == HmTimeWidth'(1) || time_step == '1);
+
+  // Mark a frame from its common phase to its last state write
+  logic frame_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_open_q <= 1'b0;
+    end else if (frame_valid_i) begin
+      frame_open_q <= 1'b1;
+    end else if (gate_valid) begin
+      frame_open_q <= 1'b0;
+    end
+  end
+
+  // Every state write of the previous frame is done when the next frame predicts its ramp
+  a_predict_alone :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      predict_valid_i |-> !frame_open_q && !frame_valid_i && !gate_valid);
 
   a_replay_orders_nothing :
   assert property (@(posedge clk_i) disable iff (checks_off) shift_valid_o |-> !shift_o.replay);

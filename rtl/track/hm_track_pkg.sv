@@ -14,15 +14,17 @@ package hm_track_pkg;
   localparam int unsigned HmTrackFactorWidth = 38;
   localparam int unsigned HmTrackScaleWidth = HmTrackDivisorWidth + 2;
   localparam int unsigned HmTrackProductWidth = HmTrackFactorWidth + HmTrackScaleWidth;
+  localparam int unsigned HmTrackRampWidth = 16;
+  localparam int unsigned HmTrackTurnedWidth = HmTrackPartWidth + 1;
 
   // Clocks through the shared reciprocal
   localparam int unsigned HmTrackRecipLatency = 10;
 
   // Clocks between the last beat of a frame and its correction
-  localparam int unsigned HmTrackLatency = 66;
+  localparam int unsigned HmTrackLatency = 75;
 
-  // Shortest distance between the last beats of two frames
-  localparam int unsigned HmTrackFrameSpacing = 64;
+  // Fewest clocks from the last beat of a frame to the first beat of the next
+  localparam int unsigned HmTrackFrameGap = 96;
 
   // Orders land this many data symbols after the frame they come from
   localparam int unsigned HmTrackLead = HmSymbolCredits;
@@ -41,6 +43,7 @@ package hm_track_pkg;
     logic signed [HmTrackCenterWidth-1:0] center;
     hm_track_part_t delta;
     hm_track_part_t total;
+    logic [HmTrackRampWidth-1:0] ramp;
   } hm_track_beat_t;
 
   // Frame handed to the context stages once its common phase is known

@@ -82,6 +82,7 @@ module hm_track_slope
   logic vector_valid_q;
   logic signed [VectorWidth-1:0] vector_re_q;
   logic signed [VectorWidth-1:0] vector_im_q;
+  logic signed [HmPhaseWidth-1:0] vector_start_q;
   angle_user_t vector_user_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -95,6 +96,8 @@ module hm_track_slope
   always_ff @(posedge clk_i) begin
     vector_re_q <= beat_i.negative ? -VectorWidth'(beat_i.delta.re) : VectorWidth'(beat_i.delta.re);
     vector_im_q <= beat_i.negative ? -VectorWidth'(beat_i.delta.im) : VectorWidth'(beat_i.delta.im);
+    // Start the angle at minus the pair's ramp, which leaves the fit only the residual
+    vector_start_q <= -{beat_i.ramp, (HmPhaseWidth - HmTrackRampWidth)'(0)};
     vector_user_q <= '{
         bank: beat_i.bank,
         last: beat_i.last,
@@ -104,7 +107,7 @@ module hm_track_slope
     };
   end
 
-  // Take the angle of each pair
+  // Take the angle of each pair about its ramp
   logic angle_valid;
   angle_user_t angle_user;
   // Only the top bits of each angle are kept
@@ -126,7 +129,7 @@ module hm_track_slope
       .in_user_i  (vector_user_q),
       .x_i        (vector_re_q),
       .y_i        (vector_im_q),
-      .z_i        ('0),
+      .z_i        (vector_start_q),
       .out_valid_o(angle_valid),
       .out_user_o (angle_user),
       .x_o        (angle_x_unused),

@@ -5,5 +5,6 @@ track/hm_track_slope.sv
 track/hm_track_drift.sv
 track/hm_track_offset.sv
 track/hm_track_phasor.sv
+track/hm_track_ramp.sv
 track/hm_track_recip.sv
 track/hm_track.sv

@@ -18,6 +18,9 @@ GAIN_STEPS = 64
 ERROR_BITS = 27
 NOISE_BITS = 26
 GATE_FRACTION = 16
+TWIDDLE_SCALE = 1 << 14
+TWIDDLE_ENTRIES = [(math.floor(TWIDDLE_SCALE * math.cos(2 * math.pi * i / 2048) + 0.5),
+                    math.floor(TWIDDLE_SCALE * math.sin(2 * math.pi * i / 2048) + 0.5)) for i in range(257)]
 
 
 def slope_gain(step):
@@ -76,18 +79,43 @@ def snr_code(pilot_power, noise_power):
     return max(0, min(255, code))
 
 
-def correction(pairs, symbol):
-    """Phasor, angle and SNR code of one frame; pairs is a list of (Z_l, Z_u) integer tuples."""
+def twiddle(index):
+    """Rounded 16384 exp(-j 2 pi index / 2048), folded from the first octant."""
+    quadrant, rest = divmod(index % 2048, 512)
+    cos, sin = TWIDDLE_ENTRIES[rest] if rest <= 256 else TWIDDLE_ENTRIES[512 - rest][::-1]
+    return ((cos, -sin), (-sin, -cos), (-cos, sin), (sin, cos))[quadrant]
+
+
+def ramp_terms(ramp_slope, bin_value):
+    """Ramp index m_i in 2^-11 turn and angle theta_i in 2^-16 turn of one pair."""
+    product = ramp_slope * (2 * wrap(bin_value, 11) + 1)
+    return ((product + (1 << 7)) >> 8) % 2048, ((product + (1 << 2)) >> 3) % (1 << 16)
+
+
+def rotate(delta, index):
+    """Pair difference turned back by the ramp, rounded half up and saturated to 18 bits."""
+    w_re, w_im = twiddle(index)
+    re = (delta[0] * w_re - delta[1] * w_im + (1 << 13)) >> 14
+    im = (delta[0] * w_im + delta[1] * w_re + (1 << 13)) >> 14
+    return saturate(re, 18), saturate(im, 18)
+
+
+def correction(pairs, symbol, ramp_slope=0, bins=None):
+    """Phasor, angle and SNR code of one frame; pairs is a list of (Z_l, Z_u) integer tuples.
+
+    ramp_slope is the predicted slope pi_d and bins the pilot map (needed when it is nonzero).
+    """
     sign = -1 if seq_bit(symbol) else 1
     vector_re = 0
     vector_im = 0
     pilot_power = 0
     noise_power = 0
-    for (lower_re, lower_im), (upper_re, upper_im) in pairs:
+    for index, ((lower_re, lower_im), (upper_re, upper_im)) in enumerate(pairs):
         delta = (lower_re - upper_re, lower_im - upper_im)
         total = (lower_re + upper_re, lower_im + upper_im)
-        vector_re += sign * delta[0]
-        vector_im += sign * delta[1]
+        turned = rotate(delta, ramp_terms(ramp_slope, bins[index])[0]) if ramp_slope else delta
+        vector_re += sign * turned[0]
+        vector_im += sign * turned[1]
         pilot_power += delta[0] ** 2 + delta[1] ** 2
         noise_power += total[0] ** 2 + total[1] ** 2
     if vector_re == 0 and vector_im == 0:
@@ -115,25 +143,25 @@ def pair_estimate(pair):
     return max(-PAIR_ONE, min(PAIR_ONE, (scaled * q) >> 18))
 
 
-def pair_angle(pair, symbol, cpe_angle):
-    """Phase of one pair about the common phase, delta_i in 2^-16 turn."""
+def pair_angle(pair, symbol, cpe_angle, ramp_angle=0):
+    """Residual phase of one pair about the common phase and its ramp, delta_i in 2^-16 turn."""
     sign = -1 if seq_bit(symbol) else 1
     (lower_re, lower_im), (upper_re, upper_im) = pair
     g_re = sign * (lower_re - upper_re)
     g_im = sign * (lower_im - upper_im)
     common = (cpe_angle & 0xFFFFFFFF) >> 16
     if g_re == 0 and g_im == 0:
-        angle = common
-    else:
-        _, _, z = cordic(g_re, g_im, 0, width=18, stages=CPE_STAGES, vectoring=True)
-        angle = (int(z) & 0xFFFFFFFF) >> 16
-    return wrap(angle - common, 16)
+        return 0
+    _, _, z = cordic(g_re, g_im, 0, width=18, stages=CPE_STAGES, vectoring=True)
+    angle = (int(z) & 0xFFFFFFFF) >> 16
+    return wrap(angle - ramp_angle - common, 16)
 
 
-def slope_sums(pairs, symbol, cpe_angle, bins):
-    """Least-squares terms (Num, Den) of the frame's phase slope."""
+def slope_sums(pairs, symbol, cpe_angle, bins, ramp_slope=0):
+    """Least-squares terms (Num, Den) of the frame's residual phase slope."""
     xs = [2 * wrap(bins[i], 11) + 1 for i in range(len(pairs))]
-    deltas = [pair_angle(pair, symbol, cpe_angle) for pair in pairs]
+    deltas = [pair_angle(pair, symbol, cpe_angle, ramp_terms(ramp_slope, bins[i])[1])
+              for i, pair in enumerate(pairs)]
     count = len(pairs)
     sum_x = sum(xs)
     sum_xx = sum(x * x for x in xs)
@@ -192,8 +220,6 @@ class Tracker:
         cp_len, track_period and pilot_bin (list of 11-bit values).
         """
         symbol = desc["symbol"]
-        base = correction(pairs, symbol)
-        cpe_angle = base["angle"]
         n = cfg["fft_log2"]
         length = (1 << n) + cfg["cp_len"]
         period = cfg["track_period"]
@@ -206,11 +232,17 @@ class Tracker:
             step = wrap(desc["first_time"] - context.previous["time"] - length, 24)
             context.landed += step
 
-        # Slope measure and filter
-        numerator, denominator = slope_sums(pairs, symbol, cpe_angle, cfg["pilot_bin"])
-        measured = measured_slope(numerator, denominator)
-        unshifted = measured - context.landed * quantum
+        # Ramp predicted from the state of the context's previous frame
         predicted = wrap(context.slope + (context.growth >> (GROWTH_FRACTION - SLOPE_FRACTION)), 32)
+        base_slope = (predicted + (1 << (SLOPE_FRACTION - 1))) >> SLOPE_FRACTION
+        ramp_slope = saturate(base_slope + context.landed * quantum, 16)
+        base = correction(pairs, symbol, ramp_slope, cfg["pilot_bin"])
+        cpe_angle = base["angle"]
+
+        # Slope measure and filter
+        numerator, denominator = slope_sums(pairs, symbol, cpe_angle, cfg["pilot_bin"], ramp_slope)
+        measured = measured_slope(numerator, denominator)
+        unshifted = base_slope + measured
         error = saturate((unshifted << SLOPE_FRACTION) - predicted, ERROR_BITS)
         context.steps = min(context.steps + 1, GAIN_STEPS)
         slope_gain_q, growth_gain_q = slope_gain(context.steps)
@@ -227,7 +259,7 @@ class Tracker:
 
         fields = {"replay": desc["replay"], "burst_id": desc["burst_id"], "symbol": symbol,
                   "cpe_cos": base["cos"], "cpe_sin": base["sin"], "slope": slope, "snr": base["snr"]}
-        info = {"measured": measured, "filtered": filtered, "angle": cpe_angle}
+        info = {"measured": measured, "filtered": filtered, "angle": cpe_angle, "ramp": ramp_slope}
         if desc["replay"]:
             context.previous = {"time": desc["first_time"]}
             return fields, None, None, info

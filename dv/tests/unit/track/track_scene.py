@@ -92,6 +92,16 @@ class Burst:
             step = 1 if shift["later"] else -1
             self.shifts[shift["symbol"]] = self.shifts.get(shift["symbol"], 0) + step
 
+    def data_error(self, fields, bins):
+        """Phase left on data subcarriers k by a correction, in rad, for each k of `bins`."""
+        phasor = math.atan2(fields["cpe_sin"], fields["cpe_cos"])
+        errors = []
+        for k in bins:
+            error = (self.truth["phase"] - 2 * math.pi * k * self.truth["drift"] / self.size + phasor
+                     - 2 * math.pi * fields["slope"] * k / (1 << 18))
+            errors.append(math.remainder(error, 2 * math.pi))
+        return errors
+
     def residual(self):
         """Residual offset of the next frame in subcarriers."""
         return (self.true_rate - self.word) * self.size / WORD
@@ -130,6 +140,8 @@ class Burst:
                     z += self.sigma * (self.rng.standard_normal() + 1j * self.rng.standard_normal())
                 values.append((clip16(z.real), clip16(z.imag)))
             pairs.append(tuple(values))
+        # Keep the phase that a data subcarrier at DC carries, and the drift against the window
+        self.truth = {"phase": float(np.angle(rotation * dirichlet(epsilon, self.size))), "drift": drift}
         desc = {"replay": self.replay, "burst_id": self.burst_id, "slot": self.slot, "symbol": symbol,
                 "freq": self.word & (WORD - 1), "first_time": first_time & 0xFFFFFF}
         self.previous_time = first_time

@@ -14,8 +14,8 @@ from hm_structs import CFG, CORR, DESC, KIND_DATA, PILOT, Struct
 from track_scene import Burst, spread_bins
 
 CLOCK_NS = 10
-LATENCY = 66
-SPACING = 64
+LATENCY = 75
+SPACING = 96
 SETTLE = LATENCY + 20
 
 UPD = Struct(("replay", 1), ("burst_id", 8), ("symbol", 10), ("delta", 32))
@@ -102,8 +102,8 @@ class Bench:
             await FallingEdge(self.dut.clk_i)
 
     async def spaced(self, pairs, desc, gap):
-        """Send a frame whose last beat is at least `gap` clocks after the previous one."""
-        lead = self.last_beat + gap - (self.clock + len(pairs) - 1)
+        """Send a frame whose first beat is at least `gap` clocks after the previous last beat."""
+        lead = self.last_beat + gap - 1 - self.clock
         if lead > 0:
             await self.idle(lead)
         return await self.frame(pairs, desc)
@@ -205,10 +205,13 @@ async def cpe_and_snr(dut):
         snr_db = rng.uniform(5.0, 40.0)
         pairs = make_pairs(rng, count, symbol, phase, snr_db)
         desc = plain_desc(symbol, replay=symbol % 2, step=2)
-        checker.frame(pairs, desc, PLAIN.cfg_ref())
-        last_clock = await bench.spaced(pairs, desc, 80)
+        _, _, _, info = checker.frame(pairs, desc, PLAIN.cfg_ref())
+        last_clock = await bench.spaced(pairs, desc, SPACING)
+        # Turn each pair by its table angle, so that only the CORDIC error is left
         sign = -1 if seq_bit(symbol) else 1
-        vector = sign * sum(complex(lr - ur, li - ui) for (lr, li), (ur, ui) in pairs)
+        turns = [track_ref.ramp_terms(info["ramp"], k)[0] for k in PLAIN.cfg_ref()["pilot_bin"][:count]]
+        vector = sign * sum(complex(lr - ur, li - ui) * np.exp(-2j * math.pi * m / 2048)
+                            for ((lr, li), (ur, ui)), m in zip(pairs, turns))
         sent.append((symbol, snr_db, count, last_clock, math.atan2(vector.imag, vector.real)))
     await bench.idle(SETTLE)
     checker.compare(bench, label="cpe")
@@ -240,7 +243,7 @@ async def special_values(dut):
     ]
     for label, pairs, symbol in cases:
         checker.frame(pairs, plain_desc(symbol, burst=10 + symbol), PLAIN.cfg_ref())
-        await bench.spaced(pairs, plain_desc(symbol, burst=10 + symbol), 80)
+        await bench.spaced(pairs, plain_desc(symbol, burst=10 + symbol), SPACING)
     await bench.idle(SETTLE)
     checker.compare(bench, label="special")
     results = {label: fields for (label, _, _), (_, fields) in zip(cases, bench.outputs)}
@@ -267,7 +270,8 @@ async def receiver_levels(dut):
         count = int(rng.integers(1, 17))
         pairs = make_pairs(rng, count, symbol, rng.uniform(-math.pi, math.pi), rng.uniform(10.0, 45.0),
                            amplitude=4096.0)
-        desc = plain_desc(symbol)
+        # Give every frame its own burst, so its ramp is 0 as in the model's per-frame correction
+        desc = plain_desc(symbol, burst=symbol % 256)
         checker.frame(pairs, desc, PLAIN.cfg_ref())
         await bench.spaced(pairs, desc, SPACING)
         sent.append((symbol, pairs))
@@ -456,6 +460,54 @@ async def shift_orders(dut):
     assert shifts >= 12
     assert drift.min() > -1.0 and drift.max() < 0.5
     assert all(s["later"] == 0 for _, s in bench.shifts[count:])
+
+
+async def ramp_run(bench, checker, burst, frames):
+    """Run a drifting burst; return the phase left at DC and the band edges per frame."""
+    bench.dut.cfg_slots_i.value = pack_slots([burst])
+    start = len(checker.expected)
+    truths = []
+    for _ in range(frames):
+        pairs, desc = burst.next_frame()
+        truths.append(dict(burst.truth))
+        _, update, shift, _ = checker.frame(pairs, desc, burst.cfg_ref())
+        burst.order(update, shift)
+        await bench.spaced(pairs, desc, SPACING)
+    await bench.idle(SETTLE)
+    half = max(abs(k) for k in burst.bins)
+    errors = []
+    for truth, (_, fields) in zip(truths, bench.outputs[start:]):
+        burst.truth = truth
+        errors.append(max(abs(e) for e in burst.data_error(fields, (-half, 0, half))))
+    return start, np.array(errors)
+
+
+@cocotb.test()
+async def ramp_maps(dut):
+    """Growing ramp at 20 ppm: a map centred off DC and edge pairs beyond a quarter turn."""
+    bench = Bench(dut)
+    await bench.start()
+    checker = Checker()
+    rng = np.random.default_rng(23)
+    cases = [
+        ("off DC, N 2048", 2048, 256, [-850, -653, -438, 331], 60, 20.0),
+        ("off DC, N 512", 512, 64, [-211, -162, -109, 82], 60, -20.0),
+        ("edges, N 512", 512, 64, [-223, -212, 211, 222], 120, 20.0),
+        ("edges, N 2048", 2048, 256, [-895, -850, 849, 894], 60, -20.0),
+    ]
+    for index, (label, size, prefix, bins, frames, ppm) in enumerate(cases):
+        burst = Burst(rng, size=size, prefix=prefix, period=4, offset=0.01, ppm=ppm, snr_db=35.0,
+                      bins=bins, burst_id=70 + index)
+        start, errors = await ramp_run(bench, checker, burst, frames)
+        ramps = [abs(e[3]["ramp"]) * max(abs(k) for k in bins) / (1 << 16) for e in checker.expected[start:]]
+        print(f"{label}, {ppm:+.0f} ppm, {frames} symbols: phase left on the data {errors[:4].max():.3f} rad "
+              f"in the first 4 symbols, {errors[4:].max():.3f} rad after, predicted ramp at the outer pair "
+              f"up to {max(ramps):.2f} quarter turn, residual offset {burst.residual():+.5f}", flush=True)
+        assert errors[4:].max() < 0.1, f"{label}: {errors[4:].max():.3f} rad left on the data"
+        assert abs(burst.residual()) < 0.002, f"{label}: residual offset {burst.residual():+.5f}"
+        checker.compare(bench, start=start, label=label)
+        if label.startswith("edges"):
+            assert max(ramps) > 1.0, f"{label}: the outer pair never passed a quarter turn"
 
 
 @cocotb.test()
