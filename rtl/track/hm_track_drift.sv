@@ -253,8 +253,7 @@ module hm_track_drift
   // Predict the slope and form the error
   logic [4:0] quantum_shift;
   logic signed [WideWidth-1:0] landed_slope;
-  logic signed [FilteredWidth-1:0] base_slope;
-  logic signed [WideWidth-1:0] unshifted;
+  logic [SlopeFraction-1:0] predicted_fraction;
   logic signed [StateWidth-1:0] predicted;
   logic signed [ErrorWideWidth-1:0] error_wide;
   logic [StepWidth-1:0] steps_next;
@@ -270,10 +269,12 @@ module hm_track_drift
   assign quantum_shift = 5'(QuantumBase) - 5'(fft_log2_q);
   assign landed_slope = WideWidth'(landed_q[context_q]) <<< quantum_shift;
   assign predicted = fit_q[context_q] + (growth_q[context_q] >>> (GrowthFraction - SlopeFraction));
-  assign base_slope = FilteredWidth'(
-      ((StateWidth + 1)'(predicted) + (StateWidth + 1)'(1 << (SlopeFraction - 1))) >>> SlopeFraction);
-  assign unshifted = WideWidth'(slope_i) + WideWidth'(base_slope);
-  assign error_wide = (ErrorWideWidth'(unshifted) <<< SlopeFraction) - ErrorWideWidth'(predicted);
+
+  // Form e = (sigma_p + sigma_d) 2^8 - p from the low bits of p alone. With sigma_p = (p + 128) >>> 8,
+  // sigma_p 2^8 - p = 128 - ((p + 128) mod 2^8), which keeps the wide adders off this path.
+  assign predicted_fraction = {!predicted[SlopeFraction-1], predicted[SlopeFraction-2:0]};
+  assign error_wide = (ErrorWideWidth'(slope_i) <<< SlopeFraction) +
+      ErrorWideWidth'(1 << (SlopeFraction - 1)) - ErrorWideWidth'({1'b0, predicted_fraction});
   assign steps_next = (steps_q[context_q] == StepWidth'(GainSteps)) ? steps_q[context_q] :
       steps_q[context_q] + 1'b1;
 
