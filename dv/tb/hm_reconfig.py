@@ -16,6 +16,9 @@ UNKNOWN_CUT = -1
 BUILD_LIMITS = {0: (4, 11, 16384), 1: (2, 9, 4096)}
 
 
+# Narrowest occupied half-width that the NARROW_BAND rule accepts
+MIN_OCC_HALF = 32
+
 def plateau_too_long(cfg, snr=10.0):
     """PLATEAU rule of the Validation section, from its plateau-start formula at 10 dB."""
     n_fft = 1 << cfg["fft_log2"]
@@ -59,6 +62,7 @@ def validate(cfg, build):
     failed.append(block and 2 * n_fft * n_act > (n_fft + cp) * period)
     failed.append(False)
     failed.append(plateau_too_long(cfg))
+    failed.append(half < MIN_OCC_HALF)
     for code, fails in enumerate(failed, 1):
         if fails:
             return code
@@ -85,7 +89,7 @@ def random_set(rng, build, tag, sizes=(7, 7, 8, 8, 9, 10, 11), max_symbols=5):
         n_fft = 1 << log2
         mask = int(rng.integers(1, 1 << antennas))
         period = int(rng.choice((4, 4, 4, 5, 6)))
-        half = int(rng.integers(3 * n_fft // 16, 7 * n_fft // 16))
+        half = max(int(rng.integers(3 * n_fft // 16, 7 * n_fft // 16)), MIN_OCC_HALF)
         pairs = int(rng.integers(2, min(16, half // 4) + 1))
         cfg = airif.make_config(
             tag=tag & 0xFF,

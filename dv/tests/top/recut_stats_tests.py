@@ -356,10 +356,10 @@ ABORT_REPLAY_TIMEOUT = 1500
 # hm_demap's FIFO and hm_eq's output buffer, which records issued to the readout fill while the output is held
 DOWNSTREAM_BEATS = 10 + EQ_OUTPUT_BUFFER
 
-# Occupied half-width and pilot pairs that make records of 17 beats, so that both replayed records and the
-# abort record fit downstream of the readout
-NARROW_HALF = 10
-NARROW_PAIRS = 2
+# Narrowest legal band, filled half with pilots, which makes records of 33 beats, so that a replayed record
+# and the abort record fit downstream of the readout
+NARROW_HALF = 32
+NARROW_PAIRS = 16
 
 
 def spliced(h, cfg_old, cfg_new, junction_of, new_tail=400, ahead=None):
