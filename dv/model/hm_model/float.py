@@ -209,11 +209,15 @@ class Receiver:
             z = np.sum(np.conj(chan) * y / noise[:, None], axis=0) / weight
             lower, upper = z[self.pilot_lower], z[self.pilot_upper]
             pilots = polarity[d] * (lower - upper) / 2
+            if self.spec:
+                # Refer every pair to the ramp the filter predicts, so the common phase is taken at DC
+                predicted = slope_filter.prediction()
+                pilots = pilots * np.exp(-2j * np.pi * predicted * self.pilot_k)
             cpe = np.angle(np.sum(pilots))
             pair = np.clip(np.real((lower + upper) / (lower - upper)), -1.0, 1.0)
             z = z * np.exp(-1j * cpe)
             if self.spec:
-                slope = slope_filter.step(pair_slope(pilots, cpe, self.pilot_k))
+                slope = slope_filter.step(predicted + pair_slope(pilots, cpe, self.pilot_k))
                 z = z * np.exp(-2j * np.pi * slope * self.occ)
             elif self.use_slope:
                 phases = np.angle(pilots * np.exp(-1j * cpe))
@@ -294,6 +298,10 @@ class SlopeFilter:
         self.noise = 0.0
         self.gate = False
         self.frames = 0
+
+    def prediction(self):
+        """Slope that the next frame is expected to show, whatever the gate."""
+        return self.state + self.growth
 
     def step(self, measured):
         self.frames = min(self.frames + 1, 64)

@@ -6,7 +6,7 @@ import numpy as np
 
 import hm_common_model as common
 
-from . import airif
+from . import airif, fft
 
 CORDIC_STAGES = 12
 VECTOR_BITS = 18
@@ -21,6 +21,8 @@ LOG_STEPS = 64
 LOG_TABLE = [round(64 * np.log2(1 + (j + 0.5) / 64)) for j in range(LOG_STEPS)]
 POLARITY = airif.prbs(127)
 TIME_MASK_24 = (1 << 24) - 1
+TURNED_BITS = 18
+RAMP_INDEX_MASK = 2047
 
 
 @dataclass
@@ -65,14 +67,27 @@ def phasor(angle, stages, seed=PHASOR_SEED):
     return int(common.saturate(x, PHASOR_BITS)), int(common.saturate(y, PHASOR_BITS))
 
 
-def correction(lower_re, lower_im, upper_re, upper_im, symbol):
-    """Correction of data symbol `symbol` from its combined pilot pairs (Q3.12 values)."""
+def turn_back(d_re, d_im, ramp):
+    """Pair differences rotated by the twiddle W(m_i) of their ramp index."""
+    w_re, w_im = fft.twiddle(np.asarray(ramp, dtype=np.int64))
+    d_re, d_im = np.asarray(d_re, dtype=np.int64), np.asarray(d_im, dtype=np.int64)
+    r_re = common.saturate((d_re * w_re - d_im * w_im + (1 << 13)) >> 14, TURNED_BITS)
+    r_im = common.saturate((d_re * w_im + d_im * w_re + (1 << 13)) >> 14, TURNED_BITS)
+    return r_re, r_im
+
+
+def correction(lower_re, lower_im, upper_re, upper_im, symbol, ramp=None):
+    """Correction of data symbol `symbol` from its combined pilot pairs (Q3.12 values).
+
+    `ramp` holds the index m_i of every pair's predicted ramp, none for a frame without one.
+    """
     lower = np.asarray(lower_re, dtype=np.int64), np.asarray(lower_im, dtype=np.int64)
     upper = np.asarray(upper_re, dtype=np.int64), np.asarray(upper_im, dtype=np.int64)
     d_re, d_im = lower[0] - upper[0], lower[1] - upper[1]
     s_re, s_im = lower[0] + upper[0], lower[1] + upper[1]
     polarity = 1 - 2 * int(POLARITY[symbol % 127])
-    g_re, g_im = polarity * int(d_re.sum()), polarity * int(d_im.sum())
+    r_re, r_im = (d_re, d_im) if ramp is None else turn_back(d_re, d_im, ramp)
+    g_re, g_im = polarity * int(r_re.sum()), polarity * int(r_im.sum())
 
     # Common phase and the phasor that removes it
     if g_re == 0 and g_im == 0:
@@ -209,39 +224,46 @@ class TrackContext:
         period = cfg["track_period"]
         freq &= WORD_MASK
         first_time &= TIME_MASK_24
-        corr = correction(lower_re, lower_im, upper_re, upper_im, symbol)
-        phase = corr.angle & WORD_MASK
+        quantum = 1 << (18 - n)
 
-        # Load the context, or count the shift this frame carries
+        # Load the context, or count the shift this frame carries and predict its slope
         if not self.loaded or burst_id != self.burst_id or symbol == 0:
             self.load(burst_id, freq)
+            sigma_p = predicted_slope = 0
         else:
             self.landed_shifts += wrap_int(first_time - self.prev_time - length, 24)
+            sigma_p = (wrap_int(self.slope_state + (self.slope_growth >> 8), 32) + 128) >> 8
+            predicted_slope = saturate_int(sigma_p + self.landed_shifts * quantum, SLOPE_BITS)
 
-        # Form the pair estimates and the pair phases
+        # Place the predicted ramp on every pair
+        xs = [2 * wrap_int(k, 11) + 1 for k in cfg["pilot_bin"][: len(lower_re)]]
+        ramps = [predicted_slope * x for x in xs]
+        indices = [((p + (1 << 7)) >> 8) & RAMP_INDEX_MASK for p in ramps]
+        thetas = [((p + (1 << 2)) >> 3) & 0xFFFF for p in ramps]
+        corr = correction(lower_re, lower_im, upper_re, upper_im, symbol, indices)
+        phase = corr.angle & WORD_MASK
+
+        # Form the pair estimates and the residual pair phases
         polarity = 1 - 2 * int(POLARITY[symbol % 127])
         pair_sum = 0
         deltas = []
         phase16 = (phase >> 16) & 0xFFFF
-        xs = []
-        for k, l_re, l_im, u_re, u_im in zip(cfg["pilot_bin"], lower_re, lower_im, upper_re, upper_im):
+        for theta, l_re, l_im, u_re, u_im in zip(thetas, lower_re, lower_im, upper_re, upper_im):
             d_re, d_im = int(l_re) - int(u_re), int(l_im) - int(u_im)
             s_re, s_im = int(l_re) + int(u_re), int(l_im) + int(u_im)
             pair_sum += pair_estimate(d_re, d_im, s_re, s_im)
             if d_re == 0 and d_im == 0:
-                angle16 = phase16
-            else:
-                angle = int(common.cordic(polarity * d_re, polarity * d_im, 0, VECTOR_BITS, CORDIC_STAGES, vectoring=True)[2])
-                angle16 = ((angle & WORD_MASK) >> 16) & 0xFFFF
-            deltas.append(wrap_int(angle16 - phase16, 16))
-            xs.append(2 * wrap_int(k, 11) + 1)
+                deltas.append(0)
+                continue
+            angle = int(common.cordic(polarity * d_re, polarity * d_im, 0, VECTOR_BITS, CORDIC_STAGES, vectoring=True)[2])
+            angle16 = ((angle & WORD_MASK) >> 16) & 0xFFFF
+            deltas.append(wrap_int(angle16 - theta - phase16, 16))
         sigma_d = measured_slope(xs, deltas)
 
         # Track the slope against the unshifted window
-        quantum = 1 << (18 - n)
         self.frames = min(self.frames + 1, SLOPE_HISTORY)
         gain_a, gain_b = slope_gains(self.frames)
-        sigma_u = sigma_d - self.landed_shifts * quantum
+        sigma_u = sigma_p + sigma_d
         predicted = wrap_int(self.slope_state + (self.slope_growth >> 8), 32)
         error = saturate_int(sigma_u * 256 - predicted, SLOPE_ERROR_BITS)
         self.slope_state = wrap_int(predicted + ((error * gain_a) >> 16), 32)

@@ -75,6 +75,29 @@ def test_measured_slope_on_a_line():
         assert abs(measured - slope) <= 2, f"slope {slope}: measured {measured}"
 
 
+def test_predicted_ramp_keeps_phase_at_dc():
+    """A drifting slope on a pilot map off DC: from the second prediction the common phase is the phase at DC."""
+    cfg = small_config(track_period=4)
+    context = track.TrackContext(replay=1)
+    lower_k = np.array(cfg["pilot_bin"])
+    common_phase = 0.3
+    for d in range(16):
+        slope = 200 * (d + 1)
+        polarity = 1 - 2 * int(track.POLARITY[d % 127])
+
+        def pilot(k, sign):
+            return np.round(sign * 3000 * polarity * np.exp(1j * (common_phase + 2 * np.pi * slope * k / 2**18)))
+
+        lower, upper = pilot(lower_k, 1), pilot(lower_k + 1, -1)
+        result = context.frame(cfg, 1, d, 0, 1000 + 160 * d, lower.real, lower.imag, upper.real, upper.imag)
+        angle = result.correction.angle / 2**32 * 2 * np.pi
+        print(f"symbol {d}: slope {slope}, applied {result.correction.slope}, residual {result.measured_slope}, phase {angle:.4f} rad")
+        if d >= 2:
+            assert abs(angle - common_phase) < 0.01
+        if d >= 4:
+            assert abs(result.correction.slope - slope) <= 8
+
+
 def test_closed_loop_converges_like_float():
     """M = 2, 2% residual offset, no noise: one update per period and the commanded word settles as in float64."""
     cfg = small_config(track_period=2)
