@@ -1313,6 +1313,55 @@ other frames wait in the transform is not modelled to the clock. A model that ke
 next burst (+0.02 subcarrier) a frequency word 2,006 LSB off, through its
 training-block pairs, and header SNR codes one off on data symbols 0 and 3.
 
+Band edges, narrow bands and sampling drift
+-------------------------------------------
+
+These cocotb tests are in ``dv/tests/top/signal_tests.py``, run by the
+pytest nodes of the same name in ``dv/tests/top/test_signal.py`` on the
+large build. They need no bit-exact model. Each record's hard decisions
+(the sign of every LLR) are compared with the bits that the transmitter
+sent, and the errors are counted by burst, data symbol and subcarrier.
+Burst ids are matched to the sent bursts in order of first appearance.
+Every run has the idle watchdog of 400,000 clocks and fails after
+40,000,000 clocks in any case. The nodes of the sampling-drift test marked
+``full`` run only in ``make test-full``.
+
+==================================  ====================================================================
+test                                what it checks
+==================================  ====================================================================
+test_smoothing_band_edges           N = 128, CP = 16, H = 52, four antennas, flat channel, 0.1
+                                    subcarrier offset, S = 8, two bursts 100 vectors apart per case.
+                                    [qam64] and [qam256]: the reset pilots at 45 dB and spans 3, 5
+                                    and 7. [edge_pilots_snr]: 64-QAM with pairs at -52, -2, 1 and 51
+                                    (on the first and last occupied bins and beside DC), spans 3, 5
+                                    and 7, at 45 and 36 dB. Every case has no bit error, and the mean
+                                    SNR code of every burst lies within 3 dB of the SNR of one
+                                    combined subcarrier of the stimulus, 10 log10(n_act N / 2H) dB
+                                    above the SNR per antenna and sample
+test_edge_pilots_256qam             N = 128, CP = 17, H = 36, pairs at -36 and 35, 256-QAM, span 1,
+                                    flat channel, S = 8, signal 10 dB below full scale, three seeds of
+                                    four bursts (six for antenna 0 without noise) at random offsets. Four antennas and antenna 0 alone,
+                                    each without noise (only the ADC rounding) and at 64 dB: no bit
+                                    error
+test_narrow_band_bursts             N = 128, CP = 16, P = 2, QPSK, span 1, S = 6, four antennas,
+                                    35 dB, reset detector and lock settings. [h4_p2] H = 4, pairs at 3
+                                    and -4. [h8_p2] H = 8, pairs at 6 and -8. A set is committed over
+                                    an applied one. If it is rejected, STATUS shows RESULT 2 with a
+                                    reason, the active slot stays, CNT_REJECTS is 1, COMMIT_REJECTED
+                                    is set and a burst of the old set leaves whole under its tag. If
+                                    it is applied, ten bursts two symbol periods apart are admitted
+                                    once each (CNT_BURSTS 10, ten burst ids), none is cut, each
+                                    leaves symbols 0 to 5, and no bit is wrong
+test_sample_clock_drift             sample clocks 20 ppm apart either way, 35 dB, four antennas,
+                                    span 1, CP = N/8, one burst. Map a (pairs off the centre) with
+                                    16-QAM: N = 512, H = 223, pairs at -211, -162, -109 and 82, S = 24
+                                    in ``make test`` and S = 40 in ``make test-full``; N = 2048,
+                                    H = 895, pairs at -850, -653, -438 and 331, S = 12. Map b (two
+                                    pairs at each band edge) with QPSK: N = 512, pairs at -223, -212,
+                                    211 and 222, S = 90; N = 2048, pairs at -895, -850, 849 and 894,
+                                    S = 24. Every symbol leaves with no bit error
+==================================  ====================================================================
+
 Replay tests
 ------------
 
