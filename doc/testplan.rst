@@ -1351,7 +1351,10 @@ test_narrow_band_bursts             N = 128, CP = 16, P = 2, QPSK, span 1, S = 6
                                     is set and a burst of the old set leaves whole under its tag. If
                                     it is applied, ten bursts two symbol periods apart are admitted
                                     once each (CNT_BURSTS 10, ten burst ids), none is cut, each
-                                    leaves symbols 0 to 5, and no bit is wrong
+                                    leaves symbols 0 to 5, and no bit is wrong. [h32_p2] H = 32,
+                                    pairs at -32 and 31, and [h32_p4] H = 32, pairs at -32, -11, 10
+                                    and 31, the narrowest band that the NARROW_BAND rule accepts,
+                                    must be applied and then meet the same checks
 test_sample_clock_drift             sample clocks 20 ppm apart either way, 35 dB, four antennas,
                                     span 1, CP = N/8, one burst. Map a (pairs off the centre) with
                                     16-QAM: N = 512, H = 223, pairs at -211, -162, -109 and 82, S = 24

@@ -46,15 +46,18 @@ def test_edge_pilots_256qam(case, mask, snr, seeds, bursts):
     run_signal("edge_pilots_256qam", f"edge_256_{case}", HM_ANT_MASK=mask, HM_SNR=snr, HM_SEEDS=seeds, HM_BURSTS=bursts)
 
 
+# The sets at H = 32 are the narrowest that the NARROW_BAND rule accepts, so they must be applied
 NARROW = [
-    ("h4_p2", 4, "3,-4"),
-    ("h8_p2", 8, "6,-8"),
+    ("h4_p2", 4, "3,-4", ""),
+    ("h8_p2", 8, "6,-8", ""),
+    ("h32_p2", 32, "-32,31", "1"),
+    ("h32_p4", 32, "-32,-11,10,31", "1"),
 ]
 
 
-@pytest.mark.parametrize("case,half,pilots", NARROW, ids=[c for c, _, _ in NARROW])
-def test_narrow_band_bursts(case, half, pilots):
-    run_signal("narrow_band_bursts", f"narrow_{case}", HM_HALF=half, HM_PILOTS=pilots)
+@pytest.mark.parametrize("case,half,pilots,accept", NARROW, ids=[c[0] for c in NARROW])
+def test_narrow_band_bursts(case, half, pilots, accept):
+    run_signal("narrow_band_bursts", f"narrow_{case}", HM_HALF=half, HM_PILOTS=pilots, HM_MUST_ACCEPT=accept)
 
 
 full = pytest.mark.full
