@@ -301,12 +301,11 @@ unremoved drift leaves its own ramp in the estimate, and the smoothing
 averages that ramp. The coherence sums and the noise energy take u and d
 as defined above, without this step.
 
-For a burst of N = 2^n points, the ramp phasor of subcarrier k has the
-index
+The ramp phasor of subcarrier k has the index
 
 .. math::
 
-   m(k) = (k\, 2^{13 - n}) \bmod 2048
+   m(k) = (k\, 2^{13 - \log_2 N}) \bmod 2048
 
 for L > 1, and m = 0 for every bin when L = 1. The phasor
 P(k) = (p_c, p_s) is entry m of the 2048-point twiddle table, read from the

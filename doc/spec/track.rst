@@ -97,7 +97,8 @@ Otherwise
 
 with s, g and S as the previous frame of the context left them, and σ_p
 computed without wrapping. S' is the shift count that the frame itself
-will reach. σ_p is σ_s of step 6 under Slope tracking as it would be with
+will reach, not wrapped to the width of S (a difference that legal drifts
+never reach). σ_p is σ_s of step 6 under Slope tracking as it would be with
 the gate open and without the frame's own measurement. While the gate is
 open, π_d therefore differs from the frame's ``slope`` only by the filter's
 correction of that frame. The prediction ignores the gate, so the pairs
