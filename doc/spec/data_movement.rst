@@ -151,10 +151,12 @@ data subcarriers, with H the occupied half-width and n_p the number of pilot
 pairs. The path is made of the FFT output span 4N, the readout of K
 subcarriers, the J = 5 clocks of the join's skew allowance and head register
 (Ingress section) and a pipeline P through hm_acq, hm_nco, the transform,
-hm_eq, hm_track (66 clocks) and hm_demap. P is 190 clocks at N = 128 and
-216 clocks at N = 512 (larger N was not measured), and the budget below
-takes 216. Against the bound 2T + 600 of the reconfiguration target, a data
-frame may therefore start up to 4N + 8 CP - K + 379 clocks late.
+hm_eq, hm_track (75 clocks) and hm_demap. P is 199 clocks at N = 128 and
+225 clocks at N = 512, which is the pipeline measured with a 66-clock
+hm_track plus the 9 clocks of its predicted ramp (larger N was not
+measured), and the budget below takes 225. Against the bound 2T + 600 of
+the reconfiguration target, a data frame may therefore start up to
+4N + 8 CP - K + 370 clocks late.
 
 The first data frames of a burst carry the backlog of acquisition. CES1 and
 CES2 run back to back, and the first data frame is requested N + 115 clocks
@@ -166,10 +168,10 @@ symbol when
 
 .. math::
 
-   A \le A_{max} = 3N + 20\,CP - K + 242
+   A \le A_{max} = 3N + 20\,CP - K + 233
 
 which leaves 10 clocks of margin. The first data frame is then at most
-B_1 = 4N + 8 CP - K + 369 clocks late, and every later symbol reduces the
+B_1 = 4N + 8 CP - K + 360 clocks late, and every later symbol reduces the
 backlog by (N + CP) R - N n_act clocks (CP R at full load).
 
 A burst that preempts another starts like any other burst. When the new

@@ -14,7 +14,7 @@ BUILD = int(os.environ.get("HM_BUILD", "0"))
 
 # Constant terms of the acquisition limit A_max and the latency bound, the pipeline P and the
 # join's clocks J, in clocks
-ACQ_MARGIN = 242
+ACQ_MARGIN = 233
 LATENCY_MARGIN = 600
 PIPELINE = 216
 JOIN_CLOCKS = 5

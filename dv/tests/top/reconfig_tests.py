@@ -827,7 +827,7 @@ def data_subcarriers(cfg):
 def acquisition_limit(cfg):
     """A_max: clocks from the last training sample to the CES1 request for which the first symbol meets the bound."""
     n_fft, cp = airif.fft_size(cfg), cfg["cp_len"]
-    return 3 * n_fft + 20 * cp - data_subcarriers(cfg) + 242
+    return 3 * n_fft + 20 * cp - data_subcarriers(cfg) + 233
 
 
 def backlog(old):
