@@ -180,12 +180,19 @@ b already holds. A drop raised after a newer burst has been admitted is
 not kept for b. Its drop vector lies after the newer burst's start, so it
 could only reach frames beyond b's preemption cut.
 
-The burst keeps these drops in one of four records, chosen by the two low
-bits of the burst id. A record is filled from ``drop_i``, ``drop_whole_i``
-and ``drop_time_i`` in the clock in which the burst is admitted, and then
-takes every antenna that ``drop_i`` adds while the burst is the one
-admitted last. An antenna already in the record keeps its first drop
-vector. The set is decided in the clock after the frame's last beat has
+The burst keeps these drops in a record of its own, one of 16 (twice
+``HmMaxOpenBursts``) that is free at its admission. A record is filled
+from ``drop_i``, ``drop_whole_i`` and ``drop_time_i`` in the clock in which
+the burst is admitted, and then takes every antenna that ``drop_i`` adds
+while the burst is the one admitted last. An antenna already in the record
+keeps its first drop vector. A record is freed when a live frame of a later
+burst enters the transform, because live frames enter in admission order.
+The record of a burst cut with none valid before any live request named it
+is freed in the clock after the cut. Every burst that waits in the
+scheduler thus keeps its record until its last frame has passed, however
+many newest bursts were removed from the queue. No more than
+``HmMaxOpenBursts`` + 4 records are in use, and an assertion
+(``a_record_bound``) fires beyond that. The set is decided in the clock after the frame's last beat has
 entered the transform. The input ring has delivered vector e_m before that
 beat, and hm_ingress raises a drop no later than the clock in which the
 last sample of its drop vector is on ``smp_o``, so every drop at
@@ -754,9 +761,9 @@ Cancelled frames
 ~~~~~~~~~~~~~~~~
 
 The transform keeps the tightest live cut of each recent burst in one of
-four records, chosen by the two low bits of the burst id as for the
-combining set. A record is cleared when a burst with its index is admitted,
-and a later cut of the same burst never loosens it. Cuts with ``replay`` = 1
+four records, chosen by the two low bits of the burst id. A record is
+cleared when a burst with its index is admitted, and a later cut of the
+same burst never loosens it. Cuts with ``replay`` = 1
 are ignored. When the first output position of a frame is reached, the
 frame is cancelled if it is a live frame (``replay`` 0) whose burst's
 record holds a cut that covers it. A cut covers a data frame when it has

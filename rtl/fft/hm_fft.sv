@@ -110,6 +110,8 @@ module hm_fft
   hm_fft_drops #(
       .Build  (Build),
       .burst_t(burst_t),
+      .cut_t  (cut_t),
+      .req_t  (req_t),
       .desc_t (desc_t)
   ) u_drops (
       .clk_i        (clk_i),
@@ -117,6 +119,10 @@ module hm_fft
       .cfg_slots_i  (cfg_slots_i),
       .burst_valid_i(burst_valid_i),
       .burst_i      (burst_i),
+      .cut_valid_i  (cut_valid_i),
+      .cut_i        (cut_i),
+      .req_valid_i  (req_valid_o),
+      .req_i        (req_o),
       .drop_i       (drop_i),
       .drop_time_i  (drop_time_i),
       .drop_whole_i (drop_whole_i),

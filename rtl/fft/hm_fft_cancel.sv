@@ -24,8 +24,8 @@ module hm_fft_cancel
     output logic   cancel_o
 );
 
-  // Four records cover every burst with a frame in the transform, as in hm_fft_drops, because
-  // burst ids count admissions and each admission follows a training block longer than a frame.
+  // Four records cover every burst with a frame in the transform, because burst ids count
+  // admissions and each admission follows a training block longer than a frame.
   localparam int unsigned NumRecords = 4;
   localparam int unsigned RecordWidth = 2;
 

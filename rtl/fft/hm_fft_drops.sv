@@ -5,6 +5,8 @@ module hm_fft_drops
 #(
     parameter hm_build_t Build = HmBuildLarge,
     parameter type burst_t = hm_burst_t,
+    parameter type cut_t = hm_cut_t,
+    parameter type req_t = hm_frame_req_t,
     parameter type desc_t = hm_desc_t
 ) (
     input  logic                                               clk_i,
@@ -14,6 +16,16 @@ module hm_fft_drops
     // Only the identity of a burst is read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  burst_t                                             burst_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                               cut_valid_i,
+    // Only the context, identity and empty flag of a cut are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cut_t                                               cut_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                               req_valid_i,
+    // Only the context and identity of a request are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  req_t                                               req_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [HmMaxAntennas-1:0]                  drop_i,
     input  logic          [HmMaxAntennas-1:0][HmTimeWidth-1:0] drop_time_i,
@@ -27,14 +39,20 @@ module hm_fft_drops
     output logic          [HmMaxAntennas-1:0]                  use_o
 );
 
-  // Four records cover every burst with a frame between its request and the transform, because
-  // burst ids count admissions and the scheduler holds at most two bursts.
-  localparam int unsigned NumRecords = 4;
-  localparam int unsigned RecordWidth = 2;
+  // A record is kept for every burst waiting in the scheduler, for the burst of the last live
+  // frame and for one started burst whose first frame has not reached the transform, so
+  // HmMaxOpenBursts + 3 records are live at most (one more for a cut burst being removed).
+  // Burst ids cannot index the records, because a removed newest burst lets the waiting ids
+  // spread without limit.
+  localparam int unsigned NumRecords = 2 * HmMaxOpenBursts;
+  localparam int unsigned SpareRecords = 3;
+  localparam int unsigned RecordWidth = hm_clog2(NumRecords);
   localparam logic [HmMaxAntennas-1:0] BuildAntennas =
       HmMaxAntennas'((1 << Build.num_antennas) - 1);
 
   typedef logic [HmTimeWidth-1:0] time_t;
+  typedef logic [NumRecords-1:0] records_t;
+  typedef logic [RecordWidth-1:0] index_t;
 
   typedef struct packed {
     logic [HmBurstIdWidth-1:0] burst_id;
@@ -44,13 +62,30 @@ module hm_fft_drops
   } record_t;
 
   record_t [NumRecords-1:0] record_q;
-  logic [RecordWidth-1:0] newest_q;
+  records_t valid_q;
+  records_t started_q;
+  records_t [NumRecords-1:0] older_q;
+  index_t newest_q;
   logic newest_valid_q;
-  logic [RecordWidth-1:0] admit_index;
+  records_t cut_match_q;
+
+  logic live_desc;
+  logic live_req;
+  logic cut_empty;
+  records_t free;
+  records_t admit_match;
+  records_t frame_match;
+  records_t req_match;
+  records_t cut_match;
+  records_t passed;
+  records_t removed;
+  index_t admit_index;
+  index_t frame_index;
 
   // Frame entering the transform
   logic frame_replay_q;
-  logic [RecordWidth-1:0] frame_record_q;
+  logic frame_found_q;
+  index_t frame_record_q;
   logic [HmBurstIdWidth-1:0] frame_burst_q;
   logic [HmMaxAntennas-1:0] frame_lanes_q;
   logic [HmMaxAntennas-1:0] frame_use_q;
@@ -67,9 +102,78 @@ module hm_fft_drops
     return difference[HmTimeWidth-1];
   endfunction
 
-  // Fill a record at admission and keep adding the drops of the burst admitted last
-  assign admit_index = RecordWidth'(burst_i.burst_id);
+  // Index of the single set bit of a one-hot vector
+  function automatic index_t encode(input records_t one_hot);
+    index_t index;
+    index = '0;
+    for (int unsigned r = 0; r < NumRecords; r++) begin
+      if (one_hot[r]) begin
+        index = index | RecordWidth'(r);
+      end
+    end
+    return index;
+  endfunction
 
+  // Classify the events
+  assign live_desc = desc_valid_i && !desc_i.replay;
+  assign live_req  = req_valid_i && !req_i.replay;
+  assign cut_empty = cut_valid_i && !cut_i.replay && cut_i.none_valid;
+
+  // Compare every record with the burst ids in flight
+  always_comb begin
+    for (int unsigned r = 0; r < NumRecords; r++) begin
+      frame_match[r] = live_desc && valid_q[r] && record_q[r].burst_id == desc_i.burst_id;
+      req_match[r]   = live_req && valid_q[r] && record_q[r].burst_id == req_i.desc.burst_id;
+      cut_match[r]   = cut_empty && valid_q[r] && record_q[r].burst_id == cut_i.burst_id;
+    end
+  end
+
+  // Pick the lowest free record for an admission
+  assign free = ~valid_q;
+  assign admit_match = free & (~free + 1'b1);
+  assign admit_index = encode(admit_match);
+
+  // Free every record admitted before the burst of a live frame entering the transform
+  // Live frames enter in admission order, so every frame of an older burst has had its set
+  // taken by then.
+  always_comb begin
+    passed = '0;
+    for (int unsigned r = 0; r < NumRecords; r++) begin
+      if (frame_match[r]) begin
+        passed = passed | older_q[r];
+      end
+    end
+  end
+
+  // Free the record of a burst cut with none valid before any frame of it was requested
+  // The decision waits one clock, because a request raised in the clock of the cut is
+  // still taken after it. No request of the burst is raised later.
+  assign removed = cut_match_q & valid_q & ~started_q & ~req_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q     <= '0;
+      started_q   <= '0;
+      older_q     <= '0;
+      cut_match_q <= '0;
+    end else begin
+      valid_q     <= valid_q & ~passed & ~removed;
+      started_q   <= started_q | req_match;
+      cut_match_q <= cut_match;
+
+      // Place a new record behind every live one
+      if (burst_valid_i) begin
+        valid_q[admit_index]   <= 1'b1;
+        started_q[admit_index] <= 1'b0;
+        older_q[admit_index]   <= valid_q;
+        for (int unsigned r = 0; r < NumRecords; r++) begin
+          older_q[r][admit_index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Fill a record at admission and keep adding the drops of the burst admitted last
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       record_q       <= '0;
@@ -96,10 +200,12 @@ module hm_fft_drops
 
   // Note the frame's record and last vector at its first beat
   assign size = (HmMaxFftLog2 + 1)'(1) << cfg_slots_i[desc_i.slot].fft_log2;
+  assign frame_index = encode(frame_match);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_replay_q <= 1'b1;
+      frame_found_q  <= 1'b0;
       frame_record_q <= '0;
       frame_burst_q  <= '0;
       frame_lanes_q  <= '0;
@@ -107,7 +213,8 @@ module hm_fft_drops
       frame_last_q   <= '0;
     end else if (desc_valid_i) begin
       frame_replay_q <= desc_i.replay;
-      frame_record_q <= RecordWidth'(desc_i.burst_id);
+      frame_found_q  <= frame_match != '0;
+      frame_record_q <= frame_index;
       frame_burst_q  <= desc_i.burst_id;
       frame_lanes_q  <= desc_i.ant_frame;
       frame_use_q    <= desc_i.ant_use;
@@ -123,7 +230,7 @@ module hm_fft_drops
       hit_q <= '0;
     end else begin
       for (int unsigned a = 0; a < HmMaxAntennas; a++) begin
-        hit_q[a] <= frame_record.dropped[a] &&
+        hit_q[a] <= frame_found_q && frame_record.dropped[a] &&
             (frame_record.whole[a] || !time_before(frame_last_q, frame_record.drop_time[a]));
       end
     end
@@ -133,21 +240,43 @@ module hm_fft_drops
   assign amended = frame_lanes_q & ~hit_q;
   assign use_o   = (frame_replay_q || amended == '0) ? frame_use_q : amended;
 
+  // Wrap the record indices as a power of two
+  if (NumRecords != (1 << RecordWidth)) begin : g_record_wrap
+    $error("hm_fft_drops needs a power-of-two number of records");
+  end
+
 `ifndef SYNTHESIS
   logic checks_off;
   assign checks_off = !rst_ni || $time == 0;
 
   // Waived because disable iff samples the asynchronous reset at the clock
   /* verilator lint_off SYNCASYNCNET */
-  // A live frame's record still belongs to its burst when the set is taken
+  // Live records stay within the bound above, so every admission finds a free one
+  a_record_bound :
+  assert property (@(posedge clk_i) disable iff (checks_off) 32'($countones(
+      valid_q
+  )) <= HmMaxOpenBursts + SpareRecords + 1);
+  a_record_room :
+  assert property (@(posedge clk_i) disable iff (checks_off) burst_valid_i |-> free != '0);
+
+  // A live frame finds the record of its burst, which holds until the set is taken
+  a_record_found :
+  assert property (@(posedge clk_i) disable iff (checks_off) live_desc |-> $onehot(frame_match));
   a_record_current :
   assert property (@(posedge clk_i) disable iff (checks_off)
-      push_i && !frame_replay_q |-> frame_record.burst_id == frame_burst_q);
+      push_i && !frame_replay_q |->
+      frame_found_q && valid_q[frame_record_q] && frame_record.burst_id == frame_burst_q);
+
+  // Requests and cuts name one record at most
+  a_request_single :
+  assert property (@(posedge clk_i) disable iff (checks_off) $onehot0(req_match));
+  a_cut_single :
+  assert property (@(posedge clk_i) disable iff (checks_off) $onehot0(cut_match));
 
   // Every drop at or before a frame's last vector is known before the set is taken
-  logic done_valid_q;
-  logic [RecordWidth-1:0] done_record_q;
-  time_t done_last_q;
+  logic   done_valid_q;
+  index_t done_record_q;
+  time_t  done_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

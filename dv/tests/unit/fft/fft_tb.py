@@ -486,21 +486,20 @@ class DropRecords:
         self.newest = None
 
     def admit(self, burst_id, drops):
-        self.records[burst_id & 3] = (burst_id, {a: (whole, time) for a, (whole, time) in drops.items()})
-        self.newest = burst_id & 3
+        self.records[burst_id] = {a: (whole, time) for a, (whole, time) in drops.items()}
+        self.newest = burst_id
 
     def raised(self, antenna, time):
         if self.newest is None:
             return
-        record = self.records[self.newest][1]
-        record.setdefault(antenna, (False, time))
+        self.records[self.newest].setdefault(antenna, (False, time))
 
     def final_use(self, burst_id, first_time, size, ant_frame, ant_use, replay):
         if replay:
             return ant_use
         last = (first_time + size - 1) & TIME_MASK
-        owner, record = self.records[burst_id & 3]
-        assert owner == burst_id, "record reused while a frame of its burst was in flight"
+        assert burst_id in self.records, f"frame of burst {burst_id}, which was never admitted"
+        record = self.records[burst_id]
         hits = 0
         for antenna, (whole, time) in record.items():
             if whole or ((last - time) & TIME_MASK) < (1 << 23):
@@ -576,6 +575,16 @@ class CombiningBench:
         dut.cut_valid_i.value = 0
         await ClockCycles(dut.clk_i, 8)
         await FallingEdge(dut.clk_i)
+
+    async def admit_in_place(self, burst_id, cut_id):
+        """Admit a burst in the clock of a none-valid cut of the newest one, which it replaces."""
+        dut = self.dut
+        dut.cut_valid_i.value = 1
+        dut.cut_burst_i.value = cut_id
+        dut.cut_none_i.value = 1
+        await self.admit(burst_id)
+        dut.cut_valid_i.value = 0
+        dut.cut_none_i.value = 0
 
     async def frame(self, burst_id, first_time, ant_use, replay=0, during=None):
         """Drive one frame. `during` runs in the clock of the middle beat, well before the last."""
@@ -699,6 +708,69 @@ async def transform_combining_set(dut):
     for (burst_id, want) in bench.expected:
         log(f"burst {burst_id}: combining set {want:04b}")
     log(f"{len(bench.expected)} frames with the set taken at their last sample")
+
+
+@watched(60_000)
+async def transform_drop_records_held(dut):
+    """The head burst keeps its drop record while the later bursts of the queue pile up."""
+    clocked = await start(dut)
+    mask = 0b1111 if not SMALL else 0b11
+    set_slots(dut, [{"log2": 7, "period": 4, "mask": mask, "symbols": 4}] * 4)
+    ants = [a for a in range(4) if mask >> a & 1]
+    bench = CombiningBench(dut, clocked, mask)
+    period = 136
+    spacing = 4000
+    head = 20
+
+    def first(burst_id, m):
+        return 1000 + (burst_id - head) * spacing + m * period
+
+    def last(burst_id, m):
+        return first(burst_id, m) + 127
+
+    # Admit the head with a drop before its first frame's end, then five more bursts without
+    # one, so that the scheduler holds six bursts with the head unserved
+    await bench.admit(head)
+    await bench.raise_drop(ants[0], last(head, 0) - 40)
+    await bench.clear_drops()
+    waiting = list(range(head + 1, head + 6))
+    for burst_id in waiting:
+        await bench.admit(burst_id)
+        await ClockCycles(dut.clk_i, 3)
+        await FallingEdge(dut.clk_i)
+    log(f"bursts {head} to {waiting[-1]} wait, the head holds a drop of antenna {ants[0]}")
+
+    # Replace the newest burst again and again, so the waiting ids span far more than eight
+    newest = waiting[-1]
+    for burst_id in range(newest + 1, newest + 12):
+        await bench.admit_in_place(burst_id, newest)
+        newest = burst_id
+        await ClockCycles(dut.clk_i, 3)
+        await FallingEdge(dut.clk_i)
+    log(f"newest burst replaced up to {newest}, waiting ids span {newest - head + 1}")
+
+    # The newest burst takes a drop of its own
+    await bench.raise_drop(ants[-1], last(newest, 0) - 10)
+    await bench.clear_drops()
+
+    # Frames of the head first, then of waiting bursts in admission order
+    use = await bench.frame(head, first(head, 0), mask)
+    assert use == mask & ~(1 << ants[0]), f"head burst set {use:04b}"
+    await bench.frame(head, first(head, 1), mask)
+    await bench.frame(head + 1, first(head + 1, 0), mask)
+    await bench.frame(head + 4, first(head + 4, 0), mask)
+    use = await bench.frame(newest, first(newest, 0), mask)
+    assert use == mask & ~(1 << ants[-1]), f"newest burst set {use:04b}"
+
+    for _ in range(2000):
+        await RisingEdge(dut.clk_i)
+        if len(bench.outputs) == len(bench.expected):
+            break
+    await ClockCycles(dut.clk_i, 4)
+    bench.check()
+    for (burst_id, want) in bench.expected:
+        log(f"burst {burst_id}: combining set {want:04b}")
+    log(f"{len(bench.expected)} frames with the set of their own burst's record")
 
 
 # ---------------------------------------------------------------------------

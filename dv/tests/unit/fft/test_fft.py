@@ -25,6 +25,7 @@ TRANSFORM_TESTS = [
     "transform_reset_mid_frame",
     "transform_dropped_frames",
     "transform_combining_set",
+    "transform_drop_records_held",
 ]
 SCHEDULER_TESTS = [
     "sched_just_in_time",
