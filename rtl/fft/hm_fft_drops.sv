@@ -79,6 +79,7 @@ module hm_fft_drops
   records_t cut_match;
   records_t passed;
   records_t removed;
+  records_t reused;
   index_t admit_index;
   index_t frame_index;
 
@@ -125,6 +126,7 @@ module hm_fft_drops
       frame_match[r] = live_desc && valid_q[r] && record_q[r].burst_id == desc_i.burst_id;
       req_match[r]   = live_req && valid_q[r] && record_q[r].burst_id == req_i.desc.burst_id;
       cut_match[r]   = cut_empty && valid_q[r] && record_q[r].burst_id == cut_i.burst_id;
+      reused[r]      = burst_valid_i && valid_q[r] && record_q[r].burst_id == burst_i.burst_id;
     end
   end
 
@@ -157,7 +159,9 @@ module hm_fft_drops
       older_q     <= '0;
       cut_match_q <= '0;
     end else begin
-      valid_q     <= valid_q & ~passed & ~removed;
+      // An admission also frees an earlier record of its id, long finished because burst ids
+      // count admissions
+      valid_q     <= valid_q & ~passed & ~removed & ~reused;
       started_q   <= started_q | req_match;
       cut_match_q <= cut_match;
 
