@@ -560,16 +560,49 @@ Open faults and weaknesses:
   Latency section states this.
 - At most eight bursts can be open (admitted and not yet closed). A lock
   beyond that is dropped as a missing lock, which happens only while the
-  LLR output is held off for several bursts.
+  LLR output is held off for several bursts. The frame scheduler and the
+  drop table of hm_ctrl hold all eight. The drop records of hm_fft hold
+  up to 12 bursts by an argument on the order of live frames, checked by
+  a_record_bound in simulation only, and they assume that a burst id does
+  not come round again (256 admissions) while its burst waits.
+- The cut records of hm_fft_cancel are still indexed by burst id modulo 4.
+  With five or more open bursts, a cut of the head burst and a cut or
+  admission of the burst four ids later within one frame's flight can
+  overwrite the head's record, so its frames beyond the cut that are
+  already in the transform are not cancelled. hm_eq then discards them, and
+  only the return of their credits is late. No test reaches this.
+- The NARROW_BAND rule (H of at least 32) was found with the reset lock
+  threshold. With det_threshold 0x2000 and ACQ_LOCK 0x2000, the
+  dispersive-channel setting of the Acquisition section, data symbols
+  still raised a lock that preempts their own burst in 3 of 1,280 bursts
+  at H = 32, 2 of 1,200 at H = 40 and 1 of 1,200 at H = 48 (model of the
+  detector and the acquisition engine at N = 128, trains of 10 bursts,
+  20 dB to noise-free). The rule itself rests on the same model and on the
+  top-level narrow-band test, and N = 256 and 512 were spot checks.
+- Only the CES2 frame of a burst cut with none valid is stopped at the input
+  ring and cancelled at the transform output. Its CES1 frame is read whole,
+  because the scheduler's count of CES1 frames in flight falls only when
+  one leaves the transform. In the training-block case the new burst locks
+  after the old CES1 has been read (argued in the Acquisition section and
+  seen in one run). Replayed CES frames of such a burst are not stopped, and
+  the delay they can cause a live CES1 was not measured.
+- The combining numerator Z of each antenna still saturates at 2^35, which
+  a noise-free 256-QAM outer point reaches above about 68.6 dB per antenna
+  (Equalizer section). The denominator D is exact.
+- The decode registers of the APB port load in every cycle and have no
+  reset, so a transfer takes the decode of the cycle before its access
+  phase. This holds for every master that keeps the address from the setup
+  phase to the end of the access, which the assertion a_decode_held checks
+  in simulation.
+- The cover point c_training_cut is reached by
+  test_training_cut_by_new_burst[repeat] with one clock of margin at
+  N = 128 and R = 4, so a faster acquisition would make that case fail its
+  own check.
 - The slow DC loop (time constant 65,536 samples) takes milliseconds to
   follow a DC step, and a large DC offset after reset can raise false
   alarms until it settles.
 - The detector memories are 2,048-deep two-port arrays, deeper than the
   largest two-port SRAM macro, so synthesis banks them.
-- The common-phase phasor works at the pilot centre, while hm_eq pivots
-  the sampling-offset ramp at DC, so a pilot map centred off DC leaves a
-  small phase error. The Pilot tracker section asks for pilots placed
-  symmetrically about DC.
 - Verilator 5.052 crashed twice with a segmentation fault while verilating
   on two threads, which fails the test whose build it was. The runner
   verilates on one thread (`--verilate-jobs 1`).
