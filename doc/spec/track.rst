@@ -103,8 +103,16 @@ the gate open and without the frame's own measurement. While the gate is
 open, π_d therefore differs from the frame's ``slope`` only by the filter's
 correction of that frame. The prediction ignores the gate, so the pairs
 follow the drift also while the gate holds the applied slope at 0. G is
-then the common phase at DC in every frame, and the slope that the gate
-holds back leaves the data an error that is symmetric about DC.
+then the common phase at DC in every frame after the first of a context,
+and the slope that the gate holds back leaves the data an error that is
+symmetric about DC.
+
+The frame that loads its context has no prediction, so its G is the
+common phase at the centre of the pilot map. That frame applies its own
+measured slope (Slope tracking), which leaves every subcarrier the same
+phase error, the drift since the channel estimate times the centre of the
+map. For a map centred off DC this is less than the ramp that a band edge
+would keep without the slope.
 
 For pair i, with the product P_i = π_d x_i in 2^-19 turn (exact, 27 bits),
 
@@ -355,6 +363,13 @@ frames into a drifting burst. Each frame uses the gate that the previous
 frame of its context decided, which keeps the test out of the path to the
 result.
 
+The gate can first open in the third frame of a context, so the first two
+frames apply the fitted slope without it. Their data would otherwise keep
+the whole drift since the channel estimate, which at N = 2048 and 20 ppm
+already turns the band edges by about 0.05 turn in the second frame. The
+fit of these frames rests on one or two measured slopes and carries their
+noise, which costs band-edge EVM in these two frames only.
+
 With the shift quantum Q = 2^(18-n), the slope step of a one-sample shift,
 and h the number of frames since the load, this frame included, limited
 to 64:
@@ -376,8 +391,8 @@ to 64:
 #. If h >= 2, m = m + (((min(\|e\|, 2^26 - 1) - m) c_h) >>> 16), with
    c_h = round(2^16 / (h - 1)) from a constant table, so c_2 = 65536 and
    c_64 = 1040.
-#. σ_s = (s + 128) >>> 8 if o = 1, and σ_s = 0 if o = 0. σ_s is the
-   applied slope in 2^-18 turn per subcarrier.
+#. σ_s = (s + 128) >>> 8 if o = 1 or h <= 2, and σ_s = 0 otherwise. σ_s
+   is the applied slope in 2^-18 turn per subcarrier.
 #. o = 1 if h >= 2 and min(\|s\|, 2^26 - 1) w_h >= m 2^16, and o = 0
    otherwise, with the constant table
 

@@ -38,6 +38,7 @@ module hm_track_drift
   localparam int unsigned GainWidth = GainFraction + 1;
   localparam int unsigned GainSteps = 64;
   localparam int unsigned StepWidth = hm_clog2(GainSteps + 1);
+  localparam int unsigned UngatedSteps = 2;
   localparam int unsigned ErrorWidth = 27;
   localparam int unsigned NoiseWidth = ErrorWidth - 1;
   localparam int unsigned GateFraction = 16;
@@ -265,6 +266,7 @@ module hm_track_drift
   logic [GainWidth-1:0] noise_gain_q;
   logic [GainWidth-1:0] level_gain_q;
   logic noise_on_q;
+  logic ungated_q;
 
   assign quantum_shift = 5'(QuantumBase) - 5'(fft_log2_q);
   assign landed_slope = WideWidth'(landed_q[context_q]) <<< quantum_shift;
@@ -357,6 +359,7 @@ module hm_track_drift
       noise_gain_q  <= NoiseGain[steps_next];
       level_gain_q  <= LevelGain[steps_next];
       noise_on_q    <= steps_next >= StepWidth'(2);
+      ungated_q     <= steps_next <= StepWidth'(UngatedSteps);
     end
   end
 
@@ -507,8 +510,10 @@ module hm_track_drift
   logic shift_valid_q;
   shift_t shift_q;
 
-  // Hold the slope at zero while the gate is closed, because a small constant bias of the pilots is no drift
-  assign filtered = gate_q[context_q] ? FilteredWidth'(
+  // Hold the slope at zero while the gate is closed, because a small constant bias of the pilots is no
+  // drift. The first frames of a context pass it before the gate can open, to remove the drift since the
+  // channel estimate.
+  assign filtered = gate_q[context_q] || ungated_q ? FilteredWidth'(
       ((StateWidth + 1)'(fit_new_q) + (StateWidth + 1)'(1 << (SlopeFraction - 1))) >>> SlopeFraction) : '0;
   assign ordered_slope = WideWidth'(ordered_q[context_q]) <<< quantum_shift;
   assign lead = WideWidth'(filtered) + ordered_slope;

@@ -290,7 +290,8 @@ class OffsetLoop:
 
 
 class SlopeFilter:
-    """Alpha-beta line fit of the pair-phase slope, applied while it stands out from the noise and a small bias."""
+    """Alpha-beta line fit of the pair-phase slope, applied in the first two frames and then while it stands out
+    from the noise and a small bias."""
 
     def __init__(self):
         self.state = 0.0
@@ -312,7 +313,7 @@ class SlopeFilter:
         self.growth = self.growth + 6 / ((h + 1) * (h + 2)) * error
         if h >= 2:
             self.noise += (abs(error) - self.noise) / (h - 1)
-        slope = self.state if self.gate else 0.0
+        slope = self.state if self.gate or h <= 2 else 0.0
         spread = 2.5 * np.sqrt(np.pi / 2) * self.noise * np.sqrt(2 * (2 * h + 1) / ((h + 1) * (h + 2)) + 0.25)
         self.gate = h >= 2 and abs(self.state) >= spread
         return slope

@@ -109,6 +109,7 @@ def correction(lower_re, lower_im, upper_re, upper_im, symbol, ramp=None):
 WORD_MASK = (1 << 32) - 1
 PAIR_ONE = 1 << 14
 SLOPE_HISTORY = 64
+UNGATED_FRAMES = 2
 SLOPE_ERROR_BITS = 27
 SLOPE_BITS = 16
 NOISE_MAX = (1 << 26) - 1
@@ -272,8 +273,9 @@ class TrackContext:
             spread = min(abs(error), NOISE_MAX)
             self.slope_noise += ((spread - self.slope_noise) * noise_gain(self.frames)) >> 16
 
-        # Apply the fit only while it stood out from the noise at the previous frame
-        sigma_s = (self.slope_state + 128) >> 8 if self.slope_gate else 0
+        # Apply the fit while it stood out from the noise, and before the gate can open
+        applied = self.slope_gate or self.frames <= UNGATED_FRAMES
+        sigma_s = (self.slope_state + 128) >> 8 if applied else 0
         level = min(abs(self.slope_state), NOISE_MAX)
         self.slope_gate = int(self.frames >= 2 and level * level_gain(self.frames) >= self.slope_noise << 16)
         corr.slope = saturate_int(sigma_s + self.landed_shifts * quantum, SLOPE_BITS)

@@ -18,6 +18,7 @@ GAIN_STEPS = 64
 ERROR_BITS = 27
 NOISE_BITS = 26
 GATE_FRACTION = 16
+UNGATED_STEPS = 2
 TWIDDLE_SCALE = 1 << 14
 TWIDDLE_ENTRIES = [(math.floor(TWIDDLE_SCALE * math.cos(2 * math.pi * i / 2048) + 0.5),
                     math.floor(TWIDDLE_SCALE * math.sin(2 * math.pi * i / 2048) + 0.5)) for i in range(257)]
@@ -252,7 +253,8 @@ class Tracker:
         if context.steps >= 2:
             spread = min(abs(error), noise_max)
             context.noise += ((spread - context.noise) * noise_gain(context.steps)) >> GAIN_FRACTION
-        filtered = (context.slope + (1 << (SLOPE_FRACTION - 1))) >> SLOPE_FRACTION if context.gate else 0
+        applied = context.gate or context.steps <= UNGATED_STEPS
+        filtered = (context.slope + (1 << (SLOPE_FRACTION - 1))) >> SLOPE_FRACTION if applied else 0
         level = min(abs(context.slope), noise_max)
         context.gate = int(context.steps >= 2 and level * level_gain(context.steps) >= context.noise << GATE_FRACTION)
         slope = saturate(filtered + context.landed * quantum, 16)

@@ -414,6 +414,10 @@ async def slope_and_smoothing(dut):
           f"max {np.abs(error[20:]).max():.2f}", flush=True)
     assert np.abs(error[20:]).max() < 4.0
 
+    # Check that the first two frames, before the gate can open, apply their own fit
+    print(f"20 ppm: first two slopes {slopes[:2].tolist()} against {np.round(truth[:2], 1).tolist()}", flush=True)
+    assert np.all(np.abs(error[:2]) < 0.5 * np.abs(np.array(truth[:2])))
+
 
 async def shift_run(bench, checker, burst, frames):
     """Run a drifting burst; return the slope error against the window's true slope."""
