@@ -238,23 +238,27 @@ module hm_ctrl_drops
   end
 
 `ifndef SYNTHESIS
+  // Hold the checks off in reset and at time zero, where the state is random
+  logic checks_off;
+  assign checks_off = !rst_ni || $time == 0;
+
   // Waived because disable iff samples the asynchronous reset at the clock
   /* verilator lint_off SYNCASYNCNET */
   // Every admission finds an entry, and the count follows the entries
   a_admit_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_valid_i |-> admit);
+  assert property (@(posedge clk_i) disable iff (checks_off) burst_valid_i |-> admit);
   a_entry_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'($countones(valid_q)) == 32'(count_q));
+  assert property (@(posedge clk_i) disable iff (checks_off) 32'($countones(valid_q)) == 32'(count_q));
 
   // Requests name a waiting burst, the oldest one first
   a_take_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       take |-> valid_q[older_q] && (req_i.desc.burst_id == entry_q[older_q].burst_id));
 
   // An entry's set only grows
   for (genvar e = 0; e < NumEntries; e++) begin : g_check
     a_set_grows :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (checks_off)
         valid_q[e] && !(admit && tail == IndexWidth'(e)) |=>
         (($past(
         entry_q[e].dropped
