@@ -557,12 +557,11 @@ def model_last_burst(trace):
 
 # Cuts of a training block by a new burst, each case as (det_plateau, N = 128 geometry, cut, seed, latency checked).
 # The cut is the vector of the cut block's training at which the new burst starts, or "repeat" for a
-# block followed at its end by the same burst sent again with the opposite sign. [16-n128] only logs
-# its latency, which misses the bound by the same fault that [21-half] and [21-end] check.
+# block followed at its end by the same burst sent again with the opposite sign.
 TRAINING_CUTS = {
     "32": (32, None, "half", 12, True),
     "16": (16, None, "half", 12, True),
-    "16-n128": (16, "shifted_pilots", "half", 12, False),
+    "16-n128": (16, "shifted_pilots", "half", 12, True),
     "21-half": (21, "reset_pilots", 3 * 128 // 2 + 3, 13, True),
     "21-end": (21, "reset_pilots", 2 * 128 - 24, 12, True),
     "repeat": (8, "reset_pilots", "repeat", 12, True),
