@@ -196,42 +196,46 @@ Design-review cases measured at the top level:
 Synthesis in IHP SG13G2 at 96 MHz (10.416 ns), after rebuffering and before
 layout, so without wire delay. Hold slack is before hold repair, which the
 layout flow does, and only the units with SRAM macros have negative hold
-slack. Both builds were synthesized with `make synth` (the ABC area script,
-see `syn/README.rst`) from this release's RTL at 1e27215, each on one core
-of a shared machine (Yosys 61 minutes for the large build and 51 minutes
-for the small one). The later changes of this release, the counted cuts
-in hm_ctrl and hm_eq and the shared division step, twiddle product and
-vector fit in hm_acq, hm_fine, hm_fft, hm_chest and hm_track, were not
-synthesized again.
+slack. The large build was synthesized with `make synth` (the ABC area
+script, see `syn/README.rst`) at b76de7a, on one core of a shared machine
+(Yosys 68 minutes, 4.5 GB), and timed for setup and hold at both corners.
+That commit is this release's RTL before the repairs of the channel-estimate
+smoothing, the combining energy, the pilot tracker, the burst queues, the
+CES2 stop, the APB decode and the narrow-band rule, which were not
+synthesized as a whole.
 
-The large build has 2,009,334 cells and 53.18 mm2, of which its 169 SRAM
-macros take 29.64 mm2. Its worst setup slack at the slow corner is +1.62 ns,
+The large build has 2,012,043 cells and 53.23 mm2, of which its 169 SRAM
+macros take 29.64 mm2. Its worst setup slack is +1.54 ns at the slow corner,
 from `paddr` to `prdata` through the register read (+1.69 ns register to
-register, in hm_acq), and its worst hold slack at the fast corner is
--0.31 ns (total -1,231 ns) before hold repair.
+register, in hm_acq), and +2.92 ns at the fast corner. Its worst hold slack
+before hold repair is -0.77 ns at the slow corner (total -2,945 ns) and
+-0.31 ns at the fast corner (total -1,228 ns), both on the write registers
+of the two-port macros.
 
-| instance (`make synth`) | cells | area (mm2, with macros) | worst setup slack, slow corner | worst hold slack, fast corner |
-|---|---|---|---|---|
-| hm_top, whole design | 2,009,334 | 53.18 | +1.62 ns | -0.31 ns |
-| u_acq | 788,864 | 18.72 | +1.69 ns | -0.30 ns |
-| u_chest | 303,045 | 9.74 | +1.83 ns | -0.28 ns |
-| u_eq | 212,771 | 7.28 | +2.26 ns | -0.18 ns |
-| u_track | 175,866 | 2.13 | +5.22 ns | +0.07 ns |
-| u_fft | 124,867 | 3.66 | +2.47 ns | -0.31 ns |
-| u_fine | 111,522 | 1.35 | +5.09 ns | +0.07 ns |
-| u_detect | 80,451 | 3.24 | +2.33 ns | -0.23 ns |
-| u_replay | 55,566 | 5.13 | +1.85 ns | -0.20 ns |
-| u_ctrl | 52,870 | 0.70 | +2.02 ns | +0.07 ns |
-| u_demap | 46,320 | 0.51 | +5.27 ns | +0.07 ns |
-| u_ingress | 29,387 | 0.40 | +1.95 ns | +0.07 ns |
-| u_nco | 27,559 | 0.31 | +5.14 ns | +0.07 ns |
+| instance (`make synth`) | cells | area (mm2, with macros) | setup, slow | hold, slow | setup, fast | hold, fast |
+|---|---|---|---|---|---|---|
+| hm_top, whole design | 2,012,043 | 53.23 | +1.54 ns | -0.77 ns | +2.92 ns | -0.31 ns |
+| u_acq | 790,871 | 18.75 | +1.69 ns | -0.73 ns | +7.00 ns | -0.30 ns |
+| u_chest | 302,949 | 9.74 | +1.83 ns | -0.60 ns | +7.08 ns | -0.28 ns |
+| u_eq | 212,978 | 7.29 | +2.26 ns | -0.40 ns | +7.23 ns | -0.18 ns |
+| u_track | 175,340 | 2.14 | +5.33 ns | +0.24 ns | +8.15 ns | +0.07 ns |
+| u_fft | 124,502 | 3.66 | +2.47 ns | -0.77 ns | +7.33 ns | -0.31 ns |
+| u_fine | 112,683 | 1.36 | +5.09 ns | +0.24 ns | +8.05 ns | +0.07 ns |
+| u_detect | 80,540 | 3.25 | +2.33 ns | -0.57 ns | +7.26 ns | -0.23 ns |
+| u_replay | 55,591 | 5.14 | +1.85 ns | -0.50 ns | +7.08 ns | -0.20 ns |
+| u_ctrl | 53,066 | 0.70 | +2.13 ns | +0.24 ns | +4.95 ns | +0.07 ns |
+| u_demap | 46,320 | 0.51 | +5.27 ns | +0.24 ns | +6.55 ns | +0.07 ns |
+| u_ingress | 29,542 | 0.40 | +2.06 ns | +0.24 ns | +6.70 ns | +0.07 ns |
+| u_nco | 27,457 | 0.31 | +5.14 ns | +0.24 ns | +8.06 ns | +0.07 ns |
 
 The small build (two antennas, N up to 512), made with `make synth
 SYNTH_BUILD=small SYNTH_FILELIST=rtl/hm_small.f`, has 1,615,332 cells and
 25.97 mm2, of which its 62 SRAM macros take 6.98 mm2. Its worst setup slack
 at the slow corner is +1.94 ns, register to register (+1.98 ns from
 `paddr` to `prdata`), and its worst hold slack at the fast corner is
--0.31 ns (total -513 ns) before hold repair.
+-0.31 ns (total -513 ns) before hold repair. It was synthesized at 1e27215,
+before the check of both corners, so its hold slack at the slow corner and
+its setup slack at the fast corner were not timed.
 
 | instance, small build (`make synth`) | cells | area (mm2, with macros) | worst setup slack, slow corner | worst hold slack, fast corner |
 |---|---|---|---|---|
