@@ -293,15 +293,19 @@ module hm_ctrl_regs
   assign unused_prot = ^pprot_i;
 
 `ifndef SYNTHESIS
+  // Hold the checks off in reset and at time zero, where the state is random
+  logic checks_off;
+  assign checks_off = !apb_rst_ni || $time == 0;
+
   // Waived because disable iff samples the asynchronous reset at the clock
   /* verilator lint_off SYNCASYNCNET */
   // APB protocol, checked while the slave is out of reset
   a_enable_after_select :
-  assert property (@(posedge clk_i) disable iff (!apb_rst_ni)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       psel_i && !penable_i |=> psel_i && penable_i);
 
   a_address_stable :
-  assert property (@(posedge clk_i) disable iff (!apb_rst_ni) psel_i && !penable_i |=> $stable(
+  assert property (@(posedge clk_i) disable iff (checks_off) psel_i && !penable_i |=> $stable(
       paddr_i
   ) && $stable(
       pwrite_i
@@ -309,16 +313,16 @@ module hm_ctrl_regs
 
   // Access phase uses the decode of its own address
   a_decode_held :
-  assert property (@(posedge clk_i) disable iff (!apb_rst_ni)
+  assert property (@(posedge clk_i) disable iff (checks_off)
       access |-> select_q == select_d && index_q == index_d && error_q == error_d);
 
   // Error only in an access phase
   a_error_in_access :
-  assert property (@(posedge clk_i) disable iff (!apb_rst_ni) pslverr_o |-> psel_i && penable_i);
+  assert property (@(posedge clk_i) disable iff (checks_off) pslverr_o |-> psel_i && penable_i);
 
   // Commit and clear come from one write
   a_commit_is_write :
-  assert property (@(posedge clk_i) disable iff (!apb_rst_ni) commit_o |-> write);
+  assert property (@(posedge clk_i) disable iff (checks_off) commit_o |-> write);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
