@@ -16,7 +16,7 @@ BUILD = int(os.environ.get("HM_BUILD", "0"))
 # join's clocks J, in clocks
 ACQ_MARGIN = 233
 LATENCY_MARGIN = 600
-PIPELINE = 216
+PIPELINE = 225
 JOIN_CLOCKS = 5
 
 

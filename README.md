@@ -123,18 +123,18 @@ given by the fixed-point bounds of the units and by target 3.
 | 1. acquisition, fast run | same conditions, 12 bursts | passes (0 missing, every burst within two samples); 24 bursts on the previous release | `make test` |
 | 2. fine offset at 20 dB | MSE within 2 dB of the Cramer-Rao bound | +0.04 dB (95% interval 0.49 dB, 600 bursts, all locked, the first ten front-end results equal to the model), again on this landing at edd7213 with the shared division step | `make test-full` |
 | 2. fine offset, fast run | same, 24 bursts | +0.54 dB (95% interval 2.46 dB) | `make test` |
-| 3. tracking EVM, N = 512 | within 0.5 dB of the float64 model (2% residual, -30 dB phase noise, four-tap channel, 64-QAM, 60 symbols, successive mode) | -0.03 dB (RTL -26.30 dB, float64 -26.27 dB, with the slope gate) | `make test` |
-| 3. tracking EVM, N = 128 and 2048 | same | -0.05 dB and -0.00 dB on this release with the slope gate (RTL -23.33 and -27.57 dB; at N = 128 one of two bursts counts, because the model misses lock on the other) | `make test-full` |
+| 3. tracking EVM, N = 512 | within 0.5 dB of the float64 model (2% residual, -30 dB phase noise, four-tap channel, 64-QAM, 60 symbols, successive mode) | -0.02 dB (RTL -26.35 dB, float64 -26.32 dB) | `make test` |
+| 3. tracking EVM, N = 128 and 2048 | same | -0.05 dB and -0.00 dB before the repairs of the smoothing and the tracker, not rerun since (RTL -23.33 and -27.57 dB; at N = 128 one of two bursts counts, because the model misses lock on the other) | `make test-full` |
 | 3. tracking EVM, block mode, N = 128, two antennas | same, block mode | -0.01 dB (RTL -19.14 dB, float64 -19.14 dB) | `make test` |
 | 3. tracking EVM, block mode, N = 128 two antennas and N = 256 one antenna, two bursts each | same | -0.01 dB and -0.07 dB, rerun as above, before the slope gate | `make test-full` |
 | 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | three parts of 100 bursts on seeds 41, 42 and 43: 321, 301 and 295 records, none lost or duplicated, no mixed set, 315, 292 and 285 data records equal to the model with every SNR code exact (rerun at e78ae5d, before the recut and new-burst drop-set changes; the same three parts also passed at 46427b8). All three parts rerun at d558877 and again on this landing at 8bf932a, after the counted cuts and the shared blocks, with the same figures | `make test-full` (`HM_FULL=1`) |
 | 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | worst 962 against 1,728 (seed 41), 1,518 against 1,712 (seed 42) and 2,561 against 2,808 (seed 43) in the runs above; 963 against 1,728, 1,519 against 1,712 and 2,562 against 2,808 at d558877 and at 8bf932a | `make test-full` |
 | 4. reconfiguration, fast run | same, 8 bursts | passes: 23 records, 22 data records equal to the model with the SNR code exact | `make test` |
-| acquisition limit, N = 512, CP = 64, full load | A_max = 3N + 20 CP - K + 242 = 2,674 clocks (Latency section) | CES1 request 1,810 clocks after the last training sample | `make test` (test_full_load_latency) |
-| acquisition at the smallest prefix, N = 128, CP = 8, widest band, full load | A_max of the test's band, 684 clocks (Latency section) | CES1 request 644 clocks after the last training sample; worst data symbol 1,617 against 2(N + CP)R + 600 = 1,688 | `make test` (test_smallest_prefix_latency_128) |
+| acquisition limit, N = 512, CP = 64, full load | A_max = 3N + 20 CP - K + 233 = 2,665 clocks (Latency section) | CES1 request 1,810 clocks after the last training sample | `make test` (test_full_load_latency) |
+| acquisition at the smallest prefix, N = 128, CP = 8, widest band, full load | A_max of the test's band, 675 clocks (Latency section) | CES1 request 644 clocks after the last training sample; worst data symbol 1,626 against 2(N + CP)R + 600 = 1,688 | `make test` (test_smallest_prefix_latency_128) |
 | smallest prefix at N = 128, 256, 512, 1024 and 2048, four antennas, full load | A_max of the test's band, every data symbol within 2(N + CP)R + 600 | CES1 at 643, 1,036, 1,809, 3,342 and 6,423 clocks against 684, 1,116, 1,988, 3,716 and 7,172; worst symbol 1,616, 2,666, 4,762, 8,920 and 17,256 against 1,688, 2,776, 4,952, 9,304 and 18,008 (rerun on this release at 63a76e6, before the lane head register of the join added one clock to each) | `make test-full` |
-| worst data latency, same burst | 2T + 600 = 5,208 clocks | 4,333 clocks | `make test` (test_full_load_latency) |
-| latency of a symbol on time | 2T + 600 = 5,208 clocks (Latency section: 4N + K + P + J = 2,653) | 2,653 clocks on the last symbol | `make test` (test_full_load_latency) |
+| worst data latency, same burst | 2T + 600 = 5,208 clocks | 4,342 clocks | `make test` (test_full_load_latency) |
+| latency of a symbol on time | 2T + 600 = 5,208 clocks (Latency section: 4N + K + P + J = 2,662) | 2,662 clocks on the last symbol | `make test` (test_full_load_latency) |
 
 Targets 1 and 2 at full count were rerun on this landing at edd7213, after
 the shared division step of hm_acq and hm_fine, in 48 minutes on two cores
@@ -187,7 +187,13 @@ Design-review cases measured at the top level:
 | PLATEAU commit rule at N = 128 | a set past the limit rejected with reason 19, the limit accepted and on time | 22 at 0x4000 and 26 at 0x2000 rejected, 21 and 25 applied, bursts at both limits within the bound | `make test` (test_plateau) |
 | preemption after a burst-timeout cut | the lock cuts the burst again to the symbols before the new start | abort names symbol 9, LB_RESULT 10 symbols and cause 1, every record equal to the model | `make test` (test_recut) |
 | antenna late inside the window of the last data symbol after later window shifts, N = 128, 255 symbols | last record flagged and equal to the model | passes, the last frame moved 8 samples | `make test` (test_recut) |
-| training block cut halfway by a new burst, N = 512 (det_plateau 16 and 32) and N = 128, CP = 8 | the outcomes of the Acquisition section, new burst received whole | 4, 5 and 5 records equal to the model, last-burst registers and burst counters equal to the model's | `make test` (test_training_cut_by_new_burst) |
+| training block cut by a new burst, N = 512 (det_plateau 16 and 32) and N = 128, CP = 8, four antennas at R = 4 (det_plateau 16, and 21 with the cut 3 samples after the first half of the second copy or 24 samples before its end), and the same burst sent again behind its own training block | the outcomes of the Acquisition section, new burst received whole, every data symbol within 2(N + CP)R + 600 | records, last-burst registers and burst counters equal to the model's; at N = 128 worst 1,628 (det_plateau 16), 1,632 and 1,636 (det_plateau 21) against 1,688; c_training_cut reached by the repeated burst | `make test` (test_training_cut_by_new_burst) |
+| three bursts back to back, and seven, with the LLR output held from the start, both builds | every admitted burst closes once with its records or an abort record, no assertion, a later burst received whole | passes | `make test` (test_open_burst) |
+| smoothing across DC and at the band edges, N = 128, spans 3, 5 and 7, 64-QAM and 256-QAM, flat channel at 45 dB | no bit error, SNR code within 3 dB of the stimulus | no bit error, SNR codes 50.9 to 53.1 dB at 45 dB and 42.2 to 43.4 dB at 36 dB (both about 52 and 43 dB by the stimulus) | `make test` (test_signal) |
+| combining above 60 dB, N = 128, 256-QAM, four antennas and one, noise-free and 64 dB | no bit error | no bit error | `make test` (test_signal) |
+| occupied bands H = 4 and 8 with two pairs | rejected with NARROW_BAND, old set kept | rejected, old set's burst received whole | `make test` (test_signal) |
+| narrowest legal band H = 32 with two and four pairs, 10 bursts two symbols apart | every burst admitted once and received whole | 10 of 10 each | `make test` (test_signal) |
+| 20 ppm either way, pilot map centred off DC (N = 512 and 2048) and pairs at the band edges (N = 512, S = 90 and N = 2048, S = 24), 35 dB | no bit error | no bit error; N = 512 off DC with S = 24 in `make test`, the other cases in `make test-full` (run once on the repair before it was merged) | `make test`, `make test-full` (test_signal) |
 | antenna-mask changes at N = 128 and 512, committed in noise, inside a burst and while the detector is armed | first vector with the new antennas where the Activation rules put it | 6 of 6 changes on the computed vector, 24 records equal to the model | `make test` (test_mask_activation) |
 | raised threshold, N = 128, CP = 8, four antennas, full load, 10 dB, det_threshold 0x8FFF with det_plateau 13 (the PLATEAU rule's limit) | every data symbol within 1,688 | 3 bursts: CES1 643 against 684, worst 1,616; 30 bursts: all locked, worst 1,636, 240 records equal to the model (both before the lane head register, which adds one clock) | `make test`, `make test-full` (test_raised_threshold_latency) |
 | replay timeout reached beside a live burst, N = 128, CP = 8, two antennas | replay cut with cause, counter and interrupt, live burst exact | abort in the clock the rule gives, cause 5, CNT_REPLAY_TIMEOUTS 1, live burst exact with worst 653 against 1,688 (before the lane head register) | `make test` (test_replay_timeout_beside_live) |
