@@ -365,8 +365,16 @@ Unit-level figures, all from `make test`:
 
 ## Known issues
 
-Missed targets and failing tests: none. No test of `make test` or `make
-test-full` is marked as an expected failure.
+Missed targets: none. One test of `make test` is marked as an expected
+failure:
+
+- test_recut_stats[replay_abort_in_readout] no longer reaches its case. It
+  needs records short enough that two replayed records and the abort record
+  fit the 58 beats downstream of hm_eq's readout, and the narrowest band
+  that the NARROW_BAND rule accepts (H = 32 with 16 pilot pairs) makes
+  records of 33 beats. The test reports that the case was not reached. The
+  preemption after a replay abort is still checked by
+  test_recut_stats[preempt_after_replay_abort].
 
 Data the design delivers wrong, by its specification:
 
