@@ -203,35 +203,36 @@ Synthesis in IHP SG13G2 at 96 MHz (10.416 ns), after rebuffering and before
 layout, so without wire delay. Hold slack is before hold repair, which the
 layout flow does, and only the units with SRAM macros have negative hold
 slack. The large build was synthesized with `make synth` (the ABC area
-script, see `syn/README.rst`) at b76de7a, on one core of a shared machine
-(Yosys 68 minutes, 4.5 GB), and timed for setup and hold at both corners.
-That commit is this release's RTL before the repairs of the channel-estimate
-smoothing, the combining energy, the pilot tracker, the burst queues, the
-CES2 stop, the APB decode and the narrow-band rule, which were not
-synthesized as a whole.
+script, see `syn/README.rst`) at 892e92a, on one core of a shared machine
+(Yosys 107 minutes, 4.9 GB), and timed for setup and hold at both corners.
+That commit has this release's repairs except the drop records of hm_fft,
+the slope of the first two frames in hm_track and two simulation-only
+checks of hm_ctrl, which were not synthesized as a whole.
 
-The large build has 2,012,043 cells and 53.23 mm2, of which its 169 SRAM
-macros take 29.64 mm2. Its worst setup slack is +1.54 ns at the slow corner,
-from `paddr` to `prdata` through the register read (+1.69 ns register to
-register, in hm_acq), and +2.92 ns at the fast corner. Its worst hold slack
-before hold repair is -0.77 ns at the slow corner (total -2,945 ns) and
--0.31 ns at the fast corner (total -1,228 ns), both on the write registers
-of the two-port macros.
+The large build has 2,239,907 cells and 55.59 mm2, of which its 169 SRAM
+macros take 29.64 mm2. The ramp-free smoothing takes hm_chest from 302,949
+cells to 504,496 (9.74 to 11.79 mm2, against b76de7a). The worst setup slack
+is +1.69 ns at the slow corner, register to register in hm_acq (the APB
+read path, +1.54 ns before its decode register, now has +3.69 ns from input
+to output), and +3.82 ns at the fast corner. The worst hold slack before
+hold repair is -0.77 ns at the slow corner (total -2,939 ns) and -0.31 ns at
+the fast corner (total -1,226 ns), both on the write registers of the
+two-port macros.
 
 | instance (`make synth`) | cells | area (mm2, with macros) | setup, slow | hold, slow | setup, fast | hold, fast |
 |---|---|---|---|---|---|---|
-| hm_top, whole design | 2,012,043 | 53.23 | +1.54 ns | -0.77 ns | +2.92 ns | -0.31 ns |
-| u_acq | 790,871 | 18.75 | +1.69 ns | -0.73 ns | +7.00 ns | -0.30 ns |
-| u_chest | 302,949 | 9.74 | +1.83 ns | -0.60 ns | +7.08 ns | -0.28 ns |
-| u_eq | 212,978 | 7.29 | +2.26 ns | -0.40 ns | +7.23 ns | -0.18 ns |
-| u_track | 175,340 | 2.14 | +5.33 ns | +0.24 ns | +8.15 ns | +0.07 ns |
-| u_fft | 124,502 | 3.66 | +2.47 ns | -0.77 ns | +7.33 ns | -0.31 ns |
+| hm_top, whole design | 2,239,907 | 55.59 | +1.69 ns | -0.77 ns | +3.82 ns | -0.31 ns |
+| u_acq | 790,899 | 18.74 | +1.69 ns | -0.73 ns | +7.00 ns | -0.30 ns |
+| u_chest | 504,496 | 11.79 | +1.83 ns | -0.60 ns | +7.08 ns | -0.28 ns |
+| u_eq | 213,238 | 7.29 | +2.26 ns | -0.40 ns | +7.23 ns | -0.18 ns |
+| u_track | 194,887 | 2.35 | +5.35 ns | +0.24 ns | +8.12 ns | +0.07 ns |
+| u_fft | 128,655 | 3.72 | +2.47 ns | -0.77 ns | +7.33 ns | -0.31 ns |
 | u_fine | 112,683 | 1.36 | +5.09 ns | +0.24 ns | +8.05 ns | +0.07 ns |
-| u_detect | 80,540 | 3.25 | +2.33 ns | -0.57 ns | +7.26 ns | -0.23 ns |
-| u_replay | 55,591 | 5.14 | +1.85 ns | -0.50 ns | +7.08 ns | -0.20 ns |
-| u_ctrl | 53,066 | 0.70 | +2.13 ns | +0.24 ns | +4.95 ns | +0.07 ns |
+| u_detect | 80,540 | 3.25 | +2.33 ns | -0.56 ns | +7.26 ns | -0.23 ns |
+| u_replay | 55,591 | 5.13 | +1.85 ns | -0.50 ns | +7.08 ns | -0.20 ns |
+| u_ctrl | 55,381 | 0.73 | +3.33 ns | +0.24 ns | +5.49 ns | +0.07 ns |
 | u_demap | 46,320 | 0.51 | +5.27 ns | +0.24 ns | +6.55 ns | +0.07 ns |
-| u_ingress | 29,542 | 0.40 | +2.06 ns | +0.24 ns | +6.70 ns | +0.07 ns |
+| u_ingress | 29,556 | 0.40 | +2.44 ns | +0.24 ns | +6.70 ns | +0.07 ns |
 | u_nco | 27,457 | 0.31 | +5.14 ns | +0.24 ns | +8.06 ns | +0.07 ns |
 
 The small build (two antennas, N up to 512), made with `make synth
