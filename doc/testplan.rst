@@ -2118,55 +2118,37 @@ clock before the candidate either. The next two attempts landed at -1 and 0.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one ``make test HM_COVERAGE=1 JOBS=3`` on a
-shared 8-core machine (load average 16 to 24). Its pytest run took 7,027 s
-(117 minutes), with 210 tests passed, 33 skipped, 1 expected failure and 1
-failure: the simulation of test_target2_fine_offset received SIGTERM
-(return code -15) from outside the run at its eleventh burst and wrote no
-data. It was run again by hand with ``HM_COVERAGE=1`` and passed. Beside the
-collection, and into the same data folder, ran the cover-point tests above,
-11 top-level tests run by hand to fill cover points sooner
-(test_rst_n_mid_traffic, test_presetn_mid_traffic, test_commit_validation,
-test_clipping_one_antenna, test_stalled_antenna,
-test_training_cut_by_new_burst, test_corner_offsets, test_interrupt_causes,
-test_corner_cases, test_timeouts and, from ``make test-full``,
-test_commit_one_cycle_before_burst) and that second run of
-test_target2_fine_offset. The report read 162 data files. It fails only
-because the interrupted collection has no ``.complete`` marker and the
-killed simulation left no data file.
+The figures below come from the ``make test HM_COVERAGE=1`` of one clean-clone
+``bash .ci/run`` on a shared 8-core machine (312 passed, 35 skipped, 1
+expected failure in 36 minutes), reported by ``make coverage`` from its 217
+data files.
 
 =======  =====================  =====================
 unit     lines                  branches
 =======  =====================  =====================
-acq      708/731 (96.9%)        312/323 (96.6%)
-chest    601/629 (95.5%)        215/235 (91.5%)
-common   932/939 (99.3%)        335/338 (99.1%)
-ctrl     670/692 (96.8%)        226/245 (92.2%)
+acq      688/706 (97.5%)        310/318 (97.5%)
+chest    645/674 (95.7%)        237/256 (92.6%)
+common   972/980 (99.2%)        345/349 (98.9%)
+ctrl     812/833 (97.5%)        288/307 (93.8%)
 demap    93/97 (95.9%)          25/27 (92.6%)
 detect   248/256 (96.9%)        98/102 (96.1%)
-eq       604/627 (96.3%)        259/271 (95.6%)
-fft      551/561 (98.2%)        231/237 (97.5%)
-fine     143/145 (98.6%)        59/62 (95.2%)
-ingress  195/201 (97.0%)        94/97 (96.9%)
+eq       627/642 (97.7%)        274/282 (97.2%)
+fft      665/673 (98.8%)        270/275 (98.2%)
+fine     128/129 (99.2%)        57/58 (98.3%)
+ingress  231/237 (97.5%)        116/119 (97.5%)
 nco      117/117 (100.0%)       44/44 (100.0%)
-replay   418/422 (99.1%)        142/146 (97.3%)
-top      2/2 (100.0%)           4/4 (100.0%)
-track    596/607 (98.2%)        258/264 (97.7%)
-design   5,878/6,026 (97.5%)    2,302/2,395 (96.1%)
+replay   415/419 (99.0%)        140/144 (97.2%)
+top      6/6 (100.0%)           4/4 (100.0%)
+track    696/709 (98.2%)        307/315 (97.5%)
+design   6,343/6,478 (97.9%)    2,515/2,600 (96.7%)
 =======  =====================  =====================
 
-123 of the 125 cover points were hit, every bin of the size, modulation and
-mode cross among them, and the two missed ones have exclusions with their
-reasons: reason 5 of ``cg_reason`` and ``c_training_cut``. The collection
-ran on the cover file before its last three corrections
-(``c_store_one_over``, the two ``c_apb_after_*`` properties and the fallback
-bins). Those points were read from runs of test_small_store_one_over and
-test_access_after_each_reset[72] with the corrected file, as were those of
-test_commit_next_to_candidate, and the fallback bins of the collection still
-count successive-mode bursts as stored. Two ``reset-lines`` spans were run
-from the random state before reset (``hm_acq_engine`` in
-test_random_initial_state[11], ``hm_replay_reader`` in three cross tests),
-which the report notes.
+124 of the 125 cover points were hit, every bin of the size, modulation and
+mode cross among them. The missed one, reason 5 of ``cg_reason``, has an
+exclusion with its reason. ``c_training_cut`` is hit once, by
+test_training_cut_by_new_burst[repeat]. Three ``reset-lines`` spans were run
+from the random state before reset (``hm_acq_engine``, ``hm_ctrl_seq`` and
+``hm_replay_reader``), which the report notes.
 
 Coverage cost
 ~~~~~~~~~~~~~

@@ -70,43 +70,27 @@ needs (apt packages too) and then runs `make lint`, `make elab`, `make test`
 with `HM_COVERAGE=1`, `make coverage` (report only, from the data of that
 `make test`), `make formal` and `make mutants`.
 
-A clean-clone run of `bash .ci/run` on this release (at 0cebf0d, whose
-later commits change only documents), on an 8-core machine with one other
-test run in its first minutes, gave lint 8 s, elab 15 s, `make test` with
-coverage 9 minutes 12 seconds (284 passed, 35 skipped, no expected
-failure), `make coverage` 3 s (lines 97.9% and branches 96.8% for the
-design, the lowest unit at 92.6% of branches, 123 of 125 cover points hit
-and the other two listed with their reasons), `make formal` 1 minute (all
-eight proofs passed) and `make mutants` 2 minutes 18 seconds (42 rows: 38
-killed, M10 and M31 proved equivalent by eqy, M01 and M09 waived with their
-reasons in `dv/mutants/mutants.csv`). The whole run took 13 minutes 1
-second. An earlier run at c0ed19f, beside a layout and a full-count target
-run, took `make test` 12 minutes 8 seconds with the same counts, and
-stopped in `make formal` on a file list that the cuts proof still named
-after the shared vector fit removed that file.
+A clean-clone run of `bash .ci/run` at a0fda72, on an 8-core machine shared
+with a layout and a synthesis run, gave lint 21 s, elab 47 s and `make test`
+with coverage 36 minutes 9 seconds (312 passed, 35 skipped, 1 expected
+failure). `make coverage` then stopped on four exclusions whose source
+lines had moved, which is a check that cannot pass until they are updated.
+With the exclusions moved (the next commit), the report of the same data
+gave lines 97.9% and branches 96.7% for the design, the lowest unit at
+92.6% of branches, and 124 of 125 cover points hit with the other one
+listed with its reason. `make formal` (all eight proofs passed, 2.5
+minutes) and `make mutants` (42 rows: 38 killed, M10 and M31 proved
+equivalent by eqy, M01 and M09 waived with their reasons in
+`dv/mutants/mutants.csv`, 7 minutes) were then run by hand in the same
+clone. The line of M09 in hm_chest_smooth is gone after the ramp-free
+smoothing, and the runner reports it so.
 
-The mutant runner copies `dv/sva` beside each mutant's `rtl/` and counts a
-test that fails before any simulation as a build error. Before that change
-the hm_eq rows failed to build and were counted as killed. All five are
-killed by real test failures now.
-
-The first commit of the previous release pinned to two cores (`JOBS=2
-taskset -c 0,1 bash .ci/run` on a clean clone, with the other six cores of
-the machine busy) passed in 64 minutes 23 seconds: lint 15 s, elab 30 s,
-`make test` with coverage 50 minutes 35 seconds (257 passed, 33 skipped, 2
-expected failures), `make coverage` 7 s, `make formal` 1 minute 36 seconds
-and `make mutants` 11 minutes 4 seconds. The tests added after that run
-(27 more in `make test`) and the eighth proof were not timed on two cores.
-
-The release before that did not finish its CI run within 120 minutes.
-test_replay_timeout spun without simulated time passing: the replay status
-poll and the test's own register reads shared the APB master, whose
-waiting read drops the responses of other reads, so one read never
-returned and the cycle watchdog never fired. The testbench now lets one
-APB access through at a time. Repeated runs also moved from `make test`
-to `make test-full`, each with the run in `make test` that keeps its case
-(test plan, Runs moved to make test-full), and the worker count follows
-the CPU quota, the affinity mask and the free memory instead of `nproc`.
+On two cores the whole CI run was last timed on the first commit of the
+release before this one (`JOBS=2 taskset -c 0,1 bash .ci/run`, 64 minutes
+23 seconds, inside the 120-minute limit). The tests added since were not
+timed on two cores, and `make test` on eight shared cores has grown from
+about 9 to 36 minutes with the load of the machine, so the two-core time
+is not known for this release.
 
 ## Measured results
 
@@ -386,12 +370,16 @@ Data the design delivers wrong, by its specification:
 
 Checks not run or not complete:
 
-- CI time: `make test` took 9 minutes 12 seconds with coverage on a quiet
-  8-core machine, within the aim of about ten minutes, and 12 minutes 8
-  seconds beside a layout and a full-count run (16 to 21 minutes on the
-  previous releases, on busier machines). The whole CI run on two cores was
-  last timed on the previous release's first commit (64 minutes, inside its
-  limit of 120), and the tests added since then were not timed on two cores.
+- CI time: `make test` with coverage took 36 minutes on 8 cores shared
+  with a layout on 4 cores and a synthesis run, against the aim of about
+  ten minutes (9 minutes 12 seconds on a quiet machine on the previous
+  release). It was not timed on a quiet machine or on two cores on this
+  release (two cores: 64 minutes, inside the limit of 120, two releases ago).
+- The NARROW_BAND rule and the repair list's top-level tests were not run
+  in `make test-full` as a whole. The drift cases of test_signal that are
+  kept for `make test-full` ran once each with this release's tracker,
+  before it was merged with the other repairs, and the target-3 runs at N = 128 and 2048 and the full-count runs
+  of targets 1, 2 and 4 were not repeated after the repairs of this release.
 - S3 at N = 2048 over 1,023 symbols was not rerun to the end (stopped at
   108 records on the previous release and again on this one, because the
   run needs about five hours); the 255-symbol run at N = 128 in `make test`
