@@ -297,20 +297,22 @@ in Verilator and did not fit beside the layout runs, nor on the whole small
 netlist (about 32 GB in Verilator, about three days in Icarus).
 
 Layout runs unit by unit on the large build in the stock OpenROAD flow
-(`make -C syn pnr PNR_TOP=<unit>`, `syn/README.rst`), at 96 MHz with both
-corners. Every net must be routed with no router DRC violation and no
-negative setup or hold slack. Three units pass, each on two cores of a
-machine shared with test runs. The size is the die, and the area is that
-of the placed cells as the flow reports it, without filler. hm_ctrl and
-hm_demap were laid out from the RTL of 1e27215.
+(`make -C syn pnr PNR_TOP=<unit>`, `syn/README.rst`), at 96 MHz. Every net
+must be routed with no router DRC violation and no negative setup or hold
+slack at the slow and at the fast corner. Four units pass, on two cores
+(hm_nco, hm_ingress, hm_demap, at b76de7a) and four cores (hm_ctrl, at
+e9fe51f, whose hm_ctrl RTL differs from this release only in simulation
+checks) of a machine shared with test and synthesis runs. The size is the
+die, and the area is that of the placed cells as the flow reports it,
+without filler.
 
-| unit (`make -C syn pnr`) | size (um) | cells | area (mm2) | setup slack, slow | hold slack, fast | nets routed | router DRC | result |
-|---|---|---|---|---|---|---|---|---|
-| hm_nco | 863 x 863 | 20,547 | 0.274 | +0.989 ns | +0.153 ns | 20,646 | 0 | pass, 71 min |
-| hm_ingress | 973 x 973 | 24,152 | 0.436 | +0.730 ns | +0.178 ns | 24,205 | 0 | pass, 59 to 65 min |
-| hm_demap | 1,118 x 1,118 | 34,077 | 0.406 | +0.863 ns | +0.138 ns | 34,072 | 0 | pass, 113 min |
-| hm_ctrl | 1,591 x 1,591 | 48,039 | 0.722 | -0.072 ns (`paddr_i` to `prdata_o`) | +0.172 ns | 48,022 | 0 | fails on setup, first attempt, 176 min |
-| hm_replay | 3,080 x 3,080 | | | -0.39 ns after clock tree synthesis | hold repair out of buffers | | | fails, three attempts |
+| unit (`make -C syn pnr`) | size (um) | cells | area (mm2) | setup, slow | hold, slow | setup, fast | hold, fast | nets routed | router DRC | result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| hm_nco | 863 x 863 | 20,547 | 0.274 | +0.989 ns | +0.376 ns | +4.707 ns | +0.153 ns | 20,646 | 0 | pass, 46 min |
+| hm_ingress | 973 x 973 | 24,152 | 0.436 | +0.730 ns | +0.519 ns | +3.259 ns | +0.178 ns | 24,205 | 0 | pass, 86 min |
+| hm_demap | 1,118 x 1,118 | 34,077 | 0.406 | +0.863 ns | +0.381 ns | +5.211 ns | +0.138 ns | 34,072 | 0 | pass, 162 min |
+| hm_ctrl | 1,602 x 1,602 | 49,778 | 0.758 | +0.287 ns | +0.468 ns | +2.476 ns | +0.171 ns | 49,678 | 0 | pass, 223 min |
+| hm_replay | 3,080 x 3,080 | | | -0.39 ns after clock tree synthesis | | | hold repair out of buffers | | | fails, three attempts |
 
 The earlier runs did not converge in detailed routing (3,747 violations on
 hm_nco after two passes, 9,523 on hm_ingress after one), because the
@@ -318,11 +320,10 @@ platform's track script put Metal2 on a 0.42 um pitch that misses the pins
 on the 0.48 um cell grid. `syn/make_tracks.tcl` lays the tracks on the cell
 grid.
 
-hm_ctrl routed every net with no DRC violation and +0.172 ns of hold
-slack, but its APB read path from `paddr_i` through the address decode and
-read mux to `prdata_o` needs 4.06 ns where the port delays leave 3.92 ns.
-Taking the address into a register in the APB setup phase would remove
-that path without a wait state, and that change has not been made.
+hm_ctrl takes the APB address into a register in the setup phase, which
+removed the read path from `paddr_i` to `prdata_o` that missed setup by
+0.072 ns in its first layout. Its worst setup path is now an input path
+into the burst sequencer (+0.287 ns).
 
 hm_replay, the first unit with SRAM macros, has not passed in three
 attempts. The first stopped in the power grid, which now covers every
@@ -386,19 +387,20 @@ Checks not run or not complete:
   and the 1,023-symbol run at N = 128 in `make test-full`, which passed on
   this release with the slope gate (44 shifts, 1,023 records bit-exact),
   keep the case.
-- Release flow: hm_nco, hm_ingress and hm_demap pass `make pnr` (see above),
-  hm_ctrl routes with no DRC violation but misses setup by 0.072 ns at the
-  slow corner on the APB read path from `paddr_i` to `prdata_o` in its first
-  attempt (the fix, a register of the decoded address taken in the APB setup
-  phase, is not made), hm_replay fails after three attempts (a read path of
-  -0.39 ns through the RAM view's bank mux, and hold repair of its input
-  paths out of buffers on a 3 mm die), and hm_fine, hm_track, hm_fft,
-  hm_detect, hm_eq, hm_chest and hm_acq have not been laid out, at full or
-  reduced size. So no release of the whole block has passed the release
-  flow, and release 1.0 is not declared. Both builds were synthesized and
-  timed on this release's RTL at 1e27215, before the counted cuts and the
-  shared blocks. The smoke burst has not run on the hm_acq netlist or on a
-  whole netlist, because neither fits the memory of the machine in
+- Release flow: hm_nco, hm_ingress, hm_demap and hm_ctrl pass `make pnr`
+  with setup and hold checked at both corners (`syn/README.rst`, Layout
+  results). hm_replay fails after three attempts (a read path of -0.39 ns
+  through the RAM view's bank mux, and hold repair of its input paths out of
+  buffers on a 3 mm die), and hm_fine, hm_track, hm_fft, hm_detect, hm_eq,
+  hm_chest and hm_acq have not been laid out, at full or reduced size,
+  although the RTL of hm_chest, hm_eq, hm_track, hm_acq and hm_fft changed
+  on this release. So no release of the whole block has passed the release
+  flow, and release 1.0 is not declared. The large build was synthesized
+  and timed at both corners at 892e92a. The small build was last
+  synthesized at 1e27215 and timed for setup at the slow and hold at the
+  fast corner only. The gate-level checks were not run again on this
+  release's netlists, and the smoke burst has not run on the hm_acq netlist
+  or on a whole netlist, because neither fits the memory of the machine in
   Verilator.
 - The drop and cancel pulses of the credit proof are bound only by the count
   of live frames in transit, which the FFT section's rules imply. No cover
