@@ -2119,9 +2119,9 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from the ``make test HM_COVERAGE=1`` of one clean-clone
-``bash .ci/run`` on a shared 8-core machine (312 passed, 35 skipped, 1
-expected failure in 36 minutes), reported by ``make coverage`` from its 217
-data files.
+``bash .ci/run`` on an 8-core machine (312 passed, 35 skipped, 1 expected
+failure in 23 minutes), reported by ``make coverage`` from its 217 data
+files.
 
 =======  =====================  =====================
 unit     lines                  branches

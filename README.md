@@ -70,20 +70,17 @@ needs (apt packages too) and then runs `make lint`, `make elab`, `make test`
 with `HM_COVERAGE=1`, `make coverage` (report only, from the data of that
 `make test`), `make formal` and `make mutants`.
 
-A clean-clone run of `bash .ci/run` at a0fda72, on an 8-core machine shared
-with a layout and a synthesis run, gave lint 21 s, elab 47 s and `make test`
-with coverage 36 minutes 9 seconds (312 passed, 35 skipped, 1 expected
-failure). `make coverage` then stopped on four exclusions whose source
-lines had moved, which is a check that cannot pass until they are updated.
-With the exclusions moved (the next commit), the report of the same data
-gave lines 97.9% and branches 96.7% for the design, the lowest unit at
-92.6% of branches, and 124 of 125 cover points hit with the other one
-listed with its reason. `make formal` (all eight proofs passed, 2.5
-minutes) and `make mutants` (42 rows: 38 killed, M10 and M31 proved
+A clean-clone run of `bash .ci/run` at f46e0c4 (later commits change only
+documents), on an 8-core machine with no other run, passed in 31 minutes
+33 seconds: lint 18 s, elab 42 s, `make test` with coverage 22 minutes 53
+seconds (312 passed, 35 skipped, 1 expected failure), `make coverage` 12 s
+(lines 97.9% and branches 96.7% for the design, the lowest unit at 92.6%
+of branches, 124 of 125 cover points hit and the other one listed with its
+reason), `make formal` 2 minutes 10 seconds (all eight proofs passed) and
+`make mutants` 5 minutes 11 seconds (42 rows: 38 killed, M10 and M31 proved
 equivalent by eqy, M01 and M09 waived with their reasons in
-`dv/mutants/mutants.csv`, 7 minutes) were then run by hand in the same
-clone. The line of M09 in hm_chest_smooth is gone after the ramp-free
-smoothing, and the runner reports it so.
+`dv/mutants/mutants.csv`). The line of M09 in hm_chest_smooth is gone after
+the ramp-free smoothing, and the runner reports it so.
 
 On two cores the whole CI run was last timed on the first commit of the
 release before this one (`JOBS=2 taskset -c 0,1 bash .ci/run`, 64 minutes
@@ -371,11 +368,10 @@ Data the design delivers wrong, by its specification:
 
 Checks not run or not complete:
 
-- CI time: `make test` with coverage took 36 minutes on 8 cores shared
-  with a layout on 4 cores and a synthesis run, against the aim of about
-  ten minutes (9 minutes 12 seconds on a quiet machine on the previous
-  release). It was not timed on a quiet machine or on two cores on this
-  release (two cores: 64 minutes, inside the limit of 120, two releases ago).
+- CI time: `make test` with coverage took 22 minutes 53 seconds on 8 cores
+  against the aim of about ten minutes (9 minutes 12 seconds on the
+  previous release). It was not timed on two cores on this release (64
+  minutes, inside the limit of 120, two releases ago).
 - The NARROW_BAND rule and the repair list's top-level tests were not run
   in `make test-full` as a whole. The drift cases of test_signal that are
   kept for `make test-full` ran once each with this release's tracker,
