@@ -83,31 +83,83 @@ becomes the peak only when it beats the bar that the current peak set,
 
    \text{bar} = S_{peak} + \lfloor S_{peak} / N \rfloor
 
-with a strict comparison S(t) > bar. The plateau logic takes one step per
-vector. L is 4 ``det_plateau`` vectors and the hold is 16 vectors. At a
-vector whose S is not valid the state is set to raised and run to 0, and
-nothing else changes. At a vector with a valid S the first matching row
-applies:
+with a strict comparison S(t) > bar.
+
+S alone cannot tell the apex from a stretch of the rising side in which it
+stops growing. S grows only by the pairs that enter the window, and it
+stalls where the training block is weak, or where the lagged half of the
+window still holds a previous burst whose products with the new block move
+\|P\| as much as the coherent growth. The entering pair tells the two sides
+apart. Before the apex c(t) multiplies two copies of the same sample, so its
+phase is that of P whatever the carrier offset and the channel. After the
+apex it multiplies the second copy by the start of CES1 and has no fixed
+phase against P. For every vector the detector therefore forms the gate
+term
+
+.. math::
+
+   d(t) = f(t)\, m(t) - 4 \left( c_{re}(t)\, p_{re}(t) + c_{im}(t)\, p_{im}(t) \right)
+
+where p is the normalized correlation of step 2 of the metric, 16 bits per
+component and 0 when E is 0, and
+
+.. math::
+
+   m = \max(|p_{re}|, |p_{im}|) + \lfloor \min(|p_{re}|, |p_{im}|) / 2 \rfloor
+
+approximates \|p\| in 16 bits unsigned. d is exact in 37 bits signed. The
+gate sum D adds d over the vectors from the current peak on. It is 48 bits
+signed and saturates at -2^47 and 2^47 - 1. D is negative when the entering
+pairs lean along P by more than half their energy,
+
+.. math::
+
+   \sum \mathrm{Re}(c\, p^*) > \frac{1}{2} \sum \frac{f\, m}{2}
+
+which holds on the rising side wherever the pairs stand above the noise,
+because there Re(c p*) is close to f \|p\| / 2. After the apex the mean of
+d is f m and D turns positive. The terms c(t) and f(t) are those that enter
+P(t) and E(t), zero while the raw line refills, and Y, L and the threshold
+are those of the set in use that travels with vector t.
+
+Where the pairs of a weak stretch are buried in noise, d carries no sign of
+the side, and the hold must outlast the stretch. The envelope of the
+training block varies over about N/(2H) samples, and a block at 2N with the
+same H is the block at N interpolated, so its weak stretches are twice as
+long. The hold Y is therefore max(16, N/16) vectors: 16 up to N = 256, 32
+at N = 512, 64 at N = 1024 and 128 at N = 2048.
+
+The plateau logic takes one step per vector, and L is 4 ``det_plateau``
+vectors. At a vector whose S is not valid the state is set to raised and
+run to 0, and nothing else changes. At a vector with a valid S the first
+matching row applies:
 
 =========  ================================  ==========  ===============================================
 state      condition                         next        action
 =========  ================================  ==========  ===============================================
-idle       M16 >= threshold                  above       run = 1, peak at t, since = 0
+idle       M16 >= threshold                  above       run = 1, peak at t, since = 0, D = d(t)
 idle       M16 < threshold                   idle
-above      M16 >= threshold                  see below   update run, peak and since, then test the rule
-above      M16 < threshold and run >= L      raised      candidate
+above      M16 >= threshold                  see below   update run, peak, since and D, test the rule
 above      M16 < threshold and run < L       idle        ``false_alarm_o``
+above      M16 < threshold and run >= L      see below   D = D + d(t), test D
 raised     M16 < arm level                   idle
 raised     M16 >= arm level                  raised
 =========  ================================  ==========  ===============================================
 
 In state above with M16 >= threshold, run is incremented first. If
-S(t) > bar the peak moves to t and since becomes 0, otherwise since is
-incremented. The candidate rule is then tested on these updated values.
-If run >= L and since = 16 the candidate is raised and the state becomes
+S(t) > bar the peak moves to t, since becomes 0 and D becomes d(t).
+Otherwise since is incremented and D becomes D + d(t), saturated. The
+candidate rule is then tested on these updated values. If run >= L,
+since = Y and D >= 0, the candidate is raised and the state becomes
 raised, otherwise the state stays above. A vector that becomes the peak
 therefore never raises the candidate in its own step. run saturates at
-2047 and since at 16.
+2047 and since at Y.
+
+In state above with M16 below the threshold and run >= L, D becomes
+D + d(t), saturated, while run, since and the peak keep their values. If
+D >= 0 the candidate is raised and the state becomes raised. If D < 0 the
+metric has dipped on the rising side of a triangle, and the state stays
+above without a pulse, so that the apex can still be found.
 
 Moving the peak to t sets the peak time to t, the bar from S(t) and the
 peak metric to M16 of vector t - 1. The candidate carries
@@ -146,8 +198,8 @@ When a new burst starts at vector x inside the second copy of an earlier
 burst's training block (s + N < x < s + 2N), the windows hold at most
 x - s - N coherent pairs, and the coherent part of P stops growing at
 t = x. Such a block raises a candidate when its metric stays at or above
-the threshold for L vectors with the peak settled 16 vectors, which depends
-on the cut, the signal and ``det_plateau``. Its apex lies near x, so the
+the threshold for L vectors with the peak settled Y vectors and D >= 0,
+which depends on the cut, the signal and ``det_plateau``. Its apex lies near x, so the
 coarse start is near x - 2N and not near s. The Acquisition section gives
 what becomes of the candidate.
 
@@ -210,9 +262,11 @@ Latency
 
 If the last sample of vector t is on the input in clock k, the outputs that
 vector t decides (``cand_valid_o``, ``false_alarm_o`` and the new level of
-``armed_o``) are seen in clock k + 27. A candidate is raised at most 17
-vectors after the apex of the triangle when the plateau is long enough by
-then.
+``armed_o``) are seen in clock k + 27. A candidate is normally raised Y
+vectors after the last vector that moved the peak, which is the apex or one
+of the few vectors after it, so Y to Y + 4 vectors after the apex when the
+plateau is long enough by then. The gate holds it back further only while
+the pairs entering after the apex still lean along P.
 
 Memories
 --------
@@ -267,3 +321,26 @@ within W = 16 (\|error\| <= 7)          1,000 (100 %)
 
 On the same 1,000 bursts the argmax of A alone puts 998 within W = 8
 (errors of 4 and 5 vectors) with a mean error of +0.29 vectors.
+
+The candidate rule was checked across the legal bands on the detector
+model with the candidate sweep beside the detector unit tests
+(``dv/tests/unit/detect/candidate_sweep.py``, run by hand and not part of
+``make test``). The sweep sends trains of QPSK bursts with CP = N/8 and two
+pilot pairs at the band edges, at 10, 20 and 35 dB SNR on one, two and four
+antennas, with carrier offsets drawn over the acquisition range. The bursts
+are either apart, with N + N/8 to 2N vectors of noise between them, or
+close, each starting 0 to N vectors after the last sample of the one
+before. H runs over 32 to 36, 40, 48, 100, 200 and the widest band at
+N = 128 to 512 where legal, and over 32 to 36, 40, 43, 44, 48, 52, 60, 100,
+200 and the widest band at N = 1024 and 2048. The samples go to the
+detector without the ingress DC removal, which does not change AWGN bursts.
+
+=====  ========  =====================================  ==========================
+N      bursts    coarse start more than 7 vectors off   most vectors after apex
+=====  ========  =====================================  ==========================
+128    5,184     0                                      18
+256    5,832     0                                      18
+512    6,480     0                                      34
+1024   4,032     0                                      67
+2048   4,032     0                                      132
+=====  ========  =====================================  ==========================
