@@ -305,7 +305,8 @@ Results
 Coarse-start error with N = 512, 4 antennas, 10 dB SNR per antenna in AWGN,
 carrier offsets drawn uniformly from [-N/4, N/4), a threshold of 26214
 (0.4) and a plateau length of 16 (64 vectors), measured on the RTL over
-1,000 bursts by the detector unit test (fixed seed).
+1,000 bursts by the detector unit test ``test_detect_large`` (``make
+test``, fixed seed).
 
 =====================================  ============================
 quantity                               value

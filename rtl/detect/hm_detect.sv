@@ -51,6 +51,7 @@ module hm_detect
   hm_det_tag_t metric_tag;
   logic [HmMetricWidth-1:0] metric;
   logic [2*SumWidth+2:0] magnitude;
+  logic [HmDetGateWidth-1:0] gate;
 
   // Request a restart on the port or when the active slot differs from the set in use
   assign cfg_active = cfg_slots_i[active_slot_i];
@@ -126,8 +127,9 @@ module hm_detect
   assign sums_tag = '{time_index: sums.time_index, window: sums.window, fields: sums.fields};
 
   hm_detect_metric #(
-      .SumWidth(SumWidth),
-      .tag_t   (hm_det_tag_t)
+      .SumWidth (SumWidth),
+      .TermWidth(HmDetTermWidth),
+      .tag_t    (hm_det_tag_t)
   ) u_metric (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -136,16 +138,22 @@ module hm_detect
       .p_re_i     (sums.p_re),
       .p_im_i     (sums.p_im),
       .energy_i   (sums.energy),
+      .c_re_i     (sums.c_re),
+      .c_im_i     (sums.c_im),
+      .f_i        (sums.f),
       .valid_o    (metric_valid),
       .tag_o      (metric_tag),
       .metric_o   (metric),
-      .magnitude_o(magnitude)
+      .magnitude_o(magnitude),
+      .gate_o     (gate)
   );
 
   // Plateau and peak search
   hm_detect_plateau #(
       .cand_t        (cand_t),
-      .MagnitudeWidth(2 * SumWidth + 3)
+      .MagnitudeWidth(2 * SumWidth + 3),
+      .GateWidth     (HmDetGateWidth),
+      .GateSumWidth  (HmDetGateSumWidth)
   ) u_plateau (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -154,6 +162,7 @@ module hm_detect
       .time_i       (metric_tag.time_index),
       .metric_i     (metric),
       .magnitude_i  (magnitude),
+      .gate_i       (gate),
       .threshold_i  (metric_tag.fields.threshold),
       .plateau_i    (metric_tag.fields.plateau),
       .fft_log2_i   (metric_tag.fields.fft_log2),

@@ -3,9 +3,12 @@ module hm_detect_metric
   import hm_pkg::*;
 #(
     parameter  int unsigned SumWidth       = 29,
-    parameter  type         tag_t          = logic              [HmTimeWidth:0],
+    parameter  int unsigned TermWidth      = 18,
+    parameter  type         tag_t          = logic                     [HmTimeWidth:0],
     localparam int unsigned SquareSumWidth = 2 * SumWidth + 1,
-    localparam int unsigned MagnitudeWidth = SquareSumWidth + 2
+    localparam int unsigned MagnitudeWidth = SquareSumWidth + 2,
+    localparam int unsigned NormWidth      = 16,
+    localparam int unsigned GateWidth      = TermWidth + NormWidth + 3
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -14,12 +17,15 @@ module hm_detect_metric
     input  logic signed [      SumWidth-1:0] p_re_i,
     input  logic signed [      SumWidth-1:0] p_im_i,
     input  logic        [      SumWidth-1:0] energy_i,
+    input  logic signed [     TermWidth-1:0] c_re_i,
+    input  logic signed [     TermWidth-1:0] c_im_i,
+    input  logic        [     TermWidth-1:0] f_i,
     output logic                             valid_o,
     output tag_t                             tag_o,
     output logic        [ HmMetricWidth-1:0] metric_o,
-    output logic        [MagnitudeWidth-1:0] magnitude_o
+    output logic        [MagnitudeWidth-1:0] magnitude_o,
+    output logic signed [     GateWidth-1:0] gate_o
 );
-  localparam int unsigned NormWidth = 16;
   localparam int unsigned NormDrop = SumWidth - NormWidth;
   localparam int unsigned ShiftWidth = hm_clog2(SumWidth + 1);
   localparam int unsigned WideWidth = SumWidth + 1;
@@ -36,6 +42,9 @@ module hm_detect_metric
   localparam int unsigned Latency = NormLatency + 1 + RecipLatency + 2 * MultLatency + 1;
   localparam int unsigned SquareLatency = MultLatency + 1;
   localparam int unsigned MagnitudeLatency = SquareLatency + 1;
+  localparam int unsigned GateLatency = NormLatency + 1 + MultLatency + 1;
+  localparam int unsigned LeanWidth = TermWidth + NormWidth;
+  localparam int unsigned EnergyWidth = GateWidth - 1;
   localparam logic [NormWidth-1:0] NormHalf = {1'b1, {(NormWidth - 1) {1'b0}}};
 
   typedef logic signed [NormWidth-1:0] norm_t;
@@ -44,8 +53,11 @@ module hm_detect_metric
     norm_t im;
   } pair_t;
   typedef struct packed {
-    logic signed [SumWidth-1:0] re;
-    logic signed [SumWidth-1:0] im;
+    logic signed [SumWidth-1:0]  re;
+    logic signed [SumWidth-1:0]  im;
+    logic signed [TermWidth-1:0] c_re;
+    logic signed [TermWidth-1:0] c_im;
+    logic [TermWidth-1:0]        f;
   } wide_pair_t;
 
   // Normalizer
@@ -83,6 +95,18 @@ module hm_detect_metric
   logic [1:0][SquareSumWidth-1:0] mag_prev_q;
   logic [MagnitudeWidth-1:0] box_q;
 
+  // Gate term
+  logic signed [TermWidth-1:0] term_c_re_q;
+  logic signed [TermWidth-1:0] term_c_im_q;
+  logic [TermWidth-1:0] term_f_q;
+  logic [NormWidth-1:0] abs_re;
+  logic [NormWidth-1:0] abs_im;
+  logic [NormWidth-1:0] approx;
+  logic signed [LeanWidth-1:0] lean_re;
+  logic signed [LeanWidth-1:0] lean_im;
+  logic signed [EnergyWidth-1:0] weight;
+  logic signed [GateWidth-1:0] gate_q;
+
   // Bring the energy to [0.5, 1)
   hm_normalize #(
       .Width(SumWidth),
@@ -91,7 +115,7 @@ module hm_detect_metric
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (valid_i),
-      .in_user_i  ({p_re_i, p_im_i}),
+      .in_user_i  ({p_re_i, p_im_i, c_re_i, c_im_i, f_i}),
       .value_i    (energy_i),
       .out_valid_o(norm_valid),
       .out_user_o (norm_user),
@@ -116,6 +140,9 @@ module hm_detect_metric
     energy_norm_q  <= energy_zero ? NormHalf : norm_value[SumWidth-1-:NormWidth];
     corr_norm_q.re <= norm_t'(shifted_re >>> NormDrop);
     corr_norm_q.im <= norm_t'(shifted_im >>> NormDrop);
+    term_c_re_q    <= norm_user.c_re;
+    term_c_im_q    <= norm_user.c_im;
+    term_f_q       <= norm_user.f;
   end
 
   // Reciprocal of the energy
@@ -243,6 +270,56 @@ module hm_detect_metric
       .q_o  (magnitude_o)
   );
 
+  // Approximate |p| by max + min/2
+  assign abs_re = corr_norm_q.re[NormWidth-1] ? NormWidth'(-corr_norm_q.re) : NormWidth'(corr_norm_q.re);
+  assign abs_im = corr_norm_q.im[NormWidth-1] ? NormWidth'(-corr_norm_q.im) : NormWidth'(corr_norm_q.im);
+  assign approx = (abs_re >= abs_im) ? abs_re + (abs_im >> 1) : abs_im + (abs_re >> 1);
+
+  // Project the entering pair on the normalized correlation
+  hm_mult #(
+      .AWidth(TermWidth),
+      .BWidth(NormWidth)
+  ) u_lean_re (
+      .clk_i(clk_i),
+      .a_i  (term_c_re_q),
+      .b_i  (corr_norm_q.re),
+      .p_o  (lean_re)
+  );
+
+  hm_mult #(
+      .AWidth(TermWidth),
+      .BWidth(NormWidth)
+  ) u_lean_im (
+      .clk_i(clk_i),
+      .a_i  (term_c_im_q),
+      .b_i  (corr_norm_q.im),
+      .p_o  (lean_im)
+  );
+
+  hm_mult #(
+      .AWidth(TermWidth + 1),
+      .BWidth(NormWidth + 1)
+  ) u_weight (
+      .clk_i(clk_i),
+      .a_i  ({1'b0, term_f_q}),
+      .b_i  ({1'b0, approx}),
+      .p_o  (weight)
+  );
+
+  // Form d = f m - 4 Re(c p*)
+  always_ff @(posedge clk_i) begin
+    gate_q <= GateWidth'(weight) - ((GateWidth'(lean_re) + GateWidth'(lean_im)) <<< 2);
+  end
+
+  hm_delay #(
+      .Width(GateWidth),
+      .Depth(Latency - GateLatency)
+  ) u_gate_delay (
+      .clk_i(clk_i),
+      .d_i  (gate_q),
+      .q_o  (gate_o)
+  );
+
   // Carry valid and the vector tag alongside
   hm_valid_delay #(
       .Width(1),
@@ -285,6 +362,17 @@ module hm_detect_metric
     assert (Latency == 18)
     else $fatal(1, "hm_detect_metric: latency out of step with the specification");
   end
+
+  // Both halves of a lag pair add to its energy, so 2 |c| <= f per component
+  logic [TermWidth:0] pair_re;
+  logic [TermWidth:0] pair_im;
+  assign pair_re = (TermWidth + 1)'(term_c_re_q[TermWidth-1] ? -term_c_re_q : term_c_re_q);
+  assign pair_im = (TermWidth + 1)'(term_c_im_q[TermWidth-1] ? -term_c_im_q : term_c_im_q);
+
+  a_pair_bound :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      scaled_valid_q |-> (pair_re << 1) <= (TermWidth + 1)'(term_f_q) &&
+      (pair_im << 1) <= (TermWidth + 1)'(term_f_q));
 
   // The normalized correlation fits its 16 bits
   a_norm_fits :

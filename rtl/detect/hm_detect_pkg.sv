@@ -9,6 +9,10 @@ package hm_detect_pkg;
   localparam int unsigned HmDetTermWidth = 18;
   localparam int unsigned HmDetSumWidth = 29;
 
+  // Gate term and gate sum of the plateau logic
+  localparam int unsigned HmDetGateWidth = 37;
+  localparam int unsigned HmDetGateSumWidth = 48;
+
   typedef logic signed [HmDetTermWidth-1:0] hm_det_term_t;
   typedef logic signed [HmDetSumWidth-1:0] hm_det_sum_t;
 
@@ -30,7 +34,7 @@ package hm_detect_pkg;
     hm_det_term_t           f;
   } hm_det_vector_t;
 
-  // Window sums of one vector
+  // Window sums of one vector with the terms that entered them
   typedef struct packed {
     logic                     window;
     hm_det_fields_t           fields;
@@ -38,6 +42,9 @@ package hm_detect_pkg;
     hm_det_sum_t              p_re;
     hm_det_sum_t              p_im;
     logic [HmDetSumWidth-1:0] energy;
+    hm_det_term_t             c_re;
+    hm_det_term_t             c_im;
+    hm_det_term_t             f;
   } hm_det_sums_t;
 
   // Vector tag carried beside the metric

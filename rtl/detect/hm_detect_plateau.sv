@@ -3,7 +3,9 @@ module hm_detect_plateau
   import hm_pkg::*;
 #(
     parameter type         cand_t         = hm_candidate_t,
-    parameter int unsigned MagnitudeWidth = 59
+    parameter int unsigned MagnitudeWidth = 59,
+    parameter int unsigned GateWidth      = 37,
+    parameter int unsigned GateSumWidth   = 48
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -12,6 +14,7 @@ module hm_detect_plateau
     input  logic  [     HmTimeWidth-1:0] time_i,
     input  logic  [   HmMetricWidth-1:0] metric_i,
     input  logic  [  MagnitudeWidth-1:0] magnitude_i,
+    input  logic  [       GateWidth-1:0] gate_i,
     input  logic  [HmThresholdWidth-1:0] threshold_i,
     input  logic  [  HmPlateauWidth-1:0] plateau_i,
     input  logic  [  HmFftLog2Width-1:0] fft_log2_i,
@@ -20,12 +23,15 @@ module hm_detect_plateau
     output logic                         false_alarm_o,
     output logic                         armed_o
 );
-  localparam int unsigned HoldVectors = 16;
-  localparam int unsigned HoldWidth = hm_clog2(HoldVectors + 1);
+  localparam int unsigned HoldMinLog2 = 4;
+  localparam int unsigned HoldShift = 4;
+  localparam int unsigned HoldMax = 1 << (HmMaxFftLog2 - HoldShift);
+  localparam int unsigned HoldWidth = hm_clog2(HoldMax + 1);
   localparam int unsigned RunWidth = HmPlateauWidth + 3;
   localparam int unsigned PlateauUnitLog2 = 2;
   localparam logic [RunWidth-1:0] RunMax = '1;
-  localparam logic [HoldWidth-1:0] HoldDone = HoldWidth'(HoldVectors);
+  localparam logic signed [GateSumWidth-1:0] GateSumMax = {1'b0, {(GateSumWidth - 1) {1'b1}}};
+  localparam logic signed [GateSumWidth-1:0] GateSumMin = {1'b1, {(GateSumWidth - 1) {1'b0}}};
   localparam int unsigned BarWidth = MagnitudeWidth + 1;
   localparam int unsigned BoxVectors = 3;
 
@@ -48,6 +54,13 @@ module hm_detect_plateau
   logic [HmTimeWidth-1:0] peak_time_d;
   logic [HmMetricWidth-1:0] peak_metric_q;
   logic [HmMetricWidth-1:0] peak_metric_d;
+  logic signed [GateSumWidth-1:0] gate_sum_q;
+  logic signed [GateSumWidth-1:0] gate_sum_d;
+  logic signed [GateSumWidth-1:0] gate_first;
+  logic signed [GateSumWidth:0] gate_total;
+  logic signed [GateSumWidth-1:0] gate_next;
+  logic [HmFftLog2Width-1:0] hold_log2;
+  logic [HoldWidth-1:0] hold_len;
 
   logic [RunWidth-1:0] plateau_len;
   logic above;
@@ -68,6 +81,22 @@ module hm_detect_plateau
   assign plateau_len = RunWidth'(plateau_i) << PlateauUnitLog2;
   assign above = (metric_i >= threshold_i);
   assign arm_level = (metric_i >= (threshold_i >> 1));
+
+  // Hold for max(16, N/16) vectors
+  assign hold_log2 = (fft_log2_i > HmFftLog2Width'(HoldMinLog2 + HoldShift)) ?
+      fft_log2_i - HmFftLog2Width'(HoldShift) : HmFftLog2Width'(HoldMinLog2);
+  assign hold_len = HoldWidth'(1) << hold_log2;
+
+  // Add the gate term to the gate sum, saturated
+  assign gate_first = GateSumWidth'(signed'(gate_i));
+  assign gate_total = (GateSumWidth + 1)'(gate_sum_q) + (GateSumWidth + 1)'(signed'(gate_i));
+  always_comb begin
+    if (gate_total[GateSumWidth] != gate_total[GateSumWidth-1]) begin
+      gate_next = gate_total[GateSumWidth] ? GateSumMin : GateSumMax;
+    end else begin
+      gate_next = gate_total[GateSumWidth-1:0];
+    end
+  end
 
   // Track the window and metric of the vectors in the magnitude sum
   assign box_window = window_i && (window_prev_q == '1);
@@ -92,6 +121,7 @@ module hm_detect_plateau
     state_d = state_q;
     run_d = run_q;
     since_d = since_q;
+    gate_sum_d = gate_sum_q;
     bar_d = bar_q;
     peak_time_d = peak_time_q;
     peak_metric_d = peak_metric_q;
@@ -110,6 +140,7 @@ module hm_detect_plateau
               state_d = StateAbove;
               run_d = RunWidth'(1);
               since_d = '0;
+              gate_sum_d = gate_first;
               bar_d = bar_next;
               peak_time_d = time_i;
               peak_metric_d = metric_prev_q;
@@ -120,19 +151,26 @@ module hm_detect_plateau
               run_d = (run_q == RunMax) ? run_q : run_q + 1'b1;
               if (BarWidth'(magnitude_i) > bar_q) begin
                 since_d = '0;
+                gate_sum_d = gate_first;
                 bar_d = bar_next;
                 peak_time_d = time_i;
                 peak_metric_d = metric_prev_q;
-              end else if (since_q != HoldDone) begin
-                since_d = since_q + 1'b1;
+              end else begin
+                since_d = (since_q < hold_len) ? since_q + 1'b1 : since_q;
+                gate_sum_d = gate_next;
               end
-              if (run_d >= plateau_len && since_d == HoldDone) begin
+              if (run_d >= plateau_len && since_d == hold_len && !gate_sum_d[GateSumWidth-1]) begin
                 raise   = 1'b1;
                 state_d = StateRaised;
               end
             end else if (run_q >= plateau_len) begin
-              raise   = 1'b1;
-              state_d = StateRaised;
+              // Stay above after a dip while the entering pairs still lean along the
+              // correlation, because that dip is on the rising side of the triangle
+              gate_sum_d = gate_next;
+              if (!gate_next[GateSumWidth-1]) begin
+                raise   = 1'b1;
+                state_d = StateRaised;
+              end
             end else begin
               false_alarm = 1'b1;
               state_d = StateIdle;
@@ -153,6 +191,7 @@ module hm_detect_plateau
       state_q       <= StateIdle;
       run_q         <= '0;
       since_q       <= '0;
+      gate_sum_q    <= '0;
       bar_q         <= '0;
       peak_time_q   <= '0;
       peak_metric_q <= '0;
@@ -160,6 +199,7 @@ module hm_detect_plateau
       state_q       <= state_d;
       run_q         <= run_d;
       since_q       <= since_d;
+      gate_sum_q    <= gate_sum_d;
       bar_q         <= bar_d;
       peak_time_q   <= peak_time_d;
       peak_metric_q <= peak_metric_d;
@@ -216,7 +256,15 @@ module hm_detect_plateau
   a_state_legal :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) state_q != 2'd3);
   a_hold_range :
-  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) since_q <= HoldDone);
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) since_q <= HoldWidth'(HoldMax));
+
+  // A candidate never comes while the entering pairs lean along the correlation
+  a_raise_settled :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      raise |-> !gate_sum_d[GateSumWidth-1]);
+  a_raise_held :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      raise && above |-> since_d == hold_len);
   a_armed_with_cand :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) cand_valid_o |-> armed_o);
   /* verilator lint_on SYNCASYNCNET */

@@ -57,6 +57,10 @@ module hm_detect_window
   hm_det_sum_t p_re_q;
   hm_det_sum_t p_im_q;
   logic [SumWidth-1:0] energy_q;
+  logic [TermsWidth-1:0] sums_term_q;
+  hm_det_term_t sums_c_re;
+  hm_det_term_t sums_c_im;
+  hm_det_term_t sums_f;
   hm_det_sum_t p_re_base;
   hm_det_sum_t p_im_base;
   logic [SumWidth-1:0] energy_base;
@@ -154,9 +158,11 @@ module hm_detect_window
     if (s7_valid_q) begin
       sums_time_q   <= s7_time_q;
       sums_fields_q <= s7_fields_q;
+      sums_term_q   <= s7_word_q;
     end
   end
 
+  assign {sums_c_re, sums_c_im, sums_f} = sums_term_q;
   assign sums_valid_o = sums_valid_q;
   assign sums_o = '{
           window: sums_window_q,
@@ -164,7 +170,10 @@ module hm_detect_window
           time_index: sums_time_q,
           p_re: p_re_q,
           p_im: p_im_q,
-          energy: energy_q
+          energy: energy_q,
+          c_re: sums_c_re,
+          c_im: sums_c_im,
+          f: sums_f
       };
 
 `ifndef SYNTHESIS
