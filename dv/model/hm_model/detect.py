@@ -11,7 +11,10 @@ SUM_BITS = 29
 NORM_KEEP = 13
 RECIP_WIDTH = 16
 METRIC_MAX = 65535
-HOLD_VECTORS = 16
+HOLD_MIN = 16
+RUN_MAX = 2047
+GATE_MAX = (1 << 47) - 1
+GATE_MIN = -(1 << 47)
 TIME_MASK = (1 << 24) - 1
 
 
@@ -59,14 +62,21 @@ def window_sums(values, n_fft, first):
     return out
 
 
-def metric(p_re, p_im, energy):
-    """M16 = 4 |P|^2 / E^2 in Q0.16 through the normalizer and the reciprocal."""
+def normalized(p_re, p_im, energy):
+    """Sixteen-bit e and p of metric step 2, shifted by the leading zeros of E."""
     energy = np.asarray(energy, dtype=np.int64)
     _, zeros = common.normalize(energy, SUM_BITS)
     shift = np.minimum(zeros, SUM_BITS - 1)
     e = (energy << shift) >> NORM_KEEP
     p_re = (np.asarray(p_re, dtype=np.int64) << shift) >> NORM_KEEP
     p_im = (np.asarray(p_im, dtype=np.int64) << shift) >> NORM_KEEP
+    return e, p_re, p_im
+
+
+def metric(p_re, p_im, energy):
+    """M16 = 4 |P|^2 / E^2 in Q0.16 through the normalizer and the reciprocal."""
+    energy = np.asarray(energy, dtype=np.int64)
+    e, p_re, p_im = normalized(p_re, p_im, energy)
     r = common.recip(np.where(e == 0, 1 << (RECIP_WIDTH - 1), e), RECIP_WIDTH)
     g_re = (p_re * r) >> 15
     g_im = (p_im * r) >> 15
@@ -74,15 +84,34 @@ def metric(p_re, p_im, energy):
     return np.where(energy == 0, 0, m16)
 
 
+def gate_terms(c_re, c_im, f, p_re, p_im, energy):
+    """d(t) = f m - 4 Re(c p*), with p of metric step 2 and m = max + min / 2 of |p|."""
+    _, n_re, n_im = normalized(p_re, p_im, energy)
+    zero = np.asarray(energy) == 0
+    n_re = np.where(zero, 0, n_re)
+    n_im = np.where(zero, 0, n_im)
+    a_re, a_im = np.abs(n_re), np.abs(n_im)
+    m = np.maximum(a_re, a_im) + (np.minimum(a_re, a_im) >> 1)
+    c_re = np.asarray(c_re, dtype=np.int64)
+    c_im = np.asarray(c_im, dtype=np.int64)
+    return np.asarray(f, dtype=np.int64) * m - 4 * (c_re * n_re + c_im * n_im)
+
+
+def hold_vectors(n_fft):
+    """Hold Y = max(16, N/16)."""
+    return max(HOLD_MIN, n_fft // 16)
+
+
 @dataclass
 class Correlation:
     m16: np.ndarray
     peak: np.ndarray
     valid: np.ndarray
+    gate: np.ndarray
 
 
 def correlate(y_re, y_im, n_fft, restarts=((0, True),), fill=0):
-    """Metric, peak quantity and window validity for every vector.
+    """Metric, peak quantity, window validity and gate term for every vector.
 
     `restarts` lists (vector, refill) pairs at which the sums restart, in
     time order. Reset is a restart with an empty raw line at vector 0.
@@ -92,6 +121,7 @@ def correlate(y_re, y_im, n_fft, restarts=((0, True),), fill=0):
     m16 = np.zeros(count, dtype=np.int64)
     peak = np.zeros(count, dtype=np.int64)
     valid = np.zeros(count, dtype=bool)
+    gate = np.zeros(count, dtype=np.int64)
     bounds = list(restarts) + [(count, False)]
     for (first, refill), (end, _) in zip(bounds, bounds[1:]):
         if refill:
@@ -103,11 +133,12 @@ def correlate(y_re, y_im, n_fft, restarts=((0, True),), fill=0):
         part = slice(first, end)
         m16[part] = metric(p_re[part], p_im[part], energy[part])
         peak[part] = p_re[part] ** 2 + p_im[part] ** 2
+        gate[part] = gate_terms(c_re[part], c_im[part], f[part], p_re[part], p_im[part], energy[part])
 
         # Mark the window valid from the N-th vector after both the restart and the refilled line
         ready = max(first, fill + n_fft) + n_fft - 1
         valid[ready:end] = True
-    return Correlation(m16, peak, valid)
+    return Correlation(m16, peak, valid, gate)
 
 
 def peak_sums(corr):
@@ -132,9 +163,10 @@ def plateau(corr, sizes, thresholds, plateau_lengths):
     false alarm vectors). A candidate's `time` is the vector whose metric
     raised it.
     """
-    mode, run, since, bar, best_time = "raised", 0, 0, 0, 0
+    mode, run, since, bar, best_time, total = "raised", 0, 0, 0, 0, 0
     candidates, alarms = [], []
     m16 = corr.m16.tolist()
+    gate = corr.gate.tolist()
     sums, ready = peak_sums(corr)
     sums, ready = sums.tolist(), ready.tolist()
 
@@ -142,36 +174,44 @@ def plateau(corr, sizes, thresholds, plateau_lengths):
         coarse = (best_time - 2 * n_fft) & TIME_MASK
         candidates.append(Candidate(t, coarse, m16[best_time - 1], best_time))
 
+    def accumulate(value):
+        return min(max(value, GATE_MIN), GATE_MAX)
+
     for t in range(len(m16)):
         # Hold the state raised while S is not valid, so a truncated plateau raises nothing
         if not ready[t]:
-            mode = "raised"
+            mode, run = "raised", 0
             continue
         level = m16[t]
         threshold = int(thresholds[t])
         length = 4 * int(plateau_lengths[t])
         arm = threshold >> 1
         n_fft = int(sizes[t])
+        hold = hold_vectors(n_fft)
 
-        # Update run, peak and hold first, then test the candidate rule on the new values
+        # Update run, peak, hold and gate sum first, then test the candidate rule on the new values
         if mode == "idle":
             if level >= threshold:
-                mode, run, since, best_time = "above", 1, 0, t
+                mode, run, since, best_time, total = "above", 1, 0, t, gate[t]
                 bar = sums[t] + sums[t] // n_fft
         elif mode == "above":
             if level >= threshold:
-                run += 1
+                run = min(run + 1, RUN_MAX)
                 if sums[t] > bar:
-                    best_time, since = t, 0
+                    best_time, since, total = t, 0, gate[t]
                     bar = sums[t] + sums[t] // n_fft
                 else:
-                    since += 1
-                if run >= length and since >= HOLD_VECTORS:
+                    since = min(since + 1, hold)
+                    total = accumulate(total + gate[t])
+                if run >= length and since == hold and total >= 0:
                     mode = "raised"
                     raise_candidate(t, n_fft)
             elif run >= length:
-                mode = "raised"
-                raise_candidate(t, n_fft)
+                # Stay above through a dip on the rising side, where the gate sum is still negative
+                total = accumulate(total + gate[t])
+                if total >= 0:
+                    mode = "raised"
+                    raise_candidate(t, n_fft)
             else:
                 mode = "idle"
                 alarms.append(t)

@@ -323,6 +323,7 @@ class Receiver:
         m16 = np.zeros(count, dtype=np.int64)
         peak = np.zeros(count, dtype=np.int64)
         valid = np.zeros(count, dtype=bool)
+        gate = np.zeros(count, dtype=np.int64)
         edges = [b for b, _ in bounds] + [count]
         fill = 0
         for (first, refill), end in zip(bounds, edges[1:]):
@@ -330,7 +331,8 @@ class Receiver:
             fill = first if refill else fill
             part = detect.correlate(y_re, y_im, n_fft, [(first, refill)], fill)
             m16[first:end], peak[first:end], valid[first:end] = part.m16[first:end], part.peak[first:end], part.valid[first:end]
-        return detect.Correlation(m16, peak, valid)
+            gate[first:end] = part.gate[first:end]
+        return detect.Correlation(m16, peak, valid, gate)
 
     def _acquire(self, candidate, cfg, y_re, y_im, antennas, count):
         """Acquisition and fine estimate of one candidate; admits the burst when both pass."""
