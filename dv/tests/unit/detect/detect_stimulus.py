@@ -2,6 +2,8 @@
 
 import numpy as np
 
+from hm_model import airif, channel
+
 
 def prbs(count):
     """Outputs of the 7-bit generator of the air interface, from the all-ones state."""
@@ -107,6 +109,39 @@ def reset_stream(n, cp, antennas, snr_db, seed, scale=350.0, cut=30, tail=64):
     third, _ = _burst(n, cp, antennas, rng, sigma, tail)
     pieces += [third, _noise(rng, sigma, 200, antennas)]
     return _quantize(pieces, scale), starts, constant_start, constant_length
+
+
+def train(fft_log2, half, antennas, snr_db, gaps, bursts, seed, symbols=2):
+    """ADC codes (lists per antenna) of air-interface bursts and their starts.
+
+    Each burst after the first starts gaps[0] to gaps[1] vectors after the last sample of the one
+    before, with QPSK data, CP = N/8, pilot pairs at the band edges and a carrier offset over the
+    acquisition range.
+    """
+    size = 1 << fft_log2
+    rng = np.random.default_rng([fft_log2, half, antennas, int(snr_db), seed, gaps[1]])
+    pieces = [[] for _ in range(antennas)]
+    starts = []
+    cursor = 0
+    for number in range(bursts):
+        cfg = airif.make_config(fft_log2=fft_log2, cp_len=size // 8, occ_half=half, pilot_bin=[-half, half - 1],
+                                modulation=airif.QPSK, ant_mask=(1 << antennas) - 1, num_symbols=symbols)
+        burst = airif.build_burst(cfg, rng)
+        lead = 3 * size if number == 0 else int(rng.integers(gaps[0], gaps[1] + 1))
+        tail = 3 * size if number == bursts - 1 else 0
+        scenario = channel.Scenario(epsilon=float(rng.uniform(-size / 4 + 0.5, size / 4 - 0.5)), snr_db=snr_db)
+        rx = channel.receive(burst, scenario, antennas, rng, lead=lead, tail=tail)
+        for a in range(antennas):
+            pieces[a].append(rx[a])
+        starts.append(cursor + lead)
+        cursor += len(rx[0])
+    re, im = zip(*(channel.adc(np.concatenate(p)) for p in pieces))
+    return list(re), list(im), starts
+
+
+def interleave(re, im):
+    """Samples [vectors, antennas, 2] from per-antenna codes."""
+    return np.stack([np.stack(re, axis=1), np.stack(im, axis=1)], axis=2)
 
 
 def write_hex(path, samples):

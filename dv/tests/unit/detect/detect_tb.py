@@ -50,7 +50,8 @@ async def collect(dut, total, stop_after=None):
         while True:
             await RisingEdge(dut.cand_valid_o)
             await ReadOnly()
-            found.append(CANDIDATE.unpack(dut.cand_o.value.to_unsigned()))
+            found.append(dict(CANDIDATE.unpack(dut.cand_o.value.to_unsigned()),
+                              position=dut.position_o.value.to_unsigned()))
             if len(found) % 100 == 0:
                 dut._log.info("%d of %d bursts raised a candidate so far", len(found), total)
             if stop_after is not None and len(found) >= stop_after:
@@ -219,3 +220,31 @@ async def reset_mid_plateau(dut):
     assert errors[2] is not None and abs(errors[2]) <= 3, "burst after release not found normally"
     assert extra == 0, "candidate that matches no burst"
     assert dut.false_alarms_o.value.to_unsigned() == 0, "false alarm around reset or restart"
+
+
+@cocotb.test()
+async def candidate_in_window(dut):
+    """Every burst raises one candidate whose coarse start is within W/2 - 1 = 7 vectors of its start."""
+    truth = json.loads(os.environ["HM_DETECT_TRUTH"])
+    n, starts = truth["n"], truth["starts"]
+    await start(dut, config(truth["fft_log2"], truth["mask"], truth["threshold"], truth["plateau"]),
+                truth["antennas"])
+    dut._log.info("playing %d bursts, N = %d, H = %d, %d antennas, %.0f dB, %d to %d vectors apart",
+                  len(starts), n, truth["half"], truth["antennas"], truth["snr_db"], *truth["gaps"])
+    found = await collect(dut, len(starts))
+    errors = []
+    for cand in found:
+        offsets = [(cand["coarse_start"] - s + TIME_MOD // 2) % TIME_MOD - TIME_MOD // 2 for s in starts]
+        nearest = min(range(len(starts)), key=lambda i: abs(offsets[i]))
+        errors.append((nearest, offsets[nearest]))
+    dut._log.info("candidates as (burst, coarse-start error): %s", errors)
+    assert all(abs(e) <= 7 for _, e in errors), f"coarse start outside the window: {errors}"
+    assert sorted(b for b, _ in errors) == list(range(len(starts))), f"not one candidate per burst: {errors}"
+    # The vector whose last sample was on the input 27 clocks before the pulse raised the candidate
+    antennas = truth["antennas"]
+    seen = [((c["position"] - DECISION_CLOCKS + 1) // antennas - 1, c["coarse_start"], c["peak_metric"])
+            for c in found]
+    expected = [tuple(c) for c in truth["expected"]]
+    assert seen == expected, f"candidates {seen}, model {expected}"
+    assert dut.false_alarms_o.value.to_unsigned() == truth["alarms"], "false alarms differ from the model"
+    dut._log.info("every coarse start within 7 vectors, candidates equal to the model's")

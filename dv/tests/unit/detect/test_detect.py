@@ -1,10 +1,14 @@
 """Build hm_detect in its stimulus bench and measure the coarse-start error."""
 
+import itertools
 import json
 
+import numpy as np
+import pytest
+from hm_model import detect
 from hm_runner import BUILD, RTL, read_filelist, run_cocotb
 
-from detect_stimulus import reset_stream, stream, write_hex
+from detect_stimulus import interleave, reset_stream, stream, train, write_hex
 
 HERE = __import__("pathlib").Path(__file__).resolve().parent
 SOURCES = [
@@ -76,3 +80,69 @@ def test_detect_reset():
         plusargs=[f"+stimulus={stimulus}", f"+length={length}"],
         extra_env={"HM_DETECT_TRUTH": json.dumps(truth)},
     )
+
+
+# Trains whose rising side stalls S, as (log2 N, H, antennas, SNR, gap range, bursts, seed): a narrow
+# band at N = 2048, bursts that start right after the previous one at N = 2048 and 512, and a narrow
+# band at 10 dB, where the stall is buried in noise
+TRAINS = {
+    "narrow_2048": (11, 32, 4, 35.0, (2304, 4096), 4, 0),
+    "follow_2048": (11, 200, 1, 35.0, (0, 64), 10, 0),
+    "follow_512": (9, 32, 2, 35.0, (0, 512), 10, 2),
+    "narrow_512_10db": (9, 32, 1, 10.0, (576, 1024), 8, 2),
+    "narrow_1024_10db": (10, 35, 1, 10.0, (1152, 2048), 8, 0),
+    "follow_narrow_2048_10db": (11, 32, 4, 10.0, (0, 2048), 6, 0),
+}
+FULL_TRAINS = ("narrow_1024_10db", "follow_narrow_2048_10db")
+
+
+@pytest.mark.parametrize("name", [pytest.param(n, marks=pytest.mark.full) if n in FULL_TRAINS else n for n in TRAINS])
+def test_detect_candidate_window(name):
+    """Coarse start within W/2 - 1 of the burst start where S stalls on the rising side."""
+    fft_log2, half, antennas, snr_db, gaps, bursts, seed = TRAINS[name]
+    n = 1 << fft_log2
+    folder = BUILD / AREA
+    folder.mkdir(parents=True, exist_ok=True)
+    print(f"generating {bursts} bursts at N = {n}, H = {half}, {antennas} antennas, {snr_db} dB")
+    re, im, starts = train(fft_log2, half, antennas, snr_db, gaps, bursts, seed)
+    stimulus = folder / f"{name}.hex"
+    length = write_hex(stimulus, interleave(re, im))
+
+    # Take the expected candidates from the detector model
+    count = len(re[0])
+    corr = detect.correlate(re, im, n)
+    expected, alarms = detect.plateau(corr, np.full(count, n), np.full(count, 0x4000), np.full(count, 16))
+    truth = dict(n=n, fft_log2=fft_log2, half=half, antennas=antennas, mask=(1 << antennas) - 1, snr_db=snr_db,
+                 gaps=list(gaps), threshold=0x4000, plateau=16, starts=starts, alarms=len(alarms),
+                 expected=[(c.time, c.coarse_start, c.peak_metric) for c in expected])
+    print(f"wrote {length} samples, the model raises {len(expected)} candidates, running the detector")
+    run_cocotb(
+        area=AREA,
+        toplevel="hm_detect_tb_wrap",
+        sources=SOURCES,
+        test_module="detect_tb",
+        testcase="candidate_in_window",
+        plusargs=[f"+stimulus={stimulus}", f"+length={length}"],
+        extra_env={"HM_DETECT_TRUTH": json.dumps(truth)},
+    )
+
+
+@pytest.mark.full
+def test_detect_candidate_sweep():
+    """Model sweep of the narrow bands at N = 512 to 2048, bursts apart and close, 10 and 35 dB."""
+    from candidate_sweep import run_case
+
+    cases = []
+    for log2, half, antennas, snr_db, close in itertools.product((9, 10, 11), (32, 33, 34, 35, 36, 44), (1, 2, 4),
+                                                                 (10.0, 35.0), (False, True)):
+        n = 1 << log2
+        gaps = (0, n) if close else (n + n // 8, 2 * n)
+        cases.append((log2, half, antennas, snr_db, gaps, 5, 6))
+    bad = []
+    for done, case in enumerate(cases, 1):
+        _, (early, late, missed, _) = run_case(case)
+        if early or late or missed:
+            bad.append((case, early, late, missed))
+        if done % 20 == 0:
+            print(f"{done} of {len(cases)} trains, {len(bad)} with a candidate outside the window")
+    assert not bad, f"trains with a candidate outside the window: {bad}"
