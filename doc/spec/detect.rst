@@ -333,8 +333,11 @@ are either apart, with N + N/8 to 2N vectors of noise between them, or
 close, each starting 0 to N vectors after the last sample of the one
 before. H runs over 32 to 36, 40, 48, 100, 200 and the widest band at
 N = 128 to 512 where legal, and over 32 to 36, 40, 43, 44, 48, 52, 60, 100,
-200 and the widest band at N = 1024 and 2048. The samples go to the
-detector without the ingress DC removal, which does not change AWGN bursts.
+200 and the widest band at N = 1024 and 2048. Each case has two trains of
+8 bursts at N = 1024 and 2048 (the defaults of the script) and three of 12
+at N = 128 to 512 (``--sizes 7 8 9 --seeds 3 --bursts 12``). The samples go
+to the detector without the ingress DC removal, which does not change AWGN
+bursts.
 
 =====  ========  =====================================  ==========================
 N      bursts    coarse start more than 7 vectors off   most vectors after apex
