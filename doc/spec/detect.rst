@@ -141,7 +141,7 @@ idle       M16 >= threshold                  above       run = 1, peak at t, sin
 idle       M16 < threshold                   idle
 above      M16 >= threshold                  see below   update run, peak, since and D, test the rule
 above      M16 < threshold and run < L       idle        ``false_alarm_o``
-above      M16 < threshold and run >= L      see below   D = D + d(t), test D
+above      M16 < threshold and run >= L      see below   D = D + d(t), test D and the arm level
 raised     M16 < arm level                   idle
 raised     M16 >= arm level                  raised
 =========  ================================  ==========  ===============================================
@@ -157,9 +157,14 @@ therefore never raises the candidate in its own step. run saturates at
 
 In state above with M16 below the threshold and run >= L, D becomes
 D + d(t), saturated, while run, since and the peak keep their values. If
-D >= 0 the candidate is raised and the state becomes raised. If D < 0 the
-metric has dipped on the rising side of a triangle, and the state stays
-above without a pulse, so that the apex can still be found.
+D >= 0 the candidate is raised and the state becomes raised. If D < 0 and
+M16 is at or above the arm level, the metric has dipped on the rising side
+of a triangle, and the state stays above without a pulse, so that the apex
+can still be found. If D < 0 and M16 is below the arm level, the plateau
+has ended without settling, and the state becomes idle without a
+candidate or a pulse. A long coherent signal that is not a burst (a CW tone,
+for example) therefore raises no candidate and is not counted, and the
+detector rearms when it ends.
 
 Moving the peak to t sets the peak time to t, the bar from S(t) and the
 peak metric to M16 of vector t - 1. The candidate carries

@@ -165,11 +165,14 @@ module hm_detect_plateau
               end
             end else if (run_q >= plateau_len) begin
               // Stay above after a dip while the entering pairs still lean along the
-              // correlation, because that dip is on the rising side of the triangle
+              // correlation, because that dip is on the rising side of the triangle. A fall
+              // below the arm level ends a plateau that never settled, such as a long tone.
               gate_sum_d = gate_next;
               if (!gate_next[GateSumWidth-1]) begin
                 raise   = 1'b1;
                 state_d = StateRaised;
+              end else if (!arm_level) begin
+                state_d = StateIdle;
               end
             end else begin
               false_alarm = 1'b1;
