@@ -263,6 +263,11 @@ detect/test_detect.py::test_detect_large        coarse_start_error, restart_blin
                                                 N = 512, four antennas, 10 dB
 detect/test_detect.py::test_detect_windows      the same run against every W from 8 to 16
 detect/test_detect.py::test_detect_reset        reset_mid_plateau
+detect/test_detect.py                           test_detect_tone_then_burst runs tone_then_burst: a CW tone of 6N
+                                                vectors on four antennas at the burst level (N = 512, 10 dB), 2N
+                                                of noise, then one burst. No candidate from the tone, one within
+                                                7 vectors of the burst start, candidates and false alarms equal
+                                                to the model's
 eq/test_eq.py::test_eq                          combine_and_correct, hold_off, cut_and_abort, cut_after_frame_3,
                                                 cut_during_readout, cut_truncates_record, cut_none_valid,
                                                 aborts_held_output, aborts_back_to_back, open_burst_limit_aborts,

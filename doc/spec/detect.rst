@@ -163,8 +163,12 @@ of a triangle, and the state stays above without a pulse, so that the apex
 can still be found. If D < 0 and M16 is below the arm level, the plateau
 has ended without settling, and the state becomes idle without a
 candidate or a pulse. A long coherent signal that is not a burst (a CW tone,
-for example) therefore raises no candidate and is not counted, and the
-detector rearms when it ends.
+for example) keeps D negative while it lasts, so it raises no candidate and
+no false alarm, and the detector rearms when it ends. Note that D grows
+again on its falling side, where the entering pairs are no longer coherent.
+When the peak last moved shortly before the end of the signal, D can reach
+0 while M16 is still at or above the threshold, and one candidate is raised
+there with a coarse start inside the signal.
 
 Moving the peak to t sets the peak time to t, the bar from S(t) and the
 peak metric to M16 of vector t - 1. The candidate carries

@@ -1,5 +1,7 @@
 """Synthetic bursts in AWGN for the detector tests, built from the air interface rules."""
 
+from types import SimpleNamespace
+
 import numpy as np
 
 from hm_model import airif, channel
@@ -137,6 +139,29 @@ def train(fft_log2, half, antennas, snr_db, gaps, bursts, seed, symbols=2):
         cursor += len(rx[0])
     re, im = zip(*(channel.adc(np.concatenate(p)) for p in pieces))
     return list(re), list(im), starts
+
+
+def tone_train(fft_log2, half, antennas, snr_db, length, gap, seed):
+    """ADC codes of a CW tone on every antenna, noise and one air-interface burst.
+
+    The tone has the level and SNR of the burst and runs for `length` vectors after 3N of noise. The
+    burst starts `gap` vectors after the tone. Returns (re, im, tone start, burst start).
+    """
+    size = 1 << fft_log2
+    rng = np.random.default_rng([fft_log2, half, antennas, int(snr_db), seed, length])
+
+    # Send the tone as a burst of constant unit samples, so the channel gives it a carrier and a level
+    tone = SimpleNamespace(fft_size=size, samples=np.ones(length, complex))
+    scenario = channel.Scenario(epsilon=float(rng.uniform(-size / 4 + 0.5, size / 4 - 0.5)), snr_db=snr_db)
+    first = channel.receive(tone, scenario, antennas, rng, lead=3 * size)
+
+    cfg = airif.make_config(fft_log2=fft_log2, cp_len=size // 8, occ_half=half, pilot_bin=[-half, half - 1],
+                            modulation=airif.QPSK, ant_mask=(1 << antennas) - 1, num_symbols=2)
+    burst = airif.build_burst(cfg, rng)
+    scenario = channel.Scenario(epsilon=float(rng.uniform(-size / 4 + 0.5, size / 4 - 0.5)), snr_db=snr_db)
+    second = channel.receive(burst, scenario, antennas, rng, lead=gap, tail=3 * size)
+    re, im = zip(*(channel.adc(np.concatenate([first[a], second[a]])) for a in range(antennas)))
+    return list(re), list(im), 3 * size, len(first[0]) + gap
 
 
 def interleave(re, im):

@@ -248,3 +248,29 @@ async def candidate_in_window(dut):
     assert seen == expected, f"candidates {seen}, model {expected}"
     assert dut.false_alarms_o.value.to_unsigned() == truth["alarms"], "false alarms differ from the model"
     dut._log.info("every coarse start within 7 vectors, candidates equal to the model's")
+
+
+@cocotb.test()
+async def tone_then_burst(dut):
+    """A CW tone raises nothing and releases the detector, so the burst after it is found."""
+    truth = json.loads(os.environ["HM_DETECT_TRUTH"])
+    n, antennas, burst = truth["n"], truth["antennas"], truth["burst_start"]
+    await start(dut, config(truth["fft_log2"], truth["mask"], truth["threshold"], truth["plateau"]), antennas)
+    dut._log.info("tone on vectors %d to %d, burst at %d, N = %d, %d antennas, %.0f dB", truth["tone_start"],
+                  truth["tone_end"] - 1, burst, n, antennas, truth["snr_db"])
+    found = await collect(dut, 1)
+
+    # Name each candidate by the vector that raised it, 27 clocks before the pulse
+    seen = [((c["position"] - DECISION_CLOCKS + 1) // antennas - 1, c["coarse_start"], c["peak_metric"])
+            for c in found]
+    errors = [(c["coarse_start"] - burst + TIME_MOD // 2) % TIME_MOD - TIME_MOD // 2 for c in found]
+    dut._log.info("candidates as (vector, coarse start, peak metric): %s, errors to the burst %s", seen, errors)
+    assert all(vector >= burst for vector, _, _ in seen), f"candidate raised by the tone: {seen}"
+    assert len(found) == 1, f"{len(found)} candidates for one burst: {seen}"
+    assert abs(errors[0]) <= 7, f"coarse start {errors[0]} vectors from the burst start"
+
+    # Compare with the detector model
+    expected = [tuple(c) for c in truth["expected"]]
+    assert seen == expected, f"candidates {seen}, model {expected}"
+    assert dut.false_alarms_o.value.to_unsigned() == truth["alarms"], "false alarms differ from the model"
+    dut._log.info("no candidate from the tone, the burst found within 7 vectors, as the model")

@@ -8,7 +8,7 @@ import pytest
 from hm_model import detect
 from hm_runner import BUILD, RTL, read_filelist, run_cocotb
 
-from detect_stimulus import interleave, reset_stream, stream, train, write_hex
+from detect_stimulus import interleave, reset_stream, stream, tone_train, train, write_hex
 
 HERE = __import__("pathlib").Path(__file__).resolve().parent
 SOURCES = [
@@ -122,6 +122,37 @@ def test_detect_candidate_window(name):
         sources=SOURCES,
         test_module="detect_tb",
         testcase="candidate_in_window",
+        plusargs=[f"+stimulus={stimulus}", f"+length={length}"],
+        extra_env={"HM_DETECT_TRUTH": json.dumps(truth)},
+    )
+
+
+def test_detect_tone_then_burst():
+    """A CW tone of 6N vectors at the burst level, 2N of noise, then one burst, N = 512, four antennas."""
+    fft_log2, half, antennas, snr_db, seed = 9, 200, 4, 10.0, 1
+    n = 1 << fft_log2
+    folder = BUILD / AREA
+    folder.mkdir(parents=True, exist_ok=True)
+    print(f"generating a tone of {6 * n} vectors and a burst at N = {n}, {antennas} antennas, {snr_db} dB")
+    re, im, tone_start, burst_start = tone_train(fft_log2, half, antennas, snr_db, 6 * n, 2 * n, seed)
+    stimulus = folder / "tone_then_burst.hex"
+    length = write_hex(stimulus, interleave(re, im))
+
+    # Take the expected candidates from the detector model
+    count = len(re[0])
+    corr = detect.correlate(re, im, n)
+    expected, alarms = detect.plateau(corr, np.full(count, n), np.full(count, 0x4000), np.full(count, 16))
+    truth = dict(n=n, fft_log2=fft_log2, antennas=antennas, mask=(1 << antennas) - 1, snr_db=snr_db,
+                 threshold=0x4000, plateau=16, tone_start=tone_start, tone_end=tone_start + 6 * n,
+                 burst_start=burst_start, alarms=len(alarms),
+                 expected=[(c.time, c.coarse_start, c.peak_metric) for c in expected])
+    print(f"wrote {length} samples, the model raises {len(expected)} candidates, running the detector")
+    run_cocotb(
+        area=AREA,
+        toplevel="hm_detect_tb_wrap",
+        sources=SOURCES,
+        test_module="detect_tb",
+        testcase="tone_then_burst",
         plusargs=[f"+stimulus={stimulus}", f"+length={length}"],
         extra_env={"HM_DETECT_TRUTH": json.dumps(truth)},
     )
