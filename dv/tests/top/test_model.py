@@ -273,6 +273,41 @@ def test_detect_candidate_on_clean_burst():
     assert abs(candidates[0].coarse_start - 700) <= cfg["acq_window"] // 2 - 1
 
 
+def train_candidates(cfg, num_antennas, bursts, gap, seed):
+    """Candidates and false alarms of the detector model over a train of QPSK bursts at 35 dB."""
+    rng = np.random.default_rng(seed)
+    n_fft = airif.fft_size(cfg)
+    scenarios = [channel.Scenario(epsilon=stimulus.random_offset(cfg, rng), snr_db=35.0) for _ in range(bursts)]
+    stream = stimulus.burst_stream([cfg] * bursts, scenarios, num_antennas, rng, gap=gap, tail=3 * n_fft, lead=3 * n_fft)
+    corr = detect.correlate(stream.re, stream.im, n_fft)
+    count = stream.length
+    candidates, alarms = detect.plateau(corr, np.full(count, n_fft), np.full(count, cfg["det_threshold"]),
+                                        np.full(count, cfg["det_plateau"]))
+    return candidates, alarms, [placed.start for placed in stream.bursts]
+
+
+@pytest.mark.parametrize("case", ["narrow_2048", "back_to_back_1024"])
+def test_detect_candidate_waits_for_apex(case):
+    """Weak stretches of a narrow band and a burst right after another raise no candidate before the apex."""
+    if case == "narrow_2048":
+        cfg = airif.make_config(fft_log2=11, cp_len=256, occ_half=32, pilot_bin=[-32, 31], modulation=airif.QPSK,
+                                num_symbols=2)
+        candidates, alarms, starts = train_candidates(cfg, 4, 2, 2048 + 256, 3)
+    else:
+        cfg = airif.make_config(fft_log2=10, cp_len=128, occ_half=123, pilot_bin=[-123, -75, -27, 26, 74, 122],
+                                modulation=airif.QPSK, num_symbols=1, ant_mask=1)
+        candidates, alarms, starts = train_candidates(cfg, 1, 6, 0, 6)
+    n_fft = airif.fft_size(cfg)
+    hold = detect.hold_vectors(n_fft)
+    errors = [c.coarse_start - s for c, s in zip(candidates, starts)]
+    delays = [c.time - (s + 2 * n_fft - 1) for c, s in zip(candidates, starts)]
+    print(f"{case}: coarse-start errors {errors}, candidates {delays} vectors after the apex, false alarms {alarms}")
+    assert len(candidates) == len(starts) and not alarms
+    assert all(abs(e) <= cfg["acq_window"] // 2 - 1 for e in errors)
+    assert all(c.time - c.peak_time >= hold for c in candidates)
+    assert all(d <= hold + 4 for d in delays)
+
+
 def test_acq_transform_against_numpy():
     """The engine's N/2-point transform matches numpy.fft / 2^(n-1) in bit-reversed order within 4 LSB."""
     rng = np.random.default_rng(8)
