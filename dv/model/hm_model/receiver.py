@@ -9,6 +9,7 @@ import numpy as np
 from . import acq, airif, chest, demap, detect, eq, fft, fine, ingress, nco, replay, track
 
 TIME_MASK = (1 << 24) - 1
+TIME_SIGN = 1 << 23
 ID_MASK = 255
 DEFAULT_LOCK_THRESHOLD = 0x4000
 DEFAULT_CLIP_LIMIT = 8
@@ -97,6 +98,8 @@ class BurstTrace:
     start: int = None
     freq: int = None
     kept: int = None
+    cut_vector: int = None
+    refused: bool = False
     done_vector: int = 0
     drops: list = None
     victim: "BurstTrace" = None
@@ -121,11 +124,13 @@ class BurstTrace:
         count = self.cfg["num_symbols"] if self.kept is None else self.kept
         return self.start + 2 * n_fft + (count + 2) * (n_fft + cp) - 1 + self.sigma
 
-    def cut(self, kept, cause):
-        """Apply a cut that keeps `kept` data symbols, if it keeps fewer than an earlier cut."""
+    def cut(self, kept, cause, vector):
+        """Apply a cut at `vector` that keeps `kept` data symbols, if it keeps fewer than an earlier cut."""
         if kept < self.cfg["num_symbols"] and (self.kept is None or kept < self.kept):
             self.kept = kept
             self.cause = cause
+            if self.cut_vector is None:
+                self.cut_vector = vector
 
 
 @dataclass
@@ -288,7 +293,7 @@ class Receiver:
                 superseded.burst_id = None
                 if superseded.victim is not None:
                     victim = superseded.victim
-                    victim.kept, victim.cause, victim.replay_last = superseded.victim_before
+                    victim.kept, victim.cause, victim.replay_last, victim.cut_vector = superseded.victim_before
                 begin, _ = intervals.pop()
                 changed_at = last_sample_clock(candidate.time, period, len(antennas)) + opts.freeze_lag
                 intervals.append((begin, changed_at))
@@ -298,14 +303,15 @@ class Receiver:
             self.started = [t for t in self.started if t.candidate.time < candidate.time] + [trace]
             begin = last_sample_clock(candidate.time, period, len(antennas)) + opts.freeze_lag
             if trace.admitted:
-                trace.live, trace.sigma = landed.get(candidate.time, ([], 0))
                 self._preempt(traces)
+            if trace.admitted:
+                trace.live, trace.sigma = landed.get(candidate.time, ([], 0))
 
                 # Take a cut that the test placed, which the model cannot time
                 last_active = trace.end_vector()
                 if trace.burst_id in preset:
                     kept, cause, last_active = preset[trace.burst_id]
-                    trace.cut(kept, cause)
+                    trace.cut(kept, cause, last_active)
                 end = last_sample_clock(last_active, period, len(antennas)) + opts.release_lag
                 end = min(end, cut_ends.get(candidate.time, end))
             else:
@@ -366,23 +372,33 @@ class Receiver:
         return trace
 
     def _preempt(self, traces):
-        """Number the new burst and cut the one it preempts, also after an earlier cut that kept more."""
+        """Number the new burst and cut the one it preempts, also after an earlier cut that kept more.
+
+        The lock guard refuses the new lock instead when it would cut a
+        record that has not been cut, starts 5N/2 or more after the record
+        and has less than half of the record's lock metric.
+        """
         new = traces[-1]
         admitted = [t for t in traces[:-1] if t.admitted]
+        old = admitted[-1] if admitted else None
+        final = None if old is None else (self.options.final_vectors or {}).get(old.burst_id)
+        if old is not None and (final is None or final > new.done_vector):
+            count = old.cfg["num_symbols"]
+            sigma = landed_shift(old, new.done_vector)
+            keep = 0
+            while keep < count and symbol_end(old.start, old.cfg, keep) + sigma - new.start < 0:
+                keep += 1
+            if self._lock_refused(old, new, keep):
+                new.burst_id = None
+                new.refused = True
+                return
+        else:
+            old = None
         new.burst_id = (admitted[-1].burst_id + 1) & ID_MASK if admitted else 0
-        if not admitted:
+        if old is None:
             return
-        old = admitted[-1]
-        final = (self.options.final_vectors or {}).get(old.burst_id)
-        if final is not None and final <= new.done_vector:
-            return
-        count = old.cfg["num_symbols"]
-        sigma = landed_shift(old, new.done_vector)
-        keep = 0
-        while keep < count and symbol_end(old.start, old.cfg, keep) + sigma - new.start < 0:
-            keep += 1
-        before = (old.kept, old.cause, old.replay_last)
-        old.cut(keep, CAUSE_PREEMPTION)
+        before = (old.kept, old.cause, old.replay_last, old.cut_vector)
+        old.cut(keep, CAUSE_PREEMPTION, new.done_vector)
         if (old.kept, old.cause) != before[:2]:
             new.victim = old
             new.victim_before = before
@@ -391,6 +407,22 @@ class Receiver:
             previous = count if before[0] is None else before[0]
             if previous and new.done_vector > symbol_end(old.start, old.cfg, previous - 1) + old.sigma:
                 old.replay_last = replay.TRAINING_FRAMES + previous - 1
+
+    @staticmethod
+    def _lock_refused(old, new, keep):
+        """Lock guard of the sequencer for a lock whose cut search keeps `keep` symbols of record `old`.
+
+        A cut counts when it came before the new lock's cut search ends. The
+        coherence cut and the replay abort are found after the front end, so
+        the guard takes a record that only they cut as not cut.
+        """
+        if keep >= old.cfg["num_symbols"]:
+            return False
+        if old.cut_vector is not None and old.cut_vector < new.done_vector:
+            return False
+        distance = (new.start - old.start) & TIME_MASK
+        distance -= (distance & TIME_SIGN) << 1
+        return distance >= 5 * airif.fft_size(old.cfg) // 2 and 2 * new.acq.peak_metric < old.acq.peak_metric
 
     def run_stream(self, re, im, configs):
         """Records of every admitted burst for ADC codes `re`, `im` (one array per build antenna).

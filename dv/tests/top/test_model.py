@@ -551,6 +551,52 @@ def test_receiver_end_to_end():
             assert errors == 0
 
 
+def guard_front_end(re, im, cfg, lock_threshold=receiver.DEFAULT_LOCK_THRESHOLD):
+    rx = receiver.Receiver(receiver.Options(lock_threshold=lock_threshold, num_antennas=len(re)))
+    traces, _, _, _, _ = rx.front_end(re, im, [(0, cfg)])
+    locks = [t for t in traces if t.acq.locked]
+    for t in locks:
+        print(f"lock at {t.acq.start}, metric {t.acq.peak_metric}, admitted {t.admitted}, refused {t.refused}, "
+              f"kept {t.kept}, cause {t.cause}")
+    return locks
+
+
+def test_lock_guard_refuses_own_symbols():
+    """A weak lock in a burst's own data symbols is refused, and the burst is kept whole."""
+    rng = np.random.default_rng(189)
+    lower, upper = -32 + int(rng.integers(0, 3)), 31 - int(rng.integers(0, 3))
+    cfg = airif.make_config(fft_log2=7, cp_len=16, occ_half=32, pilot_bin=[lower, upper], modulation=airif.QPSK,
+                            smooth_span=1, num_symbols=6, det_threshold=0x2000)
+    scenario = channel.Scenario(epsilon=stimulus.random_offset(cfg, rng), snr_db=float(rng.uniform(25, 60)))
+    stream = stimulus.burst_stream([cfg], [scenario], 4, rng, gap=384, tail=600)
+    locks = guard_front_end(stream.re, stream.im, cfg, 0x2000)
+    assert len(locks) == 2
+    burst, own = locks
+    assert burst.admitted and burst.start == stream.bursts[0].start and burst.kept is None
+    assert own.refused and not own.admitted
+    assert own.acq.start - burst.start >= 5 * 128 // 2 and 2 * own.acq.peak_metric < burst.acq.peak_metric
+
+
+def test_lock_guard_admits_strong_burst_in_data():
+    """A burst 6 dB stronger that starts inside the data symbols of another locks with over half its metric and preempts it."""
+    rng = np.random.default_rng(5)
+    cfg = airif.make_config(fft_log2=7, cp_len=16, occ_half=40, pilot_bin=[-40, 39], modulation=airif.QPSK,
+                            smooth_span=1, num_symbols=6)
+    first, second = airif.build_burst(cfg, rng), airif.build_burst(cfg, rng)
+    lead = 384
+    later = lead + 2 * 128 + 3 * 144 + 50
+    length = later + len(second.samples) + 600
+    weak = channel.receive(first, channel.Scenario(epsilon=7.3, snr_db=40.0, backoff_db=18.0), 4, rng, lead=lead,
+                           tail=length - lead - len(first.samples))
+    strong = channel.receive(second, channel.Scenario(epsilon=-11.6, backoff_db=12.0), 4, rng, lead=later, tail=600)
+    codes = [channel.adc(weak[a] + strong[a]) for a in range(4)]
+    locks = guard_front_end([c[0] for c in codes], [c[1] for c in codes], cfg)
+    assert [(t.start, t.admitted) for t in locks] == [(lead, True), (later, True)]
+    old, new = locks
+    assert 2 * new.acq.peak_metric >= old.acq.peak_metric
+    assert (old.kept, old.cause) == (1, receiver.CAUSE_PREEMPTION)
+
+
 def drop_stream(cfg, rng, late=None, clip=None):
     """One burst on four antennas with an antenna late from a vector, or a run of full-scale samples."""
     stream = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=3.2, snr_db=35.0)], 4, rng)
