@@ -207,11 +207,13 @@ def plateau(corr, sizes, thresholds, plateau_lengths):
                     mode = "raised"
                     raise_candidate(t, n_fft)
             elif run >= length:
-                # Stay above through a dip on the rising side, where the gate sum is still negative
+                # Stay above through a dip on the rising side, and end a plateau that never settled below the arm level
                 total = accumulate(total + gate[t])
                 if total >= 0:
                     mode = "raised"
                     raise_candidate(t, n_fft)
+                elif level < arm:
+                    mode = "idle"
             else:
                 mode = "idle"
                 alarms.append(t)

@@ -286,6 +286,28 @@ def train_candidates(cfg, num_antennas, bursts, gap, seed):
     return candidates, alarms, [placed.start for placed in stream.bursts]
 
 
+def test_detect_rearms_after_tone():
+    """A CW tone holds the plateau without a candidate, and the detector rearms for the burst after it."""
+    cfg = airif.make_config(fft_log2=7, cp_len=16, occ_half=40, pilot_bin=[-40, 39], num_symbols=2)
+    rng = np.random.default_rng(3)
+    stream = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=5.2, snr_db=30.0)], 4, rng, gap=3000, tail=600)
+
+    # Add a tone over vectors 200 to 1499 of every antenna
+    t = np.arange(stream.length)
+    for a in range(4):
+        tone_re, tone_im = channel.adc(np.where((t >= 200) & (t < 1500), 0.25 * np.exp(2j * np.pi * 0.0371 * t + 1j * a), 0))
+        stream.re[a] = stream.re[a] + tone_re
+        stream.im[a] = stream.im[a] + tone_im
+    corr = detect.correlate(stream.re, stream.im, 128)
+    count = stream.length
+    candidates, alarms = detect.plateau(corr, np.full(count, 128), np.full(count, cfg["det_threshold"]),
+                                        np.full(count, cfg["det_plateau"]))
+    print(f"tone metric up to {corr.m16[200:1500].max()}, candidates {candidates}, false alarms {alarms}")
+    assert corr.m16[400:1500].min() >= cfg["det_threshold"]
+    assert len(candidates) == 1 and not alarms
+    assert abs(candidates[0].coarse_start - stream.bursts[0].start) <= cfg["acq_window"] // 2 - 1
+
+
 @pytest.mark.parametrize("case", ["narrow_2048", "back_to_back_1024"])
 def test_detect_candidate_waits_for_apex(case):
     """Weak stretches of a narrow band and a burst right after another raise no candidate before the apex."""
