@@ -273,6 +273,63 @@ def test_detect_candidate_on_clean_burst():
     assert abs(candidates[0].coarse_start - 700) <= cfg["acq_window"] // 2 - 1
 
 
+def train_candidates(cfg, num_antennas, bursts, gap, seed):
+    """Candidates and false alarms of the detector model over a train of QPSK bursts at 35 dB."""
+    rng = np.random.default_rng(seed)
+    n_fft = airif.fft_size(cfg)
+    scenarios = [channel.Scenario(epsilon=stimulus.random_offset(cfg, rng), snr_db=35.0) for _ in range(bursts)]
+    stream = stimulus.burst_stream([cfg] * bursts, scenarios, num_antennas, rng, gap=gap, tail=3 * n_fft, lead=3 * n_fft)
+    corr = detect.correlate(stream.re, stream.im, n_fft)
+    count = stream.length
+    candidates, alarms = detect.plateau(corr, np.full(count, n_fft), np.full(count, cfg["det_threshold"]),
+                                        np.full(count, cfg["det_plateau"]))
+    return candidates, alarms, [placed.start for placed in stream.bursts]
+
+
+def test_detect_rearms_after_tone():
+    """A CW tone holds the plateau without a candidate, and the detector rearms for the burst after it."""
+    cfg = airif.make_config(fft_log2=7, cp_len=16, occ_half=40, pilot_bin=[-40, 39], num_symbols=2)
+    rng = np.random.default_rng(3)
+    stream = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=5.2, snr_db=30.0)], 4, rng, gap=3000, tail=600)
+
+    # Add a tone over vectors 200 to 1499 of every antenna
+    t = np.arange(stream.length)
+    for a in range(4):
+        tone_re, tone_im = channel.adc(np.where((t >= 200) & (t < 1500), 0.25 * np.exp(2j * np.pi * 0.0371 * t + 1j * a), 0))
+        stream.re[a] = stream.re[a] + tone_re
+        stream.im[a] = stream.im[a] + tone_im
+    corr = detect.correlate(stream.re, stream.im, 128)
+    count = stream.length
+    candidates, alarms = detect.plateau(corr, np.full(count, 128), np.full(count, cfg["det_threshold"]),
+                                        np.full(count, cfg["det_plateau"]))
+    print(f"tone metric up to {corr.m16[200:1500].max()}, candidates {candidates}, false alarms {alarms}")
+    assert corr.m16[400:1500].min() >= cfg["det_threshold"]
+    assert len(candidates) == 1 and not alarms
+    assert abs(candidates[0].coarse_start - stream.bursts[0].start) <= cfg["acq_window"] // 2 - 1
+
+
+@pytest.mark.parametrize("case", ["narrow_2048", "back_to_back_1024"])
+def test_detect_candidate_waits_for_apex(case):
+    """Weak stretches of a narrow band and a burst right after another raise no candidate before the apex."""
+    if case == "narrow_2048":
+        cfg = airif.make_config(fft_log2=11, cp_len=256, occ_half=32, pilot_bin=[-32, 31], modulation=airif.QPSK,
+                                num_symbols=2)
+        candidates, alarms, starts = train_candidates(cfg, 4, 2, 2048 + 256, 3)
+    else:
+        cfg = airif.make_config(fft_log2=10, cp_len=128, occ_half=123, pilot_bin=[-123, -75, -27, 26, 74, 122],
+                                modulation=airif.QPSK, num_symbols=1, ant_mask=1)
+        candidates, alarms, starts = train_candidates(cfg, 1, 6, 0, 6)
+    n_fft = airif.fft_size(cfg)
+    hold = detect.hold_vectors(n_fft)
+    errors = [c.coarse_start - s for c, s in zip(candidates, starts)]
+    delays = [c.time - (s + 2 * n_fft - 1) for c, s in zip(candidates, starts)]
+    print(f"{case}: coarse-start errors {errors}, candidates {delays} vectors after the apex, false alarms {alarms}")
+    assert len(candidates) == len(starts) and not alarms
+    assert all(abs(e) <= cfg["acq_window"] // 2 - 1 for e in errors)
+    assert all(c.time - c.peak_time >= hold for c in candidates)
+    assert all(d <= hold + 4 for d in delays)
+
+
 def test_acq_transform_against_numpy():
     """The engine's N/2-point transform matches numpy.fft / 2^(n-1) in bit-reversed order within 4 LSB."""
     rng = np.random.default_rng(8)
@@ -514,6 +571,52 @@ def test_receiver_end_to_end():
         assert starts == [p.start for p in stream.bursts]
         if options is not None:
             assert errors == 0
+
+
+def guard_front_end(re, im, cfg, lock_threshold=receiver.DEFAULT_LOCK_THRESHOLD):
+    rx = receiver.Receiver(receiver.Options(lock_threshold=lock_threshold, num_antennas=len(re)))
+    traces, _, _, _, _ = rx.front_end(re, im, [(0, cfg)])
+    locks = [t for t in traces if t.acq.locked]
+    for t in locks:
+        print(f"lock at {t.acq.start}, metric {t.acq.peak_metric}, admitted {t.admitted}, refused {t.refused}, "
+              f"kept {t.kept}, cause {t.cause}")
+    return locks
+
+
+def test_lock_guard_refuses_own_symbols():
+    """A weak lock in a burst's own data symbols is refused, and the burst is kept whole."""
+    rng = np.random.default_rng(189)
+    lower, upper = -32 + int(rng.integers(0, 3)), 31 - int(rng.integers(0, 3))
+    cfg = airif.make_config(fft_log2=7, cp_len=16, occ_half=32, pilot_bin=[lower, upper], modulation=airif.QPSK,
+                            smooth_span=1, num_symbols=6, det_threshold=0x2000)
+    scenario = channel.Scenario(epsilon=stimulus.random_offset(cfg, rng), snr_db=float(rng.uniform(25, 60)))
+    stream = stimulus.burst_stream([cfg], [scenario], 4, rng, gap=384, tail=600)
+    locks = guard_front_end(stream.re, stream.im, cfg, 0x2000)
+    assert len(locks) == 2
+    burst, own = locks
+    assert burst.admitted and burst.start == stream.bursts[0].start and burst.kept is None
+    assert own.refused and not own.admitted
+    assert own.acq.start - burst.start >= 5 * 128 // 2 and 2 * own.acq.peak_metric < burst.acq.peak_metric
+
+
+def test_lock_guard_admits_strong_burst_in_data():
+    """A burst 6 dB stronger that starts inside the data symbols of another locks with over half its metric and preempts it."""
+    rng = np.random.default_rng(5)
+    cfg = airif.make_config(fft_log2=7, cp_len=16, occ_half=40, pilot_bin=[-40, 39], modulation=airif.QPSK,
+                            smooth_span=1, num_symbols=6)
+    first, second = airif.build_burst(cfg, rng), airif.build_burst(cfg, rng)
+    lead = 384
+    later = lead + 2 * 128 + 3 * 144 + 50
+    length = later + len(second.samples) + 600
+    weak = channel.receive(first, channel.Scenario(epsilon=7.3, snr_db=40.0, backoff_db=18.0), 4, rng, lead=lead,
+                           tail=length - lead - len(first.samples))
+    strong = channel.receive(second, channel.Scenario(epsilon=-11.6, backoff_db=12.0), 4, rng, lead=later, tail=600)
+    codes = [channel.adc(weak[a] + strong[a]) for a in range(4)]
+    locks = guard_front_end([c[0] for c in codes], [c[1] for c in codes], cfg)
+    assert [(t.start, t.admitted) for t in locks] == [(lead, True), (later, True)]
+    old, new = locks
+    assert 2 * new.acq.peak_metric >= old.acq.peak_metric
+    assert (old.kept, old.cause) == (1, receiver.CAUSE_PREEMPTION)
 
 
 def drop_stream(cfg, rng, late=None, clip=None):
