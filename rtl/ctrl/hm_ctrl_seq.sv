@@ -86,6 +86,11 @@ module hm_ctrl_seq
   localparam int unsigned ShiftWidth = HmCpWidth + 1;
   localparam logic signed [ShiftWidth-1:0] ShiftLimit = 2;
 
+  // A lock that starts 5N/2 or more after the stream record's start and has less than
+  // 1/2^GuardShift of its lock metric does not cut the record
+  localparam int unsigned GuardShift = 1;
+  localparam int unsigned GuardWidth = HmMetricWidth + GuardShift;
+
   typedef logic [HmTimeWidth-1:0] time_t;
   typedef logic [HmSymCountWidth-1:0] count_t;
 
@@ -102,6 +107,7 @@ module hm_ctrl_seq
   logic [HmSlotWidth-1:0] front_slot_q;
   time_t front_start_q;
   logic signed [HmCoarseWidth-1:0] front_coarse_q;
+  logic [HmMetricWidth-1:0] front_metric_q;
   logic signed [HmFreqWidth-1:0] front_freq_q;
   logic [HmBurstIdWidth-1:0] next_id_q;
   logic [OpenWidth-1:0] open_count_q;
@@ -118,6 +124,8 @@ module hm_ctrl_seq
   logic [HmSlotWidth-1:0] stream_slot_q;
   count_t stream_count_q;
   time_t stream_end_q;
+  time_t stream_guard_q;
+  logic [HmMetricWidth-1:0] stream_metric_q;
 
   // Cut search
   count_t walk_count_q;
@@ -142,6 +150,7 @@ module hm_ctrl_seq
   /* verilator lint_on UNUSEDSIGNAL */
   time_t front_length_q;
   time_t front_offset_q;
+  time_t front_guard_q;
   logic [HmCpWidth-1:0] front_prefix_q;
   count_t front_symbols_q;
   logic [HmMaxAntennas-1:0] front_mask_q;
@@ -173,6 +182,11 @@ module hm_ctrl_seq
   logic walk_up;
   logic walk_down;
   logic walk_done;
+  logic fine_ok;
+  logic own_span;
+  logic weak_lock;
+  logic guard;
+  logic refuse;
   logic fine_lock;
   logic admit;
   logic rotation_hit;
@@ -222,15 +236,24 @@ module hm_ctrl_seq
   assign room = open_count_q < OpenWidth'(HmMaxOpenBursts);
 
   // A lock with every open place taken is dropped like a fine estimate out of range
-  assign fine_lock = (state_q == HmSeqFine) && fine_valid_i && fine_i.in_range && room;
+  assign fine_ok = (state_q == HmSeqFine) && fine_valid_i && fine_i.in_range && room;
 
   // Step the cut search towards the new start
   assign walk_up = (walk_count_q < stream_symbols_q) && time_before(walk_end_q, front_start_q);
   assign walk_down = (walk_count_q != '0) && !time_before(walk_prev_q, front_start_q);
   assign walk_done = !stream_valid_q || (!walk_up && !walk_down);
 
+  // Refuse a weak lock in the own symbols of an uncut record that it would cut. The guard
+  // reads registers only, so it stays off the input paths into the admission.
+  assign own_span = !time_before(front_start_q, stream_guard_q);
+  assign weak_lock = (GuardWidth'(front_metric_q) << GuardShift) < GuardWidth'(stream_metric_q);
+  assign guard = stream_valid_q && !stream_cut_q && (walk_count_q < stream_kept_q) && own_span
+      && weak_lock;
+  assign refuse = (fine_ok || (state_q == HmSeqAdmit)) && walk_done && guard;
+  assign fine_lock = fine_ok && !(walk_done && guard);
+
   // Admit on a fine lock once the cut search has settled
-  assign admit = (fine_lock || (state_q == HmSeqAdmit)) && walk_done;
+  assign admit = (fine_ok || (state_q == HmSeqAdmit)) && walk_done && !guard;
 
   // Collect cut causes, highest precedence first
   assign rotation_hit = rotation_fail_valid_i && open_record
@@ -335,6 +358,8 @@ module hm_ctrl_seq
         end
       end
       HmSeqAdmit: begin
+        release_o = refuse;
+        missing_lock_o = refuse;
         false_alarms_o = 2'(false_alarm_i) + 2'(candidate);
       end
       default: begin
@@ -349,6 +374,7 @@ module hm_ctrl_seq
     if ((state_q == HmSeqAcquire) && !candidate && !false_alarm_i && acq_valid_i) begin
       front_start_q  <= acq_i.start;
       front_coarse_q <= acq_i.coarse_offset;
+      front_metric_q <= acq_i.peak_metric;
     end
     if (fine_lock) begin
       front_freq_q <= fine_i.freq;
@@ -365,6 +391,7 @@ module hm_ctrl_seq
     front_prefix_q <= front_cfg.cp_len;
     front_offset_q <= HmTimeWidth'(size << 1) + HmTimeWidth'(symbol_length << 1)
         + HmTimeWidth'(symbol_length) - HmTimeWidth'(1);
+    front_guard_q <= HmTimeWidth'(size << 1) + HmTimeWidth'(size >> 1);
     front_symbols_q <= front_cfg.num_symbols;
     front_mask_q <= front_cfg.ant_mask & BuildMask;
     front_block_q <= front_cfg.block_mode;
@@ -426,6 +453,8 @@ module hm_ctrl_seq
       stream_slot_q <= '0;
       stream_count_q <= '0;
       stream_end_q <= '0;
+      stream_guard_q <= '0;
+      stream_metric_q <= '0;
       next_id_q <= '0;
     end else begin
       if (admit) begin
@@ -440,6 +469,8 @@ module hm_ctrl_seq
         stream_slot_q <= front_slot_q;
         stream_count_q <= '0;
         stream_end_q <= front_start_q + front_offset_q;
+        stream_guard_q <= front_start_q + front_guard_q;
+        stream_metric_q <= front_metric_q;
         next_id_q <= next_id_q + HmBurstIdWidth'(1);
       end else begin
         if (cut) begin
@@ -796,6 +827,16 @@ module hm_ctrl_seq
   assert property (@(posedge clk_i) disable iff (checks_off)
       admit |-> state_q inside {HmSeqFine, HmSeqAdmit});
 
+  // A refused lock is dropped as a missing lock and cuts nothing
+  a_refuse_dropped :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      refuse |-> !admit && !preempt && release_o && missing_lock_o);
+
+  // A preemption of an uncut record in its own symbols has at least half of its lock metric
+  a_preempt_metric :
+  assert property (@(posedge clk_i) disable iff (checks_off) preempt && !stream_cut_q && own_span
+      |-> (GuardWidth'(front_metric_q) << GuardShift) >= GuardWidth'(stream_metric_q));
+
   // Sum the shifts that land on a burst's frames after its activity has fallen
   // Each burst is tracked in the place of its open entry. The shifts of the request taken in the clock of the last count step and of the one before it
   // are not in the end time that clock compares, so they count as late.
@@ -810,8 +851,9 @@ module hm_ctrl_seq
   logic signed [LateShiftWidth-1:0] tail_shift_q[HmMaxOpenBursts];
 
   assign count_complete = stream_valid_q && !admit && (stream_count_q < stream_symbols_q)
-      && !time_before(arrived_q, stream_end_q)
-      && (stream_count_q + count_t'(1) == stream_symbols_q);
+      && !time_before(
+      arrived_q, stream_end_q
+  ) && (stream_count_q + count_t'(1) == stream_symbols_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -834,11 +876,9 @@ module hm_ctrl_seq
         if (frame_req_valid_i && frame_req_ready_i && !frame_req_i.replay && tail_valid_q[e]
             && (frame_req_i.desc.burst_id == tail_id_q[e])
             && (frame_req_i.desc.kind != HmFrameCes1)) begin
-          tail_shift_q[e] <= tail_shift_q[e] + LateShiftWidth'($signed(
-              {1'b0, frame_req_i.prefix_skipped}
-          )) - LateShiftWidth'($signed(
-              {1'b0, tail_prefix_q[e]}
-          ));
+          tail_shift_q[e] <=
+              tail_shift_q[e] + LateShiftWidth'($signed({1'b0, frame_req_i.prefix_skipped})) -
+              LateShiftWidth'($signed({1'b0, tail_prefix_q[e]}));
         end
       end
       if (count_complete) begin

@@ -45,6 +45,10 @@ NARROW_BAND = 20
 # Narrowest occupied half-width that keeps data symbols from locking
 MIN_OCC_HALF = 32
 
+# A lock that starts 5N/2 or more after an uncut stream record's start and would cut it needs
+# at least 1/2^GUARD_SHIFT of the record's lock metric
+GUARD_SHIFT = 1
+
 
 @dataclass
 class Config:
@@ -251,6 +255,19 @@ def mutate(rng, cfg):
 def symbol_end(start, size, cp_len, symbol):
     """Last useful sample of data symbol `symbol`."""
     return start + 2 * size + (symbol + 3) * (size + cp_len) - 1
+
+
+def guard_offset(size):
+    """First vector of a record's own symbols after its start, as far as the lock guard goes."""
+    return 2 * size + size // 2
+
+
+def lock_refused(metric, record_metric, offset, size):
+    """Whether a lock that would cut an uncut stream record is dropped.
+
+    `offset` is the lock's start less the record's start, in vectors, for an N of `size`.
+    """
+    return offset >= guard_offset(size) and (metric << GUARD_SHIFT) < record_metric
 
 
 def symbols_before(start, size, cp_len, num_symbols, limit):

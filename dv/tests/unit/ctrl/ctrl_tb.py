@@ -60,7 +60,7 @@ IRQ_DONE = 1 << 9
 
 INPUTS = (
     "psel penable pwrite paddr pwdata pstrb pprot sample_valid sample_last sample_time "
-    "cand_valid cand_start false_alarm armed acq_valid acq_locked acq_start acq_coarse "
+    "cand_valid cand_start false_alarm armed acq_valid acq_locked acq_start acq_coarse acq_metric "
     "fine_valid fine_in_range fine_freq burst_done done_id done_slot done_snr overflow "
     "overflow_id overflow_kind overflow_symbol ant_dropped ant_late ant_stalled clip_event ant_power replay_pending "
     "store_free replay_abort_valid replay_abort_burst replay_abort_last replay_abort_none replay_abort_dropped "
@@ -284,18 +284,19 @@ class Env:
     async def candidate(self, start):
         await self.pulse(cand_valid=1, cand_start=start & TIME_MASK)
 
-    async def acq(self, start, locked=1, coarse=0):
-        await self.pulse(acq_valid=1, acq_locked=locked, acq_start=start & TIME_MASK, acq_coarse=coarse & 0xFFF)
+    async def acq(self, start, locked=1, coarse=0, metric=0):
+        await self.pulse(acq_valid=1, acq_locked=locked, acq_start=start & TIME_MASK, acq_coarse=coarse & 0xFFF,
+                         acq_metric=metric)
 
     async def fine(self, freq=0, in_range=1):
         await self.pulse(fine_valid=1, fine_in_range=in_range, fine_freq=freq & 0xFFFFFFFF)
 
-    async def lock_burst(self, start, freq=0x1234, coarse=3, gap=20):
+    async def lock_burst(self, start, freq=0x1234, coarse=3, gap=20, metric=0):
         """Run one candidate through acquisition and fine to admission."""
         count = len(self.bursts)
         await self.candidate(start)
         await self.clocks(gap)
-        await self.acq(start, coarse=coarse)
+        await self.acq(start, coarse=coarse, metric=metric)
         await self.clocks(gap)
         await self.fine(freq)
         await self.clocks(4)
@@ -2445,3 +2446,118 @@ async def test_replay_timeout_limit(dut):
     for value in (limit, limit - 1, 0):
         await check(value, limit)
     log(dut, f"N = 512 with one antenna: limit {limit}, {limit - 1} raised to it, 0 off")
+
+
+@watched(80_000)
+async def test_weak_lock_guard(dut):
+    """A weak lock inside an uncut record is dropped as a missing lock, a comparable one or a cut record lets it in."""
+    env = await setup(dut, enable=True, samples=True)
+    await env.wr(IRQ_ENABLE, 0x3FF)
+    size, cp, symbols = 128, 16, 16
+    strong = 0xF000
+
+    async def wait_until(time):
+        while env.now < time:
+            await env.clocks(1)
+
+    async def try_lock(start, metric, fine_gap=20):
+        """Take a candidate through acquisition and fine; return the burst it admits, or None."""
+        count = len(env.bursts)
+        await env.candidate(start)
+        await env.clocks(20)
+        await env.acq(start, metric=metric)
+        await env.clocks(fine_gap)
+        await env.fine(0x777)
+        await env.clocks(24)
+        if len(env.bursts) == count:
+            return None
+        env.bursts[-1]["time"] = start
+        return env.bursts[-1]
+
+    async def check_refused(old, start, metric, what, fine_gap=20):
+        cuts = len(env.cut_log)
+        missing = await env.counter(CNT_MISSING_LOCKS)
+        admitted = await env.counter(CNT_BURSTS)
+        await env.wr(IRQ_STATUS, 0x3FF)
+        assert model.lock_refused(metric, strong, start - old["time"], size)
+        assert await try_lock(start, metric, fine_gap) is None, f"{what}: the weak lock was admitted"
+        assert len(env.cut_log) == cuts, f"{what}: the weak lock cut {env.cut_log[cuts:]}"
+        assert await env.counter(CNT_MISSING_LOCKS) == missing + 1, f"{what}: not counted as a missing lock"
+        assert await env.counter(CNT_BURSTS) == admitted
+        irq = await env.rd(IRQ_STATUS)
+        assert irq & IRQ_MISSING and not irq & (IRQ_ADMITTED | IRQ_ABORT), f"{what}: IRQ_STATUS 0x{irq:x}"
+        log(dut, f"{what}: lock metric {metric} against {strong} dropped as a missing lock")
+
+    # A weak lock in the data symbols of a strong record is refused, with the record kept whole
+    old = await env.lock_burst(env.now - 300, metric=strong)
+    inside = old["time"] + model.symbol_end(0, size, cp, 3)
+    await wait_until(inside + 2 * size)
+    await check_refused(old, inside, strong // 2 - 1, "own data symbol")
+
+    # The same while the cut search is still running when the fine estimate comes
+    ahead = old["time"] + model.symbol_end(0, size, cp, 12)
+    await check_refused(old, ahead, 0x0100, "refused after the cut search", fine_gap=0)
+
+    # Half of the record's metric is enough, and the preemption cuts as before
+    new = await try_lock(inside + 10, strong // 2)
+    assert new is not None, "a lock at half the record's metric was refused"
+    kept = model.symbols_before(old["time"], size, cp, symbols, inside + 10)
+    assert env.cuts[-1] == dict(id=old["id"], last_valid=kept - 1, none_valid=0), env.cuts[-1]
+    log(dut, f"lock metric {strong // 2} preempts the record, which keeps {kept} symbols")
+    await env.done(old)
+    await env.done(new)
+    await wait_until(model.symbol_end(new["time"], size, cp, symbols - 1) + 2)
+
+    # Before 5N/2 after the record's start, where a new burst cuts its training block, the guard is off
+    old = await env.lock_burst(env.now - 300, metric=strong)
+    boundary = old["time"] + model.guard_offset(size)
+    await wait_until(boundary + 2 * size)
+    await check_refused(old, boundary, 0x0100, "first vector of the record's own symbols")
+    new = await try_lock(boundary - 1, 0x0100)
+    assert new is not None, "a weak lock before the record's own symbols was refused"
+    assert env.cuts[-1] == dict(id=old["id"], last_valid=0, none_valid=1), env.cuts[-1]
+    log(dut, "a weak lock one vector before the own symbols preempts the record with none valid")
+    await env.done(old)
+    await env.done(new)
+    await wait_until(model.symbol_end(new["time"], size, cp, symbols - 1) + 2)
+
+    # A weak lock that cuts nothing is admitted beside the open record
+    old = await env.lock_burst(env.now - 300, metric=strong)
+    await wait_until(model.symbol_end(old["time"], size, cp, symbols - 1) + 2 * size)
+    cuts = len(env.cut_log)
+    after = await try_lock(model.symbol_end(old["time"], size, cp, symbols - 1) + 1, 0x0100)
+    assert after is not None and len(env.cut_log) == cuts, "a weak lock after the record's end was refused"
+    log(dut, "a weak lock after the record's last symbol is admitted and cuts nothing")
+    await env.done(old)
+    await env.done(after)
+    await wait_until(model.symbol_end(after["time"], size, cp, symbols - 1) + 2)
+
+    # A record cut before protects nothing: the weak lock cuts it again
+    old = await env.lock_burst(env.now - 300, metric=strong)
+    await env.pulse(overflow=1, overflow_id=old["id"], overflow_kind=2, overflow_symbol=9)
+    await env.clocks(2)
+    assert env.cuts[-1] == dict(id=old["id"], last_valid=8, none_valid=0)
+    inside = old["time"] + model.symbol_end(0, size, cp, 4)
+    await wait_until(inside + 2 * size)
+    new = await try_lock(inside, 0x0100)
+    assert new is not None, "a weak lock was refused by a record cut before"
+    kept = model.symbols_before(old["time"], size, cp, symbols, inside)
+    assert env.cuts[-1] == dict(id=old["id"], last_valid=kept - 1, none_valid=0), env.cuts[-1]
+    await env.done(old)
+    seen = await last_burst(env)
+    assert (seen["id"], seen["cause"], seen["symbols"]) == (old["id"], 1, kept), seen
+    log(dut, f"a weak lock preempts a record cut by an overflow, which keeps {kept} symbols")
+    await env.done(new)
+    await wait_until(model.symbol_end(new["time"], size, cp, symbols - 1) + 2)
+
+    # The same after a coherence-check cut, which keeps nothing, so the lock cuts nothing more
+    old = await env.lock_burst(env.now - 300, metric=strong)
+    await env.pulse(rotation_fail_valid=1, rotation_fail_burst=old["id"])
+    await env.clocks(2)
+    cuts = len(env.cut_log)
+    new = await try_lock(old["time"] + model.symbol_end(0, size, cp, 0) + 40, 0x0100)
+    assert new is not None and len(env.cut_log) == cuts, "a weak lock was refused by a record cut by the check"
+    log(dut, "a weak lock is admitted after a coherence-check cut of the record")
+    await env.done(old)
+    await env.done(new)
+    env.samples_on = False

@@ -32,6 +32,7 @@ module hm_ctrl_tb
     input  logic                                       acq_locked,
     input  logic [    HmTimeWidth-1:0]                 acq_start,
     input  logic [  HmCoarseWidth-1:0]                 acq_coarse,
+    input  logic [  HmMetricWidth-1:0]                 acq_metric,
     input  logic                                       fine_valid,
     input  logic                                       fine_in_range,
     input  logic [    HmFreqWidth-1:0]                 fine_freq,
@@ -115,6 +116,7 @@ module hm_ctrl_tb
     acq.locked = acq_locked;
     acq.start = acq_start;
     acq.coarse_offset = acq_coarse;
+    acq.peak_metric = acq_metric;
     fine = '0;
     fine.in_range = fine_in_range;
     fine.freq = fine_freq;
