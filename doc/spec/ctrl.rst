@@ -76,18 +76,51 @@ code  name              the set is rejected when
 ====  ================  ==========================================================
 
 The minimum half-width 2P keeps at least half of the occupied subcarriers
-for data. The NARROW_BAND rule keeps a burst from being preempted by its
-own data symbols. In a band narrower than 32 subcarriers on each side,
-the data symbols repeat closely enough at a lag of N that the detector
-raises candidates inside the burst, and the repeating pilot pairs make some
-of these candidates pass the acquisition lock. The bound holds at every N,
-because both effects depend on H and the pilot map but not on N. In the
-detector and acquisition models, with the reset lock threshold, detection
-thresholds 0x4000 and 0x2000 and SNRs from 20 dB to noise-free, such locks
-were found at H = 24 and below at N = 128, 256 and 512. At H = 32 no data
-candidate locked, and the largest lock metric of one was 13,454 against the
-lock threshold of 16,384. The two replay rules make sure that a block-mode set can be
-stored and replayed at all. Whether one burst is stored is decided at its
+for data. The NARROW_BAND rule and the lock guard of the sequencer (Burst
+end and cuts) keep a burst from being preempted by its own CES and data
+symbols. In a band narrower than 32 subcarriers on each side, the data
+symbols repeat closely enough at a lag of N that the detector raises
+candidates inside the burst, and the repeating pilot pairs make some of
+these candidates pass the acquisition lock. In the detector and acquisition
+models, with the reset lock threshold, detection thresholds 0x4000 and
+0x2000 and SNRs from 20 dB to noise-free, such locks were found at H = 24
+and below at N = 128, 256 and 512. From H = 32 on, the own symbols of a
+burst still lock at lower lock thresholds, but far below the lock metric
+of the burst, and the guard refuses those below half of it.
+
+The table gives, for det_threshold 0x2000 with det_plateau 16, the bursts
+whose own symbols raised a lock that passed the fine estimate, the largest
+ratio of such a lock's metric to that of its burst, and the bursts that
+one of these locks still preempts with the guard. Each row has 2,160
+bursts in trains of 20, two symbol periods apart, at N = 128, 256 and 512,
+H = 32, 40 and 48 with two and four pilot pairs at the band edges, QPSK,
+smooth_span 1, S = 6, four antennas and SNRs of 10, 15, 20, 30, 40 and
+60 dB per antenna (``lock_ratio_sweep.py`` beside the control unit tests,
+which ``make test`` leaves out because it runs for about an hour on two
+workers). The four-tap channel is the testbench's (Acquisition section).
+Own-symbol locks started no earlier than 2.96N after their burst.
+
+========  ==============  ===================  =============  =============
+ACQ_LOCK  channel         bursts with an own   largest        still
+                          lock                 ratio          preempted
+========  ==============  ===================  =============  =============
+0x2000    AWGN            39                   0.28           0
+0x1000    AWGN            58                   0.29           0
+0         AWGN            60                   0.28           0
+0x2000    four-tap        16                   0.88           3 (N = 512)
+0x1000    four-tap        66                   1.21           8
+0         four-tap        88                   0.61           5
+========  ==============  ===================  =============  =============
+
+The bound therefore holds in AWGN at det_threshold 0x2000 with every
+ACQ_LOCK from 0x2000 down to 0, and in the four-tap channel at ACQ_LOCK
+0x2000 for N = 128 and 256. It does not hold in the four-tap channel at N =
+512 or at ACQ_LOCK below 0x2000. There a burst that locks weakly, close to
+the lock threshold, can have own-symbol locks above half of its metric,
+which still preempt it.
+
+The two replay rules make sure that a block-mode set can be stored and
+replayed at all. Whether one burst is stored is decided at its
 admission, as described under Burst sequencer.
 
 The PLATEAU rule keeps the acquisition budget of the Data movement
@@ -221,8 +254,11 @@ ACQUIRE    acquisition result, locked                   FINE         keep start 
                                                                      cut search
 FINE       candidate                                    ACQUIRE      as in ACQUIRE
 FINE       fine estimate out of range or 8 bursts open  IDLE         release the slot, count a missing lock
+FINE       fine estimate in range, cut search done,     IDLE         release the slot, count a missing lock
+           lock refused
 FINE       fine estimate in range, cut search done      IDLE         admit the burst
 FINE       fine estimate in range, cut search running   ADMIT
+ADMIT      cut search done, lock refused                IDLE         release the slot, count a missing lock
 ADMIT      cut search done                              IDLE         admit the burst
 =========  ===========================================  ===========  ============================================
 
@@ -240,7 +276,9 @@ The sequencer counts the open bursts, up by one at each admission and down
 by one at each ``burst_done_i``. A fine estimate in range that arrives while
 8 bursts are open is treated as out of range. The candidate is dropped
 before its cut search has any effect, so no other burst is cut for it.
-This bound is what sizes the cut table of hm_eq.
+This bound is what sizes the cut table of hm_eq. A lock that the lock guard
+refuses (Burst end and cuts) is dropped in the same way, in the clock in
+which its cut search is done.
 
 Admission pulses ``burst_valid_o`` with the next burst id, the latched
 slot, the start from the acquisition result and the frequency word from the
@@ -347,11 +385,12 @@ this order of precedence within one cycle:
    (``rotation_fail_burst_i``) while the record has not been cut. The cut
    keeps no symbol. A report that names another burst, or a record that
    was already cut, cuts nothing.
-#. Preemption. A new candidate locks (it is admitted). The cut keeps every
-   data symbol d with e(d) + σ - s_new < 0, where s_new is the new burst's
-   start. If that is k symbols or more, there is no cut. A record that was
-   cut before is therefore cut again when the preemption keeps fewer
-   symbols than the earlier cut.
+#. Preemption. A new candidate locks and is admitted, unless the lock
+   guard below refuses it. The cut keeps every data symbol d with
+   e(d) + σ - s_new < 0, where s_new is the new burst's start. If that is
+   k symbols or more, there is no cut. A record that was cut before is
+   therefore cut again when the preemption keeps fewer symbols than the
+   earlier cut.
 #. Overflow. ``overflow_i`` names a frame of the record's burst. The cut
    keeps the data symbols before that frame, and none if the frame is a
    channel-estimation frame.
@@ -372,6 +411,45 @@ times as well. The search is done when neither step applies,
 and the cut then keeps c symbols. A missing lock of the new candidate
 leaves the old burst untouched. The new burst uses the slot that was
 active at its own candidate, which may differ from the old burst's slot.
+
+The lock guard keeps a burst's own symbols from preempting it. The stream
+record keeps the start s_rec and the lock metric m_rec (``peak_metric`` of
+the acquisition result) of its burst. When the cut search of a lock is
+done and would cut the record (it keeps fewer than k symbols), the lock is
+refused if, at the start of that clock,
+
+* the record has not been cut, by any cause above or by a replay abort,
+  also by a cut that hm_eq ignores,
+* s_new - s_rec >= 5N/2 in 24-bit two's complement, with N of the record's
+  burst, and
+* 2 m_new < m_rec, where m_new is the new lock's ``peak_metric``, compared
+  as 17-bit unsigned numbers.
+
+A refused lock is dropped like a fine estimate out of range. Its slot is
+released, it is counted as a missing lock in CNT_MISSING_LOCKS and
+MISSING_LOCK, and nothing is admitted or cut. A cut or the close of the
+record in the same clock does not lift the guard. A lock that keeps k
+symbols or more, one on a record that was cut before, one that starts less
+than 5N/2 after the record and one with at least half of the record's
+metric are admitted and preempt as above.
+
+A burst locks near (SNR/(1 + SNR))\ :sup:`2` in AWGN, and lower in a
+dispersive channel (Acquisition section). The candidates that its own CES
+and data symbols raise lock far lower, and in the models none of them
+started earlier than 2.96N after the burst's start (Validation section). A
+new burst that cuts the record's training block at x locks the cut block
+at s - N/2 when x is near s + 3N/2, or at s when x is near s + 2N
+(Acquisition section, Training block cut by a new burst). It therefore
+starts at most about 2N + W/2 after the record's start and locks within
+the delay spread of the channel after its own start, so the guard never
+refuses it, whatever the two metrics. In a dispersive channel its metric
+can be far below the cut block's, which is why the guard needs the start
+as well. A record that is itself a false
+lock (on noise, or on the symbols of a burst that missed lock) is preempted
+by every later burst that locks with at least half of its metric. A burst
+that starts inside the data symbols of a genuine burst, which the interface
+document asks transmitters to avoid, preempts it only with at least half of
+its lock metric, and is otherwise lost as a missing lock.
 
 A second cut by a preemption is sent like the first, with the record's
 slot on ``cut_slot_o``. hm_eq keeps the cut that delivers fewer symbols,
