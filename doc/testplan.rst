@@ -1376,6 +1376,59 @@ test_sample_clock_drift             sample clocks 20 ppm apart either way, 35 dB
                                     S = 24. Every symbol leaves with no bit error
 ==================================  ====================================================================
 
+Burst onsets
+------------
+
+These cocotb tests are in ``dv/tests/top/burst_onset_tests.py``, run by the
+pytest node test_burst_onset in ``dv/tests/top/test_burst_onset.py``. Each
+case commits one set with QPSK, smooth_span 1, the reset detector settings
+(det_threshold 0x4000, det_plateau 16) and ACQ_LOCK 0x4000, and sends three
+bursts at 35 dB per antenna on a fixed seed. The first burst has no carrier
+offset and the others have offsets drawn over the guaranteed range. The LLR
+output is always ready. The test reads LB_ID every 256 clocks and the other
+last-burst registers whenever a new burst has closed, so it sees the
+registers of every burst. For every sent burst it checks:
+
+* exactly one burst id whose LB_START lies within N/2 vectors of the burst's
+  start, and LB_START within two vectors of it,
+* LB_RESULT with S symbols, CAUSE 0 and DONE, and the set's tag in LB_ID,
+* records of data symbols 0 to S - 1 in order, with the tag and the first and
+  last flags, no abort record, and hard decisions equal to the sent bits.
+
+CNT_BURSTS must rise by 3 and CNT_MISSING_LOCKS, CNT_ABORTS and
+CNT_DROPPED_SYMBOLS must not rise, and no burst id may start away from every
+sent burst. Every record and the LB_START, LB_COARSE and LB_FREQ of every
+burst are then compared with the bit-exact model (``HM_BIT_EXACT=0`` turns
+this comparison off).
+
+Before it sends the stream, the test runs in floating point a candidate rule
+that settles once no vector has beaten the peak's bar for 16 vectors, the
+rule of a detector that does not wait for the apex. The case fails as not
+reached unless that rule puts the coarse start of at least one of its
+bursts more than W/2 - 1 vectors from the burst start, so every case keeps
+the onsets that such a detector loses.
+
+==================================  ====================================================================
+test_burst_onset node               case
+==================================  ====================================================================
+[a_n2048_h32]                       ``make test``, large build, N = 2048, CP = 256, H = 32, pairs at
+                                    -32 and 31, four antennas at R = 4, S = 2, W = 16, bursts one
+                                    symbol period apart
+[b_n512_h50_small]                  ``make test``, small build, N = 512, CP = 64, H = 50, pairs at -50,
+                                    -18, 17 and 49, antenna 0 at R = 4, S = 1, W = 16, each burst 0 to
+                                    64 vectors (35 and 36 on its seed) after the last sample of the
+                                    burst before
+[b_n2048_h200]                      ``make test-full``, as b_n512_h50_small on the large build at
+                                    N = 2048, CP = 256, H = 200, pairs at -200, -70, 69 and 199 (gaps
+                                    of 47 and 61)
+[b_n1024_cp183]                     ``make test-full``, N = 1024, CP = 183, H = 123, pairs at -123, -75,
+                                    -27, 26, 74 and 122, antenna 0 at R = 5, S = 1, W = 8, each burst
+                                    on the vector after the last sample of the burst before
+[a_n1024_h32]                       ``make test-full``, as a_n2048_h32 at N = 1024, CP = 128
+[a_n2048_h44]                       ``make test-full``, as a_n2048_h32 with H = 44, pairs at -44 and 43
+[a_n2048_h36]                       ``make test-full``, as a_n2048_h32 with H = 36, pairs at -36 and 35
+==================================  ====================================================================
+
 Replay tests
 ------------
 

@@ -62,6 +62,7 @@ SMALL_BUILD_FULL_ONLY = (
 # Top-level simulations, as opposed to the model self-tests beside them
 TOP_SIMULATIONS = (
     "top/test_block_replay.py",
+    "top/test_burst_onset.py",
     "top/test_cover_cross.py",
     "top/test_cut_storm.py",
     "top/test_drop.py",
