@@ -1427,6 +1427,8 @@ test_burst_onset node               case
 [a_n1024_h32]                       ``make test-full``, as a_n2048_h32 at N = 1024, CP = 128
 [a_n2048_h44]                       ``make test-full``, as a_n2048_h32 with H = 44, pairs at -44 and 43
 [a_n2048_h36]                       ``make test-full``, as a_n2048_h32 with H = 36, pairs at -36 and 35
+[w_n2048_h895_w8]                   ``make test-full``, as a_n2048_h32 with the widest band, H = 895,
+                                    pairs at -895, -298, 298 and 894, S = 1 and W = 8
 ==================================  ====================================================================
 
 Replay tests

@@ -387,7 +387,7 @@ async def burst_onset(dut):
     if not bit_exact:
         tb.log.info("model comparison off (HM_BIT_EXACT=0)")
     tb.log.info("%d rule failures, %d differences from the model", len(problems), len(differences))
-    for text in problems:
+    for text in problems + differences[:8]:
         tb.log.error("%s", text)
     assert tb.watchdog.failed is None, tb.watchdog.failed
     assert not problems, f"{len(problems)} rule failures: {'; '.join(problems[:4])}"
