@@ -1376,6 +1376,60 @@ test_sample_clock_drift             sample clocks 20 ppm apart either way, 35 dB
                                     S = 24. Every symbol leaves with no bit error
 ==================================  ====================================================================
 
+Narrow bands at the dispersive-channel settings
+-----------------------------------------------
+
+These cocotb tests are in ``dv/tests/top/own_symbols_tests.py``, run by the
+pytest nodes of ``dv/tests/top/test_own_symbols.py``. They check the
+NARROW_BAND rule of the Control unit specification (Validation) at the
+detector and lock settings that the Acquisition section gives for a
+dispersive channel. The set is N = 128, CP = 16, H = 32, QPSK, span 1,
+S = 6, every antenna of the build, ``det_threshold`` 0x2000 and
+``det_plateau`` 16, with two pilot pairs whose outer bins lie at most two
+bins inside the band edges (lower pair at -32 to -30, upper pair at 29 to
+31, drawn from the seed). ACQ_LOCK is written to 0x2000 after the commit.
+Bursts are two symbol periods (288 vectors) apart, each with its own
+offset over the guaranteed range and its own AWGN level between 25 and
+60 dB, and the LLR output is always ready.
+
+Every burst of a train and the gap before it are drawn from a generator
+seeded by the seed and the burst's number. A run of bursts f to f + n - 1
+therefore repeats those bursts of the 60-burst train sample for sample,
+with 856 vectors of noise ahead of the first. A probe polls the last-burst
+registers every 16 clocks and logs each burst that closes, with its start
+placed against the sent bursts. A run passes only when:
+
+* CNT_BURSTS rises by the number of bursts sent, and the records carry
+  exactly that many burst ids,
+* CNT_ABORTS, CNT_DROPPED_SYMBOLS, CNT_OVERFLOWS, CNT_COHERENCE_FAILS and
+  CNT_CHEST_ERRORS do not rise,
+* every burst closes once in the last-burst registers, with LB_START equal
+  to its sent start (within 8 vectors), CAUSE 0 and 6 symbols,
+* every burst id leaves symbols 0 to 5 once, in order, with no abort
+  record, and every hard decision equals the sent bit.
+
+No bit-exact model runs. CNT_FALSE_ALARMS and CNT_MISSING_LOCKS are logged
+and not checked, because a candidate that is dropped before admission cuts
+nothing.
+
+=====================================  ===============================================================
+test                                   what it checks
+=====================================  ===============================================================
+test_own_symbols_short                 one burst of a train: [large_s7_b2_1] burst 2 of seed 7 on the
+                                       large build (40.6 dB, pairs at -30 and 30), and
+                                       [small_s4_b41_1] burst 41 of seed 4 on the small build
+                                       (45.6 dB, pairs at -32 and 29)
+test_own_symbols_train                 ``make test-full`` only. The whole train of 60 bursts, seeds 1,
+                                       3, 4 and 7 on the large build and 2, 3, 4 and 7 on the small
+=====================================  ===============================================================
+
+The short cases are the bursts of these trains whose own CES2 or data
+symbols locked and were admitted a second time on the release before the
+repair, and the trains hold the seeds of every such burst found in seeds 1
+to 7. The antennas of the small build receive the same samples as antennas
+0 and 1 of the large build on the same seed, so a seed does not give the
+two builds independent noise.
+
 Replay tests
 ------------
 
