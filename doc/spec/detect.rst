@@ -176,8 +176,11 @@ peak metric to M16 of vector t - 1. The candidate carries
 the middle vector t - 1, and ``peak_metric``. A plateau gives at most one
 candidate, because the detector rearms only when the metric falls below the
 arm level. ``armed_o`` is updated at every vector. It is high after a
-vector with a valid S whose M16 is at or above the arm level or whose step
-ends in state above, and low after any other vector and in reset.
+vector with a valid S whose M16 is at or above the arm level, whose step
+ends in state above or whose step raises the candidate, and low after any
+other vector and in reset. A candidate raised in the dip row can come at a
+vector whose M16 is already below the arm level, and ``armed_o`` is then
+high with the candidate pulse and low from the next vector on.
 
 Coarse start and its bias
 -------------------------

@@ -221,7 +221,7 @@ module hm_detect_plateau
       cand_valid_q  <= raise;
       false_alarm_q <= false_alarm;
       if (valid_i) begin
-        armed_q <= box_window && (arm_level || state_d == StateAbove);
+        armed_q <= box_window && (arm_level || state_d == StateAbove || raise);
       end
     end
   end
