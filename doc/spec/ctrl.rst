@@ -112,6 +112,11 @@ ACQ_LOCK  channel         bursts with an own   largest        still
 0         four-tap        88                   0.61           5
 ========  ==============  ===================  =============  =============
 
+In trains of 60 bursts at N = 128, CP = 16, H = 32 with two pilot pairs at
+the band edges, ACQ_LOCK 0x2000, AWGN of 25 to 60 dB in steps of 5 dB and
+four and two antennas, 69 of 3,840 bursts had an own-symbol lock, the
+largest ratio was 0.26, and the guard refuses every one of them.
+
 The bound therefore holds in AWGN at det_threshold 0x2000 with every
 ACQ_LOCK from 0x2000 down to 0, and in the four-tap channel at ACQ_LOCK
 0x2000 for N = 128 and 256. It does not hold in the four-tap channel at N =
