@@ -426,7 +426,10 @@ refused if, at the start of that clock,
 * the record has not been cut, by any cause above or by a replay abort,
   also by a cut that hm_eq ignores,
 * s_new - s_rec >= 5N/2 in 24-bit two's complement, with N of the record's
-  burst, and
+  burst,
+* the lock does not start in the last N vectors of the record's last data
+  symbol, that is, the search did not end at c = S - 1 with
+  s_new + N >= e(S - 1) + σ in 24-bit two's complement, and
 * 2 m_new < m_rec, where m_new is the new lock's ``peak_metric``, compared
   as 17-bit unsigned numbers.
 
@@ -435,8 +438,9 @@ released, it is counted as a missing lock in CNT_MISSING_LOCKS and
 MISSING_LOCK, and nothing is admitted or cut. A cut or the close of the
 record in the same clock does not lift the guard. A lock that keeps k
 symbols or more, one on a record that was cut before, one that starts less
-than 5N/2 after the record and one with at least half of the record's
-metric are admitted and preempt as above.
+than 5N/2 after the record, one in the last N vectors of its last symbol
+and one with at least half of the record's metric are admitted and preempt
+as above.
 
 A burst locks near (SNR/(1 + SNR))\ :sup:`2` in AWGN, and lower in a
 dispersive channel (Acquisition section). The candidates that its own CES
@@ -449,7 +453,11 @@ starts at most about 2N + W/2 after the record's start and locks within
 the delay spread of the channel after its own start, so the guard never
 refuses it, whatever the two metrics. In a dispersive channel its metric
 can be far below the cut block's, which is why the guard needs the start
-as well. A record that is itself a false
+as well. A burst that starts right after the record can lock a few
+vectors early, inside the record's last symbol, and with a metric of less
+than half when it is weaker. The window of an own-symbol lock must lie
+inside the burst, so no own-symbol lock starts in the last N vectors of
+the last symbol, and the guard leaves that part out. A record that is itself a false
 lock (on noise, or on the symbols of a burst that missed lock) is preempted
 by every later burst that locks with at least half of its metric. A burst
 that starts inside the data symbols of a genuine burst, which the interface

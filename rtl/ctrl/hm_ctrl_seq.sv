@@ -125,6 +125,7 @@ module hm_ctrl_seq
   count_t stream_count_q;
   time_t stream_end_q;
   time_t stream_guard_q;
+  time_t stream_size_q;
   logic [HmMetricWidth-1:0] stream_metric_q;
 
   // Cut search
@@ -151,6 +152,8 @@ module hm_ctrl_seq
   time_t front_length_q;
   time_t front_offset_q;
   time_t front_guard_q;
+  time_t front_size_q;
+  time_t front_reach_q;
   logic [HmCpWidth-1:0] front_prefix_q;
   count_t front_symbols_q;
   logic [HmMaxAntennas-1:0] front_mask_q;
@@ -184,6 +187,7 @@ module hm_ctrl_seq
   logic walk_done;
   logic fine_ok;
   logic own_span;
+  logic tail_lock;
   logic weak_lock;
   logic guard;
   logic refuse;
@@ -246,9 +250,15 @@ module hm_ctrl_seq
   // Refuse a weak lock in the own symbols of an uncut record that it would cut. The guard
   // reads registers only, so it stays off the input paths into the admission.
   assign own_span = !time_before(front_start_q, stream_guard_q);
+
+  // Leave out a lock in the last N vectors of the last symbol, where the next burst can lock a
+  // few vectors early. The window of an own-symbol lock lies inside the burst, so none starts there.
+  assign tail_lock = (walk_count_q == stream_symbols_q - count_t'(1)) && !time_before(
+      front_reach_q, walk_end_q
+  );
   assign weak_lock = (GuardWidth'(front_metric_q) << GuardShift) < GuardWidth'(stream_metric_q);
   assign guard = stream_valid_q && !stream_cut_q && (walk_count_q < stream_kept_q) && own_span
-      && weak_lock;
+      && !tail_lock && weak_lock;
   assign refuse = (fine_ok || (state_q == HmSeqAdmit)) && walk_done && guard;
   assign fine_lock = fine_ok && !(walk_done && guard);
 
@@ -392,6 +402,8 @@ module hm_ctrl_seq
     front_offset_q <= HmTimeWidth'(size << 1) + HmTimeWidth'(symbol_length << 1)
         + HmTimeWidth'(symbol_length) - HmTimeWidth'(1);
     front_guard_q <= HmTimeWidth'(size << 1) + HmTimeWidth'(size >> 1);
+    front_size_q <= HmTimeWidth'(size);
+    front_reach_q <= front_start_q + stream_size_q;
     front_symbols_q <= front_cfg.num_symbols;
     front_mask_q <= front_cfg.ant_mask & BuildMask;
     front_block_q <= front_cfg.block_mode;
@@ -454,6 +466,7 @@ module hm_ctrl_seq
       stream_count_q <= '0;
       stream_end_q <= '0;
       stream_guard_q <= '0;
+      stream_size_q <= '0;
       stream_metric_q <= '0;
       next_id_q <= '0;
     end else begin
@@ -470,6 +483,7 @@ module hm_ctrl_seq
         stream_count_q <= '0;
         stream_end_q <= front_start_q + front_offset_q;
         stream_guard_q <= front_start_q + front_guard_q;
+        stream_size_q <= front_size_q;
         stream_metric_q <= front_metric_q;
         next_id_q <= next_id_q + HmBurstIdWidth'(1);
       end else begin
@@ -834,7 +848,8 @@ module hm_ctrl_seq
 
   // A preemption of an uncut record in its own symbols has at least half of its lock metric
   a_preempt_metric :
-  assert property (@(posedge clk_i) disable iff (checks_off) preempt && !stream_cut_q && own_span
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      preempt && !stream_cut_q && own_span && !tail_lock
       |-> (GuardWidth'(front_metric_q) << GuardShift) >= GuardWidth'(stream_metric_q));
 
   // Sum the shifts that land on a burst's frames after its activity has fallen

@@ -262,12 +262,15 @@ def guard_offset(size):
     return 2 * size + size // 2
 
 
-def lock_refused(metric, record_metric, offset, size):
+def lock_refused(metric, record_metric, offset, size, to_end=None):
     """Whether a lock that would cut an uncut stream record is dropped.
 
     `offset` is the lock's start less the record's start, in vectors, for an N of `size`.
+    `to_end` is the end of the record's last data symbol less the lock's start, given when the
+    lock falls in that symbol.
     """
-    return offset >= guard_offset(size) and (metric << GUARD_SHIFT) < record_metric
+    tail = to_end is not None and to_end <= size
+    return offset >= guard_offset(size) and not tail and (metric << GUARD_SHIFT) < record_metric
 
 
 def symbols_before(start, size, cp_len, num_symbols, limit):

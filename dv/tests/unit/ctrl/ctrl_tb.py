@@ -2474,12 +2474,12 @@ async def test_weak_lock_guard(dut):
         env.bursts[-1]["time"] = start
         return env.bursts[-1]
 
-    async def check_refused(old, start, metric, what, fine_gap=20):
+    async def check_refused(old, start, metric, what, fine_gap=20, to_end=None):
         cuts = len(env.cut_log)
         missing = await env.counter(CNT_MISSING_LOCKS)
         admitted = await env.counter(CNT_BURSTS)
         await env.wr(IRQ_STATUS, 0x3FF)
-        assert model.lock_refused(metric, strong, start - old["time"], size)
+        assert model.lock_refused(metric, strong, start - old["time"], size, to_end)
         assert await try_lock(start, metric, fine_gap) is None, f"{what}: the weak lock was admitted"
         assert len(env.cut_log) == cuts, f"{what}: the weak lock cut {env.cut_log[cuts:]}"
         assert await env.counter(CNT_MISSING_LOCKS) == missing + 1, f"{what}: not counted as a missing lock"
@@ -2531,6 +2531,22 @@ async def test_weak_lock_guard(dut):
     await env.done(old)
     await env.done(after)
     await wait_until(model.symbol_end(after["time"], size, cp, symbols - 1) + 2)
+
+    # The next burst can lock a few vectors early, in the last N vectors of the last symbol, and
+    # then preempts that symbol whatever its metric, while a lock one vector earlier is refused
+    old = await env.lock_burst(env.now - 300, metric=strong)
+    last_end = model.symbol_end(old["time"], size, cp, symbols - 1)
+    await wait_until(last_end + 2 * size)
+    await check_refused(old, last_end - size - 1, 0x0100, "lock before the last N vectors", to_end=size + 1)
+    assert not model.lock_refused(0x0100, strong, last_end - size - old["time"], size, size)
+    cuts = len(env.cut_log)
+    new = await try_lock(last_end - size, 0x0100)
+    assert new is not None, "a weak lock in the last N vectors of the last symbol was refused"
+    assert env.cuts[-1] == dict(id=old["id"], last_valid=symbols - 2, none_valid=0), env.cuts[-1]
+    log(dut, "a weak lock in the last N vectors of the last symbol preempts that symbol")
+    await env.done(old)
+    await env.done(new)
+    await wait_until(model.symbol_end(new["time"], size, cp, symbols - 1) + 2)
 
     # A record cut before protects nothing: the weak lock cuts it again
     old = await env.lock_burst(env.now - 300, metric=strong)
