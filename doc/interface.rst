@@ -160,6 +160,15 @@ are then built partly from the new burst's training samples and carry no
 abort flag. To avoid this, a transmitter must not start a burst before the
 previous burst has ended.
 
+A burst that starts inside the CES or data symbols of the last admitted
+burst, at least 5N/2 vectors after its start and before the last N vectors
+of its last data symbol, cuts that burst only when its acquisition lock
+metric is at least half of that burst's. Otherwise the new burst is dropped
+like a missing lock (CNT_MISSING_LOCKS and MISSING_LOCK) and the burst
+before it continues. This keeps the candidates that a burst's own CES and
+data symbols raise from cutting it (Control unit section, Burst end and
+cuts). It does not apply once that burst has been cut.
+
 A burst that starts inside the training block of the burst before it
 gives that block one of three outcomes. The block raises no candidate, or
 its candidate misses lock (CNT_MISSING_LOCKS and MISSING_LOCK), or it is
@@ -537,8 +546,9 @@ bit  name              set when
 0    COMMIT_APPLIED    a committed set becomes active
 1    COMMIT_REJECTED   a commit is rejected
 2    BURST_ADMITTED    a burst is admitted
-3    MISSING_LOCK      a candidate is dropped for a missing lock, a newer candidate or
-                       because eight bursts are open
+3    MISSING_LOCK      a candidate is dropped for a missing lock, a newer candidate,
+                       a lock refused inside the last burst's own symbols or because
+                       eight bursts are open
 4    FALSE_ALARM       the detector reports a false alarm
 5    BURST_ABORT       a burst is cut
 6    ANT_DROP          an antenna's drop flag rises

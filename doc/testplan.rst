@@ -253,7 +253,8 @@ ctrl/test_ctrl.py::test_ctrl                    test_reset_values, test_access_t
                                                 test_status_drops_after_dropped_candidate,
                                                 test_preemption_after_replay_abort,
                                                 test_frame_drop_covers_mask, test_ignored_cut_not_counted,
-                                                test_replay_timeout_limit (large and small build)
+                                                test_replay_timeout_limit, test_weak_lock_guard (large and
+                                                small build)
 ctrl/test_plateau_model.py                      the PLATEAU limit against the detector model at 10 dB, at two
                                                 thresholds for N = 128 and 512, and the former limit at 0x8000
                                                 rejected and late
@@ -263,6 +264,12 @@ detect/test_detect.py::test_detect_large        coarse_start_error, restart_blin
                                                 N = 512, four antennas, 10 dB
 detect/test_detect.py::test_detect_windows      the same run against every W from 8 to 16
 detect/test_detect.py::test_detect_reset        reset_mid_plateau
+detect/test_detect.py                           test_detect_candidate_window runs candidate_in_window on trains
+                                                whose rising side stalls S: a narrow band (H = 32) at N = 2048 and
+                                                512, bursts 0 to 64 or 0 to N vectors after the previous one at
+                                                N = 2048 and 512, and at 10 dB (two 10 dB trains in
+                                                ``make test-full``). Every coarse start within 7 vectors, and
+                                                candidates and false alarms equal to the model's
 detect/test_detect.py                           test_detect_tone_then_burst runs tone_then_burst: a CW tone of 6N
                                                 vectors on four antennas at the burst level (N = 512, 10 dB), 2N
                                                 of noise, then one burst. No candidate from the tone, one within
@@ -365,6 +372,15 @@ ctrl test_cut_follows_window_shifts    shift sums of +6 and -6 taken from the li
 ctrl drops after a false alarm         test_status_drops_after_dropped_candidate, STATUS.ANT_DROPPED
                                        keeps antenna 0, clipped in data symbol 3, through a candidate
                                        in data symbol 5 and its false alarm, and reads 0 after the fall
+ctrl lock guard                        test_weak_lock_guard, record metric 0xF000: locks at 0x77FF in
+                                       data symbol 3 and at 0x0100 with the cut search running are
+                                       refused as missing locks with no cut or admission and
+                                       MISSING_LOCK set, 0x7800 preempts, a weak lock at 5N/2 is
+                                       refused and one at 5N/2 - 1 preempts with none valid, a weak
+                                       lock after the last symbol is admitted without a cut, one in the
+                                       last N vectors of the last symbol preempts that symbol and one a
+                                       vector earlier is refused, and a weak lock after an overflow cut
+                                       or a coherence-check cut is admitted
 ctrl preemption after a replay abort   test_preemption_after_replay_abort, S = 4, a replay abort that
                                        keeps 3 symbols, then a burst that started in data symbol 1
                                        locks and cuts the stored burst again to 1 symbol (CNT_ABORTS 2,

@@ -168,7 +168,8 @@ earlier one is being acquired can be served from the same ring. The depth
 covers the oldest vector that a decision can still read: the engine and the
 pair stream finish within 3N + 200 clocks, at least 4 clocks per vector, of
 the last vector of the window, and the window ends about 2N after the oldest
-vector it uses, so 1.875N + W + 16 vectors must be kept, which is below
+vector it uses, so 1.875N + W + Y vectors must be kept, Y = max(16, N/16)
+being the detector's hold (Detector section, Peak and plateau), which is below
 2^(L+1) for every N.
 
 A vector counts as available when it has been written since reset and at
@@ -464,11 +465,13 @@ because the longer plateau lets the peak move 31 vectors later.
 
 The cut block's candidate comes within about N vectors of x, and its
 acquisition and fine estimate normally end before the new burst's
-candidate, which comes about 2N + 16 vectors after x. If they do not, the
+candidate, which comes about 2N + Y vectors after x. If they do not, the
 new candidate replaces it as described above. A cut block that locks is
 admitted like any other burst, and its channel-estimation frames read the
 new burst's training block. When the new burst locks, it preempts the cut
-block (Control unit section, Burst end and cuts). The cut keeps no data
+block (Control unit section, Burst end and cuts). The lock guard of the
+sequencer never refuses this lock, because the new burst starts less than
+5N/2 after the cut block's start. The cut keeps no data
 symbol, because the first one ends about 3(N + CP) vectors after x. The
 cut block's CES2 frame is often still being read at that point, and the
 input ring stops it (Frames beyond a cut below), so the new burst's CES1

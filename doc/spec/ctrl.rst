@@ -130,8 +130,9 @@ admission, as described under Burst sequencer.
 
 The PLATEAU rule keeps the acquisition budget of the Data movement
 specification (Latency section). The budget needs a detector plateau of at
-least 4 ``det_plateau`` vectors by the candidate vector, which comes 16
-vectors after the apex. How long the plateau is by then depends on
+least 4 ``det_plateau`` vectors by the candidate vector, which comes
+Y = max(16, N/16) vectors after the apex (Detector section, Peak and
+plateau). How long the plateau is by then depends on
 ``det_threshold`` and on the SNR, and the rule assumes a burst at 10 dB SNR
 on every antenna, the SNR of the acquisition target. With k of the N pairs
 in the window coherent, the mean metric of the Detector section is
@@ -146,8 +147,9 @@ so at a threshold t = ``det_threshold`` / 65536 the plateau starts at
 
    \frac{k}{N} = \frac{\sqrt{t}\,(1 + 2/\mathrm{SNR})}{2 - \sqrt{t}}
 
-and has N - k + 17 vectors at the candidate vector. This is the mean
-metric. In noise the metric dips near the start of the plateau, and the
+and has N - k + Y + 1 vectors at the candidate vector. The rule and its
+table take Y = 16 at every N, which errs on the safe side from N = 512 on.
+This is the mean metric. In noise the metric dips near the start of the plateau, and the
 run then starts a few vectors later than the formula says. The Latency
 section of the Data movement specification gives what this costs.
 

@@ -290,16 +290,18 @@ and the frame scheduler then issue the CES1 request.
 ==========================================  =======================================
 step after the last training sample         clocks (W = 16, R = 4)
 ==========================================  =======================================
-candidate                                   98 to 102
+candidate                                   98 to 102 + 4(Y - 16)
 engine start and T_acq                      2.5N + 5n + 28
 pair stream, first to last pair             N/2 + 1
 fine estimate after the last pair           65
 burst admission and CES1 request            28
 ==========================================  =======================================
 
-A is therefore at most 3N + 5n + 224 at W = 16. The smallest A_max of a
-size comes with the shortest prefix (CP = N/16) and the widest band
-(K = 7N/8 - 4), where it is 3.375N + 246. The table compares the two, with
+Y is the detector's hold (Detector section, Peak and plateau), so the
+candidate step grows by 64, 192 and 448 clocks at N = 512, 1024 and 2048. A
+is therefore at most 3N + 5n + 224 + 4(Y - 16) at W = 16. The smallest
+A_max of a size comes with the shortest prefix (CP = N/16) and the widest
+band (K = 7N/8 - 4), where it is 3.375N + 246. The table compares the two, with
 A as the top level measures it for one burst at full load, CP = N/16 and
 W = 16.
 
@@ -316,13 +318,14 @@ N = 128 has the least margin, 39 clocks. A smaller window shortens T_acq
 by N/2 for every four hypotheses left out.
 
 The first step assumes that the plateau is long enough when the detector
-reaches its candidate vector, 16 vectors after the apex. A longer plateau
+reaches its candidate vector, Y = max(16, N/16) vectors after the apex
+(Detector section, Peak and plateau). A longer plateau
 holds the candidate back until it is complete, and A grows by R clocks for
 every vector of delay. The plateau starts later at a higher
 ``det_threshold`` and at a lower SNR. The budget assumes a burst at 10 dB
 SNR on every antenna. At the reset threshold such a burst starts its
 plateau when about 0.4N of the N pairs are coherent, so it has about
-0.6N + 17 vectors by the candidate vector. The validator rejects a set whose
+0.6N + Y + 1 vectors by the candidate vector. The validator rejects a set whose
 4 ``det_plateau`` exceeds the plateau of a 10 dB burst at the highest
 threshold of the set's threshold bin (reason 19, PLATEAU, in the Control
 unit specification, which gives the rule and the largest legal value per
