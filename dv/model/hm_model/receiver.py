@@ -250,6 +250,7 @@ class Receiver:
         burst from the last pass.
         """
         cut_ends = cut_ends or {}
+        self.cut_ends = cut_ends
         landed = landed or {}
         preset = self.options.cuts or {}
         opts = self.options
@@ -376,13 +377,15 @@ class Receiver:
 
         The lock guard refuses the new lock instead when it would cut a
         record that has not been cut, starts 5N/2 or more after the record
-        and has less than half of the record's lock metric.
+        and has less than half of the record's lock metric. A record that
+        the coherence check has cut before the lock keeps no symbol, so the
+        lock neither cuts it nor meets the guard.
         """
         new = traces[-1]
         admitted = [t for t in traces[:-1] if t.admitted]
         old = admitted[-1] if admitted else None
         final = None if old is None else (self.options.final_vectors or {}).get(old.burst_id)
-        if old is not None and (final is None or final > new.done_vector):
+        if old is not None and (final is None or final > new.done_vector) and not self._coherence_cut_before(old, new):
             count = old.cfg["num_symbols"]
             sigma = landed_shift(old, new.done_vector)
             keep = 0
@@ -408,13 +411,21 @@ class Receiver:
             if previous and new.done_vector > symbol_end(old.start, old.cfg, previous - 1) + old.sigma:
                 old.replay_last = replay.TRAINING_FRAMES + previous - 1
 
+    def _coherence_cut_before(self, old, new):
+        """Whether the coherence cut that the last pass found for `old` came before the lock of `new`."""
+        end = self.cut_ends.get(old.candidate.time)
+        if end is None:
+            return False
+        n_act = len(airif.antennas(old.cfg))
+        return end - 1 < last_sample_clock(new.done_vector, old.cfg["sample_period"], n_act)
+
     @staticmethod
     def _lock_refused(old, new, keep):
         """Lock guard of the sequencer for a lock whose cut search keeps `keep` symbols of record `old`.
 
-        A cut counts when it came before the new lock's cut search ends. The
-        coherence cut and the replay abort are found after the front end, so
-        the guard takes a record that only they cut as not cut.
+        A cut counts when it came before the new lock's cut search ends. A
+        replay abort is applied after the front end, so the guard takes a
+        record that only a replay abort cut as not cut.
         """
         if keep >= old.cfg["num_symbols"]:
             return False
