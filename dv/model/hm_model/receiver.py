@@ -240,6 +240,7 @@ class Receiver:
 
     def __init__(self, options=None):
         self.options = options or Options()
+        self.cut_ends = {}
 
     def front_end(self, re, im, configs, cut_ends=None, landed=None):
         """Candidates and acquisitions, iterating until the DC freeze intervals settle.
@@ -413,9 +414,9 @@ class Receiver:
 
     def _coherence_cut_before(self, old, new):
         """Whether the coherence cut that the last pass found for `old` came before the lock of `new`."""
-        end = self.cut_ends.get(old.candidate.time)
-        if end is None:
+        if old.candidate is None or old.candidate.time not in self.cut_ends:
             return False
+        end = self.cut_ends[old.candidate.time]
         n_act = len(airif.antennas(old.cfg))
         return end - 1 < last_sample_clock(new.done_vector, old.cfg["sample_period"], n_act)
 

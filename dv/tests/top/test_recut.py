@@ -3,7 +3,7 @@
 import numpy as np
 import pytest
 
-from hm_model import airif, channel, receiver, replay, stimulus
+from hm_model import acq, airif, channel, receiver, replay, stimulus
 from hm_reconfig import kept_symbols
 from hm_runner import BUILD, run_cocotb
 from test_top import top_sources
@@ -71,7 +71,8 @@ def test_model_cut_search_with_shifts():
     cfg = recut_config()
     start = 1000
     n_fft = airif.fft_size(cfg)
-    old = receiver.BurstTrace(candidate=None, cfg=cfg, start=start, burst_id=0)
+    lock = acq.Result(True, start, 0, 40000)
+    old = receiver.BurstTrace(candidate=None, cfg=cfg, acq=lock, start=start, burst_id=0)
     for m in range(12):
         shift = 3 if m >= 8 else 0
         first = receiver.frame_first(start, cfg, m) + shift
@@ -79,7 +80,7 @@ def test_model_cut_search_with_shifts():
 
     # Start the new burst two vectors after the nominal end of data symbol 9, which the moved window still reads
     s_new = receiver.symbol_end(start, cfg, 9) + 2
-    new = receiver.BurstTrace(candidate=None, cfg=cfg, start=s_new, burst_id=0, done_vector=s_new + 3 * n_fft)
+    new = receiver.BurstTrace(candidate=None, cfg=cfg, acq=lock, start=s_new, burst_id=0, done_vector=s_new + 3 * n_fft)
     sigma = receiver.landed_shift(old, new.done_vector)
     receiver.Receiver()._preempt([old, new])
     print(f"shift sum {sigma} at the lock, old burst keeps {old.kept} with cause {old.cause}, new burst id {new.burst_id}")
