@@ -148,6 +148,12 @@ class Run:
     conditioned: tuple
 
 
+def signed_time(value):
+    """A time difference read as 24-bit two's complement."""
+    value &= TIME_MASK
+    return value - ((value & TIME_SIGN) << 1)
+
+
 def last_sample_clock(vector, period, num_active):
     """Clock in which the last sample of `vector` is on smp_o, with vector v starting at clock v R."""
     return period * vector + num_active - 1
@@ -378,9 +384,10 @@ class Receiver:
 
         The lock guard refuses the new lock instead when it would cut a
         record that has not been cut, starts 5N/2 or more after the record
-        and has less than half of the record's lock metric. A record that
-        the coherence check has cut before the lock keeps no symbol, so the
-        lock neither cuts it nor meets the guard.
+        but before the last N vectors of its last symbol, and has less than
+        half of the record's lock metric. A record that the coherence check
+        has cut before the lock keeps no symbol, so the lock neither cuts it
+        nor meets the guard.
         """
         new = traces[-1]
         admitted = [t for t in traces[:-1] if t.admitted]
@@ -392,7 +399,7 @@ class Receiver:
             keep = 0
             while keep < count and symbol_end(old.start, old.cfg, keep) + sigma - new.start < 0:
                 keep += 1
-            if self._lock_refused(old, new, keep):
+            if self._lock_refused(old, new, keep, sigma):
                 new.burst_id = None
                 new.refused = True
                 return
@@ -421,20 +428,22 @@ class Receiver:
         return end - 1 < last_sample_clock(new.done_vector, old.cfg["sample_period"], n_act)
 
     @staticmethod
-    def _lock_refused(old, new, keep):
+    def _lock_refused(old, new, keep, sigma):
         """Lock guard of the sequencer for a lock whose cut search keeps `keep` symbols of record `old`.
 
         A cut counts when it came before the new lock's cut search ends. A
         replay abort is applied after the front end, so the guard takes a
         record that only a replay abort cut as not cut.
         """
-        if keep >= old.cfg["num_symbols"]:
+        count = old.cfg["num_symbols"]
+        n_fft = airif.fft_size(old.cfg)
+        if keep >= count:
             return False
         if old.cut_vector is not None and old.cut_vector < new.done_vector:
             return False
-        distance = (new.start - old.start) & TIME_MASK
-        distance -= (distance & TIME_SIGN) << 1
-        return distance >= 5 * airif.fft_size(old.cfg) // 2 and 2 * new.acq.peak_metric < old.acq.peak_metric
+        if keep == count - 1 and signed_time(new.start + n_fft - (symbol_end(old.start, old.cfg, keep) + sigma)) >= 0:
+            return False
+        return signed_time(new.start - old.start) >= 5 * n_fft // 2 and 2 * new.acq.peak_metric < old.acq.peak_metric
 
     def run_stream(self, re, im, configs):
         """Records of every admitted burst for ADC codes `re`, `im` (one array per build antenna).

@@ -619,6 +619,26 @@ def test_lock_guard_admits_strong_burst_in_data():
     assert (old.kept, old.cause) == (1, receiver.CAUSE_PREEMPTION)
 
 
+def test_lock_guard_admits_burst_after_record():
+    """A weaker burst right after the record that locks one vector inside the record's last symbol is admitted."""
+    rng = np.random.default_rng(12)
+    cfg = airif.make_config(fft_log2=10, cp_len=183, sample_period=5, occ_half=123,
+                            pilot_bin=[-123, -75, -27, 26, 74, 122], modulation=airif.QPSK, num_symbols=1,
+                            ant_mask=1, smooth_span=1, acq_window=8)
+    scenarios = [channel.Scenario(epsilon=0.0 if b == 0 else stimulus.random_offset(cfg, rng), snr_db=35.0) for b in range(10)]
+    stream = stimulus.burst_stream([cfg] * 10, scenarios, 1, rng, gap=0, tail=3072, lead=3072)
+    locks = guard_front_end(stream.re, stream.im, cfg)
+    starts = [placed.start for placed in stream.bursts]
+    assert [t.admitted for t in locks] == [True] * 10
+    assert all(abs(t.start - s) <= 2 for t, s in zip(locks, starts))
+
+    # Check the lock that lands in the record's last symbol with less than half its metric
+    record, late = locks[5], locks[6]
+    assert late.start == starts[6] - 1 == receiver.symbol_end(record.start, cfg, 0)
+    assert 2 * late.acq.peak_metric < record.acq.peak_metric
+    assert (record.kept, record.cause) == (0, receiver.CAUSE_PREEMPTION)
+
+
 def drop_stream(cfg, rng, late=None, clip=None):
     """One burst on four antennas with an antenna late from a vector, or a run of full-scale samples."""
     stream = stimulus.burst_stream([cfg], [channel.Scenario(epsilon=3.2, snr_db=35.0)], 4, rng)
