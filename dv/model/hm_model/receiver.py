@@ -148,6 +148,12 @@ class Run:
     conditioned: tuple
 
 
+def signed_time(value):
+    """A time difference read as 24-bit two's complement."""
+    value &= TIME_MASK
+    return value - ((value & TIME_SIGN) << 1)
+
+
 def last_sample_clock(vector, period, num_active):
     """Clock in which the last sample of `vector` is on smp_o, with vector v starting at clock v R."""
     return period * vector + num_active - 1
@@ -240,6 +246,7 @@ class Receiver:
 
     def __init__(self, options=None):
         self.options = options or Options()
+        self.cut_ends = {}
 
     def front_end(self, re, im, configs, cut_ends=None, landed=None):
         """Candidates and acquisitions, iterating until the DC freeze intervals settle.
@@ -250,6 +257,7 @@ class Receiver:
         burst from the last pass.
         """
         cut_ends = cut_ends or {}
+        self.cut_ends = cut_ends
         landed = landed or {}
         preset = self.options.cuts or {}
         opts = self.options
@@ -376,19 +384,22 @@ class Receiver:
 
         The lock guard refuses the new lock instead when it would cut a
         record that has not been cut, starts 5N/2 or more after the record
-        and has less than half of the record's lock metric.
+        but before the last N vectors of its last symbol, and has less than
+        half of the record's lock metric. A record that the coherence check
+        has cut before the lock keeps no symbol, so the lock neither cuts it
+        nor meets the guard.
         """
         new = traces[-1]
         admitted = [t for t in traces[:-1] if t.admitted]
         old = admitted[-1] if admitted else None
         final = None if old is None else (self.options.final_vectors or {}).get(old.burst_id)
-        if old is not None and (final is None or final > new.done_vector):
+        if old is not None and (final is None or final > new.done_vector) and not self._coherence_cut_before(old, new):
             count = old.cfg["num_symbols"]
             sigma = landed_shift(old, new.done_vector)
             keep = 0
             while keep < count and symbol_end(old.start, old.cfg, keep) + sigma - new.start < 0:
                 keep += 1
-            if self._lock_refused(old, new, keep):
+            if self._lock_refused(old, new, keep, sigma):
                 new.burst_id = None
                 new.refused = True
                 return
@@ -408,21 +419,31 @@ class Receiver:
             if previous and new.done_vector > symbol_end(old.start, old.cfg, previous - 1) + old.sigma:
                 old.replay_last = replay.TRAINING_FRAMES + previous - 1
 
+    def _coherence_cut_before(self, old, new):
+        """Whether the coherence cut that the last pass found for `old` came before the lock of `new`."""
+        if old.candidate is None or old.candidate.time not in self.cut_ends:
+            return False
+        end = self.cut_ends[old.candidate.time]
+        n_act = len(airif.antennas(old.cfg))
+        return end - 1 < last_sample_clock(new.done_vector, old.cfg["sample_period"], n_act)
+
     @staticmethod
-    def _lock_refused(old, new, keep):
+    def _lock_refused(old, new, keep, sigma):
         """Lock guard of the sequencer for a lock whose cut search keeps `keep` symbols of record `old`.
 
-        A cut counts when it came before the new lock's cut search ends. The
-        coherence cut and the replay abort are found after the front end, so
-        the guard takes a record that only they cut as not cut.
+        A cut counts when it came before the new lock's cut search ends. A
+        replay abort is applied after the front end, so the guard takes a
+        record that only a replay abort cut as not cut.
         """
-        if keep >= old.cfg["num_symbols"]:
+        count = old.cfg["num_symbols"]
+        n_fft = airif.fft_size(old.cfg)
+        if keep >= count:
             return False
         if old.cut_vector is not None and old.cut_vector < new.done_vector:
             return False
-        distance = (new.start - old.start) & TIME_MASK
-        distance -= (distance & TIME_SIGN) << 1
-        return distance >= 5 * airif.fft_size(old.cfg) // 2 and 2 * new.acq.peak_metric < old.acq.peak_metric
+        if keep == count - 1 and signed_time(new.start + n_fft - (symbol_end(old.start, old.cfg, keep) + sigma)) >= 0:
+            return False
+        return signed_time(new.start - old.start) >= 5 * n_fft // 2 and 2 * new.acq.peak_metric < old.acq.peak_metric
 
     def run_stream(self, re, im, configs):
         """Records of every admitted burst for ADC codes `re`, `im` (one array per build antenna).
