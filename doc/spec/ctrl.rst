@@ -433,6 +433,14 @@ refused if, at the start of that clock,
 * 2 m_new < m_rec, where m_new is the new lock's ``peak_metric``, compared
   as 17-bit unsigned numbers.
 
+The record keeps guarding its own symbols after its last record has left,
+because a lock in its last data symbols can finish acquisition after the
+close. A lock is then also refused when the record closed normally (it was
+never cut and all S data symbols arrived), s_new - s_rec >= 5N/2,
+s_new + N - (e(S - 1) + σ) < 0 and 2 m_new < m_rec, all as above. This
+guard lapses once a sample with a time index at or after e(S) + σ + 4N has
+arrived, and the next admission replaces the record.
+
 A refused lock is dropped like a fine estimate out of range. Its slot is
 released, it is counted as a missing lock in CNT_MISSING_LOCKS and
 MISSING_LOCK, and nothing is admitted or cut. A cut or the close of the

@@ -126,6 +126,9 @@ module hm_ctrl_seq
   time_t stream_end_q;
   time_t stream_guard_q;
   time_t stream_size_q;
+  time_t stream_last_q;
+  time_t stream_lapse_q;
+  logic closed_live_q;
   logic [HmMetricWidth-1:0] stream_metric_q;
 
   // Cut search
@@ -188,6 +191,8 @@ module hm_ctrl_seq
   logic fine_ok;
   logic own_span;
   logic tail_lock;
+  logic closed_guard;
+  logic any_guard;
   logic weak_lock;
   logic guard;
   logic refuse;
@@ -259,11 +264,19 @@ module hm_ctrl_seq
   assign weak_lock = (GuardWidth'(front_metric_q) << GuardShift) < GuardWidth'(stream_metric_q);
   assign guard = stream_valid_q && !stream_cut_q && (walk_count_q < stream_kept_q) && own_span
       && !tail_lock && weak_lock;
-  assign refuse = (fine_ok || (state_q == HmSeqAdmit)) && walk_done && guard;
-  assign fine_lock = fine_ok && !(walk_done && guard);
+
+  // A record whose last record has left still guards its own symbols for a while, because an
+  // own-symbol lock of its last data symbols can finish acquisition after the close
+  assign closed_guard = !stream_valid_q && closed_live_q && !stream_cut_q
+      && (stream_count_q == stream_symbols_q) && own_span && time_before(
+      front_reach_q, stream_last_q
+  ) && weak_lock;
+  assign any_guard = guard || closed_guard;
+  assign refuse = (fine_ok || (state_q == HmSeqAdmit)) && walk_done && any_guard;
+  assign fine_lock = fine_ok && !(walk_done && any_guard);
 
   // Admit on a fine lock once the cut search has settled
-  assign admit = (fine_ok || (state_q == HmSeqAdmit)) && walk_done && !guard;
+  assign admit = (fine_ok || (state_q == HmSeqAdmit)) && walk_done && !any_guard;
 
   // Collect cut causes, highest precedence first
   assign rotation_hit = rotation_fail_valid_i && open_record
@@ -467,6 +480,9 @@ module hm_ctrl_seq
       stream_end_q <= '0;
       stream_guard_q <= '0;
       stream_size_q <= '0;
+      stream_last_q <= '0;
+      stream_lapse_q <= '0;
+      closed_live_q <= 1'b0;
       stream_metric_q <= '0;
       next_id_q <= '0;
     end else begin
@@ -484,6 +500,7 @@ module hm_ctrl_seq
         stream_end_q <= front_start_q + front_offset_q;
         stream_guard_q <= front_start_q + front_guard_q;
         stream_size_q <= front_size_q;
+        closed_live_q <= 1'b1;
         stream_metric_q <= front_metric_q;
         next_id_q <= next_id_q + HmBurstIdWidth'(1);
       end else begin
@@ -509,6 +526,15 @@ module hm_ctrl_seq
         if (burst_done_i && stream_valid_q && (done_burst_id_i == stream_id_q)) begin
           stream_valid_q <= 1'b0;
         end
+
+        // Let the guard of a closed record lapse 4N vectors after its end
+        if (!stream_valid_q && !time_before(arrived_q, stream_lapse_q)) begin
+          closed_live_q <= 1'b0;
+        end
+
+        // Keep the end of the last symbol and the lapse time of a complete record
+        stream_last_q  <= stream_end_q - stream_length_q;
+        stream_lapse_q <= stream_end_q + (stream_size_q << 2);
 
         // Step the symbol count and follow the landed shifts
         if (stream_valid_q && (stream_count_q < stream_symbols_q) && !time_before(
@@ -840,6 +866,11 @@ module hm_ctrl_seq
   a_admit_from_lock :
   assert property (@(posedge clk_i) disable iff (checks_off)
       admit |-> state_q inside {HmSeqFine, HmSeqAdmit});
+
+  // A closed record refuses only locks that start inside its own symbols
+  a_closed_guard_inside :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      refuse && closed_guard |-> !stream_valid_q && stream_count_q == stream_symbols_q);
 
   // A refused lock is dropped as a missing lock and cuts nothing
   a_refuse_dropped :

@@ -2548,6 +2548,33 @@ async def test_weak_lock_guard(dut):
     await env.done(new)
     await wait_until(model.symbol_end(new["time"], size, cp, symbols - 1) + 2)
 
+    # A closed record still refuses a weak lock in its own symbols, until 4N vectors after its end
+    old = await env.lock_burst(env.now - 300, metric=strong)
+    last_end = model.symbol_end(old["time"], size, cp, symbols - 1)
+    await wait_until(last_end + 2 * size)
+    await env.done(old)
+    await env.clocks(4)
+    await check_refused(old, last_end - 3 * size, 0x0100, "own symbol of a closed record", to_end=3 * size)
+    cuts = len(env.cut_log)
+    await wait_until(last_end + (size + cp) + 4 * size + 2)
+    lapsed = await try_lock(last_end - 3 * size, 0x0100)
+    assert lapsed is not None and len(env.cut_log) == cuts, "the guard of a closed record did not lapse"
+    log(dut, "4N vectors after the end of a closed record its guard has lapsed")
+    await env.done(lapsed)
+    await env.clocks(4)
+
+    # The last N vectors of a closed record's last symbol are left out as for an open one
+    old = await env.lock_burst(env.now - 300, metric=strong)
+    last_end = model.symbol_end(old["time"], size, cp, symbols - 1)
+    await wait_until(last_end + 2 * size)
+    await env.done(old)
+    await env.clocks(4)
+    late = await try_lock(last_end - size, 0x0100)
+    assert late is not None and len(env.cut_log) == cuts, "a weak lock in the closed record's tail was refused"
+    log(dut, "a weak lock in the last N vectors of a closed record is admitted and cuts nothing")
+    await env.done(late)
+    await env.clocks(4)
+
     # A record cut before protects nothing: the weak lock cuts it again
     old = await env.lock_burst(env.now - 300, metric=strong)
     await env.pulse(overflow=1, overflow_id=old["id"], overflow_kind=2, overflow_symbol=9)
