@@ -1431,6 +1431,27 @@ test_burst_onset node               case
                                     pairs at -895, -298, 298 and 894, S = 1 and W = 8
 ==================================  ====================================================================
 
+The figures below are from one run of each node on the RTL of commit
+870bd36 (gated candidate), on two workers of a shared machine. Every
+admitted burst had LB_START equal to its start, no bit error and every
+record, LB_START, LB_COARSE and LB_FREQ equal to the model.
+
+==================================  ====================================================================
+test_burst_onset node               result
+==================================  ====================================================================
+[a_n2048_h32]                       3 of 3 bursts admitted, 6 records, 126 s
+[b_n512_h50_small]                  3 of 3 bursts admitted, 3 records, 23 s
+[b_n2048_h200]                      3 of 3 bursts admitted, 3 records, 86 s
+[b_n1024_cp183]                     3 of 3 bursts admitted, 3 records, 57 s
+[a_n1024_h32]                       3 of 3 bursts admitted, 6 records, 89 s
+[a_n2048_h44]                       3 of 3 bursts admitted, 6 records, 111 s
+[a_n2048_h36]                       3 of 3 bursts admitted, 6 records, 132 s
+[w_n2048_h895_w8]                   fails: bursts 0 and 2 miss lock (CNT_MISSING_LOCKS 2), because the
+                                    model's coarse start for them lies 4 vectors before the start,
+                                    outside the window of W = 8; burst 1 is received whole, with
+                                    LB_FREQ 912,551,427 against the model's 912,551,428; 114 s
+==================================  ====================================================================
+
 Replay tests
 ------------
 
