@@ -1396,8 +1396,8 @@ Every burst of a train and the gap before it are drawn from a generator
 seeded by the seed and the burst's number. A run of bursts f to f + n - 1
 therefore repeats those bursts of the 60-burst train sample for sample,
 with 856 vectors of noise ahead of the first. A probe polls the last-burst
-registers every 16 clocks and logs each burst that closes, with its start
-placed against the sent bursts. A run passes only when:
+registers and CNT_BURSTS every 16 clocks and logs each admission and each
+burst that closes, with its start placed against the sent bursts. A run passes only when:
 
 * CNT_BURSTS rises by the number of bursts sent, and the records carry
   exactly that many burst ids,
@@ -1416,9 +1416,11 @@ nothing.
 test                                   what it checks
 =====================================  ===============================================================
 test_own_symbols_short                 one burst of a train: [large_s7_b2_1] burst 2 of seed 7 on the
-                                       large build (40.6 dB, pairs at -30 and 30), and
-                                       [small_s4_b41_1] burst 41 of seed 4 on the small build
-                                       (45.6 dB, pairs at -32 and 29)
+                                       large build (40.6 dB, pairs at -30 and 30), [small_s4_b41_1]
+                                       burst 41 of seed 4 on the small build (45.6 dB, pairs at -32
+                                       and 29), and [small_s7_b2_1] burst 2 of seed 7 on the small
+                                       build, whose own lock in data symbol 4 comes after its last
+                                       record has left
 test_own_symbols_train                 ``make test-full`` only. The whole train of 60 bursts, seeds 1,
                                        3, 4 and 7 on the large build and 2, 3, 4 and 7 on the small
 =====================================  ===============================================================

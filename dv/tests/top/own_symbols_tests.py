@@ -107,18 +107,25 @@ def train(cfg, seed, first, count, num_antennas, gap, lead):
 class CloseLog:
     """Poll the last-burst registers and keep one entry per burst that closes."""
 
-    def __init__(self, tb, place):
+    def __init__(self, tb, place, bursts_before):
         self.tb = tb
         self.place = place
         self.entries = {}
         self.order = []
         self.missed = []
         self.last = None
+        self.admitted = bursts_before
         self.running = True
 
     async def run(self):
         tb = self.tb
         while self.running:
+            # Note every admission, so that the log orders it against the closes
+            admitted = await hm_regs.read(tb, "CNT_BURSTS")
+            if admitted != self.admitted:
+                tb.log.info("CNT_BURSTS %d to %d", self.admitted, admitted)
+                self.admitted = admitted
+
             ident = await hm_regs.read(tb, "LB_ID")
             number = hm_regs.field(ident, 0, 8)
             if ident & hm_regs.LB_VALID and number != self.last:
@@ -229,7 +236,7 @@ async def own_symbols(dut):
     # Send it and follow the bursts as they close
     before = await counters(tb)
     first_record = len(tb.decoder.records)
-    log = CloseLog(tb, locate(sent, cfg))
+    log = CloseLog(tb, locate(sent, cfg), before["CNT_BURSTS"])
     poller = cocotb.start_soon(log.run())
     tb.send(re, im)
     await tb.drain_inputs()

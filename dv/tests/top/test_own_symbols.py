@@ -24,10 +24,12 @@ def run_own(name, build, seed, first=0, bursts=60):
     )
 
 
-# The burst of a train whose own symbols locked: seed 7 burst 2 in data symbol 4, seed 4 burst 41 in CES2
+# Bursts of the trains whose own symbols locked: seed 7 burst 2 in data symbol 4, seed 4 burst 41 in
+# CES2. On the small build the lock of seed 7 burst 2 comes after the burst's last record has left.
 SHORT = [
     ("large", 7, 2, 1),
     ("small", 4, 41, 1),
+    ("small", 7, 2, 1),
 ]
 
 
