@@ -31,7 +31,7 @@ runs on one 96 MHz clock, and the reference technology is IHP SG13G2.
 |---|---|
 | Two builds from one source: large (4 antennas, N up to 2048) and small (2 antennas, N up to 512) | in RTL |
 | AXI4-Stream antenna inputs with skid buffers, DC removal, AGC code with a step limit, and a join that never waits for a late antenna (zeros substituted, the antenna dropped from combining for the rest of its burst while the frame lanes stay fixed, the healthy sources never held off) | in RTL |
-| Delay-correlator detection with plateau logic and false-alarm abort | in RTL |
+| Delay-correlator detection with plateau logic and false-alarm abort, and a candidate that waits for the apex of the correlation by the coherence of the entering pairs and a hold of max(16, N/16) vectors | in RTL |
 | Acquisition over half the bandwidth on a 0.5-subcarrier grid, joint timing | in RTL |
 | Maximum-likelihood fine offset with CORDIC and energy-weighted combining | in RTL |
 | Check of the fine estimate by the coherence of adjacent channel-estimate bins, which cuts a burst whose offset folded by a subcarrier | in RTL |
@@ -42,6 +42,7 @@ runs on one 96 MHz clock, and the reference technology is IHP SG13G2.
 | Residual-offset loop over M = 2 to 8 symbols, limited pilot-pair estimate as branch check, pilot phase slope with line-fit tracking, applied while it stands out from the noise | in RTL |
 | Max-log Gray LLRs, BPSK to 256-QAM, record output with tuser header | in RTL |
 | APB4 registers, validated atomic commit, four configuration slots, per-antenna power and clip counters, last-closed-burst registers, replay store status, interrupt | in RTL |
+| Lock guard in the burst sequencer, so that the candidates of a burst's own CES and data symbols do not cut it or open a burst that was never sent | in RTL |
 | Block processing: replay store with fit at admission, replay frames in free FFT slots with their own credit limit so live frames never wait for them, replay timeout | in RTL |
 
 ## Using it
@@ -174,6 +175,12 @@ Design-review cases measured at the top level:
 | combining above 60 dB, N = 128, 256-QAM, four antennas and one, noise-free and 64 dB | no bit error | no bit error | `make test` (test_signal) |
 | occupied bands H = 4 and 8 with two pairs | rejected with NARROW_BAND, old set kept | rejected, old set's burst received whole | `make test` (test_signal) |
 | narrowest legal band H = 32 with two and four pairs, 10 bursts two symbols apart | every burst admitted once and received whole | 10 of 10 each | `make test` (test_signal) |
+| narrow bands at N = 2048 (H = 32, 36, 44) and N = 1024 (H = 32), four antennas, 35 dB, bursts one symbol apart | every burst admitted once with its start within two samples, received whole | 3 of 3 in every case, start error 0, records equal to the model (before the repair: every burst of H = 32 and 44 and one of H = 36 missed lock, coarse starts 342 to 1,382 vectors early) | `make test` (N = 2048, H = 32), `make test-full` (test_burst_onset) |
+| bursts 0 to 64 vectors after the previous one: N = 512, H = 50, one antenna, small build; N = 2048, H = 200; N = 1024, CP = 183, R = 5, H = 123, W = 8, each burst on the vector after the last one | same | 3 of 3 in every case, start error 0, records equal to the model (before: one or two bursts of three missed lock) | `make test` (N = 512), `make test-full` (test_burst_onset) |
+| widest band at N = 2048, W = 8, four antennas, 35 dB | same | fails: 2 of 3 bursts miss lock, coarse start 4 vectors early (known issue) | `make test-full` (test_burst_onset, expected failure) |
+| stalls on the rising side in the detector alone: H = 32 at N = 2048 and 512, bursts 0 to 64 and 0 to N vectors apart, 10 and 35 dB, and a CW tone before a burst | every coarse start within 7 vectors, no candidate from the tone, candidates equal to the model | passes (before: coarse starts 171 to 679 vectors early) | `make test`, `make test-full` (hm_detect unit, test_detect_candidate_window, test_detect_tone_then_burst) |
+| H = 32 at det_threshold and ACQ_LOCK 0x2000, N = 128, CP = 16, pairs within three bins of the edges, 25 to 60 dB, 60-burst trains two symbol periods apart, both builds | every burst admitted once and received whole | the bursts whose own CES2 or data symbols locked on the release before the repair (cut with none valid or after 4 symbols, or opening a burst that was never sent) are received once and whole, no abort, no cut | `make test` (one burst per build and one after a closed burst), `make test-full` (eight trains) (test_own_symbols) |
+| lock guard in the sequencer | a weak lock in an uncut record's own symbols refused as a missing lock, also after the record has closed; a lock at half the record's metric, one before 5N/2, one in the last N vectors of the last symbol, one after a cut, and one 4N after a closed record's end admitted | passes on both builds | `make test` (hm_ctrl unit, test_weak_lock_guard) |
 | 20 ppm either way, pilot map centred off DC (N = 512 and 2048) and pairs at the band edges (N = 512, S = 90 and N = 2048, S = 24), 35 dB | no bit error | no bit error; N = 512 off DC with S = 24 in `make test`, the other cases in `make test-full` (run once on the repair before it was merged) | `make test`, `make test-full` (test_signal) |
 | antenna-mask changes at N = 128 and 512, committed in noise, inside a burst and while the detector is armed | first vector with the new antennas where the Activation rules put it | 6 of 6 changes on the computed vector, 24 records equal to the model | `make test` (test_mask_activation) |
 | raised threshold, N = 128, CP = 8, four antennas, full load, 10 dB, det_threshold 0x8FFF with det_plateau 13 (the PLATEAU rule's limit) | every data symbol within 1,688 | 3 bursts: CES1 643 against 684, worst 1,616; 30 bursts: all locked, worst 1,636, 240 records equal to the model (both before the lane head register, which adds one clock) | `make test`, `make test-full` (test_raised_threshold_latency) |
@@ -576,14 +583,46 @@ Open faults and weaknesses:
   overwrite the head's record, so its frames beyond the cut that are
   already in the transform are not cancelled. hm_eq then discards them, and
   only the return of their credits is late. No test reaches this.
-- The NARROW_BAND rule (H of at least 32) was found with the reset lock
-  threshold. With det_threshold 0x2000 and ACQ_LOCK 0x2000, the
-  dispersive-channel setting of the Acquisition section, data symbols
-  still raised a lock that preempts their own burst in 3 of 1,280 bursts
-  at H = 32, 2 of 1,200 at H = 40 and 1 of 1,200 at H = 48 (model of the
-  detector and the acquisition engine at N = 128, trains of 10 bursts,
-  20 dB to noise-free). The rule itself rests on the same model and on the
-  top-level narrow-band test, and N = 256 and 512 were spot checks.
+- The lock guard keeps own-symbol locks from cutting their burst in AWGN at
+  det_threshold 0x2000 with every ACQ_LOCK from 0x2000 down to 0 (model
+  sweep at N = 128 to 512, H = 32 to 48, 10 to 60 dB, 2,160 bursts a row;
+  Control unit section, Validation). In the four-tap channel a burst that
+  locks weakly can still be cut by its own symbols, whose lock metric can
+  reach 0.88 of the burst's at ACQ_LOCK 0x2000 and 1.21 at 0x1000: 3 of
+  2,160 bursts at 0x2000 (all at N = 512), 8 at 0x1000 and 5 at 0. No metric
+  ratio separates the two there.
+- A burst that starts inside the CES or data symbols of the last admitted
+  burst, 5N/2 or more after its start and before the last N vectors of its
+  last symbol, with less than half of its lock metric, is dropped as a
+  missing lock, as the interface document states. A record that is itself a
+  false lock therefore keeps a weaker genuine burst out until the record is
+  cut or 4N vectors after its end. No false-lock record appeared in the
+  sweeps, so this rests on the argument of the Control unit section.
+- The detector's hold of max(16, N/16) vectors delays the candidate by 64,
+  192 and 448 clocks at N = 512, 1024 and 2048 (R = 4) against the former 16
+  vectors. The acquisition budget still holds with the Latency section's
+  formula, and the margins left are in the measured-results table.
+- At N = 2048 the coarse start lies 4 to 6 vectors before the burst start
+  on a flat top of the correlation, where the first samples of the training
+  block's half are weak and the peak bar keeps the peak on the first vector
+  of the flat top. With acq_window 8 (tolerance 3 vectors) such bursts miss
+  lock: in the detector model 56 of 150 bursts at the widest band (H = 895)
+  with four antennas at 10 dB, 12 to 16 of 30 at 35 dB, and 1 to 6 of 30 at
+  H = 448 and 10 dB. The rule before this release gives the same errors.
+  acq_window 16 (tolerance 7) receives them. test_burst_onset[w_n2048_h895_w8]
+  shows it on the RTL and is an expected failure. A peak at the middle of the
+  flat top, tried in the model, left 0 of 150 outside with four antennas and
+  1 of 150 with one antenna at 10 dB, but moved the errors at N = 1024 by a
+  vector and widened those of the detector unit test, so it was not taken.
+- In a noise-free model sweep at N = 2048 with CP = N/4, the coarse start at
+  H = 53 lies 16 vectors late, outside even acq_window 16, and at H = 104 4
+  vectors late, from a rise of S after the apex. This was found in the
+  model only (every third H, CP = N/8 and N/4), with the rule before this
+  release as well, and was not run on the RTL.
+- A long coherent signal that is not a burst (a CW tone) raises no
+  candidate while it lasts, but when the peak moved shortly before its end,
+  one candidate is raised there and counts as a missing lock (13 of 30 seeds
+  with a 4N tone in the detector model).
 - Only the CES2 frame of a burst cut with none valid is stopped at the input
   ring and cancelled at the transform output. Its CES1 frame is read whole,
   because the scheduler's count of CES1 frames in flight falls only when
