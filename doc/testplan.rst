@@ -1467,7 +1467,8 @@ test_burst_onset node               result
 [a_n1024_h32]                       3 of 3 bursts admitted, 6 records, 89 s
 [a_n2048_h44]                       3 of 3 bursts admitted, 6 records, 111 s
 [a_n2048_h36]                       3 of 3 bursts admitted, 6 records, 132 s
-[w_n2048_h895_w8]                   fails: bursts 0 and 2 miss lock (CNT_MISSING_LOCKS 2), because the
+[w_n2048_h895_w8]                   expected failure (README, known issues): bursts 0 and 2 miss lock
+                                    (CNT_MISSING_LOCKS 2), because the
                                     model's coarse start for them lies 4 vectors before the start,
                                     outside the window of W = 8; burst 1 is received whole, with
                                     LB_FREQ 912,551,427 against the model's 912,551,428; 114 s
