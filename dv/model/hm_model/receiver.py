@@ -382,29 +382,28 @@ class Receiver:
     def _preempt(self, traces):
         """Number the new burst and cut the one it preempts, also after an earlier cut that kept more.
 
-        The lock guard refuses the new lock instead when it would cut a
-        record that has not been cut, starts 5N/2 or more after the record
-        but before the last N vectors of its last symbol, and has less than
-        half of the record's lock metric. A record that the coherence check
-        has cut before the lock keeps no symbol, so the lock neither cuts it
-        nor meets the guard.
+        The lock guard refuses the new lock instead (Receiver._lock_refused).
+        A record that the coherence check has cut before the lock keeps no
+        symbol, so the lock neither cuts it nor meets the guard.
         """
         new = traces[-1]
         admitted = [t for t in traces[:-1] if t.admitted]
         old = admitted[-1] if admitted else None
-        final = None if old is None else (self.options.final_vectors or {}).get(old.burst_id)
-        if old is not None and (final is None or final > new.done_vector) and not self._coherence_cut_before(old, new):
+        if old is not None and self._coherence_cut_before(old, new):
+            old = None
+        if old is not None:
             count = old.cfg["num_symbols"]
             sigma = landed_shift(old, new.done_vector)
-            keep = 0
-            while keep < count and symbol_end(old.start, old.cfg, keep) + sigma - new.start < 0:
-                keep += 1
-            if self._lock_refused(old, new, keep, sigma):
+            if self._lock_refused(old, new, sigma):
                 new.burst_id = None
                 new.refused = True
                 return
-        else:
-            old = None
+            keep = 0
+            while keep < count and symbol_end(old.start, old.cfg, keep) + sigma - new.start < 0:
+                keep += 1
+            final = (self.options.final_vectors or {}).get(old.burst_id)
+            if final is not None and final <= new.done_vector:
+                old = None
         new.burst_id = (admitted[-1].burst_id + 1) & ID_MASK if admitted else 0
         if old is None:
             return
@@ -428,20 +427,27 @@ class Receiver:
         return end - 1 < last_sample_clock(new.done_vector, old.cfg["sample_period"], n_act)
 
     @staticmethod
-    def _lock_refused(old, new, keep, sigma):
-        """Lock guard of the sequencer for a lock whose cut search keeps `keep` symbols of record `old`.
+    def _lock_refused(old, new, sigma):
+        """Lock guard of the sequencer for the lock of `new` against the record of `old`, open or closed.
 
-        A cut counts when it came before the new lock's cut search ends. A
-        replay abort is applied after the front end, so the guard takes a
-        record that only a replay abort cut as not cut.
+        The lock is refused when the record has not been cut before it,
+        s_new + N is before the shifted end of the record's last symbol,
+        s_new is 5N/2 or more after the record, the guard of a closed record
+        has not lapsed, and the lock has less than half of the record's
+        metric. For an open record these conditions are those of a lock
+        whose cut search would cut it outside the last N vectors of its last
+        symbol. The model has no close time and lets the guard lapse at
+        e(S) + 4N + sigma also for a record that is still open. A replay
+        abort is applied after the front end, so a record that only a
+        replay abort cut counts as not cut.
         """
         count = old.cfg["num_symbols"]
         n_fft = airif.fft_size(old.cfg)
-        if keep >= count:
-            return False
         if old.cut_vector is not None and old.cut_vector < new.done_vector:
             return False
-        if keep == count - 1 and signed_time(new.start + n_fft - (symbol_end(old.start, old.cfg, keep) + sigma)) >= 0:
+        if signed_time(new.start + n_fft - (symbol_end(old.start, old.cfg, count - 1) + sigma)) >= 0:
+            return False
+        if symbol_end(old.start, old.cfg, count) + sigma + 4 * n_fft < new.done_vector:
             return False
         return signed_time(new.start - old.start) >= 5 * n_fft // 2 and 2 * new.acq.peak_metric < old.acq.peak_metric
 

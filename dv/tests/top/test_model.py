@@ -573,8 +573,9 @@ def test_receiver_end_to_end():
             assert errors == 0
 
 
-def guard_front_end(re, im, cfg, lock_threshold=receiver.DEFAULT_LOCK_THRESHOLD):
-    rx = receiver.Receiver(receiver.Options(lock_threshold=lock_threshold, num_antennas=len(re)))
+def guard_front_end(re, im, cfg, lock_threshold=receiver.DEFAULT_LOCK_THRESHOLD, final_vectors=None):
+    options = receiver.Options(lock_threshold=lock_threshold, num_antennas=len(re), final_vectors=final_vectors)
+    rx = receiver.Receiver(options)
     traces, _, _, _, _ = rx.front_end(re, im, [(0, cfg)])
     locks = [t for t in traces if t.acq.locked]
     for t in locks:
@@ -583,17 +584,20 @@ def guard_front_end(re, im, cfg, lock_threshold=receiver.DEFAULT_LOCK_THRESHOLD)
     return locks
 
 
-def test_lock_guard_refuses_own_symbols():
-    """A weak lock in a burst's own data symbols is refused, and the burst is kept whole."""
+@pytest.mark.parametrize("closed", [False, True])
+def test_lock_guard_refuses_own_symbols(closed):
+    """A weak lock in a burst's own data symbols is refused, also after the burst's last record has left."""
     rng = np.random.default_rng(189)
     lower, upper = -32 + int(rng.integers(0, 3)), 31 - int(rng.integers(0, 3))
     cfg = airif.make_config(fft_log2=7, cp_len=16, occ_half=32, pilot_bin=[lower, upper], modulation=airif.QPSK,
                             smooth_span=1, num_symbols=6, det_threshold=0x2000)
     scenario = channel.Scenario(epsilon=stimulus.random_offset(cfg, rng), snr_db=float(rng.uniform(25, 60)))
     stream = stimulus.burst_stream([cfg], [scenario], 4, rng, gap=384, tail=600)
-    locks = guard_front_end(stream.re, stream.im, cfg, 0x2000)
+    end = receiver.symbol_end(stream.bursts[0].start, cfg, cfg["num_symbols"] - 1)
+    locks = guard_front_end(stream.re, stream.im, cfg, 0x2000, {0: end + 1} if closed else None)
     assert len(locks) == 2
     burst, own = locks
+    assert own.done_vector > end + 1
     assert burst.admitted and burst.start == stream.bursts[0].start and burst.kept is None
     assert own.refused and not own.admitted
     assert own.acq.start - burst.start >= 5 * 128 // 2 and 2 * own.acq.peak_metric < burst.acq.peak_metric
