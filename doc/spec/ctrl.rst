@@ -117,6 +117,13 @@ the band edges, ACQ_LOCK 0x2000, AWGN of 25 to 60 dB in steps of 5 dB and
 four and two antennas, 69 of 3,840 bursts had an own-symbol lock, the
 largest ratio was 0.26, and the guard refuses every one of them.
 
+The sweeps ran with the start and metric terms of the guard, before the
+exception for the last N vectors of the last symbol and the guard of a
+closed record were added. The exception can only let through an
+own-symbol lock whose window reaches past the end of the burst, and the
+closed-record guard refuses more locks, not fewer. Higher detection
+thresholds raise fewer of these candidates but were not swept.
+
 The bound therefore holds in AWGN at det_threshold 0x2000 with every
 ACQ_LOCK from 0x2000 down to 0, and in the four-tap channel at ACQ_LOCK
 0x2000 for N = 128 and 256. It does not hold in the four-tap channel at N =
