@@ -101,6 +101,7 @@ class BurstTrace:
     cut_vector: int = None
     refused: bool = False
     done_vector: int = 0
+    result_clock: int = None
     drops: list = None
     victim: "BurstTrace" = None
     victim_before: tuple = None
@@ -322,6 +323,8 @@ class Receiver:
                     trace.cut(kept, cause, last_active)
                 end = last_sample_clock(last_active, period, len(antennas)) + opts.release_lag
                 end = min(end, cut_ends.get(candidate.time, end))
+            elif trace.result_clock is not None:
+                end = trace.result_clock + opts.idle_lag
             else:
                 end = last_sample_clock(trace.done_vector, period, len(antennas)) + opts.idle_lag
             intervals.append((begin, end))
@@ -362,13 +365,21 @@ class Receiver:
         newest = c0 + 2 * n_fft + window // 2 - 2
         engine_start = max(newest + 1, candidate.time + 1)
         result_vector = engine_start + -(-acq.engine_clocks(n, window) // period)
+
+        # Time the result of a missing lock in clocks, from the candidate or the newest write
+        n_act = len(antennas)
+        start_clock = max(last_sample_clock(candidate.time, period, n_act) + CUT_CANDIDATE_CLOCKS,
+                          last_sample_clock(newest, period, n_act) + 1)
+        result_clock = start_clock + acquisition_clocks(n, window)
         if newest >= count:
             trace.acq = acq.Result(False, c0, 0, 0)
             trace.done_vector = result_vector
+            trace.result_clock = result_clock
             return trace
         trace.acq = acq.acquire(v_re, v_im, c0, n, window, opts.lock_threshold)
         trace.done_vector = result_vector
         if not trace.acq.locked:
+            trace.result_clock = result_clock
             return trace
         r_re, r_im, l_re, l_im = acq.pairs(v_re, v_im, trace.acq.start, n)
         trace.fine = fine.estimate(r_re, r_im, l_re, l_im, trace.acq.coarse_offset, n)
