@@ -614,6 +614,14 @@ Open faults and weaknesses:
   flat top, tried in the model, left 0 of 150 outside with four antennas and
   1 of 150 with one antenna at 10 dB, but moved the errors at N = 1024 by a
   vector and widened those of the detector unit test, so it was not taken.
+- A burst that starts on the vector after the last sample of the burst
+  before it and locks one or two samples early, inside the acquisition
+  target's tolerance, cuts that burst's last data symbol (one abort record,
+  CAUSE 1), because a preemption keeps only the symbols that end before the
+  new start. In the model this happened in 2 of 80 bursts at N = 1024,
+  CP = 183, R = 5, acq_window 8 and one antenna, where the coarse start lay
+  4 vectors early (the flat-top fault above). test_burst_onset[b_n1024_cp183]
+  runs that set on three bursts and passes.
 - In a noise-free model sweep at N = 2048 with CP = N/4, the coarse start at
   H = 53 lies 16 vectors late, outside even acq_window 16, and at H = 104 4
   vectors late, from a rise of S after the apex. This was found in the
