@@ -1422,15 +1422,18 @@ test_own_symbols_short                 one burst of a train: [large_s7_b2_1] bur
                                        build, whose own lock in data symbol 4 comes after its last
                                        record has left
 test_own_symbols_train                 ``make test-full`` only. The whole train of 60 bursts, seeds 1,
-                                       3, 4 and 7 on the large build and 2, 3, 4 and 7 on the small
+                                       3, 4 and 7 on the large build and 2, 3, 4, 7 and 13 on the
+                                       small
 =====================================  ===============================================================
 
 The short cases are the bursts of these trains whose own CES2 or data
 symbols locked and were admitted a second time on the release before the
 repair, and the trains hold the seeds of every such burst found in seeds 1
-to 7. The antennas of the small build receive the same samples as antennas
-0 and 1 of the large build on the same seed, so a seed does not give the
-two builds independent noise.
+to 7. In seed 13 on the small build the own lock of burst 52 is admitted
+after that burst has closed and is then cut by the next burst. The
+antennas of the small build receive the same samples as antennas 0 and 1
+of the large build on the same seed, so a seed does not give the two
+builds independent noise.
 
 Replay tests
 ------------

@@ -48,6 +48,7 @@ TRAINS = [
     ("small", 3),
     ("small", 4),
     ("small", 7),
+    ("small", 13),
 ]
 
 
