@@ -481,9 +481,9 @@ test_stalled_antenna                   antenna 2 stops for good 100 vectors befo
                                        vector, and ANT_STALLED shows antenna 2
 test_training_cut_by_new_burst         a training block cut halfway by a new burst at det_plateau 32    S4
                                        and 16 (N = 512), and at 16 with N = 128, CP = 8. ``[21-half]``
-                                       and ``[21-end]`` take N = 128, CP = 8, H = 52, the reset pilots,
-                                       four antennas at R = 4 and det_plateau 21, with the cut 3
-                                       vectors after the first half of the second copy and 24 before
+                                       and ``[21-end]`` take N = 128, CP = 8, H = 52, the reset
+                                       pilots, four antennas at R = 4 and det_plateau 21, with the cut
+                                       3 vectors after the first half of the second copy and 24 before
                                        its end. The cut block misses lock or is admitted and cut with
                                        none valid as the model decides (both N = 128, det_plateau 21
                                        cases need it admitted). Every record, the last-burst registers
@@ -491,11 +491,11 @@ test_training_cut_by_new_burst         a training block cut halfway by a new bur
                                        new burst leaves whole, and each of its data symbols leaves
                                        within 2(N + CP)R + 600 clocks of its last sample (logged, not
                                        checked, in ``[16-n128]``). ``[repeat]`` sends a training block
-                                       and then the same burst with the opposite sign at det_plateau 8,
-                                       so a candidate comes one clock before the fine estimate of the
-                                       one before (``c_training_cut``). Only the last admitted burst
-                                       delivers data, bit-error free and within the bound, every earlier
-                                       one closes with none valid, and the counters agree
+                                       and then the same burst with the opposite sign at det_plateau
+                                       8, so a candidate comes one clock before the fine estimate of
+                                       the one before (``c_training_cut``). Only the last admitted
+                                       burst delivers data, bit-error free and within the bound, every
+                                       earlier one closes with none valid, and the counters agree
 test_target1_acquisition               target 1 with 12 (200) bursts, each burst's coarse-start error   R11
                                        logged against the window, start, grid offset and frequency
                                        word of the first 3 (10) bursts equal to the model's

@@ -70,6 +70,7 @@ TOP_SIMULATIONS = (
     "top/test_holdoff.py",
     "top/test_latency.py",
     "top/test_open_burst.py",
+    "top/test_own_symbols.py",
     "top/test_plateau.py",
     "top/test_reconfig.py",
     "top/test_recut.py",
