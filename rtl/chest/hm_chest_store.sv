@@ -111,12 +111,15 @@ module hm_chest_store
   end
 
 `ifndef SYNTHESIS
+  // Skip the evaluation at time zero, which sees the random power-up state before the
+  // testbench drives the reset
   // Reads of the equalizer and of the pass never meet
   a_one_reader :
-  assert property (@(posedge clk_i) !(ready_i === 1'b1 && smooth_i === 1'b1));
+  assert property (@(posedge clk_i) disable iff ($time == 0) !(ready_i === 1'b1 && smooth_i === 1'b1));
   // A beat is stored only outside the pass
   a_store_outside_pass :
-  assert property (@(posedge clk_i) !(store_valid_i === 1'b1 && smooth_i === 1'b1));
+  assert property (@(posedge clk_i) disable iff ($time == 0)
+      !(store_valid_i === 1'b1 && smooth_i === 1'b1));
 `endif
 
 endmodule
