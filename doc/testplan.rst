@@ -1947,17 +1947,17 @@ request is logged against A_max but not checked. The N = 128 node runs 8
 symbols in ``make test``. The full-count nodes run 24 symbols at N = 128,
 256, 512, 1024 and 2048 in ``make test-full``.
 
-The table gives the full-count run at commit e57bf47, with seeds 47 to 51
+The table gives the full-count run at commit 9aa4cec, with seeds 47 to 51
 for N = 128 to 2048. In every node the worst symbol is data symbol 0.
 
 =====  ======  ===========  =================  ============================  ==========
 N      CP      A_max        CES1 request       worst symbol (bound)          result
 =====  ======  ===========  =================  ============================  ==========
-128    8       684          643                1,616 (1,688)                 passes
-256    16      1,116        1,036              2,666 (2,776)                 passes
-512    32      1,988        1,809              4,762 (4,952)                 passes
-1024   64      3,716        3,342              8,920 (9,304)                 passes
-2048   128     7,172        6,423              17,256 (18,008)               passes
+128    8       675          644                1,626 (1,688)                 passes
+256    16      1,107        1,037              2,676 (2,776)                 passes
+512    32      1,979        1,874              4,836 (4,952)                 passes
+1024   64      3,707        3,535              9,122 (9,304)                 passes
+2048   128     7,163        6,872              17,714 (18,008)               passes
 =====  ======  ===========  =================  ============================  ==========
 
 Runs moved to make test-full

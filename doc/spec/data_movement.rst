@@ -303,18 +303,19 @@ is therefore at most 3N + 5n + 224 + 4(Y - 16) at W = 16. The smallest
 A_max of a size comes with the shortest prefix (CP = N/16) and the widest
 band (K = 7N/8 - 4), where it is 3.375N + 246. The table compares the two, with
 A as the top level measures it for one burst at full load, CP = N/16 and
-W = 16.
+W = 16 (``make test-full``, test_fullcount_smallest_prefix_latency).
 
 =====  ================  ======================
 N      A (clocks)        smallest A_max
 =====  ================  ======================
-128    639               678
-256    1032              1110
-512    1805              1974
-2048   6419              7158
+128    644               678
+256    1037              1110
+512    1874              1974
+1024   3535              3702
+2048   6872              7158
 =====  ================  ======================
 
-N = 128 has the least margin, 39 clocks. A smaller window shortens T_acq
+N = 128 has the least margin, 34 clocks. A smaller window shortens T_acq
 by N/2 for every four hypotheses left out.
 
 The first step assumes that the plateau is long enough when the detector
