@@ -367,6 +367,19 @@ failure:
   preemption after a replay abort is still checked by
   test_recut_stats[preempt_after_replay_abort].
 
+Full-count runs that fail:
+
+- test_target4_reconfiguration on seed 41 (`make test-full`) fails its
+  bit-error check on burst 89 (N = 2048, CP = 323, two antennas, 256-QAM):
+  4 bit errors against a limit of 3.25 from the 1 error of the model
+  started from a fresh DC state. Every record of that burst equals the
+  bit-exact model run on its chunk with the DC state that the earlier
+  bursts left, so the difference is that DC state, and the target itself
+  (no mixed set, no symbol lost or duplicated, latency) is met. The same
+  part fails the same way on the release before this one (57dcfcc, 4 bit
+  errors against the fresh-DC model's 0), whose full-count target runs
+  were not repeated.
+
 Data the design delivers wrong, by its specification:
 
 - A burst overlapped by a new burst in its last symbols is delivered uncut
@@ -380,11 +393,12 @@ Checks not run or not complete:
   against the aim of about ten minutes (9 minutes 12 seconds on the
   previous release). It was not timed on two cores on this release (64
   minutes, inside the limit of 120, two releases ago).
-- The NARROW_BAND rule and the repair list's top-level tests were not run
-  in `make test-full` as a whole. The drift cases of test_signal that are
-  kept for `make test-full` ran once each with this release's tracker,
-  before it was merged with the other repairs, and the target-3 runs at N = 128 and 2048 and the full-count runs
-  of targets 1, 2 and 4 were not repeated after the repairs of this release.
+- Of `make test-full`, only the nodes of targets 1 to 4, the
+  smallest-prefix latency and the raised-threshold latency ran on this
+  release (at 9aa4cec, measured-results table), and the full-mark nodes
+  of the new tests ran once each on the branches that brought them in. The
+  other full-count nodes (the drift cases of test_signal, the replay and
+  drop runs at N = 2048 and the rest) were not run on this release.
 - S3 at N = 2048 over 1,023 symbols was not rerun to the end (stopped at
   108 records on the previous release and again on this one, because the
   run needs about five hours); the 255-symbol run at N = 128 in `make test`
