@@ -407,19 +407,26 @@ Checks not run or not complete:
   keep the case.
 - Release flow: hm_nco, hm_ingress, hm_demap and hm_ctrl pass `make pnr`
   with setup and hold checked at both corners (`syn/README.rst`, Layout
-  results). hm_replay fails after three attempts (a read path of -0.39 ns
-  through the RAM view's bank mux, and hold repair of its input paths out of
-  buffers on a 3 mm die), and hm_fine, hm_track, hm_fft, hm_detect, hm_eq,
-  hm_chest and hm_acq have not been laid out, at full or reduced size,
-  although the RTL of hm_chest, hm_eq, hm_track, hm_acq and hm_fft changed
-  on this release. So no release of the whole block has passed the release
+  results). hm_ctrl was laid out again with the lock guard at 33b903f
+  (setup +0.108 and +2.516 ns, hold +0.483 and +0.153 ns at the slow and
+  fast corner, no DRC violation). No ECO or metal change was needed, so no
+  such script is kept. hm_replay fails after three attempts (a read path
+  of -0.39 ns through the RAM view's bank mux, and hold repair of its input
+  paths out of buffers on a 3 mm die), and hm_fine, hm_track, hm_fft,
+  hm_detect, hm_eq, hm_chest and hm_acq have not been laid out, at full or
+  reduced size, although the RTL of hm_detect changed on this release and
+  that of hm_chest, hm_eq, hm_track, hm_acq and hm_fft on the release
+  before. The unit synthesis of hm_detect with the new candidate rule
+  (`make -C syn synth-units UNITS=hm_detect`, at 870bd36, before a one-term
+  change of `armed_o`) gave +1.574 ns of setup slack at the slow corner
+  before layout. So no release of the whole block has passed the release
   flow, and release 1.0 is not declared. The large build was synthesized
-  and timed at both corners at 892e92a. The small build was last
-  synthesized at 1e27215 and timed for setup at the slow and hold at the
-  fast corner only. The gate-level checks were not run again on this
-  release's netlists, and the smoke burst has not run on the hm_acq netlist
-  or on a whole netlist, because neither fits the memory of the machine in
-  Verilator.
+  and timed at both corners at 892e92a, before the repairs of this release
+  and of the one before. The small build was last synthesized at 1e27215
+  and timed for setup at the slow and hold at the fast corner only. The
+  gate-level checks were not run again on this release's netlists, and the
+  smoke burst has not run on the hm_acq netlist or on a whole netlist,
+  because neither fits the memory of the machine in Verilator.
 - The drop and cancel pulses of the credit proof are bound only by the count
   of live frames in transit, which the FFT section's rules imply. No cover
   trace shows a drop beside a cancel in one clock (a 30-minute cover run
