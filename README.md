@@ -194,9 +194,10 @@ layout flow does, and only the units with SRAM macros have negative hold
 slack. The large build was synthesized with `make synth` (the ABC area
 script, see `syn/README.rst`) at 892e92a, on one core of a shared machine
 (Yosys 107 minutes, 4.9 GB), and timed for setup and hold at both corners.
-That commit has this release's repairs except the drop records of hm_fft,
-the slope of the first two frames in hm_track and two simulation-only
-checks of hm_ctrl, which were not synthesized as a whole.
+That commit comes before the drop records of hm_fft, the slope of the
+first two frames in hm_track, two simulation-only checks of hm_ctrl and the
+detector's candidate rule and the lock guard of this release, none of
+which was synthesized as a whole.
 
 The large build has 2,239,907 cells and 55.59 mm2, of which its 169 SRAM
 macros take 29.64 mm2. The ramp-free smoothing takes hm_chest from 302,949
@@ -251,10 +252,10 @@ its setup slack at the fast corner were not timed.
 Each unit synthesized on its own with the flow's speed script (`make -C syn
 synth-units`), which buffers more than the area script, so its cell counts
 are not comparable with the table above. The cells and area of hm_chest
-and hm_fft were measured again on this release's RTL at 1e27215 without
-timing, and their slacks are from the previous release. The rows of hm_eq,
-hm_fine and hm_ingress are from the previous release's RTL, and hm_acq and
-hm_ctrl were not synthesized on their own since the release before it.
+and hm_fft were measured again at 1e27215 without timing, and their slacks
+are from the release before. The rows of hm_eq, hm_fine and hm_ingress are
+from an earlier release's RTL, and hm_acq and hm_ctrl were not synthesized
+on their own since then, apart from the hm_ctrl layout of this release.
 
 | unit (`make -C syn synth-units`) | cells | area (mm2, with macros) | worst setup slack, slow corner | worst hold slack, fast corner |
 |---|---|---|---|---|
@@ -277,7 +278,7 @@ twiddles of the first stage into swaps, which takes the engine from about
 400 multipliers to about 190 with every output bit-exact.
 
 Gate-level checks (`make -C syn gls` and `make -C syn gls-smoke`, see
-`syn/README.rst`) ran on this release's RTL at 1e27215, before the counted
+`syn/README.rst`) ran at 1e27215, before the counted
 cuts and the shared blocks, with the unit netlists synthesized with the
 settings of `make synth`. Every unit netlist of the large build, hm_acq
 included (2 min 35 s and 7.1 GB in Icarus), and the whole netlist of the
@@ -305,9 +306,9 @@ Layout runs unit by unit on the large build in the stock OpenROAD flow
 (`make -C syn pnr PNR_TOP=<unit>`, `syn/README.rst`), at 96 MHz. Every net
 must be routed with no router DRC violation and no negative setup or hold
 slack at the slow and at the fast corner. Four units pass, on two cores
-(hm_nco, hm_ingress, hm_demap, at b76de7a) and four cores (hm_ctrl, at
-e9fe51f, whose hm_ctrl RTL differs from this release only in simulation
-checks) of a machine shared with test and synthesis runs. The size is the
+(hm_nco, hm_ingress, hm_demap, at b76de7a) and five cores (hm_ctrl, at
+33b903f, with this release's lock guard) of a machine shared with test and
+synthesis runs. The size is the
 die, and the area is that of the placed cells as the flow reports it,
 without filler.
 
@@ -316,7 +317,7 @@ without filler.
 | hm_nco | 863 x 863 | 20,547 | 0.274 | +0.989 ns | +0.376 ns | +4.707 ns | +0.153 ns | 20,646 | 0 | pass, 46 min |
 | hm_ingress | 973 x 973 | 24,152 | 0.436 | +0.730 ns | +0.519 ns | +3.259 ns | +0.178 ns | 24,205 | 0 | pass, 86 min |
 | hm_demap | 1,118 x 1,118 | 34,077 | 0.406 | +0.863 ns | +0.381 ns | +5.211 ns | +0.138 ns | 34,072 | 0 | pass, 162 min |
-| hm_ctrl | 1,602 x 1,602 | 49,778 | 0.758 | +0.287 ns | +0.468 ns | +2.476 ns | +0.171 ns | 49,678 | 0 | pass, 223 min |
+| hm_ctrl | 1,642 x 1,642 | 51,107 | 0.780 | +0.108 ns | +0.483 ns | +2.516 ns | +0.153 ns | 51,050 | 0 | pass, 139 min |
 | hm_replay | 3,080 x 3,080 | | | -0.39 ns after clock tree synthesis | | | hold repair out of buffers | | | fails, three attempts |
 
 The earlier runs did not converge in detailed routing (3,747 violations on
@@ -328,7 +329,8 @@ grid.
 hm_ctrl takes the APB address into a register in the setup phase, which
 removed the read path from `paddr_i` to `prdata_o` that missed setup by
 0.072 ns in its first layout. Its worst setup path is now an input path
-into the burst sequencer (+0.287 ns).
+from `psel_i` into a statistics counter (+0.108 ns), and its worst
+register-to-register path is in the burst sequencer (+0.89 ns).
 
 hm_replay, the first unit with SRAM macros, has not passed in three
 attempts. The first stopped in the power grid, which now covers every
