@@ -391,10 +391,16 @@ Data the design delivers wrong, by its specification:
 
 Checks not run or not complete:
 
-- CI time: `make test` with coverage took 22 minutes 53 seconds on 8 cores
-  against the aim of about ten minutes (9 minutes 12 seconds on the
-  previous release). It was not timed on two cores on this release (64
-  minutes, inside the limit of 120, two releases ago).
+- CI time: a clean-clone `bash .ci/run` of this release's code (df47589;
+  the later commits change documents only) passed in 40 minutes 44
+  seconds with `JOBS=5` on an 8-core machine that a layout run shared for
+  its first half. `make test` with coverage took 33 minutes 51 seconds
+  (329 passed, 35 skipped, 1 expected failure), against the aim of about
+  ten minutes. Coverage was 98.0% of lines and 96.9% of branches (lowest
+  unit 92.6% of branches, hm_chest and hm_demap), 124 of 125 cover points
+  (one waived), every proof passed and the 42 mutant rows passed (two
+  waived). CI was not timed on two cores on this release (64 minutes,
+  inside the limit of 120, three releases ago).
 - Of `make test-full`, only the nodes of targets 1 to 4, the
   smallest-prefix latency and the raised-threshold latency ran on this
   release (at 9aa4cec, measured-results table), and the full-mark nodes
