@@ -1453,7 +1453,7 @@ test_burst_onset node               case
 ==================================  ====================================================================
 
 The figures below are from one run of each node on the RTL of commit
-870bd36 (gated candidate), on two workers of a shared machine. Every
+fe326ec (gated candidate), on two workers of a shared machine. Every
 admitted burst had LB_START equal to its start, no bit error and every
 record, LB_START, LB_COARSE and LB_FREQ equal to the model.
 
@@ -1947,7 +1947,7 @@ request is logged against A_max but not checked. The N = 128 node runs 8
 symbols in ``make test``. The full-count nodes run 24 symbols at N = 128,
 256, 512, 1024 and 2048 in ``make test-full``.
 
-The table gives the full-count run at commit 9aa4cec, with seeds 47 to 51
+The table gives the full-count run at commit bd75ba8, with seeds 47 to 51
 for N = 128 to 2048. In every node the worst symbol is data symbol 0.
 
 =====  ======  ===========  =================  ============================  ==========

@@ -100,27 +100,27 @@ given by the fixed-point bounds of the units and by target 3.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| 1. acquisition, missing lock | at most 1% of 200 bursts (N = 512, 10 dB AWGN, offsets over the full range) | 0 of 200 (measured again at 9aa4cec) | `make test-full` |
-| 1. acquisition, timing | within two samples in 99% | 200 of 200, every model coarse start 0 and so inside the window, the first ten front-end results equal to the model (measured again at 9aa4cec) | `make test-full` |
+| 1. acquisition, missing lock | at most 1% of 200 bursts (N = 512, 10 dB AWGN, offsets over the full range) | 0 of 200 (measured again at bd75ba8) | `make test-full` |
+| 1. acquisition, timing | within two samples in 99% | 200 of 200, every model coarse start 0 and so inside the window, the first ten front-end results equal to the model (measured again at bd75ba8) | `make test-full` |
 | 1. acquisition, fast run | same conditions, 12 bursts | passes (0 missing, every burst within two samples); 24 bursts on the previous release | `make test` |
-| 2. fine offset at 20 dB | MSE within 2 dB of the Cramer-Rao bound | +0.04 dB (MSE 7.494e-07 against 7.421e-07, 95% interval 0.49 dB, 600 bursts, all locked, the first ten front-end results equal to the model), again at 9aa4cec | `make test-full` |
+| 2. fine offset at 20 dB | MSE within 2 dB of the Cramer-Rao bound | +0.04 dB (MSE 7.494e-07 against 7.421e-07, 95% interval 0.49 dB, 600 bursts, all locked, the first ten front-end results equal to the model), again at bd75ba8 | `make test-full` |
 | 2. fine offset, fast run | same, 24 bursts | +0.54 dB (95% interval 2.46 dB) | `make test` |
 | 3. tracking EVM, N = 512 | within 0.5 dB of the float64 model (2% residual, -30 dB phase noise, four-tap channel, 64-QAM, 60 symbols, successive mode) | -0.02 dB (RTL -26.35 dB, float64 -26.32 dB) | `make test` |
-| 3. tracking EVM, N = 512, two bursts | within 0.5 dB of the float64 model (2% residual, -30 dB phase noise, four-tap channel, 64-QAM, 60 symbols, successive mode) | -0.02 dB (RTL -27.70 dB, float64 -27.68 dB), 120 records bit-exact, at 9aa4cec | `make test-full` |
-| 3. tracking EVM, N = 128 and 2048 | same | -0.06 dB and +0.01 dB at 9aa4cec (RTL -26.38 and -27.56 dB, float64 -26.33 and -27.57 dB, 60 and 120 records bit-exact; at N = 128 one of two bursts counts, because the model misses lock on the other) | `make test-full` |
+| 3. tracking EVM, N = 512, two bursts | within 0.5 dB of the float64 model (2% residual, -30 dB phase noise, four-tap channel, 64-QAM, 60 symbols, successive mode) | -0.02 dB (RTL -27.70 dB, float64 -27.68 dB), 120 records bit-exact, at bd75ba8 | `make test-full` |
+| 3. tracking EVM, N = 128 and 2048 | same | -0.06 dB and +0.01 dB at bd75ba8 (RTL -26.38 and -27.56 dB, float64 -26.33 and -27.57 dB, 60 and 120 records bit-exact; at N = 128 one of two bursts counts, because the model misses lock on the other) | `make test-full` |
 | 3. tracking EVM, block mode, N = 128, two antennas | same, block mode | -0.01 dB (RTL -19.14 dB, float64 -19.14 dB) | `make test` |
-| 3. tracking EVM, block mode, N = 128 two antennas and N = 256 one antenna, two bursts each | same | +0.01 dB and -0.14 dB at 9aa4cec (RTL -24.26 and -13.80 dB, float64 -24.27 and -13.66 dB, 120 records bit-exact each) | `make test-full` |
-| 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | at 9aa4cec, three parts of 100 bursts on seeds 41, 42 and 43: 292, 301 and 280 records, none lost or duplicated, no mixed set, 289, 296 and 273 data records equal to the model of their chunk and set with every SNR code exact. The part on seed 41 fails the test's bit-error check (known issue): burst 89 (N = 2048, CP = 323, two antennas, 256-QAM) has 4 bit errors against a limit of 3.25 from the 1 error of the model started from a fresh DC state, although its records equal the model run on its chunk | `make test-full` (`HM_FULL=1`) |
-| 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | worst 1,009 against 1,744 (seed 41), 1,021 against 1,712 (seed 42) and 2,571 against 2,808 (seed 43) at 9aa4cec | `make test-full` |
+| 3. tracking EVM, block mode, N = 128 two antennas and N = 256 one antenna, two bursts each | same | +0.01 dB and -0.14 dB at bd75ba8 (RTL -24.26 and -13.80 dB, float64 -24.27 and -13.66 dB, 120 records bit-exact each) | `make test-full` |
+| 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | at bd75ba8, three parts of 100 bursts on seeds 41, 42 and 43: 292, 301 and 280 records, none lost or duplicated, no mixed set, 289, 296 and 273 data records equal to the model of their chunk and set with every SNR code exact. The part on seed 41 fails the test's bit-error check (known issue): burst 89 (N = 2048, CP = 323, two antennas, 256-QAM) has 4 bit errors against a limit of 3.25 from the 1 error of the model started from a fresh DC state, although its records equal the model run on its chunk | `make test-full` (`HM_FULL=1`) |
+| 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | worst 1,009 against 1,744 (seed 41), 1,021 against 1,712 (seed 42) and 2,571 against 2,808 (seed 43) at bd75ba8 | `make test-full` |
 | 4. reconfiguration, fast run | same, 8 bursts | passes: 23 records, 22 data records equal to the model with the SNR code exact | `make test` |
 | acquisition limit, N = 512, CP = 64, full load | A_max = 3N + 20 CP - K + 233 = 2,665 clocks (Latency section) | CES1 request 1,810 clocks after the last training sample | `make test` (test_full_load_latency) |
 | acquisition at the smallest prefix, N = 128, CP = 8, widest band, full load | A_max of the test's band, 675 clocks (Latency section) | CES1 request 644 clocks after the last training sample; worst data symbol 1,626 against 2(N + CP)R + 600 = 1,688 | `make test` (test_smallest_prefix_latency_128) |
-| smallest prefix at N = 128, 256, 512, 1024 and 2048, four antennas, full load | A_max of the test's band, every data symbol within 2(N + CP)R + 600 | CES1 at 644, 1,037, 1,874, 3,535 and 6,872 clocks against 675, 1,107, 1,979, 3,707 and 7,163; worst symbol 1,626, 2,676, 4,836, 9,122 and 17,714 against 1,688, 2,776, 4,952, 9,304 and 18,008 (at 9aa4cec) | `make test-full` |
+| smallest prefix at N = 128, 256, 512, 1024 and 2048, four antennas, full load | A_max of the test's band, every data symbol within 2(N + CP)R + 600 | CES1 at 644, 1,037, 1,874, 3,535 and 6,872 clocks against 675, 1,107, 1,979, 3,707 and 7,163; worst symbol 1,626, 2,676, 4,836, 9,122 and 17,714 against 1,688, 2,776, 4,952, 9,304 and 18,008 (at bd75ba8) | `make test-full` |
 | worst data latency, same burst | 2T + 600 = 5,208 clocks | 4,342 clocks | `make test` (test_full_load_latency) |
 | latency of a symbol on time | 2T + 600 = 5,208 clocks (Latency section: 4N + K + P + J = 2,662) | 2,662 clocks on the last symbol | `make test` (test_full_load_latency) |
 
 Targets 1 to 4 at full count, the smallest-prefix latency at every size and
-the 30-burst raised-threshold latency were measured again at 9aa4cec, the
+the 30-burst raised-threshold latency were measured again at bd75ba8, the
 repaired RTL of this release, node by node with `HM_FULL=1` on three run
 slots of a shared machine, in 1 hour 56 minutes. The other nodes of `make
 test-full` were not run on this release. The CES1 requests at the smallest
@@ -184,7 +184,7 @@ Design-review cases measured at the top level:
 | lock guard in the sequencer | a weak lock in an uncut record's own symbols refused as a missing lock, also after the record has closed; a lock at half the record's metric, one before 5N/2, one in the last N vectors of the last symbol, one after a cut, and one 4N after a closed record's end admitted | passes on both builds | `make test` (hm_ctrl unit, test_weak_lock_guard) |
 | 20 ppm either way, pilot map centred off DC (N = 512 and 2048) and pairs at the band edges (N = 512, S = 90 and N = 2048, S = 24), 35 dB | no bit error | no bit error; N = 512 off DC with S = 24 in `make test`, the other cases in `make test-full` (run once on the repair before it was merged) | `make test`, `make test-full` (test_signal) |
 | antenna-mask changes at N = 128 and 512, committed in noise, inside a burst and while the detector is armed | first vector with the new antennas where the Activation rules put it | 6 of 6 changes on the computed vector, 24 records equal to the model | `make test` (test_mask_activation) |
-| raised threshold, N = 128, CP = 8, four antennas, full load, 10 dB, det_threshold 0x8FFF with det_plateau 13 (the PLATEAU rule's limit) | every data symbol within 1,688 | 3 bursts: CES1 643 against 684, worst 1,616 (before the lane head register, not rerun); 30 bursts at 9aa4cec: all locked, CES1 644 to 664 against 675, worst 1,646, 240 records equal to the model, no bit error in 48,960 bits | `make test`, `make test-full` (test_raised_threshold_latency) |
+| raised threshold, N = 128, CP = 8, four antennas, full load, 10 dB, det_threshold 0x8FFF with det_plateau 13 (the PLATEAU rule's limit) | every data symbol within 1,688 | 3 bursts: CES1 643 against 684, worst 1,616 (before the lane head register, not rerun); 30 bursts at bd75ba8: all locked, CES1 644 to 664 against 675, worst 1,646, 240 records equal to the model, no bit error in 48,960 bits | `make test`, `make test-full` (test_raised_threshold_latency) |
 | replay timeout reached beside a live burst, N = 128, CP = 8, two antennas | replay cut with cause, counter and interrupt, live burst exact | abort in the clock the rule gives, cause 5, CNT_REPLAY_TIMEOUTS 1, live burst exact with worst 653 against 1,688 (before the lane head register) | `make test` (test_replay_timeout_beside_live) |
 | rst_n during a replay and during a preemption, then an access and a burst in the first cycle after reset | first-cycle transfers taken, next burst exact | both pass, LB_START as the model's, worst 1,522 against 1,752 (before the lane head register) | `make test` (test_release) |
 
@@ -391,7 +391,7 @@ Data the design delivers wrong, by its specification:
 
 Checks not run or not complete:
 
-- CI time: a clean-clone `bash .ci/run` of this release's code (df47589;
+- CI time: a clean-clone `bash .ci/run` of this release's code (dab18ae;
   the later commits change documents only) passed in 40 minutes 44
   seconds with `JOBS=5` on an 8-core machine that a layout run shared for
   its first half. `make test` with coverage took 33 minutes 51 seconds
@@ -403,7 +403,7 @@ Checks not run or not complete:
   inside the limit of 120, three releases ago).
 - Of `make test-full`, only the nodes of targets 1 to 4, the
   smallest-prefix latency and the raised-threshold latency ran on this
-  release (at 9aa4cec, measured-results table), and the full-mark nodes
+  release (at bd75ba8, measured-results table), and the full-mark nodes
   of the new tests ran once each on the branches that brought them in. The
   other full-count nodes (the drift cases of test_signal, the replay and
   drop runs at N = 2048 and the rest) were not run on this release.
@@ -425,7 +425,7 @@ Checks not run or not complete:
   reduced size, although the RTL of hm_detect changed on this release and
   that of hm_chest, hm_eq, hm_track, hm_acq and hm_fft on the release
   before. The unit synthesis of hm_detect with the new candidate rule
-  (`make -C syn synth-units UNITS=hm_detect`, at 870bd36, before a one-term
+  (`make -C syn synth-units UNITS=hm_detect`, at fe326ec, before a one-term
   change of `armed_o`) gave +1.574 ns of setup slack at the slow corner
   before layout. So no release of the whole block has passed the release
   flow, and release 1.0 is not declared. The large build was synthesized
