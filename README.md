@@ -83,12 +83,9 @@ equivalent by eqy, M01 and M09 waived with their reasons in
 `dv/mutants/mutants.csv`). The line of M09 in hm_chest_smooth is gone after
 the ramp-free smoothing, and the runner reports it so.
 
-On two cores the whole CI run was last timed on the first commit of the
-release before this one (`JOBS=2 taskset -c 0,1 bash .ci/run`, 64 minutes
-23 seconds, inside the 120-minute limit). The tests added since were not
-timed on two cores, and `make test` on eight shared cores has grown from
-about 9 to 36 minutes with the load of the machine, so the two-core time
-is not known for this release.
+On two cores the whole CI run of this release's code passed in 71 minutes
+13 seconds (`JOBS=2 taskset -c 0,1 bash .ci/run` at dab18ae, `make test` 59
+minutes 2 seconds), inside the 120-minute limit.
 
 ## Measured results
 
@@ -399,8 +396,9 @@ Checks not run or not complete:
   ten minutes. Coverage was 98.0% of lines and 96.9% of branches (lowest
   unit 92.6% of branches, hm_chest and hm_demap), 124 of 125 cover points
   (one waived), every proof passed and the 42 mutant rows passed (two
-  waived). CI was not timed on two cores on this release (64 minutes,
-  inside the limit of 120, three releases ago).
+  waived). On two cores (`JOBS=2 taskset -c 0,1 bash .ci/run`, same code,
+  otherwise idle machine) it passed in 71 minutes 13 seconds, `make test`
+  taking 59 minutes 2 seconds, inside the limit of 120.
 - Of `make test-full`, only the nodes of targets 1 to 4, the
   smallest-prefix latency and the raised-threshold latency ran on this
   release (at bd75ba8, measured-results table), and the full-mark nodes
