@@ -87,7 +87,7 @@ module hm_ctrl_seq
   localparam logic signed [ShiftWidth-1:0] ShiftLimit = 2;
 
   // A lock that starts 5N/2 or more after the stream record's start and has less than
-  // 1/2^GuardShift of its lock metric does not cut the record
+  // 1/2^GuardShift of its detector metric does not cut the record
   localparam int unsigned GuardShift = 1;
   localparam int unsigned GuardWidth = HmMetricWidth + GuardShift;
 
@@ -107,7 +107,7 @@ module hm_ctrl_seq
   logic [HmSlotWidth-1:0] front_slot_q;
   time_t front_start_q;
   logic signed [HmCoarseWidth-1:0] front_coarse_q;
-  logic [HmMetricWidth-1:0] front_metric_q;
+  logic [HmMetricWidth-1:0] front_det_metric_q;
   logic signed [HmFreqWidth-1:0] front_freq_q;
   logic [HmBurstIdWidth-1:0] next_id_q;
   logic [OpenWidth-1:0] open_count_q;
@@ -129,7 +129,7 @@ module hm_ctrl_seq
   time_t stream_last_q;
   time_t stream_lapse_q;
   logic closed_live_q;
-  logic [HmMetricWidth-1:0] stream_metric_q;
+  logic [HmMetricWidth-1:0] stream_det_metric_q;
 
   // Cut search
   count_t walk_count_q;
@@ -261,7 +261,7 @@ module hm_ctrl_seq
   assign tail_lock = (walk_count_q == stream_symbols_q - count_t'(1)) && !time_before(
       front_reach_q, walk_end_q
   );
-  assign weak_lock = (GuardWidth'(front_metric_q) << GuardShift) < GuardWidth'(stream_metric_q);
+  assign weak_lock = (GuardWidth'(front_det_metric_q) << GuardShift) < GuardWidth'(stream_det_metric_q);
   assign guard = stream_valid_q && !stream_cut_q && (walk_count_q < stream_kept_q) && own_span
       && !tail_lock && weak_lock;
 
@@ -392,12 +392,14 @@ module hm_ctrl_seq
 
   assign release_slot_o = front_slot_q;
 
-  // Keep the acquisition result and the fine estimate
+  // Keep the detector metric, the acquisition result and the fine estimate
   always_ff @(posedge clk_i) begin
+    if (take_o) begin
+      front_det_metric_q <= cand_i.peak_metric;
+    end
     if ((state_q == HmSeqAcquire) && !candidate && !false_alarm_i && acq_valid_i) begin
       front_start_q  <= acq_i.start;
       front_coarse_q <= acq_i.coarse_offset;
-      front_metric_q <= acq_i.peak_metric;
     end
     if (fine_lock) begin
       front_freq_q <= fine_i.freq;
@@ -483,7 +485,7 @@ module hm_ctrl_seq
       stream_last_q <= '0;
       stream_lapse_q <= '0;
       closed_live_q <= 1'b0;
-      stream_metric_q <= '0;
+      stream_det_metric_q <= '0;
       next_id_q <= '0;
     end else begin
       if (admit) begin
@@ -501,7 +503,7 @@ module hm_ctrl_seq
         stream_guard_q <= front_start_q + front_guard_q;
         stream_size_q <= front_size_q;
         closed_live_q <= 1'b1;
-        stream_metric_q <= front_metric_q;
+        stream_det_metric_q <= front_det_metric_q;
         next_id_q <= next_id_q + HmBurstIdWidth'(1);
       end else begin
         if (cut) begin
@@ -877,11 +879,23 @@ module hm_ctrl_seq
   assert property (@(posedge clk_i) disable iff (checks_off)
       refuse |-> !admit && !preempt && release_o && missing_lock_o);
 
-  // A preemption of an uncut record in its own symbols has at least half of its lock metric
+  // A preemption of an uncut record in its own symbols has at least half of its detector metric
   a_preempt_metric :
   assert property (@(posedge clk_i) disable iff (checks_off)
       preempt && !stream_cut_q && own_span && !tail_lock
-      |-> (GuardWidth'(front_metric_q) << GuardShift) >= GuardWidth'(stream_metric_q));
+      |-> (GuardWidth'(front_det_metric_q) << GuardShift) >= GuardWidth'(stream_det_metric_q));
+
+  // The front burst keeps the detector metric of the candidate taken for it, and an admission
+  // in the clock that takes the next candidate carries the earlier one's metric
+  a_front_metric_hold :
+  assert property (@(posedge clk_i) disable iff (checks_off) !take_o |=> $stable(
+      front_det_metric_q
+  ));
+
+  a_record_metric :
+  assert property (@(posedge clk_i) disable iff (checks_off) admit |=> stream_det_metric_q == $past(
+      front_det_metric_q
+  ));
 
   // Sum the shifts that land on a burst's frames after its activity has fallen
   // Each burst is tracked in the place of its open entry. The shifts of the request taken in the clock of the last count step and of the one before it

@@ -444,23 +444,28 @@ class Receiver:
         The lock is refused when the record has not been cut before it,
         s_new + N is before the shifted end of the record's last symbol,
         s_new is 5N/2 or more after the record, the guard of a closed record
-        has not lapsed, and the lock has less than half of the record's
-        metric. For an open record these conditions are those of a lock
-        whose cut search would cut it outside the last N vectors of its last
-        symbol. The model has no close time and lets the guard lapse at
-        e(S) + 4N + sigma also for a record that is still open. A replay
-        abort is applied after the front end, so a record that only a
-        replay abort cut counts as not cut.
+        has not lapsed, and the candidate of the lock has less than half of
+        the detector peak metric of the record's candidate. For an open
+        record these conditions are those of a lock whose cut search would
+        cut it outside the last N vectors of its last symbol. The model has
+        no close time and lets the guard lapse at e(S) + 4N + sigma also for
+        a record that is still open. A replay abort is applied after the
+        front end, so a record that only a replay abort cut counts as not
+        cut. A trace built without a detector candidate has no metric to
+        compare and is never refused.
         """
         count = old.cfg["num_symbols"]
         n_fft = airif.fft_size(old.cfg)
+        if old.candidate is None or new.candidate is None:
+            return False
         if old.cut_vector is not None and old.cut_vector < new.done_vector:
             return False
         if signed_time(new.start + n_fft - (symbol_end(old.start, old.cfg, count - 1) + sigma)) >= 0:
             return False
         if symbol_end(old.start, old.cfg, count) + sigma + 4 * n_fft < new.done_vector:
             return False
-        return signed_time(new.start - old.start) >= 5 * n_fft // 2 and 2 * new.acq.peak_metric < old.acq.peak_metric
+        weak = 2 * new.candidate.peak_metric < old.candidate.peak_metric
+        return signed_time(new.start - old.start) >= 5 * n_fft // 2 and weak
 
     def run_stream(self, re, im, configs):
         """Records of every admitted burst for ADC codes `re`, `im` (one array per build antenna).

@@ -46,7 +46,7 @@ NARROW_BAND = 20
 MIN_OCC_HALF = 32
 
 # A lock that starts 5N/2 or more after an uncut stream record's start and would cut it needs
-# at least 1/2^GUARD_SHIFT of the record's lock metric
+# at least 1/2^GUARD_SHIFT of the record's detector metric
 GUARD_SHIFT = 1
 
 
@@ -265,6 +265,8 @@ def guard_offset(size):
 def lock_refused(metric, record_metric, offset, size, to_end=None):
     """Whether a lock that would cut an uncut stream record is dropped.
 
+    `metric` and `record_metric` are the detector peak metrics of the lock's candidate and of the
+    record's burst.
     `offset` is the lock's start less the record's start, in vectors, for an N of `size`.
     `to_end` is the end of the record's last data symbol less the lock's start, given when the
     lock falls in that symbol.

@@ -60,7 +60,7 @@ IRQ_DONE = 1 << 9
 
 INPUTS = (
     "psel penable pwrite paddr pwdata pstrb pprot sample_valid sample_last sample_time "
-    "cand_valid cand_start false_alarm armed acq_valid acq_locked acq_start acq_coarse acq_metric "
+    "cand_valid cand_start cand_metric false_alarm armed acq_valid acq_locked acq_start acq_coarse acq_metric "
     "fine_valid fine_in_range fine_freq burst_done done_id done_slot done_snr overflow "
     "overflow_id overflow_kind overflow_symbol ant_dropped ant_late ant_stalled clip_event ant_power replay_pending "
     "store_free replay_abort_valid replay_abort_burst replay_abort_last replay_abort_none replay_abort_dropped "
@@ -281,8 +281,8 @@ class Env:
         for name in values:
             getattr(self.dut, name).value = 0
 
-    async def candidate(self, start):
-        await self.pulse(cand_valid=1, cand_start=start & TIME_MASK)
+    async def candidate(self, start, metric=0):
+        await self.pulse(cand_valid=1, cand_start=start & TIME_MASK, cand_metric=metric)
 
     async def acq(self, start, locked=1, coarse=0, metric=0):
         await self.pulse(acq_valid=1, acq_locked=locked, acq_start=start & TIME_MASK, acq_coarse=coarse & 0xFFF,
@@ -291,10 +291,10 @@ class Env:
     async def fine(self, freq=0, in_range=1):
         await self.pulse(fine_valid=1, fine_in_range=in_range, fine_freq=freq & 0xFFFFFFFF)
 
-    async def lock_burst(self, start, freq=0x1234, coarse=3, gap=20, metric=0):
+    async def lock_burst(self, start, freq=0x1234, coarse=3, gap=20, metric=0, det_metric=0):
         """Run one candidate through acquisition and fine to admission."""
         count = len(self.bursts)
-        await self.candidate(start)
+        await self.candidate(start, det_metric)
         await self.clocks(gap)
         await self.acq(start, coarse=coarse, metric=metric)
         await self.clocks(gap)
@@ -2450,22 +2450,27 @@ async def test_replay_timeout_limit(dut):
 
 @watched(80_000)
 async def test_weak_lock_guard(dut):
-    """A weak lock inside an uncut record is dropped as a missing lock, a comparable one or a cut record lets it in."""
+    """A lock with a weak detector metric inside an uncut record is dropped as a missing lock, a comparable one or a
+    cut record lets it in."""
     env = await setup(dut, enable=True, samples=True)
     await env.wr(IRQ_ENABLE, 0x3FF)
     size, cp, symbols = 128, 16, 16
     strong = 0xF000
 
+    # Acquisition metrics of a burst and of a lock in its data symbol 0 in the four-tap channel
+    record_acq, own_acq = 11762, 9809
+
     async def wait_until(time):
         while env.now < time:
             await env.clocks(1)
 
-    async def try_lock(start, metric, fine_gap=20):
-        """Take a candidate through acquisition and fine; return the burst it admits, or None."""
+    async def try_lock(start, metric, fine_gap=20, acq_metric=0):
+        """Take a candidate of detector metric `metric` through acquisition and fine; return the burst it admits, or
+        None."""
         count = len(env.bursts)
-        await env.candidate(start)
+        await env.candidate(start, metric)
         await env.clocks(20)
-        await env.acq(start, metric=metric)
+        await env.acq(start, metric=acq_metric)
         await env.clocks(fine_gap)
         await env.fine(0x777)
         await env.clocks(24)
@@ -2474,22 +2479,23 @@ async def test_weak_lock_guard(dut):
         env.bursts[-1]["time"] = start
         return env.bursts[-1]
 
-    async def check_refused(old, start, metric, what, fine_gap=20, to_end=None):
+    async def check_refused(old, start, metric, what, fine_gap=20, to_end=None, acq_metric=0):
         cuts = len(env.cut_log)
         missing = await env.counter(CNT_MISSING_LOCKS)
         admitted = await env.counter(CNT_BURSTS)
         await env.wr(IRQ_STATUS, 0x3FF)
         assert model.lock_refused(metric, strong, start - old["time"], size, to_end)
-        assert await try_lock(start, metric, fine_gap) is None, f"{what}: the weak lock was admitted"
+        assert await try_lock(start, metric, fine_gap, acq_metric) is None, f"{what}: the weak lock was admitted"
         assert len(env.cut_log) == cuts, f"{what}: the weak lock cut {env.cut_log[cuts:]}"
         assert await env.counter(CNT_MISSING_LOCKS) == missing + 1, f"{what}: not counted as a missing lock"
         assert await env.counter(CNT_BURSTS) == admitted
         irq = await env.rd(IRQ_STATUS)
         assert irq & IRQ_MISSING and not irq & (IRQ_ADMITTED | IRQ_ABORT), f"{what}: IRQ_STATUS 0x{irq:x}"
-        log(dut, f"{what}: lock metric {metric} against {strong} dropped as a missing lock")
+        log(dut, f"{what}: detector metric {metric} against {strong}, acquisition metric {acq_metric} against "
+                 f"{record_acq}, dropped as a missing lock")
 
     # A weak lock in the data symbols of a strong record is refused, with the record kept whole
-    old = await env.lock_burst(env.now - 300, metric=strong)
+    old = await env.lock_burst(env.now - 300, metric=record_acq, det_metric=strong)
     inside = old["time"] + model.symbol_end(0, size, cp, 3)
     await wait_until(inside + 2 * size)
     await check_refused(old, inside, strong // 2 - 1, "own data symbol")
@@ -2498,18 +2504,23 @@ async def test_weak_lock_guard(dut):
     ahead = old["time"] + model.symbol_end(0, size, cp, 12)
     await check_refused(old, ahead, 0x0100, "refused after the cut search", fine_gap=0)
 
-    # Half of the record's metric is enough, and the preemption cuts as before
-    new = await try_lock(inside + 10, strong // 2)
-    assert new is not None, "a lock at half the record's metric was refused"
+    # Only the detector metric counts, so a lock just over the detection threshold is refused even with most of the
+    # record's acquisition metric
+    await check_refused(old, inside + 5, 0x2100, "own data symbol with a strong acquisition metric", acq_metric=own_acq)
+
+    # Half of the record's detector metric is enough whatever the acquisition metric, and the preemption cuts as before
+    new = await try_lock(inside + 10, strong // 2, acq_metric=0x0100)
+    assert new is not None, "a lock at half the record's detector metric was refused"
     kept = model.symbols_before(old["time"], size, cp, symbols, inside + 10)
     assert env.cuts[-1] == dict(id=old["id"], last_valid=kept - 1, none_valid=0), env.cuts[-1]
-    log(dut, f"lock metric {strong // 2} preempts the record, which keeps {kept} symbols")
+    log(dut, f"detector metric {strong // 2} with acquisition metric 0x0100 preempts the record, which keeps {kept} "
+             "symbols")
     await env.done(old)
     await env.done(new)
     await wait_until(model.symbol_end(new["time"], size, cp, symbols - 1) + 2)
 
     # Before 5N/2 after the record's start, where a new burst cuts its training block, the guard is off
-    old = await env.lock_burst(env.now - 300, metric=strong)
+    old = await env.lock_burst(env.now - 300, metric=record_acq, det_metric=strong)
     boundary = old["time"] + model.guard_offset(size)
     await wait_until(boundary + 2 * size)
     await check_refused(old, boundary, 0x0100, "first vector of the record's own symbols")
@@ -2522,7 +2533,7 @@ async def test_weak_lock_guard(dut):
     await wait_until(model.symbol_end(new["time"], size, cp, symbols - 1) + 2)
 
     # A weak lock that cuts nothing is admitted beside the open record
-    old = await env.lock_burst(env.now - 300, metric=strong)
+    old = await env.lock_burst(env.now - 300, metric=record_acq, det_metric=strong)
     await wait_until(model.symbol_end(old["time"], size, cp, symbols - 1) + 2 * size)
     cuts = len(env.cut_log)
     after = await try_lock(model.symbol_end(old["time"], size, cp, symbols - 1) + 1, 0x0100)
@@ -2534,7 +2545,7 @@ async def test_weak_lock_guard(dut):
 
     # The next burst can lock a few vectors early, in the last N vectors of the last symbol, and
     # then preempts that symbol whatever its metric, while a lock one vector earlier is refused
-    old = await env.lock_burst(env.now - 300, metric=strong)
+    old = await env.lock_burst(env.now - 300, metric=record_acq, det_metric=strong)
     last_end = model.symbol_end(old["time"], size, cp, symbols - 1)
     await wait_until(last_end + 2 * size)
     await check_refused(old, last_end - size - 1, 0x0100, "lock before the last N vectors", to_end=size + 1)
@@ -2549,12 +2560,13 @@ async def test_weak_lock_guard(dut):
     await wait_until(model.symbol_end(new["time"], size, cp, symbols - 1) + 2)
 
     # A closed record still refuses a weak lock in its own symbols, until 4N vectors after its end
-    old = await env.lock_burst(env.now - 300, metric=strong)
+    old = await env.lock_burst(env.now - 300, metric=record_acq, det_metric=strong)
     last_end = model.symbol_end(old["time"], size, cp, symbols - 1)
     await wait_until(last_end + 2 * size)
     await env.done(old)
     await env.clocks(4)
-    await check_refused(old, last_end - 3 * size, 0x0100, "own symbol of a closed record", to_end=3 * size)
+    await check_refused(old, last_end - 3 * size, 0x0100, "own symbol of a closed record", to_end=3 * size,
+                        acq_metric=own_acq)
     cuts = len(env.cut_log)
     await wait_until(last_end + (size + cp) + 4 * size + 2)
     lapsed = await try_lock(last_end - 3 * size, 0x0100)
@@ -2564,7 +2576,7 @@ async def test_weak_lock_guard(dut):
     await env.clocks(4)
 
     # The last N vectors of a closed record's last symbol are left out as for an open one
-    old = await env.lock_burst(env.now - 300, metric=strong)
+    old = await env.lock_burst(env.now - 300, metric=record_acq, det_metric=strong)
     last_end = model.symbol_end(old["time"], size, cp, symbols - 1)
     await wait_until(last_end + 2 * size)
     await env.done(old)
@@ -2576,7 +2588,7 @@ async def test_weak_lock_guard(dut):
     await env.clocks(4)
 
     # A record cut before protects nothing: the weak lock cuts it again
-    old = await env.lock_burst(env.now - 300, metric=strong)
+    old = await env.lock_burst(env.now - 300, metric=record_acq, det_metric=strong)
     await env.pulse(overflow=1, overflow_id=old["id"], overflow_kind=2, overflow_symbol=9)
     await env.clocks(2)
     assert env.cuts[-1] == dict(id=old["id"], last_valid=8, none_valid=0)
@@ -2594,7 +2606,7 @@ async def test_weak_lock_guard(dut):
     await wait_until(model.symbol_end(new["time"], size, cp, symbols - 1) + 2)
 
     # The same after a coherence-check cut, which keeps nothing, so the lock cuts nothing more
-    old = await env.lock_burst(env.now - 300, metric=strong)
+    old = await env.lock_burst(env.now - 300, metric=record_acq, det_metric=strong)
     await env.pulse(rotation_fail_valid=1, rotation_fail_burst=old["id"])
     await env.clocks(2)
     cuts = len(env.cut_log)

@@ -26,6 +26,7 @@ module hm_ctrl_tb
     input  logic [    HmTimeWidth-1:0]                 sample_time,
     input  logic                                       cand_valid,
     input  logic [    HmTimeWidth-1:0]                 cand_start,
+    input  logic [  HmMetricWidth-1:0]                 cand_metric,
     input  logic                                       false_alarm,
     input  logic                                       armed,
     input  logic                                       acq_valid,
@@ -112,6 +113,7 @@ module hm_ctrl_tb
     sample.vector_last = sample_last;
     cand = '0;
     cand.coarse_start = cand_start;
+    cand.peak_metric = cand_metric;
     acq = '0;
     acq.locked = acq_locked;
     acq.start = acq_start;
