@@ -17,6 +17,10 @@ GATE_MAX = (1 << 47) - 1
 GATE_MIN = -(1 << 47)
 TIME_MASK = (1 << 24) - 1
 
+# Peak quantity L = |P| - rho E / 2 with rho = 7/8
+RHO_NUM = 7
+RHO_SHIFT = 4
+
 
 @dataclass
 class Candidate:
@@ -97,6 +101,20 @@ def gate_terms(c_re, c_im, f, p_re, p_im, energy):
     return np.asarray(f, dtype=np.int64) * m - 4 * (c_re * n_re + c_im * n_im)
 
 
+def magnitude(p_re, p_im):
+    """|P| by two-segment alpha-max-beta-min, max(a + 5b/32, 27a/32 + 71b/128)."""
+    a_re = np.abs(np.asarray(p_re, dtype=np.int64))
+    a_im = np.abs(np.asarray(p_im, dtype=np.int64))
+    big = np.maximum(a_re, a_im)
+    small = np.minimum(a_re, a_im)
+    return np.maximum(big + ((5 * small) >> 5), ((27 * big) >> 5) + ((71 * small) >> 7))
+
+
+def peak_values(p_re, p_im, energy):
+    """Timing metric L = mag(P) - ((7 E) >> 4) of the peak search."""
+    return magnitude(p_re, p_im) - ((RHO_NUM * np.asarray(energy, dtype=np.int64)) >> RHO_SHIFT)
+
+
 def hold_vectors(n_fft):
     """Hold Y = max(16, N/16)."""
     return max(HOLD_MIN, n_fft // 16)
@@ -111,7 +129,7 @@ class Correlation:
 
 
 def correlate(y_re, y_im, n_fft, restarts=((0, True),), fill=0):
-    """Metric, peak quantity, window validity and gate term for every vector.
+    """Metric, peak quantity L, window validity and gate term for every vector.
 
     `restarts` lists (vector, refill) pairs at which the sums restart, in
     time order. Reset is a restart with an empty raw line at vector 0.
@@ -132,7 +150,7 @@ def correlate(y_re, y_im, n_fft, restarts=((0, True),), fill=0):
         energy = window_sums(f, n_fft, first)
         part = slice(first, end)
         m16[part] = metric(p_re[part], p_im[part], energy[part])
-        peak[part] = p_re[part] ** 2 + p_im[part] ** 2
+        peak[part] = peak_values(p_re[part], p_im[part], energy[part])
         gate[part] = gate_terms(c_re[part], c_im[part], f[part], p_re[part], p_im[part], energy[part])
 
         # Mark the window valid from the N-th vector after both the restart and the refilled line
@@ -142,17 +160,8 @@ def correlate(y_re, y_im, n_fft, restarts=((0, True),), fill=0):
 
 
 def peak_sums(corr):
-    """S(t) = A(t) + A(t-1) + A(t-2) and its validity (window valid at t, t - 1 and t - 2)."""
-    a = np.asarray(corr.peak, dtype=np.int64)
-    valid = np.asarray(corr.valid, dtype=bool)
-    sums = a.copy()
-    sums[1:] += a[:-1]
-    sums[2:] += a[:-2]
-    ready = valid.copy()
-    ready[1:] &= valid[:-1]
-    ready[2:] &= valid[:-2]
-    ready[:2] = False
-    return sums, ready
+    """Peak quantity L(t) and its validity, which is that of the window at t."""
+    return np.asarray(corr.peak, dtype=np.int64), np.asarray(corr.valid, dtype=bool)
 
 
 def plateau(corr, sizes, thresholds, plateau_lengths):
@@ -163,22 +172,22 @@ def plateau(corr, sizes, thresholds, plateau_lengths):
     false alarm vectors). A candidate's `time` is the vector whose metric
     raised it.
     """
-    mode, run, since, bar, best_time, total = "raised", 0, 0, 0, 0, 0
+    mode, run, since, best, best_time, total = "raised", 0, 0, 0, 0, 0
     candidates, alarms = [], []
     m16 = corr.m16.tolist()
     gate = corr.gate.tolist()
-    sums, ready = peak_sums(corr)
-    sums, ready = sums.tolist(), ready.tolist()
+    values, ready = peak_sums(corr)
+    values, ready = values.tolist(), ready.tolist()
 
     def raise_candidate(t, n_fft):
-        coarse = (best_time - 2 * n_fft) & TIME_MASK
-        candidates.append(Candidate(t, coarse, m16[best_time - 1], best_time))
+        coarse = (best_time - 2 * n_fft + 1) & TIME_MASK
+        candidates.append(Candidate(t, coarse, m16[best_time], best_time))
 
     def accumulate(value):
         return min(max(value, GATE_MIN), GATE_MAX)
 
     for t in range(len(m16)):
-        # Hold the state raised while S is not valid, so a truncated plateau raises nothing
+        # Hold the state raised while the window is not valid, so a truncated plateau raises nothing
         if not ready[t]:
             mode, run = "raised", 0
             continue
@@ -192,14 +201,12 @@ def plateau(corr, sizes, thresholds, plateau_lengths):
         # Update run, peak, hold and gate sum first, then test the candidate rule on the new values
         if mode == "idle":
             if level >= threshold:
-                mode, run, since, best_time, total = "above", 1, 0, t, gate[t]
-                bar = sums[t] + sums[t] // n_fft
+                mode, run, since, best, best_time, total = "above", 1, 0, values[t], t, gate[t]
         elif mode == "above":
             if level >= threshold:
                 run = min(run + 1, RUN_MAX)
-                if sums[t] > bar:
-                    best_time, since, total = t, 0, gate[t]
-                    bar = sums[t] + sums[t] // n_fft
+                if values[t] > best:
+                    best, best_time, since, total = values[t], t, 0, gate[t]
                 else:
                     since = min(since + 1, hold)
                     total = accumulate(total + gate[t])
