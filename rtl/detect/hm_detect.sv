@@ -50,7 +50,7 @@ module hm_detect
   hm_det_tag_t sums_tag;
   hm_det_tag_t metric_tag;
   logic [HmMetricWidth-1:0] metric;
-  logic [2*SumWidth+2:0] magnitude;
+  logic signed [HmDetPeakWidth-1:0] peak;
   logic [HmDetGateWidth-1:0] gate;
 
   // Request a restart on the port or when the active slot differs from the set in use
@@ -123,7 +123,7 @@ module hm_detect
       .sums_o      (sums)
   );
 
-  // Normalized metric and correlation magnitude
+  // Normalized metric and peak quantity
   assign sums_tag = '{time_index: sums.time_index, window: sums.window, fields: sums.fields};
 
   hm_detect_metric #(
@@ -131,29 +131,29 @@ module hm_detect
       .TermWidth(HmDetTermWidth),
       .tag_t    (hm_det_tag_t)
   ) u_metric (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .valid_i    (sums_valid),
-      .tag_i      (sums_tag),
-      .p_re_i     (sums.p_re),
-      .p_im_i     (sums.p_im),
-      .energy_i   (sums.energy),
-      .c_re_i     (sums.c_re),
-      .c_im_i     (sums.c_im),
-      .f_i        (sums.f),
-      .valid_o    (metric_valid),
-      .tag_o      (metric_tag),
-      .metric_o   (metric),
-      .magnitude_o(magnitude),
-      .gate_o     (gate)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (sums_valid),
+      .tag_i   (sums_tag),
+      .p_re_i  (sums.p_re),
+      .p_im_i  (sums.p_im),
+      .energy_i(sums.energy),
+      .c_re_i  (sums.c_re),
+      .c_im_i  (sums.c_im),
+      .f_i     (sums.f),
+      .valid_o (metric_valid),
+      .tag_o   (metric_tag),
+      .metric_o(metric),
+      .peak_o  (peak),
+      .gate_o  (gate)
   );
 
   // Plateau and peak search
   hm_detect_plateau #(
-      .cand_t        (cand_t),
-      .MagnitudeWidth(2 * SumWidth + 3),
-      .GateWidth     (HmDetGateWidth),
-      .GateSumWidth  (HmDetGateSumWidth)
+      .cand_t      (cand_t),
+      .PeakWidth   (HmDetPeakWidth),
+      .GateWidth   (HmDetGateWidth),
+      .GateSumWidth(HmDetGateSumWidth)
   ) u_plateau (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -161,7 +161,7 @@ module hm_detect
       .window_i     (metric_tag.window),
       .time_i       (metric_tag.time_index),
       .metric_i     (metric),
-      .magnitude_i  (magnitude),
+      .peak_i       (peak),
       .gate_i       (gate),
       .threshold_i  (metric_tag.fields.threshold),
       .plateau_i    (metric_tag.fields.plateau),

@@ -2,29 +2,28 @@
 module hm_detect_metric
   import hm_pkg::*;
 #(
-    parameter  int unsigned SumWidth       = 29,
-    parameter  int unsigned TermWidth      = 18,
-    parameter  type         tag_t          = logic                     [HmTimeWidth:0],
-    localparam int unsigned SquareSumWidth = 2 * SumWidth + 1,
-    localparam int unsigned MagnitudeWidth = SquareSumWidth + 2,
-    localparam int unsigned NormWidth      = 16,
-    localparam int unsigned GateWidth      = TermWidth + NormWidth + 3
+    parameter  int unsigned SumWidth  = 29,
+    parameter  int unsigned TermWidth = 18,
+    parameter  type         tag_t     = logic                     [HmTimeWidth:0],
+    localparam int unsigned PeakWidth = SumWidth + 1,
+    localparam int unsigned NormWidth = 16,
+    localparam int unsigned GateWidth = TermWidth + NormWidth + 3
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             valid_i,
-    input  tag_t                             tag_i,
-    input  logic signed [      SumWidth-1:0] p_re_i,
-    input  logic signed [      SumWidth-1:0] p_im_i,
-    input  logic        [      SumWidth-1:0] energy_i,
-    input  logic signed [     TermWidth-1:0] c_re_i,
-    input  logic signed [     TermWidth-1:0] c_im_i,
-    input  logic        [     TermWidth-1:0] f_i,
-    output logic                             valid_o,
-    output tag_t                             tag_o,
-    output logic        [ HmMetricWidth-1:0] metric_o,
-    output logic        [MagnitudeWidth-1:0] magnitude_o,
-    output logic signed [     GateWidth-1:0] gate_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            valid_i,
+    input  tag_t                            tag_i,
+    input  logic signed [     SumWidth-1:0] p_re_i,
+    input  logic signed [     SumWidth-1:0] p_im_i,
+    input  logic        [     SumWidth-1:0] energy_i,
+    input  logic signed [    TermWidth-1:0] c_re_i,
+    input  logic signed [    TermWidth-1:0] c_im_i,
+    input  logic        [    TermWidth-1:0] f_i,
+    output logic                            valid_o,
+    output tag_t                            tag_o,
+    output logic        [HmMetricWidth-1:0] metric_o,
+    output logic signed [    PeakWidth-1:0] peak_o,
+    output logic signed [    GateWidth-1:0] gate_o
 );
   localparam int unsigned NormDrop = SumWidth - NormWidth;
   localparam int unsigned ShiftWidth = hm_clog2(SumWidth + 1);
@@ -40,8 +39,12 @@ module hm_detect_metric
   localparam int unsigned RecipLatency = 10;
   localparam int unsigned MultLatency = 2;
   localparam int unsigned Latency = NormLatency + 1 + RecipLatency + 2 * MultLatency + 1;
-  localparam int unsigned SquareLatency = MultLatency + 1;
-  localparam int unsigned MagnitudeLatency = SquareLatency + 1;
+  localparam int unsigned PeakLatency = 6;
+  localparam int unsigned ShareWidth = SumWidth + 3;
+  localparam int unsigned RhoShift = 4;
+  localparam int unsigned LowWidth = SumWidth + 3;
+  localparam int unsigned BigWidth = SumWidth + 5;
+  localparam int unsigned SmallWidth = SumWidth + 7;
   localparam int unsigned GateLatency = NormLatency + 1 + MultLatency + 1;
   localparam int unsigned LeanWidth = TermWidth + NormWidth;
   localparam int unsigned EnergyWidth = GateWidth - 1;
@@ -87,13 +90,21 @@ module hm_detect_metric
   logic [MetricSumWidth-MetricShift-1:0] metric_scaled;
   logic [HmMetricWidth-1:0] metric_q;
 
-  // Magnitude
-  logic signed [2*SumWidth-1:0] mag_re;
-  logic signed [2*SumWidth-1:0] mag_im;
-  logic [SquareSumWidth-1:0] mag_sum_q;
-  logic mag_valid;
-  logic [1:0][SquareSumWidth-1:0] mag_prev_q;
-  logic [MagnitudeWidth-1:0] box_q;
+  // Peak quantity
+  logic [SumWidth-1:0] peak_abs_re_q;
+  logic [SumWidth-1:0] peak_abs_im_q;
+  logic [ShareWidth-1:0] energy_seven;
+  logic [SumWidth-1:0] share_q[PeakLatency-1];
+  logic [SumWidth-1:0] big_q;
+  logic [SumWidth-1:0] small_q;
+  logic [SumWidth-1:0] big_keep_q;
+  logic [LowWidth-1:0] small_five_q;
+  logic [BigWidth-1:0] big_scaled_q;
+  logic [SmallWidth-1:0] small_scaled_q;
+  logic [SumWidth-1:0] segment_low_q;
+  logic [SumWidth-1:0] segment_high_q;
+  logic [SumWidth-1:0] mag_q;
+  logic signed [PeakWidth-1:0] peak_q;
 
   // Gate term
   logic signed [TermWidth-1:0] term_c_re_q;
@@ -213,61 +224,51 @@ module hm_detect_metric
         HmMetricWidth'(metric_scaled);
   end
 
-  // Correlation magnitude at full precision
-  hm_mult #(
-      .AWidth(SumWidth),
-      .BWidth(SumWidth)
-  ) u_mag_re (
-      .clk_i(clk_i),
-      .a_i  (p_re_i),
-      .b_i  (p_re_i),
-      .p_o  (mag_re)
-  );
-
-  hm_mult #(
-      .AWidth(SumWidth),
-      .BWidth(SumWidth)
-  ) u_mag_im (
-      .clk_i(clk_i),
-      .a_i  (p_im_i),
-      .b_i  (p_im_i),
-      .p_o  (mag_im)
-  );
+  // Take |P| per component and 7/16 of the energy
+  assign energy_seven = (ShareWidth'(energy_i) << 3) - ShareWidth'(energy_i);
 
   always_ff @(posedge clk_i) begin
-    mag_sum_q <= SquareSumWidth'(unsigned'(mag_re)) + SquareSumWidth'(unsigned'(mag_im));
-  end
-
-  hm_valid_delay #(
-      .Width(1),
-      .Depth(SquareLatency)
-  ) u_mag_valid (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (valid_i),
-      .q_o   (mag_valid)
-  );
-
-  // Sum the magnitudes of the last three vectors
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mag_prev_q <= '0;
-      box_q      <= '0;
-    end else if (mag_valid) begin
-      mag_prev_q[0] <= mag_sum_q;
-      mag_prev_q[1] <= mag_prev_q[0];
-      box_q <= MagnitudeWidth'(mag_sum_q) + MagnitudeWidth'(mag_prev_q[0]) +
-          MagnitudeWidth'(mag_prev_q[1]);
+    peak_abs_re_q <= p_re_i[SumWidth-1] ? SumWidth'(-p_re_i) : SumWidth'(p_re_i);
+    peak_abs_im_q <= p_im_i[SumWidth-1] ? SumWidth'(-p_im_i) : SumWidth'(p_im_i);
+    share_q[0]    <= SumWidth'(energy_seven >> RhoShift);
+    for (int unsigned i = 1; i < PeakLatency - 1; i++) begin
+      share_q[i] <= share_q[i-1];
     end
   end
 
+  // Sort into larger and smaller component
+  always_ff @(posedge clk_i) begin
+    big_q   <= (peak_abs_re_q >= peak_abs_im_q) ? peak_abs_re_q : peak_abs_im_q;
+    small_q <= (peak_abs_re_q >= peak_abs_im_q) ? peak_abs_im_q : peak_abs_re_q;
+  end
+
+  // Scale by 5, 27 and 71 with shifts and adds
+  always_ff @(posedge clk_i) begin
+    big_keep_q <= big_q;
+    small_five_q <= (LowWidth'(small_q) << 2) + LowWidth'(small_q);
+    big_scaled_q <= (BigWidth'(big_q) << 5) - (BigWidth'(big_q) << 2) - BigWidth'(big_q);
+    small_scaled_q <= (SmallWidth'(small_q) << 6) + (SmallWidth'(small_q) << 3) - SmallWidth'(small_q);
+  end
+
+  // Form both segments of the magnitude
+  always_ff @(posedge clk_i) begin
+    segment_low_q  <= big_keep_q + SumWidth'(small_five_q >> 5);
+    segment_high_q <= SumWidth'(big_scaled_q >> 5) + SumWidth'(small_scaled_q >> 7);
+  end
+
+  // Take the larger segment, then subtract the energy share
+  always_ff @(posedge clk_i) begin
+    mag_q  <= (segment_low_q >= segment_high_q) ? segment_low_q : segment_high_q;
+    peak_q <= PeakWidth'(mag_q) - PeakWidth'(share_q[PeakLatency-2]);
+  end
+
   hm_delay #(
-      .Width(MagnitudeWidth),
-      .Depth(Latency - MagnitudeLatency)
-  ) u_mag_delay (
+      .Width(PeakWidth),
+      .Depth(Latency - PeakLatency)
+  ) u_peak_delay (
       .clk_i(clk_i),
-      .d_i  (box_q),
-      .q_o  (magnitude_o)
+      .d_i  (peak_q),
+      .q_o  (peak_o)
   );
 
   // Approximate |p| by max + min/2
@@ -373,6 +374,22 @@ module hm_detect_metric
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       scaled_valid_q |-> (pair_re << 1) <= (TermWidth + 1)'(term_f_q) &&
       (pair_im << 1) <= (TermWidth + 1)'(term_f_q));
+
+  // The magnitude segments never lose their top bits
+  logic [2:0] peak_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peak_valid_q <= '0;
+    end else begin
+      peak_valid_q <= {peak_valid_q[1:0], valid_i};
+    end
+  end
+
+  a_segments_fit :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      peak_valid_q[2] |-> (SmallWidth + 1)'(big_keep_q) + (SmallWidth + 1)'(small_five_q >> 5) <
+      (SmallWidth + 1)'(1) << SumWidth && (SmallWidth + 1)'(big_scaled_q >> 5) +
+      (SmallWidth + 1)'(small_scaled_q >> 7) < (SmallWidth + 1)'(1) << SumWidth);
 
   // The normalized correlation fits its 16 bits
   a_norm_fits :

@@ -9,6 +9,9 @@ package hm_detect_pkg;
   localparam int unsigned HmDetTermWidth = 18;
   localparam int unsigned HmDetSumWidth = 29;
 
+  // Peak quantity |P| - 7E/16
+  localparam int unsigned HmDetPeakWidth = HmDetSumWidth + 1;
+
   // Gate term and gate sum of the plateau logic
   localparam int unsigned HmDetGateWidth = 37;
   localparam int unsigned HmDetGateSumWidth = 48;

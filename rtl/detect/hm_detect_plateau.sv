@@ -2,26 +2,26 @@
 module hm_detect_plateau
   import hm_pkg::*;
 #(
-    parameter type         cand_t         = hm_candidate_t,
-    parameter int unsigned MagnitudeWidth = 59,
-    parameter int unsigned GateWidth      = 37,
-    parameter int unsigned GateSumWidth   = 48
+    parameter type         cand_t       = hm_candidate_t,
+    parameter int unsigned PeakWidth    = 30,
+    parameter int unsigned GateWidth    = 37,
+    parameter int unsigned GateSumWidth = 48
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         valid_i,
-    input  logic                         window_i,
-    input  logic  [     HmTimeWidth-1:0] time_i,
-    input  logic  [   HmMetricWidth-1:0] metric_i,
-    input  logic  [  MagnitudeWidth-1:0] magnitude_i,
-    input  logic  [       GateWidth-1:0] gate_i,
-    input  logic  [HmThresholdWidth-1:0] threshold_i,
-    input  logic  [  HmPlateauWidth-1:0] plateau_i,
-    input  logic  [  HmFftLog2Width-1:0] fft_log2_i,
-    output logic                         cand_valid_o,
-    output cand_t                        cand_o,
-    output logic                         false_alarm_o,
-    output logic                         armed_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               valid_i,
+    input  logic                               window_i,
+    input  logic        [     HmTimeWidth-1:0] time_i,
+    input  logic        [   HmMetricWidth-1:0] metric_i,
+    input  logic signed [       PeakWidth-1:0] peak_i,
+    input  logic        [       GateWidth-1:0] gate_i,
+    input  logic        [HmThresholdWidth-1:0] threshold_i,
+    input  logic        [  HmPlateauWidth-1:0] plateau_i,
+    input  logic        [  HmFftLog2Width-1:0] fft_log2_i,
+    output logic                               cand_valid_o,
+    output cand_t                              cand_o,
+    output logic                               false_alarm_o,
+    output logic                               armed_o
 );
   localparam int unsigned HoldMinLog2 = 4;
   localparam int unsigned HoldShift = 4;
@@ -32,8 +32,6 @@ module hm_detect_plateau
   localparam logic [RunWidth-1:0] RunMax = '1;
   localparam logic signed [GateSumWidth-1:0] GateSumMax = {1'b0, {(GateSumWidth - 1) {1'b1}}};
   localparam logic signed [GateSumWidth-1:0] GateSumMin = {1'b1, {(GateSumWidth - 1) {1'b0}}};
-  localparam int unsigned BarWidth = MagnitudeWidth + 1;
-  localparam int unsigned BoxVectors = 3;
 
   typedef enum logic [1:0] {
     StateIdle   = 2'd0,
@@ -47,9 +45,9 @@ module hm_detect_plateau
   logic [RunWidth-1:0] run_d;
   logic [HoldWidth-1:0] since_q;
   logic [HoldWidth-1:0] since_d;
-  logic [BarWidth-1:0] bar_q;
-  logic [BarWidth-1:0] bar_d;
-  logic [BarWidth-1:0] bar_next;
+  logic signed [PeakWidth-1:0] best_q;
+  logic signed [PeakWidth-1:0] best_d;
+  logic beats_best;
   logic [HmTimeWidth-1:0] peak_time_q;
   logic [HmTimeWidth-1:0] peak_time_d;
   logic [HmMetricWidth-1:0] peak_metric_q;
@@ -68,9 +66,6 @@ module hm_detect_plateau
   logic raise;
   logic false_alarm;
   logic [HmTimeWidth-1:0] lead;
-  logic [BoxVectors-2:0] window_prev_q;
-  logic [HmMetricWidth-1:0] metric_prev_q;
-  logic box_window;
 
   logic cand_valid_q;
   cand_t cand_q;
@@ -98,23 +93,8 @@ module hm_detect_plateau
     end
   end
 
-  // Track the window and metric of the vectors in the magnitude sum
-  assign box_window = window_i && (window_prev_q == '1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_prev_q <= '0;
-      metric_prev_q <= '0;
-    end else if (valid_i) begin
-      window_prev_q <= {window_prev_q[BoxVectors-3:0], window_i};
-      metric_prev_q <= metric_i;
-    end
-  end
-
-  // Raise the bar by 1/N of a new peak
-  // A later vector must beat the peak by this margin, which keeps the noisier late side of the
-  // triangle from pulling the peak late.
-  assign bar_next = BarWidth'(magnitude_i) + BarWidth'(magnitude_i >> fft_log2_i);
+  // Compare with the peak so far
+  assign beats_best = (peak_i > best_q);
 
   // Step once per vector
   always_comb begin
@@ -122,7 +102,7 @@ module hm_detect_plateau
     run_d = run_q;
     since_d = since_q;
     gate_sum_d = gate_sum_q;
-    bar_d = bar_q;
+    best_d = best_q;
     peak_time_d = peak_time_q;
     peak_metric_d = peak_metric_q;
     raise = 1'b0;
@@ -130,7 +110,7 @@ module hm_detect_plateau
     if (valid_i) begin
       // Park the search while the window is invalid so that a plateau already under way
       // when the window fills cannot raise a candidate from a truncated peak
-      if (!box_window) begin
+      if (!window_i) begin
         state_d = StateRaised;
         run_d   = '0;
       end else begin
@@ -141,20 +121,20 @@ module hm_detect_plateau
               run_d = RunWidth'(1);
               since_d = '0;
               gate_sum_d = gate_first;
-              bar_d = bar_next;
+              best_d = peak_i;
               peak_time_d = time_i;
-              peak_metric_d = metric_prev_q;
+              peak_metric_d = metric_i;
             end
           end
           StateAbove: begin
             if (above) begin
               run_d = (run_q == RunMax) ? run_q : run_q + 1'b1;
-              if (BarWidth'(magnitude_i) > bar_q) begin
+              if (beats_best) begin
                 since_d = '0;
                 gate_sum_d = gate_first;
-                bar_d = bar_next;
+                best_d = peak_i;
                 peak_time_d = time_i;
-                peak_metric_d = metric_prev_q;
+                peak_metric_d = metric_i;
               end else begin
                 since_d = (since_q < hold_len) ? since_q + 1'b1 : since_q;
                 gate_sum_d = gate_next;
@@ -195,7 +175,7 @@ module hm_detect_plateau
       run_q         <= '0;
       since_q       <= '0;
       gate_sum_q    <= '0;
-      bar_q         <= '0;
+      best_q        <= '0;
       peak_time_q   <= '0;
       peak_metric_q <= '0;
     end else begin
@@ -203,14 +183,14 @@ module hm_detect_plateau
       run_q         <= run_d;
       since_q       <= since_d;
       gate_sum_q    <= gate_sum_d;
-      bar_q         <= bar_d;
+      best_q        <= best_d;
       peak_time_q   <= peak_time_d;
       peak_metric_q <= peak_metric_d;
     end
   end
 
-  // Coarse start is the window start of the middle vector of the peak sum
-  assign lead = HmTimeWidth'(1) << (fft_log2_i + 1'b1);
+  // Coarse start is the start of the window that ends at the peak
+  assign lead = (HmTimeWidth'(1) << (fft_log2_i + 1'b1)) - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -221,7 +201,7 @@ module hm_detect_plateau
       cand_valid_q  <= raise;
       false_alarm_q <= false_alarm;
       if (valid_i) begin
-        armed_q <= box_window && (arm_level || state_d == StateAbove || raise);
+        armed_q <= window_i && (arm_level || state_d == StateAbove || raise);
       end
     end
   end
@@ -254,7 +234,7 @@ module hm_detect_plateau
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) raise |-> state_q == StateAbove);
   a_raised_waits :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
-      state_q == StateRaised && !(valid_i && (!box_window || !arm_level))
+      state_q == StateRaised && !(valid_i && (!window_i || !arm_level))
       |=> state_q == StateRaised);
   a_state_legal :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) state_q != 2'd3);
@@ -268,6 +248,12 @@ module hm_detect_plateau
   a_raise_held :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
       raise && above |-> since_d == hold_len);
+
+  // The peak holds the largest peak quantity of the plateau
+  a_peak_largest :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      valid_i && window_i && state_q == StateAbove && above |-> best_d >= peak_i);
+
   a_armed_with_cand :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0) cand_valid_o |-> armed_o);
   /* verilator lint_on SYNCASYNCNET */

@@ -113,20 +113,25 @@ def reset_stream(n, cp, antennas, snr_db, seed, scale=350.0, cut=30, tail=64):
     return _quantize(pieces, scale), starts, constant_start, constant_length
 
 
-def train(fft_log2, half, antennas, snr_db, gaps, bursts, seed, symbols=2):
+def train(fft_log2, half, antennas, snr_db, gaps, bursts, seed, symbols=2, cp=None):
     """ADC codes (lists per antenna) of air-interface bursts and their starts.
 
     Each burst after the first starts gaps[0] to gaps[1] vectors after the last sample of the one
-    before, with QPSK data, CP = N/8, pilot pairs at the band edges and a carrier offset over the
-    acquisition range.
+    before, with QPSK data, CP = N/8 unless `cp` is given, pilot pairs at the band edges and a
+    carrier offset over the acquisition range. An SNR of None sends the bursts without noise.
     """
     size = 1 << fft_log2
-    rng = np.random.default_rng([fft_log2, half, antennas, int(snr_db), seed, gaps[1]])
+    key = [fft_log2, half, antennas, 1000 if snr_db is None else int(snr_db), seed, gaps[1]]
+    if cp is not None and cp != size // 8:
+        key.append(cp)
+    else:
+        cp = size // 8
+    rng = np.random.default_rng(key)
     pieces = [[] for _ in range(antennas)]
     starts = []
     cursor = 0
     for number in range(bursts):
-        cfg = airif.make_config(fft_log2=fft_log2, cp_len=size // 8, occ_half=half, pilot_bin=[-half, half - 1],
+        cfg = airif.make_config(fft_log2=fft_log2, cp_len=cp, occ_half=half, pilot_bin=[-half, half - 1],
                                 modulation=airif.QPSK, ant_mask=(1 << antennas) - 1, num_symbols=symbols)
         burst = airif.build_burst(cfg, rng)
         lead = 3 * size if number == 0 else int(rng.integers(gaps[0], gaps[1] + 1))

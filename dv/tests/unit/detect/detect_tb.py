@@ -207,7 +207,7 @@ async def reset_mid_plateau(dut):
     changes = [(deciding_vector(clock), level) for clock, level in armed_changes]
     dut._log.info("armed_o changes (vector, level): %s", changes)
     after = [c for c in changes if c[0] >= constant]
-    expected = [(constant + 2 * n + 1, 1), (restart_vector, 0), (restart_vector + n + 1, 1)]
+    expected = [(constant + 2 * n - 1, 1), (restart_vector, 0), (restart_vector + n - 1, 1)]
     assert after[:3] == expected, f"armed_o changes {after[:3]}, expected {expected}"
     dut._log.info("window valid from the refill rule after release and from the N-th vector after the restart")
 
@@ -224,13 +224,15 @@ async def reset_mid_plateau(dut):
 
 @cocotb.test()
 async def candidate_in_window(dut):
-    """Every burst raises one candidate whose coarse start is within W/2 - 1 = 7 vectors of its start."""
+    """Every burst raises one candidate whose coarse start is within W/2 - 1 vectors of its start."""
     truth = json.loads(os.environ["HM_DETECT_TRUTH"])
     n, starts = truth["n"], truth["starts"]
+    tolerance = truth["acq_window"] // 2 - 1
     await start(dut, config(truth["fft_log2"], truth["mask"], truth["threshold"], truth["plateau"]),
                 truth["antennas"])
-    dut._log.info("playing %d bursts, N = %d, H = %d, %d antennas, %.0f dB, %d to %d vectors apart",
-                  len(starts), n, truth["half"], truth["antennas"], truth["snr_db"], *truth["gaps"])
+    dut._log.info("playing %d bursts, N = %d, H = %d, %d antennas, %.0f dB, %d to %d vectors apart, W = %d",
+                  len(starts), n, truth["half"], truth["antennas"], truth["snr_db"], *truth["gaps"],
+                  truth["acq_window"])
     found = await collect(dut, len(starts))
     errors = []
     for cand in found:
@@ -238,7 +240,7 @@ async def candidate_in_window(dut):
         nearest = min(range(len(starts)), key=lambda i: abs(offsets[i]))
         errors.append((nearest, offsets[nearest]))
     dut._log.info("candidates as (burst, coarse-start error): %s", errors)
-    assert all(abs(e) <= 7 for _, e in errors), f"coarse start outside the window: {errors}"
+    assert all(abs(e) <= tolerance for _, e in errors), f"coarse start outside the window: {errors}"
     assert sorted(b for b, _ in errors) == list(range(len(starts))), f"not one candidate per burst: {errors}"
     # The vector whose last sample was on the input 27 clocks before the pulse raised the candidate
     antennas = truth["antennas"]
@@ -247,7 +249,7 @@ async def candidate_in_window(dut):
     expected = [tuple(c) for c in truth["expected"]]
     assert seen == expected, f"candidates {seen}, model {expected}"
     assert dut.false_alarms_o.value.to_unsigned() == truth["alarms"], "false alarms differ from the model"
-    dut._log.info("every coarse start within 7 vectors, candidates equal to the model's")
+    dut._log.info("every coarse start within %d vectors, candidates equal to the model's", tolerance)
 
 
 @cocotb.test()

@@ -82,29 +82,37 @@ def test_detect_reset():
     )
 
 
-# Trains whose rising side stalls S, as (log2 N, H, antennas, SNR, gap range, bursts, seed): a narrow
-# band at N = 2048, bursts that start right after the previous one at N = 2048 and 512, and a narrow
-# band at 10 dB, where the stall is buried in noise
+# Trains whose rising side is weak or stalls, as (log2 N, H, antennas, SNR, gap range, bursts, seed, CP, W): a
+# narrow band at N = 2048, bursts that start right after the previous one at N = 2048 and 512, and a narrow
+# band at 10 dB, where the weak stretches are buried in noise
 TRAINS = {
-    "narrow_2048": (11, 32, 4, 35.0, (2304, 4096), 4, 0),
-    "follow_2048": (11, 200, 1, 35.0, (0, 64), 10, 0),
-    "follow_512": (9, 32, 2, 35.0, (0, 512), 10, 2),
-    "narrow_512_10db": (9, 32, 1, 10.0, (576, 1024), 8, 2),
-    "narrow_1024_10db": (10, 35, 1, 10.0, (1152, 2048), 8, 0),
-    "follow_narrow_2048_10db": (11, 32, 4, 10.0, (0, 2048), 6, 0),
+    "narrow_2048": (11, 32, 4, 35.0, (2304, 4096), 4, 0, None, 16),
+    "follow_2048": (11, 200, 1, 35.0, (0, 64), 10, 0, None, 16),
+    "follow_512": (9, 32, 2, 35.0, (0, 512), 10, 2, None, 16),
+    "narrow_512_10db": (9, 32, 1, 10.0, (576, 1024), 8, 2, None, 16),
+    "narrow_1024_10db": (10, 35, 1, 10.0, (1152, 2048), 8, 0, None, 16),
+    "follow_narrow_2048_10db": (11, 32, 4, 10.0, (0, 2048), 6, 0, None, 16),
 }
+
+# Trains where the entering pairs after the apex lean along P (H = 53 at CP = N/4, a symbol period apart) or the
+# top of the triangle is flat (the widest band, and H = 123 back to back), checked against the smallest window
+TRAINS.update({
+    "lean_2048_cp512": (11, 53, 4, 30.0, (2560, 2560), 4, 0, 512, 8),
+    "widest_2048_w8": (11, 895, 4, 32.0, (2304, 2304), 4, 2, 256, 8),
+    "back_to_back_1024_w8": (10, 123, 1, 35.0, (0, 0), 8, 1, 183, 8),
+})
 FULL_TRAINS = ("narrow_1024_10db", "follow_narrow_2048_10db")
 
 
 @pytest.mark.parametrize("name", [pytest.param(n, marks=pytest.mark.full) if n in FULL_TRAINS else n for n in TRAINS])
 def test_detect_candidate_window(name):
-    """Coarse start within W/2 - 1 of the burst start where S stalls on the rising side."""
-    fft_log2, half, antennas, snr_db, gaps, bursts, seed = TRAINS[name]
+    """Coarse start within W/2 - 1 of the burst start where the correlation rises unevenly or has a flat top."""
+    fft_log2, half, antennas, snr_db, gaps, bursts, seed, cp, window = TRAINS[name]
     n = 1 << fft_log2
     folder = BUILD / AREA
     folder.mkdir(parents=True, exist_ok=True)
     print(f"generating {bursts} bursts at N = {n}, H = {half}, {antennas} antennas, {snr_db} dB")
-    re, im, starts = train(fft_log2, half, antennas, snr_db, gaps, bursts, seed)
+    re, im, starts = train(fft_log2, half, antennas, snr_db, gaps, bursts, seed, cp=cp)
     stimulus = folder / f"{name}.hex"
     length = write_hex(stimulus, interleave(re, im))
 
@@ -113,7 +121,7 @@ def test_detect_candidate_window(name):
     corr = detect.correlate(re, im, n)
     expected, alarms = detect.plateau(corr, np.full(count, n), np.full(count, 0x4000), np.full(count, 16))
     truth = dict(n=n, fft_log2=fft_log2, half=half, antennas=antennas, mask=(1 << antennas) - 1, snr_db=snr_db,
-                 gaps=list(gaps), threshold=0x4000, plateau=16, starts=starts, alarms=len(alarms),
+                 gaps=list(gaps), acq_window=window, threshold=0x4000, plateau=16, starts=starts, alarms=len(alarms),
                  expected=[(c.time, c.coarse_start, c.peak_metric) for c in expected])
     print(f"wrote {length} samples, the model raises {len(expected)} candidates, running the detector")
     run_cocotb(
@@ -168,12 +176,12 @@ def test_detect_candidate_sweep():
                                                                  (10.0, 35.0), (False, True)):
         n = 1 << log2
         gaps = (0, n) if close else (n + n // 8, 2 * n)
-        cases.append((log2, half, antennas, snr_db, gaps, 5, 6))
+        cases.append((log2, half, antennas, snr_db, gaps, 5, 6, n // 8))
     bad = []
     for done, case in enumerate(cases, 1):
-        _, (early, late, missed, _) = run_case(case)
-        if early or late or missed:
-            bad.append((case, early, late, missed))
+        _, (_, wide, missed, _, _) = run_case(case)
+        if wide or missed:
+            bad.append((case, wide, missed))
         if done % 20 == 0:
             print(f"{done} of {len(cases)} trains, {len(bad)} with a candidate outside the window")
     assert not bad, f"trains with a candidate outside the window: {bad}"
