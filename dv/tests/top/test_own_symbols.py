@@ -105,8 +105,20 @@ TAPS_TRAINS = [
     ("small", 0x1000, 20.0, 4, 27, 0, 20),
 ]
 
+# Burst 12 of a four-tap train on four antennas, whose own data symbol 1 locks 3,077 vectors after its start
+# with 0.62 of its lock metric
+TAPS_LARGE = [
+    ("large", 0x2000, 20.0, 4, 6, 12, 1),
+]
+
 
 @pytest.mark.full
 @pytest.mark.parametrize("build,lock,snr_db,pairs,seed,first,bursts", TAPS_TRAINS, ids=[taps_id(c) for c in TAPS_TRAINS])
 def test_own_symbols_taps_train(build, lock, snr_db, pairs, seed, first, bursts):
+    run_taps(taps_id((build, lock, snr_db, pairs, seed, first, bursts)), build, lock, snr_db, pairs, seed, first, bursts)
+
+
+@pytest.mark.full
+@pytest.mark.parametrize("build,lock,snr_db,pairs,seed,first,bursts", TAPS_LARGE, ids=[taps_id(c) for c in TAPS_LARGE])
+def test_own_symbols_taps_large(build, lock, snr_db, pairs, seed, first, bursts):
     run_taps(taps_id((build, lock, snr_db, pairs, seed, first, bursts)), build, lock, snr_db, pairs, seed, first, bursts)
