@@ -1533,6 +1533,108 @@ antennas of the small build receive the same samples as antennas 0 and 1
 of the large build on the same seed, so a seed does not give the two
 builds independent noise.
 
+Four-tap channel at N = 512
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cocotb test ``own_symbols_taps`` checks the same promise in the
+four-tap channel, for which the Acquisition section (Decision) asks for
+ACQ_LOCK 0x2000 or lower. The set is N = 512, CP = 64, H = 32, two pilot
+pairs at -32 and 31 or four at -32, -11, 10 and 31, QPSK, span 1, S = 6,
+every antenna of the build at R = 4, ``det_threshold`` 0x2000 and
+``det_plateau`` 16. ACQ_LOCK (0x2000 or 0x1000) is written after the
+commit. Every burst passes the four-tap channel of the Acquisition section
+with Rayleigh taps drawn per antenna and burst, gets AWGN of 15 or 20 dB per
+antenna and its own offset over the guaranteed range. Bursts are 1,152
+vectors (two symbol periods) apart, and the LLR output is always ready.
+The generator of each burst is seeded by the seed, the burst's number, the
+pilot count and the SNR, so a run of some bursts repeats them sample for
+sample, as above.
+
+In this channel a burst can miss lock, lock up to 12 vectors late on a
+later path, and lose bits in a fade, and the symbols of a burst that missed
+lock can raise a false lock that nothing guards against. A burst whose
+LB_START lies within 16 vectors of a sent start is therefore counted as
+that burst, and a run passes only when:
+
+* every such burst closes once, with CAUSE 0 and 6 symbols, and leaves
+  symbols 0 to 5 once, in order, with its tag, one beat per data
+  subcarrier, the first and last flags, no abort record and at most 15%
+  wrong hard decisions,
+* no other burst is admitted with a start between the start of such a burst
+  and the end of its last data symbol,
+* at least three quarters of the sent bursts are admitted at their own
+  start,
+* CNT_BURSTS rises by the number of bursts that close, every burst id in
+  the records closes in the last-burst registers, CNT_ABORTS and
+  CNT_DROPPED_SYMBOLS agree with the cut bursts there, and CNT_OVERFLOWS
+  and CNT_CHEST_ERRORS do not rise.
+
+False locks outside these spans, missing locks and false alarms are logged
+and not checked. The test uses no scoreboard ranking, because a missing lock
+would shift the order of the burst ids.
+
+The seeds were picked by hand with the front end of the receiver model
+(detector, acquisition and fine estimate), from seeds 1 to 30 of each
+setting on the small build and 1 to 15 on the large. In every picked train at least one
+burst has an own lock that the lock guard of this release admits, and every
+burst that locks at its start has its fine offset within half a subcarrier
+of the sent one, so that a coherence cut of a true burst cannot stand in for
+the outcome checked here.
+
+=====================================  ===============================================================
+test                                   what it checks
+=====================================  ===============================================================
+test_own_symbols_taps_short            burst 0 of the train of seed 4 on the small build at ACQ_LOCK
+                                       0x2000, 15 dB and four pairs, whose own data symbol 0 locks
+                                       2,337 vectors after its start with 0.59 of its lock metric
+test_own_symbols_taps_train            ``make test-full`` only. Whole trains of 20 bursts on the small
+                                       build, one seed for each ACQ_LOCK, SNR and pilot count (table
+                                       below), the seed of the short case among them
+test_own_symbols_taps_large            ``make test-full`` only. Burst 12 of the train of seed 6 on the
+                                       large build at ACQ_LOCK 0x2000, 20 dB and four pairs, whose own
+                                       data symbol 1 locks 3,077 vectors after its start with 0.62 of
+                                       its lock metric
+=====================================  ===============================================================
+
+The table gives, for every node of test_own_symbols, the bursts that an own lock preempted
+(LB_RESULT symbols and CAUSE 1) and the own lock that was then admitted,
+with the ratio of its acquisition lock metric to that of its burst in the
+model. Every own lock that was admitted was then cut by the coherence check
+(CAUSE 6) with none valid. The second column is the RTL whose lock guard
+compares the acquisition metrics (Control unit section, Burst end and
+cuts), the third the RTL whose guard compares the detector's candidate
+metrics. Every burst of every train was admitted at its own start on both.
+The run times are those of the passing runs, one simulation each on the
+small build, or on the large build for the last row, without the build.
+
+==========================================  ==================================================  ==========  ======
+node                                        guard on the acquisition metrics                    guard on    run
+                                                                                                detector    time
+                                                                                                metrics
+==========================================  ==================================================  ==========  ======
+taps_short[small_2000_15db_p4_s4_b0_1]      burst 0 to 0 symbols by its data symbol 0 (+2,337,  passes      10 s
+                                            0.59)
+taps_train[small_2000_15db_p2_s12_b0_20]    burst 9 to 0 symbols by its CES2 (+1,756, 0.71)     passes      170 s
+taps_train[small_2000_15db_p4_s4_b0_20]     burst 0 as in the short case, burst 17 to 1 symbol  passes      190 s
+                                            by its data symbol 1 (+2,951, 0.62)
+taps_train[small_2000_20db_p2_s3_b0_20]     burst 3 to 3 symbols by its data symbol 3 (+4,439,  passes      145 s
+                                            0.89)
+taps_train[small_2000_20db_p4_s23_b0_20]    burst 11 whole, then its data symbol 4 (+4,615,     passes      140 s
+                                            0.80) admitted after its close
+taps_train[small_1000_15db_p2_s13_b0_20]    burst 2 to 3 symbols by its data symbol 3 (+4,471,  passes      165 s
+                                            0.60)
+taps_train[small_1000_15db_p4_s5_b0_20]     burst 8 to 0 symbols by its data symbol 0 (+2,440,  passes      190 s
+                                            0.54), burst 15 to 3 symbols by its data symbol 3
+                                            (+4,431, 0.59)
+taps_train[small_1000_20db_p2_s20_b0_20]    burst 13 to 3 symbols by its data symbol 3          passes      145 s
+                                            (+4,354, 0.68), burst 15 to 2 symbols by its data
+                                            symbol 2 (+3,475, 0.50)
+taps_train[small_1000_20db_p4_s27_b0_20]    burst 0 to 1 symbol by its data symbol 1 (+2,898,   passes      140 s
+                                            0.52)
+taps_large[large_2000_20db_p4_s6_b12_1]     burst 12 to 1 symbol by its data symbol 1 (+3,077,  passes      10 s
+                                            0.62)
+==========================================  ==================================================  ==========  ======
+
 Replay tests
 ------------
 
