@@ -162,14 +162,16 @@ previous burst has ended.
 
 A burst that starts inside the CES or data symbols of the last admitted
 burst, at least 5N/2 vectors after its start and before the last N vectors
-of its last data symbol, is taken only when its acquisition lock metric is
-at least half of that burst's, and then cuts it. Otherwise the new burst is
-dropped like a missing lock (CNT_MISSING_LOCKS and MISSING_LOCK) and the
-burst before it continues. This keeps the candidates that a burst's own CES
-and data symbols raise from cutting it, or from opening a burst that was
-never sent when they lock after its last record has left (Control unit
-section, Burst end and cuts). It does not apply once that burst has been
-cut, or 4N vectors after the end of its last symbol.
+of its last data symbol, is taken only when its detection metric (the
+normalized delay-correlation metric that ``det_threshold`` is compared
+with, at the detector's peak) is at least half of that burst's, and then
+cuts it. Otherwise the new burst is dropped like a missing lock
+(CNT_MISSING_LOCKS and MISSING_LOCK) and the burst before it continues.
+This keeps the candidates that a burst's own CES and data symbols raise
+from cutting it, or from opening a burst that was never sent when they
+lock after its last record has left (Control unit section, Burst end and
+cuts). It does not apply once that burst has been cut, or 4N vectors after
+the end of its last symbol.
 
 A burst that starts inside the training block of the burst before it
 gives that block one of three outcomes. The block raises no candidate, or

@@ -85,51 +85,57 @@ these candidates pass the acquisition lock. In the detector and acquisition
 models, with the reset lock threshold, detection thresholds 0x4000 and
 0x2000 and SNRs from 20 dB to noise-free, such locks were found at H = 24
 and below at N = 128, 256 and 512. From H = 32 on, the own symbols of a
-burst still lock at lower lock thresholds, but far below the lock metric
-of the burst, and the guard refuses those below half of it.
+burst still lock at lower lock thresholds, but their candidates have a
+detector metric far below that of the burst's candidate, and the guard
+refuses those below half of it.
 
 The table gives, for det_threshold 0x2000 with det_plateau 16, the bursts
 whose own symbols raised a lock that passed the fine estimate, the largest
-ratio of such a lock's metric to that of its burst, and the bursts that
-one of these locks still preempts with the guard. Each row has 2,160
+ratio of such a lock's detector metric to that of its burst, the largest
+ratio of its acquisition metric to that of its burst, and the bursts that
+one of these locks still preempts with the guard. Each row has 6,480
 bursts in trains of 20, two symbol periods apart, at N = 128, 256 and 512,
 H = 32, 40 and 48 with two and four pilot pairs at the band edges, QPSK,
-smooth_span 1, S = 6, four antennas and SNRs of 10, 15, 20, 30, 40 and
-60 dB per antenna (``lock_ratio_sweep.py`` beside the control unit tests,
-which ``make test`` leaves out because it runs for about an hour on two
-workers). The four-tap channel is the testbench's (Acquisition section).
-Own-symbol locks started no earlier than 2.96N after their burst.
+smooth_span 1, S = 6, one, two and four antennas and SNRs of 10, 15, 20,
+30, 40 and 60 dB per antenna (``lock_ratio_sweep.py`` beside the control
+unit tests, which ``make test`` leaves out because it runs for about an
+hour on four workers). The four-tap channel is the testbench's
+(Acquisition section). Own-symbol locks started no earlier than 2.93N
+after their burst.
 
-========  ==============  ===================  =============  =============
-ACQ_LOCK  channel         bursts with an own   largest        still
-                          lock                 ratio          preempted
-========  ==============  ===================  =============  =============
-0x2000    AWGN            39                   0.28           0
-0x1000    AWGN            58                   0.29           0
-0         AWGN            60                   0.28           0
-0x2000    four-tap        16                   0.88           3 (N = 512)
-0x1000    four-tap        66                   1.21           8
-0         four-tap        88                   0.61           5
-========  ==============  ===================  =============  =============
+========  ========  ==============  =============  =============  =========
+ACQ_LOCK  channel   bursts with an  largest        largest        still
+                    own lock        detector       acquisition    preempted
+                                    ratio          ratio
+========  ========  ==============  =============  =============  =========
+0x2000    AWGN      93              0.26           0.29           0
+0x1000    AWGN      172             0.31           0.27           0
+0         AWGN      181             0.24           0.27           0
+0x2000    four-tap  209             0.33           1.35           0
+0x1000    four-tap  383             0.34           1.75           0
+0         four-tap  423             0.33           1.65           0
+========  ========  ==============  =============  =============  =========
 
 In trains of 60 bursts at N = 128, CP = 16, H = 32 with two pilot pairs at
 the band edges, ACQ_LOCK 0x2000, AWGN of 25 to 60 dB in steps of 5 dB and
-four and two antennas, 69 of 3,840 bursts had an own-symbol lock, the
-largest ratio was 0.26, and the guard refuses every one of them.
+four and two antennas, 44 of 3,840 bursts had an own-symbol lock, the
+largest detector ratio was 0.28, and the guard refuses every one of them.
 
-The sweeps ran with the start and metric terms of the guard, before the
-exception for the last N vectors of the last symbol and the guard of a
-closed record were added. The exception can only let through an
-own-symbol lock whose window reaches past the end of the burst, and the
-closed-record guard refuses more locks, not fewer. Higher detection
+The sweeps apply the start and metric terms of the guard only. The
+exception for the last N vectors of the last symbol can only let through
+an own-symbol lock whose window reaches past the end of the burst, and the
+guard of a closed record refuses more locks, not fewer. Higher detection
 thresholds raise fewer of these candidates but were not swept.
 
-The bound therefore holds in AWGN at det_threshold 0x2000 with every
-ACQ_LOCK from 0x2000 down to 0, and in the four-tap channel at ACQ_LOCK
-0x2000 for N = 128 and 256. It does not hold in the four-tap channel at N =
-512 or at ACQ_LOCK below 0x2000. There a burst that locks weakly, close to
-the lock threshold, can have own-symbol locks above half of its metric,
-which still preempt it.
+The guard therefore keeps every own-symbol lock out in AWGN and in the
+four-tap channel, at N = 128, 256 and 512, H = 32, 40 and 48 with two and
+four pilot pairs at the band edges, one, two and four antennas and SNRs
+from 10 to 60 dB per antenna, at det_threshold 0x2000 with ACQ_LOCK
+0x2000, 0x1000 and 0. The largest detector ratio, 0.34, is about two
+thirds of the bound of one half. A guard on the acquisition metric would
+not hold in the four-tap channel, where a burst's acquisition metric can
+fall towards the lock threshold while those of its own-symbol locks do
+not (ratios up to 1.75 in the table).
 
 The two replay rules make sure that a block-mode set can be stored and
 replayed at all. Whether one burst is stored is decided at its
@@ -427,10 +433,14 @@ leaves the old burst untouched. The new burst uses the slot that was
 active at its own candidate, which may differ from the old burst's slot.
 
 The lock guard keeps a burst's own symbols from preempting it. The stream
-record keeps the start s_rec and the lock metric m_rec (``peak_metric`` of
-the acquisition result) of its burst. When the cut search of a lock is
-done and would cut the record (it keeps fewer than k symbols), the lock is
-refused if, at the start of that clock,
+record keeps the start s_rec and the detector metric d_rec of its burst.
+d_rec is the ``peak_metric`` of the candidate that the sequencer took for
+the burst, which is M16 of the detector at its peak (Detector section). The
+sequencer latches it when it takes the candidate and moves it into the
+record at admission. An admission in the clock that takes the next
+candidate therefore uses the earlier candidate's metric. When the cut
+search of a lock is done and would cut the record (it keeps fewer than k
+symbols), the lock is refused if, at the start of that clock,
 
 * the record has not been cut, by any cause above or by a replay abort,
   also by a cut that hm_eq ignores,
@@ -439,14 +449,14 @@ refused if, at the start of that clock,
 * the lock does not start in the last N vectors of the record's last data
   symbol, that is, the search did not end at c = S - 1 with
   s_new + N >= e(S - 1) + σ in 24-bit two's complement, and
-* 2 m_new < m_rec, where m_new is the new lock's ``peak_metric``, compared
-  as 17-bit unsigned numbers.
+* 2 d_new < d_rec, where d_new is the ``peak_metric`` of the new lock's
+  candidate, compared as 17-bit unsigned numbers.
 
 The record keeps guarding its own symbols after its last record has left,
 because a lock in its last data symbols can finish acquisition after the
 close. A lock is then also refused when the record closed normally (it was
 never cut and all S data symbols arrived), s_new - s_rec >= 5N/2,
-s_new + N - (e(S - 1) + σ) < 0 and 2 m_new < m_rec, all as above. This
+s_new + N - (e(S - 1) + σ) < 0 and 2 d_new < d_rec, all as above. This
 guard lapses once a sample with a time index at or after e(S) + σ + 4N has
 arrived, and the next admission replaces the record.
 
@@ -456,30 +466,40 @@ MISSING_LOCK, and nothing is admitted or cut. A cut or the close of the
 record in the same clock does not lift the guard. A lock that keeps k
 symbols or more, one on a record that was cut before, one that starts less
 than 5N/2 after the record, one in the last N vectors of its last symbol
-and one with at least half of the record's metric are admitted and preempt
-as above.
+and one with at least half of the record's detector metric are admitted and
+preempt as above. The acquisition ``peak_metric`` plays no part in the
+guard.
 
-A burst locks near (SNR/(1 + SNR))\ :sup:`2` in AWGN, and lower in a
-dispersive channel (Acquisition section). The candidates that its own CES
-and data symbols raise lock far lower, and in the models none of them
-started earlier than 2.96N after the burst's start (Validation section). A
-new burst that cuts the record's training block at x locks the cut block
-at s - N/2 when x is near s + 3N/2, or at s when x is near s + 2N
-(Acquisition section, Training block cut by a new burst). It therefore
-starts at most about 2N + W/2 after the record's start and locks within
-the delay spread of the channel after its own start, so the guard never
-refuses it, whatever the two metrics. In a dispersive channel its metric
-can be far below the cut block's, which is why the guard needs the start
-as well. A burst that starts right after the record can lock a few
-vectors early, inside the record's last symbol, and with a metric of less
-than half when it is weaker. The window of an own-symbol lock must lie
-inside the burst, so no own-symbol lock starts in the last N vectors of
-the last symbol, and the guard leaves that part out. A record that is itself a false
-lock (on noise, or on the symbols of a burst that missed lock) is preempted
-by every later burst that locks with at least half of its metric. A burst
-that starts inside the data symbols of a genuine burst, which the interface
-document asks transmitters to avoid, preempts it only with at least half of
-its lock metric, and is otherwise lost as a missing lock.
+A burst's candidate has a detector metric near (SNR/(1 + SNR))\ :sup:`2`,
+in a dispersive channel as well, because the detector correlates at a lag
+of N and the channel keeps the two copies of the training block equal. The
+candidates that its own CES and data symbols raise stay far lower, and in
+the models none of them started earlier than 2.93N after the burst's start
+(Validation section). The acquisition metric cannot tell the two apart,
+because a burst's acquisition metric falls towards the lock threshold in a
+dispersive channel (Acquisition section) while those of its own-symbol
+locks do not. A new burst that cuts the record's training block at x
+locks the cut block at s - N/2 when x is near s + 3N/2, or at s when x is
+near s + 2N (Acquisition section, Training block cut by a new burst). It
+therefore starts at most about 2N + W/2 after the record's start and locks
+within the delay spread of the channel after its own start, so the guard
+never refuses it, whatever the two metrics. Its detector metric can be
+below half of the cut block's when it is much the weaker of the two, which
+is why the guard needs the start as well. A burst that starts right after
+the record can lock a few vectors early, inside the record's last symbol,
+and with less than half of the record's detector metric when it is much
+weaker. The window of an own-symbol lock must lie inside the burst, so no
+own-symbol lock starts in the last N vectors of the last symbol, and the
+guard leaves that part out. A record that is itself a false lock (on
+noise, or on the symbols of a burst that missed lock) is preempted by
+every later burst with at least half of its detector metric.
+
+The guard has a cost. A burst that starts inside the data symbols of a
+genuine burst, which the interface document asks transmitters to avoid,
+preempts it only with at least half of that burst's detector metric, and
+is otherwise lost as a missing lock. The earlier burst's samples lower the
+new burst's detector metric, so the new burst must arrive about 4 dB
+stronger than the earlier one when both are well above the noise.
 
 A second cut by a preemption is sent like the first, with the record's
 slot on ``cut_slot_o``. hm_eq keeps the cut that delivers fewer symbols,
