@@ -458,10 +458,13 @@ symmetry centre in two cases only:
   with start s.
 
 Anywhere else the result has locked = 0 and counts as a missing lock. Where
-it falls depends on the data and the noise as well as on ``det_plateau``.
+it falls depends on the data and the noise as well as on ``det_plateau``,
+because a longer plateau gives the peak more vectors in which to move.
 With N = 512, four antennas at 30 dB and x = s + 3N/2, for example, the
-block locks on the junction at ``det_plateau`` 16 and misses lock at 32,
-because the longer plateau lets the peak move 31 vectors later.
+block locks on the junction at ``det_plateau`` 16 and 32. With N = 128,
+CP = 8 and x = s + 2N - 24 the candidate's coarse start is x - 2N, and the
+block misses lock. Both come from the receiver model in the top-level test
+``test_training_cut_by_new_burst``.
 
 The cut block's candidate comes within about N vectors of x, and its
 acquisition and fine estimate normally end before the new burst's

@@ -345,15 +345,17 @@ later. The detector model measures this at 10 dB with the largest legal
 ``det_plateau`` at the highest threshold of two bins (``make test``,
 ``unit/ctrl`` ``test_plateau_model.py``, 30 bursts per row, four antennas,
 CP = N/16, the widest band and offsets across [-N/4, N/4)). The delay is
-counted from 17 vectors after the apex, in clocks at R = 4.
+counted from 17 vectors after the apex, in clocks at R = 4. At N = 512 it
+therefore includes the 16 vectors (64 clocks) by which the hold exceeds
+16, which the candidate step of the budget counts as well.
 
 =====  ===============  ===========  ============  ===========  ========
 N      det_threshold    det_plateau  false alarms  worst delay  margin
 =====  ===============  ===========  ============  ===========  ========
 128    0x4FFF           21           0             8            39
 128    0x8FFF           13           1             16           39
-512    0x4FFF           72           0             8            169
-512    0x8FFF           40           0             44           169
+512    0x4FFF           72           0             60           169
+512    0x8FFF           40           0             60           169
 =====  ===============  ===========  ============  ===========  ========
 
 The rule bounds the latency only. At a high threshold the metric of a

@@ -5,8 +5,9 @@ hm_detect correlates the sample stream with itself at a lag of N vectors
 over a window of N vectors, sums over the antennas and normalizes by the
 energy of the same samples. A metric above the threshold for long enough
 raises a burst candidate whose coarse start comes from the peak of the
-squared correlation magnitude summed over three vectors. The detector runs
-without pause and never stalls its input.
+maximum-likelihood timing metric, the correlation magnitude less a share of
+the window energy. The detector runs without pause and never stalls its
+input.
 
 Ports
 -----
@@ -68,25 +69,31 @@ Q0.16 units as M16, and the arm level is ``det_threshold >> 1``.
 Peak and plateau
 ----------------
 
-The peak quantity is the sum of the full-precision squared magnitude over
-the last three vectors,
+The peak quantity is the timing metric of a repeated block,
 
 .. math::
 
-   S(t) = A(t) + A(t-1) + A(t-2), \qquad A(t) = P_{re}(t)^2 + P_{im}(t)^2
+   L(t) = |P(t)| - \rho\, \frac{E(t)}{2}, \qquad \rho = \frac{7}{8}
 
-which depends only on the signal and not on the normalization. S is valid
-for vector t when the window is valid for t, t - 1 and t - 2. A later vector
-becomes the peak only when it beats the bar that the current peak set,
+which is formed as L = mag(P) - ((7 E) >> 4). The magnitude is a
+two-segment alpha-max-beta-min estimate on the 29-bit components and needs
+no multiplier,
 
 .. math::
 
-   \text{bar} = S_{peak} + \lfloor S_{peak} / N \rfloor
+   \mathrm{mag}(P) = \max\left(a + \lfloor 5b / 32 \rfloor,\;
+   \lfloor 27a / 32 \rfloor + \lfloor 71b / 128 \rfloor\right), \qquad
+   a = \max(|P_{re}|, |P_{im}|), \; b = \min(|P_{re}|, |P_{im}|)
 
-with a strict comparison S(t) > bar.
+where each floor is taken of the integer product, (27 a) >> 5 for example.
+Its error lies between -1.20 % and +1.22 % of \|P\|. mag is 29 bits unsigned
+and L is 30 bits signed. L is valid for vector t when the window is valid
+for t. A later vector becomes the peak when L(t) > L_peak, a strict
+comparison with no margin. The section Coarse start and its bias gives the
+reasons for L.
 
-S alone cannot tell the apex from a stretch of the rising side in which it
-stops growing. S grows only by the pairs that enter the window, and it
+L alone cannot tell the apex from a stretch of the rising side in which it
+stops growing. L grows only by the pairs that enter the window, and it
 stalls where the training block is weak, or where the lagged half of the
 window still holds a previous burst whose products with the new block move
 \|P\| as much as the coherent growth. The entering pair tells the two sides
@@ -119,7 +126,7 @@ pairs lean along P by more than half their energy,
 which holds on the rising side wherever the pairs stand above the noise,
 because there Re(c p*) is close to f \|p\| / 2. After the apex the mean of
 d is f m and D turns positive. The terms c(t) and f(t) are those that enter
-P(t) and E(t), zero while the raw line refills, and Y, L and the threshold
+P(t) and E(t), zero while the raw line refills, and Y, Q and the threshold
 are those of the set in use that travels with vector t.
 
 Where the pairs of a weak stretch are buried in noise, d carries no sign of
@@ -129,10 +136,10 @@ same H is the block at N interpolated, so its weak stretches are twice as
 long. The hold Y is therefore max(16, N/16) vectors: 16 up to N = 256, 32
 at N = 512, 64 at N = 1024 and 128 at N = 2048.
 
-The plateau logic takes one step per vector, and L is 4 ``det_plateau``
-vectors. At a vector whose S is not valid the state is set to raised and
-run to 0, and nothing else changes. At a vector with a valid S the first
-matching row applies:
+The plateau logic takes one step per vector, and the plateau length Q is 4 ``det_plateau``
+vectors. At a vector whose window is not valid the state is set to raised
+and run to 0, and nothing else changes. At a vector with a valid window the
+first matching row applies:
 
 =========  ================================  ==========  ===============================================
 state      condition                         next        action
@@ -140,22 +147,22 @@ state      condition                         next        action
 idle       M16 >= threshold                  above       run = 1, peak at t, since = 0, D = d(t)
 idle       M16 < threshold                   idle
 above      M16 >= threshold                  see below   update run, peak, since and D, test the rule
-above      M16 < threshold and run < L       idle        ``false_alarm_o``
-above      M16 < threshold and run >= L      see below   D = D + d(t), test D and the arm level
+above      M16 < threshold and run < Q       idle        ``false_alarm_o``
+above      M16 < threshold and run >= Q      see below   D = D + d(t), test D and the arm level
 raised     M16 < arm level                   idle
 raised     M16 >= arm level                  raised
 =========  ================================  ==========  ===============================================
 
 In state above with M16 >= threshold, run is incremented first. If
-S(t) > bar the peak moves to t, since becomes 0 and D becomes d(t).
+L(t) > L_peak the peak moves to t, since becomes 0 and D becomes d(t).
 Otherwise since is incremented and D becomes D + d(t), saturated. The
-candidate rule is then tested on these updated values. If run >= L,
+candidate rule is then tested on these updated values. If run >= Q,
 since = Y and D >= 0, the candidate is raised and the state becomes
 raised, otherwise the state stays above. A vector that becomes the peak
 therefore never raises the candidate in its own step. run saturates at
 2047 and since at Y.
 
-In state above with M16 below the threshold and run >= L, D becomes
+In state above with M16 below the threshold and run >= Q, D becomes
 D + d(t), saturated, while run, since and the peak keep their values. If
 D >= 0 the candidate is raised and the state becomes raised. If D < 0 and
 M16 is at or above the arm level, the metric has dipped on the rising side
@@ -170,13 +177,14 @@ When the peak last moved shortly before the end of the signal, D can reach
 0 while M16 is still at or above the threshold, and one candidate is raised
 there with a coarse start inside the signal.
 
-Moving the peak to t sets the peak time to t, the bar from S(t) and the
-peak metric to M16 of vector t - 1. The candidate carries
-``coarse_start = peak time - 2N`` modulo 2^24, which is the window start of
-the middle vector t - 1, and ``peak_metric``. A plateau gives at most one
-candidate, because the detector rearms only when the metric falls below the
-arm level. ``armed_o`` is updated at every vector. It is high after a
-vector with a valid S whose M16 is at or above the arm level, whose step
+Moving the peak to t sets the peak time to t, L_peak to L(t) and the peak
+metric to M16 of vector t. The candidate carries
+``coarse_start = peak time - 2N + 1`` modulo 2^24, which is the first
+vector of the lagged half of the window that ends at the peak, and
+``peak_metric``. A plateau gives at most one candidate, because the
+detector rearms only when the metric falls below the arm level.
+``armed_o`` is updated at every vector. It is high after a vector with a
+valid window whose M16 is at or above the arm level, whose step
 ends in state above or whose step raises the candidate, and low after any
 other vector and in reset. A candidate raised in the dip row can come at a
 vector whose M16 is already below the arm level, and ``armed_o`` is then
@@ -186,22 +194,53 @@ Coarse start and its bias
 -------------------------
 
 The window that ends at t = s + 2N - 1 covers both copies of B exactly, s
-being the burst start. Moving it d vectors earlier replaces d coherent
-pairs with pairs of noise and B, and moving it later replaces d pairs with
-pairs of B and the prefix of CES1. Either way \|P\| falls by d times the
-signal power on average, so without noise \|P\| is a triangle with its apex
-at the burst start. The fall is not uniform from vector to vector, because
-the samples of B that leave and enter the window differ in power. For
-N = 512 the mean profile is nearly flat for one vector on either side of
-the apex and for three vectors from the third one on. The late side is
-noisier than the early side, because its pairs multiply two signal samples.
-The argmax of A alone therefore lands late, sometimes on the flat part
-three to seven vectors after the apex. The three-vector sum smooths the flat
-top, and the bar of 1/N (half the mean relative change of S from one vector
-to the next) keeps a late vector that is only as large as the apex from
-taking the peak. The energy falls on the
-early side only, so M peaks at the same point but is flatter before it,
-which is why the peak search uses S and not M.
+being the burst start, and its vector is the apex. Every step away from the
+apex takes a coherent pair out of the window. Before the apex the pair that
+enters multiplies noise (or an earlier burst) by B, and after it the
+second copy of B by the prefix of CES1.
+
+How a step moves the peak quantity depends on how far the entering pair c,
+of energy f, leans along P. Let the lean be
+lambda = 2 Re(c e^(-j phi)) / f, phi being the angle of P, so that
+lambda = 1 for a coherent pair and \|lambda\| <= 1 for any pair. While
+\|P\| is large against \|c\|, the entering pair changes \|P\| by about
+lambda f / 2 and L by about (lambda - rho) f / 2. After the apex the pair
+that leaves is coherent and lowers L by a further (1 - rho) f' / 2, f'
+being its energy. Without noise every pair before the apex is coherent, so
+L grows up to the apex, and after it L falls except where the entering
+pairs lean by more than rho. \|P\| and \|P\|^2 can grow wherever the lean
+is positive.
+
+The lean after the apex is accidental, but it does not average out within
+the time over which the samples of B and CES1 stay alike. A band of
+half-width H varies over about N/(2H) samples, so in a narrow band the lean
+keeps its sign for tens of vectors. At N = 2048, CP = 512 and H = 53 the
+pairs after the apex lean by 0.84 to 0.92 over the first dozen vectors, and
+\|P\| climbs back to within 0.02 % of its apex value 18 vectors later. A
+peak search on \|P\|^2 summed over three vectors and held by a bar of 1/N
+of the peak puts the coarse start of such a burst 16 or 17 vectors late.
+On the widest band the top of \|P\| is flat instead, because the last
+samples of B add little, and the same search lands up to 6 vectors early.
+
+L charges every entering pair for its energy. It is the metric
+\|gamma\| - rho Phi of "ML Estimation of Time and Frequency Offset in OFDM
+Systems" (van de Beek, Sandell and Borjesson, IEEE Transactions on Signal
+Processing, 1997, Section III), with gamma = P and Phi = E/2. The paper
+takes rho = SNR/(SNR + 1). In noise the expected lean of a coherent pair is
+SNR/(SNR + 1), so the expected slope of L before the apex stays positive
+while rho is below that, which for rho = 7/8 means above about 8.5 dB SNR
+per antenna. Closer to that SNR the slope is small against the noise of L,
+and the peak can land a few vectors off, most often with one antenna. The
+energy falls on the early side only, so M peaks at the same point but is
+flatter before it, which is why the peak search uses L and not M.
+
+The error of the magnitude estimate depends on the angle of P, which is
+nearly constant at the apex, so near the apex it mostly acts as a change of
+rho by about 1.2 %. Where the entering pairs lean by 0.93 to 0.96 for
+several vectors after the apex (N = 2048, CP = N/4 and H = 100 in the
+Results section), L falls by about one part in 10^4 per vector, less than
+the change of the estimate's error as the angle of P drifts. The peak of
+such a burst can then land up to 4 vectors late without noise.
 
 Cut training block
 ------------------
@@ -210,7 +249,7 @@ When a new burst starts at vector x inside the second copy of an earlier
 burst's training block (s + N < x < s + 2N), the windows hold at most
 x - s - N coherent pairs, and the coherent part of P stops growing at
 t = x. Such a block raises a candidate when its metric stays at or above
-the threshold for L vectors with the peak settled Y vectors and D >= 0,
+the threshold for Q vectors with the peak settled Y vectors and D >= 0,
 which depends on the cut, the signal and ``det_plateau``. Its apex lies near x, so the
 coarse start is near x - 2N and not near s. The Acquisition section gives
 what becomes of the candidate.
@@ -248,16 +287,14 @@ The rules for every vector t from r on are:
    raw line the window is therefore valid from t = r + N - 1, the N-th
    vector counted from r. After a refill at r it is valid from
    t = r + 2N - 1.
-#. S(t) is valid from two vectors after the first valid window, because it
-   needs the window of t - 2.
 #. The plateau state is not forced to idle. It is set to raised at every
-   vector up to the first valid S, as the plateau rules say, and returns to
-   idle at the first vector with a valid S whose M16 is below the arm
-   level. A plateau that is already under way when S becomes valid
-   therefore raises no candidate.
+   vector up to the first valid window, as the plateau rules say, and
+   returns to idle at the first vector with a valid window whose M16 is
+   below the arm level. A plateau that is already under way when the window
+   becomes valid therefore raises no candidate.
 
 Vectors are counted by ``time_index``, which must advance by one per vector.
-After reset the detector is blind up to vector f + 2N + 1.
+After reset the detector is blind up to vector f + 2N - 1.
 
 Reset
 -----
@@ -275,10 +312,13 @@ Latency
 If the last sample of vector t is on the input in clock k, the outputs that
 vector t decides (``cand_valid_o``, ``false_alarm_o`` and the new level of
 ``armed_o``) are seen in clock k + 27. A candidate is normally raised Y
-vectors after the last vector that moved the peak, which is the apex or one
-of the few vectors after it, so Y to Y + 4 vectors after the apex when the
-plateau is long enough by then. The gate holds it back further only while
-the pairs entering after the apex still lean along P.
+vectors after the last vector that moved the peak, which is the apex in a
+burst well above the noise, so Y vectors after the apex when the plateau
+is long enough by then. Where noise or the cases of the Results section
+move the peak, the candidate follows it. In the candidate sweep at 10 dB
+and above it came between Y - 6 and Y + 7 vectors after the apex. The gate
+holds it back further only while the pairs entering after the apex still
+lean along P.
 
 Memories
 --------
@@ -325,38 +365,75 @@ quantity                               value
 =====================================  ============================
 bursts detected                        1,000 of 1,000
 false alarms, extra candidates         0, 0
-error histogram (vectors: bursts)      -1: 89, 0: 906, 1: 4, 2: 1
-mean error                             -0.083 vectors
+error histogram (vectors: bursts)      -1: 56, 0: 888, 1: 54, 2: 2
+mean error                             +0.002 vectors
 largest \|error\|                      2 vectors
 within W = 8 (\|error\| <= 3)           1,000 (100 %)
 within W = 16 (\|error\| <= 7)          1,000 (100 %)
 =====================================  ============================
 
-On the same 1,000 bursts the argmax of A alone puts 998 within W = 8
-(errors of 4 and 5 vectors) with a mean error of +0.29 vectors.
+The unit tests also run trains in which the lean after the apex or the flat
+top mislead a search on \|P\|^2 (N = 2048 with CP = 512 and H = 53 at
+30 dB, one symbol period apart, the widest band at N = 2048 and 32 dB, and
+N = 1024 with CP = 183 and H = 123 on one antenna back to back). Every
+coarse start lies within 3 vectors of its burst, and the candidates equal
+the model's.
 
 The candidate rule was checked across the legal bands on the detector
 model with the candidate sweep beside the detector unit tests
-(``dv/tests/unit/detect/candidate_sweep.py``, run by hand and not part of
-``make test``). The sweep sends trains of QPSK bursts with CP = N/8 and two
-pilot pairs at the band edges, at 10, 20 and 35 dB SNR on one, two and four
-antennas, with carrier offsets drawn over the acquisition range. The bursts
-are either apart, with N + N/8 to 2N vectors of noise between them, or
-close, each starting 0 to N vectors after the last sample of the one
-before. H runs over 32 to 36, 40, 48, 100, 200 and the widest band at
-N = 128 to 512 where legal, and over 32 to 36, 40, 43, 44, 48, 52, 60, 100,
-200 and the widest band at N = 1024 and 2048. Each case has two trains of
-8 bursts at N = 1024 and 2048 (the defaults of the script) and three of 12
-at N = 128 to 512 (``--sizes 7 8 9 --seeds 3 --bursts 12``). The samples go
-to the detector without the ingress DC removal, which does not change AWGN
-bursts.
+(``dv/tests/unit/detect/candidate_sweep.py``, run by hand with three
+workers and not part of ``make test``). The sweep sends trains of QPSK
+bursts with two pilot pairs at the band edges, at 10, 20 and 35 dB SNR on
+one, two and four antennas, with carrier offsets drawn over the acquisition
+range. The bursts are either apart, with N + N/8 to 2N vectors of noise
+between them, or close, each starting 0 to N vectors after the last sample
+of the one before. The error is that of ``coarse_start`` against the burst
+start. The samples go to the detector without the ingress DC removal,
+which does not change AWGN bursts.
 
-=====  ========  =====================================  ==========================
-N      bursts    coarse start more than 7 vectors off   most vectors after apex
-=====  ========  =====================================  ==========================
-128    5,184     0                                      18
-256    5,832     0                                      18
-512    6,480     0                                      34
-1024   4,032     0                                      67
-2048   4,032     0                                      132
-=====  ========  =====================================  ==========================
+The first run has CP = N/8. H runs over 32 to 36, 40, 48, 100, 200 and the
+widest band at N = 128 to 512 where legal, and over 32 to 36, 40, 43, 44,
+48, 52, 53, 60, 100, 200 and the widest band at N = 1024 and 2048. Each
+case has two trains of 8 bursts at N = 1024 and 2048 (the defaults of the
+script) and three of 12 at N = 128 to 512 (``--sizes 7 8 9 --seeds 3
+--bursts 12``).
+
+=====  ========  =================  =================  ================  ====================
+N      bursts    more than 3 off    more than 7 off    largest error     most vectors after
+                                                                         apex
+=====  ========  =================  =================  ================  ====================
+128    5,184     0                  0                  2                 18
+256    5,832     1                  0                  4                 20
+512    6,480     2                  0                  5                 37
+1024   4,320     1                  0                  4                 68
+2048   4,320     17                 0                  6                 134
+=====  ========  =================  =================  ================  ====================
+
+The second run is at N = 2048 with CP = N/4 (``--sizes 11 --prefix 4``),
+with H = 32, 44, 53, 60, 100 and the widest band, the bursts apart, close
+or one symbol period apart (N + CP vectors of noise), and at 10, 20 and
+35 dB and without noise, in two trains of 8 bursts per case.
+
+=====  ================  ========  =================  =================  ================
+H      SNR               bursts    more than 3 off    more than 7 off    largest error
+=====  ================  ========  =================  =================  ================
+32     every SNR         576       0                  0                  0
+44     every SNR         576       0                  0                  0
+53     every SNR         576       0                  0                  0
+60     every SNR         576       0                  0                  0
+100    no noise          144       4                  0                  4
+100    35 dB             144       6                  0                  4
+100    20 dB             144       3                  0                  4
+100    10 dB             144       20                 0                  6
+895    20 dB and above   432       0                  0                  2
+895    10 dB             144       44                 0                  7
+=====  ================  ========  =================  =================  ================
+
+No coarse start in either run is more than 7 vectors off, so every burst
+falls inside a window of W = 16. A window of W = 8 misses bursts in two
+cases. At 10 dB it misses a few bursts in the widest band at N = 2048 and
+in narrow bands with one or two antennas, where the slope of L is small
+against its noise. At CP = N/4 and H = 100 it misses bursts that are 4
+vectors late at every SNR, for the reason given under Coarse start and its
+bias. W = 12 holds every burst of both runs above 10 dB, and W = 16 every
+burst.
