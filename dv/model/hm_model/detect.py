@@ -17,9 +17,10 @@ GATE_MAX = (1 << 47) - 1
 GATE_MIN = -(1 << 47)
 TIME_MASK = (1 << 24) - 1
 
-# Peak quantity L = |P| - rho E / 2 with rho = 7/8
-RHO_NUM = 7
-RHO_SHIFT = 4
+# Peak quantity K |P| - (2951 E) >> 12, K = 1.64669 being the gain of seven CORDIC stages, so rho = 0.87504
+CORDIC_STAGES = 7
+SHARE_NUM = 2951
+SHARE_SHIFT = 12
 
 
 @dataclass
@@ -102,17 +103,16 @@ def gate_terms(c_re, c_im, f, p_re, p_im, energy):
 
 
 def magnitude(p_re, p_im):
-    """|P| by two-segment alpha-max-beta-min, max(a + 5b/32, 27a/32 + 71b/128)."""
-    a_re = np.abs(np.asarray(p_re, dtype=np.int64))
-    a_im = np.abs(np.asarray(p_im, dtype=np.int64))
-    big = np.maximum(a_re, a_im)
-    small = np.minimum(a_re, a_im)
-    return np.maximum(big + ((5 * small) >> 5), ((27 * big) >> 5) + ((71 * small) >> 7))
+    """K |P| as the x output of the 7-stage vectoring CORDIC on the 29-bit components."""
+    p_re = np.atleast_1d(np.asarray(p_re, dtype=np.int64))
+    p_im = np.atleast_1d(np.asarray(p_im, dtype=np.int64))
+    x, _, _ = common.cordic(p_re, p_im, np.zeros(p_re.shape, dtype=np.int64), SUM_BITS, CORDIC_STAGES, vectoring=True)
+    return x
 
 
 def peak_values(p_re, p_im, energy):
-    """Timing metric L = mag(P) - ((7 E) >> 4) of the peak search."""
-    return magnitude(p_re, p_im) - ((RHO_NUM * np.asarray(energy, dtype=np.int64)) >> RHO_SHIFT)
+    """Timing metric L = mag(P) - ((2951 E) >> 12) of the peak search."""
+    return magnitude(p_re, p_im) - ((SHARE_NUM * np.asarray(energy, dtype=np.int64)) >> SHARE_SHIFT)
 
 
 def hold_vectors(n_fft):
