@@ -5,7 +5,7 @@ module hm_detect_metric
     parameter  int unsigned SumWidth  = 29,
     parameter  int unsigned TermWidth = 18,
     parameter  type         tag_t     = logic                     [HmTimeWidth:0],
-    localparam int unsigned PeakWidth = SumWidth + 1,
+    localparam int unsigned PeakWidth = SumWidth + 2,
     localparam int unsigned NormWidth = 16,
     localparam int unsigned GateWidth = TermWidth + NormWidth + 3
 ) (
@@ -39,12 +39,14 @@ module hm_detect_metric
   localparam int unsigned RecipLatency = 10;
   localparam int unsigned MultLatency = 2;
   localparam int unsigned Latency = NormLatency + 1 + RecipLatency + 2 * MultLatency + 1;
-  localparam int unsigned PeakLatency = 6;
-  localparam int unsigned ShareWidth = SumWidth + 3;
-  localparam int unsigned RhoShift = 4;
-  localparam int unsigned LowWidth = SumWidth + 3;
-  localparam int unsigned BigWidth = SumWidth + 5;
-  localparam int unsigned SmallWidth = SumWidth + 7;
+  localparam int unsigned CordicStages = 7;
+  localparam int unsigned CordicLatency = 2 * CordicStages + 2;
+  localparam int unsigned CordicWidth = SumWidth + 2;
+  localparam int unsigned PeakLatency = 1 + CordicLatency + 1;
+  localparam int unsigned ShareShift = 12;
+  localparam int unsigned ShareWidth = SumWidth + ShareShift;
+  localparam int unsigned ShareLatency = 2;
+  localparam int unsigned AngleWidth = 32;
   localparam int unsigned GateLatency = NormLatency + 1 + MultLatency + 1;
   localparam int unsigned LeanWidth = TermWidth + NormWidth;
   localparam int unsigned EnergyWidth = GateWidth - 1;
@@ -91,19 +93,18 @@ module hm_detect_metric
   logic [HmMetricWidth-1:0] metric_q;
 
   // Peak quantity
-  logic [SumWidth-1:0] peak_abs_re_q;
-  logic [SumWidth-1:0] peak_abs_im_q;
-  logic [ShareWidth-1:0] energy_seven;
-  logic [SumWidth-1:0] share_q[PeakLatency-1];
-  logic [SumWidth-1:0] big_q;
-  logic [SumWidth-1:0] small_q;
-  logic [SumWidth-1:0] big_keep_q;
-  logic [LowWidth-1:0] small_five_q;
-  logic [BigWidth-1:0] big_scaled_q;
-  logic [SmallWidth-1:0] small_scaled_q;
-  logic [SumWidth-1:0] segment_low_q;
-  logic [SumWidth-1:0] segment_high_q;
-  logic [SumWidth-1:0] mag_q;
+  logic corr_valid_q;
+  logic signed [SumWidth-1:0] corr_re_q;
+  logic signed [SumWidth-1:0] corr_im_q;
+  logic [ShareWidth-1:0] share_major_q;
+  logic [ShareWidth-1:0] share_minor_q;
+  logic [SumWidth-1:0] share_q;
+  logic [SumWidth-1:0] share_aligned;
+  logic mag_valid;
+  logic mag_user;
+  logic signed [CordicWidth-1:0] mag;
+  logic signed [CordicWidth-1:0] mag_y;
+  logic signed [AngleWidth-1:0] mag_angle;
   logic signed [PeakWidth-1:0] peak_q;
 
   // Gate term
@@ -224,52 +225,66 @@ module hm_detect_metric
         HmMetricWidth'(metric_scaled);
   end
 
-  // Take |P| per component and 7/16 of the energy
-  assign energy_seven = (ShareWidth'(energy_i) << 3) - ShareWidth'(energy_i);
-
-  always_ff @(posedge clk_i) begin
-    peak_abs_re_q <= p_re_i[SumWidth-1] ? SumWidth'(-p_re_i) : SumWidth'(p_re_i);
-    peak_abs_im_q <= p_im_i[SumWidth-1] ? SumWidth'(-p_im_i) : SumWidth'(p_im_i);
-    share_q[0]    <= SumWidth'(energy_seven >> RhoShift);
-    for (int unsigned i = 1; i < PeakLatency - 1; i++) begin
-      share_q[i] <= share_q[i-1];
+  // Register the correlation and start the energy share
+  // The share is (2951 E) >> 12, 7/16 of E times the gain of the seven CORDIC stages, with
+  // 2951 = 2^11 + 2^10 - 2^7 + 2^3 - 1.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corr_valid_q <= 1'b0;
+    end else begin
+      corr_valid_q <= valid_i;
     end
   end
 
-  // Sort into larger and smaller component
   always_ff @(posedge clk_i) begin
-    big_q   <= (peak_abs_re_q >= peak_abs_im_q) ? peak_abs_re_q : peak_abs_im_q;
-    small_q <= (peak_abs_re_q >= peak_abs_im_q) ? peak_abs_im_q : peak_abs_re_q;
+    corr_re_q <= p_re_i;
+    corr_im_q <= p_im_i;
+    share_major_q <= (ShareWidth'(energy_i) << 11) + (ShareWidth'(energy_i) << 10) -
+        (ShareWidth'(energy_i) << 7);
+    share_minor_q <= (ShareWidth'(energy_i) << 3) - ShareWidth'(energy_i);
   end
 
-  // Scale by 5, 27 and 71 with shifts and adds
+  // Finish the share
   always_ff @(posedge clk_i) begin
-    big_keep_q <= big_q;
-    small_five_q <= (LowWidth'(small_q) << 2) + LowWidth'(small_q);
-    big_scaled_q <= (BigWidth'(big_q) << 5) - (BigWidth'(big_q) << 2) - BigWidth'(big_q);
-    small_scaled_q <= (SmallWidth'(small_q) << 6) + (SmallWidth'(small_q) << 3) - SmallWidth'(small_q);
-  end
-
-  // Form both segments of the magnitude
-  always_ff @(posedge clk_i) begin
-    segment_low_q  <= big_keep_q + SumWidth'(small_five_q >> 5);
-    segment_high_q <= SumWidth'(big_scaled_q >> 5) + SumWidth'(small_scaled_q >> 7);
-  end
-
-  // Take the larger segment, then subtract the energy share
-  always_ff @(posedge clk_i) begin
-    mag_q  <= (segment_low_q >= segment_high_q) ? segment_low_q : segment_high_q;
-    peak_q <= PeakWidth'(mag_q) - PeakWidth'(share_q[PeakLatency-2]);
+    share_q <= SumWidth'((share_major_q + share_minor_q) >> ShareShift);
   end
 
   hm_delay #(
-      .Width(PeakWidth),
-      .Depth(Latency - PeakLatency)
-  ) u_peak_delay (
+      .Width(SumWidth),
+      .Depth(CordicLatency + 1 - ShareLatency)
+  ) u_share_delay (
       .clk_i(clk_i),
-      .d_i  (peak_q),
-      .q_o  (peak_o)
+      .d_i  (share_q),
+      .q_o  (share_aligned)
   );
+
+  // Take K |P| by vectoring
+  hm_cordic #(
+      .Width    (SumWidth),
+      .Stages   (CordicStages),
+      .Vectoring(1'b1),
+      .T        (logic)
+  ) u_magnitude (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (corr_valid_q),
+      .in_user_i  (1'b0),
+      .x_i        (corr_re_q),
+      .y_i        (corr_im_q),
+      .z_i        ('0),
+      .out_valid_o(mag_valid),
+      .out_user_o (mag_user),
+      .x_o        (mag),
+      .y_o        (mag_y),
+      .z_o        (mag_angle)
+  );
+
+  // Subtract the energy share
+  always_ff @(posedge clk_i) begin
+    peak_q <= PeakWidth'(mag) - PeakWidth'(share_aligned);
+  end
+
+  assign peak_o = peak_q;
 
   // Approximate |p| by max + min/2
   assign abs_re = corr_norm_q.re[NormWidth-1] ? NormWidth'(-corr_norm_q.re) : NormWidth'(corr_norm_q.re);
@@ -343,11 +358,11 @@ module hm_detect_metric
 
   assign metric_o = metric_q;
 
-  // The reciprocal valid equals the delayed valid, and the dropped low bits are below
-  // the 16-bit precision
+  // The reciprocal valid equals the delayed valid, the dropped low bits are below the 16-bit
+  // precision, and the magnitude needs only x of the CORDIC
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
-  assign unused_bits = ^{recip_valid, norm_value, metric_sum};
+  assign unused_bits = ^{recip_valid, norm_value, metric_sum, mag_user, mag_y, mag_angle};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
@@ -362,6 +377,8 @@ module hm_detect_metric
   initial begin
     assert (Latency == 18)
     else $fatal(1, "hm_detect_metric: latency out of step with the specification");
+    assert (PeakLatency == Latency)
+    else $fatal(1, "hm_detect_metric: peak quantity out of step with the metric");
   end
 
   // Both halves of a lag pair add to its energy, so 2 |c| <= f per component
@@ -375,21 +392,15 @@ module hm_detect_metric
       scaled_valid_q |-> (pair_re << 1) <= (TermWidth + 1)'(term_f_q) &&
       (pair_im << 1) <= (TermWidth + 1)'(term_f_q));
 
-  // The magnitude segments never lose their top bits
-  logic [2:0] peak_valid_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      peak_valid_q <= '0;
-    end else begin
-      peak_valid_q <= {peak_valid_q[1:0], valid_i};
-    end
-  end
-
-  a_segments_fit :
+  // K |P| is never negative, which keeps L = K |P| - share inside PeakWidth
+  a_magnitude_fits :
   assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
-      peak_valid_q[2] |-> (SmallWidth + 1)'(big_keep_q) + (SmallWidth + 1)'(small_five_q >> 5) <
-      (SmallWidth + 1)'(1) << SumWidth && (SmallWidth + 1)'(big_scaled_q >> 5) +
-      (SmallWidth + 1)'(small_scaled_q >> 7) < (SmallWidth + 1)'(1) << SumWidth);
+      mag_valid |-> !mag[CordicWidth-1]);
+
+  // The share keeps every bit of (2951 E) >> 12
+  a_share_fits :
+  assert property (@(posedge clk_i) disable iff (checks_off || $time == 0)
+      corr_valid_q |-> ((share_major_q + share_minor_q) >> ShareShift) < (ShareWidth'(1) << SumWidth));
 
   // The normalized correlation fits its 16 bits
   a_norm_fits :

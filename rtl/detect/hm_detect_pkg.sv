@@ -9,8 +9,8 @@ package hm_detect_pkg;
   localparam int unsigned HmDetTermWidth = 18;
   localparam int unsigned HmDetSumWidth = 29;
 
-  // Peak quantity |P| - 7E/16
-  localparam int unsigned HmDetPeakWidth = HmDetSumWidth + 1;
+  // Peak quantity K |P| - (2951 E) >> 12
+  localparam int unsigned HmDetPeakWidth = HmDetSumWidth + 2;
 
   // Gate term and gate sum of the plateau logic
   localparam int unsigned HmDetGateWidth = 37;

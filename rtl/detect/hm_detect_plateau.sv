@@ -3,7 +3,7 @@ module hm_detect_plateau
   import hm_pkg::*;
 #(
     parameter type         cand_t       = hm_candidate_t,
-    parameter int unsigned PeakWidth    = 30,
+    parameter int unsigned PeakWidth    = 31,
     parameter int unsigned GateWidth    = 37,
     parameter int unsigned GateSumWidth = 48
 ) (

@@ -230,9 +230,9 @@ async def candidate_in_window(dut):
     tolerance = truth["acq_window"] // 2 - 1
     await start(dut, config(truth["fft_log2"], truth["mask"], truth["threshold"], truth["plateau"]),
                 truth["antennas"])
-    dut._log.info("playing %d bursts, N = %d, H = %d, %d antennas, %.0f dB, %d to %d vectors apart, W = %d",
-                  len(starts), n, truth["half"], truth["antennas"], truth["snr_db"], *truth["gaps"],
-                  truth["acq_window"])
+    level = "no noise" if truth["snr_db"] is None else f"{truth['snr_db']:.0f} dB"
+    dut._log.info("playing %d bursts, N = %d, H = %d, %d antennas, %s, %d to %d vectors apart, W = %d",
+                  len(starts), n, truth["half"], truth["antennas"], level, *truth["gaps"], truth["acq_window"])
     found = await collect(dut, len(starts))
     errors = []
     for cand in found:

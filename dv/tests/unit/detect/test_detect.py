@@ -101,6 +101,10 @@ TRAINS.update({
     "widest_2048_w8": (11, 895, 4, 32.0, (2304, 2304), 4, 2, 256, 8),
     "back_to_back_1024_w8": (10, 123, 1, 35.0, (0, 0), 8, 1, 183, 8),
 })
+
+# A train without noise at H = 100 and CP = N/4, a symbol period apart, where the peak quantity falls so slowly
+# after the apex that a magnitude estimate whose error follows the angle of P puts the second burst 4 vectors late
+TRAINS["lean_2048_cp512_h100"] = (11, 100, 4, None, (2560, 2560), 4, 3, 512, 8)
 FULL_TRAINS = ("narrow_1024_10db", "follow_narrow_2048_10db")
 
 
@@ -111,7 +115,8 @@ def test_detect_candidate_window(name):
     n = 1 << fft_log2
     folder = BUILD / AREA
     folder.mkdir(parents=True, exist_ok=True)
-    print(f"generating {bursts} bursts at N = {n}, H = {half}, {antennas} antennas, {snr_db} dB")
+    level = "no noise" if snr_db is None else f"{snr_db} dB"
+    print(f"generating {bursts} bursts at N = {n}, H = {half}, {antennas} antennas, {level}")
     re, im, starts = train(fft_log2, half, antennas, snr_db, gaps, bursts, seed, cp=cp)
     stimulus = folder / f"{name}.hex"
     length = write_hex(stimulus, interleave(re, im))
