@@ -303,9 +303,9 @@ Layout runs unit by unit on the large build in the stock OpenROAD flow
 (`make -C syn pnr PNR_TOP=<unit>`, `syn/README.rst`), at 96 MHz. Every net
 must be routed with no router DRC violation and no negative setup or hold
 slack at the slow and at the fast corner. Four units pass, on two cores
-(hm_nco, hm_ingress, hm_demap, at b76de7a) and five cores (hm_ctrl, at
-33b903f, with this release's lock guard) of a machine shared with test and
-synthesis runs. The size is the
+(hm_nco, hm_ingress, hm_demap, at b76de7a) and four cores (hm_ctrl, at
+a61e29b, with this release's lock guard on the detector metric) of a
+machine shared with test and synthesis runs. The size is the
 die, and the area is that of the placed cells as the flow reports it,
 without filler.
 
@@ -314,7 +314,7 @@ without filler.
 | hm_nco | 863 x 863 | 20,547 | 0.274 | +0.989 ns | +0.376 ns | +4.707 ns | +0.153 ns | 20,646 | 0 | pass, 46 min |
 | hm_ingress | 973 x 973 | 24,152 | 0.436 | +0.730 ns | +0.519 ns | +3.259 ns | +0.178 ns | 24,205 | 0 | pass, 86 min |
 | hm_demap | 1,118 x 1,118 | 34,077 | 0.406 | +0.863 ns | +0.381 ns | +5.211 ns | +0.138 ns | 34,072 | 0 | pass, 162 min |
-| hm_ctrl | 1,642 x 1,642 | 51,107 | 0.780 | +0.108 ns | +0.483 ns | +2.516 ns | +0.153 ns | 51,050 | 0 | pass, 139 min |
+| hm_ctrl | 1,641 x 1,641 | 51,353 | 0.783 | +0.256 ns | +0.473 ns | +2.527 ns | +0.174 ns | 51,314 | 0 | pass, 92 min |
 | hm_replay | 3,080 x 3,080 | | | -0.39 ns after clock tree synthesis | | | hold repair out of buffers | | | fails, three attempts |
 
 The earlier runs did not converge in detailed routing (3,747 violations on
@@ -326,8 +326,8 @@ grid.
 hm_ctrl takes the APB address into a register in the setup phase, which
 removed the read path from `paddr_i` to `prdata_o` that missed setup by
 0.072 ns in its first layout. Its worst setup path is now an input path
-from `psel_i` into a statistics counter (+0.108 ns), and its worst
-register-to-register path is in the burst sequencer (+0.89 ns).
+from `penable_i` into a statistics counter (+0.256 ns), and its worst
+register-to-register path is in the validator (+0.71 ns).
 
 hm_replay, the first unit with SRAM macros, has not passed in three
 attempts. The first stopped in the power grid, which now covers every
