@@ -78,11 +78,11 @@ depend on time:
 * The detector restarts at the first vector after an activation that
   changes N, the antenna mask, the sample period, the threshold or the
   plateau length. With r the restart vector and f the latest refill of the
-  raw line, the window is valid from vector max(r, f + N) + N - 1 and the
-  three-vector peak sum two vectors later. Reset and a change of N or of
-  the mask refill the line, so the detector is blind up to vector f + 2N + 1
-  after them. A plateau that is under way when the peak sum becomes valid
-  raises no candidate.
+  raw line, the window and with it the peak quantity are valid from vector
+  max(r, f + N) + N - 1. Reset and a change of N or of the mask refill the
+  line, so the detector is blind up to vector f + 2N - 1 after them. A
+  plateau that is under way when the window becomes valid raises no
+  candidate.
 * A newer candidate replaces one still in acquisition or fine estimation,
   with the result times of the acquisition and fine specifications at the
   configured sample period.
@@ -120,9 +120,9 @@ Model self-tests
 
 These run in plain pytest (``dv/tests/top/test_model.py``) in a few seconds.
 
-==========================================  ==================================================================
+=========================================== ==================================================================
 test                                        check
-==========================================  ==================================================================
+=========================================== ==================================================================
 test_prbs_first_outputs                     first outputs of the sequence generator, period 127
 test_training_block_symmetric               B(N-1-n) = B(n) and unit power for N = 128 to 2048
 test_constellations_gray_and_unit_energy    unit mean energy, one bit between neighbouring levels
@@ -172,9 +172,20 @@ test_clip_drop_vector                       a clip drop is dated at the sample t
                                             leaves the frame that reads it
 test_late_before_start_leaves_every_frame   an antenna late before the candidate keeps its first substituted
                                             vector and leaves every frame and record
+test_lock_guard_refuses_own_symbols         N = 128, H = 32, S = 4, four-tap channel, det_threshold and
+                                            ACQ_LOCK 0x2000, seed 1498: the lock of the burst's own data
+                                            symbols passes the fine estimate with more than half of the
+                                            burst's acquisition metric and less than half of its detector
+                                            metric, and is refused with the record open and after its close
+test_lock_guard_admits_strong_burst_in_data a burst 6 dB stronger in data symbol 1 of another has over half
+                                            its detector metric and cuts it to one symbol
+test_lock_guard_admits_burst_after_record   a burst 31 dB weaker right after the record, det_plateau 8,
+                                            locks 3 vectors early, inside the record's last symbol, with
+                                            less than half its detector metric, is admitted and cuts that
+                                            symbol
 test_request_set_when_all_leave             a frame in which every antenna would leave keeps its request
                                             set, and the model declines a frame with none left at request
-==========================================  ==================================================================
+=========================================== ==================================================================
 
 On the first configuration (N = 512, four antennas) the float receiver
 measured the following. The resolution of a count of n bursts with no
@@ -372,15 +383,18 @@ ctrl test_cut_follows_window_shifts    shift sums of +6 and -6 taken from the li
 ctrl drops after a false alarm         test_status_drops_after_dropped_candidate, STATUS.ANT_DROPPED
                                        keeps antenna 0, clipped in data symbol 3, through a candidate
                                        in data symbol 5 and its false alarm, and reads 0 after the fall
-ctrl lock guard                        test_weak_lock_guard, record metric 0xF000: locks at 0x77FF in
-                                       data symbol 3 and at 0x0100 with the cut search running are
-                                       refused as missing locks with no cut or admission and
-                                       MISSING_LOCK set, 0x7800 preempts, a weak lock at 5N/2 is
-                                       refused and one at 5N/2 - 1 preempts with none valid, a weak
-                                       lock after the last symbol is admitted without a cut, one in the
-                                       last N vectors of the last symbol preempts that symbol and one a
-                                       vector earlier is refused, and a weak lock after an overflow cut
-                                       or a coherence-check cut is admitted
+ctrl lock guard                        test_weak_lock_guard, record detector metric 0xF000 and
+                                       acquisition metric 11762: detector 0x77FF in data symbol 3 and
+                                       0x0100 with the cut search running are refused as missing locks
+                                       with no cut or admission and MISSING_LOCK set, detector 0x2100
+                                       with acquisition 9809 is refused, detector 0x7800 with
+                                       acquisition 0x0100 preempts, a weak lock at 5N/2 is refused and
+                                       one at 5N/2 - 1 preempts with none valid, a weak lock after the
+                                       last symbol is admitted without a cut, one in the last N vectors
+                                       of the last symbol preempts that symbol and one a vector earlier
+                                       is refused, the closed record refuses detector 0x0100 with
+                                       acquisition 9809, and a weak lock after an overflow cut or a
+                                       coherence-check cut is admitted
 ctrl preemption after a replay abort   test_preemption_after_replay_abort, S = 4, a replay abort that
                                        keeps 3 symbols, then a burst that started in data symbol 1
                                        locks and cuts the stored burst again to 1 symbol (CNT_ABORTS 2,
@@ -480,16 +494,19 @@ test_stalled_antenna                   antenna 2 stops for good 100 vectors befo
                                        every record equal to the model with antenna 2 late from that
                                        vector, and ANT_STALLED shows antenna 2
 test_training_cut_by_new_burst         a training block cut halfway by a new burst at det_plateau 32    S4
-                                       and 16 (N = 512), and at 16 with N = 128, CP = 8. ``[21-half]``
-                                       and ``[21-end]`` take N = 128, CP = 8, H = 52, the reset
-                                       pilots, four antennas at R = 4 and det_plateau 21, with the cut
-                                       3 vectors after the first half of the second copy and 24 before
-                                       its end. The cut block misses lock or is admitted and cut with
-                                       none valid as the model decides (both N = 128, det_plateau 21
-                                       cases need it admitted). Every record, the last-burst registers
-                                       of both bursts and the burst counters equal the model's, the
-                                       new burst leaves whole, and each of its data symbols leaves
-                                       within 2(N + CP)R + 600 clocks of its last sample (logged, not
+                                       and 16 (N = 512), and at 16 with N = 128, CP = 8.
+                                       ``[21-half]``, ``[21-end]`` and ``[21-miss]`` take N = 128,
+                                       CP = 8, H = 52, the reset pilots, four antennas at R = 4 and
+                                       det_plateau 21, with the cut 3 vectors after the first half of
+                                       the second copy, 4 before its end and 24 before its end. The
+                                       model must lock the cut block on its junction (N/2 early) in
+                                       the four halfway cases, on its own start in ``[21-end]``, and
+                                       not at all in ``[21-miss]``, where its coarse start is x - 2N.
+                                       A locked cut block is admitted and cut with none valid. Every
+                                       record, the last-burst registers of both bursts and the burst
+                                       counters equal the model's, the new burst leaves whole, and
+                                       each of its data symbols leaves within 2(N + CP)R + 600 clocks
+                                       of its last sample (logged, not
                                        checked, in ``[16-n128]``). ``[repeat]`` sends a training block
                                        and then the same burst with the opposite sign at det_plateau
                                        8, so a candidate comes one clock before the fine estimate of
@@ -1129,7 +1146,8 @@ test_model_preemption_after\_       plain pytest; the model cuts b again when th
 earlier_cut                         12 symbols and the preemption 10, and keeps an earlier cut of 8
 test_model_cut_search_with_shifts   plain pytest; with three later shifts landed by the lock, the
                                     model's cut search drops the symbol whose moved window reaches
-                                    the new burst's start
+                                    the new burst's start. The new candidate has exactly half of the
+                                    record's detector metric, and one with one less is refused
 test_model_activity_end_moves       plain pytest; the model's burst activity ends at e(S - 1) + σ
 ==================================  ==================================================================
 
@@ -2614,7 +2632,7 @@ the set can first be applied in clock E + 6. A burst stops streaming in
 clock c + n_act + 9, where c is the clock of its last useful vector
 (Control unit section, Burst activity). The detector's armed level is
 worked out with the detector model on the samples conditioned from the DC
-state that the test follows. It is high after a vector with a valid S and
+state that the test follows. It is high after a vector with a valid window and
 M16 at or above ``det_threshold`` / 2, and the level of a vector is seen 27
 clocks after its last sample reached the detector (Detector section,
 Latency). The set is applied in the first clock in which every condition

@@ -579,28 +579,36 @@ def guard_front_end(re, im, cfg, lock_threshold=receiver.DEFAULT_LOCK_THRESHOLD,
     traces, _, _, _, _ = rx.front_end(re, im, [(0, cfg)])
     locks = [t for t in traces if t.acq.locked]
     for t in locks:
-        print(f"lock at {t.acq.start}, metric {t.acq.peak_metric}, admitted {t.admitted}, refused {t.refused}, "
-              f"kept {t.kept}, cause {t.cause}")
+        print(f"lock at {t.acq.start}, detector metric {t.candidate.peak_metric}, acquisition metric {t.acq.peak_metric}, "
+              f"admitted {t.admitted}, refused {t.refused}, kept {t.kept}, cause {t.cause}")
     return locks
 
 
 @pytest.mark.parametrize("closed", [False, True])
 def test_lock_guard_refuses_own_symbols(closed):
-    """A weak lock in a burst's own data symbols is refused, also after the burst's last record has left."""
-    rng = np.random.default_rng(189)
+    """A weak lock in a burst's own data symbols is refused, also after the burst's last record has left.
+
+    The four-tap channel pulls the burst's acquisition metric down to less than twice the own lock's, so
+    only the detector metrics of the two candidates tell them apart.
+    """
+    rng = np.random.default_rng(1498)
     lower, upper = -32 + int(rng.integers(0, 3)), 31 - int(rng.integers(0, 3))
     cfg = airif.make_config(fft_log2=7, cp_len=16, occ_half=32, pilot_bin=[lower, upper], modulation=airif.QPSK,
-                            smooth_span=1, num_symbols=6, det_threshold=0x2000)
-    scenario = channel.Scenario(epsilon=stimulus.random_offset(cfg, rng), snr_db=float(rng.uniform(25, 60)))
+                            smooth_span=1, num_symbols=4, det_threshold=0x2000)
+    scenario = channel.Scenario(epsilon=stimulus.random_offset(cfg, rng), snr_db=float(rng.uniform(25, 60)), multipath=True)
     stream = stimulus.burst_stream([cfg], [scenario], 4, rng, gap=384, tail=600)
     end = receiver.symbol_end(stream.bursts[0].start, cfg, cfg["num_symbols"] - 1)
     locks = guard_front_end(stream.re, stream.im, cfg, 0x2000, {0: end + 1} if closed else None)
     assert len(locks) == 2
     burst, own = locks
+    print(f"detector metrics {own.candidate.peak_metric} of {burst.candidate.peak_metric}, "
+          f"acquisition metrics {own.acq.peak_metric} of {burst.acq.peak_metric}")
     assert own.done_vector > end + 1
     assert burst.admitted and burst.start == stream.bursts[0].start and burst.kept is None
-    assert own.refused and not own.admitted
-    assert own.acq.start - burst.start >= 5 * 128 // 2 and 2 * own.acq.peak_metric < burst.acq.peak_metric
+    assert own.fine.in_range and own.refused and not own.admitted
+    assert own.acq.start - burst.start >= 5 * 128 // 2 and own.acq.start + 128 < end
+    assert 2 * own.candidate.peak_metric < burst.candidate.peak_metric
+    assert 2 * own.acq.peak_metric >= burst.acq.peak_metric
 
 
 def test_lock_guard_admits_strong_burst_in_data():
@@ -619,28 +627,43 @@ def test_lock_guard_admits_strong_burst_in_data():
     locks = guard_front_end([c[0] for c in codes], [c[1] for c in codes], cfg)
     assert [(t.start, t.admitted) for t in locks] == [(lead, True), (later, True)]
     old, new = locks
-    assert 2 * new.acq.peak_metric >= old.acq.peak_metric
+    print(f"detector metrics {new.candidate.peak_metric} of {old.candidate.peak_metric}")
+    assert 2 * new.candidate.peak_metric >= old.candidate.peak_metric
     assert (old.kept, old.cause) == (1, receiver.CAUSE_PREEMPTION)
 
 
 def test_lock_guard_admits_burst_after_record():
-    """A weaker burst right after the record that locks one vector inside the record's last symbol is admitted."""
-    rng = np.random.default_rng(12)
-    cfg = airif.make_config(fft_log2=10, cp_len=183, sample_period=5, occ_half=123,
-                            pilot_bin=[-123, -75, -27, 26, 74, 122], modulation=airif.QPSK, num_symbols=1,
-                            ant_mask=1, smooth_span=1, acq_window=8)
-    scenarios = [channel.Scenario(epsilon=0.0 if b == 0 else stimulus.random_offset(cfg, rng), snr_db=35.0) for b in range(10)]
-    stream = stimulus.burst_stream([cfg] * 10, scenarios, 1, rng, gap=0, tail=3072, lead=3072)
-    locks = guard_front_end(stream.re, stream.im, cfg)
-    starts = [placed.start for placed in stream.bursts]
-    assert [t.admitted for t in locks] == [True] * 10
-    assert all(abs(t.start - s) <= 2 for t, s in zip(locks, starts))
+    """A much weaker burst right after the record locks a few vectors inside the record's last symbol and is admitted.
 
-    # Check the lock that lands in the record's last symbol with less than half its metric
-    record, late = locks[5], locks[6]
-    assert late.start == starts[6] - 1 == receiver.symbol_end(record.start, cfg, 0)
-    assert 2 * late.acq.peak_metric < record.acq.peak_metric
-    assert (record.kept, record.cause) == (0, receiver.CAUSE_PREEMPTION)
+    The burst is 31 dB below the record and 4 dB above the noise. The record's last samples pull its
+    lock early, and its detector metric is less than half of the record's, so only the exception for
+    the last N vectors of the record's last symbol admits it.
+    """
+    rng = np.random.default_rng(7)
+    cfg = airif.make_config(fft_log2=7, cp_len=16, occ_half=40, pilot_bin=[-40, 39], modulation=airif.QPSK,
+                            smooth_span=1, num_symbols=6, det_threshold=0x2000, det_plateau=8)
+    first, second = airif.build_burst(cfg, rng), airif.build_burst(cfg, rng)
+    lead = 384
+    end = receiver.symbol_end(lead, cfg, cfg["num_symbols"] - 1)
+    later = end + 1
+    length = later + len(second.samples) + 600
+    strong = channel.receive(first, channel.Scenario(epsilon=stimulus.random_offset(cfg, rng), snr_db=35.0), 4, rng,
+                             lead=lead, tail=length - lead - len(first.samples))
+    weak = channel.receive(second, channel.Scenario(epsilon=stimulus.random_offset(cfg, rng), backoff_db=12.0 + 31.0), 4, rng,
+                           lead=later, tail=600)
+    codes = [channel.adc(strong[a] + weak[a]) for a in range(4)]
+    locks = guard_front_end([c[0] for c in codes], [c[1] for c in codes], cfg, 0x2000)
+    assert [t.admitted for t in locks] == [True, True]
+    record, late = locks
+    assert record.start == lead
+
+    # Check the lock that lands in the record's last N vectors with less than half its detector metric
+    print(f"late burst at {later} locks at {late.start}, detector metrics {late.candidate.peak_metric} of "
+          f"{record.candidate.peak_metric}")
+    assert end - 128 <= late.start <= end
+    assert 2 * late.candidate.peak_metric < record.candidate.peak_metric
+    assert late.start - record.start >= 5 * 128 // 2
+    assert (record.kept, record.cause) == (cfg["num_symbols"] - 1, receiver.CAUSE_PREEMPTION)
 
 
 def drop_stream(cfg, rng, late=None, clip=None):

@@ -3,7 +3,7 @@
 import numpy as np
 import pytest
 
-from hm_model import acq, airif, channel, receiver, replay, stimulus
+from hm_model import acq, airif, channel, detect, receiver, replay, stimulus
 from hm_reconfig import kept_symbols
 from hm_runner import BUILD, run_cocotb
 from test_top import top_sources
@@ -66,13 +66,24 @@ def test_model_preemption_after_earlier_cut(earlier, cause, recut):
     assert records == [(d, 0) for d in range(want)] + [(want - 1, 1)]
 
 
+def candidate_of(start, cfg, metric):
+    """The detector candidate of a burst at `start` with peak metric `metric`, its peak at the apex."""
+    n_fft = airif.fft_size(cfg)
+    apex = start + 2 * n_fft - 1
+    return detect.Candidate(apex + detect.hold_vectors(n_fft), start, metric, apex)
+
+
 def test_model_cut_search_with_shifts():
-    """The cut search compares each symbol end moved by the shifts that have landed by the lock."""
+    """The cut search compares each symbol end moved by the shifts that have landed by the lock.
+
+    The new burst starts in the record's data symbols with exactly half of the record's detector
+    metric, the least that the lock guard admits, so it preempts the record.
+    """
     cfg = recut_config()
     start = 1000
     n_fft = airif.fft_size(cfg)
     lock = acq.Result(True, start, 0, 40000)
-    old = receiver.BurstTrace(candidate=None, cfg=cfg, acq=lock, start=start, burst_id=0)
+    old = receiver.BurstTrace(candidate=candidate_of(start, cfg, 60000), cfg=cfg, acq=lock, start=start, burst_id=0)
     for m in range(12):
         shift = 3 if m >= 8 else 0
         first = receiver.frame_first(start, cfg, m) + shift
@@ -80,16 +91,25 @@ def test_model_cut_search_with_shifts():
 
     # Start the new burst two vectors after the nominal end of data symbol 9, which the moved window still reads
     s_new = receiver.symbol_end(start, cfg, 9) + 2
-    new = receiver.BurstTrace(candidate=None, cfg=cfg, acq=lock, start=s_new, burst_id=0, done_vector=s_new + 3 * n_fft)
+    new = receiver.BurstTrace(candidate=candidate_of(s_new, cfg, 30000), cfg=cfg, acq=lock, start=s_new, burst_id=0,
+                              done_vector=s_new + 3 * n_fft)
     sigma = receiver.landed_shift(old, new.done_vector)
     receiver.Receiver()._preempt([old, new])
     print(f"shift sum {sigma} at the lock, old burst keeps {old.kept} with cause {old.cause}, new burst id {new.burst_id}")
     assert sigma == 3
-    assert (old.kept, old.cause, new.burst_id) == (9, receiver.CAUSE_PREEMPTION, 1)
+    assert (old.kept, old.cause, new.burst_id, new.refused) == (9, receiver.CAUSE_PREEMPTION, 1, False)
+
+    # Check that a lock one below half of the record's metric is refused and leaves the record whole
+    weaker = receiver.BurstTrace(candidate=candidate_of(s_new, cfg, 29999), cfg=cfg, acq=lock, start=s_new, burst_id=0,
+                                 done_vector=s_new + 3 * n_fft)
+    record = receiver.BurstTrace(candidate=old.candidate, cfg=cfg, acq=lock, start=start, burst_id=0, live=old.live)
+    receiver.Receiver()._preempt([record, weaker])
+    print(f"detector metric 29999 of 60000: refused {weaker.refused}, record keeps {record.kept}")
+    assert (record.kept, weaker.refused, weaker.burst_id) == (None, True, None)
 
 
 def test_model_activity_end_moves():
     """Burst activity ends at the last useful vector moved by the burst's final shift sum."""
     cfg = recut_config()
-    trace = receiver.BurstTrace(candidate=None, cfg=cfg, start=500, burst_id=0, sigma=-2)
+    trace = receiver.BurstTrace(candidate=candidate_of(500, cfg, 60000), cfg=cfg, start=500, burst_id=0, sigma=-2)
     assert trace.end_vector() == receiver.symbol_end(500, cfg, cfg["num_symbols"] - 1) - 2

@@ -94,7 +94,7 @@ def test_stalled_antenna():
     run_top("stalled_antenna")
 
 
-@pytest.mark.parametrize("case", ["32", "16", "16-n128", "21-half", "21-end", "repeat"])
+@pytest.mark.parametrize("case", ["32", "16", "16-n128", "21-half", "21-end", "21-miss", "repeat"])
 def test_training_cut_by_new_burst(case):
     run_top("training_cut_by_new_burst", extra_env={"HM_CUT_CASE": case}, suffix=f"_{case}")
 

@@ -555,16 +555,18 @@ def model_last_burst(trace):
     return (trace.start, trace.acq.coarse_offset, trace.freq, kept, trace.cause or 0)
 
 
-# Cuts of a training block by a new burst, each case as (det_plateau, N = 128 geometry, cut, seed, latency checked).
-# The cut is the vector of the cut block's training at which the new burst starts, or "repeat" for a
-# block followed at its end by the same burst sent again with the opposite sign.
+# Cuts of a training block by a new burst, each case as (det_plateau, N = 128 geometry, cut, seed, latency checked,
+# where the cut block locks). The cut is the vector of the cut block's training at which the new burst starts, or
+# "repeat" for a block followed at its end by the same burst sent again with the opposite sign. The cut block
+# locks on the junction of its two copies ("junction"), on its own start ("start") or not at all ("miss").
 TRAINING_CUTS = {
-    "32": (32, None, "half", 12, True),
-    "16": (16, None, "half", 12, True),
-    "16-n128": (16, "shifted_pilots", "half", 12, True),
-    "21-half": (21, "reset_pilots", 3 * 128 // 2 + 3, 13, True),
-    "21-end": (21, "reset_pilots", 2 * 128 - 24, 12, True),
-    "repeat": (8, "reset_pilots", "repeat", 12, True),
+    "32": (32, None, "half", 12, True, "junction"),
+    "16": (16, None, "half", 12, True, "junction"),
+    "16-n128": (16, "shifted_pilots", "half", 12, True, "junction"),
+    "21-half": (21, "reset_pilots", 3 * 128 // 2 + 3, 13, True, "junction"),
+    "21-end": (21, "reset_pilots", 2 * 128 - 4, 12, True, "start"),
+    "21-miss": (21, "reset_pilots", 2 * 128 - 24, 12, True, "miss"),
+    "repeat": (8, "reset_pilots", "repeat", 12, True, None),
 }
 CUT_GEOMETRIES = {
     None: {},
@@ -679,18 +681,20 @@ async def repeated_training_block(tb, probe, cfg):
 async def training_cut_by_new_burst(dut):
     """A training block cut off by a new burst: the new burst leaves whole under its own id.
 
-    The cut block's own candidate may lock. Cut halfway through its second
-    copy, it locks on the junction of the two copies, N/2 early, and cut
-    20 to 34 vectors before the end of that copy it locks on its own start.
-    The new burst then cuts it with none valid. At N = 128 and CP = 8 the
-    new burst locks after the cut block's first frames were requested, and
-    every data symbol of the new burst must still leave within
-    2(N + CP)R + 600 clocks of its last sample. A block followed at its end
-    by the same burst with the opposite sign gives a candidate while the
-    sequencer still acquires or estimates the one before.
+    The cut block's own candidate comes near x - 2N for a new burst at x.
+    Cut halfway through its second copy, it locks on the junction of the
+    two copies, N/2 early, and cut 4 vectors before the end of that copy it
+    locks on its own start. Cut 24 vectors before that end, its acquisition
+    window misses both centres and it misses lock. The new burst then cuts
+    a locked block with none valid. At N = 128 and CP = 8 the new burst
+    locks after the cut block's first frames were requested, and every
+    data symbol of the new burst must still leave within 2(N + CP)R + 600
+    clocks of its last sample. A block followed at its end by the same
+    burst with the opposite sign gives a candidate while the sequencer
+    still acquires or estimates the one before.
     """
     case = os.environ.get("HM_CUT_CASE", "32")
-    plateau, geometry, cut, seed, bounded = TRAINING_CUTS[case]
+    plateau, geometry, cut, seed, bounded, outcome = TRAINING_CUTS[case]
     tb = await bench(dut, seed=seed)
     probe = latency.Probe(dut, tb.num_antennas)
     cocotb.start_soon(probe.run())
@@ -722,8 +726,13 @@ async def training_cut_by_new_burst(dut):
                     ", replaced by a newer candidate" if trace.candidate.time in replaced_times else "")
     tb.log.info("model: new burst starts at vector %d, the cut block %s", new_start,
                 "is admitted and cut" if cut_block else "is not admitted")
-    if isinstance(cut, int):
-        assert cut_block, "the model does not admit the cut block, which this case needs"
+
+    # Check that the model places the cut block's lock where the Acquisition section puts it for this cut
+    cut_start = new_start - (airif.fft_size(cfg) + airif.fft_size(cfg) // 2 if cut == "half" else cut)
+    want_start = {"junction": cut_start - airif.fft_size(cfg) // 2, "start": cut_start, "miss": None}[outcome]
+    seen_start = cut_block[0].start if cut_block else None
+    tb.log.info("model: cut block at vector %d locks at %s, this case needs %s", cut_start, seen_start, want_start)
+    assert len(cut_block) <= 1 and seen_start == want_start, f"the model locks the cut block at {seen_start}, not {want_start}"
     tb.scoreboard.expect(ExpectedBurst(cfg, cut_burst, locks=bool(cut_block)))
     tb.scoreboard.expect(ExpectedBurst(cfg, new_burst))
 
