@@ -1404,9 +1404,13 @@ These cocotb tests are in ``dv/tests/top/burst_onset_tests.py``, run by the
 pytest node test_burst_onset in ``dv/tests/top/test_burst_onset.py``. Each
 case commits one set with QPSK, smooth_span 1, the reset detector settings
 (det_threshold 0x4000, det_plateau 16) and ACQ_LOCK 0x4000, and sends three
-bursts at 35 dB per antenna on a fixed seed. The first burst has no carrier
-offset and the others have offsets drawn over the guaranteed range. The LLR
-output is always ready. The test reads LB_ID every 256 clocks and the other
+bursts at 35 dB per antenna on a fixed seed, unless its row gives other
+figures. The first burst has no carrier offset and the others have offsets
+drawn over the guaranteed range. A case with several seeds sends one train
+per seed, one after the other. Each train has the 2N + 600 noise vectors
+ahead of its first burst and the 600 after its last that it has when sent
+alone, and it repeats that train sample for sample. The LLR output is
+always ready. The test reads LB_ID every 256 clocks and the other
 last-burst registers whenever a new burst has closed, so it sees the
 registers of every burst. For every sent burst it checks:
 
@@ -1416,18 +1420,24 @@ registers of every burst. For every sent burst it checks:
 * records of data symbols 0 to S - 1 in order, with the tag and the first and
   last flags, no abort record, and hard decisions equal to the sent bits.
 
-CNT_BURSTS must rise by 3 and CNT_MISSING_LOCKS, CNT_ABORTS and
+CNT_BURSTS must rise by the number of bursts sent and CNT_MISSING_LOCKS, CNT_ABORTS and
 CNT_DROPPED_SYMBOLS must not rise, and no burst id may start away from every
 sent burst. Every record and the LB_START, LB_COARSE and LB_FREQ of every
 burst are then compared with the bit-exact model (``HM_BIT_EXACT=0`` turns
 this comparison off).
 
-Before it sends the stream, the test runs in floating point a candidate rule
-that settles once no vector has beaten the peak's bar for 16 vectors, the
-rule of a detector that does not wait for the apex. The case fails as not
-reached unless that rule puts the coarse start of at least one of its
-bursts more than W/2 - 1 vectors from the burst start, so every case keeps
-the onsets that such a detector loses.
+Before it sends the stream, the test runs an older peak rule of the
+detector on it in floating point. The peak is the sum of \|P\|^2 over three
+vectors and a later vector takes it only when it is larger by more than
+1/N. This rule is written out in the test and does not follow the Detector
+section when that changes. By default the candidate settles once no vector
+has taken the peak for 16 vectors, the rule of a detector that does not
+wait for the apex. The cases marked gated below use the gated candidate
+rule instead, with a hold of max(16, N/16) vectors and the gate sum D. The
+case fails as not reached unless its rule puts the coarse start of at least
+one of its bursts more than W/2 - 1 vectors from the burst start, so every
+case keeps the onsets that such a detector loses. The check does not
+predict what the RTL does.
 
 ==================================  ====================================================================
 test_burst_onset node               case
@@ -1449,7 +1459,11 @@ test_burst_onset node               case
 [a_n2048_h44]                       ``make test-full``, as a_n2048_h32 with H = 44, pairs at -44 and 43
 [a_n2048_h36]                       ``make test-full``, as a_n2048_h32 with H = 36, pairs at -36 and 35
 [w_n2048_h895_w8]                   ``make test-full``, as a_n2048_h32 with the widest band, H = 895,
-                                    pairs at -895, -298, 298 and 894, S = 1 and W = 8
+                                    pairs at -895, -298, 298 and 894, S = 1 and W = 8, gated rule
+[a_n2048_h53_cp512]                 ``make test``, as a_n2048_h32 with CP = 512, H = 53, pairs at -53
+                                    and 52, S = 1, two bursts at 30 dB, gated rule
+[b_n1024_cp183_trains]              ``make test-full``, as b_n1024_cp183 with trains of 14 bursts on
+                                    seeds 4 and 5 (28 bursts), gated rule
 ==================================  ====================================================================
 
 The figures below are from one run of each node on the RTL of commit
@@ -1472,6 +1486,23 @@ test_burst_onset node               result
                                     model's coarse start for them lies 4 vectors before the start,
                                     outside the window of W = 8; burst 1 is received whole, with
                                     LB_FREQ 912,551,427 against the model's 912,551,428; 114 s
+==================================  ====================================================================
+
+The gated nodes were run on the RTL of commit fff6fbe, which has the gated
+candidate rule of fe326ec, and fail there as shown below. The times are
+those of the simulation, with the large build already compiled. In the
+model the coarse start of every burst that misses lock lies where the gated
+rule puts it.
+
+==================================  ====================================================================
+test_burst_onset node               result on fff6fbe
+==================================  ====================================================================
+[a_n2048_h53_cp512]                 fails: both bursts miss lock (CNT_MISSING_LOCKS 2), coarse start 17
+                                    vectors late; 46 s
+[b_n1024_cp183_trains]              fails: bursts 11 and 17 (burst 11 of seed 4, burst 3 of seed 5)
+                                    miss lock, coarse start 5 and 6 vectors early. The other 26 are
+                                    received whole and equal to the model; 234 s
+[w_n2048_h895_w8]                   expected failure as above, bursts 0 and 2 miss lock; 59 s
 ==================================  ====================================================================
 
 Narrow bands at the dispersive-channel settings

@@ -13,7 +13,7 @@ from hm_model import airif, channel, receiver, stimulus
 from holdoff_tests import DeferredScoreboard
 
 BUILD = int(os.environ.get("HM_BUILD", "0"))
-SNR_DB = 35.0
+SNR_DB = float(os.environ.get("HM_SNR", "35"))
 TAG = 0x3A
 
 # Clocks after which a cocotb test fails, whatever it waits for
@@ -101,18 +101,54 @@ def onset_stream(cfg, count, seed, num_antennas):
     return stimulus.Stream(list(re), list(im), placed), gaps
 
 
+def onset_trains(cfg, count, seeds, num_antennas):
+    """One train of `count` bursts per seed, each as onset_stream builds it for that seed, sent one after another.
+
+    A train repeats the one of the same seed sent alone, with its own lead
+    of 2N + 600 noise vectors after the tail of the train before.
+    """
+    re = [[] for _ in range(num_antennas)]
+    im = [[] for _ in range(num_antennas)]
+    placed, gaps, cursor = [], [], 0
+    for seed in seeds:
+        train, train_gaps = onset_stream(cfg, count, seed, num_antennas)
+        for a in range(num_antennas):
+            re[a].append(train.re[a])
+            im[a].append(train.im[a])
+        placed += [stimulus.PlacedBurst(p.burst, p.scenario, cursor + p.start) for p in train.bursts]
+        gaps += ["lead"] + train_gaps
+        cursor += train.length
+    joined = stimulus.Stream([np.concatenate(x) for x in re], [np.concatenate(x) for x in im], placed)
+    return joined, gaps
+
+
 def clock_now():
     return int(get_sim_time("ns")) // CLOCK_NS
 
 
-def hold_rule_errors(cfg, stream):
-    """Coarse-start error of every burst under a 16-vector hold rule, None where it raises none.
+def hold_rule_errors(cfg, stream, hold=HOLD_VECTORS, gated=False):
+    """Coarse-start error of every burst under an older peak rule, None where it raises no candidate.
 
-    The correlator, metric and peak sum of the Detector section are formed in
-    floating point on the raw ADC codes, without the DC removal of hm_ingress.
-    The plateau then raises its candidate as soon as run >= L and no vector
-    has beaten the bar for 16 vectors. This rule does not wait for the apex,
-    and a case whose bursts it all times inside the window tests no hard onset.
+    This is a check of the stimulus and not a model of hm_detect. It keeps
+    the peak rule of the detector before its peak quantity was replaced, so
+    every case stays a hard onset for that rule whatever the Detector section
+    now specifies. The rule is formed in floating point on the raw ADC codes
+    without the DC removal of hm_ingress. P and E are the window sums of the
+    reduced samples at lag N and the metric is 4 |P|^2 / E^2. The peak
+    quantity is S(t) = |P(t)|^2 + |P(t-1)|^2 + |P(t-2)|^2, and a vector takes
+    the peak only when its S exceeds the peak's S by more than 1/N. The
+    candidate is raised once run >= L and no vector has taken the peak for
+    `hold` vectors, or when the metric falls below the threshold after a
+    plateau of L vectors or more.
+
+    With `gated` the candidate also waits until the gate sum D, the sum of
+    f |p| - 4 Re(c p*) from the peak on, is zero or more, and while D < 0 a
+    dip below the threshold that stays at or above the arm level keeps the
+    plateau open. p is P scaled to 16 bits by the leading zeros of E, and |p|
+    is taken as max + min / 2. With a hold of max(16, N/16) vectors this is
+    the gated candidate rule. With the default hold of 16 vectors and no
+    gate the rule does not wait for the apex at all. A case whose bursts
+    the rule times all inside the window tests no hard onset for it.
     """
     n_fft = airif.fft_size(cfg)
     antennas = airif.antennas(cfg)
@@ -138,28 +174,39 @@ def hold_rule_errors(cfg, stream):
     s[1:] += a[:-1]
     s[2:] += a[:-2]
 
-    # Run the plateau logic with the 16-vector hold
+    # Form the gate terms with p scaled as a 16-bit word
+    scale = np.where(e > 0, 2.0 ** (16 - np.floor(np.log2(np.maximum(e, 1))) - 1), 0.0)
+    scaled = p * scale
+    m = np.maximum(np.abs(scaled.real), np.abs(scaled.imag)) + np.minimum(np.abs(scaled.real), np.abs(scaled.imag)) / 2
+    gate = energy_terms * m - 4 * (terms.real * scaled.real + terms.imag * scaled.imag)
+
+    # Run the plateau logic
     threshold = cfg["det_threshold"] / 65536
     length = 4 * cfg["det_plateau"]
-    mode, run, since, bar, best = "raised", 0, 0, 0.0, 0
+    mode, run, since, bar, best, total = "raised", 0, 0, 0.0, 0, 0.0
     coarse = []
     for t in range(2 * n_fft + 1, count):
         if mode == "idle":
             if level[t] >= threshold:
-                mode, run, since, best, bar = "above", 1, 0, t, s[t] * (1 + 1 / n_fft)
+                mode, run, since, best, bar, total = "above", 1, 0, t, s[t] * (1 + 1 / n_fft), gate[t]
         elif mode == "above":
             if level[t] >= threshold:
                 run += 1
                 if s[t] > bar:
-                    best, since, bar = t, 0, s[t] * (1 + 1 / n_fft)
+                    best, since, bar, total = t, 0, s[t] * (1 + 1 / n_fft), gate[t]
                 else:
                     since += 1
-                if run >= length and since >= HOLD_VECTORS:
+                    total += gate[t]
+                if run >= length and since >= hold and (total >= 0 or not gated):
                     mode = "raised"
                     coarse.append(best - 2 * n_fft)
             elif run >= length:
-                mode = "raised"
-                coarse.append(best - 2 * n_fft)
+                total += gate[t]
+                if total >= 0 or not gated:
+                    mode = "raised"
+                    coarse.append(best - 2 * n_fft)
+                elif level[t] < threshold / 2:
+                    mode = "idle"
             else:
                 mode = "idle"
         elif level[t] < threshold / 2:
@@ -314,10 +361,12 @@ def compare_model(tb, cfg, closed):
 
 @cocotb.test(timeout_time=CYCLE_LIMIT * CLOCK_NS, timeout_unit="ns")
 async def burst_onset(dut):
-    """HM_BURSTS bursts of the case's set at 35 dB: each admitted once, timed within 2 and delivered with no bit error."""
-    seed = env_int("HM_SEED", "1")
-    count = env_int("HM_BURSTS", "3")
-    tb = Testbench(dut, build=BUILD, seed=seed, watchdog_cycles=400_000)
+    """HM_BURSTS bursts per HM_SEED at HM_SNR dB: each admitted once, timed within 2 and delivered with no bit error."""
+    seeds = env_ints("HM_SEED", "1")
+    per_train = env_int("HM_BURSTS", "3")
+    count = per_train * len(seeds)
+    rule = os.environ.get("HM_RULE", "hold")
+    tb = Testbench(dut, build=BUILD, seed=seeds[0], watchdog_cycles=400_000)
     bit_exact = tb.bit_exact
     tb.bit_exact = False
     tb.scoreboard = DeferredScoreboard(tb.log)
@@ -328,17 +377,23 @@ async def burst_onset(dut):
     assert status == 0, f"set rejected with reason {status}"
     tb.set_pacing(cfg["sample_period"])
 
-    # Build the stream and check that the 16-vector hold rule misplaces a burst of it
-    stream, gaps = onset_stream(cfg, count, seed, tb.num_antennas)
+    # Build the stream and check that the older peak rule misplaces a burst of it
+    stream, gaps = onset_trains(cfg, per_train, seeds, tb.num_antennas)
     window = cfg["acq_window"] // 2 - 1
-    errors = hold_rule_errors(cfg, stream)
-    tb.log.info("N=%d CP=%d H=%d pilots %s mask 0x%x R=%d S=%d W=%d, %d bursts at %s, gaps %s, %d vectors",
+    if rule == "gated":
+        errors = hold_rule_errors(cfg, stream, hold=max(HOLD_VECTORS, n_fft // 16), gated=True)
+        rule_name = f"gated {max(HOLD_VECTORS, n_fft // 16)}-vector hold rule"
+    else:
+        errors = hold_rule_errors(cfg, stream)
+        rule_name = f"{HOLD_VECTORS}-vector hold rule"
+    tb.log.info("N=%d CP=%d H=%d pilots %s mask 0x%x R=%d S=%d W=%d, %.1f dB, seeds %s, %d bursts at %s, gaps %s, %d vectors",
                 n_fft, cfg["cp_len"], cfg["occ_half"], cfg["pilot_bin"], cfg["ant_mask"], cfg["sample_period"],
-                cfg["num_symbols"], cfg["acq_window"], count, [p.start for p in stream.bursts], gaps, stream.length)
+                cfg["num_symbols"], cfg["acq_window"], SNR_DB, seeds, count, [p.start for p in stream.bursts], gaps,
+                stream.length)
     tb.log.info("offsets %s", [round(p.scenario.epsilon, 3) for p in stream.bursts])
-    tb.log.info("coarse-start errors under the 16-vector hold rule %s, window +-%d", errors, window)
+    tb.log.info("coarse-start errors under the %s %s, window +-%d", rule_name, errors, window)
     early = [number for number, error in enumerate(errors) if error is None or abs(error) > window]
-    assert early, "case not reached: the 16-vector hold rule times every burst of this stimulus inside the window"
+    assert early, f"case not reached: the {rule_name} times every burst of this stimulus inside the window"
 
     # Send the bursts and read every burst's registers as it closes
     before = await counters(tb)
@@ -366,8 +421,8 @@ async def burst_onset(dut):
     for number, placed in enumerate(stream.bursts):
         ids = sorted(burst_id for burst_id, match in owner.items() if match == number)
         found = check_burst(cfg, number, placed, ids, watch.closed, records)
-        tb.log.info("burst %d (gap %s, hold-rule error %s): ids %s, %s", number, gaps[number - 1] if number else "lead",
-                    errors[number], ids, "; ".join(found) or "received whole")
+        tb.log.info("burst %d (gap %s, rule error %s): ids %s, %s", number, gaps[number], errors[number], ids,
+                    "; ".join(found) or "received whole")
         problems += found
     strays = sorted(burst_id for burst_id, match in owner.items() if match is None)
     if strays:

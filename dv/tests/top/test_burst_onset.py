@@ -29,7 +29,8 @@ NARROW = dict(HM_PILOTS="-32,31", HM_SYMBOLS=2, HM_GAPS="symbol", HM_BURSTS=3)
 # One antenna, S = 1, bursts 0 to 64 vectors after the end of the one before
 FOLLOWING = dict(HM_ANT_MASK="0x1", HM_SYMBOLS=1, HM_GAPS="0,64", HM_BURSTS=3)
 
-# Case, build and settings, each seed chosen so that a 16-vector hold rule misplaces a burst
+# Case, build and settings, each seed chosen so that the older peak rule misplaces a burst, the 16-vector
+# hold by default and the gated rule with HM_RULE=gated
 CASES = [
     pytest.param("a_n2048_h32", 0, dict(NARROW, HM_FFT_LOG2=11, HM_CP=256, HM_HALF=32, HM_SEED=1),
                  id="a_n2048_h32"),
@@ -52,10 +53,18 @@ CASES = [
                                         HM_SEED=6),
                  id="a_n2048_h36", marks=full),
     pytest.param("w_n2048_h895_w8", 0, dict(NARROW, HM_FFT_LOG2=11, HM_CP=256, HM_HALF=895,
-                                            HM_PILOTS="-895,-298,298,894", HM_SYMBOLS=1, HM_WINDOW=8, HM_SEED=2),
+                                            HM_PILOTS="-895,-298,298,894", HM_SYMBOLS=1, HM_WINDOW=8, HM_RULE="gated",
+                                            HM_SEED=2),
                  id="w_n2048_h895_w8",
                  marks=[full, pytest.mark.xfail(strict=True, reason="known issue: the coarse start at the widest "
                                                 "band of N = 2048 lies 4 vectors early, outside acq_window 8")]),
+    pytest.param("a_n2048_h53_cp512", 0, dict(NARROW, HM_FFT_LOG2=11, HM_CP=512, HM_HALF=53, HM_PILOTS="-53,52",
+                                              HM_SYMBOLS=1, HM_BURSTS=2, HM_SNR=30, HM_RULE="gated", HM_SEED=1),
+                 id="a_n2048_h53_cp512"),
+    pytest.param("b_n1024_cp183_trains", 0, dict(FOLLOWING, HM_FFT_LOG2=10, HM_CP=183, HM_PERIOD=5, HM_HALF=123,
+                                                 HM_PILOTS="-123,-75,-27,26,74,122", HM_WINDOW=8, HM_GAPS="0,0",
+                                                 HM_BURSTS=14, HM_RULE="gated", HM_SEED="4,5"),
+                 id="b_n1024_cp183_trains", marks=full),
 ]
 
 
