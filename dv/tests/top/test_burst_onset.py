@@ -55,9 +55,7 @@ CASES = [
     pytest.param("w_n2048_h895_w8", 0, dict(NARROW, HM_FFT_LOG2=11, HM_CP=256, HM_HALF=895,
                                             HM_PILOTS="-895,-298,298,894", HM_SYMBOLS=1, HM_WINDOW=8, HM_RULE="gated",
                                             HM_SEED=2),
-                 id="w_n2048_h895_w8",
-                 marks=[full, pytest.mark.xfail(strict=True, reason="known issue: the coarse start at the widest "
-                                                "band of N = 2048 lies 4 vectors early, outside acq_window 8")]),
+                 id="w_n2048_h895_w8", marks=full),
     pytest.param("a_n2048_h53_cp512", 0, dict(NARROW, HM_FFT_LOG2=11, HM_CP=512, HM_HALF=53, HM_PILOTS="-53,52",
                                               HM_SYMBOLS=1, HM_BURSTS=2, HM_SNR=30, HM_RULE="gated", HM_SEED=1),
                  id="a_n2048_h53_cp512"),
