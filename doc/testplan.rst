@@ -1420,9 +1420,9 @@ registers of every burst. For every sent burst it checks:
 * records of data symbols 0 to S - 1 in order, with the tag and the first and
   last flags, no abort record, and hard decisions equal to the sent bits.
 
-CNT_BURSTS must rise by the number of bursts sent and CNT_MISSING_LOCKS, CNT_ABORTS and
-CNT_DROPPED_SYMBOLS must not rise, and no burst id may start away from every
-sent burst. Every record and the LB_START, LB_COARSE and LB_FREQ of every
+CNT_BURSTS must rise by the number of bursts sent, CNT_MISSING_LOCKS,
+CNT_ABORTS and CNT_DROPPED_SYMBOLS must not rise, and no burst id may start
+away from every sent burst. Every record and the LB_START, LB_COARSE and LB_FREQ of every
 burst are then compared with the bit-exact model (``HM_BIT_EXACT=0`` turns
 this comparison off).
 
@@ -1502,7 +1502,26 @@ test_burst_onset node               result on fff6fbe
 [b_n1024_cp183_trains]              fails: bursts 11 and 17 (burst 11 of seed 4, burst 3 of seed 5)
                                     miss lock, coarse start 5 and 6 vectors early. The other 26 are
                                     received whole and equal to the model; 234 s
-[w_n2048_h895_w8]                   expected failure as above, bursts 0 and 2 miss lock; 59 s
+[w_n2048_h895_w8]                   fails (run while it was marked as an expected failure): bursts 0
+                                    and 2 miss lock, coarse start 4 vectors early; 59 s
+==================================  ====================================================================
+
+The nodes below were then run on fff6fbe merged with the detector commit
+77d52d9, which takes the peak from \|P\| - 7E/16 with the magnitude from a
+vectoring CORDIC. All of them pass. Every burst was admitted once with
+LB_START equal to its start and no bit error, and every record, LB_START,
+LB_COARSE and LB_FREQ was equal to the model. The expected-failure mark of
+w_n2048_h895_w8 was removed for this run. The other nodes of make test-full
+were not run on it.
+
+==================================  ====================================================================
+test_burst_onset node               result on fff6fbe with 77d52d9
+==================================  ====================================================================
+[a_n2048_h32]                       3 of 3 bursts admitted, 6 records, 80 s
+[b_n512_h50_small]                  3 of 3 bursts admitted, 3 records, 13 s
+[a_n2048_h53_cp512]                 2 of 2 bursts admitted, 2 records, 46 s
+[b_n1024_cp183_trains]              28 of 28 bursts admitted, 28 records, 308 s
+[w_n2048_h895_w8]                   3 of 3 bursts admitted, 3 records, 83 s
 ==================================  ====================================================================
 
 Narrow bands at the dispersive-channel settings
