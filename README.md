@@ -175,10 +175,13 @@ Design-review cases measured at the top level:
 | narrowest legal band H = 32 with two and four pairs, 10 bursts two symbols apart | every burst admitted once and received whole | 10 of 10 each | `make test` (test_signal) |
 | narrow bands at N = 2048 (H = 32, 36, 44) and N = 1024 (H = 32), four antennas, 35 dB, bursts one symbol apart | every burst admitted once with its start within two samples, received whole | 3 of 3 in every case, start error 0, records equal to the model (before the repair: every burst of H = 32 and 44 and one of H = 36 missed lock, coarse starts 342 to 1,382 vectors early) | `make test` (N = 2048, H = 32), `make test-full` (test_burst_onset) |
 | bursts 0 to 64 vectors after the previous one: N = 512, H = 50, one antenna, small build; N = 2048, H = 200; N = 1024, CP = 183, R = 5, H = 123, W = 8, each burst on the vector after the last one | same | 3 of 3 in every case, start error 0, records equal to the model (before: one or two bursts of three missed lock) | `make test` (N = 512), `make test-full` (test_burst_onset) |
-| widest band at N = 2048, W = 8, four antennas, 35 dB | same | fails: 2 of 3 bursts miss lock, coarse start 4 vectors early (known issue) | `make test-full` (test_burst_onset, expected failure) |
+| widest band at N = 2048, W = 8, four antennas, 35 dB | same | 3 of 3, start error 0, records equal to the model (before the peak on the timing metric: 2 of 3 missed lock, coarse start 4 vectors early) | `make test-full` (test_burst_onset) |
+| N = 2048, CP = 512, H = 53, W = 16, four antennas, 30 dB, bursts one symbol apart | same | 2 of 2, start error 0, records equal to the model (before: both missed lock, coarse start 17 vectors late) | `make test` (test_burst_onset) |
+| N = 1024, CP = 183, R = 5, H = 123, W = 8, one antenna, 35 dB, each burst on the vector after the last one, two trains of 14 | same | 28 of 28, start error 0, records equal to the model (before: 2 of 28 missed lock, coarse starts 5 and 6 vectors early) | `make test-full` (test_burst_onset) |
 | stalls on the rising side in the detector alone: H = 32 at N = 2048 and 512, bursts 0 to 64 and 0 to N vectors apart, 10 and 35 dB, and a CW tone before a burst | every coarse start within 7 vectors, no candidate from the tone, candidates equal to the model | passes (before: coarse starts 171 to 679 vectors early) | `make test`, `make test-full` (hm_detect unit, test_detect_candidate_window, test_detect_tone_then_burst) |
 | H = 32 at det_threshold and ACQ_LOCK 0x2000, N = 128, CP = 16, pairs within three bins of the edges, 25 to 60 dB, 60-burst trains two symbol periods apart, both builds | every burst admitted once and received whole | the bursts whose own CES2 or data symbols locked on the release before the repair (cut with none valid or after 4 symbols, or opening a burst that was never sent) are received once and whole, no abort, no cut | `make test` (one burst per build and one after a closed burst), `make test-full` (eight trains) (test_own_symbols) |
-| lock guard in the sequencer | a weak lock in an uncut record's own symbols refused as a missing lock, also after the record has closed; a lock at half the record's metric, one before 5N/2, one in the last N vectors of the last symbol, one after a cut, and one 4N after a closed record's end admitted | passes on both builds | `make test` (hm_ctrl unit, test_weak_lock_guard) |
+| lock guard in the sequencer | a lock in an uncut record's own symbols with less than half of the record's detector metric refused as a missing lock, whatever its acquisition metric, also after the record has closed; a lock at half the record's detector metric whatever its acquisition metric, one before 5N/2, one in the last N vectors of the last symbol, one after a cut, and one 4N after a closed record's end admitted | passes on both builds | `make test` (hm_ctrl unit, test_weak_lock_guard) |
+| own symbols in the four-tap channel: small build, N = 512, CP = 64, H = 32, two and four pilot pairs, two antennas, det_threshold 0x2000, ACQ_LOCK 0x2000 and 0x1000, 15 and 20 dB, 20-burst trains two symbol periods apart; one burst on the large build with four antennas | every genuine burst admitted once at its start and received whole, no burst opened inside its span | passes; before the guard on the detector metric every case failed (bursts preempted to 0 to 3 symbols, or an own lock admitted after the close) | `make test` (one burst), `make test-full` (eight trains and the large-build burst) (test_own_symbols) |
 | 20 ppm either way, pilot map centred off DC (N = 512 and 2048) and pairs at the band edges (N = 512, S = 90 and N = 2048, S = 24), 35 dB | no bit error | no bit error; N = 512 off DC with S = 24 in `make test`, the other cases in `make test-full` (run once on the repair before it was merged) | `make test`, `make test-full` (test_signal) |
 | antenna-mask changes at N = 128 and 512, committed in noise, inside a burst and while the detector is armed | first vector with the new antennas where the Activation rules put it | 6 of 6 changes on the computed vector, 24 records equal to the model | `make test` (test_mask_activation) |
 | raised threshold, N = 128, CP = 8, four antennas, full load, 10 dB, det_threshold 0x8FFF with det_plateau 13 (the PLATEAU rule's limit) | every data symbol within 1,688 | 3 bursts: CES1 643 against 684, worst 1,616 (before the lane head register, not rerun); 30 bursts at bd75ba8: all locked, CES1 644 to 664 against 675, worst 1,646, 240 records equal to the model, no bit error in 48,960 bits | `make test`, `make test-full` (test_raised_threshold_latency) |
@@ -611,21 +614,24 @@ Open faults and weaknesses:
   overwrite the head's record, so its frames beyond the cut that are
   already in the transform are not cancelled. hm_eq then discards them, and
   only the return of their credits is late. No test reaches this.
-- The lock guard keeps own-symbol locks from cutting their burst in AWGN at
-  det_threshold 0x2000 with every ACQ_LOCK from 0x2000 down to 0 (model
-  sweep at N = 128 to 512, H = 32 to 48, 10 to 60 dB, 2,160 bursts a row;
-  Control unit section, Validation). In the four-tap channel a burst that
-  locks weakly can still be cut by its own symbols, whose lock metric can
-  reach 0.88 of the burst's at ACQ_LOCK 0x2000 and 1.21 at 0x1000: 3 of
-  2,160 bursts at 0x2000 (all at N = 512), 8 at 0x1000 and 5 at 0. No metric
-  ratio separates the two there.
+- The lock guard compares detector metrics. Its bound rests on model
+  sweeps at N = 128 to 512, H = 32 to 48 with two and four pilot pairs at
+  the band edges, one, two and four antennas, 10 to 60 dB, det_threshold
+  0x2000 and ACQ_LOCK 0x2000, 0x1000 and 0, in AWGN and the four-tap
+  channel (Control unit section, Validation). The largest ratio of an
+  own-symbol lock's detector metric to its burst's was 0.34 against the
+  bound of 0.5. Larger N, wider bands, other detection thresholds and SNRs
+  below 10 dB were not swept.
 - A burst that starts inside the CES or data symbols of the last admitted
   burst, 5N/2 or more after its start and before the last N vectors of its
-  last symbol, with less than half of its lock metric, is dropped as a
-  missing lock, as the interface document states. A record that is itself a
-  false lock therefore keeps a weaker genuine burst out until the record is
-  cut or 4N vectors after its end. No false-lock record appeared in the
-  sweeps, so this rests on the argument of the Control unit section.
+  last symbol, with less than half of that burst's detector metric, is
+  dropped as a missing lock, as the interface document states. With equal
+  SNR this needs the new burst about 4 dB stronger (model check at N = 128,
+  40 dB). A record that is itself a false lock has a detector metric near
+  the detection threshold, but a weaker genuine burst is still kept out
+  until the record is cut or 4N vectors after its end. No false-lock record
+  appeared in the sweeps, so this rests on the argument of the Control unit
+  section.
 - The detector's hold of max(16, N/16) vectors delays the candidate by 64,
   192 and 448 clocks at N = 512, 1024 and 2048 (R = 4) against the former 16
   vectors. The acquisition budget still holds with the Latency section's
@@ -643,18 +649,13 @@ Open faults and weaknesses:
   1 of 150 with one antenna at 10 dB, but moved the errors at N = 1024 by a
   vector and widened those of the detector unit test, so it was not taken.
 - A burst that starts on the vector after the last sample of the burst
-  before it and locks one or two samples early, inside the acquisition
-  target's tolerance, cuts that burst's last data symbol (one abort record,
-  CAUSE 1), because a preemption keeps only the symbols that end before the
-  new start. In the model this happened in 2 of 80 bursts at N = 1024,
-  CP = 183, R = 5, acq_window 8 and one antenna, where the coarse start lay
-  4 vectors early (the flat-top fault above). test_burst_onset[b_n1024_cp183]
-  runs that set on three bursts and passes.
-- In a noise-free model sweep at N = 2048 with CP = N/4, the coarse start at
-  H = 53 lies 16 vectors late, outside even acq_window 16, and at H = 104 4
-  vectors late, from a rise of S after the apex. This was found in the
-  model only (every third H, CP = N/8 and N/4), with the rule before this
-  release as well, and was not run on the RTL.
+  before it and locks a few samples early cuts that burst's last data
+  symbol (one abort record, CAUSE 1), because a preemption keeps only the
+  symbols that end before the new start. With the detector's peak on the
+  timing metric, about 600 such bursts at 35 dB all locked on their start
+  in the model, but a burst 4 dB above the noise at det_plateau 8 locked 3
+  vectors early and cut the burst before it
+  (test_model.py::test_lock_guard_admits_burst_after_record).
 - A long coherent signal that is not a burst (a CW tone) raises no
   candidate while it lasts, but when the peak moved shortly before its end,
   one candidate is raised there and counts as a missing lock (13 of 30 seeds
