@@ -69,28 +69,32 @@ Q0.16 units as M16, and the arm level is ``det_threshold >> 1``.
 Peak and plateau
 ----------------
 
-The peak quantity is the timing metric of a repeated block,
+The peak quantity is formed as
 
 .. math::
 
-   L(t) = |P(t)| - \rho\, \frac{E(t)}{2}, \qquad \rho = \frac{7}{8}
+   L(t) = x(t) - \lfloor 2951\, E(t) / 4096 \rfloor
 
-which is formed as L = mag(P) - ((7 E) >> 4). The magnitude is a
-two-segment alpha-max-beta-min estimate on the 29-bit components and needs
-no multiplier,
+where x is the output ``x_o`` of ``hm_cordic`` in vectoring mode with 7
+stages on the 29-bit components of P (``Width`` 29, so x is 31 bits signed
+and the CORDIC keeps 3 guard bits). x approximates K \|P\|, K = 1.646693
+being the gain of the 7 stages, and 2951 / 4096 is 7K/16 within 0.004 %.
+L is therefore K times the timing metric of a repeated block,
 
 .. math::
 
-   \mathrm{mag}(P) = \max\left(a + \lfloor 5b / 32 \rfloor,\;
-   \lfloor 27a / 32 \rfloor + \lfloor 71b / 128 \rfloor\right), \qquad
-   a = \max(|P_{re}|, |P_{im}|), \; b = \min(|P_{re}|, |P_{im}|)
+   L(t) \approx K \left( |P(t)| - \rho\, \frac{E(t)}{2} \right), \qquad
+   \rho = \frac{2 \cdot 2951}{4096\, K} = 0.87504
 
-where each floor is taken of the integer product, (27 a) >> 5 for example.
-Its error lies between -1.20 % and +1.22 % of \|P\|. mag is 29 bits unsigned
-and L is 30 bits signed. L is valid for vector t when the window is valid
-for t. A later vector becomes the peak when L(t) > L_peak, a strict
-comparison with no margin. The section Coarse start and its bias gives the
-reasons for L.
+x lies between K \|P\| cos(atan 2^-6) and K \|P\|, that is within
+-0.0123 % and 0 of K \|P\|, apart from the rounding of the guard bits,
+which stayed within one LSB over 2.5 million random inputs of the model.
+The product 2951 E is formed by shifts and adds in two clocks and delayed
+to meet x, and P is registered once before the CORDIC, so L comes out with
+M16 of the same vector. x is never negative, and L is 31 bits signed. L is
+valid for vector t when the window is valid for t. A later vector becomes
+the peak when L(t) > L_peak, a strict comparison with no margin. The
+section Coarse start and its bias gives the reasons for L.
 
 L alone cannot tell the apex from a stretch of the rising side in which it
 stops growing. L grows only by the pairs that enter the window, and it
@@ -204,8 +208,8 @@ of energy f, leans along P. Let the lean be
 lambda = 2 Re(c e^(-j phi)) / f, phi being the angle of P, so that
 lambda = 1 for a coherent pair and \|lambda\| <= 1 for any pair. While
 \|P\| is large against \|c\|, the entering pair changes \|P\| by about
-lambda f / 2 and L by about (lambda - rho) f / 2. After the apex the pair
-that leaves is coherent and lowers L by a further (1 - rho) f' / 2, f'
+lambda f / 2 and L by about K (lambda - rho) f / 2. After the apex the pair
+that leaves is coherent and lowers L by a further K (1 - rho) f' / 2, f'
 being its energy. Without noise every pair before the apex is coherent, so
 L grows up to the apex, and after it L falls except where the entering
 pairs lean by more than rho. \|P\| and \|P\|^2 can grow wherever the lean
@@ -222,25 +226,28 @@ of the peak puts the coarse start of such a burst 16 or 17 vectors late.
 On the widest band the top of \|P\| is flat instead, because the last
 samples of B add little, and the same search lands up to 6 vectors early.
 
-L charges every entering pair for its energy. It is the metric
+L charges every entering pair for its energy. It is K times the metric
 \|gamma\| - rho Phi of "ML Estimation of Time and Frequency Offset in OFDM
 Systems" (van de Beek, Sandell and Borjesson, IEEE Transactions on Signal
 Processing, 1997, Section III), with gamma = P and Phi = E/2. The paper
 takes rho = SNR/(SNR + 1). In noise the expected lean of a coherent pair is
 SNR/(SNR + 1), so the expected slope of L before the apex stays positive
-while rho is below that, which for rho = 7/8 means above about 8.5 dB SNR
+while rho is below that, which for rho = 0.875 means above about 8.5 dB SNR
 per antenna. Closer to that SNR the slope is small against the noise of L,
 and the peak can land a few vectors off, most often with one antenna. The
 energy falls on the early side only, so M peaks at the same point but is
 flatter before it, which is why the peak search uses L and not M.
 
-The error of the magnitude estimate depends on the angle of P, which is
-nearly constant at the apex, so near the apex it mostly acts as a change of
-rho by about 1.2 %. Where the entering pairs lean by 0.93 to 0.96 for
-several vectors after the apex (N = 2048, CP = N/4 and H = 100 in the
-Results section), L falls by about one part in 10^4 per vector, less than
-the change of the estimate's error as the angle of P drifts. The peak of
-such a burst can then land up to 4 vectors late without noise.
+The magnitude must be close to exact, because its error follows the angle
+of P. Where the entering pairs lean by 0.93 to 0.96 for several vectors
+after the apex (N = 2048, CP = N/4 and H = 100 in the Results section), L
+falls by only about one part in 10^4 of itself per vector, about 1.3e-5 of
+\|P\|, while the angle of P drifts by up to 2.5e-4 rad per vector. The
+error of the CORDIC changes by at most sin(atan 2^-6) = 0.016 times the
+change of the angle, less than 4e-6 of \|P\| per vector there, so the
+peak stays at the apex. A two-segment alpha-max-beta-min estimate (error
+within 1.2 % of \|P\|) changes on the same bursts by up to 7e-5 of \|P\|
+per vector and puts some of them 4 vectors late without noise.
 
 Cut training block
 ------------------
@@ -365,8 +372,8 @@ quantity                               value
 =====================================  ============================
 bursts detected                        1,000 of 1,000
 false alarms, extra candidates         0, 0
-error histogram (vectors: bursts)      -1: 56, 0: 888, 1: 54, 2: 2
-mean error                             +0.002 vectors
+error histogram (vectors: bursts)      -1: 50, 0: 897, 1: 51, 2: 2
+mean error                             +0.005 vectors
 largest \|error\|                      2 vectors
 within W = 8 (\|error\| <= 3)           1,000 (100 %)
 within W = 16 (\|error\| <= 7)          1,000 (100 %)
@@ -375,9 +382,11 @@ within W = 16 (\|error\| <= 7)          1,000 (100 %)
 The unit tests also run trains in which the lean after the apex or the flat
 top mislead a search on \|P\|^2 (N = 2048 with CP = 512 and H = 53 at
 30 dB, one symbol period apart, the widest band at N = 2048 and 32 dB, and
-N = 1024 with CP = 183 and H = 123 on one antenna back to back). Every
-coarse start lies within 3 vectors of its burst, and the candidates equal
-the model's.
+N = 1024 with CP = 183 and H = 123 on one antenna back to back), and one
+in which they mislead an alpha-max-beta-min magnitude (N = 2048 with
+CP = 512 and H = 100 on four antennas without noise, one symbol period
+apart). Every coarse start lies within 3 vectors of its burst, and the
+candidates equal the model's.
 
 The candidate rule was checked across the legal bands on the detector
 model with the candidate sweep beside the detector unit tests
@@ -396,20 +405,21 @@ widest band at N = 128 to 512 where legal, and over 32 to 36, 40, 43, 44,
 48, 52, 53, 60, 100, 200 and the widest band at N = 1024 and 2048. Each
 case has two trains of 8 bursts at N = 1024 and 2048 (the defaults of the
 script) and three of 12 at N = 128 to 512 (``--sizes 7 8 9 --seeds 3
---bursts 12``).
+--bursts 12 --halves 32 33 34 35 36 40 48 100 200 0``).
 
 =====  ========  =================  =================  ================  ====================
 N      bursts    more than 3 off    more than 7 off    largest error     most vectors after
                                                                          apex
 =====  ========  =================  =================  ================  ====================
 128    5,184     0                  0                  2                 18
-256    5,832     1                  0                  4                 20
-512    6,480     2                  0                  5                 37
+256    5,832     2                  0                  4                 20
+512    6,480     2                  0                  6                 38
 1024   4,320     1                  0                  4                 68
-2048   4,320     17                 0                  6                 134
+2048   4,320     16                 0                  6                 134
 =====  ========  =================  =================  ================  ====================
 
-The second run is at N = 2048 with CP = N/4 (``--sizes 11 --prefix 4``),
+The second run is at N = 2048 with CP = N/4 (``--sizes 11 --prefix 4
+--halves 32 44 53 60 100 0 --gaps apart close symbol --snr 10 20 35 inf``),
 with H = 32, 44, 53, 60, 100 and the widest band, the bursts apart, close
 or one symbol period apart (N + CP vectors of noise), and at 10, 20 and
 35 dB and without noise, in two trains of 8 bursts per case.
@@ -420,20 +430,36 @@ H      SNR               bursts    more than 3 off    more than 7 off    largest
 32     every SNR         576       0                  0                  0
 44     every SNR         576       0                  0                  0
 53     every SNR         576       0                  0                  0
-60     every SNR         576       0                  0                  0
-100    no noise          144       4                  0                  4
-100    35 dB             144       6                  0                  4
-100    20 dB             144       3                  0                  4
+60     every SNR         576       0                  0                  1
+100    20 dB and above   432       0                  0                  3
 100    10 dB             144       20                 0                  6
 895    20 dB and above   432       0                  0                  2
-895    10 dB             144       44                 0                  7
+895    10 dB             144       41                 0                  7
 =====  ================  ========  =================  =================  ================
 
-No coarse start in either run is more than 7 vectors off, so every burst
-falls inside a window of W = 16. A window of W = 8 misses bursts in two
-cases. At 10 dB it misses a few bursts in the widest band at N = 2048 and
-in narrow bands with one or two antennas, where the slope of L is small
-against its noise. At CP = N/4 and H = 100 it misses bursts that are 4
-vectors late at every SNR, for the reason given under Coarse start and its
-bias. W = 12 holds every burst of both runs above 10 dB, and W = 16 every
-burst.
+At 20 dB and above and without noise, every coarse start of both runs lies
+within 3 vectors of its burst, so every burst falls inside a window of
+W = 8. At 10 dB no coarse start is more than 7 vectors off, so W = 16
+holds every burst, and W = 8 misses the bursts below, where the slope of L
+is small against its noise (section Coarse start and its bias). They are
+in the widest band at N = 2048, at H = 100 with CP = N/4, and in narrow
+bands with one or two antennas.
+
+===  =====  =====  ========  ========  =================  ================
+run  N      H      antennas  bursts    more than 3 off    largest error
+===  =====  =====  ========  ========  =================  ================
+1    256    36     1         72        2                  4
+1    512    36     1         72        2                  6
+1    1024   36     1         32        1                  4
+1    2048   200    1         32        1                  4
+1    2048   200    2         32        1                  4
+1    2048   895    1         32        10                 6
+1    2048   895    2         32        3                  6
+1    2048   895    4         32        1                  4
+2    2048   100    1         48        10                 6
+2    2048   100    2         48        7                  4
+2    2048   100    4         48        3                  4
+2    2048   895    1         48        22                 7
+2    2048   895    2         48        10                 6
+2    2048   895    4         48        9                  5
+===  =====  =====  ========  ========  =================  ================
