@@ -97,32 +97,32 @@ given by the fixed-point bounds of the units and by target 3.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| 1. acquisition, missing lock | at most 1% of 200 bursts (N = 512, 10 dB AWGN, offsets over the full range) | 0 of 200 (measured again at bd75ba8) | `make test-full` |
-| 1. acquisition, timing | within two samples in 99% | 200 of 200, every model coarse start 0 and so inside the window, the first ten front-end results equal to the model (measured again at bd75ba8) | `make test-full` |
+| 1. acquisition, missing lock | at most 1% of 200 bursts (N = 512, 10 dB AWGN, offsets over the full range) | 0 of 200 (measured again at fdf8839) | `make test-full` |
+| 1. acquisition, timing | within two samples in 99% | 200 of 200, model coarse starts 0 on 190 bursts, +1 on 9 and -1 on 1, all inside the window, the first ten front-end results equal to the model (measured again at fdf8839) | `make test-full` |
 | 1. acquisition, fast run | same conditions, 12 bursts | passes (0 missing, every burst within two samples); 24 bursts on the previous release | `make test` |
-| 2. fine offset at 20 dB | MSE within 2 dB of the Cramer-Rao bound | +0.04 dB (MSE 7.494e-07 against 7.421e-07, 95% interval 0.49 dB, 600 bursts, all locked, the first ten front-end results equal to the model), again at bd75ba8 | `make test-full` |
+| 2. fine offset at 20 dB | MSE within 2 dB of the Cramer-Rao bound | +0.04 dB (MSE 7.491e-07 against 7.421e-07, 95% interval 0.49 dB, 600 bursts, all locked, the first ten front-end results equal to the model), again at fdf8839 | `make test-full` |
 | 2. fine offset, fast run | same, 24 bursts | +0.54 dB (95% interval 2.46 dB) | `make test` |
 | 3. tracking EVM, N = 512 | within 0.5 dB of the float64 model (2% residual, -30 dB phase noise, four-tap channel, 64-QAM, 60 symbols, successive mode) | -0.02 dB (RTL -26.35 dB, float64 -26.32 dB) | `make test` |
-| 3. tracking EVM, N = 512, two bursts | within 0.5 dB of the float64 model (2% residual, -30 dB phase noise, four-tap channel, 64-QAM, 60 symbols, successive mode) | -0.02 dB (RTL -27.70 dB, float64 -27.68 dB), 120 records bit-exact, at bd75ba8 | `make test-full` |
-| 3. tracking EVM, N = 128 and 2048 | same | -0.06 dB and +0.01 dB at bd75ba8 (RTL -26.38 and -27.56 dB, float64 -26.33 and -27.57 dB, 60 and 120 records bit-exact; at N = 128 one of two bursts counts, because the model misses lock on the other) | `make test-full` |
+| 3. tracking EVM, N = 512, two bursts | within 0.5 dB of the float64 model (2% residual, -30 dB phase noise, four-tap channel, 64-QAM, 60 symbols, successive mode) | -0.01 dB (RTL -27.69 dB, float64 -27.68 dB), 120 records bit-exact, at fdf8839 | `make test-full` |
+| 3. tracking EVM, N = 128 and 2048 | same | -0.06 dB and +0.01 dB at fdf8839 (RTL -26.38 and -27.56 dB, float64 -26.33 and -27.57 dB, 60 and 120 records bit-exact; at N = 128 one of two bursts counts, because the model misses lock on the other) | `make test-full` |
 | 3. tracking EVM, block mode, N = 128, two antennas | same, block mode | -0.01 dB (RTL -19.14 dB, float64 -19.14 dB) | `make test` |
-| 3. tracking EVM, block mode, N = 128 two antennas and N = 256 one antenna, two bursts each | same | +0.01 dB and -0.14 dB at bd75ba8 (RTL -24.26 and -13.80 dB, float64 -24.27 and -13.66 dB, 120 records bit-exact each) | `make test-full` |
-| 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | at bd75ba8, three parts of 100 bursts on seeds 41, 42 and 43: 292, 301 and 280 records, none lost or duplicated, no mixed set, 289, 296 and 273 data records equal to the model of their chunk and set with every SNR code exact. The part on seed 41 fails the test's bit-error check (known issue): burst 89 (N = 2048, CP = 323, two antennas, 256-QAM) has 4 bit errors against a limit of 3.25 from the 1 error of the model started from a fresh DC state, although its records equal the model run on its chunk | `make test-full` (`HM_FULL=1`) |
-| 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | worst 1,009 against 1,744 (seed 41), 1,021 against 1,712 (seed 42) and 2,571 against 2,808 (seed 43) at bd75ba8 | `make test-full` |
+| 3. tracking EVM, block mode, N = 128 two antennas and N = 256 one antenna, two bursts each | same | +0.01 dB and -0.14 dB at fdf8839 (RTL -24.26 and -13.80 dB, float64 -24.27 and -13.66 dB, 120 records bit-exact each) | `make test-full` |
+| 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | at fdf8839, three parts of 100 bursts on seeds 41, 42 and 43: 292, 301 and 280 records, none lost or duplicated, no mixed set, 289, 296 and 273 data records equal to the model of their chunk and set with every SNR code exact. The part on seed 41 fails the test's bit-error check (known issue): burst 89 (N = 2048, CP = 323, two antennas, 256-QAM) has 4 bit errors against a limit of 3.25 from the 1 error of the model started from a fresh DC state, although its records equal the model run on its chunk | `make test-full` (`HM_FULL=1`) |
+| 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | worst 1,009 against 1,744 (seed 41), 1,013 against 1,712 (seed 42) and 2,567 against 2,808 (seed 43) at fdf8839 | `make test-full` |
 | 4. reconfiguration, fast run | same, 8 bursts | passes: 23 records, 22 data records equal to the model with the SNR code exact | `make test` |
 | acquisition limit, N = 512, CP = 64, full load | A_max = 3N + 20 CP - K + 233 = 2,665 clocks (Latency section) | CES1 request 1,810 clocks after the last training sample | `make test` (test_full_load_latency) |
 | acquisition at the smallest prefix, N = 128, CP = 8, widest band, full load | A_max of the test's band, 675 clocks (Latency section) | CES1 request 644 clocks after the last training sample; worst data symbol 1,626 against 2(N + CP)R + 600 = 1,688 | `make test` (test_smallest_prefix_latency_128) |
-| smallest prefix at N = 128, 256, 512, 1024 and 2048, four antennas, full load | A_max of the test's band, every data symbol within 2(N + CP)R + 600 | CES1 at 644, 1,037, 1,874, 3,535 and 6,872 clocks against 675, 1,107, 1,979, 3,707 and 7,163; worst symbol 1,626, 2,676, 4,836, 9,122 and 17,714 against 1,688, 2,776, 4,952, 9,304 and 18,008 (at bd75ba8) | `make test-full` |
+| smallest prefix at N = 128, 256, 512, 1024 and 2048, four antennas, full load | A_max of the test's band, every data symbol within 2(N + CP)R + 600 | CES1 at 644, 1,033, 1,870, 3,539 and 6,872 clocks against 675, 1,107, 1,979, 3,707 and 7,163; worst symbol 1,626, 2,672, 4,832, 9,126 and 17,714 against 1,688, 2,776, 4,952, 9,304 and 18,008 (at fdf8839) | `make test-full` |
 | worst data latency, same burst | 2T + 600 = 5,208 clocks | 4,342 clocks | `make test` (test_full_load_latency) |
 | latency of a symbol on time | 2T + 600 = 5,208 clocks (Latency section: 4N + K + P + J = 2,662) | 2,662 clocks on the last symbol | `make test` (test_full_load_latency) |
 
 Targets 1 to 4 at full count, the smallest-prefix latency at every size and
-the 30-burst raised-threshold latency were measured again at bd75ba8, the
-repaired RTL of this release, node by node with `HM_FULL=1` on three run
-slots of a shared machine, in 1 hour 56 minutes. The other nodes of `make
-test-full` were not run on this release. The CES1 requests at the smallest
-prefix come 65, 193 and 449 clocks later than before at N = 512, 1024 and
-2048, which is the detector's longer hold, and leave 105, 172 and 291 clocks
+the 30-burst raised-threshold latency were measured again at fdf8839, the
+RTL of this release with both acquisition repairs, node by node with
+`HM_FULL=1` on three run slots of a shared machine. The other nodes of
+`make test-full` were not run on this release. The CES1 requests at the
+smallest prefix come within 4 clocks of those of the release before, and
+leave 31, 74, 109, 168 and 291 clocks
 of the test's A_max. The full-count figures marked "(rerun)" were
 measured on an earlier release's RTL and not repeated on this one.
 
@@ -184,7 +184,7 @@ Design-review cases measured at the top level:
 | own symbols in the four-tap channel: small build, N = 512, CP = 64, H = 32, two and four pilot pairs, two antennas, det_threshold 0x2000, ACQ_LOCK 0x2000 and 0x1000, 15 and 20 dB, 20-burst trains two symbol periods apart; one burst on the large build with four antennas | every genuine burst admitted once at its start and received whole, no burst opened inside its span | passes; before the guard on the detector metric every case failed (bursts preempted to 0 to 3 symbols, or an own lock admitted after the close) | `make test` (one burst), `make test-full` (eight trains and the large-build burst) (test_own_symbols) |
 | 20 ppm either way, pilot map centred off DC (N = 512 and 2048) and pairs at the band edges (N = 512, S = 90 and N = 2048, S = 24), 35 dB | no bit error | no bit error; N = 512 off DC with S = 24 in `make test`, the other cases in `make test-full` (run once on the repair before it was merged) | `make test`, `make test-full` (test_signal) |
 | antenna-mask changes at N = 128 and 512, committed in noise, inside a burst and while the detector is armed | first vector with the new antennas where the Activation rules put it | 6 of 6 changes on the computed vector, 24 records equal to the model | `make test` (test_mask_activation) |
-| raised threshold, N = 128, CP = 8, four antennas, full load, 10 dB, det_threshold 0x8FFF with det_plateau 13 (the PLATEAU rule's limit) | every data symbol within 1,688 | 3 bursts: CES1 643 against 684, worst 1,616 (before the lane head register, not rerun); 30 bursts at bd75ba8: all locked, CES1 644 to 664 against 675, worst 1,646, 240 records equal to the model, no bit error in 48,960 bits | `make test`, `make test-full` (test_raised_threshold_latency) |
+| raised threshold, N = 128, CP = 8, four antennas, full load, 10 dB, det_threshold 0x8FFF with det_plateau 13 (the PLATEAU rule's limit) | every data symbol within 1,688 | 3 bursts: CES1 643 against 684, worst 1,616 (before the lane head register, not rerun); 30 bursts at fdf8839: all locked, CES1 644 to 664 against 675, worst 1,646, 240 records equal to the model, no bit error in 48,960 bits | `make test`, `make test-full` (test_raised_threshold_latency) |
 | replay timeout reached beside a live burst, N = 128, CP = 8, two antennas | replay cut with cause, counter and interrupt, live burst exact | abort in the clock the rule gives, cause 5, CNT_REPLAY_TIMEOUTS 1, live burst exact with worst 653 against 1,688 (before the lane head register) | `make test` (test_replay_timeout_beside_live) |
 | rst_n during a replay and during a preemption, then an access and a burst in the first cycle after reset | first-cycle transfers taken, next burst exact | both pass, LB_START as the model's, worst 1,522 against 1,752 (before the lane head register) | `make test` (test_release) |
 
@@ -404,7 +404,7 @@ Checks not run or not complete:
   taking 59 minutes 2 seconds, inside the limit of 120.
 - Of `make test-full`, only the nodes of targets 1 to 4, the
   smallest-prefix latency and the raised-threshold latency ran on this
-  release (at bd75ba8, measured-results table), and the full-mark nodes
+  release (at fdf8839, measured-results table), and the full-mark nodes
   of the new tests ran once each on the branches that brought them in. The
   other full-count nodes (the drift cases of test_signal, the replay and
   drop runs at N = 2048 and the rest) were not run on this release.
@@ -636,18 +636,16 @@ Open faults and weaknesses:
   192 and 448 clocks at N = 512, 1024 and 2048 (R = 4) against the former 16
   vectors. The acquisition budget still holds with the Latency section's
   formula, and the margins left are in the measured-results table.
-- At N = 2048 the coarse start lies 4 to 6 vectors before the burst start
-  on a flat top of the correlation, where the first samples of the training
-  block's half are weak and the peak bar keeps the peak on the first vector
-  of the flat top. With acq_window 8 (tolerance 3 vectors) such bursts miss
-  lock: in the detector model 56 of 150 bursts at the widest band (H = 895)
-  with four antennas at 10 dB, 12 to 16 of 30 at 35 dB, and 1 to 6 of 30 at
-  H = 448 and 10 dB. The rule before this release gives the same errors.
-  acq_window 16 (tolerance 7) receives them. test_burst_onset[w_n2048_h895_w8]
-  shows it on the RTL and is an expected failure. A peak at the middle of the
-  flat top, tried in the model, left 0 of 150 outside with four antennas and
-  1 of 150 with one antenna at 10 dB, but moved the errors at N = 1024 by a
-  vector and widened those of the detector unit test, so it was not taken.
+- The detector's coarse start is noise-limited near 10 dB. In the
+  detector model's candidate sweep (Detector section, Results) every
+  coarse start at 20 dB and above, and without noise, lies within 3
+  vectors of its burst, and at 10 dB within 7, so acq_window 16 receives
+  every burst of the sweep. At 10 dB acq_window 8 misses up to 22 of 48
+  bursts of a set: in the widest band at N = 2048, at H = 100 with
+  CP = N/4, and at H = 36 and 200 with one or two antennas (errors of 4 to
+  7 vectors). Below 8.5 dB per antenna the expected slope of the timing
+  metric before the apex turns negative (rho = 0.875), and the coarse
+  start was not swept there.
 - A burst that starts on the vector after the last sample of the burst
   before it and locks a few samples early cuts that burst's last data
   symbol (one abort record, CAUSE 1), because a preemption keeps only the
