@@ -31,7 +31,7 @@ runs on one 96 MHz clock, and the reference technology is IHP SG13G2.
 |---|---|
 | Two builds from one source: large (4 antennas, N up to 2048) and small (2 antennas, N up to 512) | in RTL |
 | AXI4-Stream antenna inputs with skid buffers, DC removal, AGC code with a step limit, and a join that never waits for a late antenna (zeros substituted, the antenna dropped from combining for the rest of its burst while the frame lanes stay fixed, the healthy sources never held off) | in RTL |
-| Delay-correlator detection with plateau logic and false-alarm abort, and a candidate that waits for the apex of the correlation by the coherence of the entering pairs and a hold of max(16, N/16) vectors | in RTL |
+| Delay-correlator detection with plateau logic and false-alarm abort, a coarse start from the peak of the maximum-likelihood timing metric \|P\| - rho E/2 (CORDIC magnitude), and a candidate that waits for the apex of the correlation by the coherence of the entering pairs and a hold of max(16, N/16) vectors | in RTL |
 | Acquisition over half the bandwidth on a 0.5-subcarrier grid, joint timing | in RTL |
 | Maximum-likelihood fine offset with CORDIC and energy-weighted combining | in RTL |
 | Check of the fine estimate by the coherence of adjacent channel-estimate bins, which cuts a burst whose offset folded by a subcarrier | in RTL |
@@ -42,7 +42,7 @@ runs on one 96 MHz clock, and the reference technology is IHP SG13G2.
 | Residual-offset loop over M = 2 to 8 symbols, limited pilot-pair estimate as branch check, pilot phase slope with line-fit tracking, applied while it stands out from the noise | in RTL |
 | Max-log Gray LLRs, BPSK to 256-QAM, record output with tuser header | in RTL |
 | APB4 registers, validated atomic commit, four configuration slots, per-antenna power and clip counters, last-closed-burst registers, replay store status, interrupt | in RTL |
-| Lock guard in the burst sequencer, so that the candidates of a burst's own CES and data symbols do not cut it or open a burst that was never sent | in RTL |
+| Lock guard in the burst sequencer, on the detector peak metric of the candidates, so that the candidates of a burst's own CES and data symbols do not cut it or open a burst that was never sent | in RTL |
 | Block processing: replay store with fit at admission, replay frames in free FFT slots with their own credit limit so live frames never wait for them, replay timeout | in RTL |
 
 ## Using it
@@ -265,7 +265,7 @@ on their own since then, apart from the hm_ctrl layout of this release.
 | hm_track | 172,305 | 1.96 | +0.43 ns | +0.06 ns |
 | hm_fft | 155,204 (was 147,507) | 3.89 (was 3.78) | +0.29 ns (input `cfg_slots_i`; register to register +1.69 ns), not timed again | -0.77 ns, not timed again |
 | hm_fine | 103,348 | 1.33 | +2.63 ns | +0.06 ns |
-| hm_detect | 89,716 | 3.45 | +2.11 ns | -0.57 ns |
+| hm_detect | 87,895 (was 89,716) | 3.46 (was 3.45) | +2.19 ns | -0.23 ns (-0.57 ns at the slow corner) |
 | hm_demap | 40,192 | 0.47 | +2.67 ns | +0.06 ns |
 | hm_ingress | 17,363 | 0.33 | +1.03 ns | +0.06 ns |
 | hm_ctrl | 39,898 | 0.54 | +0.22 ns | +0.06 ns |
@@ -416,19 +416,21 @@ Checks not run or not complete:
   keep the case.
 - Release flow: hm_nco, hm_ingress, hm_demap and hm_ctrl pass `make pnr`
   with setup and hold checked at both corners (`syn/README.rst`, Layout
-  results). hm_ctrl was laid out again with the lock guard at 33b903f
-  (setup +0.108 and +2.516 ns, hold +0.483 and +0.153 ns at the slow and
-  fast corner, no DRC violation). No ECO or metal change was needed, so no
-  such script is kept. hm_replay fails after three attempts (a read path
-  of -0.39 ns through the RAM view's bank mux, and hold repair of its input
-  paths out of buffers on a 3 mm die), and hm_fine, hm_track, hm_fft,
-  hm_detect, hm_eq, hm_chest and hm_acq have not been laid out, at full or
-  reduced size, although the RTL of hm_detect changed on this release and
-  that of hm_chest, hm_eq, hm_track, hm_acq and hm_fft on the release
-  before. The unit synthesis of hm_detect with the new candidate rule
-  (`make -C syn synth-units UNITS=hm_detect`, at fe326ec, before a one-term
-  change of `armed_o`) gave +1.574 ns of setup slack at the slow corner
-  before layout. So no release of the whole block has passed the release
+  results). hm_ctrl was laid out again with the lock guard on the detector
+  metric at a61e29b (setup +0.256 and +2.527 ns, hold +0.473 and +0.174 ns
+  at the slow and fast corner, no DRC violation). No ECO or metal change
+  was needed, so no such script is kept. hm_replay fails after three
+  attempts (a read path of -0.39 ns through the RAM view's bank mux, and
+  hold repair of its input paths out of buffers on a 3 mm die), and
+  hm_fine, hm_track, hm_fft, hm_detect, hm_eq, hm_chest and hm_acq have
+  not been laid out, at full or reduced size, although the RTL of
+  hm_detect changed on this release and that of hm_chest, hm_eq, hm_track,
+  hm_acq and hm_fft on the releases before. The unit synthesis of
+  hm_detect with the CORDIC peak (`make -C syn synth-units UNITS=hm_detect`,
+  at 77d52d9) gave +2.19 ns of setup slack at the slow corner, and hold
+  slack of -0.57 and -0.23 ns at the slow and fast corner on its macro
+  paths, before layout and its hold repair. So no release of the whole
+  block has passed the release
   flow, and release 1.0 is not declared. The large build was synthesized
   and timed at both corners at 892e92a, before the repairs of this release
   and of the one before. The small build was last synthesized at 1e27215
