@@ -71,21 +71,23 @@ needs (apt packages too) and then runs `make lint`, `make elab`, `make test`
 with `HM_COVERAGE=1`, `make coverage` (report only, from the data of that
 `make test`), `make formal` and `make mutants`.
 
-A clean-clone run of `bash .ci/run` at f46e0c4 (later commits change only
-documents), on an 8-core machine with no other run, passed in 31 minutes
-33 seconds: lint 18 s, elab 42 s, `make test` with coverage 22 minutes 53
-seconds (312 passed, 35 skipped, 1 expected failure), `make coverage` 12 s
-(lines 97.9% and branches 96.7% for the design, the lowest unit at 92.6%
-of branches, 124 of 125 cover points hit and the other one listed with its
-reason), `make formal` 2 minutes 10 seconds (all eight proofs passed) and
-`make mutants` 5 minutes 11 seconds (42 rows: 38 killed, M10 and M31 proved
-equivalent by eqy, M01 and M09 waived with their reasons in
-`dv/mutants/mutants.csv`). The line of M09 in hm_chest_smooth is gone after
-the ramp-free smoothing, and the runner reports it so.
+A clean-clone run of `bash .ci/run` at dba61d5 (later commits change only
+documents), with `JOBS=5` on six cores of an 8-core machine that another
+CI run and a test run shared, passed in 27 minutes 20 seconds: lint 15 s,
+elab 26 s, `make test` with coverage 21 minutes 34 seconds (336 passed, 35
+skipped, 1 expected failure), `make coverage` 5 s (lines 98.1% and
+branches 96.9% for the design, the lowest unit at 92.6% of branches, 124
+of 125 cover points hit and the other one listed with its reason), `make
+formal` 1 minute 3 seconds (all eight proofs passed) and `make mutants` 3
+minutes 50 seconds (44 rows: 40 killed, M10 and M31 proved equivalent by
+eqy, M01 and M09 waived with their reasons in `dv/mutants/mutants.csv`).
+The line of M09 in hm_chest_smooth is gone after the ramp-free smoothing,
+and the runner reports it so.
 
-On two cores the whole CI run of this release's code passed in 71 minutes
-13 seconds (`JOBS=2 taskset -c 0,1 bash .ci/run` at dab18ae, `make test` 59
-minutes 2 seconds), inside the 120-minute limit.
+On two cores the whole CI run of the same code passed in 59 minutes 49
+seconds (`JOBS=2 taskset -c 0,1 bash .ci/run` at dba61d5, `make test` 48
+minutes 49 seconds, while the other six cores ran the run above and a
+test run), inside the 120-minute limit.
 
 ## Measured results
 
@@ -97,27 +99,27 @@ given by the fixed-point bounds of the units and by target 3.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| 1. acquisition, missing lock | at most 1% of 200 bursts (N = 512, 10 dB AWGN, offsets over the full range) | 0 of 200 (measured again at fdf8839) | `make test-full` |
-| 1. acquisition, timing | within two samples in 99% | 200 of 200, model coarse starts 0 on 190 bursts, +1 on 9 and -1 on 1, all inside the window, the first ten front-end results equal to the model (measured again at fdf8839) | `make test-full` |
+| 1. acquisition, missing lock | at most 1% of 200 bursts (N = 512, 10 dB AWGN, offsets over the full range) | 0 of 200 (measured again at fc84c59) | `make test-full` |
+| 1. acquisition, timing | within two samples in 99% | 200 of 200, model coarse starts 0 on 190 bursts, +1 on 9 and -1 on 1, all inside the window, the first ten front-end results equal to the model (measured again at fc84c59) | `make test-full` |
 | 1. acquisition, fast run | same conditions, 12 bursts | passes (0 missing, every burst within two samples); 24 bursts on the previous release | `make test` |
-| 2. fine offset at 20 dB | MSE within 2 dB of the Cramer-Rao bound | +0.04 dB (MSE 7.491e-07 against 7.421e-07, 95% interval 0.49 dB, 600 bursts, all locked, the first ten front-end results equal to the model), again at fdf8839 | `make test-full` |
+| 2. fine offset at 20 dB | MSE within 2 dB of the Cramer-Rao bound | +0.04 dB (MSE 7.491e-07 against 7.421e-07, 95% interval 0.49 dB, 600 bursts, all locked, the first ten front-end results equal to the model), again at fc84c59 | `make test-full` |
 | 2. fine offset, fast run | same, 24 bursts | +0.54 dB (95% interval 2.46 dB) | `make test` |
 | 3. tracking EVM, N = 512 | within 0.5 dB of the float64 model (2% residual, -30 dB phase noise, four-tap channel, 64-QAM, 60 symbols, successive mode) | -0.02 dB (RTL -26.35 dB, float64 -26.32 dB) | `make test` |
-| 3. tracking EVM, N = 512, two bursts | within 0.5 dB of the float64 model (2% residual, -30 dB phase noise, four-tap channel, 64-QAM, 60 symbols, successive mode) | -0.01 dB (RTL -27.69 dB, float64 -27.68 dB), 120 records bit-exact, at fdf8839 | `make test-full` |
-| 3. tracking EVM, N = 128 and 2048 | same | -0.06 dB and +0.01 dB at fdf8839 (RTL -26.38 and -27.56 dB, float64 -26.33 and -27.57 dB, 60 and 120 records bit-exact; at N = 128 one of two bursts counts, because the model misses lock on the other) | `make test-full` |
+| 3. tracking EVM, N = 512, two bursts | within 0.5 dB of the float64 model (2% residual, -30 dB phase noise, four-tap channel, 64-QAM, 60 symbols, successive mode) | -0.01 dB (RTL -27.69 dB, float64 -27.68 dB), 120 records bit-exact, at fc84c59 | `make test-full` |
+| 3. tracking EVM, N = 128 and 2048 | same | -0.06 dB and +0.01 dB at fc84c59 (RTL -26.38 and -27.56 dB, float64 -26.33 and -27.57 dB, 60 and 120 records bit-exact; at N = 128 one of two bursts counts, because the model misses lock on the other) | `make test-full` |
 | 3. tracking EVM, block mode, N = 128, two antennas | same, block mode | -0.01 dB (RTL -19.14 dB, float64 -19.14 dB) | `make test` |
-| 3. tracking EVM, block mode, N = 128 two antennas and N = 256 one antenna, two bursts each | same | +0.01 dB and -0.14 dB at fdf8839 (RTL -24.26 and -13.80 dB, float64 -24.27 and -13.66 dB, 120 records bit-exact each) | `make test-full` |
-| 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | at fdf8839, three parts of 100 bursts on seeds 41, 42 and 43: 292, 301 and 280 records, none lost or duplicated, no mixed set, 289, 296 and 273 data records equal to the model of their chunk and set with every SNR code exact. The part on seed 41 fails the test's bit-error check (known issue): burst 89 (N = 2048, CP = 323, two antennas, 256-QAM) has 4 bit errors against a limit of 3.25 from the 1 error of the model started from a fresh DC state, although its records equal the model run on its chunk | `make test-full` (`HM_FULL=1`) |
-| 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | worst 1,009 against 1,744 (seed 41), 1,013 against 1,712 (seed 42) and 2,567 against 2,808 (seed 43) at fdf8839 | `make test-full` |
+| 3. tracking EVM, block mode, N = 128 two antennas and N = 256 one antenna, two bursts each | same | +0.01 dB and -0.14 dB at fc84c59 (RTL -24.26 and -13.80 dB, float64 -24.27 and -13.66 dB, 120 records bit-exact each) | `make test-full` |
+| 4. reconfiguration, 300 bursts | no mixed set, no symbol lost or duplicated, records equal to the model of their set | at fc84c59, three parts of 100 bursts on seeds 41, 42 and 43: 292, 301 and 280 records, none lost or duplicated, no mixed set, 289, 296 and 273 data records equal to the model of their chunk and set with every SNR code exact. The part on seed 41 fails the test's bit-error check (known issue): burst 89 (N = 2048, CP = 323, two antennas, 256-QAM) has 4 bit errors against a limit of 3.25 from the 1 error of the model started from a fresh DC state, although its records equal the model run on its chunk | `make test-full` (`HM_FULL=1`) |
+| 4. reconfiguration, latency | last LLR within 2(N + CP)R + 600 clocks | worst 1,009 against 1,744 (seed 41), 1,013 against 1,712 (seed 42) and 2,567 against 2,808 (seed 43) at fc84c59 | `make test-full` |
 | 4. reconfiguration, fast run | same, 8 bursts | passes: 23 records, 22 data records equal to the model with the SNR code exact | `make test` |
 | acquisition limit, N = 512, CP = 64, full load | A_max = 3N + 20 CP - K + 233 = 2,665 clocks (Latency section) | CES1 request 1,810 clocks after the last training sample | `make test` (test_full_load_latency) |
 | acquisition at the smallest prefix, N = 128, CP = 8, widest band, full load | A_max of the test's band, 675 clocks (Latency section) | CES1 request 644 clocks after the last training sample; worst data symbol 1,626 against 2(N + CP)R + 600 = 1,688 | `make test` (test_smallest_prefix_latency_128) |
-| smallest prefix at N = 128, 256, 512, 1024 and 2048, four antennas, full load | A_max of the test's band, every data symbol within 2(N + CP)R + 600 | CES1 at 644, 1,033, 1,870, 3,539 and 6,872 clocks against 675, 1,107, 1,979, 3,707 and 7,163; worst symbol 1,626, 2,672, 4,832, 9,126 and 17,714 against 1,688, 2,776, 4,952, 9,304 and 18,008 (at fdf8839) | `make test-full` |
+| smallest prefix at N = 128, 256, 512, 1024 and 2048, four antennas, full load | A_max of the test's band, every data symbol within 2(N + CP)R + 600 | CES1 at 644, 1,033, 1,870, 3,539 and 6,872 clocks against 675, 1,107, 1,979, 3,707 and 7,163; worst symbol 1,626, 2,672, 4,832, 9,126 and 17,714 against 1,688, 2,776, 4,952, 9,304 and 18,008 (at fc84c59) | `make test-full` |
 | worst data latency, same burst | 2T + 600 = 5,208 clocks | 4,342 clocks | `make test` (test_full_load_latency) |
 | latency of a symbol on time | 2T + 600 = 5,208 clocks (Latency section: 4N + K + P + J = 2,662) | 2,662 clocks on the last symbol | `make test` (test_full_load_latency) |
 
 Targets 1 to 4 at full count, the smallest-prefix latency at every size and
-the 30-burst raised-threshold latency were measured again at fdf8839, the
+the 30-burst raised-threshold latency were measured again at fc84c59, the
 RTL of this release with both acquisition repairs, node by node with
 `HM_FULL=1` on three run slots of a shared machine. The other nodes of
 `make test-full` were not run on this release. The CES1 requests at the
@@ -184,7 +186,7 @@ Design-review cases measured at the top level:
 | own symbols in the four-tap channel: small build, N = 512, CP = 64, H = 32, two and four pilot pairs, two antennas, det_threshold 0x2000, ACQ_LOCK 0x2000 and 0x1000, 15 and 20 dB, 20-burst trains two symbol periods apart; one burst on the large build with four antennas | every genuine burst admitted once at its start and received whole, no burst opened inside its span | passes; before the guard on the detector metric every case failed (bursts preempted to 0 to 3 symbols, or an own lock admitted after the close) | `make test` (one burst), `make test-full` (eight trains and the large-build burst) (test_own_symbols) |
 | 20 ppm either way, pilot map centred off DC (N = 512 and 2048) and pairs at the band edges (N = 512, S = 90 and N = 2048, S = 24), 35 dB | no bit error | no bit error; N = 512 off DC with S = 24 in `make test`, the other cases in `make test-full` (run once on the repair before it was merged) | `make test`, `make test-full` (test_signal) |
 | antenna-mask changes at N = 128 and 512, committed in noise, inside a burst and while the detector is armed | first vector with the new antennas where the Activation rules put it | 6 of 6 changes on the computed vector, 24 records equal to the model | `make test` (test_mask_activation) |
-| raised threshold, N = 128, CP = 8, four antennas, full load, 10 dB, det_threshold 0x8FFF with det_plateau 13 (the PLATEAU rule's limit) | every data symbol within 1,688 | 3 bursts: CES1 643 against 684, worst 1,616 (before the lane head register, not rerun); 30 bursts at fdf8839: all locked, CES1 644 to 664 against 675, worst 1,646, 240 records equal to the model, no bit error in 48,960 bits | `make test`, `make test-full` (test_raised_threshold_latency) |
+| raised threshold, N = 128, CP = 8, four antennas, full load, 10 dB, det_threshold 0x8FFF with det_plateau 13 (the PLATEAU rule's limit) | every data symbol within 1,688 | 3 bursts: CES1 643 against 684, worst 1,616 (before the lane head register, not rerun); 30 bursts at fc84c59: all locked, CES1 644 to 664 against 675, worst 1,646, 240 records equal to the model, no bit error in 48,960 bits | `make test`, `make test-full` (test_raised_threshold_latency) |
 | replay timeout reached beside a live burst, N = 128, CP = 8, two antennas | replay cut with cause, counter and interrupt, live burst exact | abort in the clock the rule gives, cause 5, CNT_REPLAY_TIMEOUTS 1, live burst exact with worst 653 against 1,688 (before the lane head register) | `make test` (test_replay_timeout_beside_live) |
 | rst_n during a replay and during a preemption, then an access and a burst in the first cycle after reset | first-cycle transfers taken, next burst exact | both pass, LB_START as the model's, worst 1,522 against 1,752 (before the lane head register) | `make test` (test_release) |
 
@@ -391,21 +393,15 @@ Data the design delivers wrong, by its specification:
 
 Checks not run or not complete:
 
-- CI time: a clean-clone `bash .ci/run` of this release's code (dab18ae;
-  the later commits change documents only) passed in 40 minutes 44
-  seconds with `JOBS=5` on an 8-core machine that a layout run shared for
-  its first half. `make test` with coverage took 33 minutes 51 seconds
-  (329 passed, 35 skipped, 1 expected failure), against the aim of about
-  ten minutes. Coverage was 98.0% of lines and 96.9% of branches (lowest
-  unit 92.6% of branches, hm_chest and hm_demap), 124 of 125 cover points
-  (one waived), every proof passed and the 42 mutant rows passed (two
-  waived). On two cores (`JOBS=2 taskset -c 0,1 bash .ci/run`, same code,
-  otherwise idle machine) it passed in 71 minutes 13 seconds, `make test`
-  taking 59 minutes 2 seconds, inside the limit of 120.
+- CI time: `make test` took 21 minutes 34 seconds of the 27-minute
+  clean-clone CI run with `JOBS=5` (see Using it), against the aim of
+  about ten minutes on eight cores.On two cores (`JOBS=2 taskset -c 0,1`) the whole run
+  passed in 59 minutes 49 seconds, `make test` taking 48 minutes 49
+  seconds, inside the limit of 120.
 - Of `make test-full`, only the nodes of targets 1 to 4, the
   smallest-prefix latency and the raised-threshold latency ran on this
-  release (at fdf8839, measured-results table), and the full-mark nodes
-  of the new tests ran once each on the branches that brought them in. The
+  release (at fc84c59, measured-results table), and the full-mark nodes
+  of test_own_symbols and test_burst_onset ran at 92923dc (25 passed), and those of the detector unit tests at 77d52d9. The
   other full-count nodes (the drift cases of test_signal, the replay and
   drop runs at N = 2048 and the rest) were not run on this release.
 - S3 at N = 2048 over 1,023 symbols was not rerun to the end (stopped at
