@@ -395,14 +395,15 @@ Checks not run or not complete:
 
 - CI time: `make test` took 21 minutes 34 seconds of the 27-minute
   clean-clone CI run with `JOBS=5` (see Using it), against the aim of
-  about ten minutes on eight cores.On two cores (`JOBS=2 taskset -c 0,1`) the whole run
-  passed in 59 minutes 49 seconds, `make test` taking 48 minutes 49
-  seconds, inside the limit of 120.
+  about ten minutes on eight cores. On two cores (`JOBS=2 taskset -c
+  0,1`) the whole run passed in 59 minutes 49 seconds, `make test` taking
+  48 minutes 49 seconds, inside the limit of 120.
 - Of `make test-full`, only the nodes of targets 1 to 4, the
   smallest-prefix latency and the raised-threshold latency ran on this
   release (at fc84c59, measured-results table), and the full-mark nodes
-  of test_own_symbols and test_burst_onset ran at 92923dc (25 passed), and those of the detector unit tests at 77d52d9. The
-  other full-count nodes (the drift cases of test_signal, the replay and
+  of test_own_symbols and test_burst_onset ran at 92923dc (25 passed),
+  and those of the detector unit tests at 77d52d9. The other full-count
+  nodes (the drift cases of test_signal, the replay and
   drop runs at N = 2048 and the rest) were not run on this release.
 - S3 at N = 2048 over 1,023 symbols was not rerun to the end (stopped at
   108 records on the previous release and again on this one, because the
